@@ -1,0 +1,171 @@
+include tools/tools.mk
+
+SHELL := bash
+.DEFAULT_GOAL := help
+
+BUILD_DIR  := build
+RTL_LIST   := rtl/rb_rtl.f
+MACRO_LIST := rtl/rb_macros.f
+BUILDS     := $(sort $(basename $(notdir $(wildcard rtl/builds/*.f))))
+
+MACRO_MODELS := $(filter %.sv,$(shell cat $(MACRO_LIST)))
+MACROS       := $(basename $(notdir $(MACRO_MODELS)))
+
+VERILATOR ?= verilator
+SLANG     ?= slang
+VERIBLE   ?= verible-verilog-format
+
+# DESIGN TOPS
+# Lint and elab check TOP in every build. While TOP is empty, every module of
+# the RTL list is checked as a top of its own.
+TOP :=
+RTL_SOURCES := $(filter rtl/%.sv,$(shell cat $(RTL_LIST)))
+RTL_MODULES := $(filter-out %_pkg,$(basename $(notdir $(RTL_SOURCES))))
+CHECK_TOPS  := $(or $(TOP),$(RTL_MODULES))
+CHECK_RUNS  := $(foreach build,$(BUILDS),$(foreach top,$(CHECK_TOPS),$(build)/$(top)))
+
+# Modules that elab keeps as boxes besides the macros (the clock gate cell)
+ELAB_BLACKBOXES :=
+
+# TESTS
+# Unit test NAME compiles dv/NAME/tb.f with top module tb_rb_NAME.
+UNIT_TESTS := ram
+TOP_TESTS  :=
+
+TEST_BUILD   ?= default
+SEED         ?= 1
+TEST_TIMEOUT ?= 900
+KNOWN_FAILURES := dv/known_failures.txt
+
+# Modules that start from random state in unit test NAME, rb_NAME unless
+# RANDOM_START_NAME says otherwise
+RANDOM_START_ram := rb_ram_1p rb_ram_1r1w
+random_start = $(if $(filter undefined,$(origin RANDOM_START_$(1))),rb_$(1),$(RANDOM_START_$(1)))
+
+DESIGN_ARGS = -f rtl/builds/$(TEST_BUILD).f -f $(MACRO_LIST)
+
+# The C++ harness runs one top-level test per call, named by +test=NAME.
+HARNESS_TOP     := rb_home_slice
+HARNESS_DIR     := $(BUILD_DIR)/harness
+HARNESS_SOURCES := $(wildcard dv/top/*.cpp)
+HARNESS_ARGS    := $(wildcard dv/top/tb.f)
+
+.PHONY: help lint elab test model mutants format-check clean harness
+
+help:
+	@echo "make lint | test | elab | model | mutants | format-check | clean"
+
+# LINT
+VERILATOR_RUNS := $(addprefix lint-verilator/,$(CHECK_RUNS))
+SLANG_RUNS     := $(addprefix lint-slang/,$(CHECK_RUNS))
+.PHONY: $(VERILATOR_RUNS) $(SLANG_RUNS)
+
+lint: $(VERILATOR_RUNS) $(SLANG_RUNS)
+	@echo "PASS lint: $(words $(CHECK_RUNS)) runs each of Verilator and slang"
+
+$(VERILATOR_RUNS): lint-verilator/%:
+	@$(call tool_check,$(VERILATOR),lint)
+	$(VERILATOR) --lint-only -Wall --quiet rtl/lint/verilator.vlt \
+	  -f rtl/builds/$(*D).f -f $(MACRO_LIST) --top-module $(*F)
+
+# Casts that are needed at one parameter value are useless at another, so
+# slang's useless-cast warning is off.
+$(SLANG_RUNS): lint-slang/%:
+	@$(call tool_check,$(SLANG),lint)
+	$(SLANG) --quiet -Wextra -Wno-useless-cast -Werror \
+	  -f rtl/builds/$(*D).f -f $(MACRO_LIST) --top $(*F)
+
+format-check:
+	@$(call tool_check,$(VERIBLE),format check)
+	@status=0; for file in $(RTL_SOURCES) $(MACRO_MODELS); do \
+	  $(VERIBLE) --verify $$file > /dev/null 2>&1 || { echo "FAIL format: $$file"; status=1; }; \
+	done; exit $$status
+
+# ELAB
+ELAB_RUNS := $(addprefix elab/,$(CHECK_RUNS))
+.PHONY: $(ELAB_RUNS)
+
+elab: $(ELAB_RUNS)
+	@echo "PASS elab: $(words $(CHECK_RUNS)) runs"
+
+$(ELAB_RUNS): elab/%:
+	@$(CHECK_SYNTH)
+	$(call elab_run,-f rtl/builds/$(*D).f,$(*F),$(MACRO_MODELS),$(MACROS) $(ELAB_BLACKBOXES))
+
+# TEST
+# Each run records PASS or FAIL in its folder and never stops make, so that
+# the summary sees every test. A test that cannot build or run is a FAIL.
+UNIT_RUNS := $(addprefix test-unit/,$(UNIT_TESTS))
+TOP_RUNS  := $(addprefix test-top/,$(TOP_TESTS))
+.PHONY: $(UNIT_RUNS) $(TOP_RUNS)
+
+test: $(UNIT_RUNS) $(TOP_RUNS)
+	@passed=0; failed=0; unexpected=0; \
+	for name in $(UNIT_TESTS:%=unit/%) $(TOP_TESTS:%=top/%); do \
+	  test=$${name#*/}; \
+	  result=$$(cat $(BUILD_DIR)/test/$$name/result 2>/dev/null || echo FAIL); \
+	  reason=$$(awk -v t="$$test" '$$1 == t { $$1 = ""; sub(/^ +/, ""); print; exit }' \
+	    $(KNOWN_FAILURES) 2>/dev/null); \
+	  if [ "$$result" = PASS ]; then \
+	    passed=$$((passed + 1)); \
+	    if [ -n "$$reason" ]; then echo "NOTE $$test passes but is listed as a known failure"; fi; \
+	  else \
+	    failed=$$((failed + 1)); \
+	    if [ -n "$$reason" ]; then echo "KNOWN FAIL $$test: $$reason"; \
+	    else unexpected=$$((unexpected + 1)); fi; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$unexpected -eq 0 ]
+
+# The simulator ignores a random-start module that does not exist, so each one
+# must have its own file in rtl/.
+$(UNIT_RUNS): test-unit/%:
+	@dir=$(BUILD_DIR)/test/unit/$*; rm -rf $$dir; mkdir -p $$dir; \
+	if { $(CHECK_SIM) && ( for module in $(call random_start,$*); do \
+	       [ -f rtl/$$module.sv ] || { echo "FAIL: no rtl/$$module.sv for a random start"; exit 1; }; \
+	     done ) && timeout $(TEST_TIMEOUT) \
+	    $(call sim_run,$(DESIGN_ARGS) -f dv/$*/tb.f,tb_rb_$*,$(SEED),$(call random_start,$*)); \
+	   } > $$dir/sim.log 2>&1 \
+	   && grep -q '^PASS' $$dir/sim.log && ! grep -q '^FAIL' $$dir/sim.log; then \
+	  echo PASS > $$dir/result; echo "PASS $*"; \
+	else \
+	  echo FAIL > $$dir/result; echo "FAIL $* (log in $$dir/sim.log)"; \
+	fi
+
+# Compiles one unit test without running it, for the fault campaign.
+UNIT_COMPILES := $(addprefix compile-unit/,$(UNIT_TESTS))
+.PHONY: $(UNIT_COMPILES)
+$(UNIT_COMPILES): compile-unit/%:
+	@$(CHECK_SIM)
+	$(call sim_compile,$(DESIGN_ARGS) -f dv/$*/tb.f,tb_rb_$*)
+
+harness:
+	@rm -f $(HARNESS_DIR)/built; mkdir -p $(HARNESS_DIR)
+	@if { $(CHECK_SIM) && $(call sim_verilate,$(DESIGN_ARGS) $(addprefix -f ,$(HARNESS_ARGS)) \
+	    $(HARNESS_SOURCES),$(HARNESS_TOP),$(HARNESS_DIR)); } > $(HARNESS_DIR)/build.log 2>&1; then \
+	  touch $(HARNESS_DIR)/built; \
+	else \
+	  echo "FAIL harness build (log in $(HARNESS_DIR)/build.log)"; \
+	fi
+
+$(TOP_RUNS): test-top/%: harness
+	@dir=$(BUILD_DIR)/test/top/$*; rm -rf $$dir; mkdir -p $$dir; \
+	if [ -f $(HARNESS_DIR)/built ] && timeout $(TEST_TIMEOUT) \
+	    $(HARNESS_DIR)/V$(HARNESS_TOP) +test=$* +seed=$(SEED) > $$dir/sim.log 2>&1 \
+	   && grep -q '^PASS' $$dir/sim.log && ! grep -q '^FAIL' $$dir/sim.log; then \
+	  echo PASS > $$dir/result; echo "PASS $*"; \
+	else \
+	  echo FAIL > $$dir/result; echo "FAIL $* (log in $$dir/sim.log)"; \
+	fi
+
+# MODELS AND MUTANTS
+model:
+	dv/murphi/run_model.sh protocol
+	dv/murphi/run_model.sh pipeline
+
+mutants:
+	dv/mutants/run.sh
+
+clean:
+	rm -rf $(BUILD_DIR) obj_dir

@@ -1,0 +1,1 @@
+dv/ram/tb_rb_ram.sv

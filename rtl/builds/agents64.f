@@ -1,0 +1,3 @@
++define+RB_AGENTS=64
++define+RB_REQ_ENTRIES=384
+-f rtl/rb_rtl.f

@@ -1,0 +1,2 @@
++define+RB_AGENTS=8
+-f rtl/rb_rtl.f

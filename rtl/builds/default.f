@@ -1,0 +1,1 @@
+-f rtl/rb_rtl.f

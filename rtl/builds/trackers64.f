@@ -1,0 +1,2 @@
++define+RB_TRACKERS=64
+-f rtl/rb_rtl.f
