@@ -29,7 +29,7 @@ ELAB_BLACKBOXES :=
 
 # TESTS
 # Unit test NAME compiles dv/NAME/tb.f with top module tb_rb_NAME.
-UNIT_TESTS := ram
+UNIT_TESTS := ram mem_side
 TOP_TESTS  :=
 
 TEST_BUILD   ?= default
@@ -40,6 +40,7 @@ KNOWN_FAILURES := dv/known_failures.txt
 # Modules that start from random state in unit test NAME, rb_NAME unless
 # RANDOM_START_NAME says otherwise
 RANDOM_START_ram := rb_ram_1p rb_ram_1r1w
+RANDOM_START_mem_side := rb_mem_port rb_data_buffer rb_mesh_in rb_egress
 random_start = $(if $(filter undefined,$(origin RANDOM_START_$(1))),rb_$(1),$(RANDOM_START_$(1)))
 
 DESIGN_ARGS = -f rtl/builds/$(TEST_BUILD).f -f $(MACRO_LIST)

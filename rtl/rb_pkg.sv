@@ -69,7 +69,7 @@ package rb_pkg;
   localparam int AGENT_W = $clog2(AGENTS);
   localparam int TXN_W = 8;
   localparam int HTIDS = TRACKERS + BI_ENTRIES;
-  localparam int HTID_W = 8;
+  localparam int HTID_W = $clog2(HTIDS);
   localparam int TRACKER_W = $clog2(TRACKERS);
   localparam int BI_W = $clog2(BI_ENTRIES);
   localparam int ENTRY_W = $clog2(REQ_ENTRIES);

@@ -2,3 +2,10 @@
 rtl/rb_pkg.sv
 rtl/rb_ram_1p.sv
 rtl/rb_ram_1r1w.sv
+rtl/rb_fifo.sv
+rtl/rb_link_tx.sv
+rtl/rb_link_rx.sv
+rtl/rb_data_buffer.sv
+rtl/rb_mem_port.sv
+rtl/rb_mesh_in.sv
+rtl/rb_egress.sv

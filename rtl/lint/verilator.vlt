@@ -13,3 +13,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/rb_ram_1r1w.sv" -match "*rdata_row*"
 // The assertion macros disable on rst_ni inside clocked properties, and lint
 // counts that as a synchronous use of the asynchronous reset.
 lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
+
+// Outputs a user has no need for are connected by name and left open, which
+// keeps every port of the instance visible at the instantiation.
+lint_off -rule PINCONNECTEMPTY -file "*"

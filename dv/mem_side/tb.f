@@ -1,0 +1,1 @@
+dv/mem_side/tb_rb_mem_side.sv

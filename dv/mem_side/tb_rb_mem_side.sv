@@ -1,0 +1,618 @@
+// Memory port, data buffer, mesh inbound and egress against an AXI memory model.
+`timescale 1ns / 1ps
+
+module tb_rb_mem_side;
+  import rb_pkg::*;
+
+  localparam int LINES = 24;  // few lines, so reads and writes meet often
+  localparam int CYCLE_LIMIT = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT SIGNALS
+  logic                  mrd_valid, mrd_ready, mrd_done_valid, mrd_done_err;
+  rb_mem_rd_t            mrd;
+  logic [HTID_W-1:0]     mrd_done_htid;
+  logic                  mwr_valid, mwr_ready, mwr_taken_valid;
+  rb_mem_wr_t            mwr;
+  logic [HTID_W-1:0]     mwr_taken_htid;
+  logic                  mp_buf_wr_valid, mp_buf_wr_ready, mp_buf_rd_valid, mp_buf_rd_ready;
+  logic [HTID_W-1:0]     mp_buf_wr_htid, mp_buf_rd_htid;
+  logic [LINE_BITS-1:0]  mp_buf_wr_data, buf_rd_data;
+  logic                  awvalid, awready, wvalid, wready, wlast, bvalid, bready;
+  logic                  arvalid, arready, rvalid, rready, rlast;
+  logic [MEM_ID_W-1:0]   awid, bid, arid, rid;
+  logic [AXI_ADDR_W-1:0] awaddr, araddr;
+  logic [7:0]            awlen, arlen;
+  logic [2:0]            awsize, arsize;
+  logic [1:0]            awburst, arburst, bresp, rresp;
+  logic [AXI_DATA_W-1:0] wdata, rdata;
+  logic [AXI_STRB_W-1:0] wstrb;
+  logic                  mp_err_valid, mi_err_valid, eg_err_valid;
+  rb_err_t               mp_err, mi_err, eg_err;
+
+  logic                  dat_in_valid, dat_in_lcrd, rsp_in_valid, rsp_in_lcrd;
+  rb_dat_flit_t          dat_in_flit;
+  rb_rsp_flit_t          rsp_in_flit;
+  logic                  rsp_ev_valid, dat_ev_valid;
+  rb_rsp_flit_t          rsp_ev;
+  rb_dat_hdr_t           dat_ev;
+  logic                  mi_buf_wr_valid, mi_buf_wr_fill;
+  logic [HTID_W-1:0]     mi_buf_wr_htid;
+  logic [LINE_BITS-1:0]  mi_buf_wr_data;
+
+  logic                  trk_dat_valid, trk_dat_ready, dat_sent_valid;
+  rb_dat_hdr_t           trk_dat;
+  logic [HTID_W-1:0]     dat_sent_htid;
+  logic                  eg_buf_rd_valid;
+  logic [HTID_W-1:0]     eg_buf_rd_htid;
+  logic                  dat_out_valid, dat_out_lcrd;
+  rb_dat_flit_t          dat_out_flit;
+  logic                  clear_valid;
+  logic [HTID_W-1:0]     clear_htid;
+  logic [LINE_BYTES-1:0] byte_valid[HTIDS];
+
+  logic [SLICE_W-1:0] slice_id = 4'h5;
+
+  // DUT
+  rb_mem_port u_mem_port (
+    .clk_i            (clk),
+    .rst_ni           (rst_n),
+    .slice_id_i       (slice_id),
+    .mrd_valid_i      (mrd_valid),
+    .mrd_ready_o      (mrd_ready),
+    .mrd_i            (mrd),
+    .mrd_done_valid_o (mrd_done_valid),
+    .mrd_done_htid_o  (mrd_done_htid),
+    .mrd_done_err_o   (mrd_done_err),
+    .mwr_valid_i      (mwr_valid),
+    .mwr_ready_o      (mwr_ready),
+    .mwr_i            (mwr),
+    .mwr_taken_valid_o(mwr_taken_valid),
+    .mwr_taken_htid_o (mwr_taken_htid),
+    .buf_wr_valid_o   (mp_buf_wr_valid),
+    .buf_wr_ready_i   (mp_buf_wr_ready),
+    .buf_wr_htid_o    (mp_buf_wr_htid),
+    .buf_wr_data_o    (mp_buf_wr_data),
+    .buf_rd_valid_o   (mp_buf_rd_valid),
+    .buf_rd_ready_i   (mp_buf_rd_ready),
+    .buf_rd_htid_o    (mp_buf_rd_htid),
+    .buf_rd_data_i    (buf_rd_data),
+    .awvalid_o        (awvalid),
+    .awready_i        (awready),
+    .awid_o           (awid),
+    .awaddr_o         (awaddr),
+    .awlen_o          (awlen),
+    .awsize_o         (awsize),
+    .awburst_o        (awburst),
+    .wvalid_o         (wvalid),
+    .wready_i         (wready),
+    .wdata_o          (wdata),
+    .wstrb_o          (wstrb),
+    .wlast_o          (wlast),
+    .bvalid_i         (bvalid),
+    .bready_o         (bready),
+    .bid_i            (bid),
+    .bresp_i          (bresp),
+    .arvalid_o        (arvalid),
+    .arready_i        (arready),
+    .arid_o           (arid),
+    .araddr_o         (araddr),
+    .arlen_o          (arlen),
+    .arsize_o         (arsize),
+    .arburst_o        (arburst),
+    .rvalid_i         (rvalid),
+    .rready_o         (rready),
+    .rid_i            (rid),
+    .rdata_i          (rdata),
+    .rresp_i          (rresp),
+    .rlast_i          (rlast),
+    .err_valid_o      (mp_err_valid),
+    .err_o            (mp_err)
+  );
+
+  rb_mesh_in u_mesh_in (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .open_i        (1'b1),
+    .rsp_valid_i   (rsp_in_valid),
+    .rsp_flit_i    (rsp_in_flit),
+    .rsp_lcrd_o    (rsp_in_lcrd),
+    .dat_valid_i   (dat_in_valid),
+    .dat_flit_i    (dat_in_flit),
+    .dat_lcrd_o    (dat_in_lcrd),
+    .rsp_ev_valid_o(rsp_ev_valid),
+    .rsp_ev_o      (rsp_ev),
+    .dat_ev_valid_o(dat_ev_valid),
+    .dat_ev_o      (dat_ev),
+    .buf_wr_valid_o(mi_buf_wr_valid),
+    .buf_wr_htid_o (mi_buf_wr_htid),
+    .buf_wr_fill_o (mi_buf_wr_fill),
+    .buf_wr_data_o (mi_buf_wr_data),
+    .err_valid_o   (mi_err_valid),
+    .err_o         (mi_err)
+  );
+
+  rb_data_buffer u_data_buffer (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .dat_wr_valid_i(mi_buf_wr_valid),
+    .dat_wr_htid_i (mi_buf_wr_htid),
+    .dat_wr_fill_i (mi_buf_wr_fill),
+    .dat_wr_data_i (mi_buf_wr_data),
+    .mem_wr_valid_i(mp_buf_wr_valid),
+    .mem_wr_ready_o(mp_buf_wr_ready),
+    .mem_wr_htid_i (mp_buf_wr_htid),
+    .mem_wr_data_i (mp_buf_wr_data),
+    .io_wr_valid_i (1'b0),
+    .io_wr_ready_o (),
+    .io_wr_htid_i  ('0),
+    .io_wr_strb_i  ('0),
+    .io_wr_data_i  ('0),
+    .clear_valid_i (clear_valid),
+    .clear_htid_i  (clear_htid),
+    .byte_valid_o  (byte_valid),
+    .egr_rd_valid_i(eg_buf_rd_valid),
+    .egr_rd_ready_o(),
+    .egr_rd_htid_i (eg_buf_rd_htid),
+    .mem_rd_valid_i(mp_buf_rd_valid),
+    .mem_rd_ready_o(mp_buf_rd_ready),
+    .mem_rd_htid_i (mp_buf_rd_htid),
+    .io_rd_valid_i (1'b0),
+    .io_rd_ready_o (),
+    .io_rd_htid_i  ('0),
+    .rd_data_o     (buf_rd_data)
+  );
+
+  rb_egress u_egress (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .snp_req_valid_i (1'b0),
+    .snp_req_ready_o (),
+    .snp_req_i       ('0),
+    .trk_rsp_valid_i (1'b0),
+    .trk_rsp_ready_o (),
+    .trk_rsp_i       ('0),
+    .ing_rsp_valid_i (1'b0),
+    .ing_rsp_ready_o (),
+    .ing_rsp_i       ('0),
+    .trk_dat_valid_i (trk_dat_valid),
+    .trk_dat_ready_o (trk_dat_ready),
+    .trk_dat_i       (trk_dat),
+    .dat_sent_valid_o(dat_sent_valid),
+    .dat_sent_htid_o (dat_sent_htid),
+    .buf_rd_valid_o  (eg_buf_rd_valid),
+    .buf_rd_htid_o   (eg_buf_rd_htid),
+    .buf_rd_data_i   (buf_rd_data),
+    .snp_valid_o     (),
+    .snp_flit_o      (),
+    .snp_lcrd_i      (1'b0),
+    .rsp_valid_o     (),
+    .rsp_flit_o      (),
+    .rsp_lcrd_i      (1'b0),
+    .dat_valid_o     (dat_out_valid),
+    .dat_flit_o      (dat_out_flit),
+    .dat_lcrd_i      (dat_out_lcrd),
+    .err_valid_o     (eg_err_valid),
+    .err_o           (eg_err)
+  );
+
+  assign rsp_in_valid = 1'b0;
+  assign rsp_in_flit  = '0;
+
+  // CONTROLS
+  int unsigned ready_pct = 70;  // AXI ready probability
+  int unsigned min_latency = 1;
+  int unsigned max_latency = 30;
+  bit          hold_writes = 1'b0;  // AW and W held off
+  int unsigned read_error_pct = 0;
+  int unsigned write_error_pct = 0;
+  int          errors = 0;
+
+  // AXI MEMORY MODEL
+  logic [LINE_W-1:0] requested_line[HTIDS];
+  logic [LINE_BITS-1:0] memory[logic [AXI_ADDR_W-1:0]];
+
+  typedef struct {
+    logic [MEM_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+    longint                due;
+  } read_job_t;
+
+  typedef struct {
+    logic [MEM_ID_W-1:0]   id;
+    logic [AXI_ADDR_W-1:0] addr;
+  } aw_job_t;
+
+  typedef struct {
+    logic [AXI_DATA_W-1:0] data;
+    logic [AXI_STRB_W-1:0] strb;
+  } w_beat_t;
+
+  read_job_t reads[$];
+  w_beat_t   w_beats[$];
+  aw_job_t   aws[$];
+  logic [MEM_ID_W-1:0] b_ids[$];
+  logic [1:0] b_resps[$];
+  longint cycle = 0;
+
+  function automatic logic [LINE_BITS-1:0] mem_read(logic [AXI_ADDR_W-1:0] addr);
+    if (memory.exists(addr)) return memory[addr];
+    return {8{addr, 16'hbeef}};
+  endfunction
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(negedge clk) begin
+    arready <= ($urandom_range(99) < ready_pct);
+    awready <= !hold_writes && ($urandom_range(99) < ready_pct);
+    wready  <= !hold_writes && ($urandom_range(99) < ready_pct);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rvalid <= 1'b0;
+      bvalid <= 1'b0;
+      reads.delete();
+      aws.delete();
+      w_beats.delete();
+      b_ids.delete();
+    end else begin
+      if (arvalid && arready) begin
+        if (arlen != 0 || arsize != 3'd6 || arburst != 2'b01) begin
+          $error("bad AR attributes");
+          errors++;
+        end
+        if (araddr[SLICE_LSB+:SLICE_W] != slice_id || araddr[OFFSET_W-1:0] != 0) begin
+          $error("AR address %h outside this slice or not line aligned", araddr);
+          errors++;
+        end
+        if (araddr != pa_of(requested_line[arid], slice_id)) begin
+          $error("AR for HTID %0d carries %h, requested line %h", arid, araddr,
+                 requested_line[arid]);
+          errors++;
+        end
+        reads.push_back('{arid, araddr, cycle + $urandom_range(max_latency, min_latency)});
+      end
+      if (awvalid && awready) aws.push_back('{awid, awaddr});
+      if (wvalid && wready) begin
+        if (!wlast) begin
+          $error("WLAST missing");
+          errors++;
+        end
+        w_beats.push_back('{wdata, wstrb});
+      end
+      // AXI lets W run ahead of its AW, so beats pair up in order
+      while (aws.size() != 0 && w_beats.size() != 0) begin
+        automatic aw_job_t job = aws.pop_front();
+        automatic w_beat_t beat = w_beats.pop_front();
+        automatic logic [LINE_BITS-1:0] line = mem_read(job.addr);
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          if (beat.strb[b]) line[b*8+:8] = beat.data[b*8+:8];
+        end
+        memory[job.addr] = line;
+        b_ids.push_back(job.id);
+        b_resps.push_back(($urandom_range(99) < write_error_pct) ? 2'b10 : 2'b00);
+      end
+
+      // R: any ready job, in any order
+      if (rvalid && rready) rvalid <= 1'b0;
+      if (!rvalid || rready) begin
+        automatic int pick = -1;
+        for (int i = 0; i < reads.size(); i++) begin
+          if (reads[i].due <= cycle && pick < 0 && $urandom_range(3) != 0) pick = i;
+        end
+        if (pick >= 0) begin
+          rvalid <= 1'b1;
+          rid    <= reads[pick].id;
+          rdata  <= mem_read(reads[pick].addr);
+          rresp  <= ($urandom_range(99) < read_error_pct) ? 2'b10 : 2'b00;
+          rlast  <= 1'b1;
+          reads.delete(pick);
+        end
+      end
+
+      // B in write order
+      if (bvalid && bready) bvalid <= 1'b0;
+      if ((!bvalid || bready) && b_ids.size() != 0 && $urandom_range(1)) begin
+        bvalid <= 1'b1;
+        bid    <= b_ids.pop_front();
+        bresp  <= b_resps.pop_front();
+      end
+    end
+  end
+
+  // MESH DAT OUT CREDITS
+  int dat_out_owed = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dat_out_lcrd <= 1'b0;
+      dat_out_owed = LINK_CREDITS;
+    end else begin
+      automatic bit give = (dat_out_owed > 0) && ($urandom_range(99) < ready_pct);
+      if (dat_out_valid) dat_out_owed++;
+      dat_out_lcrd <= give;
+      if (give) dat_out_owed--;
+    end
+  end
+
+  // MESH DAT IN CREDITS
+  int dat_in_credits = 0;
+  always @(posedge clk) begin
+    if (!rst_n) dat_in_credits = 0;
+    else if (dat_in_lcrd) dat_in_credits++;
+  end
+
+  // TRACKER SIDE DRIVERS
+  semaphore read_port = new(1);
+  semaphore write_port = new(1);
+  semaphore dat_in_port = new(1);
+  semaphore dat_out_port = new(1);
+  logic [LINE_BITS-1:0] expect_line[HTIDS];
+  bit done_seen[HTIDS];
+  bit taken_seen[HTIDS];
+  bit sent_seen[HTIDS];
+  bit err_seen[HTIDS];
+  int read_errors_logged = 0;
+  int write_errors_logged = 0;
+
+  always @(posedge clk) begin
+    if (mrd_done_valid) begin
+      done_seen[mrd_done_htid] = 1'b1;
+      err_seen[mrd_done_htid]  = mrd_done_err;
+    end
+    if (mwr_taken_valid) taken_seen[mwr_taken_htid] = 1'b1;
+    if (dat_sent_valid) sent_seen[dat_sent_htid] = 1'b1;
+    if (mp_err_valid && mp_err.code == ERR_MEM_READ) read_errors_logged++;
+    if (mp_err_valid && mp_err.code == ERR_MEM_WRITE) write_errors_logged++;
+    if (mi_err_valid || eg_err_valid) begin
+      $error("unexpected link error %p %p", mi_err, eg_err);
+      errors++;
+    end
+  end
+
+  logic [LINE_BITS-1:0] last_dat_out;
+  rb_dat_hdr_t          last_dat_hdr;
+  bit                   dat_out_seen;
+  always @(posedge clk) begin
+    if (dat_out_valid) begin
+      last_dat_out = dat_out_flit.data;
+      last_dat_hdr = dat_out_flit.hdr;
+      dat_out_seen = 1'b1;
+    end
+  end
+
+  task automatic memory_read(input logic [HTID_W-1:0] htid, input logic [LINE_W-1:0] line,
+                             output bit poisoned);
+    done_seen[htid] = 1'b0;
+    read_port.get(1);
+    @(negedge clk);
+    clear_valid = 1'b1;
+    clear_htid  = htid;
+    @(negedge clk);
+    clear_valid = 1'b0;
+    mrd_valid   = 1'b1;
+    mrd         = '{htid: htid, line: line};
+    requested_line[htid] = line;
+    while (!mrd_ready) @(negedge clk);
+    @(negedge clk);
+    mrd_valid = 1'b0;
+    read_port.put(1);
+    while (!done_seen[htid]) @(posedge clk);
+    poisoned = err_seen[htid];
+  endtask
+
+  task automatic send_dat_out(input logic [HTID_W-1:0] htid, output logic [LINE_BITS-1:0] data);
+    dat_out_port.get(1);
+    sent_seen[htid] = 1'b0;
+    dat_out_seen    = 1'b0;
+    @(negedge clk);
+    trk_dat_valid = 1'b1;
+    trk_dat       = '{opcode: DAT_COMP_DATA, agent: '0, htid: htid, txn_id: '0, state: ST_E,
+                      dirty: 1'b0, poison: 1'b0};
+    while (!trk_dat_ready) @(negedge clk);
+    @(negedge clk);
+    trk_dat_valid = 1'b0;
+    while (!dat_out_seen) @(posedge clk);
+    data = last_dat_out;
+    if (last_dat_hdr.htid != htid) begin
+      $error("DAT out carries HTID %0d, expected %0d", last_dat_hdr.htid, htid);
+      errors++;
+    end
+    dat_out_port.put(1);
+  endtask
+
+  task automatic fill_from_mesh(input logic [HTID_W-1:0] htid, input logic [LINE_BITS-1:0] data);
+    dat_in_port.get(1);
+    while (dat_in_credits == 0) @(posedge clk);
+    @(negedge clk);
+    dat_in_credits--;
+    dat_in_valid = 1'b1;
+    dat_in_flit  = '{hdr: '{opcode: DAT_COPY_BACK, agent: '0, htid: htid, txn_id: '0,
+                            state: ST_I, dirty: 1'b1, poison: 1'b0}, data: data};
+    @(negedge clk);
+    dat_in_valid = 1'b0;
+    dat_in_port.put(1);
+    repeat (3) @(posedge clk);
+  endtask
+
+  task automatic memory_write(input logic [HTID_W-1:0] htid, input logic [LINE_W-1:0] line);
+    taken_seen[htid] = 1'b0;
+    write_port.get(1);
+    @(negedge clk);
+    mwr_valid = 1'b1;
+    mwr       = '{htid: htid, line: line, strb: '1};
+    while (!mwr_ready) @(negedge clk);
+    @(negedge clk);
+    mwr_valid = 1'b0;
+    write_port.put(1);
+    while (!taken_seen[htid]) @(posedge clk);
+  endtask
+
+  function automatic logic [LINE_BITS-1:0] random_line();
+    logic [LINE_BITS-1:0] value;
+    for (int w = 0; w < LINE_BITS / 32; w++) value[w*32+:32] = $urandom();
+    return value;
+  endfunction
+
+  // Golden copy of each line as the slice should see it once its writes were taken.
+  logic [LINE_BITS-1:0] golden[LINES];
+  logic [LINE_W-1:0]    line_addr[LINES];
+  bit                   line_busy[LINES];
+
+  int reads_checked = 0;
+  int writes_done = 0;
+
+  task automatic line_job(input int worker, input int line_index);
+    logic [HTID_W-1:0] htid = HTID_W'(worker);
+    logic [LINE_BITS-1:0] data;
+    bit poisoned;
+    if ($urandom_range(1)) begin
+      memory_read(htid, line_addr[line_index], poisoned);
+      send_dat_out(htid, data);
+      if (!poisoned && data !== golden[line_index]) begin
+        $error("read of line %0d returned stale or wrong data: %h expected %h", line_index,
+               data[63:0], golden[line_index][63:0]);
+        errors++;
+      end
+      reads_checked++;
+    end else begin
+      data = random_line();
+      fill_from_mesh(htid, data);
+      memory_write(htid, line_addr[line_index]);
+      golden[line_index] = data;
+      writes_done++;
+    end
+  endtask
+
+  task automatic worker(input int id, input int jobs);
+    for (int j = 0; j < jobs; j++) begin
+      int line_index;
+      do begin
+        line_index = $urandom_range(LINES - 1);
+        if (line_busy[line_index]) @(posedge clk);
+      end while (line_busy[line_index]);
+      line_busy[line_index] = 1'b1;
+      line_job(id, line_index);
+      line_busy[line_index] = 1'b0;
+      repeat ($urandom_range(3)) @(posedge clk);
+    end
+  endtask
+
+  // TESTS
+  task automatic reset_dut();
+    rst_n         = 1'b0;
+    mrd_valid     = 1'b0;
+    mwr_valid     = 1'b0;
+    trk_dat_valid = 1'b0;
+    dat_in_valid  = 1'b0;
+    clear_valid   = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (LINK_CREDITS + 2) @(posedge clk);
+  endtask
+
+  // Random reads and writes from many HTIDs on few lines.
+  task automatic test_random();
+    for (int l = 0; l < LINES; l++) begin
+      line_addr[l] = LINE_W'($urandom()) ^ LINE_W'(l);
+      golden[l]    = {8{pa_of(line_addr[l], slice_id), 16'hbeef}};
+      line_busy[l] = 1'b0;
+    end
+    for (int w = 0; w < 16; w++) begin
+      automatic int id = w * 9;
+      fork
+        worker(id, 60);
+      join_none
+    end
+    wait fork;
+  endtask
+
+  // A write then a read of its line, with AW and W held off.
+  task automatic test_write_then_read_held();
+    logic [LINE_BITS-1:0] data = random_line();
+    logic [LINE_BITS-1:0] seen;
+    logic [LINE_W-1:0] line = LINE_W'(38'h12_3456_789a);
+    bit poisoned;
+    hold_writes = 1'b1;
+    fill_from_mesh(8'd3, data);
+    memory_write(8'd3, line);
+    fork
+      memory_read(8'd4, line, poisoned);
+      begin
+        repeat (200) @(posedge clk);
+        if (done_seen[4]) begin
+          $error("read finished while the older write was still held");
+          errors++;
+        end
+        hold_writes = 1'b0;
+      end
+    join
+    send_dat_out(8'd4, seen);
+    if (seen !== data) begin
+      $error("read after held write returned old data");
+      errors++;
+    end
+  endtask
+
+  // Error responses: reads come back poisoned, writes are logged.
+  task automatic test_errors();
+    bit poisoned;
+    logic [LINE_BITS-1:0] data;
+    int before_reads = read_errors_logged;
+    int before_writes = write_errors_logged;
+    read_error_pct  = 100;
+    write_error_pct = 100;
+    memory_read(8'd7, LINE_W'(38'h0abc), poisoned);
+    if (!poisoned) begin
+      $error("read error not reported to the tracker");
+      errors++;
+    end
+    fill_from_mesh(8'd8, random_line());
+    memory_write(8'd8, LINE_W'(38'h0abd));
+    repeat (100) @(posedge clk);
+    read_error_pct  = 0;
+    write_error_pct = 0;
+    if (read_errors_logged == before_reads || write_errors_logged == before_writes) begin
+      $error("memory errors not logged");
+      errors++;
+    end
+    memory_read(8'd9, LINE_W'(38'h0abe), poisoned);
+    send_dat_out(8'd9, data);
+    if (poisoned) begin
+      $error("clean read reported poisoned");
+      errors++;
+    end
+  endtask
+
+  initial begin
+    fork
+      begin
+        reset_dut();
+        test_random();
+        ready_pct = 20;
+        test_random();
+        ready_pct = 90;
+        test_write_then_read_held();
+        test_errors();
+        reset_dut();
+        test_random();
+      end
+      begin
+        repeat (CYCLE_LIMIT) @(posedge clk);
+        $fatal(1, "FAIL: mem_side cycle watchdog");
+      end
+    join_any
+    if (errors != 0) $fatal(1, "FAIL: mem_side with %0d errors", errors);
+    if (reads_checked < 1000 || writes_done < 1000) begin
+      $fatal(1, "FAIL: mem_side ran only %0d reads and %0d writes", reads_checked, writes_done);
+    end
+    $display("PASS: mem_side (%0d reads checked, %0d writes, %0d cycles)", reads_checked,
+             writes_done, cycle);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,120 @@
+// Inbound RSP and DAT channels: both are always sinkable, so each flit is taken on arrival.
+`include "rb_assert.svh"
+
+module rb_mesh_in
+  import rb_pkg::*;
+(
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  input  logic                 open_i,
+
+  // mesh
+  input  logic                 rsp_valid_i,
+  input  rb_rsp_flit_t         rsp_flit_i,
+  output logic                 rsp_lcrd_o,
+  input  logic                 dat_valid_i,
+  input  rb_dat_flit_t         dat_flit_i,
+  output logic                 dat_lcrd_o,
+
+  // trackers
+  output logic                 rsp_ev_valid_o,
+  output rb_rsp_flit_t         rsp_ev_o,
+  output logic                 dat_ev_valid_o,
+  output rb_dat_hdr_t          dat_ev_o,
+
+  // data buffer
+  output logic                 buf_wr_valid_o,
+  output logic [HTID_W-1:0]    buf_wr_htid_o,
+  output logic                 buf_wr_fill_o,
+  output logic [LINE_BITS-1:0] buf_wr_data_o,
+
+  output logic                 err_valid_o,
+  output rb_err_t              err_o
+);
+
+  logic         rsp_overflow;
+  logic         dat_overflow;
+  logic         rsp_take;
+  logic         dat_take;
+  logic         dat_bad_htid;
+  logic         dat_valid_q;
+  rb_dat_flit_t dat_q;
+
+  // LINK CREDITS
+  rb_link_rx u_rsp_link (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .open_i    (open_i),
+    .flit_i    (rsp_valid_i),
+    .lcrd_o    (rsp_lcrd_o),
+    .overflow_o(rsp_overflow)
+  );
+
+  rb_link_rx u_dat_link (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .open_i    (open_i),
+    .flit_i    (dat_valid_i),
+    .lcrd_o    (dat_lcrd_o),
+    .overflow_o(dat_overflow)
+  );
+
+  assign rsp_take     = rsp_valid_i && !rsp_overflow;
+  assign dat_bad_htid = dat_flit_i.hdr.htid >= HTID_W'(HTIDS);
+  assign dat_take     = dat_valid_i && !dat_overflow && !dat_bad_htid;
+
+  // RSP TO TRACKERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_ev_valid_o <= 1'b0;
+    end else begin
+      rsp_ev_valid_o <= rsp_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_take) rsp_ev_o <= rsp_flit_i;
+  end
+
+  // DAT INTO THE BUFFER, THEN TO TRACKERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dat_valid_q    <= 1'b0;
+      dat_ev_valid_o <= 1'b0;
+    end else begin
+      dat_valid_q    <= dat_take;
+      dat_ev_valid_o <= dat_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dat_take) dat_q <= dat_flit_i;
+    if (dat_valid_q) dat_ev_o <= dat_q.hdr;
+  end
+
+  assign buf_wr_valid_o = dat_valid_q;
+  assign buf_wr_htid_o  = dat_q.hdr.htid;
+  assign buf_wr_fill_o  = (dat_q.hdr.opcode == DAT_SNP_RESP_DATA);
+  assign buf_wr_data_o  = dat_q.data;
+
+  // ERRORS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_o <= 1'b0;
+      err_o       <= '0;
+    end else begin
+      err_valid_o <= rsp_overflow || dat_overflow || (dat_valid_i && !dat_overflow && dat_bad_htid);
+      if (rsp_overflow || dat_overflow) begin
+        err_o.code <= ERR_LINK_CREDIT;
+        err_o.info <= {27'd0, dat_overflow};
+      end else begin
+        err_o.code <= ERR_UNEXPECTED;
+        err_o.info <= 28'(dat_flit_i.hdr.htid);
+      end
+    end
+  end
+
+  `RB_ASSERT_KNOWN(RspValidKnown, rsp_valid_i)
+  `RB_ASSERT_KNOWN(DatValidKnown, dat_valid_i)
+
+endmodule
