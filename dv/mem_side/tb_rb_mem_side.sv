@@ -54,6 +54,11 @@ module tb_rb_mem_side;
   logic [HTID_W-1:0]     clear_htid;
   logic [LINE_BYTES-1:0] byte_valid[HTIDS];
 
+  logic                  io_wr_valid, io_wr_ready;
+  logic [HTID_W-1:0]     io_wr_htid;
+  logic [LINE_BYTES-1:0] io_wr_strb;
+  logic [LINE_BITS-1:0]  io_wr_data;
+
   logic [SLICE_W-1:0] slice_id = 4'h5;
 
   // DUT
@@ -146,11 +151,11 @@ module tb_rb_mem_side;
     .mem_wr_ready_o(mp_buf_wr_ready),
     .mem_wr_htid_i (mp_buf_wr_htid),
     .mem_wr_data_i (mp_buf_wr_data),
-    .io_wr_valid_i (1'b0),
-    .io_wr_ready_o (),
-    .io_wr_htid_i  ('0),
-    .io_wr_strb_i  ('0),
-    .io_wr_data_i  ('0),
+    .io_wr_valid_i (io_wr_valid),
+    .io_wr_ready_o (io_wr_ready),
+    .io_wr_htid_i  (io_wr_htid),
+    .io_wr_strb_i  (io_wr_strb),
+    .io_wr_data_i  (io_wr_data),
     .clear_valid_i (clear_valid),
     .clear_htid_i  (clear_htid),
     .byte_valid_o  (byte_valid),
@@ -232,6 +237,7 @@ module tb_rb_mem_side;
   } w_beat_t;
 
   read_job_t reads[$];
+  int        max_outstanding = 0;
   w_beat_t   w_beats[$];
   aw_job_t   aws[$];
   logic [MEM_ID_W-1:0] b_ids[$];
@@ -275,6 +281,12 @@ module tb_rb_mem_side;
           errors++;
         end
         reads.push_back('{arid, araddr, cycle + $urandom_range(max_latency, min_latency)});
+        if (reads.size() + int'(rvalid) > MEM_READS) begin
+          $error("%0d reads outstanding, over the limit of %0d", reads.size() + int'(rvalid),
+                 MEM_READS);
+          errors++;
+        end
+        if (reads.size() > max_outstanding) max_outstanding = reads.size();
       end
       if (awvalid && awready) aws.push_back('{awid, awaddr});
       if (wvalid && wready) begin
@@ -346,6 +358,7 @@ module tb_rb_mem_side;
   end
 
   // TRACKER SIDE DRIVERS
+  int merges_checked = 0;
   semaphore read_port = new(1);
   semaphore write_port = new(1);
   semaphore dat_in_port = new(1);
@@ -451,6 +464,55 @@ module tb_rb_mem_side;
     while (!taken_seen[htid]) @(posedge clk);
   endtask
 
+  // I/O bytes land first, then the memory fill takes only the bytes still missing.
+  task automatic partial_merge(input logic [HTID_W-1:0] htid, input logic [LINE_W-1:0] line,
+                               input logic [LINE_BITS-1:0] memory_data);
+    logic [LINE_BITS-1:0] io_data;
+    logic [LINE_BYTES-1:0] strb;
+    logic [LINE_BITS-1:0] expected;
+    logic [LINE_BITS-1:0] seen;
+    bit poisoned;
+    io_data = random_line();
+    strb = {$urandom(), $urandom()};
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      expected[b*8+:8] = strb[b] ? io_data[b*8+:8] : memory_data[b*8+:8];
+    end
+    read_port.get(1);
+    @(negedge clk);
+    clear_valid = 1'b1;
+    clear_htid  = htid;
+    @(negedge clk);
+    clear_valid = 1'b0;
+    io_wr_valid = 1'b1;
+    io_wr_htid  = htid;
+    io_wr_strb  = strb;
+    io_wr_data  = io_data;
+    while (!io_wr_ready) @(negedge clk);
+    @(negedge clk);
+    io_wr_valid = 1'b0;
+    read_port.put(1);
+    if (byte_valid[htid] !== strb) begin
+      $error("byte-valid flags %h after I/O write, expected %h", byte_valid[htid], strb);
+      errors++;
+    end
+    done_seen[htid] = 1'b0;
+    read_port.get(1);
+    mrd_valid = 1'b1;
+    mrd       = '{htid: htid, line: line};
+    requested_line[htid] = line;
+    while (!mrd_ready) @(negedge clk);
+    @(negedge clk);
+    mrd_valid = 1'b0;
+    read_port.put(1);
+    while (!done_seen[htid]) @(posedge clk);
+    send_dat_out(htid, seen);
+    if (seen !== expected) begin
+      $error("merged line wrong: %h expected %h", seen[127:0], expected[127:0]);
+      errors++;
+    end
+    merges_checked++;
+  endtask
+
   function automatic logic [LINE_BITS-1:0] random_line();
     logic [LINE_BITS-1:0] value;
     for (int w = 0; w < LINE_BITS / 32; w++) value[w*32+:32] = $urandom();
@@ -469,7 +531,9 @@ module tb_rb_mem_side;
     logic [HTID_W-1:0] htid = HTID_W'(worker);
     logic [LINE_BITS-1:0] data;
     bit poisoned;
-    if ($urandom_range(1)) begin
+    if ($urandom_range(7) == 0) begin
+      partial_merge(htid, line_addr[line_index], golden[line_index]);
+    end else if ($urandom_range(1)) begin
       memory_read(htid, line_addr[line_index], poisoned);
       send_dat_out(htid, data);
       if (!poisoned && data !== golden[line_index]) begin
@@ -509,6 +573,7 @@ module tb_rb_mem_side;
     trk_dat_valid = 1'b0;
     dat_in_valid  = 1'b0;
     clear_valid   = 1'b0;
+    io_wr_valid   = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -588,6 +653,28 @@ module tb_rb_mem_side;
     end
   endtask
 
+  // More reads than the port may have outstanding, against a slow memory.
+  task automatic test_read_limit();
+    bit poisoned[HTIDS];
+    min_latency = 600;
+    max_latency = 620;
+    ready_pct = 100;
+    max_outstanding = 0;
+    for (int h = 0; h < HTIDS; h++) begin
+      automatic int htid = h;
+      fork
+        memory_read(HTID_W'(htid), LINE_W'(38'h100000 + htid), poisoned[htid]);
+      join_none
+    end
+    wait fork;
+    if (max_outstanding != MEM_READS) begin
+      $error("reads outstanding peaked at %0d, the port allows %0d", max_outstanding, MEM_READS);
+      errors++;
+    end
+    min_latency = 1;
+    max_latency = 30;
+  endtask
+
   initial begin
     fork
       begin
@@ -598,6 +685,7 @@ module tb_rb_mem_side;
         ready_pct = 90;
         test_write_then_read_held();
         test_errors();
+        test_read_limit();
         reset_dut();
         test_random();
       end
@@ -607,11 +695,11 @@ module tb_rb_mem_side;
       end
     join_any
     if (errors != 0) $fatal(1, "FAIL: mem_side with %0d errors", errors);
-    if (reads_checked < 1000 || writes_done < 1000) begin
+    if (reads_checked < 1000 || writes_done < 1000 || merges_checked < 100) begin
       $fatal(1, "FAIL: mem_side ran only %0d reads and %0d writes", reads_checked, writes_done);
     end
-    $display("PASS: mem_side (%0d reads checked, %0d writes, %0d cycles)", reads_checked,
-             writes_done, cycle);
+    $display("PASS: mem_side (%0d reads checked, %0d merges, %0d writes, %0d cycles)",
+             reads_checked, merges_checked, writes_done, cycle);
     $finish;
   end
 
