@@ -155,7 +155,7 @@ module rb_egress
     end else begin
       err_valid_o <= snp_overflow || rsp_overflow || dat_overflow;
       err_o.code  <= ERR_LINK_CREDIT;
-      err_o.info  <= {25'd0, dat_overflow, rsp_overflow, snp_overflow};
+      err_o.info  <= {22'd0, dat_overflow, rsp_overflow, snp_overflow, 3'd0};
     end
   end
 

@@ -106,10 +106,11 @@ module rb_mesh_in
       err_valid_o <= rsp_overflow || dat_overflow || (dat_valid_i && !dat_overflow && dat_bad_htid);
       if (rsp_overflow || dat_overflow) begin
         err_o.code <= ERR_LINK_CREDIT;
-        err_o.info <= {27'd0, dat_overflow};
+        err_o.info <= {25'd0, dat_overflow, rsp_overflow, 1'b0};
       end else begin
         err_o.code <= ERR_UNEXPECTED;
-        err_o.info <= 28'(dat_flit_i.hdr.htid);
+        err_o.info <= {7'd0, 1'b0, 1'b1, 3'(dat_flit_i.hdr.opcode), 8'(dat_flit_i.hdr.agent),
+                       8'(dat_flit_i.hdr.htid)};
       end
     end
   end

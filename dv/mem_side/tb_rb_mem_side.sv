@@ -59,7 +59,16 @@ module tb_rb_mem_side;
   logic [LINE_BYTES-1:0] io_wr_strb;
   logic [LINE_BITS-1:0]  io_wr_data;
 
+  logic                  snp_req_valid, snp_req_ready, trk_rsp_valid, trk_rsp_ready;
+  logic                  ing_rsp_valid, ing_rsp_ready;
+  rb_snp_flit_t          snp_req;
+  rb_rsp_flit_t          trk_rsp, ing_rsp;
+  logic                  snp_out_valid, snp_out_lcrd, rsp_out_valid, rsp_out_lcrd;
+  rb_snp_flit_t          snp_out_flit;
+  rb_rsp_flit_t          rsp_out_flit;
+
   logic [SLICE_W-1:0] slice_id = 4'h5;
+  logic link_open = 1'b1;
 
   // DUT
   rb_mem_port u_mem_port (
@@ -121,7 +130,7 @@ module tb_rb_mem_side;
   rb_mesh_in u_mesh_in (
     .clk_i         (clk),
     .rst_ni        (rst_n),
-    .open_i        (1'b1),
+    .open_i        (link_open),
     .rsp_valid_i   (rsp_in_valid),
     .rsp_flit_i    (rsp_in_flit),
     .rsp_lcrd_o    (rsp_in_lcrd),
@@ -174,15 +183,15 @@ module tb_rb_mem_side;
   rb_egress u_egress (
     .clk_i           (clk),
     .rst_ni          (rst_n),
-    .snp_req_valid_i (1'b0),
-    .snp_req_ready_o (),
-    .snp_req_i       ('0),
-    .trk_rsp_valid_i (1'b0),
-    .trk_rsp_ready_o (),
-    .trk_rsp_i       ('0),
-    .ing_rsp_valid_i (1'b0),
-    .ing_rsp_ready_o (),
-    .ing_rsp_i       ('0),
+    .snp_req_valid_i (snp_req_valid),
+    .snp_req_ready_o (snp_req_ready),
+    .snp_req_i       (snp_req),
+    .trk_rsp_valid_i (trk_rsp_valid),
+    .trk_rsp_ready_o (trk_rsp_ready),
+    .trk_rsp_i       (trk_rsp),
+    .ing_rsp_valid_i (ing_rsp_valid),
+    .ing_rsp_ready_o (ing_rsp_ready),
+    .ing_rsp_i       (ing_rsp),
     .trk_dat_valid_i (trk_dat_valid),
     .trk_dat_ready_o (trk_dat_ready),
     .trk_dat_i       (trk_dat),
@@ -191,12 +200,12 @@ module tb_rb_mem_side;
     .buf_rd_valid_o  (eg_buf_rd_valid),
     .buf_rd_htid_o   (eg_buf_rd_htid),
     .buf_rd_data_i   (buf_rd_data),
-    .snp_valid_o     (),
-    .snp_flit_o      (),
-    .snp_lcrd_i      (1'b0),
-    .rsp_valid_o     (),
-    .rsp_flit_o      (),
-    .rsp_lcrd_i      (1'b0),
+    .snp_valid_o     (snp_out_valid),
+    .snp_flit_o      (snp_out_flit),
+    .snp_lcrd_i      (snp_out_lcrd),
+    .rsp_valid_o     (rsp_out_valid),
+    .rsp_flit_o      (rsp_out_flit),
+    .rsp_lcrd_i      (rsp_out_lcrd),
     .dat_valid_o     (dat_out_valid),
     .dat_flit_o      (dat_out_flit),
     .dat_lcrd_i      (dat_out_lcrd),
@@ -204,8 +213,6 @@ module tb_rb_mem_side;
     .err_o           (eg_err)
   );
 
-  assign rsp_in_valid = 1'b0;
-  assign rsp_in_flit  = '0;
 
   // CONTROLS
   int unsigned ready_pct = 70;  // AXI ready probability
@@ -350,6 +357,65 @@ module tb_rb_mem_side;
     end
   end
 
+  // MESH SNP AND RSP OUT
+  // The receiver holds LINK_CREDITS buffers and frees them at random.
+  bit extra_snp_credit = 1'b0;
+  int snp_out_held = 0;
+  int rsp_out_held = 0;
+  int snp_out_owed = 0;
+  int rsp_out_owed = 0;
+  rb_snp_flit_t snp_seen[$];
+  rb_rsp_flit_t rsp_seen[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snp_out_lcrd <= 1'b0;
+      rsp_out_lcrd <= 1'b0;
+      snp_out_owed = LINK_CREDITS;
+      rsp_out_owed = LINK_CREDITS;
+      snp_out_held = 0;
+      rsp_out_held = 0;
+    end else begin
+      automatic bit give_snp;
+      automatic bit give_rsp;
+      if (snp_out_valid) begin
+        snp_seen.push_back(snp_out_flit);
+        snp_out_held++;
+      end
+      if (rsp_out_valid) begin
+        rsp_seen.push_back(rsp_out_flit);
+        rsp_out_held++;
+      end
+      if (snp_out_held > LINK_CREDITS || rsp_out_held > LINK_CREDITS) begin
+        $error("egress sent more flits than the receiver has buffers");
+        errors++;
+      end
+      if (snp_out_held > 0 && $urandom_range(99) < ready_pct) begin
+        snp_out_held--;
+        snp_out_owed++;
+      end
+      if (rsp_out_held > 0 && $urandom_range(99) < ready_pct) begin
+        rsp_out_held--;
+        rsp_out_owed++;
+      end
+      give_snp = snp_out_owed > 0 || extra_snp_credit;
+      if (extra_snp_credit && snp_out_owed == 0) extra_snp_credit = 1'b0;
+      give_rsp = rsp_out_owed > 0;
+      snp_out_lcrd <= give_snp;
+      rsp_out_lcrd <= give_rsp;
+      if (give_snp && snp_out_owed > 0) snp_out_owed--;
+      if (give_rsp) rsp_out_owed--;
+    end
+  end
+
+  // MESH RSP IN
+  int rsp_in_credits = 0;
+  rb_rsp_flit_t rsp_ev_seen[$];
+  always @(posedge clk) begin
+    if (!rst_n) rsp_in_credits = 0;
+    else if (rsp_in_lcrd) rsp_in_credits++;
+    if (rsp_ev_valid) rsp_ev_seen.push_back(rsp_ev);
+  end
+
   // MESH DAT IN CREDITS
   int dat_in_credits = 0;
   always @(posedge clk) begin
@@ -359,6 +425,7 @@ module tb_rb_mem_side;
 
   // TRACKER SIDE DRIVERS
   int merges_checked = 0;
+  bit link_errors_expected = 1'b0;
   semaphore read_port = new(1);
   semaphore write_port = new(1);
   semaphore dat_in_port = new(1);
@@ -380,7 +447,7 @@ module tb_rb_mem_side;
     if (dat_sent_valid) sent_seen[dat_sent_htid] = 1'b1;
     if (mp_err_valid && mp_err.code == ERR_MEM_READ) read_errors_logged++;
     if (mp_err_valid && mp_err.code == ERR_MEM_WRITE) write_errors_logged++;
-    if (mi_err_valid || eg_err_valid) begin
+    if ((mi_err_valid || eg_err_valid) && !link_errors_expected) begin
       $error("unexpected link error %p %p", mi_err, eg_err);
       errors++;
     end
@@ -574,6 +641,10 @@ module tb_rb_mem_side;
     dat_in_valid  = 1'b0;
     clear_valid   = 1'b0;
     io_wr_valid   = 1'b0;
+    snp_req_valid = 1'b0;
+    trk_rsp_valid = 1'b0;
+    ing_rsp_valid = 1'b0;
+    rsp_in_valid  = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -675,6 +746,164 @@ module tb_rb_mem_side;
     max_latency = 30;
   endtask
 
+  function automatic rb_rsp_flit_t random_rsp(int tag);
+    rb_rsp_flit_t flit;
+    flit.opcode = rb_rsp_op_e'($urandom_range(4));
+    flit.agent  = AGENT_W'($urandom());
+    flit.htid   = HTID_W'(tag);
+    flit.txn_id = TXN_W'(tag >> HTID_W);
+    flit.state  = ST_S;
+    flit.fwd_failed = 1'b0;
+    flit.err = 1'b0;
+    flit.shared_credit = 1'b0;
+    flit.count = COUNT_W'($urandom());
+    return flit;
+  endfunction
+
+  // Two RSP sources and the SNP source under credit backpressure, and RSP in.
+  task automatic test_egress_channels();
+    rb_rsp_flit_t trk_sent[$];
+    rb_rsp_flit_t ing_sent[$];
+    rb_snp_flit_t snp_sent[$];
+    rb_rsp_flit_t rsp_in_sent[$];
+    int trk_count = 0;
+    int ing_count = 0;
+    snp_seen.delete();
+    rsp_seen.delete();
+    rsp_ev_seen.delete();
+    ready_pct = 30;
+    fork
+      for (int i = 0; i < 300; i++) begin
+        @(negedge clk);
+        trk_rsp_valid = 1'b1;
+        trk_rsp = random_rsp(i);
+        trk_sent.push_back(trk_rsp);
+        do @(posedge clk); while (!trk_rsp_ready);
+        @(negedge clk);
+        trk_rsp_valid = 1'b0;
+      end
+      begin
+        @(negedge clk);
+        for (int i = 0; i < 300; i++) begin
+          ing_rsp_valid = 1'b1;
+          ing_rsp = random_rsp(i + 1000);
+          ing_sent.push_back(ing_rsp);
+          do @(posedge clk); while (!ing_rsp_ready);
+          @(negedge clk);
+          if ($urandom_range(3) == 0) begin
+            ing_rsp_valid = 1'b0;
+            @(negedge clk);
+          end
+        end
+        ing_rsp_valid = 1'b0;
+      end
+      for (int i = 0; i < 200; i++) begin
+        @(negedge clk);
+        snp_req_valid = 1'b1;
+        snp_req = '{opcode: SNP_UNIQUE, tgt: AGENT_W'(i), htid: HTID_W'(i),
+                    addr: (PA_W - OFFSET_W)'(i * 3), fwd_agent: '0, fwd_txn_id: TXN_W'(i)};
+        snp_sent.push_back(snp_req);
+        do @(posedge clk); while (!snp_req_ready);
+        @(negedge clk);
+        snp_req_valid = 1'b0;
+      end
+      for (int i = 0; i < 300; i++) begin
+        while (rsp_in_credits == 0) @(posedge clk);
+        @(negedge clk);
+        rsp_in_credits--;
+        rsp_in_valid = 1'b1;
+        rsp_in_flit = random_rsp(i + 2000);
+        rsp_in_sent.push_back(rsp_in_flit);
+        @(negedge clk);
+        rsp_in_valid = 1'b0;
+      end
+    join
+    ing_rsp_valid = 1'b0;
+    repeat (400) @(posedge clk);
+
+    // every flit once, each source in its own order
+    foreach (rsp_seen[i]) begin
+      if (trk_count < trk_sent.size() && rsp_seen[i] == trk_sent[trk_count]) trk_count++;
+      else if (ing_count < ing_sent.size() && rsp_seen[i] == ing_sent[ing_count]) ing_count++;
+      else begin
+        $error("RSP out flit %0d is not the next flit of either source", i);
+        errors++;
+        break;
+      end
+    end
+    if (trk_count != 300 || ing_count != 300 || rsp_seen.size() != 600) begin
+      $error("RSP out delivered %0d and %0d of 300 each", trk_count, ing_count);
+      errors++;
+    end
+    if (snp_seen != snp_sent) begin
+      $error("SNP out lost, duplicated or reordered flits (%0d of %0d)", snp_seen.size(),
+             snp_sent.size());
+      errors++;
+    end
+    if (rsp_ev_seen != rsp_in_sent) begin
+      $error("RSP in lost, duplicated or reordered flits (%0d of %0d)", rsp_ev_seen.size(),
+             rsp_in_sent.size());
+      errors++;
+    end
+    ready_pct = 70;
+  endtask
+
+  // A seventeenth SNP credit is refused and logged with the SNP channel bit.
+  task automatic test_outbound_overflow();
+    int logged = 0;
+    repeat (40) @(posedge clk);
+    extra_snp_credit = 1'b1;
+    repeat (20) begin
+      @(posedge clk);
+      if (eg_err_valid && eg_err.code == ERR_LINK_CREDIT && eg_err.info == 28'h8) logged++;
+    end
+    extra_snp_credit = 1'b0;
+    if (logged != 1) begin
+      $error("extra SNP credit logged %0d times, expected once", logged);
+      errors++;
+    end
+  endtask
+
+  // Before the link opens the sender holds no credit, so a flit is dropped and logged.
+  task automatic test_link_closed();
+    int logged = 0;
+    int events = 0;
+    int returned = 0;
+    rst_n = 1'b0;
+    link_open = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    fork
+      begin
+        @(negedge clk);
+        dat_in_valid = 1'b1;
+        dat_in_flit  = '{hdr: '{opcode: DAT_COPY_BACK, agent: '0, htid: HTID_W'(5), txn_id: '0,
+                                state: ST_I, dirty: 1'b1, poison: 1'b0}, data: '0};
+        @(negedge clk);
+        dat_in_valid = 1'b0;
+      end
+      repeat (12) begin
+        @(posedge clk);
+        if (mi_err_valid && mi_err.code == ERR_LINK_CREDIT) logged++;
+        if (dat_ev_valid) events++;
+        if (dat_in_lcrd || rsp_in_lcrd) returned++;
+      end
+    join
+    link_open = 1'b1;
+    repeat (LINK_CREDITS + 4) begin
+      @(posedge clk);
+      if (dat_in_lcrd) returned++;
+    end
+    if (logged != 1 || events != 0 || returned != LINK_CREDITS) begin
+      $error("closed link: %0d logged, %0d taken, %0d credits; expected 1, 0 and %0d", logged,
+             events, returned, LINK_CREDITS);
+      errors++;
+    end
+    dat_in_credits = LINK_CREDITS;
+  endtask
+
   initial begin
     fork
       begin
@@ -686,7 +915,13 @@ module tb_rb_mem_side;
         test_write_then_read_held();
         test_errors();
         test_read_limit();
+        test_egress_channels();
         reset_dut();
+        link_errors_expected = 1'b1;
+        test_outbound_overflow();
+        test_link_closed();
+        reset_dut();
+        link_errors_expected = 1'b0;
         test_random();
       end
       begin
