@@ -1,0 +1,548 @@
+Riverbank-HN microarchitecture notes
+====================================
+
+A slice is the home for the lines whose PA[15:12] match its slice id. Every
+request for one of those lines enters through the ingress against a credit,
+waits in the request buffer, and makes exactly one pass through the filter
+pipeline per attempt. The ingress fixes the order of each line's requests.
+The decision stage of the pipeline is the one place where a line changes
+hands: it starts a tracker, links the request behind the line's live owner,
+or parks it. Trackers then run the transaction with the snoop engine, the
+memory port and the data buffer, and the line stays closed to later requests
+until the transaction has finished.
+
+::
+
+   mesh REQ ----+
+                +--> ingress --> request buffer --> arbiter --> filter pipeline --> trackers
+   I/O AXI x4 --+                (pending lists)    (replay)     A0 A1 F1..F5        BI entries
+                                                                                        |
+                     +------------------+-------------------+--------------------------+
+                     |                  |                   |
+                     v                  v                   v
+                snoop engine       memory port           egress
+                     |                  |                   |
+                     v                  v                   v
+                 mesh SNP          AXI4 master       mesh RSP, DAT out
+
+   mesh RSP, DAT in --> mesh in --> trackers, BI entries, data buffer
+   APB --> registers
+
+The whole slice runs on one 533 MHz clock (1.876 ns) with one active-low
+asynchronous reset, ports included. Everything seen at the ports is in the
+Riverbank-HN slice interface. These notes cover how the units produce it.
+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Job
+   * - ingress
+     - Mesh REQ sink, request-credit accounting, partition caps, shared
+       grants, the line CAM over queued chain heads.
+   * - request buffer
+     - ``REQ_ENTRIES`` entries, free list, chains, per-line pending lists.
+   * - arbiter
+     - Replay queue first, then weighted round robin over the partition
+       arrival queues, one issue per cycle.
+   * - filter
+     - Banked filter RAM, SECDED, write queue, line CAM, victim choice and
+       the decision.
+   * - trackers
+     - ``TRACKERS`` entries, one state machine per transaction type, the
+       tracker pool and the owner view.
+   * - back-invalidation
+     - ``BI_ENTRIES`` victim owners with their reserved handover trackers.
+   * - snoop engine
+     - Expands target vectors into snoop flits and counts answers per HTID.
+   * - data buffer
+     - One line per HTID, byte-masked writes, byte-valid flags.
+   * - memory port
+     - AXI4 master, read IDs by HTID, write IDs by line, read-after-write
+       hold.
+   * - mesh in and egress
+     - Inbound RSP and DAT sinks, outbound SNP, RSP and DAT with link
+       credits.
+   * - I/O ports
+     - Four AXI4 slaves that split bursts into per-line internal requests.
+   * - atomics
+     - Operand slots and the ALU that works on a data-buffer line.
+   * - registers
+     - APB block, error log, maps, weights, caps and counters.
+
+
+Request path
+------------
+
+The ingress takes one request per cycle, from mesh REQ or from one of the
+four I/O ports in round robin. It checks the credit the request spends, its
+opcode and its slice, then writes the payload into a free request-buffer
+entry and charges the entry as reserved or shared. A request without a
+credit is dropped and logged. A misaddressed one takes no entry and is
+answered with an error Comp.
+
+The ingress also fixes line order. A CAM over the line addresses of queued
+chain heads (requests that have not yet committed at F5) finds an older
+queued request for the same line. The new entry is then chained behind that
+head's youngest follower rather than entering a partition queue. Otherwise
+it joins its partition's arrival queue as a new chain head. When a head
+commits, its chain becomes the front of the line's pending list, or the
+whole list of the tracker it starts, so a line's requests are served in
+arrival order whatever their partitions.
+
+Credits
+^^^^^^^
+
+Each agent has four reserved entries and the rest form the shared pool.
+Agents mark every request with the credit it spends and with a demand bit
+that says more requests are queued. The ingress grants at most one shared
+credit per cycle, round robin over every requester with demand, the I/O
+ports included, while the pool has room and the requester's partition is
+under its cap. Grants to one agent are coalesced into CreditGrant flits of
+up to 15. An agent whose queue empties returns its unused shared credits
+with a CreditReturn, which takes no entry, so credits are not stranded with
+an idle agent.
+
+An entry frees as soon as its request owns a tracker, so entries measure
+waiting requests only. A reserved entry then owes a credit to its agent and
+a shared one goes back to the pool.
+
+Partition caps count the shared entries in use and the unused shared credits
+held by the partition's members. We keep the unused count per agent and move
+it between partitions in the same cycle as an agent-map write, because
+otherwise credits granted under the old partition would be spent under the
+new one and never come back to the old one. An entry stays charged to the
+partition it was charged to.
+
+Request buffer
+^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Structure
+     - Contents
+   * - payload array
+     - 1R1W RAM of ``rb_req_t``, one per entry.
+   * - line flops
+     - The line address of every entry, for the ingress CAM.
+   * - next pointers
+     - One per entry, in flops. Chains and pending lists are singly linked.
+   * - chain tails
+     - One per chain head.
+   * - free list
+     - Entries not in use.
+
+An entry is in exactly one place at a time: the free list, a partition
+arrival queue as a chain head, a chain behind a queued head, the replay
+queue, a pending list, or in flight in the pipeline. The head and tail of a
+pending list are held by the tracker or back-invalidation entry that owns
+the line.
+
+Arbiter
+^^^^^^^
+
+The arbiter issues one request per cycle at A0. The replay queue always goes
+first. It holds entry ids (a pending-list head that takes over its owner)
+and HTIDs (a parked tracker to retry, which has no entry and replays from
+its own copy of the request). New traffic comes from the eight partition
+arrival queues by weighted round robin with the weights of the registers.
+Within a partition the queue is in arrival order, which is the limit case of
+aging.
+
+A new request issues only against a tracker reservation, so the pipeline
+never finds the trackers full. A request that ends up linking gives its
+reservation back at the decision. Two further rules keep parked trackers
+from taking the whole pool.
+
+* A0 may reserve a tracker only while more than ``HANDOVER_RESERVE`` (1)
+  free, unreserved trackers remain. That last tracker is kept for
+  back-invalidation handovers.
+* The arbiter issues no new request from a partition that has
+  ``PARK_LIMIT`` (4) or more parked trackers. Replays are never held, so
+  this cannot stop a parked tracker from being retried.
+
+
+Filter pipeline
+---------------
+
+The filter has ``FILTER_BANKS`` banks selected by the low bits of the set.
+A bank row is a set, ``FILTER_WAYS`` entries read and written whole, so no
+write mask is needed. An entry is tag, state, owner and sharer vector (66
+bits at the default build) plus 8 SECDED check bits, 74 bits in all, and a
+row is 1184 bits. At full size a bank is 256 rows on five 256 x 256
+single-port macros, 40 macros in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - A0
+     - Arbiter grant and tracker reservation.
+   * - A1
+     - Payload read from the request buffer, or from the tracker table for a
+       retry. Bank address sent to the macro.
+   * - F1
+     - RAM read and bank select, overlay of a queued write for the same set,
+       raw row registered. Line CAM compare starts.
+   * - F2
+     - SECDED correction and detection on every way. Line CAM (144 entries)
+       resolved.
+   * - F3
+     - Tag compare, busy-way mask, victim choice, forwarding from older
+       requests still in flight.
+   * - F4
+     - Decision: action, new row (unencoded), snoop plan, grant state,
+       tracker pool takes.
+   * - F5
+     - ECC encode and commit: write queue, tracker or BI start or link,
+       request-buffer update.
+
+The ``hold`` output of the filter, driven from a flop, stops the arbiter and
+freezes A1 and F1 for a cycle.
+
+Write queue and same-set hazards
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Every decision rewrites its row. Decisions leave F5 at up to one per cycle
+into a shared write queue of ``WQ_ROWS`` (8) rows. A new row for a set that
+is already queued replaces it, so a set has at most one queued row. The
+queue drains out of order, one row into every bank that F1 is not reading in
+that cycle. When the queue is full its oldest row takes its bank, and F1 and
+the stages before it hold for one cycle. That is the only stall.
+
+A request decides on the newest row. That is the RAM data, overridden by the
+write queue as of the read cycle and then by any older request that
+committed after the read, forwarded unencoded. Line hazards are handled the
+same way against the committed owner tables. The CAM result is corrected at
+F3 and F4 against the older requests still in flight, including the victim
+line of an older decision, which must be seen as owned by its new BI entry.
+
+ECC and the sweep
+^^^^^^^^^^^^^^^^^
+
+A single-bit error is corrected for the decision, and the corrected row is
+always written back, even when the decision changes nothing. A double-bit
+error logs set and way, raises the interrupt, and the way is treated as
+invalid and rewritten. Coherence of that line is lost.
+
+Reset clears flops only. After reset the filter sweeps every row to invalid
+with good check bits, all banks in parallel, which takes
+``FILTER_SETS`` / ``FILTER_BANKS`` cycles (256 at full size). Its
+``sweep_done`` flop gates every visible start: no request or link credits
+and no I/O READY until it is set.
+
+
+Victims, parking and back-invalidation
+--------------------------------------
+
+Victim choice considers only ways with no live tracker pinned to them: an
+invalid way first, then a rotating pick. A tracker pins the way its line hit
+or was given. The victim's tag and sharers move into a free BI entry in the
+same commit that gives the way to the new line, and that commit also
+reserves a tracker for the BI entry's later handover. If every way is
+pinned, or no BI entry or handover tracker is free, the request still takes
+its tracker, which parks as way-wait or BI-wait. The parked tracker owns the
+line, so later requests link behind it, and it is replayed by HTID.
+
+Parked trackers are served oldest first and cannot be overtaken. A freed BI
+entry goes to the oldest BI-wait tracker, which wakes once a BI entry and a
+handover tracker are both available.
+
+A set full of hot lines would otherwise never free a way, because each
+finishing tracker hands its line to the next request in its list. So while
+a set has a parked tracker, the next tracker of that set to finish keeps its
+way pinned and hands it to the oldest parked tracker of the set, even with a
+non-empty pending list. The parked tracker's retry takes that way as its
+victim. The finished line's record and pending list move into a BI entry in
+the same commit, and the finished tracker becomes that entry's reserved
+handover tracker.
+
+A BI entry invalidates every holder with SnpUnique, writes dirty data to
+memory, and then hands its pending list over. The head replays, takes the
+reserved tracker and inherits the rest of the list. A replay that needs a
+new tracker reserves it before it enters the replay queue, so it never
+blocks the takeover replays behind it.
+
+
+Trackers, pending lists and handoff
+-----------------------------------
+
+A tracker holds its line, its pinned way, a copy of the request, the
+transaction type and a state machine per type (read, read-unique and
+upgrade, copy-back and evict, atomic, I/O read, I/O write). Its HTID indexes
+its data-buffer line, its snoop counter and its memory read ID. BI entries
+take the HTIDs above the trackers. Trackers ask for shared resources (snoop
+issue, memory read, memory write, RSP out, DAT out, I/O data) through
+round-robin schedulers, one grant per resource per cycle.
+
+A tracker finishes on CompAck (or the CopyBack), on its last snoop answer
+where it snooped, and only once the memory port has taken every write it
+owes. Taken means the address is queued at the port and the data has been
+read out of the data buffer. The port's same-line read check therefore sees
+the write, and the buffer line can be reused.
+
+* With an empty pending list the tracker lingers for ``LINGER_CYCLES`` (6),
+  the depth from CAM compare to commit plus one, and then frees. A request
+  that matched it in the CAM can still link, and a link to a lingering
+  tracker sends it to handoff.
+* With a waiting list it moves to handoff. The head is pushed on the replay
+  queue, and when that request reaches F4 it takes over the same tracker and
+  pops itself from the list. New requests keep linking at the tail.
+
+A BI entry whose list is empty also stays matchable for the pipeline depth
+before it frees, for the same reason.
+
+
+Snoop engine
+------------
+
+The snoop engine takes one job per cycle from trackers and BI entries,
+expands the target vector into unicast snoop flits (one per cycle, lowest
+agent first from a rotating start), and counts the expected answers per
+HTID. When a count reaches zero it tells the owner whether dirty data
+arrived and whether a forward failed. Snoop data always lands in the owner's
+data-buffer line.
+
+A forward that succeeds sends nothing to the home. The requester's CompAck
+retires the forward's count, which keeps inbound RSP to at most one flit per
+transaction. Forwards go to a single target only. With several holders the
+tracker invalidates them all and sends CompData itself.
+
+
+Data, memory, I/O, atomics and registers
+----------------------------------------
+
+* Data buffer. One line per HTID in a 1R1W RAM with a byte write mask, plus
+  byte-valid flags in flops. One line is written and one read per cycle.
+  Writers are mesh DAT in (first, with a small skid), memory R (by RREADY
+  backpressure), I/O write data and the atomic result. Readers are mesh DAT
+  out, memory W, I/O read data and the atomic operand read.
+* Memory port. ARID is the HTID, so reads return in any order. AWID is the
+  line address XOR-folded to the ID width, so writes to one line stay in
+  order. A read waits while an
+  older write to the same line is queued or outstanding. A write never meets
+  an older read of its line, and an assertion checks that. At most
+  ``MEM_READS`` reads are outstanding.
+* I/O ports. INCR and WRAP bursts split into one internal request per line,
+  and beats within one line merge into one partial write. Each port stages
+  write and read data in its own line buffers, so trackers finish without
+  waiting for the AXI master, and R and B return in order per ID.
+* Atomics. ``ATOMIC_SLOTS`` (8) operand slots and a three-stage ALU on the
+  data-buffer line. The result is written back into the line, which then
+  goes to memory.
+* Registers. APB, 32-bit. A register change applies to the next decision or
+  grant. Error reports from every unit (``err_valid_o``, ``err_o``) are
+  merged into one log.
+
+
+Unit interfaces
+---------------
+
+The package ``rb_pkg`` holds every type named here. Handshakes are
+valid/ready unless the table says otherwise.
+
+.. list-table:: Request side and filter
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Signal
+     - Meaning
+   * - ``reserve``, ``can_reserve``
+     - A0 reserves a tracker for a new request, allowed while
+       ``can_reserve`` is 1.
+   * - ``a1_valid``, ``a1_tag``
+     - Request at A1 (``rb_pipe_tag_t``, with the line from the request
+       buffer's flops). The filter addresses its bank from it.
+   * - ``f1_req``
+     - Payload (``rb_req_t``) of the request that was at A1 a cycle earlier,
+       from the payload RAM or, for a retry, from the tracker table read
+       port (``retry_rd_htid``, ``retry_rd_req``).
+   * - ``hold``
+     - From a flop. The arbiter grants nothing and A1 and F1 keep their
+       contents.
+   * - ``commit_valid``, ``commit``
+     - The F5 commit (``rb_commit_t``), at most one per cycle, from a
+       register.
+
+.. list-table:: Commit kinds
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Kind and action
+     - Effect
+   * - new, START or PARK
+     - Tracker ``htid`` takes the line. The entry frees and its chain
+       becomes the tracker's pending list.
+   * - new, LINK
+     - The entry and its chain append to owner ``htid``'s list. The
+       reservation goes back to the pool.
+   * - replay, START or PARK
+     - The entry was the head of ``htid``'s list. It is popped and freed,
+       and it takes over ``htid``.
+   * - retry, START or PARK
+     - A parked tracker tries again. No entry is involved.
+   * - ``victim_valid``
+     - BI entry ``victim_bi`` takes ``victim_line`` and ``victim_entry``
+       with ``handover_htid`` reserved. With ``victim_from_valid``, the list
+       of ``victim_from_htid`` moves to the BI entry.
+
+Owners become visible in the owner view one cycle after their commit, and
+the filter corrects its CAM result for every older request between its CAM
+compare and its own F4.
+
+.. list-table:: Tracker pool, owner view and handoff
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Signal
+     - Meaning
+   * - ``alloc_htid``, ``handover_htid``, ``handover_ok``
+     - Lowest and highest free tracker, registered each cycle, and whether
+       a handover tracker is available.
+   * - ``take_alloc``, ``take_handover``, ``drop_reservation``
+     - F4 takes, in the cycle of its decision. Ids taken leave the free
+       bitmap in the next cycle.
+   * - ``free_valid``, ``free_htid``
+     - A tracker frees, or a BI entry with an empty list frees its handover
+       tracker.
+   * - ``owner_valid``, ``owner_line``
+     - Per HTID, registered. Live, parked, in handoff or lingering.
+   * - ``pin_valid``, ``pin_way``
+     - Per tracker, the way its line holds. Way-wait trackers pin nothing.
+   * - ``list_nonempty``
+     - Per HTID, from the request side.
+   * - ``handoff_valid``, ``handoff_htid``
+     - Push the head of ``htid``'s list onto the replay queue.
+   * - ``retry_valid``, ``retry_htid``
+     - Push a retry of a parked tracker onto the replay queue.
+   * - ``list_move_valid``, ``list_move_from``, ``list_move_to``
+     - A BI handover moves the list anchors.
+   * - ``park_full``
+     - Per partition, ``PARK_LIMIT`` or more parked trackers.
+
+The replay queue is ``HTIDS`` deep, and each owner has at most one replay or
+retry queued, so it cannot overflow.
+
+.. list-table:: Trackers and the data and memory side
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Signal
+     - Meaning
+   * - ``mrd``, ``mrd_done_valid``, ``mrd_done_htid``, ``mrd_done_err``
+     - Memory read request (``rb_mem_rd_t``) and its completion once the
+       line is in the data buffer at the HTID's line.
+   * - ``mwr``, ``mwr_taken_valid``, ``mwr_taken_htid``
+     - Memory write request (``rb_mem_wr_t``), ready when the port accepts
+       the address. Taken once the W data has been read out of the buffer.
+   * - ``trk_rsp``, ``ing_rsp``
+     - RSP out from trackers and from the ingress (grants, error Comps).
+   * - ``trk_dat``, ``dat_sent_valid``, ``dat_sent_htid``
+     - DAT out header (``rb_dat_hdr_t``). The egress reads the line of
+       ``htid`` and reports when it has been read.
+   * - ``snp_req``
+     - Snoop job to the snoop engine.
+   * - ``rsp_ev``, ``dat_ev``
+     - Inbound CompAck, SnpResp and data events. ``dat_ev`` comes one cycle
+       after the line is written into the data buffer. Trackers always sink
+       both.
+   * - ``sweep_done``
+     - From the filter, registered. Gates every credit and READY.
+
+
+RAMs and macros
+---------------
+
+Arrays above 4,096 bits go through the RAM wrappers onto ASAP7 macros.
+Smaller arrays are flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 20 20 20
+
+   * - Array
+     - Type
+     - Full size
+     - Macro
+     - Count
+   * - filter bank
+     - single port
+     - 256 x 1184
+     - 256 x 256
+     - 5 per bank, 40
+   * - request payload
+     - 1R1W
+     - 256 x 67
+     - 128 x 64 register file
+     - 4
+   * - data buffer
+     - 1R1W, byte mask
+     - 144 x 512
+     - 128 x 64 register file
+     - 16
+
+The filter macros carry no write mask, which suits whole-row writes. The
+data buffer needs its mask for partial merges and snoop data.
+
+
+Budgets
+-------
+
+L is the one-way mesh latency and t the agent turnaround, 4 and 1 cycles in
+the target tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Item
+     - Budget
+     - Reason
+   * - filter-hit reads
+     - one lookup per cycle, at least 0.9 accepted per cycle
+     - One pipeline pass per request. A tracker lives about 3L + 15 cycles,
+       so 0.9 per cycle needs about 25 trackers of 128.
+   * - write queue
+     - 8 rows
+     - Four rows held for the writes in flight from A0 to F5 allowed 4 writes
+       per 7 cycles (0.57 per cycle). Merging and out-of-order drain remove
+       that limit.
+   * - inbound RSP
+     - at most 1 flit per transaction
+     - A successful forward sends no response to the home.
+   * - miss stream
+     - at least 0.8 lines per cycle
+     - 96 reads over a 120-cycle memory give 96 / 121 = 0.79 at best, since
+       AXI has no combinational path from R to AR and a slot is reused a
+       cycle later. ``MEM_READS`` is therefore 112.
+   * - trackers on misses
+     - 128 / (136 + 2L + t)
+     - 0.88 lines per cycle. A tracker's life counts the pipeline, memory,
+       DAT out, CompAck and the linger.
+   * - data buffer
+     - 1 line in and 1 line out per cycle
+     - 34 GB/s each way at 533 MHz.
+   * - hot line
+     - 640 completions in 20,000 cycles
+     - FIFO service keeps agents' counts within one, so 5% needs a mean of
+       20 per agent, or 31 cycles per handoff. A handoff costs H + 3L + 2t,
+       and with the home's share H at most 11 that is about 25 cycles. If the
+       test misses, the head is replayed while its tracker waits only for
+       CompAck, and its snoop is held until the CompAck.
+   * - sustained miss and evict
+     - 0.5 lines per cycle
+     - Each line costs two requests through a one-request-per-cycle pipeline
+       and REQ channel.
+   * - per-stage logic
+     - about one 32-bit add
+     - 1.1 ns per 32-bit add at the slow corner. SECDED encode sits in F5 and
+       decode alone in F2. The 144-entry CAM spans F1 and F2.

@@ -1,0 +1,2029 @@
+Riverbank-HN slice interface
+============================
+
+A Riverbank-HN slice is the home node for one sixteenth of physical memory
+on a mesh of caching agents (clusters). It keeps an inclusive snoop filter
+with a full sharer vector per line, answers every request it has credited
+without a retry, and serves the requests for one line in the order they
+arrived. Agents hold lines in MOESI states. Four credit-based mesh channels
+connect the slice to the agents (REQ, SNP, RSP and DAT), a 512-bit AXI4
+master connects it to memory, four 512-bit AXI4 slaves bring I/O-coherent
+traffic in, and an APB slave holds the registers. Everything below is what
+can be seen at those ports. The unit structure behind them is described in
+the Riverbank-HN microarchitecture notes.
+
+The slice has one clock and one active-low asynchronous reset for all of its
+logic and every port. The target clock is 533 MHz.
+
+
+Parameters and builds
+---------------------
+
+Build parameters are set by preprocessor defines (``RB_AGENTS`` and so on)
+read by the package. The others are fixed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``AGENTS``
+     - 32
+     - Caching agents, and the width of a sharer vector. ``AGENT_W`` is
+       log2(``AGENTS``).
+   * - ``TRACKERS``
+     - 128
+     - Transaction trackers.
+   * - ``REQ_ENTRIES``
+     - 256
+     - Request-buffer entries, each backed by one request credit.
+   * - ``FILTER_SETS``
+     - 2048
+     - Snoop-filter sets. ``SET_W`` is log2(``FILTER_SETS``).
+   * - ``FILTER_WAYS``
+     - 16
+     - Snoop-filter ways.
+   * - ``FILTER_BANKS``
+     - 8
+     - Filter RAM banks. ``BANK_W`` is log2(``FILTER_BANKS``).
+   * - ``BI_ENTRIES``
+     - 16
+     - Back-invalidation entries.
+   * - ``PARTITIONS``
+     - 8
+     - Partitions for credit caps, arbitration weights and counters.
+   * - ``IO_PORTS``
+     - 4
+     - AXI4 I/O slave ports.
+   * - ``RESERVED_CREDITS``
+     - 4
+     - Reserved request credits per agent.
+   * - ``SHARED_POOL``
+     - 128
+     - ``REQ_ENTRIES`` - 4 x ``AGENTS``, the shared credits.
+   * - ``LINK_CREDITS``
+     - 16
+     - Receive buffer, in flits, of every mesh channel.
+   * - ``MEM_READS``
+     - 112
+     - Memory reads outstanding at most, min(112, ``TRACKERS``).
+   * - ``HTID_W``
+     - 8
+     - Width of a home transaction id (HTID), log2(``TRACKERS`` +
+       ``BI_ENTRIES``) rounded up. 6 at trackers32 and 7 at trackers64.
+   * - ``TXN_W``
+     - 8
+     - Width of an agent transaction id.
+
+We ship the default build and run the others in CI. Each has a file list in
+``rtl/builds``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 10 14 10 10 20
+
+   * - Build
+     - Agents
+     - Trackers
+     - Entries
+     - Filter
+     - Banks
+     - BI entries
+     - Shared pool
+   * - default
+     - 32
+     - 128
+     - 256
+     - 2048 x 16
+     - 8
+     - 16
+     - 128
+   * - agents8
+     - 8
+     - 128
+     - 256
+     - 2048 x 16
+     - 8
+     - 16
+     - 224
+   * - agents16
+     - 16
+     - 128
+     - 256
+     - 2048 x 16
+     - 8
+     - 16
+     - 192
+   * - agents64
+     - 64
+     - 128
+     - 384
+     - 2048 x 16
+     - 8
+     - 16
+     - 128
+   * - trackers32
+     - 32
+     - 32
+     - 256
+     - 2048 x 16
+     - 8
+     - 4
+     - 128
+   * - trackers64
+     - 32
+     - 64
+     - 256
+     - 2048 x 16
+     - 8
+     - 16
+     - 128
+   * - ways8
+     - 32
+     - 128
+     - 256
+     - 256 x 8
+     - 4
+     - 16
+     - 128
+   * - ways16
+     - 32
+     - 128
+     - 256
+     - 64 x 16
+     - 2
+     - 16
+     - 128
+
+The layout build is a reduced one from the same configuration, and the
+README names it.
+
+
+Address map
+-----------
+
+Physical addresses are 48 bits and lines are 64 bytes. Slices interleave on
+4 KiB granules, so a legal AXI burst, which never crosses 4 KiB, stays in
+one slice.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Field
+     - Bits
+     - Use
+   * - Offset
+     - PA[5:0]
+     - Byte in the line. Used only by atomics.
+   * - Slice
+     - PA[15:12]
+     - Must equal ``slice_id_i``, otherwise the request is misaddressed.
+   * - Line (``LINE``)
+     - {PA[47:16], PA[11:6]}
+     - Slice-local line address, 38 bits.
+   * - Set
+     - ``LINE[SET_W-1:0]``
+     - LINE[10:0] at the default build.
+   * - Bank
+     - set[``BANK_W``-1:0]
+     - set[2:0], which is PA[8:6], at the default build.
+   * - Row
+     - set[``SET_W``-1:``BANK_W``]
+     - Row within the bank, set[10:3] at the default build.
+   * - Tag
+     - ``LINE[37:SET_W]``
+     - 27 bits at the default build (PA[47:21]).
+
+Only the line address matters to coherence. Two requests are to the same
+line when their PA[47:6] are equal.
+
+
+Ports
+-----
+
+Outputs end in ``_o`` and inputs in ``_i``. The I/O ports are packed arrays
+``[IO_PORTS-1:0]`` of each field, so port *p* uses element *p*.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 22 40
+
+   * - Port
+     - Dir
+     - Width or type
+     - Use
+   * - ``clk_i``
+     - in
+     - 1
+     - Slice clock.
+   * - ``rst_ni``
+     - in
+     - 1
+     - Asynchronous reset, active low.
+   * - ``slice_id_i``
+     - in
+     - 4
+     - Strap, compared with PA[15:12]. Must be stable out of reset.
+   * - ``req_valid_i``
+     - in
+     - 1
+     - REQ flit present this cycle.
+   * - ``req_flit_i``
+     - in
+     - ``rb_req_flit_t``
+     - REQ flit.
+   * - ``req_lcrd_o``
+     - out
+     - 1
+     - One REQ link credit returned.
+   * - ``rsp_in_valid_i``
+     - in
+     - 1
+     - Inbound RSP flit present.
+   * - ``rsp_in_flit_i``
+     - in
+     - ``rb_rsp_flit_t``
+     - Inbound RSP flit.
+   * - ``rsp_in_lcrd_o``
+     - out
+     - 1
+     - One inbound RSP link credit returned.
+   * - ``dat_in_valid_i``
+     - in
+     - 1
+     - Inbound DAT flit present.
+   * - ``dat_in_flit_i``
+     - in
+     - ``rb_dat_flit_t``
+     - Inbound DAT flit.
+   * - ``dat_in_lcrd_o``
+     - out
+     - 1
+     - One inbound DAT link credit returned.
+   * - ``snp_valid_o``
+     - out
+     - 1
+     - SNP flit present.
+   * - ``snp_flit_o``
+     - out
+     - ``rb_snp_flit_t``
+     - SNP flit.
+   * - ``snp_lcrd_i``
+     - in
+     - 1
+     - One SNP link credit returned to the slice.
+   * - ``rsp_out_valid_o``
+     - out
+     - 1
+     - Outbound RSP flit present.
+   * - ``rsp_out_flit_o``
+     - out
+     - ``rb_rsp_flit_t``
+     - Outbound RSP flit.
+   * - ``rsp_out_lcrd_i``
+     - in
+     - 1
+     - One outbound RSP link credit returned.
+   * - ``dat_out_valid_o``
+     - out
+     - 1
+     - Outbound DAT flit present.
+   * - ``dat_out_flit_o``
+     - out
+     - ``rb_dat_flit_t``
+     - Outbound DAT flit.
+   * - ``dat_out_lcrd_i``
+     - in
+     - 1
+     - One outbound DAT link credit returned.
+   * - ``mem_awvalid_o``, ``mem_awready_i``
+     - out, in
+     - 1, 1
+     - Memory write address handshake.
+   * - ``mem_awid_o``
+     - out
+     - ``MEM_ID_W`` = ``HTID_W``
+     - Write ID, folded from the line address (see Memory port).
+   * - ``mem_awaddr_o``
+     - out
+     - 48
+     - Line address, PA[5:0] zero.
+   * - ``mem_awlen_o``, ``mem_awsize_o``, ``mem_awburst_o``
+     - out
+     - 8, 3, 2
+     - Always 0, 6 and INCR (2'b01).
+   * - ``mem_wvalid_o``, ``mem_wready_i``
+     - out, in
+     - 1, 1
+     - Write data handshake.
+   * - ``mem_wdata_o``
+     - out
+     - 512
+     - Line data, byte *k* in bits [8k+7:8k].
+   * - ``mem_wstrb_o``
+     - out
+     - 64
+     - Byte strobes.
+   * - ``mem_wlast_o``
+     - out
+     - 1
+     - Always 1.
+   * - ``mem_bvalid_i``, ``mem_bready_o``
+     - in, out
+     - 1, 1
+     - Write response handshake.
+   * - ``mem_bid_i``, ``mem_bresp_i``
+     - in
+     - ``MEM_ID_W``, 2
+     - Write response ID and status.
+   * - ``mem_arvalid_o``, ``mem_arready_i``
+     - out, in
+     - 1, 1
+     - Memory read address handshake.
+   * - ``mem_arid_o``
+     - out
+     - ``MEM_ID_W``
+     - Read ID, the HTID of the reader.
+   * - ``mem_araddr_o``
+     - out
+     - 48
+     - Line address, PA[5:0] zero.
+   * - ``mem_arlen_o``, ``mem_arsize_o``, ``mem_arburst_o``
+     - out
+     - 8, 3, 2
+     - Always 0, 6 and INCR.
+   * - ``mem_rvalid_i``, ``mem_rready_o``
+     - in, out
+     - 1, 1
+     - Read data handshake.
+   * - ``mem_rid_i``, ``mem_rdata_i``, ``mem_rresp_i``, ``mem_rlast_i``
+     - in
+     - ``MEM_ID_W``, 512, 2, 1
+     - Read data. RLAST must be 1.
+   * - ``io_awvalid_i``, ``io_awready_o``
+     - in, out
+     - [4] x 1
+     - I/O write address handshake.
+   * - ``io_awid_i``, ``io_awaddr_i``, ``io_awlen_i``, ``io_awsize_i``, ``io_awburst_i``, ``io_awlock_i``
+     - in
+     - [4] x 8, 48, 8, 3, 2, 1
+     - I/O write address (``IO_ID_W`` = 8).
+   * - ``io_wvalid_i``, ``io_wready_o``
+     - in, out
+     - [4] x 1
+     - I/O write data handshake.
+   * - ``io_wdata_i``, ``io_wstrb_i``, ``io_wlast_i``
+     - in
+     - [4] x 512, 64, 1
+     - I/O write data.
+   * - ``io_bvalid_o``, ``io_bready_i``
+     - out, in
+     - [4] x 1
+     - I/O write response handshake.
+   * - ``io_bid_o``, ``io_bresp_o``
+     - out
+     - [4] x 8, 2
+     - I/O write response.
+   * - ``io_arvalid_i``, ``io_arready_o``
+     - in, out
+     - [4] x 1
+     - I/O read address handshake.
+   * - ``io_arid_i``, ``io_araddr_i``, ``io_arlen_i``, ``io_arsize_i``, ``io_arburst_i``, ``io_arlock_i``
+     - in
+     - [4] x 8, 48, 8, 3, 2, 1
+     - I/O read address.
+   * - ``io_rvalid_o``, ``io_rready_i``
+     - out, in
+     - [4] x 1
+     - I/O read data handshake.
+   * - ``io_rid_o``, ``io_rdata_o``, ``io_rresp_o``, ``io_rlast_o``
+     - out
+     - [4] x 8, 512, 2, 1
+     - I/O read data.
+   * - ``apb_psel_i``, ``apb_penable_i``, ``apb_pwrite_i``
+     - in
+     - 1 each
+     - APB control.
+   * - ``apb_paddr_i``
+     - in
+     - 12
+     - Byte address.
+   * - ``apb_pwdata_i``, ``apb_prdata_o``
+     - in, out
+     - 32, 32
+     - APB data.
+   * - ``apb_pready_o``, ``apb_pslverr_o``
+     - out
+     - 1, 1
+     - APB completion and error.
+   * - ``irq_o``
+     - out
+     - 1
+     - Error interrupt, level, active high.
+
+The AXI ports carry no cache, protection, QoS or region signals. Memory
+attributes are the system's concern.
+
+
+Mesh channels and link credits
+------------------------------
+
+A mesh channel port moves at most one flit per cycle. A flit is transferred
+in every cycle its ``valid`` is 1. There is no ready signal. Flow control is
+by link credits, counted per channel and per direction.
+
+* The receiver has a buffer of ``LINK_CREDITS`` (16) flits and returns one
+  credit, as a one-cycle pulse on ``lcrd``, for every flit that leaves that
+  buffer. It returns at most one credit per cycle.
+* The sender starts with no credits, adds one per ``lcrd`` pulse, takes one
+  per flit sent, and sends only while its count is above zero.
+* After reset the receiver returns all 16 credits, one per cycle. The slice
+  does so on REQ, RSP in and DAT in only after the filter sweep has ended
+  (see Reset).
+* The slice counts credit pulses on SNP, RSP out and DAT out from the first
+  cycle after reset. Its counters saturate at 16. A pulse that would take a
+  counter above 16 is a link-credit error, which is logged and ignored.
+* A flit that reaches a slice input whose buffer is full (the sender had no
+  credit) is dropped and logged as a link-credit error.
+
+Inbound RSP and DAT are always sunk, because a tracker reserves the buffer
+space for every response and data flit it can receive before it asks for
+them. Inbound REQ is sunk because a request needs a request credit. The slice
+therefore keeps returning link credits on its inputs whatever its outputs
+are doing, and the mesh must do the same for SNP, RSP and DAT into the
+agents.
+
+The slice makes no assumption about order between channels. A forwarded
+CompData can reach the requester before or after any home message.
+
+
+Flit formats
+------------
+
+Flits are packed structs from the package ``rb_pkg``. A packed struct puts
+its first field at the most significant end. The tables give each field's
+bits at the default build (``AGENT_W`` = 5, ``HTID_W`` = 8) and, in the last
+column, as a function of A = ``AGENT_W`` and H = ``HTID_W``. Only the agent
+and HTID fields change width between builds, so the widths are 71 + A for
+REQ, 53 + 2A + H for SNP, 21 + A + H for RSP, and 527 + A + H for DAT (76,
+71, 34 and 540 bits at the default build).
+
+Every flit the slice sends carries zero in the fields its message does not
+use. The slice ignores the unused fields of a flit it receives, and agents
+should send them as zero.
+
+REQ flit (``rb_req_flit_t``, agent to home)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 16 18 36
+
+   * - Field
+     - Width
+     - Default bits
+     - Bits
+     - Meaning
+   * - ``opcode``
+     - 4
+     - [75:72]
+     - [A+70:A+67]
+     - Request opcode.
+   * - ``src``
+     - A
+     - [71:67]
+     - [A+66:67]
+     - Sending agent.
+   * - ``txn_id``
+     - 8
+     - [66:59]
+     - [66:59]
+     - Agent transaction id, echoed in every answer.
+   * - ``addr``
+     - 48
+     - [58:11]
+     - [58:11]
+     - Physical address. Bits [5:0] matter only for an Atomic.
+   * - ``shared_credit``
+     - 1
+     - [10]
+     - [10]
+     - 1 spends a shared credit, 0 a reserved one.
+   * - ``demand``
+     - 1
+     - [9]
+     - [9]
+     - 1 while the agent has further requests queued.
+   * - ``atomic_op``
+     - 3
+     - [8:6]
+     - [8:6]
+     - Atomic operation.
+   * - ``atomic_size``
+     - 2
+     - [5:4]
+     - [5:4]
+     - Atomic size, log2 of bytes.
+   * - ``count``
+     - 4
+     - [3:0]
+     - [3:0]
+     - Credits returned by a CreditReturn.
+
+SNP flit (``rb_snp_flit_t``, home to agent)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 16 18 36
+
+   * - Field
+     - Width
+     - Default bits
+     - Bits
+     - Meaning
+   * - ``opcode``
+     - 3
+     - [70:68]
+     - [2A+H+52:2A+H+50]
+     - Snoop opcode.
+   * - ``tgt``
+     - A
+     - [67:63]
+     - [2A+H+49:A+H+50]
+     - Snooped agent.
+   * - ``htid``
+     - H
+     - [62:55]
+     - [A+H+49:A+50]
+     - HTID to answer to.
+   * - ``addr``
+     - 42
+     - [54:13]
+     - [A+49:A+8]
+     - PA[47:6] of the line.
+   * - ``fwd_agent``
+     - A
+     - [12:8]
+     - [A+7:8]
+     - Requester that a forward serves.
+   * - ``fwd_txn_id``
+     - 8
+     - [7:0]
+     - [7:0]
+     - Requester's ``txn_id`` for the forwarded CompData.
+
+RSP flit (``rb_rsp_flit_t``, both directions)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 16 18 36
+
+   * - Field
+     - Width
+     - Default bits
+     - Bits
+     - Meaning
+   * - ``opcode``
+     - 3
+     - [33:31]
+     - [A+H+20:A+H+18]
+     - Response opcode.
+   * - ``agent``
+     - A
+     - [30:26]
+     - [A+H+17:H+18]
+     - Sender on the way in, target on the way out.
+   * - ``htid``
+     - H
+     - [25:18]
+     - [H+17:18]
+     - Home transaction id.
+   * - ``txn_id``
+     - 8
+     - [17:10]
+     - [17:10]
+     - Agent transaction id.
+   * - ``state``
+     - 3
+     - [9:7]
+     - [9:7]
+     - Granted state on Comp, holder's final state on SnpResp.
+   * - ``fwd_failed``
+     - 1
+     - [6]
+     - [6]
+     - SnpResp to a forward that the holder could not serve.
+   * - ``err``
+     - 1
+     - [5]
+     - [5]
+     - Error completion.
+   * - ``shared_credit``
+     - 1
+     - [4]
+     - [4]
+     - Credit type of a CreditGrant, 1 for shared.
+   * - ``count``
+     - 4
+     - [3:0]
+     - [3:0]
+     - Credits granted, 1 to 15.
+
+DAT flit (``rb_dat_flit_t``, both directions)
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The DAT flit is the header ``rb_dat_hdr_t`` (15 + A + H bits, 28 at the
+default build)
+above 512 bits of line data. Byte *k* of the line sits in ``data[8k+7:8k]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 16 18 36
+
+   * - Field
+     - Width
+     - Default bits
+     - Bits
+     - Meaning
+   * - ``hdr.opcode``
+     - 2
+     - [539:538]
+     - [A+H+526:A+H+525]
+     - Data opcode.
+   * - ``hdr.agent``
+     - A
+     - [537:533]
+     - [A+H+524:H+525]
+     - Sender into the home, target otherwise.
+   * - ``hdr.htid``
+     - H
+     - [532:525]
+     - [H+524:525]
+     - Home transaction id.
+   * - ``hdr.txn_id``
+     - 8
+     - [524:517]
+     - [524:517]
+     - Agent transaction id.
+   * - ``hdr.state``
+     - 3
+     - [516:514]
+     - [516:514]
+     - Granted state on CompData, holder's state otherwise.
+   * - ``hdr.dirty``
+     - 1
+     - [513]
+     - [513]
+     - Data differs from memory.
+   * - ``hdr.poison``
+     - 1
+     - [512]
+     - [512]
+     - A memory read error lies behind this data.
+   * - ``data``
+     - 512
+     - [511:0]
+     - [511:0]
+     - Line data.
+
+Encodings
+^^^^^^^^^
+
+.. list-table:: REQ opcodes (``rb_req_op_e``)
+   :header-rows: 1
+   :widths: 12 32 56
+
+   * - Code
+     - Name
+     - Use
+   * - 0
+     - ``REQ_READ_SHARED``
+     - ReadShared, read for a shared copy.
+   * - 1
+     - ``REQ_READ_UNIQUE``
+     - ReadUnique, read for a unique copy.
+   * - 2
+     - ``REQ_CLEAN_UNIQUE``
+     - CleanUnique, upgrade of a held copy without data.
+   * - 3
+     - ``REQ_WRITE_BACK``
+     - WriteBack of an M, O or E line.
+   * - 4
+     - ``REQ_EVICT``
+     - Evict, optional notice of a dropped clean line.
+   * - 5
+     - ``REQ_ATOMIC``
+     - Far atomic.
+   * - 6
+     - ``REQ_CREDIT_RETURN``
+     - CreditReturn of unused shared credits. Takes no entry.
+   * - 8
+     - ``REQ_READ_ONCE``
+     - I/O read, internal only.
+   * - 9
+     - ``REQ_WRITE_UNIQUE_FULL``
+     - I/O full-line write, internal only.
+   * - 10
+     - ``REQ_WRITE_UNIQUE_PTL``
+     - I/O partial write with a byte mask, internal only.
+
+Codes 7 and 11 to 15, and the internal codes 8 to 10, are not valid on the
+mesh.
+
+.. list-table:: SNP opcodes (``rb_snp_op_e``)
+   :header-rows: 1
+   :widths: 12 32 56
+
+   * - Code
+     - Name
+     - Use
+   * - 1
+     - ``SNP_SHARED_FWD``
+     - Forward a shared copy to ``fwd_agent``, keep a copy.
+   * - 2
+     - ``SNP_UNIQUE_FWD``
+     - Forward a unique copy to ``fwd_agent``, invalidate.
+   * - 3
+     - ``SNP_ONCE``
+     - Send the data to the home, keep the state.
+   * - 4
+     - ``SNP_UNIQUE``
+     - Invalidate, dirty data to the home.
+   * - 5
+     - ``SNP_UNIQUE_DATA``
+     - Invalidate, data to the home even if clean.
+
+Code 0 (``SNP_NONE``) is never sent.
+
+.. list-table:: RSP opcodes (``rb_rsp_op_e``)
+   :header-rows: 1
+   :widths: 12 32 20 36
+
+   * - Code
+     - Name
+     - Direction
+     - Use
+   * - 0
+     - ``RSP_COMP_ACK``
+     - agent to home
+     - CompAck, closes a transaction.
+   * - 1
+     - ``RSP_SNP_RESP``
+     - agent to home
+     - SnpResp, snoop answer without data.
+   * - 2
+     - ``RSP_COMP``
+     - home to agent
+     - Comp, completion without data.
+   * - 3
+     - ``RSP_DATA_PULL``
+     - home to agent
+     - DataPull, asks for copy-back data or an atomic operand.
+   * - 4
+     - ``RSP_CREDIT_GRANT``
+     - home to agent
+     - CreditGrant of request credits.
+
+.. list-table:: DAT opcodes (``rb_dat_op_e``)
+   :header-rows: 1
+   :widths: 12 32 20 36
+
+   * - Code
+     - Name
+     - Direction
+     - Use
+   * - 0
+     - ``DAT_COMP_DATA``
+     - home or holder to requester
+     - CompData, the line for a read.
+   * - 1
+     - ``DAT_COPY_BACK``
+     - agent to home
+     - CopyBack, pulled WriteBack data. Closes the transaction.
+   * - 2
+     - ``DAT_SNP_RESP_DATA``
+     - agent to home
+     - SnpRespData, snoop answer with data.
+   * - 3
+     - ``DAT_ATOMIC_DATA``
+     - agent to home
+     - AtomicData, pulled atomic operand.
+
+.. list-table:: MOESI states (``rb_moesi_e``)
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Code
+     - State
+     - Meaning at the agent
+   * - 0
+     - ``ST_I``
+     - Invalid.
+   * - 1
+     - ``ST_S``
+     - Shared, clean or owned by another agent.
+   * - 2
+     - ``ST_E``
+     - Exclusive, clean.
+   * - 3
+     - ``ST_O``
+     - Owned, may differ from memory, other copies may exist.
+   * - 4
+     - ``ST_M``
+     - Modified, the only copy.
+
+.. list-table:: Atomic operations (``rb_atomic_op_e``)
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Code
+     - Name
+     - Value written
+   * - 0
+     - ``AOP_ADD``
+     - old + operand, modulo the size
+   * - 1
+     - ``AOP_SMIN``
+     - signed minimum of old and operand
+   * - 2
+     - ``AOP_SMAX``
+     - signed maximum
+   * - 3
+     - ``AOP_UMIN``
+     - unsigned minimum
+   * - 4
+     - ``AOP_UMAX``
+     - unsigned maximum
+   * - 5
+     - ``AOP_SWAP``
+     - operand
+   * - 6
+     - ``AOP_CAS``
+     - operand if old equals the compare value, else old
+
+MOESI codes 5 to 7 and atomic code 7 are not valid.
+
+
+Message set
+-----------
+
+The table lists every message with the fields it uses. Other fields are zero
+as stated above. R is the requester, *h* the HTID the home gave the
+transaction, and *t* the requester's ``txn_id``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 18 56
+
+   * - Message
+     - Channel
+     - From, to
+     - Fields
+   * - ReadShared, ReadUnique, CleanUnique, WriteBack, Evict
+     - REQ
+     - R, home
+     - ``src`` = R, ``txn_id`` = t, ``addr``, ``shared_credit``, ``demand``
+   * - Atomic
+     - REQ
+     - R, home
+     - as above, plus ``atomic_op``, ``atomic_size``, and ``addr[5:0]`` the
+       byte offset
+   * - CreditReturn
+     - REQ
+     - agent, home
+     - ``src``, ``count`` (1 to 15)
+   * - Snoop
+     - SNP
+     - home, holder
+     - ``tgt``, ``htid`` = h, ``addr``. Forwards also ``fwd_agent`` = R,
+       ``fwd_txn_id`` = t
+   * - Comp
+     - RSP
+     - home, R
+     - ``agent`` = R, ``htid`` = h, ``txn_id`` = t, ``state`` = grant,
+       ``err``. An error Comp has ``htid`` 0 and state I
+   * - DataPull
+     - RSP
+     - home, R
+     - ``agent`` = R, ``htid`` = h, ``txn_id`` = t
+   * - CreditGrant
+     - RSP
+     - home, agent
+     - ``agent``, ``shared_credit``, ``count`` (1 to 15)
+   * - CompAck
+     - RSP
+     - R, home
+     - ``agent`` = R, ``htid`` = h, ``txn_id`` = t
+   * - SnpResp
+     - RSP
+     - holder, home
+     - ``agent`` = holder, ``htid`` = snoop's HTID, ``state`` = holder's
+       state after the snoop, ``fwd_failed``
+   * - CompData from the home
+     - DAT
+     - home, R
+     - ``agent`` = R, ``htid`` = h, ``txn_id`` = t, ``state`` = grant,
+       ``dirty`` = 1 exactly when the grant is M, ``poison``, ``data``
+   * - CompData forwarded
+     - DAT
+     - holder, R
+     - ``agent`` = R, ``htid`` = snoop's HTID, ``txn_id`` = snoop's
+       ``fwd_txn_id``, ``state`` = grant, ``dirty`` = 1 exactly when the
+       grant is M, ``data``
+   * - CopyBack
+     - DAT
+     - R, home
+     - ``agent`` = R, ``htid`` = h, ``txn_id`` = t, ``state`` = R's state
+       of the line when it answers the DataPull, ``dirty``, ``data``
+   * - SnpRespData
+     - DAT
+     - holder, home
+     - ``agent`` = holder, ``htid`` = snoop's HTID, ``state`` = holder's
+       state after the snoop, ``dirty``, ``data``
+   * - AtomicData
+     - DAT
+     - R, home
+     - ``agent`` = R, ``htid`` = h, ``txn_id`` = t, ``data`` = operand
+
+HTIDs are the home's choice. Trackers use 0 to ``TRACKERS``-1 and
+back-invalidation entries use ``TRACKERS`` to ``TRACKERS`` +
+``BI_ENTRIES``-1. A reference model must not predict them, only check that
+every answer carries the HTID it was given. An agent must not reuse a
+``txn_id`` while a transaction with it is open.
+
+
+Request credits
+---------------
+
+A request enters the slice only against a request credit, and each credit
+stands for one request-buffer entry, so a credited request always has a
+place to wait and is never refused. Credits are end to end between the home
+and each agent, separate from the link credits.
+
+Reserved and shared credits
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each agent owns ``RESERVED_CREDITS`` (4) reserved credits. The other
+``SHARED_POOL`` entries form a shared pool for the agents and the I/O ports.
+The I/O ports draw only from the pool, and they have no reserved credits.
+
+* When the filter sweep has ended, the home sends each agent one
+  CreditGrant with ``shared_credit`` = 0 and ``count`` = 4.
+* Every request names the credit it spends in ``shared_credit``. Agents
+  should spend reserved credits first.
+* An entry frees when its request takes ownership of a tracker, not when the
+  transaction completes, so entries count only waiting requests. A reserved
+  entry then owes its agent one reserved credit, and a shared entry goes back
+  to the pool.
+* Credits owed to one agent are coalesced. A CreditGrant carries one type
+  and a count from 1 to 15, and the home may send several.
+
+Demand and shared grants
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The home keeps a demand flag per requester. For an agent, it is the
+``demand`` bit of the latest request from that agent. A CreditReturn clears
+it, and it is 0 after reset. For an I/O port, it is 1 while
+the port has a line request waiting for a credit.
+
+The home hands out at most one shared credit per cycle. It goes to the next
+requester, in round-robin order over the agents and the I/O ports, that has
+its demand flag set, while the pool has room and that requester's partition
+is below its cap. An agent holds at most 15 unused shared credits, and one
+at that limit is passed over. An agent's shared credits are sent in CreditGrants with
+``shared_credit`` = 1. The number of shared credits an agent collects
+therefore depends on timing, and a reference model should check the
+conservation rules below rather than exact grants.
+
+An agent whose request queue is empty returns every shared credit it still
+holds with a CreditReturn. The CreditReturn takes no entry and spends no
+request credit. It does use a REQ link credit.
+
+Partition charging
+^^^^^^^^^^^^^^^^^^
+
+Each agent and each I/O port belongs to a partition through the map
+registers. The home counts, per agent, the shared credits granted and not yet
+used or returned, and charges them to the agent's partition. When a request
+spends a shared credit, that count falls by one and the new entry is charged
+to the same partition until it frees. A partition's charge is its charged
+entries plus the unused shared credits of its members. A shared credit is
+granted only while the charge is below the partition's cap.
+
+* A write to the agent map moves the agent's unused shared count to its new
+  partition in the same cycle. Entries already charged stay with the
+  partition they were charged to.
+* A cap lowered below the charge stops new grants to that partition and takes
+  nothing back.
+* Caps reset to ``SHARED_POOL``. A partition that holds an I/O port must have
+  a cap of at least 1, or that port can be starved. The hardware does not
+  check this.
+* Reserved entries are never charged against caps.
+
+These counts are conserved at all times. The pool's free count plus every
+unused shared credit plus every shared entry in use equals ``SHARED_POOL``,
+and for each agent the reserved entries in use, the reserved credits owed,
+in flight and held add up to 4.
+
+Credit return racing a grant
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A shared grant can be on its way to an agent while that agent's CreditReturn
+is on its way to the home. Nothing is lost. The home counted the grant as
+held when it made it, so the returned count is always within what it
+expects. The agent, whose queue is empty, receives the late grant and
+returns it with a further CreditReturn.
+
+Overflow
+^^^^^^^^
+
+The home counts a credit as the agent's from the cycle its CreditGrant is
+sent. A request is a credit overflow if it spends a reserved credit while
+the agent's reserved entries in use plus the reserved credits still owed to
+it reach four, or a shared credit while the agent has no unused shared
+credit that has been sent. It is dropped, takes no entry, gets no answer,
+and is logged. A CreditReturn with a ``count`` of 0, or above the agent's
+sent and unused shared credits, is logged and ignored as a whole. A credit
+that is still in flight counts as held, so an agent that spends one before
+it arrives is not caught.
+
+
+Filter states and decisions
+---------------------------
+
+The filter holds one entry per line held by any agent, with only stable
+states. Transient state lives in the tracker that owns the line. The sharer
+vector holds every holder, the owner included. Agents may drop clean lines
+(S and E) without notice, so a sharer bit can be stale. An agent that
+holds a line always has its bit in the entry, unless a live transaction on
+the line is taking the copy away.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 8 42 40
+
+   * - State
+     - Code
+     - Meaning
+     - Data for a read
+   * - I
+     - 0
+     - No entry. No agent holds the line.
+     - memory
+   * - S
+     - 1
+     - One or more clean holders. Memory is current.
+     - forward from one sharer, memory if it has dropped the line
+   * - O
+     - 2
+     - Sharers plus one designated owner P that may be dirty.
+     - forward from P, memory if P has dropped the line
+   * - U
+     - 3
+     - One holder P, in E or M.
+     - forward from P, memory if P has dropped the line
+
+Only the owner can be dirty, so when a forward fails memory is current.
+
+Each request is decided once, from the request and the filter entry alone,
+when the line's previous transaction has finished. The new entry is written
+at that moment and does not depend on the snoop answers. A requester is never
+granted more than the new entry allows. A reference model can therefore
+update its directory copy when it decides a request, in arrival order per
+line.
+
+In the tables, R is the requester, r is R's sharer bit, H is the sharer
+vector, P the owner, and *others* is H without R. "Memory" as a fallback
+means the home reads memory after the snoop answers show that no holder
+supplied the data. Where no snoop can supply data, memory is read at once.
+Where the tables leave a choice among sharers, the choice is free and a
+model must accept any sharer in *others*. Grants are S, E or M. O is never
+granted.
+
+ReadShared
+^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 22 16 8 20
+
+   * - Entry
+     - Case
+     - Snoops
+     - Data, fallback
+     - Grant
+     - New entry
+   * - I
+     -
+     - none
+     - memory
+     - E
+     - U(R)
+   * - S
+     - *others* empty
+     - none
+     - memory
+     - E
+     - U(R)
+   * - S
+     - *others* not empty
+     - SnpSharedFwd to one sharer in *others*
+     - forwarded, memory
+     - S
+     - S(H + R)
+   * - O(P)
+     - R is not P
+     - SnpSharedFwd to P
+     - forwarded, memory
+     - S
+     - O(P)(H + R)
+   * - O(P)
+     - R is P
+     - none
+     - memory
+     - S
+     - unchanged
+   * - U(P)
+     - R is not P
+     - SnpSharedFwd to P
+     - forwarded, memory
+     - S
+     - O(P){P, R}
+   * - U(R)
+     -
+     - none
+     - memory
+     - E
+     - U(R)
+
+A U holder that forwards a shared copy goes from E to S or from M to O. The
+new entry is O(P) in both cases, because the decision cannot know which.
+
+ReadUnique
+^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 22 16 8 20
+
+   * - Entry
+     - Case
+     - Snoops
+     - Data, fallback
+     - Grant
+     - New entry
+   * - I
+     -
+     - none
+     - memory
+     - E
+     - U(R)
+   * - S, O, U
+     - *others* empty
+     - none
+     - memory
+     - E
+     - U(R)
+   * - S, O, U
+     - *others* is one agent Q
+     - SnpUniqueFwd to Q
+     - forwarded, memory
+     - E, or M if Q's copy is dirty. E on fallback
+     - U(R)
+   * - S
+     - two or more in *others*
+     - SnpUniqueData to one sharer in *others*, SnpUnique to the rest of
+       *others*
+     - from the home, data from the SnpUniqueData answer, memory
+     - E
+     - U(R)
+   * - O(P)
+     - two or more in *others*
+     - SnpUnique to every agent in *others*
+     - from the home, dirty data from P, memory
+     - M if dirty data arrived, else E
+     - U(R)
+
+A forward is used only with a single target. With several holders the home
+invalidates them all, collects the data itself and sends CompData.
+
+CleanUnique
+^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 22 16 8 20
+
+   * - Entry
+     - Case
+     - Snoops
+     - Answer
+     - Grant
+     - New entry
+   * - any
+     - r = 0
+     - as ReadUnique
+     - CompData as ReadUnique
+     - as ReadUnique
+     - U(R)
+   * - S, U
+     - r = 1
+     - SnpUnique to every agent in *others*
+     - Comp
+     - E
+     - U(R)
+   * - O(P)
+     - r = 1
+     - SnpUnique to every agent in *others*
+     - Comp
+     - M
+     - U(R)
+
+With r = 1 the home drops any data that the snoop answers carry. Under O the
+requester's copy equals the owner's, which may be dirty, so the grant is M.
+A CleanUnique whose copy was invalidated while it waited (r = 0) is served
+as a ReadUnique and gets CompData.
+
+WriteBack and Evict
+^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Request
+     - Case
+     - Outcome
+   * - WriteBack
+     - r = 1
+     - DataPull to R. R answers with CopyBack. Dirty data (``dirty`` = 1) is
+       written to memory as a full line. The CopyBack closes the transaction
+       and no CompAck follows. R is removed from the entry.
+   * - WriteBack
+     - r = 0
+     - Comp with state I and no DataPull. R sends CompAck. The entry is
+       unchanged.
+   * - Evict
+     - any
+     - Comp with state I. R sends CompAck. If r = 1, R is removed.
+
+Removing R from an entry gives:
+
+* U(R) becomes I.
+* S(H) becomes S(H - R), or I if that is empty.
+* O(P) with R = P becomes S(H - R), or I if that is empty.
+* O(P) with R not P becomes O(P)(H - R).
+
+Atomic
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Entry
+     - Outcome
+   * - any
+     - SnpUnique to every agent in H, R included when r = 1, and a DataPull
+       to R. The line comes from dirty snoop data if any arrived, else from
+       memory. The home executes the operation, writes the full line to
+       memory, and sends CompData with state I and the old value. The new
+       entry is I.
+
+I/O internal requests
+^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Request
+     - Entry
+     - Outcome
+   * - ReadOnce
+     - I, S
+     - Memory read. Entry unchanged.
+   * - ReadOnce
+     - O(P), U(P)
+     - SnpOnce to P, which keeps its state. Data from P, memory if P
+       answers without data. Entry unchanged.
+   * - WriteUniqueFull
+     - any
+     - SnpUnique to every agent in H. Snoop data is dropped. Full-line
+       memory write. New entry I.
+   * - WriteUniquePtl
+     - any
+     - SnpUnique to every agent in H. If dirty data arrives, the write bytes
+       are merged over it (I/O bytes win) and the full line is written.
+       Otherwise memory is written with the byte mask as WSTRB. New entry I.
+
+Allocation and back-invalidation
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Only a ReadShared, ReadUnique or CleanUnique to a line in state I takes a new
+filter way. A way whose entry becomes I is freed. When the set of a new line
+has no free way, a valid way with no live transaction is chosen as victim.
+Which one is free to the design. The victim's holders each get a SnpUnique
+from a back-invalidation entry (HTID of ``TRACKERS`` or above), and dirty
+data is written to memory as a full line. Requests that arrive for the victim
+line meanwhile wait and are then served in arrival order. No completion
+message belongs to a back-invalidation. An agent can therefore receive a
+SnpUnique for any line it holds, at any time it has no open transaction on
+that line.
+
+
+Agent rules and snoop answers
+-----------------------------
+
+Agents must follow these rules, and the testbench's agent models do.
+
+* An agent has at most one request outstanding per line. It sends
+  ReadShared or ReadUnique only for a line it holds in I, CleanUnique only
+  from S or O, WriteBack only from M, O or E, and Evict only from S or E.
+  An Atomic may be sent from any state.
+* A dirty line (M or O) leaves the cache only by WriteBack or by a snoop.
+* An agent answers every snoop, and never makes a snoop answer wait for one
+  of its own requests. While its WriteBack waits, it answers from the
+  written-back copy as if the line were still in its cache.
+* Every Comp and CompData is answered with a CompAck, except an error Comp.
+  A WriteBack's CopyBack takes the place of the CompAck.
+* A CleanUnique may be answered with Comp (the copy was kept) or with
+  CompData (the copy was invalidated while the request waited). Requests are
+  matched to answers by ``txn_id``, because a forwarded CompData comes from
+  another agent.
+* An agent returns its unused shared credits once its request queue is
+  empty.
+
+A snoop is answered according to the agent's state when it arrives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 50 20
+
+   * - Snoop
+     - State
+     - Answer
+     - New state
+   * - SnpSharedFwd
+     - M, O
+     - CompData(S) to ``fwd_agent``
+     - O
+   * - SnpSharedFwd
+     - E, S
+     - CompData(S) to ``fwd_agent``
+     - S
+   * - SnpSharedFwd, SnpUniqueFwd
+     - I
+     - SnpResp(I) with ``fwd_failed`` = 1 to the home
+     - I
+   * - SnpUniqueFwd
+     - M, O
+     - CompData(M), ``dirty`` = 1, to ``fwd_agent``
+     - I
+   * - SnpUniqueFwd
+     - E, S
+     - CompData(E) to ``fwd_agent``
+     - I
+   * - SnpOnce
+     - M, O, E, S
+     - SnpRespData with ``state`` unchanged and ``dirty`` = 1 for M or O
+     - unchanged
+   * - SnpUnique
+     - M, O
+     - SnpRespData(I), ``dirty`` = 1
+     - I
+   * - SnpUnique
+     - E, S, I
+     - SnpResp(I)
+     - I
+   * - SnpUniqueData
+     - M, O, E, S
+     - SnpRespData(I), ``dirty`` = 1 for M or O
+     - I
+   * - SnpOnce, SnpUniqueData
+     - I
+     - SnpResp(I)
+     - I
+
+A successful forward sends nothing to the home. The requester's CompAck,
+which carries the snoop's HTID, tells the home that the forward is done.
+
+
+Transactions
+------------
+
+Each sequence lists the messages in order. Steps on one line may overlap
+where the text says so. Memory traffic is shown as AR/R and AW/W/B.
+
+Reads
+^^^^^
+
+Read served from memory (ReadShared, ReadUnique, or CleanUnique with r = 0):
+
+#. R sends the request on REQ.
+#. The home issues AR for the line and receives R.
+#. The home sends CompData(grant) to R.
+#. R sends CompAck. The transaction is closed.
+
+Read served by a forward:
+
+#. R sends ReadShared or ReadUnique.
+#. The home sends SnpSharedFwd or SnpUniqueFwd to the holder.
+#. The holder sends CompData to R and changes state.
+#. R sends CompAck, with the snoop's HTID, to the home.
+
+If the holder has dropped the line, step 3 is a SnpResp(I, ``fwd_failed``)
+to the home, which then reads memory and sends CompData(grant) itself before
+R's CompAck.
+
+ReadUnique with several holders:
+
+#. R sends ReadUnique.
+#. The home sends SnpUnique (and SnpUniqueData to one sharer under S) to every
+   agent in *others*, one flit per target.
+#. Each target answers with SnpResp or SnpRespData.
+#. When every answer has arrived, the home reads memory if no data came.
+#. The home sends CompData(E or M) to R, and R sends CompAck.
+
+Upgrade
+^^^^^^^
+
+#. R sends CleanUnique.
+#. With r = 1, the home sends SnpUnique to every agent in *others* and waits
+   for every answer.
+#. The home sends Comp(E or M) to R.
+#. R sends CompAck.
+
+Copy-back and evict
+^^^^^^^^^^^^^^^^^^^
+
+#. R sends WriteBack.
+#. With r = 1, the home sends DataPull.
+#. R sends CopyBack with its current state of the line and then holds
+   nothing. The CopyBack closes the transaction.
+#. If ``dirty`` = 1, the home writes the line to memory.
+
+With r = 0 the home sends Comp(I) at step 2, and R sends CompAck. An Evict
+is always answered with Comp(I) and CompAck.
+
+Atomic
+^^^^^^
+
+#. R sends Atomic with ``atomic_op``, ``atomic_size`` and the offset in
+   ``addr[5:0]``.
+#. The home sends DataPull to R and SnpUnique to every holder, R included if
+   r = 1. These can reach R in either order.
+#. R sends AtomicData with the operand, and each holder answers its snoop.
+#. The home reads memory if no dirty data arrived, executes the operation
+   and writes the full line to memory.
+#. The home sends CompData(I) with the old value to R.
+#. R sends CompAck.
+
+The operand layout is fixed. Let n = 2^``atomic_size`` bytes and o =
+``addr[5:0]``, which must be a multiple of n.
+
+* The operation works on line bytes o to o + n - 1, little-endian.
+* The operand is AtomicData ``data[8n-1:0]``. For CAS this is the swap value,
+  and the compare value is ``data[64+8n-1:64]``. Other data bits are
+  ignored.
+* The old value is returned in CompData ``data[8n-1:0]``, with every other
+  data bit zero.
+* Every operation writes the line, including a CAS whose compare fails and
+  leaves the bytes unchanged.
+
+I/O transactions
+^^^^^^^^^^^^^^^^
+
+I/O requests are internal, so only their snoops and memory traffic appear on
+the slice's ports. A ReadOnce sends at most one SnpOnce, and a WriteUnique
+sends a SnpUnique to every holder and one AW/W to memory.
+
+When a transaction finishes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The next transaction on a line starts only after the current one has
+finished. A transaction finishes when every message it expects has arrived
+(CompAck, CopyBack, every snoop answer) and the memory port has taken every
+write it owes, which means the address has been accepted by the port's
+queue and the data read out of the line buffer. The memory write may still be
+outstanding on AXI.
+
+
+Memory port
+-----------
+
+Every memory access is one 64-byte beat (length 0, size 6, INCR) at the
+line's physical address, built from the line address and ``slice_id_i``.
+
+* Reads use the HTID as ARID. IDs of outstanding reads are distinct, at most
+  ``MEM_READS`` are outstanding, and R may return in any order.
+* The AWID of a write is the line address folded into ``MEM_ID_W`` bits.
+  AWID bit i is the XOR of every ``LINE`` bit b with b mod ``MEM_ID_W`` = i.
+  Writes to one line therefore share an ID and stay in order. WLAST is
+  always 1.
+* A read of a line is not issued while a write to that line issued earlier
+  has not received its B response. A write of a line is never issued while a
+  read of that line is outstanding.
+* RREADY and BREADY may be held low. The memory must wait.
+* An RRESP or BRESP other than OKAY is an error.
+
+
+I/O ports
+---------
+
+Each I/O port is an AXI4 slave with 512-bit data. A burst is split into one
+internal request per line it touches, in beat order.
+
+* A read burst becomes one ReadOnce per line. R beats return in burst order
+  with data on the byte lanes that AXI assigns to each beat.
+* A write burst collects its beats per line. A line whose 64 bytes are all
+  strobed by the burst becomes a WriteUniqueFull, and any other line a
+  WriteUniquePtl with the burst's strobes as byte mask. A line with no
+  strobed byte makes no request.
+* B is sent once every line write of the burst has finished at the home.
+  After that, any request that reaches the slice sees the written data.
+* R and B keep AXI order per ID. Between IDs, and between a port's reads and
+  writes, there is no order, as in AXI.
+* Exclusive accesses (``awlock`` or ``arlock`` = 1) are done as normal
+  accesses and get OKAY.
+* The ports accept addresses and write data only once the filter sweep has
+  ended. They draw request credits from the shared pool under their
+  partition's cap, and a port that waits for credits or line buffers may
+  hold its READY signals low for as long as it needs.
+
+Refused bursts get SLVERR, make no internal request and are logged as I/O
+errors. A refused write accepts and drops its data beats. A refused read
+returns ``len`` + 1 beats of zero data with SLVERR. A burst is refused for
+any of these reasons:
+
+* burst type FIXED, or the reserved type 2'b11
+* size above 6, wider than the data bus
+* a WRAP burst with a length other than 2, 4, 8 or 16 beats, or a start
+  address not aligned to the size
+* a burst that crosses a 4 KiB boundary
+* a start address whose PA[15:12] differs from ``slice_id_i``
+
+
+Ordering and collisions
+-----------------------
+
+Requests for one line are served in the order they arrived at the slice's
+REQ input, whatever their agents and partitions. Requests from the I/O ports
+take their place in that order by the ingress arbitration, which takes one
+request per cycle from REQ or one of the I/O ports in round robin. The order
+between an I/O request and a mesh request that reach the slice in the same
+few cycles is therefore free. Each line's completions follow that order.
+Requests to different lines complete in any order.
+
+The cases below are where requests can meet on one line or one resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Outcome
+   * - Same line from two partitions
+     - Arrival order at the REQ input decides. Weighted arbitration between
+       partitions never reorders requests for one line.
+   * - WriteBack crossing a snoop
+     - The snoop belongs to an earlier request and is answered from the
+       written-back copy. If it removed the agent's bit, the WriteBack gets
+       Comp(I) without DataPull. If it only downgraded the copy (M to O, E
+       to S), the WriteBack gets a DataPull and the CopyBack carries the new
+       state.
+   * - Upgrade whose copy is invalidated in flight
+     - The earlier request's SnpUnique invalidates the copy and clears R's
+       bit, so the CleanUnique is served as ReadUnique with CompData. R
+       must accept CompData for a CleanUnique.
+   * - Forward to a holder that dropped the line
+     - The holder answers SnpResp(I, ``fwd_failed``). The home reads memory
+       and sends CompData with the grant of the table. The stale bit stays
+       in the new entry.
+   * - I/O partial write to a dirty line
+     - The owner's SnpRespData is merged under the byte mask with the I/O
+       bytes winning, and the full line is written. The line ends in I.
+   * - Atomics on a hot line
+     - Atomics and other requests to the line are served one at a time in
+       arrival order, and each Atomic leaves the line I. An agent with an
+       Atomic outstanding must answer snoops to that line until it receives
+       the Atomic's CompData, because the home snoops the requester itself
+       to collect its dirty copy.
+   * - Memory read after write
+     - A read waits while an older write to the same line is queued or
+       outstanding at the memory port, so it returns the written data.
+   * - CompAck rule
+     - Once the home has answered R's request on a line, it sends R no snoop
+       for that line until R's CompAck (or CopyBack) arrives. The one
+       exception is the SnpUnique of R's own Atomic. Snoops that reach R
+       before its request is answered belong to earlier requests.
+   * - Credit return racing a grant
+     - No credit is lost. The late grant is returned by a further
+       CreditReturn (see Request credits).
+   * - Full set
+     - A request for a new line in a set whose ways all have live
+       transactions waits until a way is handed to it. Its completion is
+       delayed but keeps its place in its line's order.
+   * - Back-invalidation and a new request for the victim
+     - The request waits until the back-invalidation has finished and is
+       then served from state I.
+
+Every credited request completes exactly once. The completion is the
+CompData or Comp to the requester, or for a WriteBack with r = 1 the
+DataPull that the CopyBack answers.
+
+
+Reset
+-----
+
+The slice has one clock domain and one reset, so a reset always takes the
+whole slice. While ``rst_ni`` is low every valid output is 0, every credit
+output is 0, every AXI READY is 0, ``apb_pready_o`` is 0 and ``irq_o`` is 0.
+No port accepts a transfer.
+
+After ``rst_ni`` rises, the filter writes every row invalid with good check
+bits, all banks in parallel. This takes ``FILTER_SETS`` / ``FILTER_BANKS``
+cycles, 256 at the default build, 64 at ways8 and 32 at ways16. During the
+sweep:
+
+* No link credit is returned on REQ, RSP in or DAT in, no CreditGrant is
+  sent, and the I/O READY signals are low.
+* The APB port is served normally from the first cycle after reset, and
+  register writes take effect, so a test can set up partitions before
+  traffic.
+* ``STATUS.SWEEP_DONE`` reads 0.
+
+The sweep ends no later than ``FILTER_SETS`` / ``FILTER_BANKS`` + 8 cycles
+after ``rst_ni`` rises, and ``STATUS.SWEEP_DONE`` then reads 1. In the same
+cycle the slice may start to return the 16 link credits on each inbound
+channel, one per cycle, and to raise the I/O READY signals, and it sends the
+reserved CreditGrants as RSP link credits allow. None of these happens
+earlier. A flit, burst or APB access presented in the first cycle a port can
+take it is handled normally.
+
+A reset in mid-traffic loses everything in flight. Requests, credits, filter
+contents, trackers, I/O bursts and the error log are gone, and registers
+return to their reset values. A memory write that had not completed may or
+may not have reached memory. Agents, the mesh, the memory and the I/O
+masters must be reset with the slice, since the slice restarts with no link
+credits and no knowledge of what agents hold.
+
+
+Registers
+---------
+
+The APB port is a 32-bit APB3 slave with 12-bit byte addresses. Every access
+completes without wait states. An access whose address is unmapped or not
+word aligned gets PSLVERR, reads 0 and writes nothing. Reserved bits read 0
+and ignore writes. A write to a read-only register is ignored without error.
+A write takes effect in the cycle after its access phase.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 12 56
+
+   * - Address
+     - Register
+     - Access
+     - Contents
+   * - 0x000
+     - ``STATUS``
+     - RO
+     - Sweep state, interrupt line, slice id.
+   * - 0x004
+     - ``IRQ_ENABLE``
+     - RW
+     - Interrupt enable per error code.
+   * - 0x008
+     - ``ERR_FIRST``
+     - RO
+     - First error logged since the log was cleared.
+   * - 0x00C
+     - ``ERR_INFO``
+     - RO
+     - Latest error logged.
+   * - 0x010
+     - ``ERR_COUNT``
+     - mixed
+     - Pending bits, error count and log clear.
+   * - 0x014
+     - ``ECC_INJECT``
+     - RW
+     - Filter ECC error injection.
+   * - 0x040 + 4p
+     - ``PART_WEIGHT[p]``
+     - RW
+     - Arbitration weight of partition p, p = 0 to 7.
+   * - 0x060 + 4p
+     - ``PART_CAP[p]``
+     - RW
+     - Shared-credit cap of partition p.
+   * - 0x080 + 4w
+     - ``AGENT_MAP[w]``
+     - RW
+     - Partitions of agents 8w to 8w + 7, w = 0 to 7.
+   * - 0x0C0
+     - ``IO_MAP``
+     - RW
+     - Partitions of the I/O ports.
+   * - 0x100 + 16p
+     - ``COUNTERS[p]``
+     - RO
+     - Completion and wait-cycle counters of partition p, four words.
+
+``AGENT_MAP`` words for agents at or above ``AGENTS`` read 0 and ignore
+writes.
+
+.. list-table:: Register fields
+   :header-rows: 1
+   :widths: 18 12 12 12 46
+
+   * - Register
+     - Bits
+     - Access
+     - Reset
+     - Field
+   * - ``STATUS``
+     - [0]
+     - RO
+     - 0
+     - ``SWEEP_DONE``, the filter sweep has ended.
+   * - ``STATUS``
+     - [1]
+     - RO
+     - 0
+     - ``IRQ``, the level of ``irq_o``.
+   * - ``STATUS``
+     - [7:4]
+     - RO
+     - strap
+     - ``SLICE_ID``, the value of ``slice_id_i``.
+   * - ``IRQ_ENABLE``
+     - [10:1]
+     - RW
+     - 0x0A
+     - Bit c enables the interrupt for error code c. The reset value enables
+       codes 2 and 4, so the register reads 0x0000_0014.
+   * - ``ERR_FIRST``
+     - [31:28]
+     - RO
+     - 0
+     - ``CODE`` of the first error, 0 when the log is empty.
+   * - ``ERR_FIRST``
+     - [27:0]
+     - RO
+     - 0
+     - ``INFO`` of the first error.
+   * - ``ERR_INFO``
+     - [31:28]
+     - RO
+     - 0
+     - ``CODE`` of the latest error.
+   * - ``ERR_INFO``
+     - [27:0]
+     - RO
+     - 0
+     - ``INFO`` of the latest error.
+   * - ``ERR_COUNT``
+     - [10:1]
+     - W1C
+     - 0
+     - ``PENDING``, bit c is set when an error of code c is logged.
+   * - ``ERR_COUNT``
+     - [27:16]
+     - RO
+     - 0
+     - ``COUNT``, errors logged since the last clear, saturating at 4095.
+   * - ``ERR_COUNT``
+     - [31]
+     - W1
+     - 0
+     - ``CLEAR``, writing 1 empties ``ERR_FIRST``, ``ERR_INFO`` and
+       ``COUNT``. Reads 0.
+   * - ``ECC_INJECT``
+     - [0]
+     - RW
+     - 0
+     - ``ARM``, corrupt the next RAM write of row ``SET``. Clears itself when
+       done.
+   * - ``ECC_INJECT``
+     - [1]
+     - RW
+     - 0
+     - ``DOUBLE``, flip bits ``BIT`` and ``BIT`` + 1 instead of one bit.
+   * - ``ECC_INJECT``
+     - [7:4]
+     - RW
+     - 0
+     - ``WAY``, the way whose stored word is corrupted.
+   * - ``ECC_INJECT``
+     - [14:8]
+     - RW
+     - 0
+     - ``BIT``, bit of the stored word, entry in the low bits and check bits
+       above. A value at or above the word width flips nothing.
+   * - ``ECC_INJECT``
+     - [26:16]
+     - RW
+     - 0
+     - ``SET``, the filter set, ``SET_W`` bits used.
+   * - ``PART_WEIGHT[p]``
+     - [7:0]
+     - RW
+     - 1
+     - ``WEIGHT``, grants per round of the weighted round robin. 0 acts as 1.
+   * - ``PART_CAP[p]``
+     - [8:0]
+     - RW
+     - ``SHARED_POOL``
+     - ``CAP``, the most shared credits charged to the partition.
+   * - ``AGENT_MAP[w]``
+     - [4k+2:4k]
+     - RW
+     - 0
+     - Partition of agent 8w + k, k = 0 to 7.
+   * - ``IO_MAP``
+     - [4p+2:4p]
+     - RW
+     - 0
+     - Partition of I/O port p, p = 0 to 3.
+   * - ``COUNTERS[p]`` + 0x0
+     - [31:0]
+     - RO
+     - 0
+     - ``COMPLETIONS``, bits [31:0]. The read also captures bits [47:32].
+   * - ``COUNTERS[p]`` + 0x4
+     - [15:0]
+     - RO
+     - 0
+     - ``COMPLETIONS``, bits [47:32] as captured by the last read of + 0x0.
+   * - ``COUNTERS[p]`` + 0x8
+     - [31:0]
+     - RO
+     - 0
+     - ``WAIT``, bits [31:0]. The read also captures bits [47:32].
+   * - ``COUNTERS[p]`` + 0xC
+     - [15:0]
+     - RO
+     - 0
+     - ``WAIT``, bits [47:32] as captured by the last read of + 0x8.
+
+``irq_o`` is 1 while any bit of ``PENDING`` is set whose bit in
+``IRQ_ENABLE`` is also set. When several errors are logged in one cycle,
+each sets its pending bit and counts, and ``ERR_FIRST`` and ``ERR_INFO``
+take the one with the lowest code. An error logged in the cycle of a clear
+is kept.
+
+A request belongs to the partition of its requester when it arrives.
+``COMPLETIONS`` counts the partition's requests that finished, one per
+request that took a request-buffer entry. ``WAIT`` adds, every cycle, the
+number of request-buffer entries that the partition's requests hold, so
+``WAIT`` / ``COMPLETIONS`` is the mean time a request waited for a tracker.
+Both are 48 bits and wrap.
+
+A change to a weight, cap or map applies from the next arbitration or grant
+after the write. A map write also moves the agent's unused shared credits,
+as described under Request credits.
+
+
+Errors
+------
+
+Every error is logged in the error log with a code and 28 bits of
+information, and none stops the slice. The codes are those of ``rb_err_e``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 18 40 36
+
+   * - Code
+     - Name
+     - Cause and outcome
+     - ``INFO``
+   * - 1
+     - ``ERR_ECC_CORRECTED``
+     - A single-bit error in a filter way. The decision uses the corrected
+       row, and the row is written back corrected even when the decision
+       changes nothing. Logged once per RAM read that finds it.
+     - [15:0] set, [23:16] way
+   * - 2
+     - ``ERR_ECC_FATAL``
+     - An uncorrectable error in a filter way. The way is treated as invalid
+       and rewritten. Coherence of that line is lost: agents that hold it are
+       no longer snooped, and its next request is served as a miss.
+       Interrupt enabled at reset.
+     - [15:0] set, [23:16] way
+   * - 3
+     - ``ERR_MEM_READ``
+     - A memory read returned an error. The requester gets CompData with
+       ``poison`` = 1, and an I/O read gets SLVERR on that line's beats. An
+       Atomic whose read failed returns its CompData poisoned and does not
+       write the line.
+     - [7:0] HTID of the reader
+   * - 4
+     - ``ERR_MEM_WRITE``
+     - A memory write returned an error. Nothing else happens, and an I/O
+       write that caused it has already had OKAY. Interrupt enabled at reset.
+     - [7:0] HTID of the writer
+   * - 5
+     - ``ERR_CREDIT``
+     - Credit overflow. The request or CreditReturn is dropped with no
+       answer.
+     - [7:0] agent
+   * - 6
+     - ``ERR_LINK_CREDIT``
+     - A credit pulse beyond 16 on an output channel (ignored), or a flit
+       into a full input buffer (dropped).
+     - [5:0] channels, one bit each
+   * - 7
+     - ``ERR_UNEXPECTED``
+     - A response or data flit with an HTID of ``TRACKERS`` + ``BI_ENTRIES``
+       or above, or one that no transaction waits for (CompAck, SnpResp,
+       CopyBack, SnpRespData, AtomicData), or an opcode that is not valid
+       inbound. It is dropped. A REQ flit with an opcode not valid on the mesh is
+       treated as a misaddressed request but logged with this code.
+     - [7:0] HTID, [15:8] agent, [18:16] opcode, [19] 1 for DAT, [20] 1
+       for REQ
+   * - 8
+     - ``ERR_WRONG_SLICE``
+     - A request whose PA[15:12] differs from ``slice_id_i``. It takes no
+       entry, and the credit it spent goes back to R at once in a
+       CreditGrant of the same type, which may be coalesced with other
+       credits owed to R. A shared credit stays counted as R's unused
+       credit. R gets a Comp with ``err`` = 1 and state I, and no CompAck
+       follows.
+     - [7:0] agent
+   * - 9
+     - ``ERR_BAD_ATOMIC``
+     - An Atomic with ``atomic_op`` 7 or an offset that is not a multiple of
+       its size. It is answered with Comp, ``err`` = 1 and state I, with no
+       snoop, DataPull or memory change, and no CompAck follows. Its Comp may
+       come at any time after arrival.
+     - [7:0] agent, [15:8] ``txn_id``
+   * - 10
+     - ``ERR_IO``
+     - A refused I/O burst (see I/O ports).
+     - [1:0] port, [4:2] reason, [15:8] AXI ID, [16] 1 for a write
+
+The channel bits of a link-credit error are bit 0 REQ, 1 RSP in, 2 DAT in,
+3 SNP, 4 RSP out and 5 DAT out. An unexpected REQ flit logs its agent and
+bit 20 only. I/O refusal reasons are 1 FIXED or reserved burst type, 2 a
+4 KiB crossing, 3 size, 4 WRAP length or alignment, and 5 another slice's
+address. Fields of ``INFO`` not listed are zero. An ECC error is logged once
+per row read, with the lowest failing way, and an uncorrectable way takes
+precedence over a corrected one.
+
+Checks run in this order at the REQ input: credit, then opcode, then slice.
+A request that fails one check is not checked further.
+
+
+Performance test conditions
+---------------------------
+
+The target tests use a one-way mesh latency L = 4 cycles between any two
+endpoints, slice and agents alike, and an agent turnaround t = 1 cycle from a
+flit's arrival to the answer it causes. Memory latency is counted from the
+AR handshake to RVALID. Throughput is counted over a window that starts
+1,000 cycles after the first request and lasts at least 10,000 cycles,
+except where the table gives the window.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 52 28
+
+   * - Target
+     - Conditions
+     - Required
+   * - Filter-hit reads
+     - ReadShared to random lines that already have a filter entry held by
+       another agent, never two requests for one line in flight. Counted as
+       requests crossing the REQ input per cycle, every one completed.
+     - at least 0.9 per cycle
+   * - Miss stream
+     - ReadShared to lines in no cache and no filter entry, on lines that fit
+       in the agents' caches and the filter, so nothing leaves a cache or the
+       filter in the window. Memory answers after 120 cycles with no
+       backpressure. Counted as CompData lines per cycle.
+     - at least 0.8 lines per cycle
+   * - Hot line
+     - All 32 agents send ReadUnique to one line for 20,000 cycles. An agent
+       sends its next ReadUnique t cycles after the line is snooped away from
+       it, so each agent always has one request waiting or in service.
+     - completions in arrival order, and each agent's count within 5% of
+       the mean
+   * - Partitions
+     - Partition A has 24 agents streaming misses, partition B has 8 agents,
+       weights 3 and 1, caps at reset. B's weighted share is one quarter of
+       the lines completed for A and B together in the window. Run with B's
+       demand below and above that share.
+     - B's lines at least 90% of the smaller of its demand and its share
+
+A sustained stream in which every miss also evicts a line costs two requests
+per line (the miss and a WriteBack, Evict or back-invalidation). It is
+limited to 0.5 lines per cycle by the pipeline, which takes one request per
+cycle, and by the REQ channel. The miss-stream target does not apply to it.
