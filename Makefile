@@ -29,7 +29,7 @@ ELAB_BLACKBOXES :=
 
 # TESTS
 # Unit test NAME compiles dv/NAME/tb.f with top module tb_rb_NAME.
-UNIT_TESTS := ram mem_side
+UNIT_TESTS := ram mem_side req_side
 TOP_TESTS  :=
 
 TEST_BUILD   ?= default
@@ -41,6 +41,7 @@ KNOWN_FAILURES := dv/known_failures.txt
 # RANDOM_START_NAME says otherwise
 RANDOM_START_ram := rb_ram_1p rb_ram_1r1w
 RANDOM_START_mem_side := rb_mem_port rb_data_buffer rb_mesh_in rb_egress
+RANDOM_START_req_side := rb_ingress rb_req_buffer rb_arbiter rb_ram_fifo
 random_start = $(if $(filter undefined,$(origin RANDOM_START_$(1))),rb_$(1),$(RANDOM_START_$(1)))
 
 DESIGN_ARGS = -f rtl/builds/$(TEST_BUILD).f -f $(MACRO_LIST)
@@ -170,3 +171,82 @@ mutants:
 
 clean:
 	rm -rf $(BUILD_DIR) obj_dir
+
+# SYNTHESIS BEGIN
+# SYNTHESIS
+# Each unit is built at BUILD into build/syn/BUILD/UNIT with the SRAM macros
+# as library cells. Negative slack is reported, not fatal, until timing
+# closure; a run or report that fails is.
+UNIT          ?= rb_home_slice
+BUILD         ?= default
+SYNTH_SDC     := syn/constraints.sdc
+SYNTH_ROOT     = $(BUILD_DIR)/syn/$(BUILD)
+SYNTH_UNITS   := $(filter-out $(MACROS),$(RTL_MODULES))
+SYNTH_RESET   := rst_ni
+SYNTH_STAGES  := a0 a1 f1 f2 f3 f4 f5
+SYNTH_TIMEOUT ?= 10800
+SYNTH_RUNS    := $(addprefix synth-unit/,$(SYNTH_UNITS))
+
+.PHONY: synth synth-units $(SYNTH_RUNS)
+
+# $(1) unit. summary.txt appears only when synthesis and every report passed.
+define synth_one
+dir=$(SYNTH_ROOT)/$(1); rm -rf $$dir; mkdir -p $$dir; \
+if [ ! -f rtl/builds/$(BUILD).f ]; then \
+  echo "FAIL synthesis of $(1): there is no rtl/builds/$(BUILD).f"; false; \
+elif [ -z "$(filter $(1),$(SYNTH_UNITS))" ]; then \
+  echo "FAIL synthesis of $(1): not a unit of $(RTL_LIST)"; false; \
+else \
+  $(CHECK_SYNTH) || exit 1; \
+  start=$$(date +%s); \
+  timeout -k 60 $(SYNTH_TIMEOUT) $(call synth_unit,rtl/builds/$(BUILD).f,$(1),$(SYNTH_SDC),$$dir,$(SYNTH_RESET),$(SYNTH_STAGES)); \
+  status=$$?; \
+  if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
+    echo "FAIL synthesis of $(1): stopped after $(SYNTH_TIMEOUT) s (log in $$dir/synth.log)"; false; \
+  elif [ $$status -ne 0 ]; then \
+    echo "FAIL synthesis of $(1): exit status $$status (log in $$dir/synth.log)"; false; \
+  else \
+    $(call synth_summary,$$dir,$(1),$(BUILD)) && \
+    echo "seconds $$(( $$(date +%s) - start ))" >> $$dir/summary.txt; \
+  fi; \
+fi
+endef
+
+# $(1) units. Prints cells, area and slack of each, then the worst paths of
+# every unit with negative slack. Fails if a summary is missing or incomplete.
+define synth_table
+status=0; \
+printf '%-18s %8s %10s %10s %10s %12s %8s %8s\n' unit cells area_um2 slack_est wns tns warnings seconds; \
+for unit in $(1); do \
+  file=$(SYNTH_ROOT)/$$unit/summary.txt; \
+  awk -v unit=$$unit ' \
+    { value[$$1] = $$2 } \
+    END { \
+      count = split("cells area slack_estimate wns tns warnings seconds", keys, " "); \
+      for (i = 1; i <= count; i++) if (!(keys[i] in value)) exit 1; \
+      printf "%-18s %8s %10s %10s %10s %12s %8s %8s\n", unit, value["cells"], value["area"], \
+        value["slack_estimate"], value["wns"], value["tns"], value["warnings"], value["seconds"] \
+    }' $$file 2>/dev/null || { echo "FAIL $$unit: no complete summary in $$file"; status=1; }; \
+done; \
+for unit in $(1); do \
+  file=$(SYNTH_ROOT)/$$unit/summary.txt; \
+  [ -f $$file ] && awk -v unit=$$unit ' \
+    ($$1 == "path_estimate" || $$1 == "path_netlist") && $$2 + 0 < 0 && !seen[$$1]++ { \
+      printf "%s worst path, %s: slack %s ps, depth %s, %s -> %s\n", unit, substr($$1, 6), $$2, $$3, $$4, $$5 } \
+    $$1 == "stage" && $$3 + 0 < 0 { \
+      printf "%s worst path into %s: slack %s ps, depth %s, %s -> %s\n", unit, $$2, $$3, $$4, $$5, $$6 }' $$file; \
+done; \
+exit $$status
+endef
+
+synth:
+	@$(call synth_one,$(UNIT))
+	@$(call synth_table,$(UNIT))
+
+# One failed unit does not stop the others; the table then fails.
+$(SYNTH_RUNS): synth-unit/%:
+	@echo "synthesis of $*"; $(call synth_one,$*) || true
+
+synth-units: $(SYNTH_RUNS)
+	@$(call synth_table,$(SYNTH_UNITS))
+# SYNTHESIS END

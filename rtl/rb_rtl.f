@@ -9,3 +9,7 @@ rtl/rb_data_buffer.sv
 rtl/rb_mem_port.sv
 rtl/rb_mesh_in.sv
 rtl/rb_egress.sv
+rtl/rb_ram_fifo.sv
+rtl/rb_ingress.sv
+rtl/rb_req_buffer.sv
+rtl/rb_arbiter.sv

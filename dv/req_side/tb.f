@@ -1,0 +1,1 @@
+dv/req_side/tb_rb_req_side.sv

@@ -1,0 +1,1414 @@
+// Testbench of the request side: ingress, request buffer and arbiter against filter and tracker models.
+
+module tb_rb_req_side;
+  import rb_pkg::*;
+
+  localparam int CAP_W = $clog2(SHARED_POOL + 1);
+  localparam int WEIGHT_W = 4;
+  localparam logic [SLICE_W-1:0] SLICE = 4'd5;
+  localparam int SWEEP_CYCLES = 24;
+  localparam int LINGER = 4;  // model tracker stays owner after finishing
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  longint unsigned now = 0;
+  always @(posedge clk) now <= now + 1;
+
+  // DUT SIGNALS
+  logic                                         sweep_done;
+  logic                                         req_valid;
+  rb_req_flit_t                                 req_flit;
+  logic                                         req_lcrd;
+  logic          [  IO_PORTS-1:0]               io_valid;
+  rb_req_t       [  IO_PORTS-1:0]               io_req;
+  logic          [  IO_PORTS-1:0]               io_ready;
+  logic          [    AGENTS-1:0][  PART_W-1:0] agent_part;
+  logic          [  IO_PORTS-1:0][  PART_W-1:0] io_part;
+  logic          [PARTITIONS-1:0][   CAP_W-1:0] part_cap;
+  logic          [PARTITIONS-1:0][WEIGHT_W-1:0] part_weight;
+  logic                                         alloc_valid;
+  rb_req_t                                      alloc_req;
+  logic          [    PART_W-1:0]               alloc_part;
+  logic                                         alloc_shared;
+  logic                                         release_valid;
+  logic                                         release_shared;
+  logic          [    PART_W-1:0]               release_part;
+  logic                                         release_io;
+  logic          [   AGENT_W-1:0]               release_src;
+  logic                                         rsp_valid;
+  rb_rsp_flit_t                                 rsp_flit;
+  logic                                         rsp_ready;
+  logic                                         err_valid;
+  rb_err_t                                      err;
+  logic          [PARTITIONS-1:0]               queue_nonempty;
+  logic          [PARTITIONS-1:0][ ENTRY_W-1:0] queue_head;
+  logic                                         queue_pop;
+  logic          [    PART_W-1:0]               queue_pop_part;
+  logic                                         replay_valid;
+  rb_pipe_kind_e                                replay_kind;
+  logic          [   ENTRY_W-1:0]               replay_entry;
+  logic          [    HTID_W-1:0]               replay_htid;
+  logic                                         replay_pop;
+  logic          [   ENTRY_W-1:0]               lookup_entry;
+  logic          [    LINE_W-1:0]               lookup_line;
+  logic          [    PART_W-1:0]               lookup_part;
+  logic                                         payload_re;
+  logic          [   ENTRY_W-1:0]               payload_raddr;
+  rb_req_t                                      payload_rdata;
+  logic                                         commit_valid;
+  rb_commit_t                                   commit;
+  logic          [     HTIDS-1:0]               list_nonempty;
+  logic                                         handoff_valid;
+  logic          [    HTID_W-1:0]               handoff_htid;
+  logic                                         handoff_ready;
+  logic                                         retry_valid;
+  logic          [    HTID_W-1:0]               retry_htid;
+  logic                                         retry_ready;
+  logic                                         list_move_valid;
+  logic          [    HTID_W-1:0]               list_move_from;
+  logic          [    HTID_W-1:0]               list_move_to;
+  logic                                         hold;
+  logic                                         can_reserve;
+  logic                                         reserve;
+  logic          [PARTITIONS-1:0]               park_full;
+  logic          [    HTID_W-1:0]               retry_rd_htid;
+  rb_req_t                                      retry_rd_req;
+  logic                                         a1_valid;
+  rb_pipe_tag_t                                 a1_tag;
+  rb_req_t                                      f1_req;
+
+  // DUT
+  rb_ingress u_ingress (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .slice_id_i      (SLICE),
+      .sweep_done_i    (sweep_done),
+      .req_valid_i     (req_valid),
+      .req_flit_i      (req_flit),
+      .req_lcrd_o      (req_lcrd),
+      .io_req_valid_i  (io_valid),
+      .io_req_i        (io_req),
+      .io_req_ready_o  (io_ready),
+      .agent_part_i    (agent_part),
+      .io_part_i       (io_part),
+      .part_cap_i      (part_cap),
+      .alloc_valid_o   (alloc_valid),
+      .alloc_req_o     (alloc_req),
+      .alloc_part_o    (alloc_part),
+      .alloc_shared_o  (alloc_shared),
+      .release_valid_i (release_valid),
+      .release_shared_i(release_shared),
+      .release_part_i  (release_part),
+      .release_io_i    (release_io),
+      .release_src_i   (release_src),
+      .ing_rsp_valid_o (rsp_valid),
+      .ing_rsp_o       (rsp_flit),
+      .ing_rsp_ready_i (rsp_ready),
+      .err_valid_o     (err_valid),
+      .err_o           (err)
+  );
+
+  rb_req_buffer u_buffer (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .alloc_valid_i    (alloc_valid),
+      .alloc_req_i      (alloc_req),
+      .alloc_part_i     (alloc_part),
+      .alloc_shared_i   (alloc_shared),
+      .release_valid_o  (release_valid),
+      .release_shared_o (release_shared),
+      .release_part_o   (release_part),
+      .release_io_o     (release_io),
+      .release_src_o    (release_src),
+      .queue_nonempty_o (queue_nonempty),
+      .queue_head_o     (queue_head),
+      .queue_pop_i      (queue_pop),
+      .queue_pop_part_i (queue_pop_part),
+      .replay_valid_o   (replay_valid),
+      .replay_kind_o    (replay_kind),
+      .replay_entry_o   (replay_entry),
+      .replay_htid_o    (replay_htid),
+      .replay_pop_i     (replay_pop),
+      .lookup_entry_i   (lookup_entry),
+      .lookup_line_o    (lookup_line),
+      .lookup_part_o    (lookup_part),
+      .payload_re_i     (payload_re),
+      .payload_raddr_i  (payload_raddr),
+      .payload_rdata_o  (payload_rdata),
+      .commit_valid_i   (commit_valid),
+      .commit_i         (commit),
+      .list_nonempty_o  (list_nonempty),
+      .handoff_valid_i  (handoff_valid),
+      .handoff_htid_i   (handoff_htid),
+      .handoff_ready_o  (handoff_ready),
+      .retry_valid_i    (retry_valid),
+      .retry_htid_i     (retry_htid),
+      .retry_ready_o    (retry_ready),
+      .list_move_valid_i(list_move_valid),
+      .list_move_from_i (list_move_from),
+      .list_move_to_i   (list_move_to)
+  );
+
+  rb_arbiter u_arbiter (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .hold_i          (hold),
+      .can_reserve_i   (can_reserve),
+      .reserve_o       (reserve),
+      .park_full_i     (park_full),
+      .part_weight_i   (part_weight),
+      .queue_nonempty_i(queue_nonempty),
+      .queue_head_i    (queue_head),
+      .queue_pop_o     (queue_pop),
+      .queue_pop_part_o(queue_pop_part),
+      .replay_valid_i  (replay_valid),
+      .replay_kind_i   (replay_kind),
+      .replay_entry_i  (replay_entry),
+      .replay_htid_i   (replay_htid),
+      .replay_pop_o    (replay_pop),
+      .lookup_entry_o  (lookup_entry),
+      .lookup_line_i   (lookup_line),
+      .lookup_part_i   (lookup_part),
+      .retry_rd_htid_o (retry_rd_htid),
+      .retry_rd_req_i  (retry_rd_req),
+      .payload_re_o    (payload_re),
+      .payload_raddr_o (payload_raddr),
+      .payload_rdata_i (payload_rdata),
+      .a1_valid_o      (a1_valid),
+      .a1_tag_o        (a1_tag),
+      .f1_req_o        (f1_req)
+  );
+
+  // FAILURE COUNT
+  int failures = 0;
+
+  function automatic void fail(string msg);
+    failures++;
+    $error("t=%0d %s", now, msg);
+  endfunction
+
+  // TEST CONTROLS
+  int hold_pct = 0;
+  bit hold_force = 0;
+  int park_pct = 0;
+  int life_min = 4;
+  int life_max = 30;
+  int rsp_ready_pct = 100;
+  bit mesh_enable = 1;
+  bit walk_enable = 1;
+  bit wrong_slice_enable = 0;
+  int wrong_slice_pct = 0;
+  bit park_full_force = 0;
+  int tracker_limit = TRACKERS;  // trackers the model may use
+  bit cap_check = 0;
+  int cap_max_seen[PARTITIONS];
+  bit agent_stall[AGENTS];
+  logic [PARTITIONS-1:0] park_full_value = '0;
+
+  // REQUEST BOOKKEEPING
+  // A request is known by {io, src, txn_id}.
+  typedef int key_t;
+
+  function automatic key_t key_of(logic io, logic [AGENT_W-1:0] src, logic [TXN_W-1:0] txn);
+    return key_t'({io, src, txn});
+  endfunction
+
+  logic [LINE_W-1:0] key_line[key_t];
+  int key_seq[key_t];  // arrival order at the ingress
+  int key_entry[key_t];
+  int key_shared_part[key_t];  // partition of a shared entry in use
+  bit key_sent[key_t];  // sent, not yet arrived
+  bit key_queued[key_t];  // arrived, not yet owning a tracker
+  int last_owned_seq[logic [LINE_W-1:0]];
+  int arrival_count = 0;
+  int owned_count = 0;
+  int sent_count = 0;
+  int arrivals_at_start = 0;
+  int bypass_hits = 0;
+  int masked_hits = 0;
+  int prev_hits = 0;
+
+  function automatic int arrival_count_since_reset();
+    return arrival_count - arrivals_at_start;
+  endfunction
+
+  // expected errors, by code and requester
+  int expect_err     [int];
+  int expect_err_comp[key_t];
+
+  // MESH AGENT MODELS
+  typedef struct {
+    rb_req_op_e      op;
+    logic [PA_W-1:0] addr;
+  } job_t;
+
+  job_t         backlog       [  AGENTS] [$];
+  int           res_cred      [  AGENTS];
+  int           sh_cred       [  AGENTS];
+  int           next_txn      [  AGENTS];
+  int           link_cred = 0;
+  int           agent_ptr = 0;
+  rb_req_flit_t inject_q      [       $];
+
+  // I/O PORT MODELS
+  rb_req_t      io_backlog    [IO_PORTS] [$];
+  int           io_txn        [IO_PORTS];
+
+  // TRACKER MODEL
+  typedef enum int {
+    T_FREE,
+    T_BUSY,
+    T_PARKED,
+    T_RETRY_REQ,
+    T_RETRY_WAIT,
+    T_LINGER,
+    T_HANDOFF_REQ,
+    T_HANDOFF_WAIT
+  } tstate_e;
+
+  tstate_e                      tstate             [TRACKERS];
+  logic            [LINE_W-1:0] tline              [TRACKERS];
+  rb_req_t                      treq               [TRACKERS];
+  logic            [PART_W-1:0] tpart              [TRACKERS];
+  longint unsigned              tdone              [TRACKERS];
+  int                           reserved_count = 0;
+  int                           handoff_q          [       $];
+  int                           retry_q            [       $];
+
+  assign retry_rd_req = treq[retry_rd_htid];
+
+  // PIPELINE MODEL (F1 to F4, then the commit register)
+  typedef struct {
+    bit           valid;
+    rb_pipe_tag_t tag;
+    rb_req_t      req;
+  } stage_t;
+
+  stage_t f1_stage, f2_stage, f3_stage, f4_stage, commit_stage;
+
+  // STATISTICS
+  int grants_by_part[PARTITIONS];
+  int replay_grants = 0;
+  int new_grants = 0;
+  bit count_grants = 0;
+  int starve_cycles = 0;
+  int order_watch_key = -1;  // a request that must never issue as new
+  int err_seen = 0;
+
+  // MODEL RESET
+  task automatic reset_models();
+    for (int a = 0; a < AGENTS; a++) begin
+      backlog[a].delete();
+      res_cred[a] = 0;
+      sh_cred[a]  = 0;
+    end
+    for (int i = 0; i < IO_PORTS; i++) begin
+      io_backlog[i].delete();
+    end
+    for (int t = 0; t < TRACKERS; t++) begin
+      tstate[t] = T_FREE;
+      treq[t]   = '0;
+    end
+    link_cred = 0;
+    inject_q.delete();
+    handoff_q.delete();
+    retry_q.delete();
+    reserved_count = 0;
+    key_line.delete();
+    key_seq.delete();
+    key_entry.delete();
+    key_shared_part.delete();
+    for (int a = 0; a < AGENTS; a++) agent_stall[a] = 0;
+    key_sent.delete();
+    key_queued.delete();
+    last_owned_seq.delete();
+    expect_err.delete();
+    expect_err_comp.delete();
+    f1_stage = '{valid: 0, tag: '0, req: '0};
+    f2_stage = f1_stage;
+    f3_stage = f1_stage;
+    f4_stage = f1_stage;
+    commit_stage = f1_stage;
+    order_watch_key = -1;
+  endtask
+
+  // TRAFFIC HELPERS
+  function automatic logic [PA_W-1:0] addr_of(logic [LINE_W-1:0] line);
+    return pa_of(line, SLICE) | PA_W'($urandom_range(63));
+  endfunction
+
+  function automatic rb_req_op_e random_op();
+    case ($urandom_range(
+        5
+    ))
+      0: return REQ_READ_SHARED;
+      1: return REQ_READ_UNIQUE;
+      2: return REQ_CLEAN_UNIQUE;
+      3: return REQ_WRITE_BACK;
+      4: return REQ_EVICT;
+      default: return REQ_ATOMIC;
+    endcase
+  endfunction
+
+  function automatic void add_agent_job(int a, logic [LINE_W-1:0] line, rb_req_op_e op);
+    job_t job;
+    job.op   = op;
+    job.addr = addr_of(line);
+    backlog[a].push_back(job);
+  endfunction
+
+  function automatic void add_io_job(int i, logic [LINE_W-1:0] line);
+    rb_req_t req;
+    req        = '0;
+    req.op     = ($urandom_range(1) != 0) ? REQ_READ_ONCE : REQ_WRITE_UNIQUE_PTL;
+    req.io     = 1'b1;
+    req.src    = AGENT_W'(i);
+    req.txn_id = TXN_W'(io_txn[i]);
+    req.line   = line;
+    io_txn[i]  = (io_txn[i] + 1) % 256;
+    io_backlog[i].push_back(req);
+  endfunction
+
+  function automatic logic [LINE_W-1:0] random_line(int hot_lines);
+    if (hot_lines > 0 && $urandom_range(99) < 40) begin
+      return LINE_W'($urandom_range(hot_lines - 1));
+    end
+    return {$urandom(), $urandom()} & {LINE_W{1'b1}};
+  endfunction
+
+  function automatic int traffic_left();
+    int n = 0;
+    for (int a = 0; a < AGENTS; a++) n += backlog[a].size();
+    for (int i = 0; i < IO_PORTS; i++) n += io_backlog[i].size() + int'(io_valid[i]);
+    return n + inject_q.size();
+  endfunction
+
+  function automatic int trackers_busy();
+    int n = 0;
+    for (int t = 0; t < TRACKERS; t++) n += int'(tstate[t] != T_FREE);
+    return n;
+  endfunction
+
+  // ENTRY PARTITION WALK
+  // Every entry must be reached exactly once through the arrival queues, the
+  // chains, the in-flight heads and the pending lists, or be free.
+  int visit_mark[REQ_ENTRIES];
+  int visited;
+
+  function automatic void visit(int e, string where);
+    if (e < 0 || e >= REQ_ENTRIES) begin
+      fail($sformatf("walk: entry %0d out of range in %s", e, where));
+      return;
+    end
+    if (visit_mark[e] != 0) begin
+      fail($sformatf("walk: entry %0d reached twice (%s)", e, where));
+      return;
+    end
+    visit_mark[e] = 1;
+    visited++;
+  endfunction
+
+  function automatic void walk_chain(int head);
+    int cursor;
+    int steps;
+    if (u_buffer.chain_tail_q[head] == ENTRY_W'(head)) return;
+    cursor = u_buffer.next_q[head];
+    steps  = 0;
+    forever begin
+      visit(cursor, "chain");
+      if (cursor == u_buffer.chain_tail_q[head] || steps > REQ_ENTRIES) break;
+      cursor = u_buffer.next_q[cursor];
+      steps++;
+    end
+  endfunction
+
+  function automatic void walk_in_flight(stage_t stage);
+    if (stage.valid && stage.tag.kind == PK_NEW) begin
+      visit(stage.tag.entry, "in flight");
+      walk_chain(stage.tag.entry);
+    end
+  endfunction
+
+  function automatic void walk_buffer();
+    int free_entries;
+    visited = 0;
+    for (int e = 0; e < REQ_ENTRIES; e++) visit_mark[e] = 0;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      int cursor = u_buffer.queue_head_q[p];
+      for (int k = 0; k < int'(u_buffer.queue_count_q[p]); k++) begin
+        visit(cursor, "queue");
+        walk_chain(cursor);
+        cursor = u_buffer.queue_next_q[cursor];
+      end
+    end
+    if (a1_valid && a1_tag.kind == PK_NEW) begin
+      visit(a1_tag.entry, "A1");
+      walk_chain(a1_tag.entry);
+    end
+    walk_in_flight(f1_stage);
+    walk_in_flight(f2_stage);
+    walk_in_flight(f3_stage);
+    walk_in_flight(f4_stage);
+    walk_in_flight(commit_stage);
+    for (int h = 0; h < HTIDS; h++) begin
+      if (u_buffer.list_valid_q[h]) begin
+        int cursor = u_buffer.list_head_q[h];
+        int steps = 0;
+        forever begin
+          visit(cursor, $sformatf("list %0d", h));
+          if (cursor == u_buffer.list_tail_q[h] || steps > REQ_ENTRIES) break;
+          cursor = u_buffer.next_q[cursor];
+          steps++;
+        end
+      end
+    end
+    free_entries = (REQ_ENTRIES - int'(u_buffer.fresh_q)) + int'(u_buffer.free_count);
+    if (visited + free_entries != REQ_ENTRIES) begin
+      fail($sformatf(
+           "walk: %0d reached + %0d free != %0d entries", visited, free_entries, REQ_ENTRIES));
+    end
+  endfunction
+
+  // OWNERSHIP CHECK
+  // A request owns a tracker exactly once, and the requests for one line do
+  // so in the order they arrived.
+  function automatic void check_owned(rb_req_t req);
+    key_t key = key_of(req.io, req.src, req.txn_id);
+    if (!key_queued.exists(key)) begin
+      fail($sformatf("request %0h owns a tracker but is not waiting", key));
+      return;
+    end
+    if (last_owned_seq.exists(req.line) && last_owned_seq[req.line] > key_seq[key]) begin
+      fail($sformatf(
+           "line %0h served out of order: arrival %0d after %0d",
+           req.line,
+           key_seq[key],
+           last_owned_seq[req.line]
+           ));
+    end
+    last_owned_seq[req.line] = key_seq[key];
+    key_queued.delete(key);
+    key_shared_part.delete(key);
+    owned_count++;
+  endfunction
+
+  function automatic int find_owner(logic [LINE_W-1:0] line);
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (tstate[t] != T_FREE && tline[t] == line) return t;
+    end
+    return -1;
+  endfunction
+
+  function automatic int free_trackers();
+    int n = 0;
+    for (int t = 0; t < tracker_limit; t++) n += int'(tstate[t] == T_FREE);
+    return n;
+  endfunction
+
+  function automatic int lowest_free_tracker();
+    for (int t = 0; t < tracker_limit; t++) begin
+      if (tstate[t] == T_FREE) return t;
+    end
+    return -1;
+  endfunction
+
+  function automatic longint unsigned life();
+    return now + longint'($urandom_range(life_max, life_min));
+  endfunction
+
+  // FILTER DECISION (model of F4)
+  function automatic rb_commit_t decide(stage_t stage);
+    rb_commit_t c;
+    int owner;
+    int t;
+    c           = '0;
+    c.kind      = stage.tag.kind;
+    c.entry     = stage.tag.entry;
+    c.partition = stage.tag.partition;
+    c.req       = stage.req;
+    case (stage.tag.kind)
+      PK_NEW: begin
+        owner = find_owner(stage.req.line);
+        reserved_count--;
+        if (owner >= 0) begin
+          c.action = ACT_LINK;
+          c.htid   = HTID_W'(owner);
+          if (tstate[owner] == T_LINGER) tdone[owner] = now + LINGER;
+        end else begin
+          t = lowest_free_tracker();
+          if (t < 0) begin
+            fail("no free tracker for a reserved request");
+            return c;
+          end
+          c.htid   = HTID_W'(t);
+          tline[t] = stage.req.line;
+          treq[t]  = stage.req;
+          tpart[t] = stage.tag.partition;
+          tdone[t] = life();
+          if ($urandom_range(99) < park_pct) begin
+            c.action = ACT_PARK;
+            c.park = PARK_WAY;
+            tstate[t] = T_PARKED;
+          end else begin
+            c.action  = ACT_START;
+            tstate[t] = T_BUSY;
+          end
+          check_owned(stage.req);
+        end
+      end
+      PK_REPLAY: begin
+        t = stage.tag.htid;
+        if (tstate[t] != T_HANDOFF_WAIT) begin
+          fail($sformatf("replay for tracker %0d that is not in handoff", t));
+        end
+        c.action = ACT_START;
+        c.htid = HTID_W'(t);
+        treq[t] = stage.req;
+        tdone[t] = life();
+        tstate[t] = T_BUSY;
+        check_owned(stage.req);
+      end
+      default: begin
+        t = stage.tag.htid;
+        if (tstate[t] != T_RETRY_WAIT) begin
+          fail($sformatf("retry for tracker %0d that is not parked", t));
+        end
+        c.action = ACT_START;
+        c.htid = HTID_W'(t);
+        tdone[t] = life();
+        tstate[t] = T_BUSY;
+      end
+    endcase
+    return c;
+  endfunction
+
+  // PER-CYCLE MODEL
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid     <= 1'b0;
+      io_valid      <= '0;
+      rsp_ready     <= 1'b0;
+      commit_valid  <= 1'b0;
+      handoff_valid <= 1'b0;
+      retry_valid   <= 1'b0;
+      can_reserve   <= 1'b0;
+      hold          <= 1'b0;
+      park_full     <= '0;
+    end else begin
+      // OBSERVE
+      if (req_lcrd) begin
+        link_cred++;
+        if (link_cred > LINK_CREDITS) fail("link credits beyond the buffer size");
+      end
+
+      if (rsp_valid && rsp_ready) begin
+        automatic int a = rsp_flit.agent;
+        if (rsp_flit.opcode == RSP_CREDIT_GRANT) begin
+          if (rsp_flit.count == 0) fail("empty credit grant");
+          if (rsp_flit.shared_credit) sh_cred[a] += rsp_flit.count;
+          else res_cred[a] += rsp_flit.count;
+          if (res_cred[a] > RESERVED_CREDITS) fail($sformatf("agent %0d over reserved", a));
+        end else if (rsp_flit.opcode == RSP_COMP && rsp_flit.err) begin
+          automatic key_t key = key_of(1'b0, rsp_flit.agent, rsp_flit.txn_id);
+          if (rsp_flit.state != ST_I) fail("error Comp with a state other than I");
+          if (expect_err_comp.exists(key)) expect_err_comp.delete(key);
+          else fail($sformatf("unexpected error Comp for %0h", key));
+        end else begin
+          fail("unexpected RSP flit from the ingress");
+        end
+      end
+
+      if (err_valid) begin
+        automatic int code = {err.code, 8'(err.info)};
+        err_seen++;
+        if (expect_err.exists(code) && expect_err[code] > 0) expect_err[code]--;
+        else fail($sformatf("unexpected error code %0d info %0d", err.code, err.info));
+      end
+
+      if (alloc_valid) begin
+        automatic key_t key = key_of(alloc_req.io, alloc_req.src, alloc_req.txn_id);
+        if (!key_sent.exists(key)) fail($sformatf("arrival %0h was never sent", key));
+        else if (key_line[key] != alloc_req.line) fail("arrival with the wrong line");
+        key_sent.delete(key);
+        key_queued[key] = 1;
+        key_seq[key] = arrival_count++;
+        if (alloc_shared) key_shared_part[key] = alloc_part;
+      end
+
+      if (u_buffer.commit_bypass) bypass_hits++;
+      if (u_buffer.i2_valid_q && ((u_buffer.prev_match_q ? u_buffer.prev_head_vec_q :
+                                   u_buffer.match_q) & ~u_buffer.cam_valid_q) != '0) begin
+        masked_hits++;
+      end
+      if (u_buffer.i2_valid_q && u_buffer.prev_match_q) prev_hits++;
+
+      if (u_buffer.i2_valid_q) begin
+        key_entry[key_of(u_buffer.i2_req_q.io, u_buffer.i2_req_q.src, u_buffer.i2_req_q.txn_id)] =
+            u_buffer.alloc_entry;
+      end
+
+      for (int i = 0; i < IO_PORTS; i++) begin
+        if (io_valid[i] && io_ready[i]) begin
+          void'(io_backlog[i].pop_front());
+        end
+      end
+
+      if (reserve) reserved_count++;
+
+      if (queue_pop && count_grants) begin
+        grants_by_part[queue_pop_part]++;
+        new_grants++;
+        if (queue_nonempty != '1) starve_cycles++;
+      end
+      if (replay_pop) replay_grants++;
+      if (replay_valid && !hold && queue_pop) fail("new request granted ahead of a replay");
+      if (a1_valid && a1_tag.kind == PK_NEW && order_watch_key >= 0 && key_entry.exists(
+              order_watch_key
+          ) && key_queued.exists(
+              order_watch_key
+          ) && a1_tag.entry == ENTRY_W'(key_entry[order_watch_key])) begin
+        fail("the younger same-line request reached the pipeline as a new request");
+      end
+
+      if (handoff_valid && handoff_ready) begin
+        tstate[handoff_q.pop_front()] = T_HANDOFF_WAIT;
+      end
+      if (retry_valid && retry_ready) begin
+        tstate[retry_q.pop_front()] = T_RETRY_WAIT;
+      end
+
+      if (walk_enable) walk_buffer();
+
+      // A partition's charge seen from outside (shared credits held by its
+      // agents plus its shared entries in use) never passes its cap.
+      if (cap_check) begin
+        int charge[PARTITIONS];
+        for (int p = 0; p < PARTITIONS; p++) charge[p] = 0;
+        for (int a = 0; a < AGENTS; a++) charge[agent_part[a]] += sh_cred[a];
+        foreach (key_shared_part[key]) charge[key_shared_part[key]]++;
+        for (int p = 0; p < PARTITIONS; p++) begin
+          if (charge[p] > int'(part_cap[p])) begin
+            fail($sformatf(
+                 "partition %0d holds %0d shared credits over its cap of %0d",
+                 p,
+                 charge[p],
+                 part_cap[p]
+                 ));
+          end
+          if (charge[p] > cap_max_seen[p]) cap_max_seen[p] = charge[p];
+        end
+      end
+
+      // PIPELINE AND COMMIT
+      if (f4_stage.valid) begin
+        commit_valid <= 1'b1;
+        commit       <= decide(f4_stage);
+        commit_stage = f4_stage;
+      end else begin
+        commit_valid <= 1'b0;
+        commit_stage.valid = 0;
+      end
+      f4_stage = f3_stage;
+      f3_stage = f2_stage;
+      if (!hold) begin
+        if (f1_stage.valid) begin
+          automatic key_t key = key_of(f1_req.io, f1_req.src, f1_req.txn_id);
+          if (f1_req.line != f1_stage.tag.line) fail("F1 payload does not match the A1 line");
+          if (f1_stage.tag.kind != PK_RETRY) begin
+            if (!key_queued.exists(key)) fail($sformatf("F1 payload %0h is not waiting", key));
+            else if (key_entry[key] != int'(f1_stage.tag.entry))
+              fail("F1 payload of another entry");
+          end
+        end
+        f2_stage = '{valid: f1_stage.valid, tag: f1_stage.tag, req: f1_req};
+        f1_stage = '{valid: a1_valid, tag: a1_tag, req: '0};
+      end else begin
+        f2_stage.valid = 0;
+      end
+
+      // TRACKERS
+      for (int t = 0; t < TRACKERS; t++) begin
+        case (tstate[t])
+          T_BUSY: begin
+            if (now >= tdone[t]) begin
+              tstate[t] = T_LINGER;
+              tdone[t]  = now + LINGER;
+            end
+          end
+          T_LINGER: begin
+            if (list_nonempty[t]) begin
+              tstate[t] = T_HANDOFF_REQ;
+              handoff_q.push_back(t);
+            end else if (now >= tdone[t]) begin
+              tstate[t] = T_FREE;
+            end
+          end
+          T_PARKED: begin
+            if (now >= tdone[t]) begin
+              tstate[t] = T_RETRY_REQ;
+              retry_q.push_back(t);
+            end
+          end
+          default: ;
+        endcase
+      end
+
+      // DRIVE: MESH REQ
+      req_valid <= 1'b0;
+      if (link_cred > 0 && inject_q.size() > 0) begin
+        req_valid <= 1'b1;
+        req_flit  <= inject_q.pop_front();
+        link_cred--;
+      end else if (link_cred > 0 && mesh_enable) begin
+        for (int k = 0; k < AGENTS; k++) begin
+          automatic int a = (agent_ptr + k) % AGENTS;
+          rb_req_flit_t flit;
+          flit = '0;
+          flit.src = AGENT_W'(a);
+          if (agent_stall[a]) begin
+            continue;
+          end else if (backlog[a].size() > 0 && (res_cred[a] > 0 || sh_cred[a] > 0)) begin
+            automatic job_t job = backlog[a].pop_front();
+            key_t key;
+            flit.opcode        = job.op;
+            flit.txn_id        = TXN_W'(next_txn[a]);
+            flit.addr          = job.addr;
+            flit.shared_credit = (res_cred[a] == 0);
+            flit.demand        = (backlog[a].size() > 0);
+            flit.atomic_op     = AOP_ADD;
+            flit.atomic_size   = 2'd3;
+            next_txn[a]        = (next_txn[a] + 1) % 256;
+            if (flit.shared_credit) sh_cred[a]--;
+            else res_cred[a]--;
+            if (wrong_slice_enable && $urandom_range(99) < wrong_slice_pct) begin
+              flit.addr[SLICE_LSB+:SLICE_W] = SLICE + 1'b1;
+            end
+            key = key_of(1'b0, flit.src, flit.txn_id);
+            if (slice_of(flit.addr) != SLICE) begin
+              expect_err[{ERR_WRONG_SLICE, 8'(a)}] += 1;
+              expect_err_comp[key] = 1;
+            end else begin
+              key_sent[key] = 1;
+              key_line[key] = line_of(flit.addr);
+              sent_count++;
+            end
+          end else if (backlog[a].size() == 0 && sh_cred[a] > 0) begin
+            flit.opcode = REQ_CREDIT_RETURN;
+            flit.count  = COUNT_W'((sh_cred[a] > 15) ? 15 : sh_cred[a]);
+            sh_cred[a] -= int'(flit.count);
+          end else begin
+            continue;
+          end
+          req_valid <= 1'b1;
+          req_flit  <= flit;
+          link_cred--;
+          agent_ptr = (a + 1) % AGENTS;
+          break;
+        end
+      end
+
+      // DRIVE: I/O PORTS
+      for (int i = 0; i < IO_PORTS; i++) begin
+        logic taken;
+        taken = io_valid[i] && io_ready[i];
+        if ((!io_valid[i] || taken) && io_backlog[i].size() > 0) begin
+          automatic rb_req_t req = io_backlog[i][0];
+          automatic key_t key = key_of(1'b1, req.src, req.txn_id);
+          io_valid[i] <= 1'b1;
+          io_req[i]   <= req;
+          key_sent[key] = 1;
+          key_line[key] = req.line;
+          sent_count++;
+        end else if (taken) begin
+          io_valid[i] <= 1'b0;
+        end
+      end
+
+      // DRIVE: RSP READY, HOLD, TRACKER SIDE
+      rsp_ready     <= ($urandom_range(99) < rsp_ready_pct);
+      hold          <= hold_force || ($urandom_range(99) < hold_pct);
+      handoff_valid <= (handoff_q.size() > 0);
+      if (handoff_q.size() > 0) handoff_htid <= HTID_W'(handoff_q[0]);
+      retry_valid <= (retry_q.size() > 0);
+      if (retry_q.size() > 0) retry_htid <= HTID_W'(retry_q[0]);
+      can_reserve <= (free_trackers() - reserved_count) > HANDOVER_RESERVE;
+      if (park_full_force) begin
+        park_full <= park_full_value;
+      end else begin
+        logic [PARTITIONS-1:0] full;
+        int parked[PARTITIONS];
+        for (int p = 0; p < PARTITIONS; p++) parked[p] = 0;
+        for (int t = 0; t < TRACKERS; t++) begin
+          if (tstate[t] inside {T_PARKED, T_RETRY_REQ, T_RETRY_WAIT}) parked[tpart[t]]++;
+        end
+        for (int p = 0; p < PARTITIONS; p++) full[p] = (parked[p] >= PARK_LIMIT);
+        park_full <= full;
+      end
+    end
+  end
+
+  // RESET AND SWEEP
+  task automatic apply_reset(int cycles);
+    #3;
+    rst_n = 1'b0;
+    sweep_done = 1'b0;
+    reset_models();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic finish_sweep();
+    repeat (SWEEP_CYCLES) @(negedge clk);
+    sweep_done = 1'b1;
+  endtask
+
+  task automatic default_registers();
+    for (int a = 0; a < AGENTS; a++) agent_part[a] = PART_W'(a % PARTITIONS);
+    for (int i = 0; i < IO_PORTS; i++) io_part[i] = PART_W'(i);
+    for (int p = 0; p < PARTITIONS; p++) begin
+      part_cap[p]    = CAP_W'(SHARED_POOL);
+      part_weight[p] = WEIGHT_W'(1);
+    end
+  endtask
+
+  task automatic set_defaults();
+    hold_pct           = 0;
+    hold_force         = 0;
+    park_pct           = 0;
+    life_min           = 4;
+    life_max           = 30;
+    rsp_ready_pct      = 100;
+    mesh_enable        = 1;
+    walk_enable        = 1;
+    wrong_slice_enable = 0;
+    wrong_slice_pct    = 0;
+    park_full_force    = 0;
+    count_grants       = 0;
+    tracker_limit      = TRACKERS;
+    cap_check          = 0;
+  endtask
+
+  task automatic start_test(string name);
+    $display("---- %s", name);
+    set_defaults();
+    default_registers();
+    apply_reset(5);
+    finish_sweep();
+    // every agent must get its four reserved credits
+    repeat (AGENTS + 40) @(negedge clk);
+    for (int a = 0; a < AGENTS; a++) begin
+      if (res_cred[a] != RESERVED_CREDITS)
+        fail($sformatf("agent %0d has %0d reserved credits after the sweep", a, res_cred[a]));
+    end
+    if (link_cred != LINK_CREDITS) fail($sformatf("%0d link credits after the sweep", link_cred));
+    arrivals_at_start = arrival_count;
+    owned_count = 0;
+    replay_grants = 0;
+  endtask
+
+  // DRAIN AND CONSERVATION CHECK
+  task automatic drain_and_check(string name, int limit);
+    int quiet = 0;
+    int cycles = 0;
+    hold_force = 0;
+    hold_pct = 0;
+    park_pct = 0;
+    rsp_ready_pct = 100;
+    mesh_enable = 1;
+    while (quiet < 60 && cycles < limit) begin
+      @(negedge clk);
+      cycles++;
+      if (traffic_left() == 0 && key_sent.size() == 0 && key_queued.size() == 0 &&
+          trackers_busy() == 0 && !rsp_valid && !req_valid && link_cred == LINK_CREDITS) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+    end
+    if (quiet < 60) begin
+      fail($sformatf(
+           "%s: no quiescence after %0d cycles (left %0d, sent %0d, waiting %0d, trackers %0d)",
+           name,
+           limit,
+           traffic_left(),
+           key_sent.size(),
+           key_queued.size(),
+           trackers_busy()
+           ));
+    end
+    for (int a = 0; a < AGENTS; a++) begin
+      if (res_cred[a] != RESERVED_CREDITS || sh_cred[a] != 0) begin
+        fail($sformatf(
+             "%s: agent %0d ends with %0d reserved and %0d shared credits",
+             name,
+             a,
+             res_cred[a],
+             sh_cred[a]
+             ));
+      end
+      if (u_ingress.reserved_used_q[a] != 0 || u_ingress.unused_q[a] != 0) begin
+        fail($sformatf("%s: agent %0d still counted at home", name, a));
+      end
+    end
+    if (u_ingress.pool_used_q != 0)
+      fail($sformatf("%s: pool ends with %0d in use", name, u_ingress.pool_used_q));
+    for (int p = 0; p < PARTITIONS; p++) begin
+      if (u_ingress.charge_q[p] != 0) fail($sformatf("%s: partition %0d ends charged", name, p));
+      if (u_buffer.queue_count_q[p] != 0) fail($sformatf("%s: queue %0d not empty", name, p));
+    end
+    if (u_ingress.io_credit_q != '0) fail($sformatf("%s: I/O credit left", name));
+    if ((REQ_ENTRIES - int'(u_buffer.fresh_q)) + int'(u_buffer.free_count) != REQ_ENTRIES) begin
+      fail($sformatf("%s: entries not all free", name));
+    end
+    if (list_nonempty != '0) fail($sformatf("%s: pending list left", name));
+    foreach (expect_err[code]) begin
+      if (expect_err[code] != 0) fail($sformatf("%s: expected error %0h not seen", name, code));
+    end
+    if (expect_err_comp.size() != 0)
+      fail($sformatf("%s: %0d error Comps missing", name, expect_err_comp.size()));
+    $display("%s: %0d requests served, %0d replays, drained in %0d cycles", name, owned_count,
+             replay_grants, cycles);
+  endtask
+
+  // RANDOM TRAFFIC
+  task automatic random_traffic(int cycles, int hot_lines, int per_agent, bit remap);
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      if ($urandom_range(99) < 30) begin
+        int a = $urandom_range(AGENTS - 1);
+        if (backlog[a].size() < per_agent) add_agent_job(a, random_line(hot_lines), random_op());
+      end
+      if ($urandom_range(99) < 5) begin
+        int i = $urandom_range(IO_PORTS - 1);
+        if (io_backlog[i].size() < 4) add_io_job(i, random_line(hot_lines));
+      end
+      if (remap && $urandom_range(999) < 5) begin
+        // rewrite one map word of eight agents, or one cap
+        int word = $urandom_range(AGENTS / 8 - 1);
+        for (int k = 0; k < 8; k++) agent_part[word*8+k] = PART_W'($urandom_range(PARTITIONS - 1));
+      end
+      if (remap && $urandom_range(999) < 3) begin
+        io_part[$urandom_range(IO_PORTS-1)] = PART_W'($urandom_range(PARTITIONS - 1));
+      end
+      if (remap && $urandom_range(999) < 5) begin
+        part_cap[$urandom_range(PARTITIONS-1)] = CAP_W'($urandom_range(SHARED_POOL, 1));
+      end
+    end
+  endtask
+
+  // TESTS
+  task automatic test_random();
+    start_test("random traffic with map and cap changes");
+    hold_pct = 10;
+    park_pct = 5;
+    wrong_slice_enable = 1;
+    wrong_slice_pct = 2;
+    random_traffic(8000, 48, 24, 1);
+    drain_and_check("random", 20000);
+  endtask
+
+  task automatic test_wrr();
+    int weights[PARTITIONS] = '{1, 2, 3, 4, 5, 6, 7, 8};
+    int total_weight = 0;
+    start_test("weighted round robin under saturation");
+    for (int a = 0; a < AGENTS; a++) agent_part[a] = PART_W'(a / (AGENTS / PARTITIONS));
+    for (int p = 0; p < PARTITIONS; p++) begin
+      part_weight[p] = WEIGHT_W'(weights[p]);
+      total_weight += weights[p];
+      grants_by_part[p] = 0;
+    end
+    walk_enable = 0;
+    life_min = 1;
+    life_max = 3;
+    // the pipeline takes a request on a quarter of the cycles, so the queues fill
+    hold_pct = 75;
+    // keep every agent backlogged
+    for (int c = 0; c < 4400; c++) begin
+      @(negedge clk);
+      for (int a = 0; a < AGENTS; a++) begin
+        while (backlog[a].size() < 24) add_agent_job(a, random_line(0), REQ_READ_SHARED);
+      end
+      if (c == 400) begin
+        count_grants = 1;
+        new_grants = 0;
+        starve_cycles = 0;
+      end
+    end
+    count_grants = 0;
+    for (int a = 0; a < AGENTS; a++) backlog[a].delete();
+    begin
+      real share;
+      real expected;
+      $display("wrr: %0d grants, %0d with some partition empty", new_grants, starve_cycles);
+      for (int p = 0; p < PARTITIONS; p++) begin
+        share = real'(grants_by_part[p]) / real'(new_grants);
+        expected = real'(weights[p]) / real'(total_weight);
+        $display("wrr: partition %0d weight %0d grants %0d share %.4f expected %.4f", p,
+                 weights[p], grants_by_part[p], share, expected);
+        if (share < expected - 0.02 || share > expected + 0.02) begin
+          fail($sformatf("partition %0d share %.4f outside %.4f +- 0.02", p, share, expected));
+        end
+      end
+      if (new_grants < 800) fail($sformatf("only %0d grants in the window", new_grants));
+      if (starve_cycles * 50 > new_grants) fail("the partitions were not saturated");
+    end
+    walk_enable = 1;
+    drain_and_check("wrr", 20000);
+  endtask
+
+  task automatic wait_until_replays(int n);
+    for (int c = 0; c < 2000 && int'(u_buffer.u_replay.count_q) < n; c++) @(negedge clk);
+    if (int'(u_buffer.u_replay.count_q) < n) fail("replays did not queue");
+  endtask
+
+  task automatic test_replay_first();
+    int replays_before;
+    int new_before;
+    int t;
+    start_test("replay ahead of new traffic");
+    life_min = 200;
+    life_max = 200;
+    // owners with waiters: agents 0..3 own lines 100..103, agents 4..11 link behind them
+    for (int k = 0; k < 4; k++) add_agent_job(k, LINE_W'(100 + k), REQ_READ_UNIQUE);
+    repeat (30) @(negedge clk);
+    for (int k = 4; k < ((AGENTS < 12) ? AGENTS : 12); k++)
+      add_agent_job(k, LINE_W'(100 + (k % 4)), REQ_READ_UNIQUE);
+    repeat (REQUESTERS + 40) @(negedge clk);
+    // new traffic piles up behind a hold while the owners finish
+    hold_force = 1;
+    for (int k = 0; k < AGENTS; k++) add_agent_job(k, random_line(0), REQ_READ_SHARED);
+    life_min = 2;
+    life_max = 2;
+    for (int h = 0; h < TRACKERS; h++) begin
+      if (tstate[h] == T_BUSY) tdone[h] = now;
+    end
+    wait_until_replays(4);
+    repeat (4) @(negedge clk);
+    if (queue_nonempty == '0) fail("no new traffic waiting behind the replays");
+    replays_before = replay_grants;
+    new_before = new_grants;
+    count_grants = 1;
+    new_grants = 0;
+    hold_force = 0;
+    // the first four grants after the hold must be the four replays
+    t = 0;
+    while (replay_grants - replays_before < 4 && t < 100) begin
+      @(negedge clk);
+      t++;
+      if (new_grants != 0 && replay_grants - replays_before < 4) begin
+        fail("a new request was granted before the waiting replays");
+        break;
+      end
+    end
+    if (replay_grants - replays_before < 4) fail("replays not granted");
+    count_grants = 0;
+    drain_and_check("replay first", 20000);
+  endtask
+
+  task automatic test_same_line_order();
+    key_t key_a;
+    key_t key_b;
+    int   entry_a;
+    int   entry_b;
+    start_test("same line across partitions");
+    // partition 1 has the backlog, agent 0 joins it, and the last agent is alone in partition 2
+    for (int a = 0; a < AGENTS; a++) agent_part[a] = PART_W'(1);
+    agent_part[AGENTS-1] = PART_W'(2);
+    part_weight[1] = WEIGHT_W'(1);
+    part_weight[2] = WEIGHT_W'(15);
+    repeat (REQUESTERS + 40) @(negedge clk);
+    hold_force = 1;
+    // a backlog of at least 40 in partition 1
+    for (int a = 1; a < AGENTS - 1; a++) begin
+      for (int k = 0; k < (40 + AGENTS - 3) / (AGENTS - 2); k++)
+      add_agent_job(a, random_line(0), REQ_READ_SHARED);
+    end
+    for (int c = 0; c < 2000 && u_buffer.queue_count_q[1] < 40; c++) @(negedge clk);
+    if (u_buffer.queue_count_q[1] < 40) fail("partition 1 backlog did not reach 40");
+    @(negedge clk);
+    mesh_enable = 0;
+    // ReadUnique L from agent 0 (partition 1), then the last agent (partition 2) a cycle later
+    begin
+      rb_req_flit_t flit;
+      flit = '0;
+      flit.opcode = REQ_READ_UNIQUE;
+      flit.src = AGENT_W'(0);
+      flit.txn_id = TXN_W'(200);
+      flit.addr = pa_of(LINE_W'(38'h2a5a5), SLICE);
+      flit.shared_credit = (res_cred[0] == 0);
+      if (flit.shared_credit) sh_cred[0]--;
+      else res_cred[0]--;
+      key_a = key_of(1'b0, flit.src, flit.txn_id);
+      key_sent[key_a] = 1;
+      key_line[key_a] = line_of(flit.addr);
+      inject_q.push_back(flit);
+      @(negedge clk);
+      flit.src = AGENT_W'(AGENTS - 1);
+      flit.txn_id = TXN_W'(201);
+      flit.shared_credit = 1'b0;
+      res_cred[AGENTS-1]--;
+      key_b = key_of(1'b0, flit.src, flit.txn_id);
+      key_sent[key_b] = 1;
+      key_line[key_b] = line_of(flit.addr);
+      inject_q.push_back(flit);
+    end
+    order_watch_key = key_b;
+    repeat (12) @(negedge clk);
+    if (!key_entry.exists(key_a) || !key_entry.exists(key_b)) begin
+      fail("same-line requests were not allocated");
+    end else begin
+      entry_a = key_entry[key_a];
+      entry_b = key_entry[key_b];
+      if (!u_buffer.cam_valid_q[entry_a]) fail("the older request is not a queued head");
+      if (u_buffer.cam_valid_q[entry_b]) fail("the younger request became a head of its own");
+      if (u_buffer.next_q[entry_a] != ENTRY_W'(entry_b) ||
+          u_buffer.chain_tail_q[entry_a] != ENTRY_W'(entry_b)) begin
+        fail("the younger request is not chained behind the older one");
+      end
+      if (u_buffer.queue_count_q[2] != 0) fail("partition 2 has a queued request");
+    end
+    mesh_enable = 1;
+    hold_force  = 0;
+    for (int c = 0; c < 5000 && (key_queued.exists(key_a) || key_queued.exists(key_b)); c++) begin
+      @(negedge clk);
+    end
+    if (key_queued.exists(key_a) || key_queued.exists(key_b)) fail("same-line requests not served");
+    if (last_owned_seq[LINE_W'(38'h2a5a5)] != key_seq[key_b])
+      fail("the younger request was not last");
+    order_watch_key = -1;
+    drain_and_check("same line", 20000);
+  endtask
+
+  task automatic test_commit_race();
+    // arrivals for a line whose head commits around the CAM compare
+    start_test("arrivals racing the commit of their head");
+    life_min = 2;
+    life_max = 12;
+    hold_pct = 20;
+    for (int c = 0; c < 3000; c++) begin
+      @(negedge clk);
+      if ($urandom_range(99) < 60) begin
+        int a = $urandom_range(AGENTS - 1);
+        if (backlog[a].size() < 6) add_agent_job(a, LINE_W'($urandom_range(3)), REQ_READ_UNIQUE);
+      end
+    end
+    drain_and_check("commit race", 20000);
+    $display("commit race: %0d same-cycle commits, %0d stale matches, %0d back-to-back arrivals",
+             bypass_hits, masked_hits, prev_hits);
+    if (bypass_hits == 0 || masked_hits == 0 || prev_hits == 0)
+      fail("commit race cases not reached");
+  endtask
+
+  task automatic test_overflow();
+    rb_req_flit_t flit;
+    start_test("credit overflow");
+    hold_force  = 1;
+    mesh_enable = 0;
+    // five reserved requests from agent 3, which holds four credits
+    for (int k = 0; k < 5; k++) begin
+      key_t key;
+      flit = '0;
+      flit.opcode = REQ_READ_SHARED;
+      flit.src = AGENT_W'(3);
+      flit.txn_id = TXN_W'(k);
+      flit.addr = pa_of(LINE_W'(1000 + k), SLICE);
+      key = key_of(1'b0, flit.src, flit.txn_id);
+      if (k < 4) begin
+        res_cred[3]--;
+        key_sent[key] = 1;
+        key_line[key] = line_of(flit.addr);
+      end else begin
+        expect_err[{ERR_CREDIT, 8'd3}] += 1;
+      end
+      inject_q.push_back(flit);
+    end
+    // a shared request from an agent with no shared credit
+    flit.src = AGENT_W'(4);
+    flit.txn_id = TXN_W'(9);
+    flit.shared_credit = 1'b1;
+    expect_err[{ERR_CREDIT, 8'd4}] += 1;
+    inject_q.push_back(flit);
+    // a credit return larger than what the agent holds
+    flit = '0;
+    flit.opcode = REQ_CREDIT_RETURN;
+    flit.src = AGENT_W'(5);
+    flit.count = COUNT_W'(3);
+    expect_err[{ERR_CREDIT, 8'd5}] += 1;
+    inject_q.push_back(flit);
+    repeat (REQUESTERS + 40) @(negedge clk);
+    if (arrival_count_since_reset() != 4) fail("overflowed request took an entry");
+    if (u_ingress.reserved_used_q[3] != RESERVED_CREDITS) fail("agent 3 reserved count wrong");
+    if (u_ingress.pool_used_q != 0) fail("pool charged by a dropped request");
+    hold_force  = 0;
+    mesh_enable = 1;
+    drain_and_check("overflow", 20000);
+  endtask
+
+  task automatic test_wrong_slice();
+    rb_req_flit_t flit;
+    start_test("wrong slice");
+    mesh_enable = 0;
+    for (int k = 0; k < 6; k++) begin
+      flit = '0;
+      flit.opcode = REQ_READ_UNIQUE;
+      flit.src = AGENT_W'(k);
+      flit.txn_id = TXN_W'(50 + k);
+      flit.addr = pa_of(LINE_W'(77), SLICE + 4'd3);
+      flit.shared_credit = 1'b0;
+      res_cred[k]--;
+      expect_err[{ERR_WRONG_SLICE, 8'(k)}] += 1;
+      expect_err_comp[key_of(1'b0, flit.src, flit.txn_id)] = 1;
+      inject_q.push_back(flit);
+    end
+    // an opcode that only the I/O ports use
+    flit.opcode = REQ_READ_ONCE;
+    flit.src = AGENT_W'(7);
+    flit.txn_id = TXN_W'(60);
+    flit.addr = pa_of(LINE_W'(78), SLICE);
+    res_cred[7]--;
+    expect_err[{ERR_UNEXPECTED, 8'd7}] += 1;
+    expect_err_comp[key_of(1'b0, flit.src, flit.txn_id)] = 1;
+    inject_q.push_back(flit);
+    repeat (60) @(negedge clk);
+    if (arrival_count_since_reset() != 0) fail("a misaddressed request took an entry");
+    mesh_enable = 1;
+    // then ordinary traffic with a few misaddressed requests mixed in
+    wrong_slice_enable = 1;
+    wrong_slice_pct = 10;
+    rsp_ready_pct = 60;
+    random_traffic(2000, 16, 8, 0);
+    drain_and_check("wrong slice", 20000);
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    start_test("reset in mid-traffic");
+    hold_pct = 10;
+    park_pct = 5;
+    random_traffic(1500, 32, 16, 1);
+    // reset lands between clock edges while everything is busy
+    apply_reset(3);
+    default_registers();
+    // I/O port 0 and agent 0 are waiting when the sweep ends
+    add_io_job(0, LINE_W'(4242));
+    add_agent_job(0, LINE_W'(4243), REQ_READ_SHARED);
+    repeat (SWEEP_CYCLES) begin
+      @(negedge clk);
+      if (io_ready != '0) fail("I/O request accepted before the sweep ended");
+      if (rsp_valid || req_lcrd) fail("credits before the sweep ended");
+    end
+    sweep_done = 1'b1;
+    arrivals_at_start = arrival_count;
+    begin
+      int c = 0;
+      while (arrival_count_since_reset() < 2 && c < 20) begin
+        @(negedge clk);
+        c++;
+      end
+      $display("reset: first two requests arrived %0d cycles after the sweep ended", c);
+      if (c > 8) fail("requests waiting at the end of the sweep were not taken at once");
+    end
+    random_traffic(1500, 32, 16, 1);
+    drain_and_check("reset", 20000);
+  endtask
+
+  task automatic test_caps_and_remap();
+    int moved;
+    int before_from;
+    int before_to;
+    start_test("partition caps and a remap with unused credits");
+    for (int a = 0; a < AGENTS; a++) agent_part[a] = PART_W'((a < AGENTS / 4) ? 1 : 0);
+    part_cap[1] = CAP_W'(6);
+    repeat (REQUESTERS + 40) @(negedge clk);
+    for (int p = 0; p < PARTITIONS; p++) cap_max_seen[p] = 0;
+    cap_check = 1;
+    hold_pct  = 30;
+    for (int c = 0; c < 2000; c++) begin
+      @(negedge clk);
+      for (int a = 0; a < AGENTS / 4; a++) begin
+        while (backlog[a].size() < 30) add_agent_job(a, random_line(0), REQ_READ_SHARED);
+      end
+    end
+    for (int a = 0; a < AGENTS / 4; a++) backlog[a].delete();
+    $display("caps: partition 1 reached %0d of its cap of 6", cap_max_seen[1]);
+    if (cap_max_seen[1] < 5) fail("partition 1 never came near its cap");
+    repeat (300) @(negedge clk);
+
+    // the last agent builds up unused shared credits, then moves from partition 4 to 6
+    agent_part[AGENTS-1] = PART_W'(4);
+    repeat (20) @(negedge clk);
+    for (int k = 0; k < 12; k++) add_agent_job(AGENTS - 1, random_line(0), REQ_READ_SHARED);
+    for (int c = 0; c < 200 && backlog[AGENTS-1].size() > 6; c++) @(negedge clk);
+    agent_stall[AGENTS-1] = 1;
+    repeat (60) @(negedge clk);
+    moved = u_ingress.unused_q[AGENTS-1];
+    before_from = u_ingress.charge_q[4];
+    before_to = u_ingress.charge_q[6];
+    $display("remap: the last agent holds %0d unused shared credits", moved);
+    if (moved < 5) fail("the last agent did not build up shared credits");
+    agent_part[AGENTS-1] = PART_W'(6);
+    repeat (3) @(negedge clk);
+    if (int'(u_ingress.charge_q[4]) != before_from - moved ||
+        int'(u_ingress.charge_q[6]) != before_to + moved) begin
+      fail($sformatf(
+           "remap moved %0d->%0d and %0d->%0d, expected %0d credits",
+           before_from,
+           u_ingress.charge_q[4],
+           before_to,
+           u_ingress.charge_q[6],
+           moved
+           ));
+    end
+    agent_stall[AGENTS-1] = 0;
+    cap_check = 0;
+    drain_and_check("caps", 20000);
+  endtask
+
+  task automatic test_tracker_pressure();
+    start_test("few trackers");
+    tracker_limit = 6;
+    life_min = 10;
+    life_max = 60;
+    park_pct = 10;
+    random_traffic(2500, 16, 10, 0);
+    drain_and_check("few trackers", 40000);
+  endtask
+
+  // MAIN
+  initial begin
+    sweep_done = 1'b0;
+    default_registers();
+    for (int a = 0; a < AGENTS; a++) next_txn[a] = 0;
+    for (int i = 0; i < IO_PORTS; i++) io_txn[i] = 0;
+    list_move_valid = 1'b0;
+    list_move_from  = '0;
+    list_move_to    = '0;
+
+    test_random();
+    test_same_line_order();
+    test_commit_race();
+    test_replay_first();
+    test_wrr();
+    test_overflow();
+    test_wrong_slice();
+    test_caps_and_remap();
+    test_tracker_pressure();
+    test_reset_mid_traffic();
+
+    if (failures == 0) begin
+      $display("PASS tb_req_side");
+    end else begin
+      $display("FAIL tb_req_side: %0d failures", failures);
+      $fatal(1, "tb_req_side failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    #40000000;
+    $fatal(1, "tb_req_side: time-out");
+  end
+
+endmodule

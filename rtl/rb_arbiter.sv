@@ -1,0 +1,196 @@
+// Pipeline arbiter: replays first, then weighted round robin over the partition arrival queues.
+
+`include "rb_assert.svh"
+
+module rb_arbiter
+  import rb_pkg::*;
+#(
+    localparam int WEIGHT_W = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // FILTER AND TRACKER POOL
+    input  logic                  hold_i,
+    input  logic                  can_reserve_i,
+    output logic                  reserve_o,
+    input  logic [PARTITIONS-1:0] park_full_i,
+
+    // REGISTERS
+    input logic [PARTITIONS-1:0][WEIGHT_W-1:0] part_weight_i,
+
+    // ARRIVAL QUEUES
+    input  logic [PARTITIONS-1:0]              queue_nonempty_i,
+    input  logic [PARTITIONS-1:0][ENTRY_W-1:0] queue_head_i,
+    output logic                               queue_pop_o,
+    output logic [    PART_W-1:0]              queue_pop_part_o,
+
+    // REPLAY QUEUE
+    input  logic                        replay_valid_i,
+    input  rb_pipe_kind_e               replay_kind_i,
+    input  logic          [ENTRY_W-1:0] replay_entry_i,
+    input  logic          [ HTID_W-1:0] replay_htid_i,
+    output logic                        replay_pop_o,
+
+    // ENTRY LOOKUP, PAYLOAD AND RETRY READS
+    output logic    [ENTRY_W-1:0] lookup_entry_o,
+    input  logic    [ LINE_W-1:0] lookup_line_i,
+    input  logic    [ PART_W-1:0] lookup_part_i,
+    output logic    [ HTID_W-1:0] retry_rd_htid_o,
+    input  rb_req_t               retry_rd_req_i,
+    output logic                  payload_re_o,
+    output logic    [ENTRY_W-1:0] payload_raddr_o,
+    input  rb_req_t               payload_rdata_i,
+
+    // PIPELINE
+    output logic         a1_valid_o,
+    output rb_pipe_tag_t a1_tag_o,
+    output rb_req_t      f1_req_o
+);
+
+  // STATE
+  logic         [    PART_W-1:0] turn_q;  // partition whose turn it is
+  logic         [  WEIGHT_W-1:0] left_q;  // grants left in that turn
+  logic                          a1_valid_q;
+  rb_pipe_tag_t                  a1_tag_q;
+  rb_req_t                       a1_retry_req_q;
+  logic                          f1_valid_q;
+  logic                          f1_retry_q;
+  rb_req_t                       f1_retry_req_q;
+
+  // PARTITION PICK
+  // A partition keeps the grant for as many grants as its weight while it has
+  // work. Otherwise the next eligible partition after it starts a new turn.
+  logic         [PARTITIONS-1:0] eligible;
+  logic                          any_eligible;
+  logic                          continue_turn;
+  logic         [    PART_W-1:0] next_part;
+  logic         [    PART_W-1:0] pick;
+  logic         [  WEIGHT_W-1:0] pick_weight;
+
+  always_comb begin
+    logic [PART_W-1:0] start;
+    logic              found_high;
+    logic [PART_W-1:0] pick_low;
+    logic [PART_W-1:0] pick_high;
+    eligible = queue_nonempty_i & ~park_full_i;
+    any_eligible = |eligible;
+    continue_turn = eligible[turn_q] && (left_q != '0);
+    start = turn_q + 1'b1;
+    found_high = 1'b0;
+    pick_low = '0;
+    pick_high = '0;
+    for (int p = PARTITIONS - 1; p >= 0; p--) begin
+      if (eligible[p]) begin
+        pick_low = PART_W'(p);
+        if (PART_W'(p) >= start) begin
+          pick_high  = PART_W'(p);
+          found_high = 1'b1;
+        end
+      end
+    end
+    next_part = found_high ? pick_high : pick_low;
+    pick = continue_turn ? turn_q : next_part;
+    // a weight of zero counts as one
+    pick_weight = (part_weight_i[next_part] == '0) ? WEIGHT_W'(1) : part_weight_i[next_part];
+  end
+
+  // GRANT (A0)
+  logic grant_replay;
+  logic grant_new;
+
+  assign grant_replay = !hold_i && replay_valid_i;
+  assign grant_new = !hold_i && !replay_valid_i && can_reserve_i && any_eligible;
+
+  assign replay_pop_o = grant_replay;
+  assign queue_pop_o = grant_new;
+  assign queue_pop_part_o = pick;
+  assign reserve_o = grant_new;
+  assign lookup_entry_o = replay_valid_i ? replay_entry_i : queue_head_i[pick];
+  assign retry_rd_htid_o = replay_htid_i;
+
+  rb_pipe_tag_t grant_tag;
+
+  always_comb begin
+    grant_tag = '0;
+    if (replay_valid_i) begin
+      grant_tag.kind = replay_kind_i;
+      grant_tag.htid = replay_htid_i;
+      if (replay_kind_i == PK_RETRY) begin
+        grant_tag.line = retry_rd_req_i.line;
+      end else begin
+        grant_tag.entry     = replay_entry_i;
+        grant_tag.partition = lookup_part_i;
+        grant_tag.line      = lookup_line_i;
+      end
+    end else begin
+      grant_tag.kind      = PK_NEW;
+      grant_tag.entry     = queue_head_i[pick];
+      grant_tag.partition = pick;
+      grant_tag.line      = lookup_line_i;
+    end
+  end
+
+  // A1 AND F1
+  // The retry payload is read from the tracker at A0 and carried along, so A1
+  // has the line for the bank address like any other request.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q     <= '0;
+      left_q     <= '0;
+      a1_valid_q <= 1'b0;
+      a1_tag_q   <= '0;
+      f1_valid_q <= 1'b0;
+      f1_retry_q <= 1'b0;
+    end else begin
+      if (grant_new) begin
+        if (continue_turn) begin
+          left_q <= left_q - 1'b1;
+        end else begin
+          turn_q <= next_part;
+          left_q <= pick_weight - 1'b1;
+        end
+      end
+      if (!hold_i) begin
+        a1_valid_q <= grant_replay || grant_new;
+        if (grant_replay || grant_new) begin
+          a1_tag_q <= grant_tag;
+        end
+        f1_valid_q <= a1_valid_q;
+        f1_retry_q <= a1_valid_q && (a1_tag_q.kind == PK_RETRY);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!hold_i) begin
+      if (grant_replay && (replay_kind_i == PK_RETRY)) begin
+        a1_retry_req_q <= retry_rd_req_i;
+      end
+      if (a1_valid_q && (a1_tag_q.kind == PK_RETRY)) begin
+        f1_retry_req_q <= a1_retry_req_q;
+      end
+    end
+  end
+
+  // The payload RAM output holds while nothing is read, which keeps f1_req
+  // stable through a hold.
+  assign payload_re_o = !hold_i && a1_valid_q && (a1_tag_q.kind != PK_RETRY);
+  assign payload_raddr_o = a1_tag_q.entry;
+  assign a1_valid_o = a1_valid_q;
+  assign a1_tag_o = a1_tag_q;
+  assign f1_req_o = f1_retry_q ? f1_retry_req_q : payload_rdata_i;
+
+  // CHECKS
+  `RB_ASSERT_IMPL(ReplayBeforeNew, replay_valid_i && !hold_i, replay_pop_o && !queue_pop_o)
+  `RB_ASSERT_IMPL(NothingDuringHold, hold_i, !replay_pop_o && !queue_pop_o)
+  `RB_ASSERT_IMPL(NewNeedsReservation, queue_pop_o, can_reserve_i && reserve_o)
+  `RB_ASSERT_IMPL(NewNotParkFull, queue_pop_o, !park_full_i[queue_pop_part_o])
+  `RB_ASSERT_IMPL(NewFromNonEmpty, queue_pop_o, queue_nonempty_i[queue_pop_part_o])
+  `RB_ASSERT_NEXT(A1HeldDuringHold, hold_i, $stable(a1_valid_o) && $stable(a1_tag_o))
+  `RB_ASSERT_NEXT(F1HeldDuringHold, hold_i && f1_valid_q, $stable(f1_req_o))
+  `RB_ASSERT_KNOWN(A1ValidKnown, a1_valid_o)
+  `RB_ASSERT_KNOWN(ReserveKnown, reserve_o)
+  `RB_ASSERT_IMPL(A1TagKnown, a1_valid_o, !$isunknown(a1_tag_o))
+
+endmodule

@@ -1,0 +1,679 @@
+// Request ingress: mesh and I/O request sinks, request credits and credit grants.
+
+`include "rb_assert.svh"
+
+module rb_ingress
+  import rb_pkg::*;
+#(
+    localparam int CAP_W = $clog2(SHARED_POOL + 1)
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic [SLICE_W-1:0] slice_id_i,
+    input logic               sweep_done_i,
+
+    // MESH REQ
+    input  logic         req_valid_i,
+    input  rb_req_flit_t req_flit_i,
+    output logic         req_lcrd_o,
+
+    // I/O PORT REQUESTS
+    input  logic    [IO_PORTS-1:0] io_req_valid_i,
+    input  rb_req_t [IO_PORTS-1:0] io_req_i,
+    output logic    [IO_PORTS-1:0] io_req_ready_o,
+
+    // REGISTERS
+    input logic [    AGENTS-1:0][PART_W-1:0] agent_part_i,
+    input logic [  IO_PORTS-1:0][PART_W-1:0] io_part_i,
+    input logic [PARTITIONS-1:0][ CAP_W-1:0] part_cap_i,
+
+    // REQUEST BUFFER
+    output logic                  alloc_valid_o,
+    output rb_req_t               alloc_req_o,
+    output logic    [ PART_W-1:0] alloc_part_o,
+    output logic                  alloc_shared_o,
+    input  logic                  release_valid_i,
+    input  logic                  release_shared_i,
+    input  logic    [ PART_W-1:0] release_part_i,
+    input  logic                  release_io_i,
+    input  logic    [AGENT_W-1:0] release_src_i,
+
+    // CREDIT GRANTS AND ERROR COMPS
+    output logic         ing_rsp_valid_o,
+    output rb_rsp_flit_t ing_rsp_o,
+    input  logic         ing_rsp_ready_i,
+
+    output logic    err_valid_o,
+    output rb_err_t err_o
+);
+
+  localparam int REQ_W = $clog2(REQUESTERS);
+  localparam int SOURCES = IO_PORTS + 1;  // mesh REQ is source 0
+  localparam int SOURCE_W = $clog2(SOURCES);
+  localparam int RESERVED_W = $clog2(RESERVED_CREDITS + 1);
+  localparam int LINK_W = $clog2(LINK_CREDITS + 1);
+  localparam int ERRQ_DEPTH = 4;
+  localparam logic [COUNT_W-1:0] UNUSED_MAX = '1;  // shared credits an agent may hold
+
+  typedef struct packed {
+    logic [AGENT_W-1:0] agent;
+    logic [TXN_W-1:0]   txn_id;
+  } err_comp_t;
+
+  // REGISTERED STATE
+  logic                                          sweep_seen_q;
+  logic         [    LINK_W-1:0]                 lcrd_owed_q;
+  logic                                          lcrd_q;
+  logic         [    AGENTS-1:0]                 demand_q;
+  logic         [    AGENTS-1:0][   COUNT_W-1:0] unused_q;
+  logic         [    AGENTS-1:0][RESERVED_W-1:0] reserved_used_q;
+  logic         [    AGENTS-1:0][   COUNT_W-1:0] grant_reserved_q;
+  logic         [    AGENTS-1:0][   COUNT_W-1:0] grant_shared_q;
+  logic         [  IO_PORTS-1:0]                 io_credit_q;
+  logic         [REQUESTERS-1:0][    PART_W-1:0] part_q;  // map in force here
+  logic         [     CAP_W-1:0]                 pool_used_q;
+  logic         [PARTITIONS-1:0][     CAP_W-1:0] charge_q;
+  logic         [  SOURCE_W-1:0]                 source_ptr_q;
+  logic         [     REQ_W-1:0]                 grant_ptr_q;
+  logic         [   AGENT_W-1:0]                 rsp_ptr_q;
+  logic                                          rsp_valid_q;
+  rb_rsp_flit_t                                  rsp_q;
+  logic                                          err_valid_q;
+  rb_err_t                                       err_q;
+  logic                                          link_err_pending_q;
+  logic         [   AGENT_W-1:0]                 link_err_agent_q;
+  logic                                          alloc_valid_q;
+  rb_req_t                                       alloc_req_q;
+  logic         [    PART_W-1:0]                 alloc_part_q;
+  logic                                          alloc_shared_q;
+
+  // LINK BUFFER
+  logic                                          link_full;
+  logic                                          link_head_valid;
+  rb_req_flit_t                                  link_head;
+  logic                                          link_push;
+  logic                                          link_pop;
+  logic                                          link_overflow;
+  logic         [    LINK_W-1:0]                 link_count;
+
+  assign link_push = req_valid_i && !link_full;
+  assign link_overflow = req_valid_i && link_full;
+
+  rb_ram_fifo #(
+      .DEPTH(LINK_CREDITS),
+      .WIDTH($bits(rb_req_flit_t))
+  ) u_link (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (link_push),
+      .push_data_i (req_flit_i),
+      .full_o      (link_full),
+      .pop_i       (link_pop),
+      .head_valid_o(link_head_valid),
+      .head_o      (link_head),
+      .count_o     (link_count)
+  );
+
+  // ERROR COMP QUEUE
+  logic      errq_full;
+  logic      errq_valid;
+  err_comp_t errq_head;
+  logic      errq_push;
+  err_comp_t errq_push_data;
+  logic      errq_pop;
+
+  rb_ram_fifo #(
+      .DEPTH(ERRQ_DEPTH),
+      .WIDTH($bits(err_comp_t))
+  ) u_errq (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (errq_push),
+      .push_data_i (errq_push_data),
+      .full_o      (errq_full),
+      .pop_i       (errq_pop),
+      .head_valid_o(errq_valid),
+      .head_o      (errq_head),
+      .count_o     ()
+  );
+
+  // PARTITION MAP CHANGES
+  // One requester moves per cycle, lowest first. Its unused shared credits move
+  // with it, and it is kept out of grants and source selection in that cycle so
+  // that the moved count is exact.
+  logic [REQUESTERS-1:0][PART_W-1:0] part_reg;
+  logic                              move_valid;
+  logic [     REQ_W-1:0]             move_idx;
+  logic [   COUNT_W-1:0]             move_count;
+
+  always_comb begin
+    for (int a = 0; a < AGENTS; a++) begin
+      part_reg[a] = agent_part_i[a];
+    end
+    for (int i = 0; i < IO_PORTS; i++) begin
+      part_reg[AGENTS+i] = io_part_i[i];
+    end
+    move_valid = 1'b0;
+    move_idx   = '0;
+    for (int r = REQUESTERS - 1; r >= 0; r--) begin
+      if (part_reg[r] != part_q[r]) begin
+        move_valid = 1'b1;
+        move_idx   = REQ_W'(r);
+      end
+    end
+    move_count = '0;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (move_idx == REQ_W'(a)) begin
+        move_count = unused_q[a];
+      end
+    end
+    for (int i = 0; i < IO_PORTS; i++) begin
+      if (move_idx == REQ_W'(AGENTS + i)) begin
+        move_count = COUNT_W'(io_credit_q[i]);
+      end
+    end
+  end
+
+  // SOURCE SELECTION
+  logic [ SOURCES-1:0] source_req;
+  logic                source_any;
+  logic [SOURCE_W-1:0] source_sel;
+
+  always_comb begin
+    logic                found_high;
+    logic [SOURCE_W-1:0] pick_low;
+    logic [SOURCE_W-1:0] pick_high;
+    source_req[0] = sweep_seen_q && link_head_valid && !errq_full &&
+        !(move_valid && move_idx == REQ_W'(link_head.src));
+    for (int i = 0; i < IO_PORTS; i++) begin
+      source_req[1+i] = io_req_valid_i[i] && io_credit_q[i] &&
+          !(move_valid && move_idx == REQ_W'(AGENTS + i));
+    end
+    found_high = 1'b0;
+    pick_low   = '0;
+    pick_high  = '0;
+    for (int s = SOURCES - 1; s >= 0; s--) begin
+      if (source_req[s]) begin
+        pick_low = SOURCE_W'(s);
+        if (SOURCE_W'(s) >= source_ptr_q) begin
+          pick_high  = SOURCE_W'(s);
+          found_high = 1'b1;
+        end
+      end
+    end
+    source_any = |source_req;
+    source_sel = found_high ? pick_high : pick_low;
+  end
+
+  // MESH FLIT CHECKS
+  logic                take_mesh;
+  logic [IO_PORTS-1:0] take_io;
+  logic [ AGENT_W-1:0] mesh_src;
+  logic                mesh_return;
+  logic                mesh_bad_op;
+  logic [ COUNT_W-1:0] mesh_held_shared;
+  logic                mesh_has_credit;
+  logic                mesh_return_ok;
+  logic                mesh_wrong_slice;
+  logic                mesh_no_credit;  // credit overflow, flit dropped
+  logic                mesh_refused;  // credit given back with an error Comp
+  logic                mesh_accept;
+  logic                mesh_return_take;
+
+  assign take_mesh = source_any && (source_sel == '0);
+  assign mesh_src = link_head.src;
+  assign mesh_return = (link_head.opcode == REQ_CREDIT_RETURN);
+  assign mesh_bad_op = !mesh_return && (link_head.opcode > REQ_ATOMIC);
+  // Credits still waiting in a grant are not yet the agent's to spend.
+  assign mesh_held_shared = unused_q[mesh_src] - grant_shared_q[mesh_src];
+  assign mesh_has_credit = link_head.shared_credit ? (mesh_held_shared != '0) :
+      ((COUNT_W'(reserved_used_q[mesh_src]) + grant_reserved_q[mesh_src]) <
+       COUNT_W'(RESERVED_CREDITS));
+  assign mesh_return_ok = (link_head.count != '0) && (link_head.count <= mesh_held_shared);
+  assign mesh_wrong_slice = slice_of(link_head.addr) != slice_id_i;
+
+  assign mesh_no_credit = take_mesh && (mesh_return ? !mesh_return_ok : !mesh_has_credit);
+  assign mesh_refused = take_mesh && !mesh_return && mesh_has_credit &&
+      (mesh_bad_op || mesh_wrong_slice);
+  assign mesh_accept = take_mesh && !mesh_return && mesh_has_credit && !mesh_bad_op &&
+      !mesh_wrong_slice;
+  assign mesh_return_take = take_mesh && mesh_return && mesh_return_ok;
+
+  assign link_pop = take_mesh;
+
+  always_comb begin
+    for (int i = 0; i < IO_PORTS; i++) begin
+      take_io[i] = source_any && (source_sel == SOURCE_W'(1 + i));
+    end
+  end
+
+  assign io_req_ready_o = take_io;
+
+  assign errq_push = mesh_refused;
+  assign errq_push_data = '{agent: mesh_src, txn_id: link_head.txn_id};
+
+  // SHARED CREDIT GRANTS
+  // One shared credit per cycle, round robin over every requester with demand,
+  // while the pool has room and the requester's partition is under its cap.
+  logic [PARTITIONS-1:0] part_open;
+  logic [REQUESTERS-1:0] grant_req;
+  logic                  grant_valid;
+  logic [     REQ_W-1:0] grant_idx;
+  logic [    PART_W-1:0] grant_part;
+
+  always_comb begin
+    logic             found_high;
+    logic [REQ_W-1:0] pick_low;
+    logic [REQ_W-1:0] pick_high;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      part_open[p] = charge_q[p] < part_cap_i[p];
+    end
+    for (int a = 0; a < AGENTS; a++) begin
+      grant_req[a] = demand_q[a] && (unused_q[a] != UNUSED_MAX) && part_open[part_q[a]];
+    end
+    for (int i = 0; i < IO_PORTS; i++) begin
+      grant_req[AGENTS+i] = io_req_valid_i[i] && !io_credit_q[i] && part_open[part_q[AGENTS+i]];
+    end
+    if (move_valid) begin
+      grant_req[move_idx] = 1'b0;
+    end
+    if (!sweep_seen_q || (pool_used_q == CAP_W'(SHARED_POOL))) begin
+      grant_req = '0;
+    end
+    found_high = 1'b0;
+    pick_low   = '0;
+    pick_high  = '0;
+    for (int r = REQUESTERS - 1; r >= 0; r--) begin
+      if (grant_req[r]) begin
+        pick_low = REQ_W'(r);
+        if (REQ_W'(r) >= grant_ptr_q) begin
+          pick_high  = REQ_W'(r);
+          found_high = 1'b1;
+        end
+      end
+    end
+    grant_valid = |grant_req;
+    grant_idx   = found_high ? pick_high : pick_low;
+    grant_part  = part_q[grant_idx];
+  end
+
+  // RSP OUT SELECTION
+  // Error Comps go first. Grants for one agent coalesce, and a flit carries
+  // every credit of one type that is waiting for that agent.
+  logic               rsp_load;
+  logic [ AGENTS-1:0] grant_waiting;
+  logic               grant_any;
+  logic [AGENT_W-1:0] grant_agent;
+  logic               send_reserved;
+  logic               send_shared;
+
+  assign rsp_load = !rsp_valid_q || ing_rsp_ready_i;
+  assign errq_pop = rsp_load && errq_valid;
+
+  always_comb begin
+    logic               found_high;
+    logic [AGENT_W-1:0] pick_low;
+    logic [AGENT_W-1:0] pick_high;
+    for (int a = 0; a < AGENTS; a++) begin
+      grant_waiting[a] = (grant_reserved_q[a] != '0) || (grant_shared_q[a] != '0);
+    end
+    found_high = 1'b0;
+    pick_low   = '0;
+    pick_high  = '0;
+    for (int a = AGENTS - 1; a >= 0; a--) begin
+      if (grant_waiting[a]) begin
+        pick_low = AGENT_W'(a);
+        if (AGENT_W'(a) >= rsp_ptr_q) begin
+          pick_high  = AGENT_W'(a);
+          found_high = 1'b1;
+        end
+      end
+    end
+    grant_any = |grant_waiting;
+    grant_agent = found_high ? pick_high : pick_low;
+    send_reserved = rsp_load && !errq_valid && grant_any && (grant_reserved_q[grant_agent] != '0);
+    send_shared = rsp_load && !errq_valid && grant_any && (grant_reserved_q[grant_agent] == '0);
+  end
+
+  // PER-AGENT CREDIT STATE
+  logic [AGENTS-1:0][   COUNT_W-1:0] unused_d;
+  logic [AGENTS-1:0][RESERVED_W-1:0] reserved_used_d;
+  logic [AGENTS-1:0][   COUNT_W-1:0] grant_reserved_d;
+  logic [AGENTS-1:0][   COUNT_W-1:0] grant_shared_d;
+  logic [AGENTS-1:0]                 demand_d;
+  logic                              sweep_rise;
+
+  assign sweep_rise = sweep_done_i && !sweep_seen_q;
+
+  always_comb begin
+    for (int a = 0; a < AGENTS; a++) begin
+      logic is_mesh;
+      logic is_grant;
+      logic is_release;
+      is_mesh = take_mesh && (mesh_src == AGENT_W'(a));
+      is_grant = grant_valid && (grant_idx == REQ_W'(a));
+      is_release = release_valid_i && !release_io_i && !release_shared_i &&
+          (release_src_i == AGENT_W'(a));
+
+      unused_d[a] = unused_q[a];
+      if (is_grant) begin
+        unused_d[a] = unused_d[a] + 1'b1;
+      end
+      if (is_mesh && mesh_accept && link_head.shared_credit) begin
+        unused_d[a] = unused_d[a] - 1'b1;
+      end
+      if (is_mesh && mesh_return_take) begin
+        unused_d[a] = unused_d[a] - link_head.count;
+      end
+
+      reserved_used_d[a] = reserved_used_q[a];
+      if (is_mesh && mesh_accept && !link_head.shared_credit) begin
+        reserved_used_d[a] = reserved_used_d[a] + 1'b1;
+      end
+      if (is_release) begin
+        reserved_used_d[a] = reserved_used_d[a] - 1'b1;
+      end
+
+      grant_reserved_d[a] = grant_reserved_q[a];
+      if (send_reserved && (grant_agent == AGENT_W'(a))) begin
+        grant_reserved_d[a] = '0;
+      end
+      if (sweep_rise) begin
+        grant_reserved_d[a] = COUNT_W'(RESERVED_CREDITS);
+      end
+      if (is_release) begin
+        grant_reserved_d[a] = grant_reserved_d[a] + 1'b1;
+      end
+      if (is_mesh && mesh_refused && !link_head.shared_credit) begin
+        grant_reserved_d[a] = grant_reserved_d[a] + 1'b1;
+      end
+
+      grant_shared_d[a] = grant_shared_q[a];
+      if (send_shared && (grant_agent == AGENT_W'(a))) begin
+        grant_shared_d[a] = '0;
+      end
+      if (is_grant) begin
+        grant_shared_d[a] = grant_shared_d[a] + 1'b1;
+      end
+      if (is_mesh && mesh_refused && link_head.shared_credit) begin
+        grant_shared_d[a] = grant_shared_d[a] + 1'b1;
+      end
+
+      demand_d[a] = demand_q[a];
+      if (is_mesh) begin
+        demand_d[a] = !mesh_return && link_head.demand;
+      end
+    end
+  end
+
+  // POOL AND PARTITION CHARGES
+  logic [     CAP_W-1:0]            pool_used_d;
+  logic [PARTITIONS-1:0][CAP_W-1:0] charge_d;
+  logic [    PART_W-1:0]            mesh_part;
+  logic [    PART_W-1:0]            move_from;
+  logic [    PART_W-1:0]            move_to;
+
+  assign mesh_part = part_q[mesh_src];
+  assign move_from = part_q[move_idx];
+  assign move_to   = part_reg[move_idx];
+
+  always_comb begin
+    pool_used_d = pool_used_q;
+    if (grant_valid) begin
+      pool_used_d = pool_used_d + 1'b1;
+    end
+    if (mesh_return_take) begin
+      pool_used_d = pool_used_d - CAP_W'(link_head.count);
+    end
+    if (release_valid_i && release_shared_i) begin
+      pool_used_d = pool_used_d - 1'b1;
+    end
+
+    for (int p = 0; p < PARTITIONS; p++) begin
+      charge_d[p] = charge_q[p];
+      if (grant_valid && (grant_part == PART_W'(p))) begin
+        charge_d[p] = charge_d[p] + 1'b1;
+      end
+      if (mesh_return_take && (mesh_part == PART_W'(p))) begin
+        charge_d[p] = charge_d[p] - CAP_W'(link_head.count);
+      end
+      if (release_valid_i && release_shared_i && (release_part_i == PART_W'(p))) begin
+        charge_d[p] = charge_d[p] - 1'b1;
+      end
+      if (move_valid && (move_from == PART_W'(p))) begin
+        charge_d[p] = charge_d[p] - CAP_W'(move_count);
+      end
+      if (move_valid && (move_to == PART_W'(p))) begin
+        charge_d[p] = charge_d[p] + CAP_W'(move_count);
+      end
+    end
+  end
+
+  // REQUEST RECORD FOR THE BUFFER
+  rb_req_t              mesh_req;
+  rb_req_t              io_req_sel;
+  logic    [PART_W-1:0] io_part_sel;
+
+  always_comb begin
+    mesh_req             = '0;
+    mesh_req.op          = link_head.opcode;
+    mesh_req.io          = 1'b0;
+    mesh_req.src         = link_head.src;
+    mesh_req.txn_id      = link_head.txn_id;
+    mesh_req.line        = line_of(link_head.addr);
+    mesh_req.offset      = link_head.addr[OFFSET_W-1:0];
+    mesh_req.atomic_op   = link_head.atomic_op;
+    mesh_req.atomic_size = link_head.atomic_size;
+
+    io_req_sel           = io_req_i[0];
+    io_part_sel          = part_q[AGENTS];
+    for (int i = 0; i < IO_PORTS; i++) begin
+      if (take_io[i]) begin
+        io_req_sel  = io_req_i[i];
+        io_part_sel = part_q[AGENTS+i];
+      end
+    end
+    io_req_sel.io  = 1'b1;
+    io_req_sel.src = AGENT_W'(IO_W'(source_sel - 1'b1));
+  end
+
+  // ERRORS
+  logic    new_err_valid;
+  rb_err_t new_err;
+
+  always_comb begin
+    new_err_valid = 1'b0;
+    new_err       = '{code: ERR_NONE, info: '0};
+    if (mesh_no_credit) begin
+      new_err_valid = 1'b1;
+      new_err       = '{code: ERR_CREDIT, info: 28'(mesh_src)};
+    end else if (mesh_refused) begin
+      new_err_valid = 1'b1;
+      new_err       = '{code: mesh_bad_op ? ERR_UNEXPECTED : ERR_WRONG_SLICE, info: 28'(mesh_src)};
+    end else if (link_err_pending_q) begin
+      new_err_valid = 1'b1;
+      new_err       = '{code: ERR_LINK_CREDIT, info: 28'(link_err_agent_q)};
+    end
+  end
+
+  // SEQUENTIAL
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_seen_q       <= 1'b0;
+      lcrd_owed_q        <= '0;
+      lcrd_q             <= 1'b0;
+      demand_q           <= '0;
+      unused_q           <= '0;
+      reserved_used_q    <= '0;
+      grant_reserved_q   <= '0;
+      grant_shared_q     <= '0;
+      io_credit_q        <= '0;
+      part_q             <= '0;
+      pool_used_q        <= '0;
+      charge_q           <= '0;
+      source_ptr_q       <= '0;
+      grant_ptr_q        <= '0;
+      rsp_ptr_q          <= '0;
+      rsp_valid_q        <= 1'b0;
+      rsp_q              <= '0;
+      err_valid_q        <= 1'b0;
+      err_q              <= '0;
+      link_err_pending_q <= 1'b0;
+      link_err_agent_q   <= '0;
+      alloc_valid_q      <= 1'b0;
+      alloc_req_q        <= '0;
+      alloc_part_q       <= '0;
+      alloc_shared_q     <= 1'b0;
+    end else begin
+      sweep_seen_q <= sweep_seen_q || sweep_done_i;
+
+      // link credits: all of them once the sweep ends, then one per flit taken
+      if (sweep_rise) begin
+        lcrd_owed_q <= LINK_W'(LINK_CREDITS);
+        lcrd_q      <= 1'b0;
+      end else begin
+        lcrd_owed_q <= lcrd_owed_q - LINK_W'(lcrd_owed_q != '0) + LINK_W'(link_pop);
+        lcrd_q      <= (lcrd_owed_q != '0);
+      end
+
+      demand_q         <= demand_d;
+      unused_q         <= unused_d;
+      reserved_used_q  <= reserved_used_d;
+      grant_reserved_q <= grant_reserved_d;
+      grant_shared_q   <= grant_shared_d;
+      pool_used_q      <= pool_used_d;
+      charge_q         <= charge_d;
+
+      for (int i = 0; i < IO_PORTS; i++) begin
+        if (take_io[i]) begin
+          io_credit_q[i] <= 1'b0;
+        end else if (grant_valid && (grant_idx == REQ_W'(AGENTS + i))) begin
+          io_credit_q[i] <= 1'b1;
+        end
+      end
+
+      if (move_valid) begin
+        part_q[move_idx] <= part_reg[move_idx];
+      end
+
+      if (source_any) begin
+        source_ptr_q <= (source_sel == SOURCE_W'(SOURCES - 1)) ? '0 : source_sel + 1'b1;
+      end
+      if (grant_valid) begin
+        grant_ptr_q <= (grant_idx == REQ_W'(REQUESTERS - 1)) ? '0 : grant_idx + 1'b1;
+      end
+
+      // RSP out register
+      if (rsp_load) begin
+        rsp_valid_q <= errq_valid || grant_any;
+        if (errq_valid) begin
+          rsp_q        <= '0;
+          rsp_q.opcode <= RSP_COMP;
+          rsp_q.agent  <= errq_head.agent;
+          rsp_q.txn_id <= errq_head.txn_id;
+          rsp_q.state  <= ST_I;
+          rsp_q.err    <= 1'b1;
+        end else if (grant_any) begin
+          rsp_q <= '0;
+          rsp_q.opcode <= RSP_CREDIT_GRANT;
+          rsp_q.agent <= grant_agent;
+          rsp_q.shared_credit <= send_shared;
+          rsp_q.count         <= send_reserved ? grant_reserved_q[grant_agent] :
+              grant_shared_q[grant_agent];
+          rsp_ptr_q <= (grant_agent == AGENT_W'(AGENTS - 1)) ? '0 : grant_agent + 1'b1;
+        end
+      end
+
+      // error log
+      err_valid_q <= new_err_valid;
+      if (new_err_valid) begin
+        err_q <= new_err;
+      end
+      if (link_overflow) begin
+        link_err_pending_q <= 1'b1;
+        link_err_agent_q   <= req_flit_i.src;
+      end else if (link_err_pending_q && !mesh_no_credit && !mesh_refused) begin
+        link_err_pending_q <= 1'b0;
+      end
+
+      // I1 register towards the buffer
+      alloc_valid_q <= mesh_accept || (|take_io);
+      if (mesh_accept) begin
+        alloc_req_q    <= mesh_req;
+        alloc_part_q   <= mesh_part;
+        alloc_shared_q <= link_head.shared_credit;
+      end else if (|take_io) begin
+        alloc_req_q    <= io_req_sel;
+        alloc_part_q   <= io_part_sel;
+        alloc_shared_q <= 1'b1;
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign req_lcrd_o      = lcrd_q;
+  assign alloc_valid_o   = alloc_valid_q;
+  assign alloc_req_o     = alloc_req_q;
+  assign alloc_part_o    = alloc_part_q;
+  assign alloc_shared_o  = alloc_shared_q;
+  assign ing_rsp_valid_o = rsp_valid_q;
+  assign ing_rsp_o       = rsp_q;
+  assign err_valid_o     = err_valid_q;
+  assign err_o           = err_q;
+
+  // CHECKS
+`ifndef SYNTHESIS
+  logic [CAP_W+3:0] charge_sum;
+  logic [CAP_W+3:0] unused_sum;
+  logic             reserved_in_range;
+
+  always_comb begin
+    charge_sum = '0;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      charge_sum = charge_sum + (CAP_W + 4)'(charge_q[p]);
+    end
+    unused_sum = '0;
+    for (int a = 0; a < AGENTS; a++) begin
+      unused_sum = unused_sum + (CAP_W + 4)'(unused_q[a]);
+    end
+    for (int i = 0; i < IO_PORTS; i++) begin
+      unused_sum = unused_sum + (CAP_W + 4)'(io_credit_q[i]);
+    end
+    reserved_in_range = 1'b1;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (reserved_used_q[a] > RESERVED_W'(RESERVED_CREDITS)) begin
+        reserved_in_range = 1'b0;
+      end
+      if ((grant_reserved_q[a] + COUNT_W'(reserved_used_q[a])) > COUNT_W'(RESERVED_CREDITS)) begin
+        reserved_in_range = 1'b0;
+      end
+      if (grant_shared_q[a] > unused_q[a]) begin
+        reserved_in_range = 1'b0;
+      end
+    end
+  end
+
+  `RB_ASSERT(PoolWithinSize, pool_used_q <= CAP_W'(SHARED_POOL))
+  `RB_ASSERT(PoolIsSumOfCharges, charge_sum == (CAP_W + 4)'(pool_used_q))
+  `RB_ASSERT(UnusedWithinPool, unused_sum <= (CAP_W + 4)'(pool_used_q))
+  `RB_ASSERT(AgentCreditsInRange, reserved_in_range)
+  `RB_ASSERT_IMPL(GrantUnderCap, grant_valid, charge_q[grant_part] < part_cap_i[grant_part])
+  `RB_ASSERT_IMPL(GrantPoolRoom, grant_valid, pool_used_q < CAP_W'(SHARED_POOL))
+  `RB_ASSERT_IMPL(NoGrantBeforeSweep, !sweep_seen_q, !grant_valid && !rsp_valid_q)
+  `RB_ASSERT_IMPL(NoIoReadyBeforeSweep, !sweep_seen_q, io_req_ready_o == '0)
+  `RB_ASSERT(LinkCreditsConserved, (lcrd_owed_q + LINK_W'(link_count)) <= LINK_W'(LINK_CREDITS))
+  `RB_ASSERT(IoCreditOnlyWithValid, (io_credit_q & ~io_req_valid_i) == '0)
+  `RB_ASSERT(OneSourcePerCycle, $onehot0({take_mesh, take_io}))
+`endif
+  for (genvar i = 0; i < IO_PORTS; i++) begin : g_io_checks
+    `RB_ASSERT_HANDSHAKE(IoRequestHeld, io_req_valid_i[i], io_req_ready_o[i], io_req_i[i])
+  end
+  `RB_ASSERT_HANDSHAKE(RspOutHeld, ing_rsp_valid_o, ing_rsp_ready_i, ing_rsp_o)
+  `RB_ASSERT_KNOWN(LcrdKnown, req_lcrd_o)
+  `RB_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
+  `RB_ASSERT_KNOWN(RspValidKnown, ing_rsp_valid_o)
+  `RB_ASSERT_KNOWN(ErrValidKnown, err_valid_o)
+  `RB_ASSERT_IMPL(RspKnown, ing_rsp_valid_o, !$isunknown(ing_rsp_o))
+  `RB_ASSERT_IMPL(AllocKnown, alloc_valid_o, !$isunknown(alloc_req_o))
+
+endmodule
