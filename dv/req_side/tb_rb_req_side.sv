@@ -185,9 +185,11 @@ module tb_rb_req_side;
   // FAILURE COUNT
   int failures = 0;
 
+  // A broken structure fails on every later cycle too, so the run stops early.
   function automatic void fail(string msg);
     failures++;
     $error("t=%0d %s", now, msg);
+    if (failures >= 20) $fatal(1, "FAIL tb_req_side: stopped after %0d failures", failures);
   endfunction
 
   // TEST CONTROLS
