@@ -29,7 +29,7 @@ ELAB_BLACKBOXES :=
 
 # TESTS
 # Unit test NAME compiles dv/NAME/tb.f with top module tb_rb_NAME.
-UNIT_TESTS := ram mem_side req_side
+UNIT_TESTS := ram mem_side req_side filter
 TOP_TESTS  :=
 
 TEST_BUILD   ?= default
@@ -42,6 +42,7 @@ KNOWN_FAILURES := dv/known_failures.txt
 RANDOM_START_ram := rb_ram_1p rb_ram_1r1w
 RANDOM_START_mem_side := rb_mem_port rb_data_buffer rb_mesh_in rb_egress
 RANDOM_START_req_side := rb_ingress rb_req_buffer rb_arbiter rb_ram_fifo
+RANDOM_START_filter := rb_filter rb_filter_wq rb_filter_bank
 random_start = $(if $(filter undefined,$(origin RANDOM_START_$(1))),rb_$(1),$(RANDOM_START_$(1)))
 
 DESIGN_ARGS = -f rtl/builds/$(TEST_BUILD).f -f $(MACRO_LIST)
@@ -216,16 +217,17 @@ endef
 # every unit with negative slack. Fails if a summary is missing or incomplete.
 define synth_table
 status=0; \
-printf '%-18s %8s %10s %10s %10s %12s %8s %8s\n' unit cells area_um2 slack_est wns tns warnings seconds; \
+printf '%-18s %8s %10s %10s %9s %10s %12s %8s %8s\n' unit cells area_um2 slack_est headroom wns tns warnings seconds; \
 for unit in $(1); do \
   file=$(SYNTH_ROOT)/$$unit/summary.txt; \
   awk -v unit=$$unit ' \
     { value[$$1] = $$2 } \
     END { \
-      count = split("cells area slack_estimate wns tns warnings seconds", keys, " "); \
+      count = split("cells area slack_estimate headroom wns tns warnings seconds", keys, " "); \
       for (i = 1; i <= count; i++) if (!(keys[i] in value)) exit 1; \
-      printf "%-18s %8s %10s %10s %10s %12s %8s %8s\n", unit, value["cells"], value["area"], \
-        value["slack_estimate"], value["wns"], value["tns"], value["warnings"], value["seconds"] \
+      printf "%-18s %8s %10s %10s %9s %10s %12s %8s %8s\n", unit, value["cells"], value["area"], \
+        value["slack_estimate"], value["headroom"], value["wns"], value["tns"], value["warnings"], \
+        value["seconds"] \
     }' $$file 2>/dev/null || { echo "FAIL $$unit: no complete summary in $$file"; status=1; }; \
 done; \
 for unit in $(1); do \

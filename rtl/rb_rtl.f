@@ -13,3 +13,11 @@ rtl/rb_ram_fifo.sv
 rtl/rb_ingress.sv
 rtl/rb_req_buffer.sv
 rtl/rb_arbiter.sv
+rtl/rb_secded_enc.sv
+rtl/rb_secded_dec.sv
+rtl/rb_line_cam.sv
+rtl/rb_filter_bank.sv
+rtl/rb_filter_wq.sv
+rtl/rb_filter_victim.sv
+rtl/rb_filter_decide.sv
+rtl/rb_filter.sv

@@ -1,0 +1,1 @@
+dv/filter/tb_rb_filter.sv

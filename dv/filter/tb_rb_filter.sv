@@ -1,0 +1,1482 @@
+// Unit testbench for the snoop filter pipeline, checked against its own row and owner model.
+
+`include "rb_assert.svh"
+
+module tb_rb_filter;
+  import rb_pkg::*;
+
+  localparam int unsigned INJECT_W = $clog2(FROW_W);
+  localparam int HISTORY = 16;
+  localparam int HAMMING_W = FECC_W - 1;
+  localparam int DRAIN_CYCLES = 6;  // an owner that left the view still takes commits
+  localparam int QUIET_CYCLES = 40;
+
+  // CLOCK AND RESET
+  logic clk_i;
+  logic rst_ni;
+
+  initial begin
+    clk_i  = 1'b0;
+    rst_ni = 1'b0;
+    forever #5 clk_i = !clk_i;
+  end
+
+  // DUT PORTS
+  logic                                    a1_valid_i;
+  rb_pipe_tag_t                            a1_tag_i;
+  rb_req_t                                 f1_req_i;
+  logic                                    hold_o;
+  logic                                    sweep_done_o;
+  logic         [   HTIDS-1:0]             owner_valid_i;
+  logic         [   HTIDS-1:0][LINE_W-1:0] owner_line_i;
+  logic         [TRACKERS-1:0]             pin_valid_i;
+  logic         [TRACKERS-1:0][ WAY_W-1:0] pin_way_i;
+  logic         [TRACKERS-1:0]             gift_valid_i;
+  logic         [TRACKERS-1:0][ WAY_W-1:0] gift_way_i;
+  logic         [TRACKERS-1:0][HTID_W-1:0] gift_from_htid_i;
+  logic         [  HTID_W-1:0]             alloc_htid_i;
+  logic                                    handover_ok_i;
+  logic         [  HTID_W-1:0]             handover_htid_i;
+  logic                                    take_alloc_o;
+  logic                                    take_handover_o;
+  logic                                    drop_reservation_o;
+  logic                                    bi_free_ok_i;
+  logic         [  HTID_W-1:0]             bi_free_id_i;
+  logic                                    take_bi_o;
+  logic                                    commit_valid_o;
+  rb_commit_t                              commit_o;
+  logic                                    commit_pin_o;
+  logic                                    ecc_inject_valid_i;
+  logic         [         1:0]             ecc_inject_count_i;
+  logic         [INJECT_W-1:0]             ecc_inject_bit_i;
+  logic                                    ecc_inject_done_o;
+  logic                                    err_valid_o;
+  rb_err_t                                 err_o;
+
+  rb_filter u_dut (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .a1_valid_i        (a1_valid_i),
+      .a1_tag_i          (a1_tag_i),
+      .f1_req_i          (f1_req_i),
+      .hold_o            (hold_o),
+      .sweep_done_o      (sweep_done_o),
+      .owner_valid_i     (owner_valid_i),
+      .owner_line_i      (owner_line_i),
+      .pin_valid_i       (pin_valid_i),
+      .pin_way_i         (pin_way_i),
+      .gift_valid_i      (gift_valid_i),
+      .gift_way_i        (gift_way_i),
+      .gift_from_htid_i  (gift_from_htid_i),
+      .alloc_htid_i      (alloc_htid_i),
+      .handover_ok_i     (handover_ok_i),
+      .handover_htid_i   (handover_htid_i),
+      .take_alloc_o      (take_alloc_o),
+      .take_handover_o   (take_handover_o),
+      .drop_reservation_o(drop_reservation_o),
+      .bi_free_ok_i      (bi_free_ok_i),
+      .bi_free_id_i      (bi_free_id_i),
+      .take_bi_o         (take_bi_o),
+      .commit_valid_o    (commit_valid_o),
+      .commit_o          (commit_o),
+      .commit_pin_o      (commit_pin_o),
+      .ecc_inject_valid_i(ecc_inject_valid_i),
+      .ecc_inject_count_i(ecc_inject_count_i),
+      .ecc_inject_bit_i  (ecc_inject_bit_i),
+      .ecc_inject_done_o (ecc_inject_done_o),
+      .err_valid_o       (err_valid_o),
+      .err_o             (err_o)
+  );
+
+  // BANK WRITE PORTS
+  // Rows are checked where they enter the RAMs, against the model.
+  logic [FILTER_BANKS-1:0]             bank_write;
+  logic [FILTER_BANKS-1:0][ ROW_W-1:0] bank_row;
+  logic [FILTER_BANKS-1:0][FROW_W-1:0] bank_data;
+
+  for (genvar b = 0; b < FILTER_BANKS; b++) begin : g_peek
+    assign bank_write[b] = u_dut.g_bank[b].write;
+    assign bank_row[b]   = u_dut.g_bank[b].write_row;
+    assign bank_data[b]  = u_dut.g_bank[b].write_data;
+  end
+
+  // MODEL TYPES
+  typedef struct {
+    rb_pipe_kind_e kind;
+    int            entry;
+    int            htid;
+    int            partition;
+    rb_req_t       req;
+    longint        f1_first;
+  } item_t;
+
+  typedef enum {
+    O_FREE,
+    O_LIVE,
+    O_PARKED,
+    O_HANDOFF,
+    O_GIFTING,
+    O_LINGER,
+    O_DRAIN,
+    O_HANDOVER
+  } owner_state_e;
+
+  typedef struct {
+    longint            cycle;
+    int                set;
+    logic [LINE_W-1:0] line;
+    int                line_owner;
+    bit                victim_valid;
+    logic [LINE_W-1:0] victim_line;
+    int                victim_bi;
+    bit                pin;
+    int                way;
+  } record_t;
+
+  typedef struct {
+    rb_commit_t commit;
+    bit         pin;
+    rb_frow_t   row;
+    bit         take_alloc;
+    bit         take_handover;
+    bit         take_bi;
+    bit         drop;
+    bit         rotate;
+    int         line_owner;
+  } expect_t;
+
+  // TEST CONTROL
+  string test_name;
+  int errors = 0;
+  int passed = 0;
+  int failed = 0;
+  longint now = 0;
+  longint since_reset;
+  bit gen_on = 0;
+  int gen_rate = 100;  // percent of cycles that offer a new request
+  int hot_sets[$];
+  int tag_count = 20;
+  int agent_count = 8;
+  int life_min = 4;
+  int life_max = 40;
+  int bi_life_min = 10;
+  int bi_life_max = 40;
+  int retry_min = 8;
+  int retry_max = 30;
+  bit bi_block = 0;
+  bit inject_request;
+  int inject_count;
+  int inject_bit;
+  int op_mode = 0;  // 0 any, 1 ReadShared only
+  int fixed_tags[$];  // when not empty, new requests cycle through these tags
+
+  // decisions seen per request opcode and filter state
+  int table_seen[16][4];
+  rb_req_op_e table_ops[9] = '{
+      REQ_READ_SHARED,
+      REQ_READ_UNIQUE,
+      REQ_CLEAN_UNIQUE,
+      REQ_WRITE_BACK,
+      REQ_EVICT,
+      REQ_ATOMIC,
+      REQ_READ_ONCE,
+      REQ_WRITE_UNIQUE_FULL,
+      REQ_WRITE_UNIQUE_PTL
+  };
+
+  // statistics of one test
+  int n_commit, n_link, n_park_way, n_park_bi, n_victim, n_gift, n_replay, n_retry;
+  int n_hold, n_err_corrected, n_err_fatal, n_inject;
+
+  // MODEL STATE
+  rb_frow_t                                model_row     [FILTER_SETS];
+  bit                                      touched       [FILTER_SETS];
+  logic         [  FROW_W-1:0]             shadow        [FILTER_SETS];
+  longint                                  write_cycle   [FILTER_SETS] [$];
+  logic         [  FROW_W-1:0]             write_data    [FILTER_SETS] [$];
+  longint                                  commit_cycle  [FILTER_SETS] [$];
+  longint                                  drain_cycle   [FILTER_SETS] [$];
+  record_t                                 records       [          $];
+  int                                      model_rotate;
+  int                                      model_handover[      HTIDS];
+
+  owner_state_e                            ost           [      HTIDS];
+  logic         [  LINE_W-1:0]             oline         [      HTIDS];
+  bit                                      opin          [      HTIDS];
+  int                                      oway          [      HTIDS];
+  int                                      otimer        [      HTIDS];
+  rb_park_e                                opark         [      HTIDS];
+  rb_req_t                                 oreq          [      HTIDS];
+  item_t                                   olist         [      HTIDS] [$];
+  bit                                      oqueued       [      HTIDS];
+  bit                                      gift_v        [   TRACKERS];
+  int                                      gift_w        [   TRACKERS];
+  int                                      gift_f        [   TRACKERS];
+  bit                                      pool_free     [   TRACKERS];
+  int                                      reserved;
+  bit                                      bi_taken      [ BI_ENTRIES];
+
+  item_t                                   replay_q      [          $];
+  item_t                                   pipe_q        [          $];
+  item_t                                   a1_item;
+  item_t                                   f1_item;
+  bit                                      a1_busy;
+  bit                                      f1_busy;
+  int                                      next_entry;
+
+  // views as driven, one slot per cycle
+  logic         [   HTIDS-1:0]             h_owner_valid [    HISTORY];
+  logic         [   HTIDS-1:0][LINE_W-1:0] h_owner_line  [    HISTORY];
+  logic         [TRACKERS-1:0]             h_pin_valid   [    HISTORY];
+  logic         [TRACKERS-1:0][ WAY_W-1:0] h_pin_way     [    HISTORY];
+  logic         [TRACKERS-1:0]             h_gift_valid  [    HISTORY];
+  logic         [TRACKERS-1:0][ WAY_W-1:0] h_gift_way    [    HISTORY];
+  logic         [TRACKERS-1:0][HTID_W-1:0] h_gift_from   [    HISTORY];
+  logic         [  HTID_W-1:0]             h_alloc       [    HISTORY];
+  logic                                    h_handover_ok [    HISTORY];
+  logic         [  HTID_W-1:0]             h_handover    [    HISTORY];
+  logic                                    h_bi_ok       [    HISTORY];
+  logic         [  HTID_W-1:0]             h_bi_id       [    HISTORY];
+  logic         [         3:0]             h_takes       [    HISTORY];
+
+  function automatic int slot(longint cycle);
+    return int'(cycle % HISTORY);
+  endfunction
+
+  // REFERENCE SECDED
+  // Written from the code definition: data bits fill the codeword positions
+  // that are not powers of two, and the Hamming field is the XOR of the
+  // positions of every set data bit.
+  int position[FENTRY_W];
+
+  function automatic bit power_of_two(int value);
+    return value > 0 && (value & (value - 1)) == 0;
+  endfunction
+
+  initial begin
+    static int p = 2;
+    for (int i = 0; i < FENTRY_W; i++) begin
+      p++;
+      while (power_of_two(p)) p++;
+      position[i] = p;
+    end
+  end
+
+  function automatic logic [FCODE_W-1:0] encode_way(rb_fentry_t entry);
+    logic [FENTRY_W-1:0] data = entry;
+    int hamming = 0;
+    for (int i = 0; i < FENTRY_W; i++) if (data[i]) hamming ^= position[i];
+    return {^data ^ ^(HAMMING_W'(hamming)), HAMMING_W'(hamming), data};
+  endfunction
+
+  function automatic logic [FROW_W-1:0] encode_row(rb_frow_t row);
+    logic [FROW_W-1:0] code;
+    for (int w = 0; w < FILTER_WAYS; w++) code[w*FCODE_W+:FCODE_W] = encode_way(row[w]);
+    return code;
+  endfunction
+
+  // Returns 0 clean, 1 corrected, 2 uncorrectable.
+  function automatic int decode_way(logic [FCODE_W-1:0] code, output rb_fentry_t entry);
+    logic [FENTRY_W-1:0] data = code[FENTRY_W-1:0];
+    int syndrome = int'(code[FENTRY_W+:HAMMING_W]);
+    bit parity = ^code;
+    for (int i = 0; i < FENTRY_W; i++) if (data[i]) syndrome ^= position[i];
+    entry = data;
+    if (!parity) return (syndrome == 0) ? 0 : 2;
+    if (syndrome == 0 || power_of_two(syndrome)) return (syndrome <= FENTRY_W + HAMMING_W) ? 1 : 2;
+    for (int i = 0; i < FENTRY_W; i++) begin
+      if (position[i] == syndrome) begin
+        data[i] = !data[i];
+        entry   = data;
+        return 1;
+      end
+    end
+    return 2;
+  endfunction
+
+  // REFERENCE DECISION TABLE
+  function automatic int first_sharer_after(logic [AGENTS-1:0] mask, int agent);
+    for (int k = 1; k <= AGENTS; k++) begin
+      int a = (agent + k) % AGENTS;
+      if (mask[a]) return a;
+    end
+    return 0;
+  endfunction
+
+  function automatic void table_lookup(input rb_req_t q, input rb_fentry_t e, input bit hit,
+                                       output rb_plan_t p, output rb_fentry_t n);
+    logic [AGENTS-1:0] me = q.io ? '0 : AGENTS'(1) << q.src;
+    logic [AGENTS-1:0] rest = hit ? e.sharers & ~me : '0;
+    bit mine = hit && (e.sharers & me) != 0;
+    bit i_own = hit && !q.io && e.owner == q.src;
+    int count = $countones(rest);
+    rb_fentry_t unique_r;
+    rb_fentry_t gone;
+    unique_r = '{tag: tag_of(q.line), state: FS_U, owner: q.src, sharers: me};
+    gone = e;
+    gone.sharers = rest;
+    if (rest == 0) gone = '0;
+    else if (e.state == FS_O && i_own) begin
+      gone.state = FS_S;
+      gone.owner = '0;
+    end
+    p = '0;
+    p.grant = ST_I;
+    p.req_bit = mine;
+    n = hit ? e : '0;
+    case (q.op)
+      REQ_READ_SHARED: begin
+        p.txn = TXN_READ;
+        p.comp_data = 1;
+        if (!hit || (e.state == FS_S && count == 0) || (e.state == FS_U && i_own)) begin
+          p.mem_read = 1;
+          p.grant = ST_E;
+          n = unique_r;
+        end else if (e.state == FS_O && i_own) begin
+          p.mem_read = 1;
+          p.grant = ST_S;
+        end else begin
+          p.snp_op = SNP_SHARED_FWD;
+          p.grant  = ST_S;
+          if (e.state == FS_S) p.snp_targets = AGENTS'(1) << first_sharer_after(rest, q.src);
+          else p.snp_targets = AGENTS'(1) << e.owner;
+          n.sharers = e.sharers | me;
+          if (e.state == FS_U) n.state = FS_O;
+        end
+      end
+      REQ_CLEAN_UNIQUE, REQ_READ_UNIQUE: begin
+        n = unique_r;
+        p.grant = ST_E;
+        if (q.op == REQ_CLEAN_UNIQUE && mine) begin
+          p.txn = TXN_UPGRADE;
+          if (count > 0) p.snp_op = SNP_UNIQUE;
+          p.snp_targets = rest;
+          if (e.state == FS_O) p.grant = ST_M;
+        end else begin
+          p.txn = TXN_READ_UNIQUE;
+          p.comp_data = 1;
+          case (count)
+            0: p.mem_read = 1;
+            1: begin
+              p.snp_op = SNP_UNIQUE_FWD;
+              p.snp_targets = rest;
+            end
+            default: begin
+              p.snp_op = SNP_UNIQUE;
+              p.snp_targets = rest;
+              p.grant_m_if_dirty = 1;
+              if (e.state == FS_S || i_own) begin
+                p.snp_data_valid = 1;
+                p.snp_data_agent = AGENT_W'(first_sharer_after(rest, q.src));
+              end
+            end
+          endcase
+        end
+      end
+      REQ_WRITE_BACK: begin
+        p.txn  = TXN_COPY_BACK;
+        p.pull = mine;
+        if (mine) n = gone;
+      end
+      REQ_EVICT: begin
+        p.txn = TXN_EVICT;
+        if (mine) n = gone;
+      end
+      REQ_ATOMIC: begin
+        if (q.atomic_op > AOP_CAS || (int'(q.offset) % (1 << q.atomic_size)) != 0) begin
+          p.txn = TXN_ERROR;
+        end else begin
+          p.txn = TXN_ATOMIC;
+          p.pull = 1;
+          p.comp_data = 1;
+          if (hit && e.sharers != 0) p.snp_op = SNP_UNIQUE;
+          p.snp_targets = hit ? e.sharers : '0;
+          p.mem_read = !(hit && (e.state == FS_O || e.state == FS_U));
+          n = '0;
+        end
+      end
+      REQ_READ_ONCE: begin
+        p.txn = TXN_IO_READ;
+        p.comp_data = 1;
+        if (hit && (e.state == FS_O || e.state == FS_U)) begin
+          p.snp_op = SNP_ONCE;
+          p.snp_targets = AGENTS'(1) << e.owner;
+        end else p.mem_read = 1;
+      end
+      REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL: begin
+        p.txn = TXN_IO_WRITE;
+        if (hit && e.sharers != 0) p.snp_op = SNP_UNIQUE;
+        p.snp_targets = hit ? e.sharers : '0;
+        n = '0;
+      end
+      default: p.txn = TXN_ERROR;
+    endcase
+  endfunction
+
+  function automatic void model_decide(
+      input item_t it, input rb_frow_t row, input bit owned, input int owner,
+      input logic [FILTER_WAYS-1:0] busy, input bit gift, input int gift_way, input int gift_from,
+      input logic [LINE_W-1:0] gift_line, input int alloc, input bit handover_ok,
+      input int handover, input bit bi_ok, input int bi_id, output expect_t ex);
+    int set = set_of(it.req.line);
+    int hit_way = -1;
+    int free_way = -1;
+    int victim_way = -1;
+    int way = -1;
+    rb_fentry_t e;
+    rb_fentry_t n;
+    rb_plan_t plan;
+    for (int w = 0; w < FILTER_WAYS; w++)
+    if (row[w].state != FS_I && row[w].tag == tag_of(it.req.line)) hit_way = w;
+    e = (hit_way >= 0) ? row[hit_way] : '0;
+    table_lookup(it.req, e, hit_way >= 0, plan, n);
+    ex.commit = '0;
+    ex.pin = 0;
+    ex.take_alloc = 0;
+    ex.take_handover = 0;
+    ex.take_bi = 0;
+    ex.drop = 0;
+    ex.rotate = 0;
+    ex.line_owner = 0;
+    ex.row = row;
+    ex.commit.kind = it.kind;
+    ex.commit.entry = ENTRY_W'(it.entry);
+    ex.commit.partition = PART_W'(it.partition);
+    ex.commit.req = it.req;
+    ex.commit.set = SET_W'(set);
+    ex.commit.plan = plan;
+    ex.commit.action = ACT_START;
+    ex.commit.park = PARK_NONE;
+    if (it.kind == PK_NEW && owned) begin
+      ex.commit.action = ACT_LINK;
+      ex.commit.htid = HTID_W'(owner);
+      ex.commit.plan = '0;
+      ex.drop = 1;
+      if (hit_way >= 0) begin
+        ex.pin = 1;
+        ex.commit.way = WAY_W'(hit_way);
+      end
+      ex.line_owner = owner;
+      return;
+    end
+    ex.commit.htid = HTID_W'((it.kind == PK_NEW) ? alloc : it.htid);
+    ex.take_alloc  = (it.kind == PK_NEW);
+    for (int w = FILTER_WAYS - 1; w >= 0; w--) if (!busy[w] && row[w].state == FS_I) free_way = w;
+    for (int k = FILTER_WAYS - 1; k >= 0; k--) begin
+      int w = (model_rotate + k) % FILTER_WAYS;
+      if (!busy[w] && row[w].state != FS_I) victim_way = w;
+    end
+    if (hit_way >= 0) way = hit_way;
+    else if (n.state == FS_I) way = -1;
+    else if (gift) begin
+      if (bi_ok) begin
+        way = gift_way;
+        ex.commit.victim_valid = 1;
+        ex.commit.victim_bi = HTID_W'(bi_id);
+        ex.commit.victim_line = gift_line;
+        ex.commit.victim_entry = row[gift_way];
+        ex.commit.handover_htid = HTID_W'(gift_from);
+        ex.commit.victim_from_valid = 1;
+        ex.commit.victim_from_htid = HTID_W'(gift_from);
+        ex.take_bi = 1;
+      end else begin
+        ex.commit.action = ACT_PARK;
+        ex.commit.park   = PARK_BI;
+      end
+    end else if (free_way >= 0) way = free_way;
+    else if (victim_way >= 0) begin
+      if (bi_ok && handover_ok) begin
+        way = victim_way;
+        ex.commit.victim_valid = 1;
+        ex.commit.victim_bi = HTID_W'(bi_id);
+        ex.commit.victim_line = {row[way].tag, SET_W'(set)};
+        ex.commit.victim_entry = row[way];
+        ex.commit.handover_htid = HTID_W'(handover);
+        ex.take_bi = 1;
+        ex.take_handover = 1;
+        ex.rotate = 1;
+      end else begin
+        ex.commit.action = ACT_PARK;
+        ex.commit.park   = PARK_BI;
+      end
+    end else begin
+      ex.commit.action = ACT_PARK;
+      ex.commit.park   = PARK_WAY;
+    end
+    if (ex.commit.action == ACT_START && way >= 0) begin
+      ex.pin = 1;
+      ex.commit.way = WAY_W'(way);
+      ex.row[way] = n;
+    end
+    if (it.kind == PK_REPLAY && it.htid >= TRACKERS) ex.line_owner = model_handover[it.htid];
+    else ex.line_owner = int'(ex.commit.htid);
+  endfunction
+
+  // ENVIRONMENT HELPERS
+  function automatic item_t blank_item();
+    item_t it;
+    it.kind = PK_NEW;
+    it.entry = 0;
+    it.htid = 0;
+    it.partition = 0;
+    it.req = '0;
+    it.f1_first = 0;
+    return it;
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  function automatic rb_req_t random_request();
+    rb_req_t q = '0;
+    int pick = random_range(0, 99);
+    int set = hot_sets[random_range(0, hot_sets.size()-1)];
+    int tag;
+    if (fixed_tags.size() > 0) begin
+      tag = fixed_tags.pop_front();
+      fixed_tags.push_back(tag);
+    end else tag = random_range(0, tag_count - 1);
+    q.line = {TAG_W'(tag), SET_W'(set)};
+    q.txn_id = TXN_W'($urandom);
+    q.src = AGENT_W'(random_range(0, agent_count - 1));
+    q.atomic_size = 2'($urandom);
+    q.atomic_op = rb_atomic_op_e'(random_range(0, 6));
+    q.offset = OFFSET_W'(random_range(0, 63)) & ~((OFFSET_W'(1) << q.atomic_size) - OFFSET_W'(1));
+    if (op_mode == 1) pick = 0;
+    if (pick < 30) q.op = REQ_READ_SHARED;
+    else if (pick < 45) q.op = REQ_READ_UNIQUE;
+    else if (pick < 55) q.op = REQ_CLEAN_UNIQUE;
+    else if (pick < 65) q.op = REQ_WRITE_BACK;
+    else if (pick < 72) q.op = REQ_EVICT;
+    else if (pick < 78) begin
+      q.op = REQ_ATOMIC;
+      if (pick == 77) q.offset = OFFSET_W'(random_range(0, 63)) | OFFSET_W'(1);
+      if (pick == 76) q.atomic_op = rb_atomic_op_e'(7);
+    end else begin
+      q.io  = 1;
+      q.src = AGENT_W'(random_range(0, IO_PORTS - 1));
+      if (pick < 86) q.op = REQ_READ_ONCE;
+      else if (pick < 93) q.op = REQ_WRITE_UNIQUE_FULL;
+      else q.op = REQ_WRITE_UNIQUE_PTL;
+    end
+    return q;
+  endfunction
+
+  function automatic int free_count();
+    int count = 0;
+    foreach (pool_free[t]) count += pool_free[t];
+    return count;
+  endfunction
+
+  function automatic bit is_owner_state(owner_state_e state);
+    return state inside {O_LIVE, O_PARKED, O_HANDOFF, O_GIFTING, O_LINGER};
+  endfunction
+
+  function automatic void push_replay(int htid);
+    item_t it;
+    it = olist[htid][0];
+    it.kind = PK_REPLAY;
+    it.htid = htid;
+    replay_q.push_back(it);
+    oqueued[htid] = 1;
+    ost[htid] = O_HANDOFF;
+  endfunction
+
+  function automatic void push_retry(int htid);
+    item_t it;
+    it = blank_item();
+    it.kind = PK_RETRY;
+    it.htid = htid;
+    it.req = oreq[htid];
+    replay_q.push_back(it);
+    oqueued[htid] = 1;
+  endfunction
+
+  function automatic void fail(string what);
+    errors++;
+    $error("[%0s] cycle %0d: %0s", test_name, now, what);
+  endfunction
+
+  function automatic void reset_model();
+    for (int s = 0; s < FILTER_SETS; s++) begin
+      model_row[s] = '0;
+      touched[s] = 0;
+      shadow[s] = '0;
+      write_cycle[s].delete();
+      write_data[s].delete();
+      commit_cycle[s].delete();
+      drain_cycle[s].delete();
+    end
+    records.delete();
+    model_rotate = 0;
+    for (int h = 0; h < HTIDS; h++) begin
+      ost[h] = O_FREE;
+      oline[h] = '0;
+      opin[h] = 0;
+      oway[h] = 0;
+      otimer[h] = 0;
+      olist[h].delete();
+      oqueued[h] = 0;
+      model_handover[h] = 0;
+    end
+    for (int t = 0; t < TRACKERS; t++) begin
+      gift_v[t] = 0;
+      pool_free[t] = 1;
+    end
+    for (int b = 0; b < BI_ENTRIES; b++) bi_taken[b] = 0;
+    reserved = 0;
+    replay_q.delete();
+    pipe_q.delete();
+    a1_busy = 0;
+    f1_busy = 0;
+  endfunction
+
+  // RAM value of a set as a read issued in this cycle sees it
+  function automatic logic [FROW_W-1:0] ram_at(int set, longint cycle, output bit known);
+    known  = 0;
+    ram_at = '0;
+    foreach (write_cycle[set][i]) begin
+      if (write_cycle[set][i] < cycle) begin
+        ram_at = write_data[set][i];
+        known  = 1;
+      end
+    end
+  endfunction
+
+  function automatic bit queued_at(int set, longint cycle);
+    longint last_commit = -1;
+    longint last_drain = -1;
+    foreach (commit_cycle[set][i])
+    if (commit_cycle[set][i] <= cycle - 1) last_commit = commit_cycle[set][i];
+    foreach (drain_cycle[set][i])
+    if (drain_cycle[set][i] <= cycle - 1) last_drain = drain_cycle[set][i];
+    return last_commit >= 0 && last_commit >= last_drain;
+  endfunction
+
+  // COMMIT CHECK
+  function automatic void check_commit(rb_commit_t got, bit got_pin);
+    item_t it;
+    expect_t ex;
+    longint t = now;
+    int set;
+    logic [LINE_W-1:0] line;
+    bit owned = 0;
+    int owner = 0;
+    logic [FILTER_WAYS-1:0] busy = '0;
+    bit gift = 0;
+    int gift_way = 0;
+    int gift_from = 0;
+    logic [LINE_W-1:0] gift_line = '0;
+    rb_frow_t row;
+    bit expect_err = 0;
+    bit expect_fatal = 0;
+    int expect_way = 0;
+    logic [3:0] takes;
+    record_t rec;
+
+    if (pipe_q.size() == 0) begin
+      fail("commit with no request in flight");
+      return;
+    end
+    it   = pipe_q.pop_front();
+    line = it.req.line;
+    set  = set_of(line);
+
+    // owner view at F1, then every decision that committed since
+    for (int h = 0; h < HTIDS; h++) begin
+      if (h_owner_valid[slot(t-4)][h] && h_owner_line[slot(t-4)][h] == line) begin
+        if (owned) fail($sformatf("two owners of line %h in the view", line));
+        owned = 1;
+        owner = h;
+      end
+    end
+    foreach (records[i]) begin
+      if (records[i].cycle >= t - 4 && records[i].cycle <= t - 1) begin
+        if (records[i].line == line) begin
+          owned = 1;
+          owner = records[i].line_owner;
+        end
+        if (records[i].victim_valid && records[i].victim_line == line) begin
+          owned = 1;
+          owner = records[i].victim_bi;
+        end
+      end
+    end
+
+    // pins at F2, then pins of decisions since
+    for (int tr = 0; tr < TRACKERS; tr++) begin
+      if (h_pin_valid[slot(t-3)][tr] && set_of(h_owner_line[slot(t-3)][tr]) == set)
+        busy[h_pin_way[slot(t-3)][tr]] = 1;
+    end
+    foreach (records[i]) begin
+      if (records[i].cycle >= t - 3 && records[i].cycle <= t - 1 && records[i].pin &&
+          records[i].set == set)
+        busy[records[i].way] = 1;
+    end
+
+    if (it.kind == PK_RETRY && h_gift_valid[slot(t-2)][it.htid]) begin
+      gift = 1;
+      gift_way = h_gift_way[slot(t-2)][it.htid];
+      gift_from = h_gift_from[slot(t-2)][it.htid];
+      gift_line = h_owner_line[slot(t-2)][gift_from];
+    end
+
+    // A row read from the RAM with a flipped bit is logged, unless the queue
+    // or an older request in flight supplied a newer row.
+    row = model_row[set];
+    begin
+      bit known;
+      bit from_ram = 1;
+      logic [FROW_W-1:0] raw = ram_at(set, it.f1_first - 1, known);
+      for (longint c = it.f1_first; c <= t - 4; c++) if (queued_at(set, c)) from_ram = 0;
+      foreach (records[i])
+      if (records[i].cycle >= t - 4 && records[i].cycle <= t - 1 && records[i].set == set)
+        from_ram = 0;
+      if (from_ram && known) begin
+        for (int w = FILTER_WAYS - 1; w >= 0; w--) begin
+          rb_fentry_t decoded;
+          int status = decode_way(raw[w*FCODE_W+:FCODE_W], decoded);
+          if (status == 2) begin
+            row[w] = '0;
+            if (!expect_fatal) expect_way = w;
+            expect_fatal = 1;
+          end
+          if (status == 1 && decoded != model_row[set][w])
+            fail("corrected way differs from the model");
+        end
+        for (int w = FILTER_WAYS - 1; w >= 0; w--) begin
+          rb_fentry_t decoded;
+          int status = decode_way(raw[w*FCODE_W+:FCODE_W], decoded);
+          if (!expect_fatal && status == 1) expect_way = w;
+          if (status != 0) expect_err = 1;
+        end
+      end
+    end
+
+    model_decide(it, row, owned, owner, busy, gift, gift_way, gift_from, gift_line,
+                 int'(h_alloc[slot(t-1)]), h_handover_ok[slot(t-1)], int'(h_handover[slot(t-1)]),
+                 h_bi_ok[slot(t-1)], int'(h_bi_id[slot(t-1)]), ex);
+
+    if (got !== ex.commit) begin
+      fail($sformatf(
+           "commit mismatch for %s line %h op %s\n  got  %p\n  want %p",
+           it.kind.name(),
+           line,
+           it.req.op.name(),
+           got,
+           ex.commit
+           ));
+    end
+    if (got_pin !== ex.pin) fail($sformatf("pin %0d, want %0d", got_pin, ex.pin));
+    takes = h_takes[slot(t-1)];
+    if (takes !== {ex.take_alloc, ex.take_handover, ex.take_bi, ex.drop})
+      fail($sformatf(
+           "pool and BI takes %b, want %b",
+           takes,
+           {
+             ex.take_alloc, ex.take_handover, ex.take_bi, ex.drop
+           }
+           ));
+    if (err_valid_o !== expect_err) begin
+      fail($sformatf("error log %0d, want %0d", err_valid_o, expect_err));
+    end else if (expect_err) begin
+      rb_err_t want;
+      want.code = expect_fatal ? ERR_ECC_FATAL : ERR_ECC_CORRECTED;
+      want.info = {4'd0, 8'(expect_way), 16'(set)};
+      if (err_o !== want) fail($sformatf("error %p, want %p", err_o, want));
+    end
+
+    // apply
+    model_row[set] = ex.row;
+    touched[set]   = 1;
+    commit_cycle[set].push_back(t);
+    if (commit_cycle[set].size() > 8) void'(commit_cycle[set].pop_front());
+    if (ex.rotate) model_rotate = (int'(ex.commit.way) + 1) % FILTER_WAYS;
+    if (ex.commit.victim_valid) model_handover[ex.commit.victim_bi] = ex.commit.handover_htid;
+    rec = '{
+        cycle: t,
+        set: set,
+        line: line,
+        line_owner: ex.line_owner,
+        victim_valid: ex.commit.victim_valid,
+        victim_line: ex.commit.victim_line,
+        victim_bi: ex.commit.victim_bi,
+        pin: ex.pin,
+        way: ex.commit.way
+    };
+    records.push_back(rec);
+    while (records.size() > 8) void'(records.pop_front());
+
+    n_commit++;
+    if (ex.commit.action != ACT_LINK) begin
+      int state = 0;
+      for (int w = 0; w < FILTER_WAYS; w++)
+      if (row[w].state != FS_I && row[w].tag == tag_of(line)) state = int'(row[w].state);
+      table_seen[int'(it.req.op)][state]++;
+    end
+    if (ex.commit.action == ACT_LINK) n_link++;
+    if (ex.commit.park == PARK_WAY) n_park_way++;
+    if (ex.commit.park == PARK_BI) n_park_bi++;
+    if (ex.commit.victim_valid) n_victim++;
+    if (ex.commit.victim_from_valid) n_gift++;
+    if (it.kind == PK_REPLAY) n_replay++;
+    if (it.kind == PK_RETRY) n_retry++;
+    if (expect_err && expect_fatal) n_err_fatal++;
+    if (expect_err && !expect_fatal) n_err_corrected++;
+
+    apply_to_owners(it, ex);
+  endfunction
+
+  // TRACKERS AND BI ENTRIES
+  function automatic void apply_to_owners(item_t it, expect_t ex);
+    int h = int'(ex.commit.htid);
+    int tracker = h;
+    bit start = ex.commit.action == ACT_START;
+    if (ex.commit.action == ACT_LINK) begin
+      olist[h].push_back(it);
+      if (ex.pin) begin
+        opin[h] = 1;
+        oway[h] = int'(ex.commit.way);
+      end
+      if (ost[h] inside {O_LINGER, O_DRAIN}) push_replay(h);
+      else if (ost[h] == O_FREE || ost[h] == O_HANDOVER)
+        fail($sformatf("link to idle owner %0d", h));
+      return;
+    end
+    if (it.kind == PK_REPLAY) begin
+      item_t head = olist[h].pop_front();
+      if (head.entry != it.entry) fail("replay is not the head of its list");
+      oqueued[h] = 0;
+      if (h >= TRACKERS) begin
+        tracker = model_handover[h];
+        olist[tracker] = olist[h];
+        olist[h].delete();
+        ost[h] = O_FREE;
+        bi_taken[h-TRACKERS] = 0;
+      end
+    end
+    if (it.kind == PK_RETRY) begin
+      oqueued[h] = 0;
+      gift_v[h]  = 0;
+    end
+    if (it.kind == PK_NEW) olist[tracker].delete();
+    ost[tracker] = start ? O_LIVE : O_PARKED;
+    oline[tracker] = it.req.line;
+    opin[tracker] = ex.pin;
+    oway[tracker] = int'(ex.commit.way);
+    opark[tracker] = ex.commit.park;
+    oreq[tracker] = it.req;
+    otimer[tracker] = start ? random_range(life_min, life_max) : random_range(retry_min, retry_max);
+    if (ex.commit.victim_valid) begin
+      int b = int'(ex.commit.victim_bi);
+      ost[b] = O_LIVE;
+      oline[b] = ex.commit.victim_line;
+      otimer[b] = random_range(bi_life_min, bi_life_max);
+      olist[b].delete();
+      if (ex.commit.victim_from_valid) begin
+        int from = int'(ex.commit.victim_from_htid);
+        olist[b] = olist[from];
+        olist[from].delete();
+        ost[from]  = O_HANDOVER;
+        opin[from] = 0;
+      end
+    end
+  endfunction
+
+  function automatic void finish_owner(int h);
+    if (h < TRACKERS && opin[h]) begin
+      for (int p = 0; p < TRACKERS; p++) begin
+        if (ost[p] == O_PARKED && opark[p] == PARK_WAY && !gift_v[p] && !oqueued[p] && set_of(
+                oline[p]
+            ) == set_of(
+                oline[h]
+            )) begin
+          gift_v[p] = 1;
+          gift_w[p] = oway[h];
+          gift_f[p] = h;
+          ost[h] = O_GIFTING;
+          push_retry(p);
+          return;
+        end
+      end
+    end
+    if (olist[h].size() > 0) push_replay(h);
+    else begin
+      ost[h] = O_LINGER;
+      otimer[h] = LINGER_CYCLES;
+    end
+  endfunction
+
+  function automatic void step_owners();
+    for (int h = 0; h < HTIDS; h++) begin
+      if (ost[h] inside {O_LIVE, O_PARKED, O_LINGER, O_DRAIN}) begin
+        if (otimer[h] > 0) otimer[h]--;
+        if (otimer[h] == 0) begin
+          case (ost[h])
+            O_LIVE:  finish_owner(h);
+            O_PARKED: begin
+              if (!oqueued[h]) push_retry(h);
+              otimer[h] = random_range(retry_min, retry_max);
+            end
+            O_LINGER: begin
+              ost[h] = O_DRAIN;
+              otimer[h] = DRAIN_CYCLES;
+            end
+            O_DRAIN: begin
+              ost[h]  = O_FREE;
+              opin[h] = 0;
+              if (h < TRACKERS) pool_free[h] = 1;
+              else begin
+                bi_taken[h-TRACKERS] = 0;
+                ost[ohandover_of(h)] = O_FREE;
+                pool_free[ohandover_of(h)] = 1;
+              end
+            end
+            default: ;
+          endcase
+        end
+      end
+    end
+  endfunction
+
+  function automatic int ohandover_of(int bi);
+    return model_handover[bi];
+  endfunction
+
+  // CYCLE
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reset_model();
+      since_reset = -1;
+      a1_valid_i <= 1'b0;
+      ecc_inject_valid_i <= 1'b0;
+      ecc_inject_count_i <= '0;
+      ecc_inject_bit_i <= '0;
+      inject_request = 0;
+      drive_views();
+    end else begin
+      cycle();
+    end
+  end
+
+  task automatic drive_views();
+    logic [HTIDS-1:0] ov;
+    logic [HTIDS-1:0][LINE_W-1:0] ol;
+    logic [TRACKERS-1:0] pv;
+    logic [TRACKERS-1:0][WAY_W-1:0] pw;
+    logic [TRACKERS-1:0] gv;
+    logic [TRACKERS-1:0][WAY_W-1:0] gw;
+    logic [TRACKERS-1:0][HTID_W-1:0] gf;
+    int low = -1;
+    int high = -1;
+    int bi_low = -1;
+    for (int h = 0; h < HTIDS; h++) begin
+      ov[h] = is_owner_state(ost[h]);
+      ol[h] = oline[h];
+    end
+    for (int t = 0; t < TRACKERS; t++) begin
+      pv[t] = opin[t] && (ost[t] inside {O_LIVE, O_HANDOFF, O_GIFTING, O_LINGER});
+      pw[t] = WAY_W'(oway[t]);
+      gv[t] = gift_v[t];
+      gw[t] = WAY_W'(gift_w[t]);
+      gf[t] = HTID_W'(gift_f[t]);
+      if (pool_free[t]) begin
+        if (low < 0) low = t;
+        high = t;
+      end
+    end
+    for (int b = BI_ENTRIES - 1; b >= 0; b--) if (!bi_taken[b]) bi_low = b;
+    owner_valid_i <= ov;
+    owner_line_i <= ol;
+    pin_valid_i <= pv;
+    pin_way_i <= pw;
+    gift_valid_i <= gv;
+    gift_way_i <= gw;
+    gift_from_htid_i <= gf;
+    alloc_htid_i <= HTID_W'((low < 0) ? 0 : low);
+    handover_htid_i <= HTID_W'((high < 0) ? 0 : high);
+    handover_ok_i <= (free_count() - reserved) >= 1;
+    bi_free_ok_i <= !bi_block && bi_low >= 0;
+    bi_free_id_i <= HTID_W'(TRACKERS + ((bi_low < 0) ? 0 : bi_low));
+  endtask
+
+  task automatic cycle();
+    since_reset++;
+
+    // record what the DUT saw this cycle
+    h_owner_valid[slot(now)] = owner_valid_i;
+    h_owner_line[slot(now)] = owner_line_i;
+    h_pin_valid[slot(now)] = pin_valid_i;
+    h_pin_way[slot(now)] = pin_way_i;
+    h_gift_valid[slot(now)] = gift_valid_i;
+    h_gift_way[slot(now)] = gift_way_i;
+    h_gift_from[slot(now)] = gift_from_htid_i;
+    h_alloc[slot(now)] = alloc_htid_i;
+    h_handover_ok[slot(now)] = handover_ok_i;
+    h_handover[slot(now)] = handover_htid_i;
+    h_bi_ok[slot(now)] = bi_free_ok_i;
+    h_bi_id[slot(now)] = bi_free_id_i;
+    h_takes[slot(now)] = {take_alloc_o, take_handover_o, take_bi_o, drop_reservation_o};
+
+    // sweep
+    if (since_reset < ROWS_PER_BANK) begin
+      if (sweep_done_o !== 1'b0 || hold_o !== 1'b1)
+        fail("sweep_done or hold wrong during the sweep");
+      for (int b = 0; b < FILTER_BANKS; b++) begin
+        if (bank_write[b] !== 1'b1 || bank_row[b] !== ROW_W'(since_reset) || bank_data[b] !== '0)
+          fail($sformatf("sweep write of bank %0d wrong", b));
+      end
+    end else begin
+      if (sweep_done_o !== 1'b1) fail("sweep_done low after the sweep");
+      if (since_reset == ROWS_PER_BANK && hold_o !== 1'b0)
+        fail("hold high in the first cycle after the sweep");
+    end
+    if (since_reset < ROWS_PER_BANK) begin
+      for (int b = 0; b < FILTER_BANKS; b++) begin
+        int set = int'({bank_row[b], BANK_W'(b)});
+        write_cycle[set].push_back(now);
+        write_data[set].push_back('0);
+        shadow[set] = '0;
+      end
+    end else begin
+      int inject_done_bank = -1;
+      if (ecc_inject_done_o) begin
+        for (int b = FILTER_BANKS - 1; b >= 0; b--) if (bank_write[b]) inject_done_bank = b;
+        if (inject_done_bank < 0) fail("injection done without a write");
+        n_inject++;
+      end
+      if (hold_o) n_hold++;
+      for (int b = 0; b < FILTER_BANKS; b++) begin
+        if (bank_write[b]) begin
+          int set = int'({bank_row[b], BANK_W'(b)});
+          logic [FROW_W-1:0] want = encode_row(model_row[set]);
+          if (b == inject_done_bank)
+            want ^= ((FROW_W'(1) << ecc_inject_count_i) - FROW_W'(1)) << ecc_inject_bit_i;
+          if (bank_data[b] !== want) fail($sformatf("row of set %0d written wrong", set));
+          shadow[set] = bank_data[b];
+          write_cycle[set].push_back(now);
+          write_data[set].push_back(bank_data[b]);
+          drain_cycle[set].push_back(now);
+          while (write_cycle[set].size() > 4) begin
+            void'(write_cycle[set].pop_front());
+            void'(write_data[set].pop_front());
+          end
+          if (drain_cycle[set].size() > 8) void'(drain_cycle[set].pop_front());
+        end
+      end
+    end
+    if (ecc_inject_done_o) begin
+      ecc_inject_valid_i <= 1'b0;
+    end else if (inject_request) begin
+      ecc_inject_count_i <= 2'(inject_count);
+      ecc_inject_bit_i   <= INJECT_W'(inject_bit);
+      ecc_inject_valid_i <= 1'b1;
+    end
+    inject_request = 0;
+
+    // pool and BI takes at F4
+    if (take_alloc_o) begin
+      if (!pool_free[alloc_htid_i] || reserved == 0) fail("alloc of a busy tracker");
+      pool_free[alloc_htid_i] = 0;
+      reserved--;
+    end
+    if (drop_reservation_o) reserved--;
+    if (take_handover_o) begin
+      if (!pool_free[handover_htid_i]) fail("handover of a busy tracker");
+      pool_free[handover_htid_i] = 0;
+      ost[handover_htid_i] = O_HANDOVER;
+    end
+    if (take_bi_o) bi_taken[bi_free_id_i-TRACKERS] = 1;
+
+    // commit
+    if (commit_valid_o === 1'b1) check_commit(commit_o, commit_pin_o);
+    else if (commit_valid_o !== 1'b0) fail("commit_valid unknown");
+    else if (err_valid_o !== 1'b0) fail("error without a commit");
+
+    step_owners();
+
+    // pipeline entry
+    if (!hold_o) begin
+      if (a1_busy) begin
+        f1_item = a1_item;
+        f1_item.f1_first = now + 1;
+        pipe_q.push_back(f1_item);
+        f1_busy = 1;
+      end else f1_busy = 0;
+      a1_busy = 0;
+    end
+    if (!a1_busy && since_reset + 1 >= ROWS_PER_BANK && (!hold_o || since_reset + 1 == ROWS_PER_BANK)) begin
+      if (replay_q.size() > 0) begin
+        a1_item = replay_q.pop_front();
+        a1_busy = 1;
+      end else if (gen_on && random_range(
+              1, 100
+          ) <= gen_rate && free_count() - reserved > HANDOVER_RESERVE) begin
+        a1_item = blank_item();
+        a1_item.kind = PK_NEW;
+        a1_item.entry = next_entry;
+        next_entry = (next_entry + 1) % REQ_ENTRIES;
+        a1_item.partition = random_range(0, PARTITIONS - 1);
+        a1_item.req = random_request();
+        reserved++;
+        a1_busy = 1;
+      end
+    end
+    a1_valid_i <= a1_busy;
+    a1_tag_i <= '{
+        kind: a1_item.kind,
+        entry: ENTRY_W'(a1_item.entry),
+        htid: HTID_W'(a1_item.htid),
+        partition: PART_W'(a1_item.partition),
+        line: a1_item.req.line
+    };
+    f1_req_i <= f1_busy ? f1_item.req : rb_req_t'({$urandom, $urandom, $urandom});
+    drive_views();
+    now++;
+  endtask
+
+  // TEST STEPS
+  task automatic reset_dut();
+    rst_ni <= 1'b0;
+    repeat (3) @(posedge clk_i);
+    @(negedge clk_i);
+    rst_ni <= 1'b1;
+  endtask
+
+  task automatic wait_sweep();
+    wait (since_reset >= ROWS_PER_BANK);
+  endtask
+
+  task automatic clear_stats();
+    n_commit = 0;
+    n_link = 0;
+    n_park_way = 0;
+    n_park_bi = 0;
+    n_victim = 0;
+    n_gift = 0;
+    n_replay = 0;
+    n_retry = 0;
+    n_hold = 0;
+    n_err_corrected = 0;
+    n_err_fatal = 0;
+    n_inject = 0;
+  endtask
+
+  function automatic bit all_idle();
+    if (a1_busy || f1_busy || pipe_q.size() > 0 || replay_q.size() > 0) return 0;
+    for (int h = 0; h < HTIDS; h++) if (ost[h] != O_FREE) return 0;
+    return 1;
+  endfunction
+
+  task automatic quiesce(int limit = 20000);
+    int waited = 0;
+    gen_on   = 0;
+    bi_block = 0;
+    while (!all_idle() && waited < limit) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    if (!all_idle()) fail("traffic did not drain");
+    repeat (QUIET_CYCLES) @(posedge clk_i);
+  endtask
+
+  task automatic check_rows();
+    for (int s = 0; s < FILTER_SETS; s++) begin
+      if (touched[s] && shadow[s] !== encode_row(model_row[s]))
+        fail($sformatf("RAM row of set %0d differs from the model at the end", s));
+    end
+    if (reserved != 0) fail($sformatf("%0d reservations left", reserved));
+    if (free_count() != TRACKERS) fail("trackers left taken");
+  endtask
+
+  task automatic wait_idle_pipe();
+    do @(posedge clk_i); while (a1_busy || f1_busy || pipe_q.size() > 0 || replay_q.size() > 0);
+    repeat (10) @(posedge clk_i);
+  endtask
+
+  task automatic issue(rb_req_op_e op, int set, int tag, int agent);
+    item_t it = blank_item();
+    it.kind = PK_NEW;
+    it.entry = next_entry;
+    next_entry = (next_entry + 1) % REQ_ENTRIES;
+    it.req.op = op;
+    it.req.src = AGENT_W'(agent);
+    if (op inside {REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL}) begin
+      it.req.io  = 1;
+      it.req.src = AGENT_W'(agent % IO_PORTS);
+    end
+    it.req.line = {TAG_W'(tag), SET_W'(set)};
+    reserved++;
+    replay_q.push_back(it);
+  endtask
+
+  task automatic inject(int count, int bit_index);
+    inject_count = count;
+    inject_bit = bit_index;
+    inject_request = 1;
+  endtask
+
+  task automatic expect_count(string what, int value, int low);
+    if (value < low) fail($sformatf("%0s: %0d, want at least %0d", what, value, low));
+  endtask
+
+  // TESTS
+  task automatic test_sweep_first_cycle();
+    hot_sets = '{0, 1, 2, 3};
+    reset_dut();
+    wait (since_reset == ROWS_PER_BANK - 2);
+    issue(REQ_READ_SHARED, 5, 3, 1);
+    @(posedge clk_i);
+    @(posedge clk_i);
+    if (!a1_valid_i || !sweep_done_o) fail("no access in the first cycle after the sweep");
+    gen_on = 1;
+    repeat (300) @(posedge clk_i);
+    quiesce();
+    check_rows();
+  endtask
+
+  task automatic test_random(int cycles);
+    hot_sets  = '{3, 4, 11, 12, 19, 27};
+    tag_count = 22;
+    life_min  = 2;
+    life_max  = 60;
+    reset_dut();
+    wait_sweep();
+
+    // Clean shared lines are rare in random traffic, so every opcode first
+    // meets one: O(1){1,2} loses its owner to a WriteBack and leaves S{2}.
+    foreach (table_ops[i]) begin
+      issue(REQ_READ_SHARED, 3, 100 + i, 1);
+      issue(REQ_READ_SHARED, 3, 100 + i, 2);
+      issue(REQ_WRITE_BACK, 3, 100 + i, 1);
+      issue(table_ops[i], 3, 100 + i, 2 + i % 2);
+    end
+    wait_idle_pipe();
+
+    gen_on   = 1;
+    gen_rate = 80;
+    repeat (cycles / 2) @(posedge clk_i);
+    bi_block = 1;
+    repeat (200) @(posedge clk_i);
+    bi_block = 0;
+    repeat (cycles / 2) @(posedge clk_i);
+    quiesce();
+    check_rows();
+    expect_count("links", n_link, 1);
+    expect_count("victims", n_victim, 1);
+    expect_count("replays", n_replay, 1);
+    expect_count("BI-wait parks", n_park_bi, 1);
+    foreach (table_seen[op, state]) begin
+      rb_req_op_e code = rb_req_op_e'(op);
+      if (op == int'(REQ_WRITE_BACK))
+        $display(
+            "[%0s] WriteBack decisions on state %0d: %0d", test_name, state, table_seen[op][state]
+        );
+      if (rb_req_op_e'(op) inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_WRITE_BACK,
+                                   REQ_EVICT, REQ_ATOMIC, REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL,
+                                   REQ_WRITE_UNIQUE_PTL})
+        expect_count($sformatf("%s decisions on state %0d", code.name(), state),
+                     table_seen[op][state], 1);
+    end
+  endtask
+
+  task automatic test_same_set();
+    hot_sets  = '{9};
+    tag_count = 12;
+    life_min  = 1;
+    life_max  = 6;
+    reset_dut();
+    wait_sweep();
+    gen_on   = 1;
+    gen_rate = 100;
+    repeat (1500) @(posedge clk_i);
+    quiesce();
+    check_rows();
+    expect_count("commits", n_commit, 800);
+  endtask
+
+  task automatic test_ecc_single();
+    int bit_index = 3 * FCODE_W + 10;
+    hot_sets = '{20};
+    life_min = 1;
+    life_max = 4;
+    reset_dut();
+    wait_sweep();
+    for (int tag = 0; tag < 6; tag++) issue(REQ_READ_SHARED, 20, tag, tag);
+    wait_idle_pipe();
+    inject(1, bit_index);
+    issue(REQ_READ_SHARED, 20, 1, 7);
+    wait_idle_pipe();
+    if (n_inject != 1) fail("injection not applied");
+    op_mode  = 1;
+    gen_on   = 1;
+    gen_rate = 100;
+    repeat (40) @(posedge clk_i);
+    op_mode = 0;
+    quiesce();
+    check_rows();
+    if (n_err_corrected != 1 || n_err_fatal != 0)
+      fail($sformatf(
+           "%0d corrected and %0d fatal errors, want 1 and 0", n_err_corrected, n_err_fatal));
+  endtask
+
+  task automatic test_ecc_double();
+    int bit_index = 2 * FCODE_W + 40;
+    hot_sets = '{33};
+    life_min = 1;
+    life_max = 4;
+    reset_dut();
+    wait_sweep();
+    for (int tag = 0; tag < 4; tag++) issue(REQ_READ_SHARED, 33, tag, tag);
+    wait_idle_pipe();
+    inject(2, bit_index);
+    issue(REQ_READ_SHARED, 33, 0, 5);
+    quiesce();
+    if (n_inject != 1) fail("injection not applied");
+    issue(REQ_READ_SHARED, 33, 2, 6);
+    quiesce();
+    check_rows();
+    if (n_err_fatal != 1) fail($sformatf("%0d fatal errors, want 1", n_err_fatal));
+    if (model_row[33][2].state != FS_U || model_row[33][2].owner != 6)
+      fail("lost way was not reused by the next miss");
+  endtask
+
+  task automatic test_queue_full();
+    hot_sets.delete();
+    for (int row = 0; row < 24; row++) hot_sets.push_back(row * FILTER_BANKS + 2);
+    tag_count = 4;
+    life_min  = 1;
+    life_max  = 3;
+    reset_dut();
+    wait_sweep();
+    gen_on   = 1;
+    gen_rate = 100;
+    repeat (800) @(posedge clk_i);
+    quiesce();
+    check_rows();
+    expect_count("hold cycles", n_hold, 10);
+  endtask
+
+  task automatic test_way_wait();
+    hot_sets = '{40};
+    life_min = 300;
+    life_max = 400;
+    reset_dut();
+    wait_sweep();
+    for (int tag = 0; tag < FILTER_WAYS; tag++) issue(REQ_READ_SHARED, 40, tag, tag % AGENTS);
+    wait_idle_pipe();
+    issue(REQ_READ_UNIQUE, 40, 100, 3);
+    issue(REQ_READ_SHARED, 40, 101, 4);
+    issue(REQ_READ_SHARED, 40, 100, 5);
+    life_min = 5;
+    life_max = 20;
+    quiesce();
+    check_rows();
+    expect_count("way-wait parks", n_park_way, 2);
+    expect_count("way hand-overs", n_gift, 1);
+    expect_count("links", n_link, 1);
+  endtask
+
+  task automatic test_bi_wait();
+    hot_sets = '{50};
+    life_min = 2;
+    life_max = 5;
+    reset_dut();
+    wait_sweep();
+    for (int tag = 0; tag < FILTER_WAYS; tag++) issue(REQ_READ_SHARED, 50, tag, tag % AGENTS);
+    quiesce();
+    bi_block = 1;
+    issue(REQ_READ_SHARED, 50, 200, 2);
+    repeat (100) @(posedge clk_i);
+    expect_count("BI-wait parks", n_park_bi, 1);
+    bi_block = 0;
+    quiesce();
+    check_rows();
+    expect_count("victims", n_victim, 1);
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    hot_sets  = '{6, 7, 14, 15};
+    tag_count = 20;
+    life_min  = 2;
+    life_max  = 30;
+    reset_dut();
+    wait_sweep();
+    gen_on   = 1;
+    gen_rate = 90;
+    repeat (700) @(posedge clk_i);
+    #3;
+    reset_dut();
+    wait (since_reset == ROWS_PER_BANK / 2);
+    #3;
+    reset_dut();
+    wait (since_reset == ROWS_PER_BANK - 2);
+    issue(REQ_READ_UNIQUE, 6, 1, 2);
+    @(posedge clk_i);
+    @(posedge clk_i);
+    if (!a1_valid_i || !sweep_done_o) fail("no access in the first cycle after the sweep");
+    wait_sweep();
+    repeat (500) @(posedge clk_i);
+    quiesce();
+    check_rows();
+  endtask
+
+  task automatic run(string name);
+    int errors_before = errors;
+    test_name = name;
+    clear_stats();
+    gen_on = 0;
+    bi_block = 0;
+    op_mode = 0;
+    agent_count = 8;
+    tag_count = 20;
+    gen_rate = 100;
+    fixed_tags.delete();
+    case (name)
+      "sweep_first_cycle": test_sweep_first_cycle();
+      "random": test_random(6000);
+      "same_set": test_same_set();
+      "ecc_single": test_ecc_single();
+      "ecc_double": test_ecc_double();
+      "queue_full": test_queue_full();
+      "way_wait": test_way_wait();
+      "bi_wait": test_bi_wait();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      default: fail("unknown test");
+    endcase
+    $display(
+        "[%0s] commits %0d links %0d victims %0d gifts %0d parks way %0d bi %0d replays %0d retries %0d holds %0d ecc %0d/%0d",
+        name, n_commit, n_link, n_victim, n_gift, n_park_way, n_park_bi, n_replay, n_retry, n_hold,
+        n_err_corrected, n_err_fatal);
+    if (errors == errors_before) begin
+      passed++;
+      $display("PASS %0s", name);
+    end else begin
+      failed++;
+      $display("FAIL %0s", name);
+    end
+  endtask
+
+  initial begin
+    string only;
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if ($value$plusargs("test=%s", only)) run(only);
+    else begin
+      run("sweep_first_cycle");
+      run("same_set");
+      run("ecc_single");
+      run("ecc_double");
+      run("queue_full");
+      run("way_wait");
+      run("bi_wait");
+      run("random");
+      run("reset_mid_traffic");
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed > 0 || errors > 0) $fatal(1, "tb_filter: %0d errors", errors);
+    $finish;
+  end
+
+endmodule

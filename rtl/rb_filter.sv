@@ -1,0 +1,766 @@
+// Snoop filter pipeline: bank RAMs, SECDED, write queue, line CAM and the F4 decision.
+
+`include "rb_assert.svh"
+
+module rb_filter
+  import rb_pkg::*;
+#(
+    localparam int unsigned INJECT_W = $clog2(FROW_W)
+) (
+    input  logic                                    clk_i,
+    input  logic                                    rst_ni,
+    // pipeline entry
+    input  logic                                    a1_valid_i,
+    input  rb_pipe_tag_t                            a1_tag_i,
+    input  rb_req_t                                 f1_req_i,
+    output logic                                    hold_o,
+    output logic                                    sweep_done_o,
+    // owner view
+    input  logic         [   HTIDS-1:0]             owner_valid_i,
+    input  logic         [   HTIDS-1:0][LINE_W-1:0] owner_line_i,
+    input  logic         [TRACKERS-1:0]             pin_valid_i,
+    input  logic         [TRACKERS-1:0][ WAY_W-1:0] pin_way_i,
+    input  logic         [TRACKERS-1:0]             gift_valid_i,
+    input  logic         [TRACKERS-1:0][ WAY_W-1:0] gift_way_i,
+    input  logic         [TRACKERS-1:0][HTID_W-1:0] gift_from_htid_i,
+    // tracker pool
+    input  logic         [  HTID_W-1:0]             alloc_htid_i,
+    input  logic                                    handover_ok_i,
+    input  logic         [  HTID_W-1:0]             handover_htid_i,
+    output logic                                    take_alloc_o,
+    output logic                                    take_handover_o,
+    output logic                                    drop_reservation_o,
+    // BI table
+    input  logic                                    bi_free_ok_i,
+    input  logic         [  HTID_W-1:0]             bi_free_id_i,
+    output logic                                    take_bi_o,
+    // commit
+    output logic                                    commit_valid_o,
+    output rb_commit_t                              commit_o,
+    output logic                                    commit_pin_o,        // htid pins commit_o.way
+    // error injection
+    input  logic                                    ecc_inject_valid_i,
+    input  logic         [         1:0]             ecc_inject_count_i,
+    input  logic         [INJECT_W-1:0]             ecc_inject_bit_i,
+    output logic                                    ecc_inject_done_o,
+    // errors
+    output logic                                    err_valid_o,
+    output rb_err_t                                 err_o
+);
+
+  // Lines an older decision gave an owner
+  typedef struct packed {
+    logic [LINE_W-1:0] line;
+    logic [HTID_W-1:0] line_owner;    // owner of line after the commit
+    logic              victim_valid;
+    logic [LINE_W-1:0] victim_line;
+    logic [HTID_W-1:0] victim_bi;
+  } owned_t;
+
+  // Decision of an older request, as later requests see it
+  typedef struct packed {
+    logic             valid;
+    owned_t           owned;
+    logic             victim_from;
+    logic             pin;
+    logic [WAY_W-1:0] way;
+  } fwd_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [HTID_W-1:0] htid;
+  } owner_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic             fatal;
+    logic [WAY_W-1:0] way;
+  } ecc_t;
+
+  function automatic owner_t forward_owner(owner_t owner, logic older_valid, owned_t older,
+                                           logic [LINE_W-1:0] line);
+    owner_t result;
+    result = owner;
+    if (older_valid && older.line == line) begin
+      result = '{valid: 1'b1, htid: older.line_owner};
+    end
+    if (older_valid && older.victim_valid && older.victim_line == line) begin
+      result = '{valid: 1'b1, htid: older.victim_bi};
+    end
+    return result;
+  endfunction
+
+  function automatic logic [FILTER_WAYS-1:0] way_mask(logic enable, logic [WAY_W-1:0] way);
+    return enable ? (FILTER_WAYS'(1) << way) : '0;
+  endfunction
+
+  // SWEEP AND HOLD
+  logic             sweep_done_q;
+  logic [ROW_W-1:0] sweep_row_q;
+  logic             sweep_last;
+  logic             hold_q;
+  logic             wq_full_next;
+
+  assign sweep_last = (sweep_row_q == ROW_W'(ROWS_PER_BANK - 1));
+
+  // Hold comes up with reset, so nothing enters before the sweep ends, and
+  // later whenever the write queue will be full, so every bank drains once.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_done_q <= 1'b0;
+      sweep_row_q  <= '0;
+      hold_q       <= 1'b1;
+    end else begin
+      if (!sweep_done_q) begin
+        sweep_row_q <= sweep_row_q + ROW_W'(1);
+        if (sweep_last) begin
+          sweep_done_q <= 1'b1;
+        end
+      end
+      hold_q <= !(sweep_done_q || sweep_last) || wq_full_next;
+    end
+  end
+
+  assign hold_o = hold_q;
+  assign sweep_done_o = sweep_done_q;
+
+  // A1 BANK READ
+  logic              a1_read;
+  logic [BANK_W-1:0] a1_bank;
+  logic [ ROW_W-1:0] a1_row;
+
+  assign a1_read = a1_valid_i && !hold_q;
+  assign a1_bank = bank_of(set_of(a1_tag_i.line));
+  assign a1_row  = row_of(set_of(a1_tag_i.line));
+
+  // STAGE STATE
+  logic                      f1_valid_q;
+  logic                      f1_fresh_q;  // row comes from the RAM this cycle
+  logic                      f2_valid_q;
+  logic                      f3_valid_q;
+  logic                      f4_valid_q;
+  logic                      f5_valid_q;
+  logic                      hist_valid_q;
+
+  rb_pipe_tag_t              f1_tag_q;
+  rb_pipe_tag_t              f2_tag_q;
+  rb_pipe_tag_t              f3_tag_q;
+  rb_pipe_tag_t              f4_tag_q;
+  rb_req_t                   f2_req_q;
+  rb_req_t                   f3_req_q;
+  rb_req_t                   f4_req_q;
+
+  // F5 and the cycle after it, for forwarding
+  rb_commit_t                f5_commit_q;
+  rb_frow_t                  f5_row_q;
+  fwd_t                      f5_info_q;
+  fwd_t                      f5_fwd_q;
+  logic                      f5_ecc_valid_q;
+  logic                      f5_ecc_fatal_q;
+  logic         [ WAY_W-1:0] f5_ecc_way_q;
+  rb_frow_t                  hist_row_q;
+  owned_t                    hist_owned_q;
+  logic         [FROW_W-1:0] f5_code;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f1_valid_q   <= 1'b0;
+      f1_fresh_q   <= 1'b0;
+      f2_valid_q   <= 1'b0;
+      f3_valid_q   <= 1'b0;
+      f4_valid_q   <= 1'b0;
+      f5_valid_q   <= 1'b0;
+      hist_valid_q <= 1'b0;
+    end else begin
+      if (!hold_q) begin
+        f1_valid_q <= a1_valid_i;
+      end
+      f1_fresh_q   <= !hold_q;
+      f2_valid_q   <= f1_valid_q && !hold_q;
+      f3_valid_q   <= f2_valid_q;
+      f4_valid_q   <= f3_valid_q;
+      f5_valid_q   <= f4_valid_q;
+      hist_valid_q <= f5_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!hold_q) begin
+      f1_tag_q <= a1_tag_i;
+    end
+  end
+
+  // BANKS
+  logic [FILTER_BANKS-1:0]             drain_valid;
+  logic [FILTER_BANKS-1:0][ ROW_W-1:0] drain_row;
+  logic [FILTER_BANKS-1:0][FROW_W-1:0] drain_data;
+  logic [FILTER_BANKS-1:0][FROW_W-1:0] bank_rdata;
+  logic [FILTER_BANKS-1:0]             inject_bank;
+  logic                                inject_armed_q;
+  logic [      FROW_W-1:0]             inject_mask_q;
+
+  // Injection flips bits of the lowest bank that drains, so the error sits in
+  // the RAM and is found by the next read of that set.
+  always_comb begin
+    inject_bank = '0;
+    for (int b = FILTER_BANKS - 1; b >= 0; b--) begin
+      if (drain_valid[b]) begin
+        inject_bank    = '0;
+        inject_bank[b] = inject_armed_q && sweep_done_q;
+      end
+    end
+  end
+
+  assign ecc_inject_done_o = |inject_bank;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inject_armed_q <= 1'b0;
+      inject_mask_q  <= '0;
+    end else begin
+      inject_armed_q <= ecc_inject_valid_i && !ecc_inject_done_o;
+      inject_mask_q  <= ((FROW_W'(1) << ecc_inject_count_i) - FROW_W'(1)) << ecc_inject_bit_i;
+    end
+  end
+
+  for (genvar b = 0; b < FILTER_BANKS; b++) begin : g_bank
+    logic              write;
+    logic [ ROW_W-1:0] write_row;
+    logic [FROW_W-1:0] write_data;
+
+    assign write = !sweep_done_q || drain_valid[b];
+    assign write_row = sweep_done_q ? drain_row[b] : sweep_row_q;
+    assign write_data = !sweep_done_q ? '0 :
+                        inject_bank[b] ? (drain_data[b] ^ inject_mask_q) : drain_data[b];
+
+    rb_filter_bank u_bank (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .read_i      (a1_read && (a1_bank == BANK_W'(b))),
+        .read_row_i  (a1_row),
+        .write_i     (write),
+        .write_row_i (write_row),
+        .write_data_i(write_data),
+        .read_data_o (bank_rdata[b])
+    );
+  end
+
+  // F1: BANK SELECT AND OVERLAY
+  logic [ SET_W-1:0] f1_set;
+  logic              wq_hit;
+  logic [FROW_W-1:0] wq_row;
+  logic [FROW_W-1:0] f1_raw;
+  logic [FROW_W-1:0] f2_raw_q;
+  logic [ SET_W-1:0] f5_set;
+
+  assign f1_set = set_of(f1_tag_q.line);
+  assign f5_set = f5_commit_q.set;
+
+  // A request held in F1 keeps the row it captured, because a drain during
+  // the hold may have moved its queued row into the RAM behind its read.
+  assign f1_raw = wq_hit ? wq_row : f1_fresh_q ? bank_rdata[bank_of(f1_set)] : f2_raw_q;
+
+  logic f1_same_f5;
+  logic f1_same_f4;
+
+  assign f1_same_f5 = f5_valid_q && (f5_set == f1_set);
+  assign f1_same_f4 = f4_valid_q && (set_of(f4_tag_q.line) == f1_set);
+
+  rb_filter_wq u_wq (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .insert_valid_i(f5_valid_q),
+      .insert_set_i  (f5_set),
+      .insert_row_i  (f5_code),
+      .lookup_set_i  (f1_set),
+      .lookup_hit_o  (wq_hit),
+      .lookup_row_o  (wq_row),
+      .read_valid_i  (a1_read),
+      .read_bank_i   (a1_bank),
+      .drain_valid_o (drain_valid),
+      .drain_row_o   (drain_row),
+      .drain_data_o  (drain_data),
+      .full_next_o   (wq_full_next)
+  );
+
+  logic              cam_hit;
+  logic [HTID_W-1:0] cam_htid;
+
+  rb_line_cam u_cam (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lookup_line_i(f1_tag_q.line),
+      .entry_valid_i(owner_valid_i),
+      .entry_line_i (owner_line_i),
+      .check_i      (f2_valid_q),
+      .hit_o        (cam_hit),
+      .index_o      (cam_htid)
+  );
+
+  // F2 REGISTERS
+  logic f2_same_hist_q;
+  logic f2_same_f5_q;
+
+  always_ff @(posedge clk_i) begin
+    f2_tag_q       <= f1_tag_q;
+    f2_req_q       <= f1_req_i;
+    f2_raw_q       <= f1_raw;
+    f2_same_hist_q <= f1_same_f5;
+    f2_same_f5_q   <= f1_same_f4;
+  end
+
+  // F2: SECDED, OWNER, PINS
+  logic     [      SET_W-1:0] f2_set;
+  rb_frow_t                   f2_decoded;
+  logic     [FILTER_WAYS-1:0] f2_single;
+  logic     [FILTER_WAYS-1:0] f2_double;
+  rb_frow_t                   f2_row;
+  ecc_t                       f2_ecc;
+  owner_t                     f2_owner;
+  logic     [FILTER_WAYS-1:0] f2_pinned;
+  logic     [FILTER_WAYS-1:0] f2_busy;
+  logic                       f2_same_f4;
+
+  assign f2_set = set_of(f2_tag_q.line);
+
+  for (genvar w = 0; w < FILTER_WAYS; w++) begin : g_decode
+    rb_fentry_t corrected;
+
+    rb_secded_dec #(
+        .DATA_W(FENTRY_W)
+    ) u_dec (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .code_i  (f2_raw_q[w*FCODE_W+:FCODE_W]),
+        .data_o  (corrected),
+        .single_o(f2_single[w]),
+        .double_o(f2_double[w])
+    );
+
+    // An uncorrectable way is read as invalid and written back that way.
+    assign f2_decoded[w] = f2_double[w] ? '0 : corrected;
+  end
+
+  // Forwarded rows are newer than the snapshot, and the F5 row is the newest.
+  assign f2_row = f2_same_f5_q ? f5_row_q : f2_same_hist_q ? hist_row_q : f2_decoded;
+
+  always_comb begin
+    f2_ecc = '0;
+    for (int w = FILTER_WAYS - 1; w >= 0; w--) begin
+      if (f2_single[w] && !(|f2_double)) begin
+        f2_ecc = '{valid: 1'b1, fatal: 1'b0, way: WAY_W'(w)};
+      end
+    end
+    for (int w = FILTER_WAYS - 1; w >= 0; w--) begin
+      if (f2_double[w]) begin
+        f2_ecc = '{valid: 1'b1, fatal: 1'b1, way: WAY_W'(w)};
+      end
+    end
+    if (f2_same_f5_q || f2_same_hist_q) begin
+      f2_ecc.valid = 1'b0;
+    end
+  end
+
+  always_comb begin
+    f2_owner = '{valid: cam_hit, htid: cam_htid};
+    f2_owner = forward_owner(f2_owner, hist_valid_q, hist_owned_q, f2_tag_q.line);
+    f2_owner = forward_owner(f2_owner, f5_fwd_q.valid, f5_fwd_q.owned, f2_tag_q.line);
+  end
+
+  always_comb begin
+    f2_pinned = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (pin_valid_i[t] && (set_of(owner_line_i[t]) == f2_set)) begin
+        f2_pinned[pin_way_i[t]] = 1'b1;
+      end
+    end
+  end
+
+  assign f2_busy = f2_pinned | way_mask(f2_same_f5_q && f5_fwd_q.pin, f5_fwd_q.way);
+  assign f2_same_f4 = f4_valid_q && (set_of(f4_tag_q.line) == f2_set);
+
+  // F3 REGISTERS
+  rb_frow_t                   f3_row_q;
+  owner_t                     f3_owner_q;
+  logic     [FILTER_WAYS-1:0] f3_busy_q;
+  ecc_t                       f3_ecc_q;
+  logic                       f3_same_f5_q;
+
+  always_ff @(posedge clk_i) begin
+    f3_tag_q     <= f2_tag_q;
+    f3_req_q     <= f2_req_q;
+    f3_row_q     <= f2_row;
+    f3_owner_q   <= f2_owner;
+    f3_busy_q    <= f2_busy;
+    f3_ecc_q     <= f2_ecc;
+    f3_same_f5_q <= f2_same_f4;
+  end
+
+  // F3: TAG COMPARE, BUSY WAYS, GIFT
+  rb_frow_t                   f3_row;
+  owner_t                     f3_owner;
+  logic     [FILTER_WAYS-1:0] f3_busy;
+  ecc_t                       f3_ecc;
+  logic     [FILTER_WAYS-1:0] f3_match;
+  logic     [FILTER_WAYS-1:0] f3_valid_ways;
+  logic                       f3_hit;
+  logic     [      WAY_W-1:0] f3_hit_way;
+  logic                       f3_gift_valid;
+  logic     [      WAY_W-1:0] f3_gift_way;
+  logic     [     HTID_W-1:0] f3_gift_from;
+  logic     [     LINE_W-1:0] f3_gift_line;
+  logic     [  TRACKER_W-1:0] f3_tracker;
+  logic                       f3_same_f4;
+  logic                       f3_line_f4;
+  logic                       f3_gift_line_f4;
+
+  assign f3_row   = f3_same_f5_q ? f5_row_q : f3_row_q;
+  assign f3_owner = forward_owner(f3_owner_q, f5_fwd_q.valid, f5_fwd_q.owned, f3_tag_q.line);
+  assign f3_busy  = f3_busy_q | way_mask(f3_same_f5_q && f5_fwd_q.pin, f5_fwd_q.way);
+
+  always_comb begin
+    f3_ecc = f3_ecc_q;
+    if (f3_same_f5_q) begin
+      f3_ecc.valid = 1'b0;
+    end
+  end
+
+  always_comb begin
+    f3_hit_way = '0;
+    for (int unsigned w = 0; w < FILTER_WAYS; w++) begin
+      f3_valid_ways[w] = f3_row[w].state != FS_I;
+      f3_match[w] = f3_valid_ways[w] && (f3_row[w].tag == tag_of(f3_tag_q.line));
+      f3_hit_way |= f3_match[w] ? WAY_W'(w) : '0;
+    end
+  end
+
+  assign f3_hit = |f3_match;
+
+  assign f3_tracker = f3_tag_q.htid[TRACKER_W-1:0];
+
+  always_comb begin
+    f3_gift_valid = 1'b0;
+    f3_gift_way   = '0;
+    f3_gift_from  = '0;
+    f3_gift_line  = '0;
+    if (f3_tag_q.kind == PK_RETRY && is_tracker(f3_tag_q.htid)) begin
+      f3_gift_valid = gift_valid_i[f3_tracker];
+      f3_gift_way   = gift_way_i[f3_tracker];
+      f3_gift_from  = gift_from_htid_i[f3_tracker];
+    end
+    if (f3_gift_valid && (32'(f3_gift_from) < HTIDS)) begin
+      f3_gift_line = owner_line_i[f3_gift_from];
+    end
+  end
+
+  logic f4_gift_valid_q;
+  logic [LINE_W-1:0] f4_gift_line_q;
+
+  assign f3_same_f4 = f4_valid_q && (set_of(f4_tag_q.line) == set_of(f3_tag_q.line));
+  assign f3_line_f4 = f4_valid_q && (f4_tag_q.line == f3_tag_q.line);
+  assign f3_gift_line_f4 = f4_valid_q && f4_gift_valid_q && (f4_gift_line_q == f3_tag_q.line);
+
+  // F4 REGISTERS
+  rb_frow_t                     f4_row_q;
+  owner_t                       f4_owner_q;
+  logic       [FILTER_WAYS-1:0] f4_busy_q;
+  ecc_t                         f4_ecc_q;
+  logic                         f4_hit_q;
+  logic       [      WAY_W-1:0] f4_hit_way_q;
+  rb_fentry_t                   f4_hit_entry_q;
+  logic       [FILTER_WAYS-1:0] f4_valid_ways_q;
+  logic       [      WAY_W-1:0] f4_gift_way_q;
+  logic       [     HTID_W-1:0] f4_gift_from_q;
+  logic                         f4_same_f5_q;
+  logic                         f4_line_f5_q;
+  logic                         f4_gift_line_f5_q;
+
+  always_ff @(posedge clk_i) begin
+    f4_tag_q          <= f3_tag_q;
+    f4_req_q          <= f3_req_q;
+    f4_row_q          <= f3_row;
+    f4_owner_q        <= f3_owner;
+    f4_busy_q         <= f3_busy;
+    f4_ecc_q          <= f3_ecc;
+    f4_hit_q          <= f3_hit;
+    f4_hit_way_q      <= f3_hit_way;
+    f4_hit_entry_q    <= f3_row[f3_hit_way];
+    f4_valid_ways_q   <= f3_valid_ways;
+    f4_gift_valid_q   <= f3_gift_valid;
+    f4_gift_way_q     <= f3_gift_way;
+    f4_gift_from_q    <= f3_gift_from;
+    f4_gift_line_q    <= f3_gift_line;
+    f4_same_f5_q      <= f3_same_f4;
+    f4_line_f5_q      <= f3_line_f4;
+    f4_gift_line_f5_q <= f3_gift_line_f4;
+  end
+
+  // F4: LAST FORWARDING STEP
+  // The request one ahead decided in the previous cycle. Its row is the
+  // newest, its way is pinned from now on, and a way it evicted is no longer
+  // this request's hit. Its pre-decision row equals this request's F3 row.
+  rb_frow_t                     f4_base_row;
+  owner_t                       f4_owner;
+  logic                         f4_evicted;
+  logic                         f4_hit;
+  logic       [      WAY_W-1:0] f4_hit_way;
+  rb_fentry_t                   f4_hit_entry;
+  logic       [FILTER_WAYS-1:0] f4_eligible;
+  ecc_t                         f4_ecc;
+
+  assign f4_base_row = f4_same_f5_q ? f5_row_q : f4_row_q;
+  assign f4_evicted = f4_same_f5_q && f5_fwd_q.owned.victim_valid && f4_hit_q &&
+      (f5_fwd_q.way == f4_hit_way_q);
+
+  // A request for the same line one ahead may have just placed or dropped it.
+  always_comb begin
+    f4_hit = f4_hit_q && !f4_evicted;
+    f4_hit_way = f4_hit_way_q;
+    f4_hit_entry = f4_hit_entry_q;
+    if (f4_line_f5_q) begin
+      f4_hit = f5_fwd_q.pin && (f5_row_q[f5_fwd_q.way].state != FS_I);
+      f4_hit_way = f5_fwd_q.way;
+      f4_hit_entry = f5_row_q[f5_fwd_q.way];
+    end
+  end
+  assign f4_eligible = ~(f4_busy_q | way_mask(f4_same_f5_q && f5_fwd_q.pin, f5_fwd_q.way));
+
+  always_comb begin
+    f4_owner = f4_owner_q;
+    if (f4_evicted || (f4_gift_line_f5_q && f5_fwd_q.victim_from)) begin
+      f4_owner = '{valid: 1'b1, htid: f5_fwd_q.owned.victim_bi};
+    end
+    if (f4_line_f5_q) begin
+      f4_owner = '{valid: 1'b1, htid: f5_fwd_q.owned.line_owner};
+    end
+  end
+
+  always_comb begin
+    f4_ecc = f4_ecc_q;
+    if (f4_same_f5_q) begin
+      f4_ecc.valid = 1'b0;
+    end
+  end
+
+  // F4: DECISION
+  logic       [ WAY_W-1:0] rotate_q;
+  rb_action_e              decide_action;
+  rb_park_e                decide_park;
+  logic       [HTID_W-1:0] decide_htid;
+  logic                    decide_pin;
+  logic       [ WAY_W-1:0] decide_way;
+  rb_plan_t                decide_plan;
+  rb_frow_t                decide_row;
+  logic                    decide_victim_valid;
+  logic       [HTID_W-1:0] decide_victim_bi;
+  logic       [LINE_W-1:0] decide_victim_line;
+  rb_fentry_t              decide_victim_entry;
+  logic       [HTID_W-1:0] decide_handover;
+  logic                    decide_victim_from_valid;
+  logic       [HTID_W-1:0] decide_victim_from;
+  logic                    decide_take_alloc;
+  logic                    decide_take_handover;
+  logic                    decide_take_bi;
+  logic                    decide_drop;
+  logic                    decide_rotate;
+
+  rb_filter_decide u_decide (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .valid_i            (f4_valid_q),
+      .kind_i             (f4_tag_q.kind),
+      .tag_htid_i         (f4_tag_q.htid),
+      .op_i               (f4_req_q.op),
+      .io_i               (f4_req_q.io),
+      .src_i              (f4_req_q.src),
+      .offset_i           (f4_req_q.offset),
+      .atomic_op_i        (f4_req_q.atomic_op),
+      .atomic_size_i      (f4_req_q.atomic_size),
+      .line_i             (f4_tag_q.line),
+      .owner_valid_i      (f4_owner.valid),
+      .owner_htid_i       (f4_owner.htid),
+      .hit_i              (f4_hit),
+      .hit_way_i          (f4_hit_way),
+      .hit_entry_i        (f4_hit_entry),
+      .base_row_i         (f4_base_row),
+      .eligible_i         (f4_eligible),
+      .valid_ways_i       (f4_valid_ways_q),
+      .rotate_i           (rotate_q),
+      .gift_valid_i       (f4_gift_valid_q),
+      .gift_way_i         (f4_gift_way_q),
+      .gift_from_i        (f4_gift_from_q),
+      .gift_line_i        (f4_gift_line_q),
+      .alloc_htid_i       (alloc_htid_i),
+      .handover_ok_i      (handover_ok_i),
+      .handover_htid_i    (handover_htid_i),
+      .bi_free_ok_i       (bi_free_ok_i),
+      .bi_free_id_i       (bi_free_id_i),
+      .action_o           (decide_action),
+      .park_o             (decide_park),
+      .htid_o             (decide_htid),
+      .pin_o              (decide_pin),
+      .way_o              (decide_way),
+      .plan_o             (decide_plan),
+      .row_o              (decide_row),
+      .victim_valid_o     (decide_victim_valid),
+      .victim_bi_o        (decide_victim_bi),
+      .victim_line_o      (decide_victim_line),
+      .victim_entry_o     (decide_victim_entry),
+      .handover_htid_o    (decide_handover),
+      .victim_from_valid_o(decide_victim_from_valid),
+      .victim_from_htid_o (decide_victim_from),
+      .take_alloc_o       (decide_take_alloc),
+      .take_handover_o    (decide_take_handover),
+      .take_bi_o          (decide_take_bi),
+      .drop_reservation_o (decide_drop),
+      .rotate_o           (decide_rotate)
+  );
+
+  assign take_alloc_o = f4_valid_q && decide_take_alloc;
+  assign take_handover_o = f4_valid_q && decide_take_handover;
+  assign take_bi_o = f4_valid_q && decide_take_bi;
+  assign drop_reservation_o = f4_valid_q && decide_drop;
+
+  // BI handover trackers, so that a replay of a BI list head is seen as
+  // giving the line to that tracker.
+  logic [BI_ENTRIES-1:0][HTID_W-1:0] bi_handover_q;
+  logic [HTID_W-1:0] f4_line_owner;
+  logic [BI_W-1:0] f4_bi_index;
+  logic [BI_W-1:0] f5_bi_index;
+
+  assign f4_bi_index = BI_W'(f4_tag_q.htid - HTID_W'(TRACKERS));
+  assign f5_bi_index = BI_W'(f5_commit_q.victim_bi - HTID_W'(TRACKERS));
+  assign f4_line_owner = (f4_tag_q.kind == PK_REPLAY && !is_tracker(
+      f4_tag_q.htid
+  )) ? bi_handover_q[f4_bi_index] : decide_htid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rotate_q <= '0;
+      bi_handover_q <= '0;
+    end else begin
+      if (f4_valid_q && decide_rotate) begin
+        rotate_q <= decide_way + WAY_W'(1);
+      end
+      if (f5_valid_q && f5_commit_q.victim_valid) begin
+        bi_handover_q[f5_bi_index] <= f5_commit_q.handover_htid;
+      end
+    end
+  end
+
+  // F5 REGISTERS
+  always_ff @(posedge clk_i) begin
+    f5_commit_q.kind <= f4_tag_q.kind;
+    f5_commit_q.action <= decide_action;
+    f5_commit_q.park <= decide_park;
+    f5_commit_q.htid <= decide_htid;
+    f5_commit_q.entry <= f4_tag_q.entry;
+    f5_commit_q.partition <= f4_tag_q.partition;
+    f5_commit_q.req <= f4_req_q;
+    f5_commit_q.set <= set_of(f4_tag_q.line);
+    f5_commit_q.way <= decide_way;
+    f5_commit_q.plan <= decide_plan;
+    f5_commit_q.victim_valid <= decide_victim_valid;
+    f5_commit_q.victim_bi <= decide_victim_bi;
+    f5_commit_q.victim_line <= decide_victim_line;
+    f5_commit_q.victim_entry <= decide_victim_entry;
+    f5_commit_q.handover_htid <= decide_handover;
+    f5_commit_q.victim_from_valid <= decide_victim_from_valid;
+    f5_commit_q.victim_from_htid <= decide_victim_from;
+    f5_row_q <= decide_row;
+    f5_info_q <= '{
+        valid: 1'b1,
+        owned: '{
+            line: f4_tag_q.line,
+            line_owner: f4_line_owner,
+            victim_valid: decide_victim_valid,
+            victim_line: decide_victim_line,
+            victim_bi: decide_victim_bi
+        },
+        victim_from: decide_victim_from_valid,
+        pin: decide_pin,
+        way: decide_way
+    };
+    f5_ecc_fatal_q <= f4_ecc.fatal;
+    f5_ecc_way_q <= f4_ecc.way;
+    hist_row_q <= f5_row_q;
+    hist_owned_q <= f5_info_q.owned;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      f5_ecc_valid_q <= 1'b0;
+    end else begin
+      f5_ecc_valid_q <= f4_valid_q && f4_ecc.valid;
+    end
+  end
+
+  always_comb begin
+    f5_fwd_q = f5_info_q;
+    f5_fwd_q.valid = f5_valid_q;
+  end
+
+  // F5: ENCODE AND COMMIT
+
+  for (genvar w = 0; w < FILTER_WAYS; w++) begin : g_encode
+    rb_secded_enc #(
+        .DATA_W(FENTRY_W)
+    ) u_enc (
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .data_i(f5_row_q[w]),
+        .code_o(f5_code[w*FCODE_W+:FCODE_W])
+    );
+  end
+
+  assign commit_valid_o = f5_valid_q;
+  assign commit_o = f5_commit_q;
+  assign commit_pin_o = f5_fwd_q.pin;
+  assign err_valid_o = f5_ecc_valid_q;
+  assign err_o = '{
+          code: f5_ecc_fatal_q ? ERR_ECC_FATAL : ERR_ECC_CORRECTED,
+          info: {4'd0, 8'(f5_ecc_way_q), 16'(f5_commit_q.set)}
+      };
+
+  // CHECKS
+  logic              take_alloc_q;
+  logic [HTID_W-1:0] alloc_htid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_alloc_q <= 1'b0;
+      alloc_htid_q <= '0;
+    end else begin
+      take_alloc_q <= take_alloc_o;
+      alloc_htid_q <= alloc_htid_i;
+    end
+  end
+
+  `RB_ASSERT_IMPL(NoRequestBeforeSweep, a1_valid_i, sweep_done_q)
+  `RB_ASSERT_NEXT(A1StableOnHold, hold_q && a1_valid_i && sweep_done_q, a1_valid_i && $stable
+                  (a1_tag_i))
+  `RB_ASSERT_NEXT(F1StableOnHold, hold_q && f1_valid_q, $stable(f1_req_i))
+  `RB_ASSERT_IMPL(PayloadMatchesTag, f2_valid_q, f2_req_q.line == f2_tag_q.line)
+  `RB_ASSERT_IMPL(TakeoverOwnsLine, f4_valid_q && f4_tag_q.kind != PK_NEW,
+                  f4_owner.valid && f4_owner.htid == f4_tag_q.htid)
+  `RB_ASSERT_IMPL(RetryNeverHits, f4_valid_q && f4_tag_q.kind == PK_RETRY, !f4_hit)
+  `RB_ASSERT_IMPL(NewHitIsUnpinned,
+                  f4_valid_q && f4_tag_q.kind == PK_NEW && !f4_owner.valid && f4_hit,
+                  f4_eligible[f4_hit_way])
+  `RB_ASSERT_IMPL(OneTagMatch, f3_valid_q, $onehot0(f3_match))
+  `RB_ASSERT_IMPL(FreshAllocId, take_alloc_o && take_alloc_q, alloc_htid_i != alloc_htid_q)
+  `RB_ASSERT_IMPL(BiTakenWhenFree, take_bi_o, bi_free_ok_i && !is_tracker(bi_free_id_i))
+  `RB_ASSERT_IMPL(HandoverTakenWhenFree, take_handover_o, handover_ok_i)
+  `RB_ASSERT_IMPL(HandoverDiffersFromAlloc, take_handover_o && take_alloc_o,
+                  handover_htid_i != alloc_htid_i)
+  `RB_ASSERT_KNOWN(HoldKnown, hold_o)
+  `RB_ASSERT_KNOWN(CommitValidKnown, commit_valid_o)
+  `RB_ASSERT_KNOWN(A1ValidKnown, a1_valid_i)
+  `RB_ASSERT_IMPL(CommitKnown, commit_valid_o, !$isunknown(commit_o))
+  `RB_COVER(HoldAfterSweep, hold_q && sweep_done_q)
+  `RB_COVER(ParkWay, commit_valid_o && commit_o.park == PARK_WAY)
+  `RB_COVER(ParkBi, commit_valid_o && commit_o.park == PARK_BI)
+  `RB_COVER(GiftTaken, commit_valid_o && commit_o.victim_from_valid)
+  `RB_COVER(FatalError, err_valid_o && err_o.code == ERR_ECC_FATAL)
+
+endmodule

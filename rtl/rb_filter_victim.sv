@@ -1,0 +1,49 @@
+// Way choice for a filter miss: the lowest free way, else a rotating pick of the valid ones.
+
+`include "rb_assert.svh"
+
+module rb_filter_victim
+  import rb_pkg::*;
+(
+    input  logic                   clk_i,
+    input  logic                   rst_ni,
+    input  logic [FILTER_WAYS-1:0] eligible_i,      // ways no tracker pins
+    input  logic [FILTER_WAYS-1:0] valid_i,         // ways holding a line
+    input  logic [      WAY_W-1:0] start_i,         // rotation pointer
+    output logic                   free_found_o,
+    output logic [      WAY_W-1:0] free_way_o,
+    output logic                   victim_found_o,
+    output logic [      WAY_W-1:0] victim_way_o
+);
+
+  logic [FILTER_WAYS-1:0] free;
+  logic [FILTER_WAYS-1:0] used;
+  logic [FILTER_WAYS-1:0] upper;
+
+  function automatic logic [WAY_W-1:0] lowest(logic [FILTER_WAYS-1:0] mask);
+    logic [WAY_W-1:0] way;
+    way = '0;
+    for (int w = FILTER_WAYS - 1; w >= 0; w--) begin
+      if (mask[w]) begin
+        way = WAY_W'(w);
+      end
+    end
+    return way;
+  endfunction
+
+  assign free = eligible_i & ~valid_i;
+  assign used = eligible_i & valid_i;
+  assign upper = used & ({FILTER_WAYS{1'b1}} << start_i);
+
+  assign free_found_o = |free;
+  assign free_way_o = lowest(free);
+  assign victim_found_o = |used;
+  assign victim_way_o = (|upper) ? lowest(upper) : lowest(used);
+
+  // CHECKS
+  `RB_ASSERT_IMPL(FreeWayEligible, free_found_o && !$isunknown(eligible_i),
+                  eligible_i[free_way_o] && !valid_i[free_way_o])
+  `RB_ASSERT_IMPL(VictimWayEligible, victim_found_o && !$isunknown(eligible_i),
+                  eligible_i[victim_way_o] && valid_i[victim_way_o])
+
+endmodule
