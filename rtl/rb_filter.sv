@@ -40,8 +40,9 @@ module rb_filter
     output logic                                    commit_pin_o,        // htid pins commit_o.way
     // error injection
     input  logic                                    ecc_inject_valid_i,
-    input  logic         [         1:0]             ecc_inject_count_i,
-    input  logic         [INJECT_W-1:0]             ecc_inject_bit_i,
+    input  logic         [   SET_W-1:0]             ecc_inject_set_i,
+    input  logic         [   WAY_W-1:0]             ecc_inject_way_i,
+    input  logic         [ FCODE_W-1:0]             ecc_inject_mask_i,
     output logic                                    ecc_inject_done_o,
     // errors
     output logic                                    err_valid_o,
@@ -197,17 +198,16 @@ module rb_filter
   logic [FILTER_BANKS-1:0][FROW_W-1:0] bank_rdata;
   logic [FILTER_BANKS-1:0]             inject_bank;
   logic                                inject_armed_q;
+  logic [       SET_W-1:0]             inject_set_q;
   logic [      FROW_W-1:0]             inject_mask_q;
 
-  // Injection flips bits of the lowest bank that drains, so the error sits in
-  // the RAM and is found by the next read of that set.
+  // Injection flips bits of the chosen way in the next write of the chosen
+  // set, so the error sits in the RAM and is found by the next read of it.
   always_comb begin
-    inject_bank = '0;
-    for (int b = FILTER_BANKS - 1; b >= 0; b--) begin
-      if (drain_valid[b]) begin
-        inject_bank    = '0;
-        inject_bank[b] = inject_armed_q && sweep_done_q;
-      end
+    for (int b = 0; b < FILTER_BANKS; b++) begin
+      inject_bank[b] = inject_armed_q && sweep_done_q && drain_valid[b]
+                       && bank_of(inject_set_q) == BANK_W'(b)
+                       && drain_row[b] == row_of(inject_set_q);
     end
   end
 
@@ -216,10 +216,12 @@ module rb_filter
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inject_armed_q <= 1'b0;
+      inject_set_q   <= '0;
       inject_mask_q  <= '0;
     end else begin
       inject_armed_q <= ecc_inject_valid_i && !ecc_inject_done_o;
-      inject_mask_q  <= ((FROW_W'(1) << ecc_inject_count_i) - FROW_W'(1)) << ecc_inject_bit_i;
+      inject_set_q   <= ecc_inject_set_i;
+      inject_mask_q  <= FROW_W'(ecc_inject_mask_i) << (FCODE_W * int'(ecc_inject_way_i));
     end
   end
 

@@ -5,7 +5,6 @@
 module tb_rb_filter;
   import rb_pkg::*;
 
-  localparam int unsigned INJECT_W = $clog2(FROW_W);
   localparam int HISTORY = 16;
   localparam int HAMMING_W = FECC_W - 1;
   localparam int DRAIN_CYCLES = 6;  // an owner that left the view still takes commits
@@ -47,8 +46,9 @@ module tb_rb_filter;
   rb_commit_t                              commit_o;
   logic                                    commit_pin_o;
   logic                                    ecc_inject_valid_i;
-  logic         [         1:0]             ecc_inject_count_i;
-  logic         [INJECT_W-1:0]             ecc_inject_bit_i;
+  logic         [   SET_W-1:0]             ecc_inject_set_i;
+  logic         [   WAY_W-1:0]             ecc_inject_way_i;
+  logic         [ FCODE_W-1:0]             ecc_inject_mask_i;
   logic                                    ecc_inject_done_o;
   logic                                    err_valid_o;
   rb_err_t                                 err_o;
@@ -81,8 +81,9 @@ module tb_rb_filter;
       .commit_o          (commit_o),
       .commit_pin_o      (commit_pin_o),
       .ecc_inject_valid_i(ecc_inject_valid_i),
-      .ecc_inject_count_i(ecc_inject_count_i),
-      .ecc_inject_bit_i  (ecc_inject_bit_i),
+      .ecc_inject_set_i  (ecc_inject_set_i),
+      .ecc_inject_way_i  (ecc_inject_way_i),
+      .ecc_inject_mask_i (ecc_inject_mask_i),
       .ecc_inject_done_o (ecc_inject_done_o),
       .err_valid_o       (err_valid_o),
       .err_o             (err_o)
@@ -151,6 +152,7 @@ module tb_rb_filter;
   int passed = 0;
   int failed = 0;
   longint now = 0;
+  localparam longint CYCLE_LIMIT = 300000;  // a whole passing run takes about 15,000
   longint since_reset;
   bit gen_on = 0;
   int gen_rate = 100;  // percent of cycles that offer a new request
@@ -167,6 +169,7 @@ module tb_rb_filter;
   bit inject_request;
   int inject_count;
   int inject_bit;
+  int inject_set;
   int op_mode = 0;  // 0 any, 1 ReadShared only
   int fixed_tags[$];  // when not empty, new requests cycle through these tags
 
@@ -951,8 +954,9 @@ module tb_rb_filter;
       since_reset = -1;
       a1_valid_i <= 1'b0;
       ecc_inject_valid_i <= 1'b0;
-      ecc_inject_count_i <= '0;
-      ecc_inject_bit_i <= '0;
+      ecc_inject_set_i <= '0;
+      ecc_inject_way_i <= '0;
+      ecc_inject_mask_i <= '0;
       inject_request = 0;
       drive_views();
     end else begin
@@ -1051,8 +1055,10 @@ module tb_rb_filter;
         if (bank_write[b]) begin
           int set = int'({bank_row[b], BANK_W'(b)});
           logic [FROW_W-1:0] want = encode_row(model_row[set]);
-          if (b == inject_done_bank)
-            want ^= ((FROW_W'(1) << ecc_inject_count_i) - FROW_W'(1)) << ecc_inject_bit_i;
+          if (b == inject_done_bank) begin
+            if (set != int'(ecc_inject_set_i)) fail("injection landed in another set");
+            want ^= FROW_W'(ecc_inject_mask_i) << (FCODE_W * int'(ecc_inject_way_i));
+          end
           if (bank_data[b] !== want) fail($sformatf("row of set %0d written wrong", set));
           shadow[set] = bank_data[b];
           write_cycle[set].push_back(now);
@@ -1069,8 +1075,9 @@ module tb_rb_filter;
     if (ecc_inject_done_o) begin
       ecc_inject_valid_i <= 1'b0;
     end else if (inject_request) begin
-      ecc_inject_count_i <= 2'(inject_count);
-      ecc_inject_bit_i   <= INJECT_W'(inject_bit);
+      ecc_inject_set_i   <= SET_W'(inject_set);
+      ecc_inject_way_i   <= WAY_W'(inject_bit / FCODE_W);
+      ecc_inject_mask_i  <= ((FCODE_W'(1) << inject_count) - FCODE_W'(1)) << (inject_bit % FCODE_W);
       ecc_inject_valid_i <= 1'b1;
     end
     inject_request = 0;
@@ -1133,6 +1140,7 @@ module tb_rb_filter;
     };
     f1_req_i <= f1_busy ? f1_item.req : rb_req_t'({$urandom, $urandom, $urandom});
     drive_views();
+    if (now > CYCLE_LIMIT) $fatal(1, "FAIL tb_filter: cycle watchdog at %0d cycles", now);
     now++;
   endtask
 
@@ -1211,7 +1219,8 @@ module tb_rb_filter;
     replay_q.push_back(it);
   endtask
 
-  task automatic inject(int count, int bit_index);
+  task automatic inject(int set, int count, int bit_index);
+    inject_set = set;
     inject_count = count;
     inject_bit = bit_index;
     inject_request = 1;
@@ -1305,7 +1314,7 @@ module tb_rb_filter;
     wait_sweep();
     for (int tag = 0; tag < 6; tag++) issue(REQ_READ_SHARED, 20, tag, tag);
     wait_idle_pipe();
-    inject(1, bit_index);
+    inject(20, 1, bit_index);
     issue(REQ_READ_SHARED, 20, 1, 7);
     wait_idle_pipe();
     if (n_inject != 1) fail("injection not applied");
@@ -1330,7 +1339,7 @@ module tb_rb_filter;
     wait_sweep();
     for (int tag = 0; tag < 4; tag++) issue(REQ_READ_SHARED, 33, tag, tag);
     wait_idle_pipe();
-    inject(2, bit_index);
+    inject(33, 2, bit_index);
     issue(REQ_READ_SHARED, 33, 0, 5);
     quiesce();
     if (n_inject != 1) fail("injection not applied");
@@ -1474,7 +1483,7 @@ module tb_rb_filter;
       run("random");
       run("reset_mid_traffic");
     end
-    $display("%0d passed, %0d failed", passed, failed);
+    $display("%0d passed, %0d failed in %0d cycles", passed, failed, now);
     if (failed > 0 || errors > 0) $fatal(1, "tb_filter: %0d errors", errors);
     $finish;
   end
