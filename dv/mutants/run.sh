@@ -35,6 +35,15 @@ while IFS=$'\t' read -r id unit file line old new test_name; do
   rm -rf "$copy"
   mkdir -p "$copy"
   tar -c --exclude=./build --exclude=./.git --exclude=./obj_dir . | tar -x -C "$copy"
+  # Edits above a row move its line; the row follows its text while exactly one
+  # line still holds it.
+  if [[ -f $copy/$file && $(sed -n "${line}p" "$copy/$file") != "$old" ]]; then
+    moved=$(OLD_TEXT=$old awk '$0 == ENVIRON["OLD_TEXT"] { print NR }' "$copy/$file")
+    if [[ $(printf '%s\n' "$moved" | grep -c .) -eq 1 ]]; then
+      echo "MOVED $id $file:$line to line $moved"
+      line=$moved
+    fi
+  fi
   if [[ ! -f $copy/$file || $(sed -n "${line}p" "$copy/$file") != "$old" ]]; then
     echo "STALE $id $file:$line no longer holds the old text"
     broken=$((broken + 1))
