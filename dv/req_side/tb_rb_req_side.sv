@@ -209,6 +209,16 @@ module tb_rb_req_side;
   int cap_max_seen[PARTITIONS];
   bit agent_stall[AGENTS];
   logic [PARTITIONS-1:0] park_full_value = '0;
+  bit park_next = 0;  // the next starting request parks
+  int gift_pct = 0;  // a finishing tracker gives its way to a parked one
+  int victim_pct = 0;  // a starting request evicts a line into a BI entry
+  int victim_lines = 0;  // victims are drawn from lines below this
+  bit victim_next = 0;  // the next starting request evicts victim_next_line
+  logic [LINE_W-1:0] victim_next_line = '0;
+  int bi_life_min = 8;
+  int bi_life_max = 40;
+  int move_link_pct = 0;  // BI entries that wait for a LINK to move with
+  int move_wait = 16;  // longest such wait after the BI entry is done
 
   // REQUEST BOOKKEEPING
   // A request is known by {io, src, txn_id}.
@@ -268,7 +278,10 @@ module tb_rb_req_side;
     T_RETRY_WAIT,
     T_LINGER,
     T_HANDOFF_REQ,
-    T_HANDOFF_WAIT
+    T_HANDOFF_WAIT,
+    T_GIVER,     // finished, keeps line and list for a parked tracker's retry
+    T_HANDOVER,  // reserved by a BI entry
+    T_MOVED      // took a BI entry's list in the last cycle
   } tstate_e;
 
   tstate_e                      tstate             [TRACKERS];
@@ -279,6 +292,24 @@ module tb_rb_req_side;
   int                           reserved_count = 0;
   int                           handoff_q          [       $];
   int                           retry_q            [       $];
+  int                           gift_from          [TRACKERS];  // giver promised to a parked tracker
+  int                           gift_bi            [TRACKERS];
+  bit                           moved_nonempty     [TRACKERS];
+
+  // BI ENTRY MODEL
+  // A BI entry owns its victim line until it moves its pending list to its
+  // handover tracker. HTID of entry b is TRACKERS + b.
+  typedef enum int {
+    B_FREE,
+    B_PROMISED,  // kept for a hand-over that commits with a retry
+    B_BUSY
+  } bstate_e;
+
+  bstate_e                      bstate             [BI_ENTRIES];
+  logic            [LINE_W-1:0] bline              [BI_ENTRIES];
+  int                           bhand              [BI_ENTRIES];
+  longint unsigned              bdone              [BI_ENTRIES];
+  bit                           bwait_link         [BI_ENTRIES];
 
   assign retry_rd_req = treq[retry_rd_htid];
 
@@ -299,6 +330,17 @@ module tb_rb_req_side;
   int starve_cycles = 0;
   int order_watch_key = -1;  // a request that must never issue as new
   int err_seen = 0;
+  int gift_commits = 0;
+  int victim_commits = 0;
+  int list_moves = 0;
+  int moves_with_link = 0;  // LINK to the source list in the cycle of its move
+  int moves_then_handoff = 0;  // destination hands off in the next cycle
+  int lists_moved = 0;  // moves and hand-overs that carried a non-empty list
+  longint unsigned move_seen_at = 0;
+  int move_seen_to = -1;
+  bit watch_enable = 0;
+  logic [LINE_W-1:0] watch_line = '0;
+  int watch_served[$];  // arrival numbers of the watched line, in service order
 
   // MODEL RESET
   task automatic reset_models();
@@ -312,8 +354,13 @@ module tb_rb_req_side;
     end
     for (int t = 0; t < TRACKERS; t++) begin
       tstate[t] = T_FREE;
-      treq[t]   = '0;
+      treq[t] = '0;
+      gift_from[t] = -1;
     end
+    for (int b = 0; b < BI_ENTRIES; b++) bstate[b] = B_FREE;
+    park_next = 0;
+    victim_next = 0;
+    move_seen_to = -1;
     link_cred = 0;
     inject_q.delete();
     handoff_q.delete();
@@ -391,6 +438,7 @@ module tb_rb_req_side;
   function automatic int trackers_busy();
     int n = 0;
     for (int t = 0; t < TRACKERS; t++) n += int'(tstate[t] != T_FREE);
+    for (int b = 0; b < BI_ENTRIES; b++) n += int'(bstate[b] != B_FREE);
     return n;
   endfunction
 
@@ -483,6 +531,17 @@ module tb_rb_req_side;
       fail($sformatf("request %0h owns a tracker but is not waiting", key));
       return;
     end
+    foreach (key_queued[other]) begin
+      if (key_line[other] == req.line && key_seq[other] < key_seq[key]) begin
+        fail($sformatf(
+             "line %0h: arrival %0d served while arrival %0d still waits",
+             req.line,
+             key_seq[key],
+             key_seq[other]
+             ));
+        break;
+      end
+    end
     if (last_owned_seq.exists(req.line) && last_owned_seq[req.line] > key_seq[key]) begin
       fail($sformatf(
            "line %0h served out of order: arrival %0d after %0d",
@@ -492,16 +551,56 @@ module tb_rb_req_side;
            ));
     end
     last_owned_seq[req.line] = key_seq[key];
+    if (watch_enable && req.line == watch_line) watch_served.push_back(key_seq[key]);
     key_queued.delete(key);
     key_shared_part.delete(key);
     owned_count++;
   endfunction
 
+  // Returns an HTID, so BI entries come back as TRACKERS + b.
   function automatic int find_owner(logic [LINE_W-1:0] line);
     for (int t = 0; t < TRACKERS; t++) begin
-      if (tstate[t] != T_FREE && tline[t] == line) return t;
+      if (!(tstate[t] inside {T_FREE, T_HANDOVER}) && tline[t] == line) return t;
+    end
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      if (bstate[b] == B_BUSY && bline[b] == line) return TRACKERS + b;
     end
     return -1;
+  endfunction
+
+  function automatic int free_bi();
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      if (bstate[b] == B_FREE) return b;
+    end
+    return -1;
+  endfunction
+
+  function automatic int highest_free_tracker();
+    for (int t = tracker_limit - 1; t >= 0; t--) begin
+      if (tstate[t] == T_FREE) return t;
+    end
+    return -1;
+  endfunction
+
+  // oldest-numbered parked tracker that has not been promised a way yet
+  function automatic int gift_taker();
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (tstate[t] inside {T_PARKED, T_RETRY_REQ, T_RETRY_WAIT} && gift_from[t] < 0) return t;
+    end
+    return -1;
+  endfunction
+
+  function automatic longint unsigned bi_life();
+    return now + longint'($urandom_range(bi_life_max, bi_life_min));
+  endfunction
+
+  function automatic void open_bi(int b, logic [LINE_W-1:0] line, int handover);
+    bstate[b] = B_BUSY;
+    bline[b] = line;
+    bhand[b] = handover;
+    bdone[b] = bi_life();
+    bwait_link[b] = (move_link_pct > 0) && ($urandom_range(99) < move_link_pct);
+    tstate[handover] = T_HANDOVER;
   endfunction
 
   function automatic int free_trackers();
@@ -521,6 +620,35 @@ module tb_rb_req_side;
     return now + longint'($urandom_range(life_max, life_min));
   endfunction
 
+  // VICTIM OF A STARTING REQUEST
+  // The victim line must have no owner, and the handover tracker may only
+  // come from trackers that no reservation is counting on.
+  function automatic void add_victim(ref rb_commit_t c);
+    logic [LINE_W-1:0] line;
+    int b;
+    int handover;
+    if (victim_next) begin
+      line = victim_next_line;
+      victim_next = 0;
+    end else if (victim_pct > 0 && victim_lines > 0 && $urandom_range(99) < victim_pct) begin
+      line = LINE_W'($urandom_range(victim_lines - 1));
+    end else begin
+      return;
+    end
+    b = free_bi();
+    handover = highest_free_tracker();
+    if (line == c.req.line || find_owner(line) >= 0 || b < 0 || handover < 0 ||
+        free_trackers() - reserved_count < 1) begin
+      return;
+    end
+    c.victim_valid  = 1'b1;
+    c.victim_bi     = HTID_W'(TRACKERS + b);
+    c.victim_line   = line;
+    c.handover_htid = HTID_W'(handover);
+    open_bi(b, line, handover);
+    victim_commits++;
+  endfunction
+
   // FILTER DECISION (model of F4)
   function automatic rb_commit_t decide(stage_t stage);
     rb_commit_t c;
@@ -538,7 +666,7 @@ module tb_rb_req_side;
         if (owner >= 0) begin
           c.action = ACT_LINK;
           c.htid   = HTID_W'(owner);
-          if (tstate[owner] == T_LINGER) tdone[owner] = now + LINGER;
+          if (owner < TRACKERS && tstate[owner] == T_LINGER) tdone[owner] = now + LINGER;
         end else begin
           t = lowest_free_tracker();
           if (t < 0) begin
@@ -550,13 +678,15 @@ module tb_rb_req_side;
           treq[t]  = stage.req;
           tpart[t] = stage.tag.partition;
           tdone[t] = life();
-          if ($urandom_range(99) < park_pct) begin
+          if (park_next || $urandom_range(99) < park_pct) begin
             c.action = ACT_PARK;
             c.park = PARK_WAY;
             tstate[t] = T_PARKED;
+            park_next = 0;
           end else begin
             c.action  = ACT_START;
             tstate[t] = T_BUSY;
+            add_victim(c);
           end
           check_owned(stage.req);
         end
@@ -582,6 +712,20 @@ module tb_rb_req_side;
         c.htid = HTID_W'(t);
         tdone[t] = life();
         tstate[t] = T_BUSY;
+        // a promised way brings the giver's line and list into a BI entry
+        if (gift_from[t] >= 0) begin
+          int giver = gift_from[t];
+          int b = gift_bi[t];
+          c.victim_valid      = 1'b1;
+          c.victim_bi         = HTID_W'(TRACKERS + b);
+          c.victim_line       = tline[giver];
+          c.handover_htid     = HTID_W'(giver);
+          c.victim_from_valid = 1'b1;
+          c.victim_from_htid  = HTID_W'(giver);
+          open_bi(b, tline[giver], giver);
+          gift_from[t] = -1;
+          gift_commits++;
+        end
       end
     endcase
     return c;
@@ -599,7 +743,10 @@ module tb_rb_req_side;
       can_reserve   <= 1'b0;
       hold          <= 1'b0;
       park_full     <= '0;
+      list_move_valid <= 1'b0;
     end else begin
+      rb_commit_t next_commit;
+      bit         next_commit_valid;
       // OBSERVE
       if (req_lcrd) begin
         link_cred++;
@@ -682,6 +829,24 @@ module tb_rb_req_side;
         tstate[retry_q.pop_front()] = T_RETRY_WAIT;
       end
 
+      if (handoff_valid && handoff_ready && int'(handoff_htid) == move_seen_to &&
+          now == move_seen_at + 1) begin
+        moves_then_handoff++;
+      end
+      if (list_move_valid && list_nonempty[list_move_from]) lists_moved++;
+      if (commit_valid && commit.victim_valid && commit.victim_from_valid &&
+          list_nonempty[commit.victim_from_htid]) begin
+        lists_moved++;
+      end
+      if (list_move_valid) begin
+        move_seen_at = now;
+        move_seen_to = list_move_to;
+        if (commit_valid && commit.kind == PK_NEW && commit.action == ACT_LINK &&
+            commit.htid == list_move_from) begin
+          moves_with_link++;
+        end
+      end
+
       if (walk_enable) walk_buffer();
 
       // A partition's charge seen from outside (shared credits held by its
@@ -705,9 +870,12 @@ module tb_rb_req_side;
       end
 
       // PIPELINE AND COMMIT
+      next_commit_valid = f4_stage.valid;
+      next_commit = '0;
       if (f4_stage.valid) begin
+        next_commit = decide(f4_stage);
         commit_valid <= 1'b1;
-        commit       <= decide(f4_stage);
+        commit       <= next_commit;
         commit_stage = f4_stage;
       end else begin
         commit_valid <= 1'b0;
@@ -736,6 +904,24 @@ module tb_rb_req_side;
         case (tstate[t])
           T_BUSY: begin
             if (now >= tdone[t]) begin
+              int taker = gift_taker();
+              int b = free_bi();
+              if (gift_pct > 0 && taker >= 0 && b >= 0 && $urandom_range(99) < gift_pct) begin
+                tstate[t] = T_GIVER;
+                gift_from[taker] = t;
+                gift_bi[taker] = b;
+                bstate[b] = B_PROMISED;
+              end else begin
+                tstate[t] = T_LINGER;
+                tdone[t]  = now + LINGER;
+              end
+            end
+          end
+          T_MOVED: begin
+            if (moved_nonempty[t]) begin
+              tstate[t] = T_HANDOFF_REQ;
+              handoff_q.push_back(t);
+            end else begin
               tstate[t] = T_LINGER;
               tdone[t]  = now + LINGER;
             end
@@ -756,6 +942,30 @@ module tb_rb_req_side;
           end
           default: ;
         endcase
+      end
+
+      // BI ENTRIES
+      // One list move per cycle. A LINK commit issued at this edge to the
+      // moving list reaches the buffer in the same cycle as the move.
+      list_move_valid <= 1'b0;
+      for (int b = 0; b < BI_ENTRIES; b++) begin
+        if (bstate[b] == B_BUSY && now >= bdone[b]) begin
+          automatic int htid = TRACKERS + b;
+          automatic int handover = bhand[b];
+          automatic bit linked = next_commit_valid && next_commit.kind == PK_NEW &&
+              next_commit.action == ACT_LINK && int'(next_commit.htid) == htid;
+          if (!bwait_link[b] || linked || now >= bdone[b] + longint'(move_wait)) begin
+            list_move_valid <= 1'b1;
+            list_move_from <= HTID_W'(htid);
+            list_move_to <= HTID_W'(handover);
+            tline[handover] = bline[b];
+            tstate[handover] = T_MOVED;
+            moved_nonempty[handover] = list_nonempty[htid] || linked;
+            bstate[b] = B_FREE;
+            list_moves++;
+            break;
+          end
+        end
       end
 
       // DRIVE: MESH REQ
@@ -891,6 +1101,14 @@ module tb_rb_req_side;
     count_grants       = 0;
     tracker_limit      = TRACKERS;
     cap_check          = 0;
+    gift_pct           = 0;
+    victim_pct         = 0;
+    victim_lines       = 0;
+    bi_life_min        = 8;
+    bi_life_max        = 40;
+    move_link_pct      = 0;
+    move_wait          = 16;
+    watch_enable       = 0;
   endtask
 
   task automatic start_test(string name);
@@ -909,6 +1127,13 @@ module tb_rb_req_side;
     arrivals_at_start = arrival_count;
     owned_count = 0;
     replay_grants = 0;
+    gift_commits = 0;
+    victim_commits = 0;
+    list_moves = 0;
+    moves_with_link = 0;
+    moves_then_handoff = 0;
+    lists_moved = 0;
+    watch_served.delete();
   endtask
 
   // DRAIN AND CONSERVATION CHECK
@@ -1008,8 +1233,17 @@ module tb_rb_req_side;
     park_pct = 5;
     wrong_slice_enable = 1;
     wrong_slice_pct = 2;
+    gift_pct = 30;
+    victim_pct = 5;
+    victim_lines = 48;
+    move_link_pct = 50;
     random_traffic(8000, 48, 24, 1);
     drain_and_check("random", 20000);
+    $display("random: %0d hand-over commits, %0d victims, %0d list moves, %0d with a LINK",
+             gift_commits, victim_commits, list_moves, moves_with_link);
+    $display("random: %0d moves and hand-overs carried a waiting list", lists_moved);
+    if (gift_commits == 0 || victim_commits == 0 || lists_moved == 0)
+      fail("random traffic moved no pending list");
   endtask
 
   task automatic test_wrr();
@@ -1374,8 +1608,185 @@ module tb_rb_req_side;
     life_min = 10;
     life_max = 60;
     park_pct = 10;
+    gift_pct = 50;
+    victim_pct = 5;
+    victim_lines = 16;
+    move_link_pct = 50;
     random_traffic(2500, 16, 10, 0);
     drain_and_check("few trackers", 40000);
+    $display("few trackers: %0d hand-over commits, %0d victims, %0d list moves, %0d lists carried",
+             gift_commits, victim_commits, list_moves, lists_moved);
+    if (gift_commits == 0 || lists_moved == 0) fail("few trackers: no pending list moved");
+  endtask
+
+  // LIST MOVE HELPERS
+  task automatic wait_for_owner(logic [LINE_W-1:0] line, output int owner);
+    owner = -1;
+    for (int c = 0; c < 400 && owner < 0; c++) begin
+      @(negedge clk);
+      owner = find_owner(line);
+    end
+    if (owner < 0) fail($sformatf("line %0h never got an owner", line));
+  endtask
+
+  function automatic int bi_of_line(logic [LINE_W-1:0] line);
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      if (bstate[b] == B_BUSY && bline[b] == line) return b;
+    end
+    return -1;
+  endfunction
+
+  task automatic send_requests(int first, int count, logic [LINE_W-1:0] line);
+    for (int k = first; k < first + count; k++) add_agent_job(k % AGENTS, line, REQ_READ_UNIQUE);
+  endtask
+
+  // Long-lived owners are ended so that the drain can finish.
+  task automatic end_long_lives();
+    life_min = 2;
+    life_max = 6;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (tstate[t] inside {T_BUSY, T_PARKED}) tdone[t] = now;
+    end
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      if (bstate[b] == B_BUSY) bdone[b] = now;
+    end
+  endtask
+
+  task automatic check_watched(string name, int expected);
+    if (watch_served.size() != expected) begin
+      fail($sformatf("%s: %0d requests of the line served, expected %0d", name,
+                     watch_served.size(), expected));
+    end
+    for (int k = 1; k < watch_served.size(); k++) begin
+      if (watch_served[k] <= watch_served[k-1]) fail($sformatf("%s: line served out of order", name));
+    end
+  endtask
+
+  task automatic test_handover_move();
+    localparam logic [LINE_W-1:0] LineA = LINE_W'(500);
+    localparam logic [LINE_W-1:0] LineB = LINE_W'(501);
+    int giver;
+    int parked;
+    int bi;
+    int bi_htid;
+    start_test("pending list handed to a BI entry and moved back with a LINK");
+    life_min = 100000;
+    life_max = 100000;
+    bi_life_min = 100000;
+    bi_life_max = 100000;
+    watch_enable = 1;
+    watch_line = LineA;
+
+    // owner of line A, a tracker parked on line B, five waiters on line A
+    add_agent_job(0, LineA, REQ_READ_UNIQUE);
+    wait_for_owner(LineA, giver);
+    park_next = 1;
+    add_agent_job(1 % AGENTS, LineB, REQ_READ_UNIQUE);
+    wait_for_owner(LineB, parked);
+    if (giver < 0 || parked < 0) return;
+    if (tstate[parked] != T_PARKED) fail("the line B request did not park");
+    send_requests(2, 5, LineA);
+    repeat (REQUESTERS + 40) @(negedge clk);
+    if (!list_nonempty[giver]) fail("no pending list behind the owner of line A");
+
+    // the owner finishes and keeps its way for the parked tracker
+    gift_pct = 100;
+    tdone[giver] = now;
+    for (int c = 0; c < 20 && tstate[giver] != T_GIVER; c++) @(negedge clk);
+    gift_pct = 0;
+    if (tstate[giver] != T_GIVER) fail("the owner of line A did not keep its way");
+    send_requests(7, 2, LineA);
+    repeat (REQUESTERS + 40) @(negedge clk);
+
+    // the retry of the parked tracker carries the hand-over
+    life_min = 2;
+    life_max = 6;
+    tdone[parked] = now;
+    for (int c = 0; c < 400 && gift_commits == 0; c++) @(negedge clk);
+    bi = bi_of_line(LineA);
+    if (gift_commits != 1 || bi < 0) begin
+      fail("no hand-over commit for line A");
+      return;
+    end
+    bi_htid = TRACKERS + bi;
+    repeat (3) @(negedge clk);
+    if (list_nonempty[giver] || !list_nonempty[bi_htid]) begin
+      fail($sformatf("hand-over left the list at %0d (%0b) instead of BI entry %0d (%0b)", giver,
+                     list_nonempty[giver], bi_htid, list_nonempty[bi_htid]));
+    end
+
+    // three more link behind the BI entry, which then waits for a fourth
+    send_requests(9, 3, LineA);
+    repeat (REQUESTERS + 40) @(negedge clk);
+    move_wait = 1000;
+    bwait_link[bi] = 1;
+    bdone[bi] = now;
+    repeat (20) @(negedge clk);
+    if (bstate[bi] != B_BUSY) fail("the BI entry moved its list before the LINK came");
+    send_requests(12, 1, LineA);
+    for (int c = 0; c < 400 && bstate[bi] == B_BUSY; c++) @(negedge clk);
+    repeat (3) @(negedge clk);
+    if (list_moves != 1 || moves_with_link != 1) begin
+      fail($sformatf("%0d moves, %0d with a LINK to the source list, expected one each", list_moves,
+                     moves_with_link));
+    end
+    if (moves_then_handoff != 1) fail("the new owner did not hand off in the cycle after the move");
+    if (list_nonempty[bi_htid]) fail("the BI entry kept a list after the move");
+
+    // newcomers link to the new owner while its list replays
+    send_requests(13, 3, LineA);
+    end_long_lives();
+    drain_and_check("hand-over move", 20000);
+    check_watched("hand-over move", 15);
+  endtask
+
+  task automatic test_victim_move();
+    localparam logic [LINE_W-1:0] LineC = LINE_W'(600);
+    localparam logic [LINE_W-1:0] LineD = LINE_W'(601);
+    int bi;
+    int bi_htid;
+    int handover;
+    start_test("pending list of an evicted line moved to its handover tracker");
+    life_min = 100000;
+    life_max = 100000;
+    bi_life_min = 100000;
+    bi_life_max = 100000;
+    watch_enable = 1;
+    watch_line = LineC;
+
+    // a request to line D evicts line C into a BI entry
+    victim_next = 1;
+    victim_next_line = LineC;
+    add_agent_job(0, LineD, REQ_READ_SHARED);
+    for (int c = 0; c < 400 && victim_commits == 0; c++) @(negedge clk);
+    bi = bi_of_line(LineC);
+    if (victim_commits != 1 || bi < 0) begin
+      fail("line C was not evicted");
+      return;
+    end
+    bi_htid  = TRACKERS + bi;
+    handover = bhand[bi];
+
+    // six requests wait behind the BI entry
+    send_requests(1, 6, LineC);
+    repeat (REQUESTERS + 40) @(negedge clk);
+    if (!list_nonempty[bi_htid] || list_nonempty[handover]) fail("line C list is not at the BI entry");
+
+    // the BI entry moves its list at once, then newcomers link to the new owner
+    life_min = 30;
+    life_max = 30;
+    bdone[bi] = now;
+    for (int c = 0; c < 20 && bstate[bi] == B_BUSY; c++) @(negedge clk);
+    repeat (3) @(negedge clk);
+    if (list_moves != 1) fail($sformatf("%0d list moves, expected one", list_moves));
+    if (list_nonempty[bi_htid] || !list_nonempty[handover]) begin
+      fail("the move did not take line C list to the handover tracker");
+    end
+    send_requests(7, 3, LineC);
+    repeat (REQUESTERS + 40) @(negedge clk);
+    end_long_lives();
+    drain_and_check("victim move", 20000);
+    check_watched("victim move", 9);
   endtask
 
   // MAIN
@@ -1384,9 +1795,8 @@ module tb_rb_req_side;
     default_registers();
     for (int a = 0; a < AGENTS; a++) next_txn[a] = 0;
     for (int i = 0; i < IO_PORTS; i++) io_txn[i] = 0;
-    list_move_valid = 1'b0;
-    list_move_from  = '0;
-    list_move_to    = '0;
+    list_move_from = '0;
+    list_move_to   = '0;
 
     test_random();
     test_same_line_order();
@@ -1397,6 +1807,8 @@ module tb_rb_req_side;
     test_wrong_slice();
     test_caps_and_remap();
     test_tracker_pressure();
+    test_handover_move();
+    test_victim_move();
     test_reset_mid_traffic();
 
     if (failures == 0) begin
