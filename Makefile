@@ -29,7 +29,7 @@ ELAB_BLACKBOXES :=
 
 # TESTS
 # Unit test NAME compiles dv/NAME/tb.f with top module tb_rb_NAME.
-UNIT_TESTS := ram mem_side req_side filter
+UNIT_TESTS := ram mem_side req_side filter regs
 TOP_TESTS  :=
 
 TEST_BUILD   ?= default

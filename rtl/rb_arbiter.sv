@@ -5,7 +5,7 @@
 module rb_arbiter
   import rb_pkg::*;
 #(
-    localparam int WEIGHT_W = 4
+    localparam int WEIGHT_W = 8
 ) (
     input logic clk_i,
     input logic rst_ni,

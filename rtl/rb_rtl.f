@@ -21,3 +21,4 @@ rtl/rb_filter_wq.sv
 rtl/rb_filter_victim.sv
 rtl/rb_filter_decide.sv
 rtl/rb_filter.sv
+rtl/rb_regs.sv

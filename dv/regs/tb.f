@@ -1,0 +1,1 @@
+dv/regs/tb_rb_regs.sv
