@@ -4,9 +4,7 @@
 
 module rb_filter
   import rb_pkg::*;
-#(
-    localparam int unsigned INJECT_W = $clog2(FROW_W)
-) (
+(
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     // pipeline entry
