@@ -29,7 +29,7 @@ ELAB_BLACKBOXES :=
 
 # TESTS
 # Unit test NAME compiles dv/NAME/tb.f with top module tb_rb_NAME.
-UNIT_TESTS := ram mem_side req_side filter regs
+UNIT_TESTS := ram mem_side req_side filter regs tracker
 TOP_TESTS  :=
 
 TEST_BUILD   ?= default
@@ -43,6 +43,7 @@ RANDOM_START_ram := rb_ram_1p rb_ram_1r1w
 RANDOM_START_mem_side := rb_mem_port rb_data_buffer rb_mesh_in rb_egress
 RANDOM_START_req_side := rb_ingress rb_req_buffer rb_arbiter rb_ram_fifo
 RANDOM_START_filter := rb_filter rb_filter_wq rb_filter_bank
+RANDOM_START_tracker := rb_tracker rb_tracker_pool rb_trk_park
 random_start = $(if $(filter undefined,$(origin RANDOM_START_$(1))),rb_$(1),$(RANDOM_START_$(1)))
 
 DESIGN_ARGS = -f rtl/builds/$(TEST_BUILD).f -f $(MACRO_LIST)

@@ -1,0 +1,1 @@
+dv/tracker/tb_rb_tracker.sv

@@ -1,0 +1,1517 @@
+// Unit testbench of the tracker unit, with models of the filter commits, request side, memory and mesh.
+module tb_rb_tracker;
+  import rb_pkg::*;
+
+  // TEST RECORDS
+  typedef enum int {
+    T_RS,
+    T_RU,
+    T_CU,
+    T_CU_NOBIT,
+    T_WB_PULL,
+    T_WB_NOPULL,
+    T_EVICT,
+    T_ERR
+  } ttype_e;
+
+  typedef struct {
+    ttype_e            ttype;
+    logic [LINE_W-1:0] line;
+    int                agent;
+    int                txn;
+    int                partition;
+    bit                dirty;
+    bit                mem_err;
+    rb_moesi_e         grant;
+    int                arrival;
+    int                htid;
+    bit                hold_ack;
+    bit                started;
+    bit                mrd_seen;
+    bit                mrd_done;
+    bit                data_seen;
+    bit                sent;
+    bit                comp_seen;
+    bit                pull_seen;
+    bit                cb_done;
+    bit                mwr_seen;
+    bit                taken;
+    bit                acked;
+    bit                complete;
+  } rec_t;
+
+  typedef struct {
+    rb_pipe_kind_e     kind;
+    int                id;
+    int                htid;
+    int                a0;
+    int                cam_owner;
+    bit                forced;
+    rb_action_e        action;
+    rb_park_e          park;
+    int                way;
+    bit                victim;
+    logic [LINE_W-1:0] victim_line;
+    bit                victim_from;
+    int                victim_from_htid;
+    bit                alloc;
+    rb_commit_t        commit;
+  } pitem_t;
+
+  typedef struct {
+    int         cycle;
+    rb_commit_t commit;
+  } clog_t;
+
+  typedef struct {
+    int due;
+    int htid;
+    bit err;
+  } ev_t;
+
+  typedef struct {
+    int           due;
+    rb_rsp_flit_t flit;
+  } rsp_item_t;
+
+  typedef struct {
+    int          due;
+    rb_dat_hdr_t hdr;
+  } dat_item_t;
+
+  localparam int NEVER = 32'h7fff_ffff;
+  localparam int LIFE_LINGER = 9;
+  localparam int LIFE_DRAIN = 10;
+
+  // CLOCK AND DUT
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  logic                                      reserve;
+  logic                                      can_reserve;
+  logic                                      take_alloc;
+  logic                                      take_handover;
+  logic                                      drop_reservation;
+  logic         [    HTID_W-1:0]             alloc_htid;
+  logic         [    HTID_W-1:0]             handover_htid;
+  logic                                      handover_ok;
+  logic                                      take_bi;
+  logic                                      bi_free_ok;
+  logic         [    HTID_W-1:0]             bi_free_id;
+  logic                                      commit_valid;
+  rb_commit_t                                commit;
+  logic         [     HTIDS-1:0]             owner_valid;
+  logic         [     HTIDS-1:0][LINE_W-1:0] owner_line;
+  logic         [  TRACKERS-1:0]             pin_valid;
+  logic         [  TRACKERS-1:0][ WAY_W-1:0] pin_way;
+  logic         [  TRACKERS-1:0]             gift_valid;
+  logic         [  TRACKERS-1:0][ WAY_W-1:0] gift_way;
+  logic         [  TRACKERS-1:0][HTID_W-1:0] gift_from;
+  logic                                      bi_wait;
+  logic                                      retry_rd_en;
+  logic         [    HTID_W-1:0]             retry_rd_htid;
+  rb_req_t                                   retry_rd_req;
+  logic         [     HTIDS-1:0]             list_nonempty;
+  logic                                      handoff_valid;
+  logic         [    HTID_W-1:0]             handoff_htid;
+  logic                                      handoff_ready;
+  logic                                      retry_valid;
+  logic         [    HTID_W-1:0]             retry_htid;
+  logic                                      retry_ready;
+  logic         [PARTITIONS-1:0]             park_full;
+  logic                                      mrd_valid;
+  rb_mem_rd_t                                mrd;
+  logic                                      mrd_ready;
+  logic                                      mrd_done_valid;
+  logic         [    HTID_W-1:0]             mrd_done_htid;
+  logic                                      mrd_done_err;
+  logic                                      mwr_valid;
+  rb_mem_wr_t                                mwr;
+  logic                                      mwr_ready;
+  logic                                      mwr_taken_valid;
+  logic         [    HTID_W-1:0]             mwr_taken_htid;
+  logic                                      rsp_valid;
+  rb_rsp_flit_t                              rsp;
+  logic                                      rsp_ready;
+  logic                                      dat_valid;
+  rb_dat_hdr_t                               dat;
+  logic                                      dat_ready;
+  logic                                      dat_sent_valid;
+  logic         [    HTID_W-1:0]             dat_sent_htid;
+  logic                                      snp_valid;
+  rb_snp_flit_t                              snp;
+  logic                                      snp_ready;
+  logic                                      rsp_ev_valid;
+  rb_rsp_flit_t                              rsp_ev;
+  logic                                      dat_ev_valid;
+  rb_dat_hdr_t                               dat_ev;
+  logic                                      done_valid;
+  logic         [    PART_W-1:0]             done_partition;
+  logic                                      err_valid;
+  rb_err_t                                   err;
+
+  rb_tracker dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .reserve_i         (reserve),
+      .can_reserve_o     (can_reserve),
+      .take_alloc_i      (take_alloc),
+      .take_handover_i   (take_handover),
+      .drop_reservation_i(drop_reservation),
+      .alloc_htid_o      (alloc_htid),
+      .handover_htid_o   (handover_htid),
+      .handover_ok_o     (handover_ok),
+      .take_bi_i         (take_bi),
+      .bi_free_ok_o      (bi_free_ok),
+      .bi_free_id_o      (bi_free_id),
+      .commit_valid_i    (commit_valid),
+      .commit_i          (commit),
+      .owner_valid_o     (owner_valid),
+      .owner_line_o      (owner_line),
+      .pin_valid_o       (pin_valid),
+      .pin_way_o         (pin_way),
+      .gift_valid_o      (gift_valid),
+      .gift_way_o        (gift_way),
+      .gift_from_htid_o  (gift_from),
+      .bi_wait_o         (bi_wait),
+      .retry_rd_en_i     (retry_rd_en),
+      .retry_rd_htid_i   (retry_rd_htid),
+      .retry_rd_req_o    (retry_rd_req),
+      .list_nonempty_i   (list_nonempty),
+      .handoff_valid_o   (handoff_valid),
+      .handoff_htid_o    (handoff_htid),
+      .handoff_ready_i   (handoff_ready),
+      .retry_valid_o     (retry_valid),
+      .retry_htid_o      (retry_htid),
+      .retry_ready_i     (retry_ready),
+      .park_full_o       (park_full),
+      .mrd_valid_o       (mrd_valid),
+      .mrd_o             (mrd),
+      .mrd_ready_i       (mrd_ready),
+      .mrd_done_valid_i  (mrd_done_valid),
+      .mrd_done_htid_i   (mrd_done_htid),
+      .mrd_done_err_i    (mrd_done_err),
+      .mwr_valid_o       (mwr_valid),
+      .mwr_o             (mwr),
+      .mwr_ready_i       (mwr_ready),
+      .mwr_taken_valid_i (mwr_taken_valid),
+      .mwr_taken_htid_i  (mwr_taken_htid),
+      .trk_rsp_valid_o   (rsp_valid),
+      .trk_rsp_o         (rsp),
+      .trk_rsp_ready_i   (rsp_ready),
+      .trk_dat_valid_o   (dat_valid),
+      .trk_dat_o         (dat),
+      .trk_dat_ready_i   (dat_ready),
+      .dat_sent_valid_i  (dat_sent_valid),
+      .dat_sent_htid_i   (dat_sent_htid),
+      .snp_req_valid_o   (snp_valid),
+      .snp_req_o         (snp),
+      .snp_req_ready_i   (snp_ready),
+      .rsp_ev_valid_i    (rsp_ev_valid),
+      .rsp_ev_i          (rsp_ev),
+      .dat_ev_valid_i    (dat_ev_valid),
+      .dat_ev_i          (dat_ev),
+      .done_valid_o      (done_valid),
+      .done_partition_o  (done_partition),
+      .err_valid_o       (err_valid),
+      .err_o             (err)
+  );
+
+  // Life state of each tracker, read only to prove that the linger races were reached.
+  logic [TRACKERS-1:0][3:0] probe_life;
+  logic [TRACKERS-1:0][2:0] probe_linger;
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_probe
+    assign probe_life[t]   = 4'(dut.g_entry[t].u_entry.life_q);
+    assign probe_linger[t] = 3'(dut.g_entry[t].u_entry.linger_q);
+  end
+
+  // MODEL STATE
+  rec_t      recs             [         $];
+  int        trk_req          [  TRACKERS];
+  int        by_txn           [int];
+  int        errors_open      [PARTITIONS];
+  int        lists            [     HTIDS]                [$];
+  int        arrivals         [logic        [LINE_W-1:0]];
+  int        last_done_arrival[logic        [LINE_W-1:0]];
+  pitem_t    pipe             [         $];
+  pitem_t    new_q            [         $];
+  pitem_t    replay_q         [         $];
+  clog_t     clog             [         $];
+  ev_t       mrd_q            [         $];
+  ev_t       taken_q          [         $];
+  ev_t       sent_q           [         $];
+  rsp_item_t agent_rsp_q      [         $];
+  dat_item_t agent_dat_q      [         $];
+  rsp_item_t inject_rsp_q     [         $];
+  dat_item_t inject_dat_q     [         $];
+  rb_err_t   expect_err_q     [         $];
+  int        retry_seen       [         $];
+  int        completed        [PARTITIONS];
+  int        done_count       [PARTITIONS];
+  int        txn_counter      [    AGENTS];
+  int        mrd_pct;
+  int        mwr_pct;
+  int        rsp_pct;
+  int        dat_pct;
+  int        handoff_pct;
+  int        retry_pct;
+  int        mem_latency_max;
+  bit        hold_taken;
+  bit        manual_retry;
+  int        link_last_linger;
+  int        link_in_drain;
+  int        handoffs;
+
+  // HELPERS
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  task automatic fail(string msg);
+    errors++;
+    $error("[%0d] %s", cycle, msg);
+  endtask
+
+  function automatic rb_plan_t plan_of(rec_t r);
+    rb_plan_t plan;
+    plan       = '0;
+    plan.grant = r.grant;
+    unique case (r.ttype)
+      T_RS: begin
+        plan.txn       = TXN_READ;
+        plan.mem_read  = 1'b1;
+        plan.comp_data = 1'b1;
+      end
+      T_RU, T_CU_NOBIT: begin
+        plan.txn       = TXN_READ_UNIQUE;
+        plan.mem_read  = 1'b1;
+        plan.comp_data = 1'b1;
+      end
+      T_CU: begin
+        plan.txn     = TXN_UPGRADE;
+        plan.req_bit = 1'b1;
+      end
+      T_WB_PULL: begin
+        plan.txn     = TXN_COPY_BACK;
+        plan.pull    = 1'b1;
+        plan.req_bit = 1'b1;
+      end
+      T_WB_NOPULL: plan.txn = TXN_COPY_BACK;
+      T_EVICT: plan.txn = TXN_EVICT;
+      default: plan.txn = TXN_ERROR;
+    endcase
+    return plan;
+  endfunction
+
+  function automatic rb_req_op_e op_of(ttype_e ttype);
+    unique case (ttype)
+      T_RS: return REQ_READ_SHARED;
+      T_RU: return REQ_READ_UNIQUE;
+      T_CU, T_CU_NOBIT: return REQ_CLEAN_UNIQUE;
+      T_WB_PULL, T_WB_NOPULL: return REQ_WRITE_BACK;
+      T_EVICT: return REQ_EVICT;
+      default: return REQ_ATOMIC;
+    endcase
+  endfunction
+
+  function automatic int add_request(ttype_e ttype, logic [LINE_W-1:0] line, int agent,
+                                     int partition, bit dirty, bit mem_err);
+    rec_t r;
+    r       = '{ttype: T_RS, grant: ST_I, default: 0};
+    r.ttype = ttype;
+    r.line  = line;
+    r.agent = agent;
+    r.txn   = txn_counter[agent] % 256;
+    txn_counter[agent]++;
+    r.partition = partition;
+    r.dirty     = dirty;
+    r.mem_err   = mem_err;
+    r.htid      = -1;
+    unique case (ttype)
+      T_RS: r.grant = chance(50) ? ST_E : ST_S;
+      T_RU, T_CU_NOBIT: r.grant = ST_E;
+      T_CU: r.grant = chance(50) ? ST_E : ST_M;
+      default: r.grant = ST_I;
+    endcase
+    if (!arrivals.exists(line)) arrivals[line] = 0;
+    r.arrival = arrivals[line];
+    arrivals[line]++;
+    recs.push_back(r);
+    return recs.size() - 1;
+  endfunction
+
+  function automatic rb_commit_t base_commit(int id, rb_pipe_kind_e kind, rb_action_e action,
+                                             int htid);
+    rb_commit_t c;
+    rec_t r;
+    r            = recs[id];
+    c            = '0;
+    c.kind       = kind;
+    c.action     = action;
+    c.htid       = HTID_W'(htid);
+    c.entry      = ENTRY_W'(id);
+    c.partition  = PART_W'(r.partition);
+    c.req.op     = op_of(r.ttype);
+    c.req.src    = AGENT_W'(r.agent);
+    c.req.txn_id = TXN_W'(r.txn);
+    c.req.line   = r.line;
+    c.set        = set_of(r.line);
+    c.way        = WAY_W'($urandom_range(FILTER_WAYS - 1));
+    c.plan       = plan_of(r);
+    return c;
+  endfunction
+
+  function automatic int msg_key(logic [AGENT_W-1:0] agent, logic [TXN_W-1:0] txn);
+    return int'(agent) * 256 + int'(txn);
+  endfunction
+
+  function automatic logic [LINE_W-1:0] line_in_set(int tag, int set);
+    return LINE_W'((tag << SET_W) | set);
+  endfunction
+
+  // Takes the first queued item that is due.
+  function automatic int first_due(int dues[$]);
+    foreach (dues[i]) if (dues[i] <= cycle) return i;
+    return -1;
+  endfunction
+
+  // COMPLETION CHECKS
+  task automatic complete(int id);
+    rec_t r;
+    r = recs[id];
+    if (r.complete) fail($sformatf("request %0d completed twice", id));
+    recs[id].complete = 1'b1;
+    if (last_done_arrival.exists(r.line) && last_done_arrival[r.line] > r.arrival) begin
+      fail($sformatf("request %0d on line %h completed out of arrival order", id, r.line));
+    end
+    last_done_arrival[r.line] = r.arrival;
+    completed[r.partition]++;
+  endtask
+
+  task automatic check_acked_read(int id);
+    if (recs[id].acked && recs[id].sent) complete(id);
+  endtask
+
+  // An error Comp needs no CompAck, so its tracker may be reused while the Comp still queues.
+  task automatic check_reuse(int htid, string what);
+    if (htid < TRACKERS && trk_req[htid] >= 0 && !recs[trk_req[htid]].complete
+        && recs[trk_req[htid]].ttype != T_ERR) begin
+      fail($sformatf("tracker %0d %s before request %0d completed", htid, what, trk_req[htid]));
+    end
+  endtask
+
+  // EGRESS AND MEMORY MODELS
+  task automatic egress_step();
+    rsp_ready = chance(rsp_pct);
+    dat_ready = chance(dat_pct);
+    snp_ready = 1'b1;
+    mrd_ready = chance(mrd_pct);
+    mwr_ready = chance(mwr_pct);
+
+    if (snp_valid) fail("snoop issued with no snoop engine connected");
+
+    if (rsp_valid && rsp_ready) begin
+      int id;
+      id = by_txn.exists(msg_key(rsp.agent, rsp.txn_id)) ? by_txn[msg_key(rsp.agent, rsp.txn_id)] :
+          -1;
+      if (id >= 0 && recs[id].htid != int'(rsp.htid)) id = -1;
+      if (id < 0) begin
+        fail($sformatf("RSP for tracker %0d with no request", rsp.htid));
+      end else begin
+        rec_t r;
+        r = recs[id];
+        if (rsp.agent != AGENT_W'(r.agent) || rsp.txn_id != TXN_W'(r.txn)) begin
+          fail($sformatf("RSP of request %0d names the wrong agent or id", id));
+        end
+        if (rsp.opcode == RSP_COMP) begin
+          if (r.comp_seen) fail($sformatf("second Comp for request %0d", id));
+          recs[id].comp_seen = 1'b1;
+          unique case (r.ttype)
+            T_CU: if (rsp.state != r.grant || rsp.err) fail($sformatf("bad upgrade Comp %0d", id));
+            T_WB_NOPULL, T_EVICT: begin
+              if (rsp.state != ST_I || rsp.err) fail($sformatf("bad Comp for request %0d", id));
+            end
+            T_ERR: if (!rsp.err) fail($sformatf("error Comp without err for request %0d", id));
+            default: fail($sformatf("Comp for request %0d of type %s", id, r.ttype.name()));
+          endcase
+          if (r.ttype == T_ERR) begin
+            errors_open[r.partition]--;
+            complete(id);
+          end else begin
+            rsp_item_t ack;
+            ack.due         = cycle + $urandom_range(2, 9);
+            ack.flit        = '0;
+            ack.flit.opcode = RSP_COMP_ACK;
+            ack.flit.agent  = rsp.agent;
+            ack.flit.htid   = rsp.htid;
+            ack.flit.txn_id = rsp.txn_id;
+            if (r.hold_ack) ack.due = NEVER;
+            agent_rsp_q.push_back(ack);
+          end
+        end else if (rsp.opcode == RSP_DATA_PULL) begin
+          dat_item_t copy;
+          if (r.ttype != T_WB_PULL || r.pull_seen) fail($sformatf("unexpected DataPull %0d", id));
+          recs[id].pull_seen = 1'b1;
+          copy.due           = cycle + $urandom_range(2, 9);
+          copy.hdr           = '0;
+          copy.hdr.opcode    = DAT_COPY_BACK;
+          copy.hdr.agent     = rsp.agent;
+          copy.hdr.htid      = rsp.htid;
+          copy.hdr.txn_id    = rsp.txn_id;
+          copy.hdr.dirty     = r.dirty;
+          copy.hdr.state     = r.dirty ? ST_M : ST_E;
+          agent_dat_q.push_back(copy);
+        end else begin
+          fail($sformatf("unexpected RSP opcode %s", rsp.opcode.name()));
+        end
+      end
+    end
+
+    if (dat_valid && dat_ready) begin
+      int id;
+      id = (dat.htid < TRACKERS) ? trk_req[dat.htid] : -1;
+      if (id < 0) begin
+        fail($sformatf("DAT for tracker %0d with no request", dat.htid));
+      end else begin
+        rec_t r;
+        rsp_item_t ack;
+        ev_t sent;
+        r = recs[id];
+        if (!(r.ttype inside {T_RS, T_RU, T_CU_NOBIT}) || !r.mrd_done || r.data_seen) begin
+          fail($sformatf("unexpected CompData for request %0d", id));
+        end
+        if (dat.opcode != DAT_COMP_DATA || dat.state != r.grant || dat.poison != r.mem_err
+            || dat.agent != AGENT_W'(r.agent) || dat.txn_id != TXN_W'(r.txn)) begin
+          fail($sformatf("CompData fields wrong for request %0d", id));
+        end
+        recs[id].data_seen = 1'b1;
+        sent.due = cycle + $urandom_range(1, 4);
+        sent.htid = dat.htid;
+        sent.err = 1'b0;
+        sent_q.push_back(sent);
+        ack.due         = r.hold_ack ? NEVER : cycle + $urandom_range(3, 10);
+        ack.flit        = '0;
+        ack.flit.opcode = RSP_COMP_ACK;
+        ack.flit.agent  = dat.agent;
+        ack.flit.htid   = dat.htid;
+        ack.flit.txn_id = dat.txn_id;
+        agent_rsp_q.push_back(ack);
+      end
+    end
+
+    if (mrd_valid && mrd_ready) begin
+      int id;
+      id = (mrd.htid < TRACKERS) ? trk_req[mrd.htid] : -1;
+      if (id < 0 || !(recs[id].ttype inside {T_RS, T_RU, T_CU_NOBIT}) || recs[id].mrd_seen
+          || recs[id].line != mrd.line) begin
+        fail($sformatf("unexpected memory read for tracker %0d", mrd.htid));
+      end else begin
+        ev_t ev;
+        recs[id].mrd_seen = 1'b1;
+        ev.due = cycle + $urandom_range(3, mem_latency_max);
+        ev.htid = mrd.htid;
+        ev.err = recs[id].mem_err;
+        mrd_q.push_back(ev);
+      end
+    end
+
+    if (mwr_valid && mwr_ready) begin
+      int id;
+      id = (mwr.htid < TRACKERS) ? trk_req[mwr.htid] : -1;
+      if (id < 0 || recs[id].ttype != T_WB_PULL || !recs[id].cb_done || !recs[id].dirty
+          || recs[id].mwr_seen || recs[id].line != mwr.line || mwr.strb != '1) begin
+        fail($sformatf("unexpected memory write for tracker %0d", mwr.htid));
+      end else begin
+        ev_t ev;
+        recs[id].mwr_seen = 1'b1;
+        ev.due = cycle + $urandom_range(2, 10);
+        ev.htid = mwr.htid;
+        ev.err = 1'b0;
+        taken_q.push_back(ev);
+      end
+    end
+  endtask
+
+  // EVENTS BACK INTO THE TRACKERS
+  task automatic events_step();
+    int index;
+    int dues  [$];
+
+    mrd_done_valid  = 1'b0;
+    mrd_done_htid   = '0;
+    mrd_done_err    = 1'b0;
+    mwr_taken_valid = 1'b0;
+    mwr_taken_htid  = '0;
+    dat_sent_valid  = 1'b0;
+    dat_sent_htid   = '0;
+    rsp_ev_valid    = 1'b0;
+    rsp_ev          = '0;
+    dat_ev_valid    = 1'b0;
+    dat_ev          = '0;
+
+    dues            = {};
+    foreach (mrd_q[i]) dues.push_back(mrd_q[i].due);
+    index = first_due(dues);
+    if (index >= 0) begin
+      mrd_done_valid = 1'b1;
+      mrd_done_htid = HTID_W'(mrd_q[index].htid);
+      mrd_done_err = mrd_q[index].err;
+      recs[trk_req[mrd_q[index].htid]].mrd_done = 1'b1;
+      mrd_q.delete(index);
+    end
+
+    if (!hold_taken) begin
+      dues = {};
+      foreach (taken_q[i]) dues.push_back(taken_q[i].due);
+      index = first_due(dues);
+      if (index >= 0) begin
+        int id;
+        id = trk_req[taken_q[index].htid];
+        mwr_taken_valid = 1'b1;
+        mwr_taken_htid = HTID_W'(taken_q[index].htid);
+        recs[id].taken = 1'b1;
+        complete(id);
+        taken_q.delete(index);
+      end
+    end
+
+    dues = {};
+    foreach (sent_q[i]) dues.push_back(sent_q[i].due);
+    index = first_due(dues);
+    if (index >= 0) begin
+      int id;
+      id = trk_req[sent_q[index].htid];
+      dat_sent_valid = 1'b1;
+      dat_sent_htid = HTID_W'(sent_q[index].htid);
+      recs[id].sent = 1'b1;
+      check_acked_read(id);
+      sent_q.delete(index);
+    end
+
+    if (inject_rsp_q.size() != 0) begin
+      rsp_ev_valid = 1'b1;
+      rsp_ev       = inject_rsp_q.pop_front().flit;
+    end else begin
+      dues = {};
+      foreach (agent_rsp_q[i]) dues.push_back(agent_rsp_q[i].due);
+      index = first_due(dues);
+      if (index >= 0) begin
+        int id;
+        id             = trk_req[agent_rsp_q[index].flit.htid];
+        rsp_ev_valid   = 1'b1;
+        rsp_ev         = agent_rsp_q[index].flit;
+        recs[id].acked = 1'b1;
+        if (recs[id].ttype inside {T_RS, T_RU, T_CU_NOBIT}) check_acked_read(id);
+        else complete(id);
+        agent_rsp_q.delete(index);
+      end
+    end
+
+    if (inject_dat_q.size() != 0) begin
+      dat_ev_valid = 1'b1;
+      dat_ev       = inject_dat_q.pop_front().hdr;
+    end else begin
+      dues = {};
+      foreach (agent_dat_q[i]) dues.push_back(agent_dat_q[i].due);
+      index = first_due(dues);
+      if (index >= 0) begin
+        int id;
+        id               = trk_req[agent_dat_q[index].hdr.htid];
+        dat_ev_valid     = 1'b1;
+        dat_ev           = agent_dat_q[index].hdr;
+        recs[id].cb_done = 1'b1;
+        if (!recs[id].dirty) complete(id);
+        agent_dat_q.delete(index);
+      end
+    end
+  endtask
+
+  // REQUEST SIDE MODEL
+  task automatic request_side_step();
+    for (int h = 0; h < HTIDS; h++) list_nonempty[h] = lists[h].size() != 0;
+    handoff_ready = chance(handoff_pct);
+    retry_ready   = chance(retry_pct);
+
+    if (handoff_valid && handoff_ready) begin
+      pitem_t item;
+      if (lists[handoff_htid].size() == 0) begin
+        fail($sformatf("handoff of tracker %0d with an empty list", handoff_htid));
+      end else begin
+        check_reuse(handoff_htid, "handed off");
+        item           = '{kind: PK_NEW, action: ACT_START, park: PARK_NONE, default: 0};
+        item.kind      = PK_REPLAY;
+        item.id        = lists[handoff_htid][0];
+        item.htid      = handoff_htid;
+        item.cam_owner = -1;
+        replay_q.push_back(item);
+        handoffs++;
+      end
+    end
+
+    if (retry_valid && retry_ready) begin
+      retry_seen.push_back(int'(retry_htid));
+      if (!manual_retry)
+        fail($sformatf("retry of tracker %0d in a test without parking", retry_htid));
+    end
+  endtask
+
+  // FILTER COMMIT MODEL
+  // A0 at a0, owner view sampled at a0+2, decision and pool actions at a0+5, commit at a0+6.
+  task automatic do_commit(pitem_t item);
+    rb_commit_t c;
+    c            = item.commit;
+    commit_valid = 1'b1;
+    commit       = c;
+    clog.push_back('{cycle: cycle, commit: c});
+    if (clog.size() > 16) void'(clog.pop_front());
+    if (c.action == ACT_LINK) begin
+      int ln;
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (t == int'(c.htid) && probe_life[t] == LIFE_LINGER && probe_linger[t] == 0) begin
+          link_last_linger++;
+        end
+        if (t == int'(c.htid) && probe_life[t] == LIFE_DRAIN) link_in_drain++;
+      end
+      ln = int'(c.htid);
+      lists[ln].push_back(item.id);
+    end else begin
+      if (c.kind == PK_REPLAY) begin
+        if (lists[c.htid].size() == 0 || lists[c.htid][0] != item.id) begin
+          fail($sformatf("replay of request %0d is not the head of its list", item.id));
+        end else begin
+          void'(lists[c.htid].pop_front());
+        end
+      end
+      if (c.kind != PK_RETRY) begin
+        check_reuse(int'(c.htid), "taken again");
+        by_txn[msg_key(c.req.src, c.req.txn_id)] = item.id;
+        if (recs[item.id].ttype == T_ERR && c.action == ACT_START)
+          errors_open[recs[item.id].partition]++;
+        trk_req[c.htid]       = item.id;
+        recs[item.id].htid    = int'(c.htid);
+        recs[item.id].started = 1'b1;
+      end
+    end
+  endtask
+
+  task automatic decide(input pitem_t item, output rb_commit_t decided);
+    rb_commit_t c;
+    int owner;
+    if (item.kind == PK_NEW && !item.forced) begin
+      owner = item.cam_owner;
+      foreach (clog[i]) begin
+        if (clog[i].cycle >= item.a0 + 2 && clog[i].commit.req.line == recs[item.id].line
+            && clog[i].commit.kind != PK_RETRY) begin
+          owner = int'(clog[i].commit.htid);
+        end
+      end
+      if (owner >= 0) begin
+        drop_reservation = 1'b1;
+        c = base_commit(item.id, PK_NEW, ACT_LINK, owner);
+      end else begin
+        take_alloc = 1'b1;
+        c = base_commit(item.id, PK_NEW, ACT_START, int'(alloc_htid));
+      end
+    end else if (item.kind == PK_NEW) begin
+      if (item.alloc) begin
+        if (item.a0 == cycle - 5 && !can_reserve) fail("forced commit without a free tracker");
+        take_alloc = 1'b1;
+        if (item.a0 == cycle - 5) reserve = 1'b1;
+      end
+      c = base_commit(item.id, PK_NEW, item.action, item.alloc ? int'(alloc_htid) : item.htid);
+    end else begin
+      c = base_commit(item.id, item.kind, item.forced ? item.action : ACT_START, item.htid);
+    end
+    if (item.forced) begin
+      c.park = item.park;
+      if (item.way >= 0) c.way = WAY_W'(item.way);
+      if (item.victim) begin
+        take_bi        = 1'b1;
+        c.victim_valid = 1'b1;
+        c.victim_bi    = bi_free_id;
+        c.victim_line  = item.victim_line;
+        c.victim_entry = '0;
+        if (item.victim_from) begin
+          c.victim_from_valid = 1'b1;
+          c.victim_from_htid  = HTID_W'(item.victim_from_htid);
+          c.handover_htid     = HTID_W'(item.victim_from_htid);
+        end else begin
+          take_handover   = 1'b1;
+          c.handover_htid = handover_htid;
+        end
+      end
+    end
+    decided = c;
+  endtask
+
+  task automatic filter_step();
+    reserve          = 1'b0;
+    take_alloc       = 1'b0;
+    take_handover    = 1'b0;
+    drop_reservation = 1'b0;
+    take_bi          = 1'b0;
+    commit_valid     = 1'b0;
+    commit           = '0;
+
+    // F5
+    if (pipe.size() != 0 && pipe[0].a0 + 6 == cycle) do_commit(pipe.pop_front());
+
+    // F4
+    foreach (pipe[i]) begin
+      if (pipe[i].a0 + 5 == cycle) begin
+        rb_commit_t decided;
+        decide(pipe[i], decided);
+        pipe[i].commit = decided;
+      end
+    end
+
+    // F1 owner view
+    foreach (pipe[i]) begin
+      if (pipe[i].a0 + 2 == cycle) begin
+        pipe[i].cam_owner = -1;
+        for (int h = 0; h < HTIDS; h++) begin
+          if (owner_valid[h] && owner_line[h] == recs[pipe[i].id].line) pipe[i].cam_owner = h;
+        end
+      end
+    end
+
+    // A0, replays ahead of new requests
+    if (replay_q.size() != 0) begin
+      pitem_t item;
+      item    = replay_q.pop_front();
+      item.a0 = cycle;
+      pipe.push_back(item);
+    end else if (new_q.size() != 0 && (new_q[0].forced || can_reserve)) begin
+      pitem_t item;
+      item = new_q.pop_front();
+      if (item.forced) begin
+        item.a0 = cycle - 4;  // forced commits skip the pipeline delay
+        pipe.push_back(item);
+      end else begin
+        reserve = 1'b1;
+        item.a0 = cycle;
+        pipe.push_back(item);
+      end
+    end
+  endtask
+
+  task automatic issue(int id);
+    pitem_t item;
+    item           = '{kind: PK_NEW, action: ACT_START, park: PARK_NONE, default: 0};
+    item.kind      = PK_NEW;
+    item.id        = id;
+    item.cam_owner = -1;
+    item.way       = -1;
+    new_q.push_back(item);
+  endtask
+
+  task automatic issue_forced(int id, rb_pipe_kind_e kind, rb_action_e action, rb_park_e park,
+                              int htid, int way, bit alloc);
+    pitem_t item;
+    item           = '{kind: PK_NEW, action: ACT_START, park: PARK_NONE, default: 0};
+    item.kind      = kind;
+    item.id        = id;
+    item.htid      = htid;
+    item.cam_owner = -1;
+    item.forced    = 1'b1;
+    item.action    = action;
+    item.park      = park;
+    item.way       = way;
+    item.alloc     = alloc;
+    new_q.push_back(item);
+  endtask
+
+  // MONITORS
+  task automatic monitor_step();
+    if (done_valid) begin
+      done_count[done_partition]++;
+      if (done_count[done_partition] > completed[done_partition] + errors_open[done_partition]) begin
+        fail($sformatf("completion event for partition %0d ahead of the requests", done_partition));
+      end
+    end
+    if (err_valid) begin
+      if (expect_err_q.size() == 0) begin
+        fail($sformatf("unexpected error log code %s info %h", err.code.name(), err.info));
+      end else begin
+        rb_err_t want;
+        want = expect_err_q.pop_front();
+        if (err != want) fail($sformatf("error log %h, expected %h", err, want));
+      end
+    end
+  endtask
+
+  // Inputs change a moment after the edge, and outputs are read in the same slot.
+  task automatic tick();
+    @(posedge clk);
+    #1;
+    cycle++;
+    monitor_step();
+    request_side_step();
+    egress_step();
+    events_step();
+    filter_step();
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) tick();
+  endtask
+
+  function automatic bit quiet();
+    return pipe.size() == 0 && new_q.size() == 0 && replay_q.size() == 0 && mrd_q.size() == 0
+        && taken_q.size() == 0 && sent_q.size() == 0 && agent_rsp_q.size() == 0
+        && agent_dat_q.size() == 0;
+  endfunction
+
+  task automatic wait_quiet(int limit, string phase);
+    int waited;
+    waited = 0;
+    while (!(quiet() && owner_valid[TRACKERS-1:0] == '0 && pin_valid == '0
+             && dut.u_pool.free_map_o == '1)) begin
+      tick();
+      waited++;
+      if (waited > limit) begin
+        fail($sformatf("%s did not drain", phase));
+        break;
+      end
+    end
+    wait_cycles(4);
+  endtask
+
+  task automatic check_all_done(string phase);
+    foreach (recs[i])
+      if (!recs[i].complete) fail($sformatf("%s: request %0d never completed", phase, i));
+    for (int p = 0; p < PARTITIONS; p++) begin
+      if (done_count[p] != completed[p]) begin
+        fail($sformatf(
+             "%s: partition %0d has %0d completion events for %0d requests",
+             phase,
+             p,
+             done_count[p],
+             completed[p]
+             ));
+      end
+    end
+  endtask
+
+  task automatic reset_models();
+    recs.delete();
+    for (int t = 0; t < TRACKERS; t++) trk_req[t] = -1;
+    by_txn.delete();
+    for (int h = 0; h < HTIDS; h++) lists[h].delete();
+    arrivals.delete();
+    last_done_arrival.delete();
+    pipe.delete();
+    new_q.delete();
+    replay_q.delete();
+    clog.delete();
+    mrd_q.delete();
+    taken_q.delete();
+    sent_q.delete();
+    agent_rsp_q.delete();
+    agent_dat_q.delete();
+    inject_rsp_q.delete();
+    inject_dat_q.delete();
+    expect_err_q.delete();
+    retry_seen.delete();
+    for (int p = 0; p < PARTITIONS; p++) begin
+      completed[p]   = 0;
+      done_count[p]  = 0;
+      errors_open[p] = 0;
+    end
+  endtask
+
+  task automatic apply_reset();
+    rst_n = 1'b0;
+    reserve = 1'b0;
+    take_alloc = 1'b0;
+    take_handover = 1'b0;
+    drop_reservation = 1'b0;
+    take_bi = 1'b0;
+    commit_valid = 1'b0;
+    commit = '0;
+    retry_rd_en = 1'b0;
+    retry_rd_htid = '0;
+    list_nonempty = '0;
+    handoff_ready = 1'b0;
+    retry_ready = 1'b0;
+    mrd_ready = 1'b0;
+    mrd_done_valid = 1'b0;
+    mrd_done_htid = '0;
+    mrd_done_err = 1'b0;
+    mwr_ready = 1'b0;
+    mwr_taken_valid = 1'b0;
+    mwr_taken_htid = '0;
+    rsp_ready = 1'b0;
+    dat_ready = 1'b0;
+    dat_sent_valid = 1'b0;
+    dat_sent_htid = '0;
+    snp_ready = 1'b0;
+    rsp_ev_valid = 1'b0;
+    rsp_ev = '0;
+    dat_ev_valid = 1'b0;
+    dat_ev = '0;
+    repeat (3) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+    reset_models();
+  endtask
+
+  task automatic set_backpressure(int percent);
+    mrd_pct     = percent;
+    mwr_pct     = percent;
+    rsp_pct     = percent;
+    dat_pct     = percent;
+    handoff_pct = percent;
+    retry_pct   = percent;
+  endtask
+
+
+  // DIRECTED HELPERS
+  task automatic release_ack(int id, int delay);
+    bit found;
+    found = 1'b0;
+    foreach (agent_rsp_q[i]) begin
+      if (agent_rsp_q[i].due == NEVER && int'(agent_rsp_q[i].flit.htid) == recs[id].htid) begin
+        agent_rsp_q[i].due = cycle + delay;
+        found = 1'b1;
+      end
+    end
+    recs[id].hold_ack = 1'b0;
+    if (!found) fail($sformatf("no held CompAck for request %0d", id));
+  endtask
+
+  task automatic wait_until_data(int id, int limit);
+    int waited;
+    waited = 0;
+    while (!(recs[id].data_seen && recs[id].sent) && waited < limit) begin
+      tick();
+      waited++;
+    end
+    if (waited >= limit) fail($sformatf("request %0d got no data", id));
+  endtask
+
+  task automatic wait_complete(int id, int limit);
+    int waited;
+    waited = 0;
+    while (!recs[id].complete && waited < limit) begin
+      tick();
+      waited++;
+    end
+    if (waited >= limit) fail($sformatf("request %0d did not complete", id));
+  endtask
+
+  task automatic wait_retries(int count, int limit);
+    int waited;
+    waited = 0;
+    while (retry_seen.size() < count && waited < limit) begin
+      tick();
+      waited++;
+    end
+    if (waited >= limit) fail($sformatf("expected %0d retries, saw %0d", count, retry_seen.size()));
+  endtask
+
+  task automatic wait_pipe_empty();
+    while (pipe.size() != 0 || new_q.size() != 0) tick();
+  endtask
+
+  task automatic issue_retry(int id, rb_action_e action, rb_park_e park, int way, bit victim,
+                             logic [LINE_W-1:0] victim_line, bit victim_from, int victim_from_htid);
+    pitem_t item;
+    item                  = '{kind: PK_NEW, action: ACT_START, park: PARK_NONE, default: 0};
+    item.kind             = PK_RETRY;
+    item.id               = id;
+    item.htid             = recs[id].htid;
+    item.cam_owner        = -1;
+    item.forced           = 1'b1;
+    item.action           = action;
+    item.park             = park;
+    item.way              = way;
+    item.victim           = victim;
+    item.victim_line      = victim_line;
+    item.victim_from      = victim_from;
+    item.victim_from_htid = victim_from_htid;
+    new_q.push_back(item);
+    wait_pipe_empty();
+  endtask
+
+  task automatic park_new(int id, rb_park_e park);
+    issue_forced(id, PK_NEW, ACT_PARK, park, 0, -1, 1'b1);
+    wait_pipe_empty();
+  endtask
+
+  // RANDOM TRAFFIC
+  task automatic test_random(int count, int lines, int percent, string name);
+    logic [LINE_W-1:0] line_pool[$];
+    set_backpressure(percent);
+    for (int i = 0; i < lines; i++) begin
+      line_pool.push_back(line_in_set($urandom_range(1, 4000), $urandom_range(FILTER_SETS - 1)));
+    end
+    for (int i = 0; i < count; i++) begin
+      ttype_e ttype;
+      int id;
+      ttype = ttype_e'($urandom_range(0, 7));
+      id = add_request(
+          ttype,
+          line_pool[$urandom_range(
+              lines-1
+          )],
+          $urandom_range(
+              AGENTS - 1
+          ),
+          $urandom_range(
+              PARTITIONS - 1
+          ),
+          chance(
+              60
+          ),
+          ttype inside {T_RS, T_RU, T_CU_NOBIT} && chance(
+              10)
+      );
+      issue(id);
+      wait_cycles($urandom_range(0, 3));
+    end
+    wait_quiet(40000, name);
+    check_all_done(name);
+    $display("[%0d] %s: %0d requests, %0d handoffs", cycle, name, count, handoffs);
+  endtask
+
+  // WRITEBACK THEN READ WITH THE MEMORY WRITE HELD
+  task automatic test_write_then_read(int percent);
+    int wb;
+    int rs;
+    int handoffs_before;
+    logic [LINE_W-1:0] line;
+    set_backpressure(percent);
+    line = line_in_set(77, 3);
+    hold_taken = 1'b1;
+    wb = add_request(T_WB_PULL, line, 1, 0, 1'b1, 1'b0);
+    rs = add_request(T_RS, line, 2, 1, 1'b0, 1'b0);
+    issue(wb);
+    wait_cycles(2);
+    issue(rs);
+    while (!recs[wb].mwr_seen) tick();
+    handoffs_before = handoffs;
+    wait_cycles(80);
+    if (recs[rs].started || recs[rs].mrd_seen || handoffs != handoffs_before) begin
+      fail("the read started before the held memory write was taken");
+    end
+    if (!owner_valid[recs[wb].htid]) fail("the writeback tracker let go of its line early");
+    hold_taken = 1'b0;
+    wait_quiet(5000, "write then read");
+    check_all_done("write then read");
+    if (!recs[rs].started) fail("the read never took over");
+  endtask
+
+  // HANDOFF DOWN A LIST
+  task automatic test_handoff_chain();
+    int ids[$];
+    int handoffs_before;
+    logic [LINE_W-1:0] line;
+    set_backpressure(80);
+    line = line_in_set(91, 17);
+    handoffs_before = handoffs;
+    for (int i = 0; i < 7; i++) begin
+      ids.push_back(add_request(ttype_e'(i), line, i + 3, i % PARTITIONS, 1'b1, 1'b0));
+    end
+    foreach (ids[i]) issue(ids[i]);
+    wait_quiet(5000, "handoff chain");
+    check_all_done("handoff chain");
+    if (handoffs - handoffs_before != 6) begin
+      fail($sformatf("handoff chain took %0d handoffs, expected 6", handoffs - handoffs_before));
+    end
+  endtask
+
+  // LINK AGAINST LINGER AND DRAIN
+  task automatic test_linger_race();
+    set_backpressure(100);
+    for (int delay = 0; delay < 2 * LINGER_CYCLES + 6; delay++) begin
+      int first;
+      int second;
+      logic [LINE_W-1:0] line;
+      line = line_in_set(300 + delay, 40 + delay);
+      first = add_request(T_RS, line, 4, 0, 1'b0, 1'b0);
+      recs[first].hold_ack = 1'b1;
+      issue(first);
+      wait_until_data(first, 500);
+      second = add_request(T_RU, line, 5, 1, 1'b0, 1'b0);
+      issue(second);
+      release_ack(first, delay);
+      wait_quiet(2000, "linger race");
+    end
+    check_all_done("linger race");
+    if (link_last_linger == 0) fail("no LINK landed in the last linger cycle");
+    if (link_in_drain == 0) fail("no LINK landed in the drain");
+    $display("[%0d] linger race: %0d LINKs in the last linger cycle, %0d in the drain", cycle,
+             link_last_linger, link_in_drain);
+  endtask
+
+  // RESET IN MID-TRAFFIC
+  task automatic test_reset_mid_traffic();
+    set_backpressure(60);
+    for (int i = 0; i < 150; i++) begin
+      int id;
+      id = add_request(
+          ttype_e'($urandom_range(
+              0, 7
+          )),
+          line_in_set(
+              $urandom_range(1, 30), 7
+          ),
+          $urandom_range(
+              AGENTS - 1
+          ),
+          $urandom_range(
+              PARTITIONS - 1
+          ),
+          chance(
+              50
+          ),
+          1'b0
+      );
+      issue(id);
+      tick();
+    end
+    apply_reset();
+    if (owner_valid != '0 || pin_valid != '0 || !can_reserve || alloc_htid != '0) begin
+      fail("state left over after a reset in mid-traffic");
+    end
+    test_random(150, 8, 70, "traffic after reset");
+  endtask
+
+  // PARKING, WAY HAND-OVER AND WAKE-UP ORDER
+  task automatic test_parking();
+    int set_a;
+    int set_b;
+    int set_c;
+    int h1;
+    int h2;
+    int h3;
+    int p1;
+    int p2;
+    int p3;
+    int p4;
+    int p5;
+    int b1;
+    int b2;
+    int b3;
+    int bi;
+    int waited;
+    int quads  [$];
+    set_a = 5;
+    set_b = 9;
+    set_c = 12;
+    manual_retry = 1'b1;
+    set_backpressure(100);
+
+    // holders pin ways 0 and 1 of set A and stay live until their CompAck
+    h1 = add_request(T_RS, line_in_set(11, set_a), 1, 0, 1'b0, 1'b0);
+    h2 = add_request(T_RS, line_in_set(12, set_a), 2, 0, 1'b0, 1'b0);
+    recs[h1].hold_ack = 1'b1;
+    recs[h2].hold_ack = 1'b1;
+    issue_forced(h1, PK_NEW, ACT_START, PARK_NONE, 0, 0, 1'b1);
+    wait_pipe_empty();
+    issue_forced(h2, PK_NEW, ACT_START, PARK_NONE, 0, 1, 1'b1);
+    wait_pipe_empty();
+    wait_until_data(h1, 300);
+    wait_until_data(h2, 300);
+
+    // three way-wait trackers, two on set A
+    p1 = add_request(T_RS, line_in_set(13, set_a), 3, 2, 1'b0, 1'b0);
+    p2 = add_request(T_RU, line_in_set(14, set_a), 4, 2, 1'b0, 1'b0);
+    p3 = add_request(T_RS, line_in_set(15, set_b), 5, 2, 1'b0, 1'b0);
+    park_new(p1, PARK_WAY);
+    park_new(p2, PARK_WAY);
+    park_new(p3, PARK_WAY);
+    wait_cycles(30);
+    if (!owner_valid[recs[p1].htid] || pin_valid[recs[p1].htid]) fail("parked tracker view wrong");
+    if (retry_seen.size() != 0 || gift_valid != '0) fail("a parked tracker woke with no way free");
+    retry_rd_en   = 1'b1;
+    retry_rd_htid = HTID_W'(recs[p2].htid);
+    tick();
+    retry_rd_en = 1'b0;
+    tick();
+    if (retry_rd_req.line != recs[p2].line || retry_rd_req.src != AGENT_W'(recs[p2].agent)) begin
+      fail("retry read port returned the wrong request");
+    end
+
+    // the first holder to finish hands its way to the oldest parked tracker of its set
+    release_ack(h1, 0);
+    wait_retries(1, 100);
+    if (retry_seen[0] != recs[p1].htid) fail("the way went to a younger parked tracker");
+    if (!gift_valid[recs[p1].htid] || gift_from[recs[p1].htid] != HTID_W'(recs[h1].htid)
+        || gift_way[recs[p1].htid] != '0) begin
+      fail("hand-over fields wrong");
+    end
+    if (!owner_valid[recs[h1].htid] || !pin_valid[recs[h1].htid]) fail("giver dropped its way");
+    bi = int'(bi_free_id);
+    issue_retry(p1, ACT_START, PARK_NONE, 0, 1'b1, recs[h1].line, 1'b1, recs[h1].htid);
+    wait_cycles(3);
+    if (owner_valid[recs[h1].htid] || pin_valid[recs[h1].htid]) fail("giver still owns its line");
+    if (!owner_valid[bi] || owner_line[bi] != recs[h1].line)
+      fail("BI entry does not own the victim");
+    if (!pin_valid[recs[p1].htid] || pin_way[recs[p1].htid] != '0) fail("receiver pins no way");
+    if (gift_valid[recs[p1].htid]) fail("hand-over not cleared at the start");
+
+    // the second holder's way goes to the next parked tracker of set A, never to set B
+    release_ack(h2, 0);
+    wait_retries(2, 100);
+    if (retry_seen[1] != recs[p2].htid || gift_from[recs[p2].htid] != HTID_W'(recs[h2].htid)
+        || gift_way[recs[p2].htid] != 1) begin
+      fail("second hand-over wrong");
+    end
+    if (gift_valid[recs[p3].htid]) fail("a tracker of another set was given a way");
+
+    // a receiver that starts on another way releases its giver, which then frees
+    issue_retry(p2, ACT_START, PARK_NONE, 7, 1'b0, '0, 1'b0, 0);
+    waited = 0;
+    while ((owner_valid[recs[h2].htid] || !dut.u_pool.free_map_o[recs[h2].htid]) && waited < 200) begin
+      tick();
+      waited++;
+    end
+    if (waited >= 200) fail("released giver never freed");
+    wait_complete(p1, 500);
+    wait_complete(p2, 500);
+
+    // a freed way wakes the way-wait trackers of its set in age order
+    h3 = add_request(T_CU, line_in_set(16, set_c), 6, 0, 1'b0, 1'b0);
+    issue(h3);
+    wait_complete(h3, 300);
+    waited = 0;
+    while (probe_life[recs[h3].htid] != LIFE_DRAIN && waited < 50) begin
+      tick();
+      waited++;
+    end
+    if (waited >= 50) fail("holder never drained");
+    p4 = add_request(T_RS, line_in_set(17, set_c), 7, 3, 1'b0, 1'b0);
+    p5 = add_request(T_RS, line_in_set(18, set_c), 8, 3, 1'b0, 1'b0);
+    park_new(p4, PARK_WAY);
+    park_new(p5, PARK_WAY);
+    wait_retries(4, 100);
+    if (retry_seen[2] != recs[p4].htid || retry_seen[3] != recs[p5].htid) begin
+      fail("way-wait trackers woke out of age order");
+    end
+    issue_retry(p4, ACT_START, PARK_NONE, 2, 1'b0, '0, 1'b0, 0);
+    issue_retry(p5, ACT_START, PARK_NONE, 3, 1'b0, '0, 1'b0, 0);
+    wait_complete(p4, 500);
+    wait_complete(p5, 500);
+
+    // BI-wait trackers wake one at a time, oldest first
+    b1 = add_request(T_RS, line_in_set(19, 30), 9, 4, 1'b0, 1'b0);
+    b2 = add_request(T_RS, line_in_set(20, 31), 10, 4, 1'b0, 1'b0);
+    park_new(b1, PARK_BI);
+    park_new(b2, PARK_BI);
+    wait_retries(5, 100);
+    wait_cycles(20);
+    if (retry_seen.size() != 5 || retry_seen[4] != recs[b1].htid) fail("BI-wait wake order wrong");
+    if (!bi_wait) fail("no BI waiter shown");
+    issue_retry(b1, ACT_START, PARK_NONE, 4, 1'b1, line_in_set(40, 30), 1'b0, 0);
+    wait_retries(6, 100);
+    if (retry_seen[5] != recs[b2].htid) fail("second BI waiter not woken");
+    issue_retry(b2, ACT_START, PARK_NONE, 4, 1'b0, '0, 1'b0, 0);
+
+    // with every BI entry holding, a BI waiter stays parked
+    while (bi_free_ok) begin
+      int id;
+      id = add_request(T_CU, line_in_set(50 + cycle % 1000, 33), 11, 5, 1'b0, 1'b0);
+      issue_forced(id, PK_NEW, ACT_START, PARK_NONE, 0, 5, 1'b1);
+      new_q[$].victim      = 1'b1;
+      new_q[$].victim_line = line_in_set(60 + cycle % 1000, 33);
+      wait_pipe_empty();
+      wait_cycles(2);
+    end
+    b3 = add_request(T_RS, line_in_set(21, 34), 12, 6, 1'b0, 1'b0);
+    park_new(b3, PARK_BI);
+    wait_cycles(40);
+    if (retry_seen.size() != 6) fail("a BI waiter woke with no BI entry free");
+    if (!bi_wait) fail("BI waiter not shown");
+
+    // park limit per partition
+    for (int i = 0; i < PARK_LIMIT; i++) begin
+      quads.push_back(add_request(T_RS, line_in_set(70 + i, 36), 13, 7, 1'b0, 1'b0));
+    end
+    for (int i = 0; i < PARK_LIMIT - 1; i++) park_new(quads[i], PARK_WAY);
+    wait_cycles(3);
+    if (park_full[7]) fail("partition full below the park limit");
+    park_new(quads[PARK_LIMIT-1], PARK_WAY);
+    wait_cycles(3);
+    if (park_full != 8'h80) fail($sformatf("park_full %b, expected only partition 7", park_full));
+    wait_cycles(50);
+    manual_retry = 1'b0;
+  endtask
+
+  // POOL AND ITS HANDOVER RESERVE
+  task automatic raw_tick();
+    @(posedge clk);
+    #1;
+    cycle++;
+    reserve          = 1'b0;
+    take_alloc       = 1'b0;
+    take_handover    = 1'b0;
+    drop_reservation = 1'b0;
+  endtask
+
+  task automatic test_pool();
+    int reserved;
+    int expect_id;
+    reserved = 0;
+    raw_tick();
+    if (alloc_htid != 0 || handover_htid != TRACKERS - 1 || !can_reserve || !handover_ok) begin
+      fail("pool reset state wrong");
+    end
+    while (can_reserve && reserved < 2 * TRACKERS) begin
+      reserve = 1'b1;
+      reserved++;
+      raw_tick();
+    end
+    if (reserved != TRACKERS - HANDOVER_RESERVE) begin
+      fail($sformatf("%0d reservations allowed, expected %0d", reserved, TRACKERS - HANDOVER_RESERVE
+           ));
+    end
+    if (!handover_ok) fail("handover reserve not available");
+    if (handover_htid != TRACKERS - 1) fail("handover id is not the highest free");
+    take_handover = 1'b1;
+    raw_tick();
+    if (handover_ok || can_reserve) fail("pool offers a tracker it does not have");
+    for (int i = 0; i < 3; i++) begin
+      if (alloc_htid != HTID_W'(i)) fail("alloc id is not the lowest free");
+      take_alloc = 1'b1;
+      raw_tick();
+    end
+    drop_reservation = 1'b1;
+    raw_tick();
+    if (!handover_ok || can_reserve) fail("one spare tracker must serve handover only");
+    expect_id = TRACKERS - 2;
+    if (alloc_htid != 3 || handover_htid != HTID_W'(expect_id)) fail("ids after takes wrong");
+    take_alloc    = 1'b1;
+    take_handover = 1'b1;
+    raw_tick();
+    if (alloc_htid != 4 || handover_htid != HTID_W'(expect_id - 1))
+      fail("ids after a double take wrong");
+    for (int i = 0; i < reserved - 5; i++) begin
+      drop_reservation = 1'b1;
+      raw_tick();
+    end
+    raw_tick();
+    if (!can_reserve || !handover_ok) fail("pool did not recover after the drops");
+  endtask
+
+  // UNEXPECTED MESSAGES
+  function automatic rb_err_t rsp_error(rb_rsp_flit_t flit);
+    rb_err_t e;
+    e.code = ERR_UNEXPECTED;
+    e.info = {8'd0, 1'b0, flit.opcode, 8'(flit.agent), 8'(flit.htid)};
+    return e;
+  endfunction
+
+  function automatic rb_err_t dat_error(rb_dat_hdr_t hdr);
+    rb_err_t e;
+    e.code = ERR_UNEXPECTED;
+    e.info = {8'd0, 1'b1, 1'b0, hdr.opcode, 8'(hdr.agent), 8'(hdr.htid)};
+    return e;
+  endfunction
+
+  task automatic inject_rsp(rb_rsp_op_e opcode, int htid, int agent);
+    rsp_item_t item;
+    item.due         = cycle;
+    item.flit        = '0;
+    item.flit.opcode = opcode;
+    item.flit.htid   = HTID_W'(htid);
+    item.flit.agent  = AGENT_W'(agent);
+    inject_rsp_q.push_back(item);
+    expect_err_q.push_back(rsp_error(item.flit));
+  endtask
+
+  task automatic inject_dat(rb_dat_op_e opcode, int htid, int agent);
+    dat_item_t item;
+    item.due        = cycle;
+    item.hdr        = '0;
+    item.hdr.opcode = opcode;
+    item.hdr.htid   = HTID_W'(htid);
+    item.hdr.agent  = AGENT_W'(agent);
+    item.hdr.dirty  = 1'b1;
+    inject_dat_q.push_back(item);
+    expect_err_q.push_back(dat_error(item.hdr));
+  endtask
+
+  task automatic test_unexpected();
+    int rs;
+    set_backpressure(100);
+    inject_rsp(RSP_COMP_ACK, 5, 3);
+    tick();
+    inject_rsp(RSP_SNP_RESP, 7, 1);
+    tick();
+    inject_rsp(RSP_COMP_ACK, HTIDS + 3, 2);
+    tick();
+    inject_rsp(RSP_COMP_ACK, TRACKERS + 2, 2);
+    tick();
+    inject_dat(DAT_COPY_BACK, 9, 6);
+    tick();
+    inject_rsp(RSP_COMP_ACK, 1, 4);
+    inject_dat(DAT_COMP_DATA, 2, 4);
+    tick();
+    wait_cycles(5);
+
+    mem_latency_max = 60;
+    rs = add_request(T_RS, line_in_set(5, 5), 7, 1, 1'b0, 1'b0);
+    issue(rs);
+    while (!recs[rs].mrd_seen) tick();
+    if (recs[rs].mrd_done) fail("memory answered too soon for this test");
+    inject_rsp(RSP_COMP_ACK, recs[rs].htid, 7);
+    inject_dat(DAT_COPY_BACK, recs[rs].htid, 7);
+    tick();
+    wait_quiet(2000, "unexpected messages");
+    check_all_done("unexpected messages");
+    if (expect_err_q.size() != 0)
+      fail($sformatf("%0d expected errors never logged", expect_err_q.size()));
+    mem_latency_max = 30;
+  endtask
+
+  // MAIN
+  initial begin
+    errors           = 0;
+    cycle            = 0;
+    mem_latency_max  = 30;
+    hold_taken       = 1'b0;
+    manual_retry     = 1'b0;
+    link_last_linger = 0;
+    link_in_drain    = 0;
+    handoffs         = 0;
+    for (int a = 0; a < AGENTS; a++) txn_counter[a] = 0;
+    set_backpressure(100);
+    apply_reset();
+
+    test_random(400, 24, 70, "random traffic");
+    test_random(300, 5, 40, "hot lines under backpressure");
+    test_write_then_read(100);
+    test_write_then_read(50);
+    test_handoff_chain();
+    test_linger_race();
+    test_reset_mid_traffic();
+    test_parking();
+    apply_reset();
+    test_pool();
+    apply_reset();
+    test_unexpected();
+
+    if (errors == 0) begin
+      $display("PASS tb_tracker (%0d cycles)", cycle);
+    end else begin
+      $display("FAIL tb_tracker: %0d errors", errors);
+      $fatal(1, "tb_tracker failed");
+    end
+    $finish;
+  end
+
+  initial begin
+    #50_000_000;
+    $fatal(1, "FAIL tb_tracker: time-out");
+  end
+
+endmodule

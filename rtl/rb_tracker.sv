@@ -1,0 +1,735 @@
+// Tracker unit: the tracker table, its pool, the BI records and the resource schedulers.
+module rb_tracker
+  import rb_pkg::*;
+(
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    // pool: A0 reservation, F4 takes
+    input  logic                                      reserve_i,
+    output logic                                      can_reserve_o,
+    input  logic                                      take_alloc_i,
+    input  logic                                      take_handover_i,
+    input  logic                                      drop_reservation_i,
+    output logic         [    HTID_W-1:0]             alloc_htid_o,
+    output logic         [    HTID_W-1:0]             handover_htid_o,
+    output logic                                      handover_ok_o,
+    input  logic                                      take_bi_i,
+    output logic                                      bi_free_ok_o,
+    output logic         [    HTID_W-1:0]             bi_free_id_o,
+    // F5 commit
+    input  logic                                      commit_valid_i,
+    input  rb_commit_t                                commit_i,
+    // owner view
+    output logic         [     HTIDS-1:0]             owner_valid_o,
+    output logic         [     HTIDS-1:0][LINE_W-1:0] owner_line_o,
+    output logic         [  TRACKERS-1:0]             pin_valid_o,
+    output logic         [  TRACKERS-1:0][ WAY_W-1:0] pin_way_o,
+    output logic         [  TRACKERS-1:0]             gift_valid_o,
+    output logic         [  TRACKERS-1:0][ WAY_W-1:0] gift_way_o,
+    output logic         [  TRACKERS-1:0][HTID_W-1:0] gift_from_htid_o,
+    output logic                                      bi_wait_o,
+    // parked request read for retries
+    input  logic                                      retry_rd_en_i,
+    input  logic         [    HTID_W-1:0]             retry_rd_htid_i,
+    output rb_req_t                                   retry_rd_req_o,
+    // request side
+    // BI entries hand their lists over through the back-invalidation engine.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [     HTIDS-1:0]             list_nonempty_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                      handoff_valid_o,
+    output logic         [    HTID_W-1:0]             handoff_htid_o,
+    input  logic                                      handoff_ready_i,
+    output logic                                      retry_valid_o,
+    output logic         [    HTID_W-1:0]             retry_htid_o,
+    input  logic                                      retry_ready_i,
+    output logic         [PARTITIONS-1:0]             park_full_o,
+    // memory port
+    output logic                                      mrd_valid_o,
+    output rb_mem_rd_t                                mrd_o,
+    input  logic                                      mrd_ready_i,
+    input  logic                                      mrd_done_valid_i,
+    input  logic         [    HTID_W-1:0]             mrd_done_htid_i,
+    input  logic                                      mrd_done_err_i,
+    output logic                                      mwr_valid_o,
+    output rb_mem_wr_t                                mwr_o,
+    input  logic                                      mwr_ready_i,
+    input  logic                                      mwr_taken_valid_i,
+    input  logic         [    HTID_W-1:0]             mwr_taken_htid_i,
+    // egress
+    output logic                                      trk_rsp_valid_o,
+    output rb_rsp_flit_t                              trk_rsp_o,
+    input  logic                                      trk_rsp_ready_i,
+    output logic                                      trk_dat_valid_o,
+    output rb_dat_hdr_t                               trk_dat_o,
+    input  logic                                      trk_dat_ready_i,
+    input  logic                                      dat_sent_valid_i,
+    input  logic         [    HTID_W-1:0]             dat_sent_htid_i,
+    output logic                                      snp_req_valid_o,
+    output rb_snp_flit_t                              snp_req_o,
+    input  logic                                      snp_req_ready_i,
+    // inbound mesh events
+    input  logic                                      rsp_ev_valid_i,
+    // Only opcode, agent, htid and dirty matter until snoop responses reach the trackers.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rb_rsp_flit_t                              rsp_ev_i,
+    input  logic                                      dat_ev_valid_i,
+    input  rb_dat_hdr_t                               dat_ev_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // completions and errors
+    output logic                                      done_valid_o,
+    output logic         [    PART_W-1:0]             done_partition_o,
+    output logic                                      err_valid_o,
+    output rb_err_t                                   err_o
+);
+
+  localparam int MRD_W = $bits(rb_mem_rd_t);
+  localparam int MWR_W = $bits(rb_mem_wr_t);
+  localparam int RSP_W = $bits(rb_rsp_flit_t);
+  localparam int DAT_W = $bits(rb_dat_hdr_t);
+  localparam int SNP_W = $bits(rb_snp_flit_t);
+  localparam int FREE_W = HTID_W + SET_W;
+
+  function automatic logic in_trackers(logic [HTID_W-1:0] htid);
+    return htid < HTID_W'(TRACKERS);
+  endfunction
+
+  // Callers check the range first, so the top bit of an HTID is dropped here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [TRACKER_W-1:0] slot_of(logic [HTID_W-1:0] htid);
+    return htid[TRACKER_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // PER-TRACKER SIGNALS
+  logic    [TRACKERS-1:0]             cmt;
+  logic    [TRACKERS-1:0]             link;
+  logic    [TRACKERS-1:0]             handover;
+  logic    [TRACKERS-1:0]             ack;
+  logic    [TRACKERS-1:0]             copy_back;
+  logic    [TRACKERS-1:0]             mrd_done;
+  logic    [TRACKERS-1:0]             mwr_taken;
+  logic    [TRACKERS-1:0]             dat_sent;
+  logic    [TRACKERS-1:0]             mrd_grant;
+  logic    [TRACKERS-1:0]             mwr_grant;
+  logic    [TRACKERS-1:0]             rsp_grant;
+  logic    [TRACKERS-1:0]             dat_grant;
+  logic    [TRACKERS-1:0]             handoff_grant;
+  logic    [TRACKERS-1:0]             free_grant;
+  logic    [TRACKERS-1:0]             done_grant;
+  logic    [TRACKERS-1:0]             gift_pick;
+  logic    [TRACKERS-1:0]             gift_given;
+  logic    [TRACKERS-1:0]             gift_none;
+  logic    [TRACKERS-1:0]             gift_set;
+  logic    [TRACKERS-1:0]             gift_release;
+  logic    [TRACKERS-1:0]             set_parked_q;
+
+  logic    [TRACKERS-1:0]             mrd_req;
+  logic    [TRACKERS-1:0][ MRD_W-1:0] mrd_data;
+  logic    [TRACKERS-1:0]             mwr_req;
+  logic    [TRACKERS-1:0][ MWR_W-1:0] mwr_data;
+  logic    [TRACKERS-1:0]             rsp_req;
+  logic    [TRACKERS-1:0][ RSP_W-1:0] rsp_data;
+  logic    [TRACKERS-1:0]             dat_req;
+  logic    [TRACKERS-1:0][ DAT_W-1:0] dat_data;
+  logic    [TRACKERS-1:0]             handoff_req;
+  logic    [TRACKERS-1:0][HTID_W-1:0] handoff_data;
+  logic    [TRACKERS-1:0]             free_req;
+  logic    [TRACKERS-1:0][FREE_W-1:0] free_data;
+  logic    [TRACKERS-1:0]             done_req;
+  logic    [TRACKERS-1:0][PART_W-1:0] done_data;
+  logic    [TRACKERS-1:0]             gift_req;
+  logic    [TRACKERS-1:0]             owner;
+  logic    [TRACKERS-1:0]             pin;
+  logic    [TRACKERS-1:0][ WAY_W-1:0] way;
+  logic    [TRACKERS-1:0][ SET_W-1:0] set;
+  rb_req_t [TRACKERS-1:0]             req;
+  logic    [TRACKERS-1:0][PART_W-1:0] partition;
+  logic    [TRACKERS-1:0]             parked;
+  logic    [TRACKERS-1:0]             parked_way;
+  logic    [TRACKERS-1:0]             gift_valid;
+  logic    [TRACKERS-1:0][ WAY_W-1:0] gift_way;
+  logic    [TRACKERS-1:0][HTID_W-1:0] gift_from;
+  logic    [TRACKERS-1:0]             idle;
+  logic    [TRACKERS-1:0]             takes_link;
+  logic    [TRACKERS-1:0]             takes_replay;
+  logic    [TRACKERS-1:0]             takes_handover;
+  logic    [TRACKERS-1:0]             wait_ack;
+  logic    [TRACKERS-1:0]             wait_copy_back;
+  logic    [TRACKERS-1:0]             wait_mrd;
+  logic    [TRACKERS-1:0]             wait_taken;
+  logic    [TRACKERS-1:0]             wait_sent;
+  logic    [TRACKERS-1:0]             snoop_wait;
+
+  logic                               commit_start;
+  logic    [  HTID_W-1:0]             gift_deliver_from_q;
+  logic    [   WAY_W-1:0]             gift_deliver_way_q;
+  logic                               commit_park;
+  logic                               commit_link;
+  logic                               victim_handover;
+
+  // COMMIT DECODE
+  assign commit_start    = commit_valid_i && commit_i.action == ACT_START;
+  assign commit_park     = commit_valid_i && commit_i.action == ACT_PARK;
+  assign commit_link     = commit_valid_i && commit_i.action == ACT_LINK;
+  assign victim_handover = commit_valid_i && commit_i.victim_valid;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      cmt[t]      = (commit_start || commit_park) && commit_i.htid == HTID_W'(t);
+      link[t]     = commit_link && commit_i.htid == HTID_W'(t);
+      handover[t] = victim_handover && commit_i.handover_htid == HTID_W'(t);
+    end
+  end
+
+  // INBOUND EVENT DECODE
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      ack[t] = rsp_ev_valid_i && rsp_ev_i.opcode == RSP_COMP_ACK && rsp_ev_i.htid == HTID_W'(t);
+      copy_back[t] = dat_ev_valid_i && dat_ev_i.opcode == DAT_COPY_BACK
+                  && dat_ev_i.htid == HTID_W'(t);
+      mrd_done[t] = mrd_done_valid_i && mrd_done_htid_i == HTID_W'(t);
+      mwr_taken[t] = mwr_taken_valid_i && mwr_taken_htid_i == HTID_W'(t);
+      dat_sent[t] = dat_sent_valid_i && dat_sent_htid_i == HTID_W'(t);
+    end
+  end
+
+  // TRACKER TABLE
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_entry
+    rb_trk_entry #(
+        .IDX(t)
+    ) u_entry (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .cmt_i            (cmt[t]),
+        .link_i           (link[t]),
+        .handover_i       (handover[t]),
+        .commit_i         (commit_i),
+        .set_parked_i     (set_parked_q[t]),
+        .list_nonempty_i  (list_nonempty_i[t]),
+        .ack_i            (ack[t]),
+        .copy_back_i      (copy_back[t]),
+        .copy_back_dirty_i(dat_ev_i.dirty),
+        .mrd_done_i       (mrd_done[t]),
+        .mrd_err_i        (mrd_done_err_i),
+        .mwr_taken_i      (mwr_taken[t]),
+        .dat_sent_i       (dat_sent[t]),
+        .mrd_grant_i      (mrd_grant[t]),
+        .mwr_grant_i      (mwr_grant[t]),
+        .rsp_grant_i      (rsp_grant[t]),
+        .dat_grant_i      (dat_grant[t]),
+        .handoff_grant_i  (handoff_grant[t]),
+        .free_grant_i     (free_grant[t]),
+        .done_grant_i     (done_grant[t]),
+        .gift_pick_i      (gift_pick[t]),
+        .gift_given_i     (gift_given[t]),
+        .gift_none_i      (gift_none[t]),
+        .gift_set_i       (gift_set[t]),
+        .gift_way_i       (gift_deliver_way_q),
+        .gift_from_i      (gift_deliver_from_q),
+        .gift_release_i   (gift_release[t]),
+        .mrd_req_o        (mrd_req[t]),
+        .mrd_o            (mrd_data[t]),
+        .mwr_req_o        (mwr_req[t]),
+        .mwr_o            (mwr_data[t]),
+        .rsp_req_o        (rsp_req[t]),
+        .rsp_o            (rsp_data[t]),
+        .dat_req_o        (dat_req[t]),
+        .dat_o            (dat_data[t]),
+        .handoff_req_o    (handoff_req[t]),
+        .free_req_o       (free_req[t]),
+        .done_req_o       (done_req[t]),
+        .gift_req_o       (gift_req[t]),
+        .owner_o          (owner[t]),
+        .pin_o            (pin[t]),
+        .way_o            (way[t]),
+        .set_o            (set[t]),
+        .req_o            (req[t]),
+        .partition_o      (partition[t]),
+        .parked_o         (parked[t]),
+        .parked_way_o     (parked_way[t]),
+        .gift_valid_o     (gift_valid[t]),
+        .gift_way_o       (gift_way[t]),
+        .gift_from_o      (gift_from[t]),
+        .idle_o           (idle[t]),
+        .takes_link_o     (takes_link[t]),
+        .takes_replay_o   (takes_replay[t]),
+        .takes_handover_o (takes_handover[t]),
+        .wait_ack_o       (wait_ack[t]),
+        .wait_copy_back_o (wait_copy_back[t]),
+        .wait_mrd_o       (wait_mrd[t]),
+        .wait_taken_o     (wait_taken[t]),
+        .wait_sent_o      (wait_sent[t]),
+        .snoop_wait_o     (snoop_wait[t])
+    );
+
+    assign handoff_data[t] = HTID_W'(t);
+    assign free_data[t]    = {HTID_W'(t), set[t]};
+    assign done_data[t]    = partition[t];
+  end
+
+  // RESOURCE SCHEDULERS
+  logic [FREE_W-1:0] free_out;
+  logic              free_valid;
+  logic [ SNP_W-1:0] snp_out;
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(MRD_W)
+  ) u_mrd_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (mrd_req),
+      .data_i (mrd_data),
+      .grant_o(mrd_grant),
+      .valid_o(mrd_valid_o),
+      .data_o (mrd_o),
+      .ready_i(mrd_ready_i)
+  );
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(MWR_W)
+  ) u_mwr_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (mwr_req),
+      .data_i (mwr_data),
+      .grant_o(mwr_grant),
+      .valid_o(mwr_valid_o),
+      .data_o (mwr_o),
+      .ready_i(mwr_ready_i)
+  );
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(RSP_W)
+  ) u_rsp_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (rsp_req),
+      .data_i (rsp_data),
+      .grant_o(rsp_grant),
+      .valid_o(trk_rsp_valid_o),
+      .data_o (trk_rsp_o),
+      .ready_i(trk_rsp_ready_i)
+  );
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(DAT_W)
+  ) u_dat_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (dat_req),
+      .data_i (dat_data),
+      .grant_o(dat_grant),
+      .valid_o(trk_dat_valid_o),
+      .data_o (trk_dat_o),
+      .ready_i(trk_dat_ready_i)
+  );
+
+  // No state machine asks for snoop issue until the snoop engine is connected.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [TRACKERS-1:0] snp_grant_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [TRACKERS-1:0] snp_req;
+  logic [TRACKERS-1:0][SNP_W-1:0] snp_data;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      snp_req[t]  = 1'b0;
+      snp_data[t] = '0;
+    end
+  end
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(SNP_W)
+  ) u_snp_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (snp_req),
+      .data_i (snp_data),
+      .grant_o(snp_grant_unused),
+      .valid_o(snp_req_valid_o),
+      .data_o (snp_out),
+      .ready_i(snp_req_ready_i)
+  );
+  assign snp_req_o = rb_snp_flit_t'(snp_out);
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(HTID_W)
+  ) u_handoff_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (handoff_req),
+      .data_i (handoff_data),
+      .grant_o(handoff_grant),
+      .valid_o(handoff_valid_o),
+      .data_o (handoff_htid_o),
+      .ready_i(handoff_ready_i)
+  );
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(FREE_W)
+  ) u_free_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (free_req),
+      .data_i (free_data),
+      .grant_o(free_grant),
+      .valid_o(free_valid),
+      .data_o (free_out),
+      .ready_i(1'b1)
+  );
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(PART_W)
+  ) u_done_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (done_req),
+      .data_i (done_data),
+      .grant_o(done_grant),
+      .valid_o(done_valid_o),
+      .data_o (done_partition_o),
+      .ready_i(1'b1)
+  );
+
+  // POOL AND BI RECORDS
+  logic [TRACKERS-1:0] free_map;
+  logic [BI_ENTRIES-1:0] bi_owner;
+  logic [BI_ENTRIES-1:0][LINE_W-1:0] bi_line;
+
+  rb_tracker_pool u_pool (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .reserve_i         (reserve_i),
+      .can_reserve_o     (can_reserve_o),
+      .take_alloc_i      (take_alloc_i),
+      .take_handover_i   (take_handover_i),
+      .drop_reservation_i(drop_reservation_i),
+      .alloc_htid_o      (alloc_htid_o),
+      .handover_htid_o   (handover_htid_o),
+      .handover_ok_o     (handover_ok_o),
+      .free_valid_i      (free_valid),
+      .free_htid_i       (free_out[FREE_W-1:SET_W]),
+      .free_map_o        (free_map)
+  );
+
+  rb_bi_table u_bi (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .take_bi_i     (take_bi_i),
+      .bi_free_ok_o  (bi_free_ok_o),
+      .bi_free_id_o  (bi_free_id_o),
+      .commit_valid_i(commit_valid_i),
+      .commit_i      (commit_i),
+      .owner_valid_o (bi_owner),
+      .owner_line_o  (bi_line)
+  );
+
+  // PARKED TRACKERS
+  logic              gift_query_q;
+  logic [ SET_W-1:0] gift_query_set_q;
+  logic              gift_found;
+  logic [HTID_W-1:0] gift_target;
+  logic              gift_mark;
+
+  rb_trk_park u_park (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .commit_valid_i  (commit_valid_i),
+      .commit_i        (commit_i),
+      .free_valid_i    (free_valid),
+      .free_set_i      (free_out[SET_W-1:0]),
+      .gift_query_i    (gift_query_q),
+      .gift_query_set_i(gift_query_set_q),
+      .gift_found_o    (gift_found),
+      .gift_htid_o     (gift_target),
+      .gift_mark_i     (gift_mark),
+      .gift_mark_htid_i(gift_target),
+      .bi_ready_i      (bi_free_ok_o && handover_ok_o),
+      .bi_wait_o       (bi_wait_o),
+      .retry_valid_o   (retry_valid_o),
+      .retry_htid_o    (retry_htid_o),
+      .retry_ready_i   (retry_ready_i),
+      .park_full_o     (park_full_o)
+  );
+
+  // WAY HAND-OVER
+  // One hand-over at a time: pick a finishing tracker, read its set and way, find the oldest
+  // way-wait tracker of that set, then check it is still parked before promising the way.
+  logic                 gift_busy_q;
+  logic                 gift_arb_valid;
+  logic [ TRACKERS-1:0] gift_arb_grant;
+  logic [TRACKER_W-1:0] gift_arb_idx;
+  logic                 gift_pick_valid_q;
+  logic [ TRACKERS-1:0] gift_pick_q;
+  logic [TRACKER_W-1:0] gift_pick_idx_q;
+  logic                 gift_result_q;
+  logic                 gift_ok;
+
+  rb_rr_arb #(
+      .N(TRACKERS)
+  ) u_gift_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (gift_req),
+      .advance_i(!gift_busy_q),
+      .valid_o  (gift_arb_valid),
+      .grant_o  (gift_arb_grant),
+      .idx_o    (gift_arb_idx)
+  );
+
+  assign gift_ok = gift_result_q && gift_found && parked_way[slot_of(
+      gift_target
+  )] && !gift_valid[slot_of(
+      gift_target
+  )];
+  assign gift_mark = gift_result_q && gift_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gift_busy_q         <= 1'b0;
+      gift_pick_valid_q   <= 1'b0;
+      gift_pick_q         <= '0;
+      gift_pick_idx_q     <= '0;
+      gift_query_q        <= 1'b0;
+      gift_query_set_q    <= '0;
+      gift_result_q       <= 1'b0;
+      gift_deliver_from_q <= '0;
+      gift_deliver_way_q  <= '0;
+    end else begin
+      gift_pick_valid_q <= !gift_busy_q && gift_arb_valid;
+      gift_pick_q       <= (!gift_busy_q && gift_arb_valid) ? gift_arb_grant : '0;
+      gift_pick_idx_q   <= gift_arb_idx;
+      gift_query_q      <= gift_pick_valid_q;
+      gift_result_q     <= gift_query_q;
+      if (gift_pick_valid_q) begin
+        gift_query_set_q    <= set[gift_pick_idx_q];
+        gift_deliver_from_q <= HTID_W'(gift_pick_idx_q);
+        gift_deliver_way_q  <= way[gift_pick_idx_q];
+      end
+      if (!gift_busy_q && gift_arb_valid) gift_busy_q <= 1'b1;
+      else if (gift_result_q) gift_busy_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      gift_pick[t]  = gift_pick_q[t];
+      gift_given[t] = gift_ok && gift_deliver_from_q == HTID_W'(t);
+      gift_none[t]  = gift_result_q && !gift_ok && gift_deliver_from_q == HTID_W'(t);
+      gift_set[t]   = gift_ok && gift_target == HTID_W'(t);
+    end
+  end
+
+  // A parked tracker that starts without the promised way releases its giver a cycle later.
+  logic              release_valid_q;
+  logic [HTID_W-1:0] release_htid_q;
+  logic              gift_used;
+
+  assign gift_used = commit_i.victim_valid && commit_i.victim_from_valid
+                  && commit_i.victim_from_htid == gift_from[slot_of(
+      commit_i.htid
+  )];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+      release_htid_q  <= '0;
+    end else begin
+      release_valid_q <= commit_start && in_trackers(
+          commit_i.htid
+      ) && gift_valid[slot_of(
+          commit_i.htid
+      )] && !gift_used;
+      release_htid_q <= gift_from[slot_of(commit_i.htid)];
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      gift_release[t] = release_valid_q && release_htid_q == HTID_W'(t);
+    end
+  end
+
+  // SET HAS A WAY-WAIT TRACKER
+  // Flags follow the commits a cycle late. A stale flag only delays a hand-over, because a
+  // freed way always wakes the parked trackers of its set.
+  logic [TRACKERS-1:0] set_match_q;
+  logic                flag_update_q;
+  logic                any_parked_way;
+
+  assign any_parked_way = |(set_match_q & parked_way);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      set_match_q   <= '0;
+      flag_update_q <= 1'b0;
+      set_parked_q  <= '0;
+    end else begin
+      flag_update_q <= commit_start || commit_park;
+      for (int t = 0; t < TRACKERS; t++) begin
+        set_match_q[t] <= (cmt[t] || (!idle[t] && set[t] == commit_i.set));
+        if (flag_update_q && set_match_q[t]) set_parked_q[t] <= any_parked_way;
+      end
+    end
+  end
+
+  // UNEXPECTED MESSAGES
+  logic    rsp_expected;
+  logic    dat_expected;
+  rb_err_t rsp_err;
+  rb_err_t dat_err;
+  logic    err_valid_q;
+  rb_err_t err_q;
+  logic    err_pend_valid_q;
+  rb_err_t err_pend_q;
+  logic    err_valid_d;
+  rb_err_t err_d;
+  logic    err_pend_valid_d;
+  rb_err_t err_pend_d;
+
+  assign rsp_expected = rsp_ev_i.opcode == RSP_COMP_ACK && in_trackers(
+      rsp_ev_i.htid
+  ) && wait_ack[slot_of(
+      rsp_ev_i.htid
+  )];
+  assign dat_expected = dat_ev_i.opcode == DAT_COPY_BACK && in_trackers(
+      dat_ev_i.htid
+  ) && wait_copy_back[slot_of(
+      dat_ev_i.htid
+  )];
+
+  always_comb begin
+    rsp_err      = '0;
+    rsp_err.code = ERR_UNEXPECTED;
+    rsp_err.info = {8'd0, 1'b0, rsp_ev_i.opcode, 8'(rsp_ev_i.agent), 8'(rsp_ev_i.htid)};
+    dat_err      = '0;
+    dat_err.code = ERR_UNEXPECTED;
+    dat_err.info = {8'd0, 1'b1, 1'b0, dat_ev_i.opcode, 8'(dat_ev_i.agent), 8'(dat_ev_i.htid)};
+  end
+
+  // One error leaves per cycle and one waits, so a third in the same cycle is not logged.
+  always_comb begin
+    err_valid_d      = 1'b0;
+    err_d            = '0;
+    err_pend_valid_d = err_pend_valid_q;
+    err_pend_d       = err_pend_q;
+    if (err_pend_valid_q) begin
+      err_valid_d      = 1'b1;
+      err_d            = err_pend_q;
+      err_pend_valid_d = 1'b0;
+    end
+    if (rsp_ev_valid_i && !rsp_expected) begin
+      if (!err_valid_d) begin
+        err_valid_d = 1'b1;
+        err_d       = rsp_err;
+      end else begin
+        err_pend_valid_d = 1'b1;
+        err_pend_d       = rsp_err;
+      end
+    end
+    if (dat_ev_valid_i && !dat_expected) begin
+      if (!err_valid_d) begin
+        err_valid_d = 1'b1;
+        err_d       = dat_err;
+      end else if (!err_pend_valid_d) begin
+        err_pend_valid_d = 1'b1;
+        err_pend_d       = dat_err;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q      <= 1'b0;
+      err_q            <= '0;
+      err_pend_valid_q <= 1'b0;
+      err_pend_q       <= '0;
+    end else begin
+      err_valid_q      <= err_valid_d;
+      err_q            <= err_d;
+      err_pend_valid_q <= err_pend_valid_d;
+      err_pend_q       <= err_pend_d;
+    end
+  end
+
+  assign err_valid_o = err_valid_q;
+  assign err_o       = err_q;
+
+  // RETRY READ PORT
+  rb_req_t retry_rd_req_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_rd_req_q <= '0;
+    end else if (retry_rd_en_i) begin
+      retry_rd_req_q <= req[slot_of(retry_rd_htid_i)];
+    end
+  end
+
+  assign retry_rd_req_o = retry_rd_req_q;
+
+  // OWNER VIEW
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      owner_valid_o[t]    = owner[t];
+      owner_line_o[t]     = req[t].line;
+      pin_valid_o[t]      = pin[t];
+      pin_way_o[t]        = way[t];
+      gift_valid_o[t]     = gift_valid[t];
+      gift_way_o[t]       = gift_way[t];
+      gift_from_htid_o[t] = gift_from[t];
+    end
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      owner_valid_o[TRACKERS+b] = bi_owner[b];
+      owner_line_o[TRACKERS+b]  = bi_line[b];
+    end
+  end
+
+  `include "rb_assert.svh"
+  // COMMIT PROTOCOL
+  `RB_ASSERT_IMPL(a_commit_known, commit_valid_i, !$isunknown(commit_i.action) && !$isunknown
+                  (commit_i.kind) && !$isunknown(commit_i.htid))
+  `RB_ASSERT_IMPL(a_start_park_tracker, commit_start || commit_park, in_trackers(commit_i.htid))
+  `RB_ASSERT_IMPL(a_new_owner_allocated, (commit_start || commit_park) && commit_i.kind == PK_NEW,
+                  idle[slot_of(commit_i.htid)] && !free_map[slot_of(commit_i.htid)])
+  `RB_ASSERT_IMPL(a_replay_takes_over, (commit_start || commit_park) && commit_i.kind == PK_REPLAY,
+                  takes_replay[slot_of(commit_i.htid)])
+  `RB_ASSERT_IMPL(a_retry_parked, (commit_start || commit_park) && commit_i.kind == PK_RETRY,
+                  parked[slot_of(commit_i.htid)])
+  `RB_ASSERT_IMPL(
+      a_link_owner, commit_link, in_trackers(commit_i.htid) ? takes_link[slot_of(commit_i.htid
+      )] : (commit_i.htid < HTID_W'(HTIDS) && bi_owner[BI_W'(commit_i.htid-HTID_W'(TRACKERS))]))
+  `RB_ASSERT_IMPL(a_handover_tracker, victim_handover, in_trackers(commit_i.handover_htid
+                  ) && takes_handover[slot_of(commit_i.handover_htid)])
+  `RB_ASSERT_IMPL(a_victim_from_hands_over, commit_valid_i && commit_i.victim_from_valid,
+                  commit_i.victim_valid && commit_i.victim_from_htid == commit_i.handover_htid)
+  `RB_ASSERT_IMPL(
+      a_txn_supported, commit_start,
+      commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_COPY_BACK, TXN_EVICT, TXN_ERROR})
+  // Snoop plans are accepted into a waiting state and sit there until the snoop engine exists.
+  `RB_ASSERT_IMPL(a_no_snoop_plan, commit_start, commit_i.plan.snp_op == SNP_NONE)
+  `RB_ASSERT(a_no_snoop_wait, snoop_wait == '0)
+
+  // DATA AND MEMORY SIDE
+  `RB_ASSERT_IMPL(a_mrd_done_expected, mrd_done_valid_i, in_trackers(mrd_done_htid_i
+                  ) && wait_mrd[slot_of(mrd_done_htid_i)])
+  `RB_ASSERT_IMPL(a_mwr_taken_expected, mwr_taken_valid_i, in_trackers(mwr_taken_htid_i
+                  ) && wait_taken[slot_of(mwr_taken_htid_i)])
+  `RB_ASSERT_IMPL(a_dat_sent_expected, dat_sent_valid_i, in_trackers(dat_sent_htid_i
+                  ) && wait_sent[slot_of(dat_sent_htid_i)])
+  `RB_ASSERT_IMPL(a_retry_read_tracker, retry_rd_en_i, in_trackers(retry_rd_htid_i))
+  `RB_ASSERT_KNOWN(a_outputs_known, {mrd_valid_o, mwr_valid_o, trk_rsp_valid_o, trk_dat_valid_o,
+                                     snp_req_valid_o, handoff_valid_o, retry_valid_o, done_valid_o,
+                                     err_valid_o, can_reserve_o, handover_ok_o, bi_free_ok_o})
+  `RB_ASSERT_KNOWN(a_owner_known, {owner_valid_o, pin_valid_o, gift_valid_o})
+
+endmodule

@@ -1,0 +1,125 @@
+// Free trackers, pipeline reservations and the handover reserve.
+module rb_tracker_pool
+  import rb_pkg::*;
+(
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // A0 reservation
+    input  logic                reserve_i,
+    output logic                can_reserve_o,
+    // F4 takes
+    input  logic                take_alloc_i,
+    input  logic                take_handover_i,
+    input  logic                drop_reservation_i,
+    output logic [  HTID_W-1:0] alloc_htid_o,
+    output logic [  HTID_W-1:0] handover_htid_o,
+    output logic                handover_ok_o,
+    // frees
+    input  logic                free_valid_i,
+    input  logic [  HTID_W-1:0] free_htid_i,
+    output logic [TRACKERS-1:0] free_map_o
+);
+
+  localparam int CNT_W = TRACKER_W + 2;  // room for the signed difference
+
+  function automatic logic [TRACKERS-1:0] above_any(logic [TRACKERS-1:0] bits);
+    logic [TRACKERS-1:0] prefix;
+    prefix = bits << 1;
+    for (int shift = 1; shift < TRACKERS; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return prefix;
+  endfunction
+
+  function automatic logic [TRACKERS-1:0] reverse(logic [TRACKERS-1:0] bits);
+    logic [TRACKERS-1:0] flipped;
+    for (int i = 0; i < TRACKERS; i++) flipped[i] = bits[TRACKERS-1-i];
+    return flipped;
+  endfunction
+
+  function automatic logic [HTID_W-1:0] encode(logic [TRACKERS-1:0] onehot);
+    logic [HTID_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (onehot[i]) index = index | HTID_W'(i);
+    end
+    return index;
+  endfunction
+
+  logic [TRACKERS-1:0] free_q;
+  logic [TRACKERS-1:0] free_d;
+  logic [TRACKERS-1:0] taken;
+  logic [TRACKERS-1:0] freed;
+  logic [TRACKERS-1:0] lowest;
+  logic [TRACKERS-1:0] highest;
+  logic [   CNT_W-1:0] free_count_q;
+  logic [   CNT_W-1:0] free_count_d;
+  logic [   CNT_W-1:0] reserved_q;
+  logic [   CNT_W-1:0] reserved_d;
+  logic [   CNT_W-1:0] spare_d;
+  logic [  HTID_W-1:0] alloc_htid_q;
+  logic [  HTID_W-1:0] handover_htid_q;
+  logic                can_reserve_q;
+  logic                handover_ok_q;
+
+  // NEXT FREE MAP
+  always_comb begin
+    taken = '0;
+    freed = '0;
+    if (take_alloc_i) taken[alloc_htid_q[TRACKER_W-1:0]] = 1'b1;
+    if (take_handover_i) taken[handover_htid_q[TRACKER_W-1:0]] = 1'b1;
+    if (free_valid_i) freed[free_htid_i[TRACKER_W-1:0]] = 1'b1;
+  end
+
+  assign free_d = (free_q & ~taken) | freed;
+  assign free_count_d = free_count_q - CNT_W'(take_alloc_i) - CNT_W'(take_handover_i)
+                        + CNT_W'(free_valid_i);
+  assign reserved_d = reserved_q + CNT_W'(reserve_i) - CNT_W'(take_alloc_i)
+                      - CNT_W'(drop_reservation_i);
+  assign spare_d = free_count_d - reserved_d;
+
+  // Ids are picked from the next map, so an id taken this cycle is never offered again.
+  assign lowest = free_d & ~above_any(free_d);
+  assign highest = reverse(reverse(free_d) & ~above_any(reverse(free_d)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q          <= '1;
+      free_count_q    <= CNT_W'(TRACKERS);
+      reserved_q      <= '0;
+      alloc_htid_q    <= '0;
+      handover_htid_q <= HTID_W'(TRACKERS - 1);
+      can_reserve_q   <= 1'b1;
+      handover_ok_q   <= 1'b1;
+    end else begin
+      free_q          <= free_d;
+      free_count_q    <= free_count_d;
+      reserved_q      <= reserved_d;
+      alloc_htid_q    <= encode(lowest);
+      handover_htid_q <= encode(highest);
+      can_reserve_q   <= !spare_d[CNT_W-1] && (spare_d > CNT_W'(HANDOVER_RESERVE));
+      handover_ok_q   <= !spare_d[CNT_W-1] && (spare_d != '0);
+    end
+  end
+
+  assign can_reserve_o   = can_reserve_q;
+  assign handover_ok_o   = handover_ok_q;
+  assign alloc_htid_o    = alloc_htid_q;
+  assign handover_htid_o = handover_htid_q;
+  assign free_map_o      = free_q;
+
+  `include "rb_assert.svh"
+  `RB_ASSERT_IMPL(a_reserve_allowed, reserve_i, can_reserve_q)
+  `RB_ASSERT_IMPL(a_alloc_reserved, take_alloc_i, reserved_q != '0 || reserve_i)
+  `RB_ASSERT_IMPL(a_alloc_free, take_alloc_i, free_q[alloc_htid_q[TRACKER_W-1:0]])
+  `RB_ASSERT_IMPL(a_handover_allowed, take_handover_i, handover_ok_q)
+  `RB_ASSERT_IMPL(a_handover_free, take_handover_i, free_q[handover_htid_q[TRACKER_W-1:0]])
+  `RB_ASSERT_IMPL(a_two_distinct_ids, take_alloc_i && take_handover_i,
+                  alloc_htid_q != handover_htid_q)
+  `RB_ASSERT_IMPL(a_drop_reserved, drop_reservation_i, reserved_q != '0 || reserve_i)
+  `RB_ASSERT_IMPL(a_free_in_range, free_valid_i, free_htid_i < HTID_W'(TRACKERS))
+  `RB_ASSERT_IMPL(a_no_double_free, free_valid_i, !free_q[free_htid_i[TRACKER_W-1:0]])
+  `RB_ASSERT(a_reservations_bounded, reserved_q <= free_count_q)
+  `RB_ASSERT(a_count_matches_map, 32'($countones(free_q)) == 32'(free_count_q))
+
+endmodule

@@ -1,0 +1,395 @@
+// One tracker: the line record, its life from start to free, and one state machine per type.
+module rb_trk_entry
+  import rb_pkg::*;
+#(
+    parameter int IDX = 0
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    // commits
+    input logic cmt_i,  // START or PARK naming this tracker
+    input logic link_i,  // LINK naming this tracker
+    input logic handover_i,  // reserved for a BI entry's handover
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rb_commit_t commit_i,  // shared bus, victim fields not read here
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic set_parked_i,  // a way-wait tracker is parked on this set
+    input logic list_nonempty_i,
+    // events
+    input logic ack_i,
+    input logic copy_back_i,
+    input logic copy_back_dirty_i,
+    input logic mrd_done_i,
+    input logic mrd_err_i,
+    input logic mwr_taken_i,
+    input logic dat_sent_i,
+    // grants
+    input logic mrd_grant_i,
+    input logic mwr_grant_i,
+    input logic rsp_grant_i,
+    input logic dat_grant_i,
+    input logic handoff_grant_i,
+    input logic free_grant_i,
+    input logic done_grant_i,
+    input logic gift_pick_i,
+    // way hand-over
+    input logic gift_given_i,  // this tracker's way went to a parked one
+    input logic gift_none_i,  // no parked tracker took it
+    input logic gift_set_i,  // this parked tracker receives a way
+    input logic [WAY_W-1:0] gift_way_i,
+    input logic [HTID_W-1:0] gift_from_i,
+    input logic gift_release_i,  // the receiver started without the way
+    // requests
+    output logic mrd_req_o,
+    output rb_mem_rd_t mrd_o,
+    output logic mwr_req_o,
+    output rb_mem_wr_t mwr_o,
+    output logic rsp_req_o,
+    output rb_rsp_flit_t rsp_o,
+    output logic dat_req_o,
+    output rb_dat_hdr_t dat_o,
+    output logic handoff_req_o,
+    output logic free_req_o,
+    output logic done_req_o,
+    output logic gift_req_o,
+    // record
+    output logic owner_o,
+    output logic pin_o,
+    output logic [WAY_W-1:0] way_o,
+    output logic [SET_W-1:0] set_o,
+    output rb_req_t req_o,
+    output logic [PART_W-1:0] partition_o,
+    output logic parked_o,
+    output logic parked_way_o,
+    output logic gift_valid_o,
+    output logic [WAY_W-1:0] gift_way_o,
+    output logic [HTID_W-1:0] gift_from_o,
+    // protocol view
+    output logic idle_o,
+    output logic takes_link_o,
+    output logic takes_replay_o,
+    output logic takes_handover_o,
+    output logic wait_ack_o,
+    output logic wait_copy_back_o,
+    output logic wait_mrd_o,
+    output logic wait_taken_o,
+    output logic wait_sent_o,
+    output logic snoop_wait_o
+);
+
+  localparam int LINGER_W = $clog2(LINGER_CYCLES);
+  localparam logic [LINGER_W-1:0] LINGER_LAST = LINGER_W'(LINGER_CYCLES - 1);
+
+  typedef enum logic [3:0] {
+    L_IDLE        = 4'd0,
+    L_RESERVED    = 4'd1,   // handover tracker of a BI entry
+    L_ACTIVE      = 4'd2,
+    L_PARKED      = 4'd3,
+    L_GIFT_REQ    = 4'd4,
+    L_GIFT_WAIT   = 4'd5,
+    L_GIFT        = 4'd6,   // way promised to a parked tracker, line still owned
+    L_HANDOFF_REQ = 4'd7,
+    L_HANDOFF     = 4'd8,
+    L_LINGER      = 4'd9,   // owner, empty list
+    L_DRAIN       = 4'd10,  // no longer matchable, still takes a LINK
+    L_FREE_REQ    = 4'd11
+  } life_e;
+
+  life_e                    life_q;
+  life_e                    life_d;
+  life_e                    finish_next;
+  logic      [LINGER_W-1:0] linger_q;
+  logic      [LINGER_W-1:0] linger_d;
+  logic                     gift_tried_q;
+  logic                     gift_tried_d;
+  logic                     done_pending_q;
+  logic                     owner_q;
+  logic                     pin_q;
+  rb_req_t                  req_q;
+  logic      [  PART_W-1:0] partition_q;
+  logic      [   WAY_W-1:0] way_q;
+  rb_park_e                 park_q;
+  logic                     gift_valid_q;
+  logic      [   WAY_W-1:0] gift_way_q;
+  logic      [  HTID_W-1:0] gift_from_q;
+
+  logic                     start;
+  logic                     has_list;
+  logic                     txn_done;
+  logic                     done_ready;
+  logic                     read_start;
+  logic                     upgrade_start;
+  logic                     copy_back_start;
+  logic                     error_start;
+
+  logic                     rd_mrd_req;
+  logic                     rd_dat_req;
+  rb_moesi_e                rd_dat_state;
+  logic                     rd_dat_poison;
+  logic                     rd_wait_ack;
+  logic                     rd_snoop_wait;
+  logic                     rd_busy;
+  logic                     rd_done;
+  logic                     up_rsp_req;
+  rb_moesi_e                up_rsp_state;
+  logic                     up_wait_ack;
+  logic                     up_snoop_wait;
+  logic                     up_busy;
+  logic                     up_done;
+  logic                     cb_rsp_req;
+  logic                     cb_rsp_pull;
+  logic                     cb_wait_ack;
+  logic                     cb_busy;
+  logic                     cb_done;
+  logic                     er_rsp_req;
+  logic                     er_busy;
+  logic                     er_done;
+
+  function automatic logic owns_line(life_e life);
+    return life inside {L_ACTIVE, L_PARKED, L_GIFT_REQ, L_GIFT_WAIT, L_GIFT, L_HANDOFF_REQ,
+                        L_HANDOFF, L_LINGER};
+  endfunction
+
+  function automatic logic pins_way(life_e life);
+    return life inside {L_ACTIVE, L_GIFT_REQ, L_GIFT_WAIT, L_GIFT, L_HANDOFF_REQ, L_HANDOFF,
+                        L_LINGER, L_DRAIN, L_FREE_REQ};
+  endfunction
+
+  // TRANSACTION TYPE
+  assign start           = cmt_i && (commit_i.action == ACT_START);
+  assign read_start      = start && (commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE});
+  assign upgrade_start   = start && (commit_i.plan.txn == TXN_UPGRADE);
+  assign copy_back_start = start && (commit_i.plan.txn inside {TXN_COPY_BACK, TXN_EVICT});
+  assign error_start     = start && (commit_i.plan.txn == TXN_ERROR);
+  assign done_ready      = (life_q == L_ACTIVE) && !done_pending_q;
+  assign txn_done        = rd_done || up_done || cb_done || er_done;
+
+  rb_trk_read u_read (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (read_start),
+      .plan_i      (commit_i.plan),
+      .mrd_grant_i (mrd_grant_i),
+      .mrd_done_i  (mrd_done_i),
+      .mrd_err_i   (mrd_err_i),
+      .dat_grant_i (dat_grant_i),
+      .dat_sent_i  (dat_sent_i),
+      .ack_i       (ack_i),
+      .done_ready_i(done_ready),
+      .mrd_req_o   (rd_mrd_req),
+      .dat_req_o   (rd_dat_req),
+      .dat_state_o (rd_dat_state),
+      .dat_poison_o(rd_dat_poison),
+      .wait_ack_o  (rd_wait_ack),
+      .wait_mrd_o  (wait_mrd_o),
+      .wait_sent_o (wait_sent_o),
+      .snoop_wait_o(rd_snoop_wait),
+      .busy_o      (rd_busy),
+      .done_o      (rd_done)
+  );
+
+  rb_trk_upgrade u_upgrade (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (upgrade_start),
+      .plan_i      (commit_i.plan),
+      .rsp_grant_i (rsp_grant_i && up_rsp_req),
+      .ack_i       (ack_i),
+      .done_ready_i(done_ready),
+      .rsp_req_o   (up_rsp_req),
+      .rsp_state_o (up_rsp_state),
+      .wait_ack_o  (up_wait_ack),
+      .snoop_wait_o(up_snoop_wait),
+      .busy_o      (up_busy),
+      .done_o      (up_done)
+  );
+
+  rb_trk_copy_back u_copy_back (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (copy_back_start),
+      .plan_i           (commit_i.plan),
+      .rsp_grant_i      (rsp_grant_i && cb_rsp_req),
+      .copy_back_i      (copy_back_i),
+      .copy_back_dirty_i(copy_back_dirty_i),
+      .mwr_grant_i      (mwr_grant_i),
+      .mwr_taken_i      (mwr_taken_i),
+      .ack_i            (ack_i),
+      .done_ready_i     (done_ready),
+      .rsp_req_o        (cb_rsp_req),
+      .rsp_pull_o       (cb_rsp_pull),
+      .mwr_req_o        (mwr_req_o),
+      .wait_ack_o       (cb_wait_ack),
+      .wait_copy_back_o (wait_copy_back_o),
+      .wait_taken_o     (wait_taken_o),
+      .busy_o           (cb_busy),
+      .done_o           (cb_done)
+  );
+
+  rb_trk_error u_error (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (error_start),
+      .rsp_grant_i (rsp_grant_i && er_rsp_req),
+      .done_ready_i(done_ready),
+      .rsp_req_o   (er_rsp_req),
+      .busy_o      (er_busy),
+      .done_o      (er_done)
+  );
+
+  // LIFE
+  assign has_list = list_nonempty_i || link_i;
+
+  always_comb begin
+    if (set_parked_i) finish_next = L_GIFT_REQ;
+    else if (has_list) finish_next = L_HANDOFF_REQ;
+    else finish_next = L_LINGER;
+  end
+
+  always_comb begin
+    life_d       = life_q;
+    linger_d     = linger_q;
+    gift_tried_d = gift_tried_q;
+    case (life_q)
+      L_IDLE, L_RESERVED, L_PARKED, L_HANDOFF: begin
+        if (cmt_i) life_d = start ? L_ACTIVE : L_PARKED;
+        else if (handover_i) life_d = L_RESERVED;
+      end
+      L_ACTIVE:      if (txn_done && !done_pending_q) life_d = finish_next;
+      L_GIFT_REQ:    if (gift_pick_i) life_d = L_GIFT_WAIT;
+      L_GIFT_WAIT, L_GIFT: begin
+        if (handover_i) begin
+          life_d = L_RESERVED;
+        end else if (gift_given_i) begin
+          life_d = L_GIFT;
+        end else if (gift_none_i || gift_release_i) begin
+          life_d       = has_list ? L_HANDOFF_REQ : L_LINGER;
+          gift_tried_d = 1'b1;
+        end
+      end
+      L_HANDOFF_REQ: if (handoff_grant_i) life_d = L_HANDOFF;
+      L_LINGER: begin
+        if (link_i) begin
+          life_d = L_HANDOFF_REQ;
+        end else if (linger_q == '0) begin
+          life_d = (set_parked_i && !gift_tried_q) ? L_GIFT_REQ : L_DRAIN;
+        end
+      end
+      L_DRAIN: begin
+        if (link_i) life_d = L_HANDOFF_REQ;
+        else if (linger_q == '0) life_d = L_FREE_REQ;
+      end
+      L_FREE_REQ:    if (free_grant_i) life_d = L_IDLE;
+      default:       life_d = L_IDLE;
+    endcase
+
+    if (life_d != life_q && life_d inside {L_LINGER, L_DRAIN}) linger_d = LINGER_LAST;
+    else if (linger_q != '0) linger_d = linger_q - 1'b1;
+    if (cmt_i) gift_tried_d = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      life_q         <= L_IDLE;
+      linger_q       <= '0;
+      gift_tried_q   <= 1'b0;
+      done_pending_q <= 1'b0;
+      owner_q        <= 1'b0;
+      pin_q          <= 1'b0;
+      gift_valid_q   <= 1'b0;
+    end else begin
+      life_q       <= life_d;
+      linger_q     <= linger_d;
+      gift_tried_q <= gift_tried_d;
+      owner_q      <= owns_line(life_d);
+      pin_q        <= pins_way(life_d);
+      if (life_q == L_ACTIVE && txn_done && !done_pending_q) done_pending_q <= 1'b1;
+      else if (done_grant_i) done_pending_q <= 1'b0;
+      if (gift_set_i) gift_valid_q <= 1'b1;
+      else if (start) gift_valid_q <= 1'b0;
+    end
+  end
+
+  // RECORD
+  always_ff @(posedge clk_i) begin
+    if (cmt_i) begin
+      if (commit_i.kind != PK_RETRY) begin
+        req_q       <= commit_i.req;
+        partition_q <= commit_i.partition;
+      end
+      way_q  <= commit_i.way;
+      park_q <= commit_i.park;
+    end
+    if (gift_set_i) begin
+      gift_way_q  <= gift_way_i;
+      gift_from_q <= gift_from_i;
+    end
+  end
+
+  // REQUESTS
+  assign mrd_req_o = rd_mrd_req;
+  assign mrd_o = '{htid: HTID_W'(IDX), line: req_q.line};
+  assign mwr_o = '{htid: HTID_W'(IDX), line: req_q.line, strb: '1};
+
+  assign rsp_req_o = up_rsp_req || cb_rsp_req || er_rsp_req;
+  always_comb begin
+    rsp_o        = '0;
+    rsp_o.opcode = cb_rsp_pull ? RSP_DATA_PULL : RSP_COMP;
+    rsp_o.agent  = req_q.src;
+    rsp_o.htid   = HTID_W'(IDX);
+    rsp_o.txn_id = req_q.txn_id;
+    rsp_o.state  = up_rsp_req ? up_rsp_state : ST_I;
+    rsp_o.err    = er_rsp_req;
+  end
+
+  assign dat_req_o = rd_dat_req;
+  always_comb begin
+    dat_o        = '0;
+    dat_o.opcode = DAT_COMP_DATA;
+    dat_o.agent  = req_q.src;
+    dat_o.htid   = HTID_W'(IDX);
+    dat_o.txn_id = req_q.txn_id;
+    dat_o.state  = rd_dat_state;
+    dat_o.poison = rd_dat_poison;
+  end
+
+  assign handoff_req_o    = life_q == L_HANDOFF_REQ;
+  assign free_req_o       = life_q == L_FREE_REQ;
+  assign done_req_o       = done_pending_q;
+  assign gift_req_o       = life_q == L_GIFT_REQ;
+
+  // VIEWS
+  assign owner_o          = owner_q;
+  assign pin_o            = pin_q;
+  assign way_o            = way_q;
+  assign set_o            = set_of(req_q.line);
+  assign req_o            = req_q;
+  assign partition_o      = partition_q;
+  assign parked_o         = life_q == L_PARKED;
+  assign parked_way_o     = (life_q == L_PARKED) && (park_q == PARK_WAY);
+  assign gift_valid_o     = gift_valid_q;
+  assign gift_way_o       = gift_way_q;
+  assign gift_from_o      = gift_from_q;
+  assign idle_o           = life_q == L_IDLE;
+  assign takes_link_o     = owns_line(life_q) || (life_q == L_DRAIN);
+  assign takes_replay_o   = (life_q == L_HANDOFF) || (life_q == L_RESERVED);
+  assign takes_handover_o = (life_q == L_IDLE) || (life_q == L_GIFT);
+  assign wait_ack_o       = rd_wait_ack || up_wait_ack || cb_wait_ack;
+  assign snoop_wait_o     = rd_snoop_wait || up_snoop_wait;
+
+  `include "rb_assert.svh"
+  `RB_ASSERT_IMPL(a_one_type_busy, life_q == L_ACTIVE, $onehot0({rd_busy, up_busy, cb_busy, er_busy
+                                                                  }))
+  `RB_ASSERT_IMPL(a_busy_only_active, life_q != L_ACTIVE,
+                  !(rd_busy || up_busy || cb_busy || er_busy))
+  `RB_ASSERT_IMPL(a_start_runs_one_type, start, $onehot({read_start, upgrade_start,
+                                                         copy_back_start, error_start}))
+  `RB_ASSERT_IMPL(a_commit_expected, cmt_i, life_q inside {L_IDLE, L_RESERVED, L_PARKED, L_HANDOFF})
+  `RB_ASSERT_IMPL(a_handover_expected, handover_i, life_q inside {L_IDLE, L_GIFT, L_GIFT_WAIT})
+  `RB_ASSERT_IMPL(a_link_expected, link_i, owns_line(life_q) || life_q == L_DRAIN)
+  `RB_ASSERT_IMPL(a_gift_only_parked, gift_set_i, parked_way_o && !gift_valid_q)
+  `RB_ASSERT_IMPL(a_gift_result_waited, gift_given_i || gift_none_i, life_q == L_GIFT_WAIT)
+  `RB_ASSERT_IMPL(a_release_only_gift, gift_release_i, life_q == L_GIFT)
+  `RB_ASSERT_IMPL(a_done_grant_pending, done_grant_i, done_pending_q)
+
+endmodule
