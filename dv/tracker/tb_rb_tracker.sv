@@ -1509,9 +1509,10 @@ module tb_rb_tracker;
     $finish;
   end
 
+  // cycle watchdog: a passing run takes about 7,000 cycles
   initial begin
-    #50_000_000;
-    $fatal(1, "FAIL tb_tracker: time-out");
+    #1_000_000;
+    $fatal(1, "FAIL tb_tracker: cycle watchdog after 100,000 cycles");
   end
 
 endmodule
