@@ -18,7 +18,7 @@ VERIBLE   ?= verible-verilog-format
 # DESIGN TOPS
 # Lint and elab check TOP in every build. While TOP is empty, every module of
 # the RTL list is checked as a top of its own.
-TOP :=
+TOP := rb_home_slice
 RTL_SOURCES := $(filter rtl/%.sv,$(shell cat $(RTL_LIST)))
 RTL_MODULES := $(filter-out %_pkg,$(basename $(notdir $(RTL_SOURCES))))
 CHECK_TOPS  := $(or $(TOP),$(RTL_MODULES))

@@ -105,37 +105,502 @@ module rb_home_slice
   output logic                                  irq_o
 );
 
-  // Port shell: the units are integrated here as they land.
-  assign req_lcrd_o      = 1'b0;
-  assign rsp_in_lcrd_o   = 1'b0;
-  assign dat_in_lcrd_o   = 1'b0;
-  assign snp_valid_o     = 1'b0;
-  assign snp_flit_o      = '0;
-  assign rsp_out_valid_o = 1'b0;
-  assign rsp_out_flit_o  = '0;
-  assign dat_out_valid_o = 1'b0;
-  assign dat_out_flit_o  = '0;
+  localparam int ERR_SOURCES = 8;
+  localparam int WEIGHT_W = 8;
+  localparam int REG_CAP_W = 9;
+  localparam int CAP_W = $clog2(SHARED_POOL + 1);
 
-  assign mem_awvalid_o = 1'b0;
-  assign mem_awid_o    = '0;
-  assign mem_awaddr_o  = '0;
-  assign mem_awlen_o   = '0;
-  assign mem_awsize_o  = 3'd6;
-  assign mem_awburst_o = 2'b01;
-  assign mem_wvalid_o  = 1'b0;
-  assign mem_wdata_o   = '0;
-  assign mem_wstrb_o   = '0;
-  assign mem_wlast_o   = 1'b1;
-  assign mem_bready_o  = 1'b0;
-  assign mem_arvalid_o = 1'b0;
-  assign mem_arid_o    = '0;
-  assign mem_araddr_o  = '0;
-  assign mem_arlen_o   = '0;
-  assign mem_arsize_o  = 3'd6;
-  assign mem_arburst_o = 2'b01;
-  assign mem_rready_o  = 1'b0;
+  // REGISTERS
+  logic [PARTITIONS-1:0][WEIGHT_W-1:0]  part_weight;
+  logic [PARTITIONS-1:0][REG_CAP_W-1:0] part_cap_reg;
+  logic [PARTITIONS-1:0][CAP_W-1:0]     part_cap;
+  logic [AGENTS-1:0][PART_W-1:0]        agent_part;
+  logic [IO_PORTS-1:0][PART_W-1:0]      io_part;
+  logic                                 ecc_inject_valid;
+  logic [SET_W-1:0]                     ecc_inject_set;
+  logic [WAY_W-1:0]                     ecc_inject_way;
+  logic [FCODE_W-1:0]                   ecc_inject_mask;
+  logic                                 ecc_inject_done;
+  logic [ERR_SOURCES-1:0]               err_valid;
+  rb_err_t [ERR_SOURCES-1:0]            err;
+  logic                                 done_valid;
+  logic [PART_W-1:0]                    done_partition;
 
-  // I/O ports accept nothing until their unit is built
+  // A cap above the pool behaves as the whole pool.
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      part_cap[p] = (part_cap_reg[p] > REG_CAP_W'(SHARED_POOL)) ? CAP_W'(SHARED_POOL)
+                                                                 : CAP_W'(part_cap_reg[p]);
+    end
+  end
+
+  // REQUEST SIDE
+  logic                              sweep_done;
+  logic                              alloc_valid;
+  rb_req_t                           alloc_req;
+  logic [PART_W-1:0]                 alloc_part;
+  logic                              alloc_shared;
+  logic                              release_valid;
+  logic                              release_shared;
+  logic [PART_W-1:0]                 release_part;
+  logic                              release_io;
+  logic [AGENT_W-1:0]                release_src;
+  logic                              ing_rsp_valid;
+  rb_rsp_flit_t                      ing_rsp;
+  logic                              ing_rsp_ready;
+  logic [PARTITIONS-1:0]             queue_nonempty;
+  logic [PARTITIONS-1:0][ENTRY_W-1:0] queue_head;
+  logic                              queue_pop;
+  logic [PART_W-1:0]                 queue_pop_part;
+  logic                              replay_valid;
+  rb_pipe_kind_e                     replay_kind;
+  logic [ENTRY_W-1:0]                replay_entry;
+  logic [HTID_W-1:0]                 replay_htid;
+  logic                              replay_pop;
+  logic [ENTRY_W-1:0]                lookup_entry;
+  logic [LINE_W-1:0]                 lookup_line;
+  logic [PART_W-1:0]                 lookup_part;
+  logic                              payload_re;
+  logic [ENTRY_W-1:0]                payload_raddr;
+  rb_req_t                           payload_rdata;
+  logic [HTIDS-1:0]                  list_nonempty;
+  logic                              handoff_valid;
+  logic [HTID_W-1:0]                 handoff_htid;
+  logic                              handoff_ready;
+  logic                              retry_valid;
+  logic [HTID_W-1:0]                 retry_htid;
+  logic                              retry_ready;
+  logic [HTID_W-1:0]                 retry_rd_htid;
+  rb_req_t                           retry_rd_req;
+  logic                              reserve;
+  logic                              can_reserve;
+  logic [PARTITIONS-1:0]             park_full;
+
+  rb_ingress u_ingress (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .slice_id_i      (slice_id_i),
+    .sweep_done_i    (sweep_done),
+    .req_valid_i     (req_valid_i),
+    .req_flit_i      (req_flit_i),
+    .req_lcrd_o      (req_lcrd_o),
+    .io_req_valid_i  ('0),
+    .io_req_i        ('0),
+    .io_req_ready_o  (),
+    .agent_part_i    (agent_part),
+    .io_part_i       (io_part),
+    .part_cap_i      (part_cap),
+    .alloc_valid_o   (alloc_valid),
+    .alloc_req_o     (alloc_req),
+    .alloc_part_o    (alloc_part),
+    .alloc_shared_o  (alloc_shared),
+    .release_valid_i (release_valid),
+    .release_shared_i(release_shared),
+    .release_part_i  (release_part),
+    .release_io_i    (release_io),
+    .release_src_i   (release_src),
+    .ing_rsp_valid_o (ing_rsp_valid),
+    .ing_rsp_o       (ing_rsp),
+    .ing_rsp_ready_i (ing_rsp_ready),
+    .err_valid_o     (err_valid[0]),
+    .err_o           (err[0])
+  );
+
+  // FILTER AND TRACKER SIGNALS
+  logic                              a1_valid;
+  rb_pipe_tag_t                      a1_tag;
+  rb_req_t                           f1_req;
+  logic                              hold;
+  logic [HTIDS-1:0]                  owner_valid;
+  logic [HTIDS-1:0][LINE_W-1:0]      owner_line;
+  logic [TRACKERS-1:0]               pin_valid;
+  logic [TRACKERS-1:0][WAY_W-1:0]    pin_way;
+  logic [TRACKERS-1:0]               gift_valid;
+  logic [TRACKERS-1:0][WAY_W-1:0]    gift_way;
+  logic [TRACKERS-1:0][HTID_W-1:0]   gift_from_htid;
+  logic [HTID_W-1:0]                 alloc_htid;
+  logic                              handover_ok;
+  logic [HTID_W-1:0]                 handover_htid;
+  logic                              take_alloc;
+  logic                              take_handover;
+  logic                              drop_reservation;
+  logic                              bi_free_ok;
+  logic [HTID_W-1:0]                 bi_free_id;
+  logic                              take_bi;
+  logic                              commit_valid;
+  rb_commit_t                        commit;
+  logic                              commit_pin;
+
+  rb_req_buffer u_req_buffer (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .alloc_valid_i    (alloc_valid),
+    .alloc_req_i      (alloc_req),
+    .alloc_part_i     (alloc_part),
+    .alloc_shared_i   (alloc_shared),
+    .release_valid_o  (release_valid),
+    .release_shared_o (release_shared),
+    .release_part_o   (release_part),
+    .release_io_o     (release_io),
+    .release_src_o    (release_src),
+    .queue_nonempty_o (queue_nonempty),
+    .queue_head_o     (queue_head),
+    .queue_pop_i      (queue_pop),
+    .queue_pop_part_i (queue_pop_part),
+    .replay_valid_o   (replay_valid),
+    .replay_kind_o    (replay_kind),
+    .replay_entry_o   (replay_entry),
+    .replay_htid_o    (replay_htid),
+    .replay_pop_i     (replay_pop),
+    .lookup_entry_i   (lookup_entry),
+    .lookup_line_o    (lookup_line),
+    .lookup_part_o    (lookup_part),
+    .payload_re_i     (payload_re),
+    .payload_raddr_i  (payload_raddr),
+    .payload_rdata_o  (payload_rdata),
+    .commit_valid_i   (commit_valid),
+    .commit_i         (commit),
+    .list_nonempty_o  (list_nonempty),
+    .handoff_valid_i  (handoff_valid),
+    .handoff_htid_i   (handoff_htid),
+    .handoff_ready_o  (handoff_ready),
+    .retry_valid_i    (retry_valid),
+    .retry_htid_i     (retry_htid),
+    .retry_ready_o    (retry_ready),
+    .list_move_valid_i(1'b0),
+    .list_move_from_i ('0),
+    .list_move_to_i   ('0)
+  );
+
+  rb_arbiter u_arbiter (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .hold_i          (hold),
+    .can_reserve_i   (can_reserve),
+    .reserve_o       (reserve),
+    .park_full_i     (park_full),
+    .part_weight_i   (part_weight),
+    .queue_nonempty_i(queue_nonempty),
+    .queue_head_i    (queue_head),
+    .queue_pop_o     (queue_pop),
+    .queue_pop_part_o(queue_pop_part),
+    .replay_valid_i  (replay_valid),
+    .replay_kind_i   (replay_kind),
+    .replay_entry_i  (replay_entry),
+    .replay_htid_i   (replay_htid),
+    .replay_pop_o    (replay_pop),
+    .lookup_entry_o  (lookup_entry),
+    .lookup_line_i   (lookup_line),
+    .lookup_part_i   (lookup_part),
+    .retry_rd_htid_o (retry_rd_htid),
+    .retry_rd_req_i  (retry_rd_req),
+    .payload_re_o    (payload_re),
+    .payload_raddr_o (payload_raddr),
+    .payload_rdata_i (payload_rdata),
+    .a1_valid_o      (a1_valid),
+    .a1_tag_o        (a1_tag),
+    .f1_req_o        (f1_req)
+  );
+
+  // SNOOP FILTER
+  rb_filter u_filter (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .a1_valid_i        (a1_valid),
+    .a1_tag_i          (a1_tag),
+    .f1_req_i          (f1_req),
+    .hold_o            (hold),
+    .sweep_done_o      (sweep_done),
+    .owner_valid_i     (owner_valid),
+    .owner_line_i      (owner_line),
+    .pin_valid_i       (pin_valid),
+    .pin_way_i         (pin_way),
+    .gift_valid_i      (gift_valid),
+    .gift_way_i        (gift_way),
+    .gift_from_htid_i  (gift_from_htid),
+    .alloc_htid_i      (alloc_htid),
+    .handover_ok_i     (handover_ok),
+    .handover_htid_i   (handover_htid),
+    .take_alloc_o      (take_alloc),
+    .take_handover_o   (take_handover),
+    .drop_reservation_o(drop_reservation),
+    .bi_free_ok_i      (bi_free_ok),
+    .bi_free_id_i      (bi_free_id),
+    .take_bi_o         (take_bi),
+    .commit_valid_o    (commit_valid),
+    .commit_o          (commit),
+    .commit_pin_o      (commit_pin),
+    .ecc_inject_valid_i(ecc_inject_valid),
+    .ecc_inject_set_i  (ecc_inject_set),
+    .ecc_inject_way_i  (ecc_inject_way),
+    .ecc_inject_mask_i (ecc_inject_mask),
+    .ecc_inject_done_o (ecc_inject_done),
+    .err_valid_o       (err_valid[1]),
+    .err_o             (err[1])
+  );
+
+  // TRACKERS
+  logic                 mrd_valid;
+  rb_mem_rd_t           mrd;
+  logic                 mrd_ready;
+  logic                 mrd_done_valid;
+  logic [HTID_W-1:0]    mrd_done_htid;
+  logic                 mrd_done_err;
+  logic                 mwr_valid;
+  rb_mem_wr_t           mwr;
+  logic                 mwr_ready;
+  logic                 mwr_taken_valid;
+  logic [HTID_W-1:0]    mwr_taken_htid;
+  logic                 trk_rsp_valid;
+  rb_rsp_flit_t         trk_rsp;
+  logic                 trk_rsp_ready;
+  logic                 trk_dat_valid;
+  rb_dat_hdr_t          trk_dat;
+  logic                 trk_dat_ready;
+  logic                 dat_sent_valid;
+  logic [HTID_W-1:0]    dat_sent_htid;
+  logic                 snp_req_valid;
+  rb_snp_flit_t         snp_req;
+  logic                 snp_req_ready;
+  logic                 rsp_ev_valid;
+  rb_rsp_flit_t         rsp_ev;
+  logic                 dat_ev_valid;
+  rb_dat_hdr_t          dat_ev;
+
+  rb_tracker u_tracker (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .reserve_i         (reserve),
+    .can_reserve_o     (can_reserve),
+    .take_alloc_i      (take_alloc),
+    .take_handover_i   (take_handover),
+    .drop_reservation_i(drop_reservation),
+    .alloc_htid_o      (alloc_htid),
+    .handover_htid_o   (handover_htid),
+    .handover_ok_o     (handover_ok),
+    .take_bi_i         (take_bi),
+    .bi_free_ok_o      (bi_free_ok),
+    .bi_free_id_o      (bi_free_id),
+    .commit_valid_i    (commit_valid),
+    .commit_i          (commit),
+    .commit_pin_i      (commit_pin),
+    .owner_valid_o     (owner_valid),
+    .owner_line_o      (owner_line),
+    .pin_valid_o       (pin_valid),
+    .pin_way_o         (pin_way),
+    .gift_valid_o      (gift_valid),
+    .gift_way_o        (gift_way),
+    .gift_from_htid_o  (gift_from_htid),
+    .bi_wait_o         (),
+    .retry_rd_htid_i   (retry_rd_htid),
+    .retry_rd_req_o    (retry_rd_req),
+    .list_nonempty_i   (list_nonempty),
+    .handoff_valid_o   (handoff_valid),
+    .handoff_htid_o    (handoff_htid),
+    .handoff_ready_i   (handoff_ready),
+    .retry_valid_o     (retry_valid),
+    .retry_htid_o      (retry_htid),
+    .retry_ready_i     (retry_ready),
+    .park_full_o       (park_full),
+    .mrd_valid_o       (mrd_valid),
+    .mrd_o             (mrd),
+    .mrd_ready_i       (mrd_ready),
+    .mrd_done_valid_i  (mrd_done_valid),
+    .mrd_done_htid_i   (mrd_done_htid),
+    .mrd_done_err_i    (mrd_done_err),
+    .mwr_valid_o       (mwr_valid),
+    .mwr_o             (mwr),
+    .mwr_ready_i       (mwr_ready),
+    .mwr_taken_valid_i (mwr_taken_valid),
+    .mwr_taken_htid_i  (mwr_taken_htid),
+    .trk_rsp_valid_o   (trk_rsp_valid),
+    .trk_rsp_o         (trk_rsp),
+    .trk_rsp_ready_i   (trk_rsp_ready),
+    .trk_dat_valid_o   (trk_dat_valid),
+    .trk_dat_o         (trk_dat),
+    .trk_dat_ready_i   (trk_dat_ready),
+    .dat_sent_valid_i  (dat_sent_valid),
+    .dat_sent_htid_i   (dat_sent_htid),
+    .snp_req_valid_o   (snp_req_valid),
+    .snp_req_o         (snp_req),
+    .snp_req_ready_i   (snp_req_ready),
+    .rsp_ev_valid_i    (rsp_ev_valid),
+    .rsp_ev_i          (rsp_ev),
+    .dat_ev_valid_i    (dat_ev_valid),
+    .dat_ev_i          (dat_ev),
+    .done_valid_o      (done_valid),
+    .done_partition_o  (done_partition),
+    .err_valid_o       (err_valid[2]),
+    .err_o             (err[2])
+  );
+
+  // DATA BUFFER
+  // A new transaction on a tracker starts with no valid bytes, so that memory
+  // fills and snoop data merge under what the transaction itself writes.
+  logic                 clear_valid;
+  logic                 buf_dat_wr_valid;
+  logic [HTID_W-1:0]    buf_dat_wr_htid;
+  logic                 buf_dat_wr_fill;
+  logic [LINE_BITS-1:0] buf_dat_wr_data;
+  logic                 buf_mem_wr_valid;
+  logic                 buf_mem_wr_ready;
+  logic [HTID_W-1:0]    buf_mem_wr_htid;
+  logic [LINE_BITS-1:0] buf_mem_wr_data;
+  logic                 buf_egr_rd_valid;
+  logic [HTID_W-1:0]    buf_egr_rd_htid;
+  logic                 buf_mem_rd_valid;
+  logic                 buf_mem_rd_ready;
+  logic [HTID_W-1:0]    buf_mem_rd_htid;
+  logic [LINE_BITS-1:0] buf_rd_data;
+
+  assign clear_valid = commit_valid && (commit.action == ACT_START);
+
+  rb_data_buffer u_data_buffer (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .dat_wr_valid_i(buf_dat_wr_valid),
+    .dat_wr_htid_i (buf_dat_wr_htid),
+    .dat_wr_fill_i (buf_dat_wr_fill),
+    .dat_wr_data_i (buf_dat_wr_data),
+    .mem_wr_valid_i(buf_mem_wr_valid),
+    .mem_wr_ready_o(buf_mem_wr_ready),
+    .mem_wr_htid_i (buf_mem_wr_htid),
+    .mem_wr_data_i (buf_mem_wr_data),
+    .io_wr_valid_i (1'b0),
+    .io_wr_ready_o (),
+    .io_wr_htid_i  ('0),
+    .io_wr_strb_i  ('0),
+    .io_wr_data_i  ('0),
+    .clear_valid_i (clear_valid),
+    .clear_htid_i  (commit.htid),
+    .byte_valid_o  (),
+    .egr_rd_valid_i(buf_egr_rd_valid),
+    .egr_rd_ready_o(),
+    .egr_rd_htid_i (buf_egr_rd_htid),
+    .mem_rd_valid_i(buf_mem_rd_valid),
+    .mem_rd_ready_o(buf_mem_rd_ready),
+    .mem_rd_htid_i (buf_mem_rd_htid),
+    .io_rd_valid_i (1'b0),
+    .io_rd_ready_o (),
+    .io_rd_htid_i  ('0),
+    .rd_data_o     (buf_rd_data)
+  );
+
+  // MEMORY PORT
+  rb_mem_port u_mem_port (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .slice_id_i       (slice_id_i),
+    .mrd_valid_i      (mrd_valid),
+    .mrd_ready_o      (mrd_ready),
+    .mrd_i            (mrd),
+    .mrd_done_valid_o (mrd_done_valid),
+    .mrd_done_htid_o  (mrd_done_htid),
+    .mrd_done_err_o   (mrd_done_err),
+    .mwr_valid_i      (mwr_valid),
+    .mwr_ready_o      (mwr_ready),
+    .mwr_i            (mwr),
+    .mwr_taken_valid_o(mwr_taken_valid),
+    .mwr_taken_htid_o (mwr_taken_htid),
+    .buf_wr_valid_o   (buf_mem_wr_valid),
+    .buf_wr_ready_i   (buf_mem_wr_ready),
+    .buf_wr_htid_o    (buf_mem_wr_htid),
+    .buf_wr_data_o    (buf_mem_wr_data),
+    .buf_rd_valid_o   (buf_mem_rd_valid),
+    .buf_rd_ready_i   (buf_mem_rd_ready),
+    .buf_rd_htid_o    (buf_mem_rd_htid),
+    .buf_rd_data_i    (buf_rd_data),
+    .awvalid_o        (mem_awvalid_o),
+    .awready_i        (mem_awready_i),
+    .awid_o           (mem_awid_o),
+    .awaddr_o         (mem_awaddr_o),
+    .awlen_o          (mem_awlen_o),
+    .awsize_o         (mem_awsize_o),
+    .awburst_o        (mem_awburst_o),
+    .wvalid_o         (mem_wvalid_o),
+    .wready_i         (mem_wready_i),
+    .wdata_o          (mem_wdata_o),
+    .wstrb_o          (mem_wstrb_o),
+    .wlast_o          (mem_wlast_o),
+    .bvalid_i         (mem_bvalid_i),
+    .bready_o         (mem_bready_o),
+    .bid_i            (mem_bid_i),
+    .bresp_i          (mem_bresp_i),
+    .arvalid_o        (mem_arvalid_o),
+    .arready_i        (mem_arready_i),
+    .arid_o           (mem_arid_o),
+    .araddr_o         (mem_araddr_o),
+    .arlen_o          (mem_arlen_o),
+    .arsize_o         (mem_arsize_o),
+    .arburst_o        (mem_arburst_o),
+    .rvalid_i         (mem_rvalid_i),
+    .rready_o         (mem_rready_o),
+    .rid_i            (mem_rid_i),
+    .rdata_i          (mem_rdata_i),
+    .rresp_i          (mem_rresp_i),
+    .rlast_i          (mem_rlast_i),
+    .err_valid_o      (err_valid[3]),
+    .err_o            (err[3])
+  );
+
+  // MESH
+  rb_mesh_in u_mesh_in (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .open_i        (sweep_done),
+    .rsp_valid_i   (rsp_in_valid_i),
+    .rsp_flit_i    (rsp_in_flit_i),
+    .rsp_lcrd_o    (rsp_in_lcrd_o),
+    .dat_valid_i   (dat_in_valid_i),
+    .dat_flit_i    (dat_in_flit_i),
+    .dat_lcrd_o    (dat_in_lcrd_o),
+    .rsp_ev_valid_o(rsp_ev_valid),
+    .rsp_ev_o      (rsp_ev),
+    .dat_ev_valid_o(dat_ev_valid),
+    .dat_ev_o      (dat_ev),
+    .buf_wr_valid_o(buf_dat_wr_valid),
+    .buf_wr_htid_o (buf_dat_wr_htid),
+    .buf_wr_fill_o (buf_dat_wr_fill),
+    .buf_wr_data_o (buf_dat_wr_data),
+    .err_valid_o   (err_valid[4]),
+    .err_o         (err[4])
+  );
+
+  rb_egress u_egress (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .snp_req_valid_i (snp_req_valid),
+    .snp_req_ready_o (snp_req_ready),
+    .snp_req_i       (snp_req),
+    .trk_rsp_valid_i (trk_rsp_valid),
+    .trk_rsp_ready_o (trk_rsp_ready),
+    .trk_rsp_i       (trk_rsp),
+    .ing_rsp_valid_i (ing_rsp_valid),
+    .ing_rsp_ready_o (ing_rsp_ready),
+    .ing_rsp_i       (ing_rsp),
+    .trk_dat_valid_i (trk_dat_valid),
+    .trk_dat_ready_o (trk_dat_ready),
+    .trk_dat_i       (trk_dat),
+    .dat_sent_valid_o(dat_sent_valid),
+    .dat_sent_htid_o (dat_sent_htid),
+    .buf_rd_valid_o  (buf_egr_rd_valid),
+    .buf_rd_htid_o   (buf_egr_rd_htid),
+    .buf_rd_data_i   (buf_rd_data),
+    .snp_valid_o     (snp_valid_o),
+    .snp_flit_o      (snp_flit_o),
+    .snp_lcrd_i      (snp_lcrd_i),
+    .rsp_valid_o     (rsp_out_valid_o),
+    .rsp_flit_o      (rsp_out_flit_o),
+    .rsp_lcrd_i      (rsp_out_lcrd_i),
+    .dat_valid_o     (dat_out_valid_o),
+    .dat_flit_o      (dat_out_flit_o),
+    .dat_lcrd_i      (dat_out_lcrd_i),
+    .err_valid_o     (err_valid[5]),
+    .err_o           (err[5])
+  );
+
+  // I/O SLAVES
+  // The I/O ports are not built yet: they accept nothing and answer nothing.
   assign io_awready_o = '0;
   assign io_wready_o  = '0;
   assign io_bvalid_o  = '0;
@@ -148,10 +613,40 @@ module rb_home_slice
   assign io_rresp_o   = '0;
   assign io_rlast_o   = '0;
 
-  assign apb_prdata_o  = '0;
-  assign apb_pready_o  = apb_psel_i & apb_penable_i;
-  assign apb_pslverr_o = 1'b1;
+  assign err_valid[ERR_SOURCES-1:6] = '0;
+  assign err[ERR_SOURCES-1:6]       = '0;
 
-  assign irq_o = 1'b0;
+  // REGISTER BLOCK
+  rb_regs #(
+    .ERR_SOURCES(ERR_SOURCES)
+  ) u_regs (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .slice_id_i        (slice_id_i),
+    .sweep_done_i      (sweep_done),
+    .apb_psel_i        (apb_psel_i),
+    .apb_penable_i     (apb_penable_i),
+    .apb_pwrite_i      (apb_pwrite_i),
+    .apb_paddr_i       (apb_paddr_i),
+    .apb_pwdata_i      (apb_pwdata_i),
+    .apb_prdata_o      (apb_prdata_o),
+    .apb_pready_o      (apb_pready_o),
+    .apb_pslverr_o     (apb_pslverr_o),
+    .err_valid_i       (err_valid),
+    .err_i             (err),
+    .irq_o             (irq_o),
+    .ecc_inject_valid_o(ecc_inject_valid),
+    .ecc_inject_set_o  (ecc_inject_set),
+    .ecc_inject_way_o  (ecc_inject_way),
+    .ecc_inject_mask_o (ecc_inject_mask),
+    .ecc_inject_done_i (ecc_inject_done),
+    .part_weight_o     (part_weight),
+    .part_cap_o        (part_cap_reg),
+    .agent_part_o      (agent_part),
+    .io_part_o         (io_part),
+    .done_valid_i      (done_valid),
+    .done_partition_i  (done_partition),
+    .part_occupancy_i  ('0)
+  );
 
 endmodule

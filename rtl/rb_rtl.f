@@ -33,3 +33,4 @@ rtl/rb_trk_entry.sv
 rtl/rb_trk_park.sv
 rtl/rb_bi_table.sv
 rtl/rb_tracker.sv
+rtl/rb_home_slice.sv

@@ -19,6 +19,7 @@ module rb_tracker
     // F5 commit
     input  logic                                      commit_valid_i,
     input  rb_commit_t                                commit_i,
+    input  logic                                      commit_pin_i,  // commit_i.htid pins commit_i.way
     // owner view
     output logic         [     HTIDS-1:0]             owner_valid_o,
     output logic         [     HTIDS-1:0][LINE_W-1:0] owner_line_o,
@@ -29,7 +30,6 @@ module rb_tracker
     output logic         [  TRACKERS-1:0][HTID_W-1:0] gift_from_htid_o,
     output logic                                      bi_wait_o,
     // parked request read for retries
-    input  logic                                      retry_rd_en_i,
     input  logic         [    HTID_W-1:0]             retry_rd_htid_i,
     output rb_req_t                                   retry_rd_req_o,
     // request side
@@ -202,6 +202,7 @@ module rb_tracker
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
         .cmt_i            (cmt[t]),
+        .cmt_pin_i        (commit_pin_i),
         .link_i           (link[t]),
         .handover_i       (handover[t]),
         .commit_i         (commit_i),
@@ -665,17 +666,8 @@ module rb_tracker
   assign err_o       = err_q;
 
   // RETRY READ PORT
-  rb_req_t retry_rd_req_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retry_rd_req_q <= '0;
-    end else if (retry_rd_en_i) begin
-      retry_rd_req_q <= req[slot_of(retry_rd_htid_i)];
-    end
-  end
-
-  assign retry_rd_req_o = retry_rd_req_q;
+  // Read at A0, so the arbiter has the line for the bank address at A1.
+  assign retry_rd_req_o = req[slot_of(retry_rd_htid_i)];
 
   // OWNER VIEW
   always_comb begin
@@ -726,7 +718,7 @@ module rb_tracker
                   ) && wait_taken[slot_of(mwr_taken_htid_i)])
   `RB_ASSERT_IMPL(a_dat_sent_expected, dat_sent_valid_i, in_trackers(dat_sent_htid_i
                   ) && wait_sent[slot_of(dat_sent_htid_i)])
-  `RB_ASSERT_IMPL(a_retry_read_tracker, retry_rd_en_i, in_trackers(retry_rd_htid_i))
+  
   `RB_ASSERT_KNOWN(a_outputs_known, {mrd_valid_o, mwr_valid_o, trk_rsp_valid_o, trk_dat_valid_o,
                                      snp_req_valid_o, handoff_valid_o, retry_valid_o, done_valid_o,
                                      err_valid_o, can_reserve_o, handover_ok_o, bi_free_ok_o})

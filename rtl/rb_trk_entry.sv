@@ -8,6 +8,7 @@ module rb_trk_entry
     input logic rst_ni,
     // commits
     input logic cmt_i,  // START or PARK naming this tracker
+    input logic cmt_pin_i,  // the commit pins its way to this tracker
     input logic link_i,  // LINK naming this tracker
     input logic handover_i,  // reserved for a BI entry's handover
     /* verilator lint_off UNUSEDSIGNAL */
@@ -105,6 +106,7 @@ module rb_trk_entry
   logic                     done_pending_q;
   logic                     owner_q;
   logic                     pin_q;
+  logic                     has_way_q;  // the filter placed this line in way_q
   rb_req_t                  req_q;
   logic      [  PART_W-1:0] partition_q;
   logic      [   WAY_W-1:0] way_q;
@@ -241,7 +243,7 @@ module rb_trk_entry
   assign has_list = list_nonempty_i || link_i;
 
   always_comb begin
-    if (set_parked_i) finish_next = L_GIFT_REQ;
+    if (set_parked_i && has_way_q) finish_next = L_GIFT_REQ;
     else if (has_list) finish_next = L_HANDOFF_REQ;
     else finish_next = L_LINGER;
   end
@@ -272,7 +274,7 @@ module rb_trk_entry
         if (link_i) begin
           life_d = L_HANDOFF_REQ;
         end else if (linger_q == '0) begin
-          life_d = (set_parked_i && !gift_tried_q) ? L_GIFT_REQ : L_DRAIN;
+          life_d = (set_parked_i && has_way_q && !gift_tried_q) ? L_GIFT_REQ : L_DRAIN;
         end
       end
       L_DRAIN: begin
@@ -296,13 +298,16 @@ module rb_trk_entry
       done_pending_q <= 1'b0;
       owner_q        <= 1'b0;
       pin_q          <= 1'b0;
+      has_way_q      <= 1'b0;
       gift_valid_q   <= 1'b0;
     end else begin
       life_q       <= life_d;
       linger_q     <= linger_d;
       gift_tried_q <= gift_tried_d;
       owner_q      <= owns_line(life_d);
-      pin_q        <= pins_way(life_d);
+      pin_q        <= pins_way(life_d) && (cmt_i ? cmt_pin_i : has_way_q);
+      if (cmt_i) has_way_q <= cmt_pin_i;
+      else if (handover_i) has_way_q <= 1'b0;
       if (life_q == L_ACTIVE && txn_done && !done_pending_q) done_pending_q <= 1'b1;
       else if (done_grant_i) done_pending_q <= 1'b0;
       if (gift_set_i) gift_valid_q <= 1'b1;

@@ -115,7 +115,6 @@ module tb_rb_tracker;
   logic         [  TRACKERS-1:0][ WAY_W-1:0] gift_way;
   logic         [  TRACKERS-1:0][HTID_W-1:0] gift_from;
   logic                                      bi_wait;
-  logic                                      retry_rd_en;
   logic         [    HTID_W-1:0]             retry_rd_htid;
   rb_req_t                                   retry_rd_req;
   logic         [     HTIDS-1:0]             list_nonempty;
@@ -173,6 +172,7 @@ module tb_rb_tracker;
       .bi_free_id_o      (bi_free_id),
       .commit_valid_i    (commit_valid),
       .commit_i          (commit),
+      .commit_pin_i      (1'b1),
       .owner_valid_o     (owner_valid),
       .owner_line_o      (owner_line),
       .pin_valid_o       (pin_valid),
@@ -181,7 +181,6 @@ module tb_rb_tracker;
       .gift_way_o        (gift_way),
       .gift_from_htid_o  (gift_from),
       .bi_wait_o         (bi_wait),
-      .retry_rd_en_i     (retry_rd_en),
       .retry_rd_htid_i   (retry_rd_htid),
       .retry_rd_req_o    (retry_rd_req),
       .list_nonempty_i   (list_nonempty),
@@ -936,7 +935,6 @@ module tb_rb_tracker;
     take_bi = 1'b0;
     commit_valid = 1'b0;
     commit = '0;
-    retry_rd_en = 1'b0;
     retry_rd_htid = '0;
     list_nonempty = '0;
     handoff_ready = 1'b0;
@@ -1232,11 +1230,8 @@ module tb_rb_tracker;
     wait_cycles(30);
     if (!owner_valid[recs[p1].htid] || pin_valid[recs[p1].htid]) fail("parked tracker view wrong");
     if (retry_seen.size() != 0 || gift_valid != '0) fail("a parked tracker woke with no way free");
-    retry_rd_en   = 1'b1;
     retry_rd_htid = HTID_W'(recs[p2].htid);
-    tick();
-    retry_rd_en = 1'b0;
-    tick();
+    #1;
     if (retry_rd_req.line != recs[p2].line || retry_rd_req.src != AGENT_W'(recs[p2].agent)) begin
       fail("retry read port returned the wrong request");
     end

@@ -17,3 +17,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*rst_ni*"
 // Outputs a user has no need for are connected by name and left open, which
 // keeps every port of the instance visible at the instantiation.
 lint_off -rule PINCONNECTEMPTY -file "*"
+
+// The I/O slave ports keep their final widths while the I/O unit is not built,
+// so their inputs are not read yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/rb_home_slice.sv" -match "*'io_*"
