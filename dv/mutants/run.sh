@@ -35,11 +35,16 @@ while IFS=$'\t' read -r id unit file line old new test_name; do
   rm -rf "$copy"
   mkdir -p "$copy"
   tar -c --exclude=./build --exclude=./.git --exclude=./obj_dir . | tar -x -C "$copy"
-  # Edits above a row move its line; the row follows its text while exactly one
-  # line still holds it.
+  # Edits above a row move its line; the row follows its text to the nearest
+  # line that still holds it.
   if [[ -f $copy/$file && $(sed -n "${line}p" "$copy/$file") != "$old" ]]; then
-    moved=$(OLD_TEXT=$old awk '$0 == ENVIRON["OLD_TEXT"] { print NR }' "$copy/$file")
-    if [[ $(printf '%s\n' "$moved" | grep -c .) -eq 1 ]]; then
+    moved=$(OLD_TEXT=$old awk -v was="$line" '
+      $0 == ENVIRON["OLD_TEXT"] {
+        d = NR - was; if (d < 0) d = -d
+        if (best == "" || d < dist) { best = NR; dist = d }
+      }
+      END { print best }' "$copy/$file")
+    if [[ -n $moved ]]; then
       echo "MOVED $id $file:$line to line $moved"
       line=$moved
     fi
