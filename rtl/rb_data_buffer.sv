@@ -1,4 +1,4 @@
-// Line storage per HTID with byte-valid flags, one write and one read per cycle.
+// Line storage per HTID, one masked write and one read per cycle.
 `include "rb_assert.svh"
 
 module rb_data_buffer
@@ -10,10 +10,9 @@ module rb_data_buffer
   // mesh DAT in, never refused
   input  logic                   dat_wr_valid_i,
   input  logic [HTID_W-1:0]      dat_wr_htid_i,
-  input  logic                   dat_wr_fill_i,   // snoop data fills only bytes not yet valid
   input  logic [LINE_BITS-1:0]   dat_wr_data_i,
 
-  // memory read data, fills only bytes not yet valid
+  // memory read data
   input  logic                   mem_wr_valid_i,
   output logic                   mem_wr_ready_o,
   input  logic [HTID_W-1:0]      mem_wr_htid_i,
@@ -26,11 +25,6 @@ module rb_data_buffer
   input  logic [LINE_BYTES-1:0]  io_wr_strb_i,
   input  logic [LINE_BITS-1:0]   io_wr_data_i,
 
-  // new transaction on a line
-  input  logic                   clear_valid_i,
-  input  logic [HTID_W-1:0]      clear_htid_i,
-  output logic [LINE_BYTES-1:0]  byte_valid_o[HTIDS],
-
   // readers: egress first, then memory W, then I/O
   input  logic                   egr_rd_valid_i,
   output logic                   egr_rd_ready_o,
@@ -42,63 +36,69 @@ module rb_data_buffer
   output logic                   io_rd_ready_o,
   input  logic [HTID_W-1:0]      io_rd_htid_i,
 
-  // data of the read granted in the previous cycle
+  // data of the read granted in the previous cycle; a write lands in the RAM
+  // the cycle after it is presented
   output logic [LINE_BITS-1:0]   rd_data_o
 );
 
   localparam int BYTE_W = 8;
 
   // WRITE SELECT
-  logic                  write;
-  logic [HTID_W-1:0]     write_htid;
-  logic [LINE_BYTES-1:0] write_bytes;
-  logic [LINE_BITS-1:0]  write_data;
+  // The chosen write is registered first, so the wide source muxes and the RAM
+  // write sit in separate cycles. A merge under a byte mask is a full-line write
+  // followed by the masked one, so the buffer keeps no byte-valid flags.
+  logic                  select;
+  logic [HTID_W-1:0]     select_htid;
+  logic [LINE_BYTES-1:0] select_strb;
+  logic [LINE_BITS-1:0]  select_data;
+  logic                  write_q;
+  logic [HTID_W-1:0]     write_htid_q;
+  logic [LINE_BYTES-1:0] write_strb_q;
+  logic [LINE_BITS-1:0]  write_data_q;
   logic [LINE_BITS-1:0]  write_mask;
-  logic [LINE_BYTES-1:0] valid_q[HTIDS];
 
   assign mem_wr_ready_o = !dat_wr_valid_i;
   assign io_wr_ready_o  = !dat_wr_valid_i && !mem_wr_valid_i;
 
   always_comb begin
-    write       = 1'b0;
-    write_htid  = '0;
-    write_bytes = '0;
-    write_data  = '0;
+    select      = 1'b1;
+    select_htid = io_wr_htid_i;
+    select_strb = io_wr_strb_i;
+    select_data = io_wr_data_i;
     if (dat_wr_valid_i) begin
-      write       = 1'b1;
-      write_htid  = dat_wr_htid_i;
-      write_bytes = dat_wr_fill_i ? ~valid_q[dat_wr_htid_i] : '1;
-      write_data  = dat_wr_data_i;
+      select_htid = dat_wr_htid_i;
+      select_strb = '1;
+      select_data = dat_wr_data_i;
     end else if (mem_wr_valid_i) begin
-      write       = 1'b1;
-      write_htid  = mem_wr_htid_i;
-      write_bytes = ~valid_q[mem_wr_htid_i];
-      write_data  = mem_wr_data_i;
-    end else if (io_wr_valid_i) begin
-      write       = 1'b1;
-      write_htid  = io_wr_htid_i;
-      write_bytes = io_wr_strb_i;
-      write_data  = io_wr_data_i;
+      select_htid = mem_wr_htid_i;
+      select_strb = '1;
+      select_data = mem_wr_data_i;
+    end else if (!io_wr_valid_i) begin
+      select = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_q <= 1'b0;
+    end else begin
+      write_q <= select;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (select) begin
+      write_htid_q <= select_htid;
+      write_strb_q <= select_strb;
+      write_data_q <= select_data;
     end
   end
 
   always_comb begin
     for (int b = 0; b < LINE_BYTES; b++) begin
-      write_mask[b*BYTE_W+:BYTE_W] = {BYTE_W{write_bytes[b]}};
+      write_mask[b*BYTE_W+:BYTE_W] = {BYTE_W{write_strb_q[b]}};
     end
   end
-
-  // BYTE VALID FLAGS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int h = 0; h < HTIDS; h++) valid_q[h] <= '0;
-    end else begin
-      if (clear_valid_i) valid_q[clear_htid_i] <= '0;
-      if (write) valid_q[write_htid] <= valid_q[write_htid] | write_bytes;
-    end
-  end
-
-  assign byte_valid_o = valid_q;
 
   // READ SELECT
   logic              read;
@@ -123,15 +123,14 @@ module rb_data_buffer
     .re_i   (read),
     .raddr_i(read_htid),
     .rdata_o(rd_data_o),
-    .we_i   (write),
-    .waddr_i(write_htid),
-    .wdata_i(write_data),
+    .we_i   (write_q),
+    .waddr_i(write_htid_q),
+    .wdata_i(write_data_q),
     .wmask_i(write_mask)
   );
 
   // CHECKS
-  `RB_ASSERT_IMPL(WriteHtidInRange, write, write_htid < HTID_W'(HTIDS))
+  `RB_ASSERT_IMPL(WriteHtidInRange, write_q, write_htid_q < HTID_W'(HTIDS))
   `RB_ASSERT_IMPL(ReadHtidInRange, read, read_htid < HTID_W'(HTIDS))
-  `RB_ASSERT_IMPL(ClearNotDuringWrite, clear_valid_i && write, clear_htid_i != write_htid)
 
 endmodule

@@ -435,12 +435,8 @@ module rb_home_slice
   );
 
   // DATA BUFFER
-  // A new transaction on a tracker starts with no valid bytes, so that memory
-  // fills and snoop data merge under what the transaction itself writes.
-  logic                 clear_valid;
   logic                 buf_dat_wr_valid;
   logic [HTID_W-1:0]    buf_dat_wr_htid;
-  logic                 buf_dat_wr_fill;
   logic [LINE_BITS-1:0] buf_dat_wr_data;
   logic                 buf_mem_wr_valid;
   logic                 buf_mem_wr_ready;
@@ -453,14 +449,11 @@ module rb_home_slice
   logic [HTID_W-1:0]    buf_mem_rd_htid;
   logic [LINE_BITS-1:0] buf_rd_data;
 
-  assign clear_valid = commit_valid && (commit.action == ACT_START);
-
   rb_data_buffer u_data_buffer (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .dat_wr_valid_i(buf_dat_wr_valid),
     .dat_wr_htid_i (buf_dat_wr_htid),
-    .dat_wr_fill_i (buf_dat_wr_fill),
     .dat_wr_data_i (buf_dat_wr_data),
     .mem_wr_valid_i(buf_mem_wr_valid),
     .mem_wr_ready_o(buf_mem_wr_ready),
@@ -471,9 +464,6 @@ module rb_home_slice
     .io_wr_htid_i  ('0),
     .io_wr_strb_i  ('0),
     .io_wr_data_i  ('0),
-    .clear_valid_i (clear_valid),
-    .clear_htid_i  (commit.htid),
-    .byte_valid_o  (),
     .egr_rd_valid_i(buf_egr_rd_valid),
     .egr_rd_ready_o(),
     .egr_rd_htid_i (buf_egr_rd_htid),
@@ -560,7 +550,6 @@ module rb_home_slice
     .dat_ev_o      (dat_ev),
     .buf_wr_valid_o(buf_dat_wr_valid),
     .buf_wr_htid_o (buf_dat_wr_htid),
-    .buf_wr_fill_o (buf_dat_wr_fill),
     .buf_wr_data_o (buf_dat_wr_data),
     .err_valid_o   (err_valid[4]),
     .err_o         (err[4])

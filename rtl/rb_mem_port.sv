@@ -97,6 +97,11 @@ module rb_mem_port
   logic [LINE_W-1:0]     slot_line_q[WR_SLOTS];
   logic [LINE_BYTES-1:0] slot_strb_q[WR_SLOTS];
   logic [ORDER_W-1:0]    slot_order_q[WR_SLOTS];  // older writes outstanding on the same ID
+  logic [MEM_ID_W-1:0]   slot_id_q[WR_SLOTS];
+  logic [MEM_ID_W-1:0]   insert_id;
+  logic                  b_valid_q;
+  logic [MEM_ID_W-1:0]   b_id_q;
+  logic [1:0]            b_resp_q;
   logic                  slot_free_found;
   logic [SLOT_W-1:0]     slot_free;
   logic                  write_accept;
@@ -116,11 +121,31 @@ module rb_mem_port
     end
   end
 
+  // Writes wait one cycle in an input register, which also holds the ID, so
+  // insertion does not start from the tracker's scheduler.
+  logic       in_valid_q;
+  rb_mem_wr_t in_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_valid_q <= 1'b0;
+    end else if (mwr_ready_o) begin
+      in_valid_q <= mwr_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mwr_valid_i && mwr_ready_o) begin
+      in_q      <= mwr_i;
+      insert_id <= write_id(mwr_i.line);
+    end
+  end
+
   always_comb begin
     insert_order = '0;
     for (int s = 0; s < WR_SLOTS; s++) begin
-      if (slot_valid_q[s] && write_id(slot_line_q[s]) == write_id(mwr_i.line)
-          && !(b_done && b_slot == SLOT_W'(s))) begin
+      if (slot_valid_q[s] && slot_id_q[s] == insert_id
+          && !b_hit[s]) begin
         insert_order = insert_order + 1'b1;
       end
     end
@@ -130,22 +155,42 @@ module rb_mem_port
   logic aw_queue_full;
   logic w_queue_full;
 
-  assign mwr_ready_o  = slot_free_found && !aw_queue_full && !w_queue_full;
-  assign write_accept = mwr_valid_i && mwr_ready_o;
+  assign write_accept = in_valid_q && slot_free_found && !aw_queue_full && !w_queue_full;
+  assign mwr_ready_o  = !in_valid_q || write_accept;
 
-  // B matches the oldest outstanding write of its ID
+  // B is registered first, then matches the oldest outstanding write of its ID.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else begin
+      b_valid_q <= bvalid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bvalid_i) begin
+      b_id_q   <= bid_i;
+      b_resp_q <= bresp_i;
+    end
+  end
+
+  logic [WR_SLOTS-1:0] b_match;  // outstanding writes of the answered ID
+  logic [WR_SLOTS-1:0] b_hit;  // the oldest of them, at most one
+
   always_comb begin
     b_slot_found = 1'b0;
     b_slot       = '0;
     for (int s = 0; s < WR_SLOTS; s++) begin
-      if (slot_valid_q[s] && write_id(slot_line_q[s]) == bid_i && slot_order_q[s] == '0) begin
+      b_match[s] = b_valid_q && slot_valid_q[s] && slot_id_q[s] == b_id_q;
+      b_hit[s]   = b_match[s] && slot_order_q[s] == '0;
+      if (b_hit[s]) begin
         b_slot_found = 1'b1;
         b_slot       = SLOT_W'(s);
       end
     end
   end
 
-  assign b_done = bvalid_i && b_slot_found;
+  assign b_done = |b_hit;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,12 +200,9 @@ module rb_mem_port
       end
     end else begin
       for (int s = 0; s < WR_SLOTS; s++) begin
-        if (b_done && slot_valid_q[s] && write_id(slot_line_q[s]) == bid_i
-            && SLOT_W'(s) != b_slot) begin
-          slot_order_q[s] <= slot_order_q[s] - 1'b1;
-        end
+        if (b_match[s] && !b_hit[s]) slot_order_q[s] <= slot_order_q[s] - 1'b1;
+        if (b_hit[s]) slot_valid_q[s] <= 1'b0;
       end
-      if (b_done) slot_valid_q[b_slot] <= 1'b0;
       if (write_accept) begin
         slot_valid_q[slot_free] <= 1'b1;
         slot_order_q[slot_free] <= insert_order;
@@ -170,9 +212,10 @@ module rb_mem_port
 
   always_ff @(posedge clk_i) begin
     if (write_accept) begin
-      slot_htid_q[slot_free] <= mwr_i.htid;
-      slot_line_q[slot_free] <= mwr_i.line;
-      slot_strb_q[slot_free] <= mwr_i.strb;
+      slot_htid_q[slot_free] <= in_q.htid;
+      slot_line_q[slot_free] <= in_q.line;
+      slot_strb_q[slot_free] <= in_q.strb;
+      slot_id_q[slot_free]   <= insert_id;
     end
   end
 
@@ -210,7 +253,7 @@ module rb_mem_port
 
   always_ff @(posedge clk_i) begin
     if (aw_load) begin
-      awid_o   <= write_id(slot_line_q[aw_queue_head]);
+      awid_o   <= slot_id_q[aw_queue_head];
       awaddr_o <= pa_of(slot_line_q[aw_queue_head], slice_id_i);
     end
   end
@@ -375,18 +418,30 @@ module rb_mem_port
   assign buf_wr_htid_o  = r_htid_q;
   assign buf_wr_data_o  = r_data_q;
 
+  // The buffer writes a line the cycle after it is presented, so the tracker
+  // hears of the read one cycle after that.
+  logic              done_valid_q;
+  logic [HTID_W-1:0] done_htid_q;
+  logic              done_err_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      done_valid_q     <= 1'b0;
       mrd_done_valid_o <= 1'b0;
     end else begin
-      mrd_done_valid_o <= r_write;
+      done_valid_q     <= r_write;
+      mrd_done_valid_o <= done_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (r_write) begin
-      mrd_done_htid_o <= r_htid_q;
-      mrd_done_err_o  <= r_err_q;
+      done_htid_q <= r_htid_q;
+      done_err_q  <= r_err_q;
+    end
+    if (done_valid_q) begin
+      mrd_done_htid_o <= done_htid_q;
+      mrd_done_err_o  <= done_err_q;
     end
   end
 
@@ -397,7 +452,7 @@ module rb_mem_port
       err_o       <= '0;
     end else begin
       err_valid_o <= 1'b0;
-      if (b_done && bresp_i != RESP_OKAY) begin
+      if (b_done && b_resp_q != RESP_OKAY) begin
         err_valid_o <= 1'b1;
         err_o.code  <= ERR_MEM_WRITE;
         err_o.info  <= 28'(slot_htid_q[b_slot]);
@@ -413,7 +468,7 @@ module rb_mem_port
   `RB_ASSERT_HANDSHAKE(ArStable, arvalid_o, arready_i, {arid_o, araddr_o})
   `RB_ASSERT_HANDSHAKE(AwStable, awvalid_o, awready_i, {awid_o, awaddr_o})
   `RB_ASSERT_HANDSHAKE(WStable, wvalid_o, wready_i, {wdata_o, wstrb_o})
-  `RB_ASSERT_IMPL(BMatchesWrite, bvalid_i, b_slot_found)
+  `RB_ASSERT_IMPL(BMatchesWrite, b_valid_q, b_slot_found)
   `RB_ASSERT_IMPL(RLastSet, rvalid_i, rlast_i)
   `RB_ASSERT_IMPL(WStageHasRoom, w_read_q, !w_out_full)
   `RB_ASSERT(ReadsBounded, reads_q <= READS_W'(MEM_READS))
@@ -439,7 +494,7 @@ module rb_mem_port
   always_comb begin
     write_meets_read = 1'b0;
     for (int h = 0; h < HTIDS; h++) begin
-      if (read_open[h] && read_line[h] == mwr_i.line) write_meets_read = 1'b1;
+      if (read_open[h] && read_line[h] == in_q.line) write_meets_read = 1'b1;
     end
   end
 

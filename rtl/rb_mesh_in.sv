@@ -25,7 +25,6 @@ module rb_mesh_in
   // data buffer
   output logic                 buf_wr_valid_o,
   output logic [HTID_W-1:0]    buf_wr_htid_o,
-  output logic                 buf_wr_fill_o,
   output logic [LINE_BITS-1:0] buf_wr_data_o,
 
   output logic                 err_valid_o,
@@ -77,24 +76,31 @@ module rb_mesh_in
   end
 
   // DAT INTO THE BUFFER, THEN TO TRACKERS
+  // The buffer writes a line the cycle after it is presented, so the event
+  // follows two cycles behind the write.
+  logic        dat_ev_valid_q;
+  rb_dat_hdr_t dat_ev_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dat_valid_q    <= 1'b0;
+      dat_ev_valid_q <= 1'b0;
       dat_ev_valid_o <= 1'b0;
     end else begin
       dat_valid_q    <= dat_take;
-      dat_ev_valid_o <= dat_valid_q;
+      dat_ev_valid_q <= dat_valid_q;
+      dat_ev_valid_o <= dat_ev_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (dat_take) dat_q <= dat_flit_i;
-    if (dat_valid_q) dat_ev_o <= dat_q.hdr;
+    if (dat_valid_q) dat_ev_q <= dat_q.hdr;
+    if (dat_ev_valid_q) dat_ev_o <= dat_ev_q;
   end
 
   assign buf_wr_valid_o = dat_valid_q;
   assign buf_wr_htid_o  = dat_q.hdr.htid;
-  assign buf_wr_fill_o  = (dat_q.hdr.opcode == DAT_SNP_RESP_DATA);
   assign buf_wr_data_o  = dat_q.data;
 
   // ERRORS

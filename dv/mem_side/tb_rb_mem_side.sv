@@ -39,7 +39,7 @@ module tb_rb_mem_side;
   logic                  rsp_ev_valid, dat_ev_valid;
   rb_rsp_flit_t          rsp_ev;
   rb_dat_hdr_t           dat_ev;
-  logic                  mi_buf_wr_valid, mi_buf_wr_fill;
+  logic                  mi_buf_wr_valid;
   logic [HTID_W-1:0]     mi_buf_wr_htid;
   logic [LINE_BITS-1:0]  mi_buf_wr_data;
 
@@ -50,9 +50,6 @@ module tb_rb_mem_side;
   logic [HTID_W-1:0]     eg_buf_rd_htid;
   logic                  dat_out_valid, dat_out_lcrd;
   rb_dat_flit_t          dat_out_flit;
-  logic                  clear_valid;
-  logic [HTID_W-1:0]     clear_htid;
-  logic [LINE_BYTES-1:0] byte_valid[HTIDS];
 
   logic                  io_wr_valid, io_wr_ready;
   logic [HTID_W-1:0]     io_wr_htid;
@@ -143,7 +140,6 @@ module tb_rb_mem_side;
     .dat_ev_o      (dat_ev),
     .buf_wr_valid_o(mi_buf_wr_valid),
     .buf_wr_htid_o (mi_buf_wr_htid),
-    .buf_wr_fill_o (mi_buf_wr_fill),
     .buf_wr_data_o (mi_buf_wr_data),
     .err_valid_o   (mi_err_valid),
     .err_o         (mi_err)
@@ -154,7 +150,6 @@ module tb_rb_mem_side;
     .rst_ni        (rst_n),
     .dat_wr_valid_i(mi_buf_wr_valid),
     .dat_wr_htid_i (mi_buf_wr_htid),
-    .dat_wr_fill_i (mi_buf_wr_fill),
     .dat_wr_data_i (mi_buf_wr_data),
     .mem_wr_valid_i(mp_buf_wr_valid),
     .mem_wr_ready_o(mp_buf_wr_ready),
@@ -165,9 +160,6 @@ module tb_rb_mem_side;
     .io_wr_htid_i  (io_wr_htid),
     .io_wr_strb_i  (io_wr_strb),
     .io_wr_data_i  (io_wr_data),
-    .clear_valid_i (clear_valid),
-    .clear_htid_i  (clear_htid),
-    .byte_valid_o  (byte_valid),
     .egr_rd_valid_i(eg_buf_rd_valid),
     .egr_rd_ready_o(),
     .egr_rd_htid_i (eg_buf_rd_htid),
@@ -469,10 +461,6 @@ module tb_rb_mem_side;
     done_seen[htid] = 1'b0;
     read_port.get(1);
     @(negedge clk);
-    clear_valid = 1'b1;
-    clear_htid  = htid;
-    @(negedge clk);
-    clear_valid = 1'b0;
     mrd_valid   = 1'b1;
     mrd         = '{htid: htid, line: line};
     requested_line[htid] = line;
@@ -531,7 +519,7 @@ module tb_rb_mem_side;
     while (!taken_seen[htid]) @(posedge clk);
   endtask
 
-  // I/O bytes land first, then the memory fill takes only the bytes still missing.
+  // A line read from memory, then an I/O write on top under its byte mask.
   task automatic partial_merge(input logic [HTID_W-1:0] htid, input logic [LINE_W-1:0] line,
                                input logic [LINE_BITS-1:0] memory_data);
     logic [LINE_BITS-1:0] io_data;
@@ -544,12 +532,9 @@ module tb_rb_mem_side;
     for (int b = 0; b < LINE_BYTES; b++) begin
       expected[b*8+:8] = strb[b] ? io_data[b*8+:8] : memory_data[b*8+:8];
     end
+    memory_read(htid, line, poisoned);
     read_port.get(1);
     @(negedge clk);
-    clear_valid = 1'b1;
-    clear_htid  = htid;
-    @(negedge clk);
-    clear_valid = 1'b0;
     io_wr_valid = 1'b1;
     io_wr_htid  = htid;
     io_wr_strb  = strb;
@@ -558,20 +543,7 @@ module tb_rb_mem_side;
     @(negedge clk);
     io_wr_valid = 1'b0;
     read_port.put(1);
-    if (byte_valid[htid] !== strb) begin
-      $error("byte-valid flags %h after I/O write, expected %h", byte_valid[htid], strb);
-      errors++;
-    end
-    done_seen[htid] = 1'b0;
-    read_port.get(1);
-    mrd_valid = 1'b1;
-    mrd       = '{htid: htid, line: line};
-    requested_line[htid] = line;
-    while (!mrd_ready) @(negedge clk);
-    @(negedge clk);
-    mrd_valid = 1'b0;
-    read_port.put(1);
-    while (!done_seen[htid]) @(posedge clk);
+    repeat (2) @(negedge clk);
     send_dat_out(htid, seen);
     if (seen !== expected) begin
       $error("merged line wrong: %h expected %h", seen[127:0], expected[127:0]);
@@ -639,7 +611,6 @@ module tb_rb_mem_side;
     mwr_valid     = 1'b0;
     trk_dat_valid = 1'b0;
     dat_in_valid  = 1'b0;
-    clear_valid   = 1'b0;
     io_wr_valid   = 1'b0;
     snp_req_valid = 1'b0;
     trk_rsp_valid = 1'b0;
