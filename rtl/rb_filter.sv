@@ -744,9 +744,31 @@ module rb_filter
   `RB_ASSERT_IMPL(TakeoverOwnsLine, f4_valid_q && f4_tag_q.kind != PK_NEW,
                   f4_owner.valid && f4_owner.htid == f4_tag_q.htid)
   `RB_ASSERT_IMPL(RetryNeverHits, f4_valid_q && f4_tag_q.kind == PK_RETRY, !f4_hit)
-  `RB_ASSERT_IMPL(NewHitIsUnpinned,
+`ifndef SYNTHESIS
+  // A tracker that has stopped owning its line keeps its pin while it drains,
+  // so a new hit may land on that way. Only a way pinned by an owner is wrong.
+  logic [FILTER_WAYS-1:0] f2_owner_pinned;
+  logic [FILTER_WAYS-1:0] f3_owner_pinned_q;
+  logic [FILTER_WAYS-1:0] f4_owner_pinned_q;
+
+  always_comb begin
+    f2_owner_pinned = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (pin_valid_i[t] && owner_valid_i[t] && (set_of(owner_line_i[t]) == f2_set)) begin
+        f2_owner_pinned[pin_way_i[t]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    f3_owner_pinned_q <= f2_owner_pinned;
+    f4_owner_pinned_q <= f3_owner_pinned_q;
+  end
+
+  `RB_ASSERT_IMPL(NewHitIsNotOwned,
                   f4_valid_q && f4_tag_q.kind == PK_NEW && !f4_owner.valid && f4_hit,
-                  f4_eligible[f4_hit_way])
+                  !f4_owner_pinned_q[f4_hit_way])
+`endif
   `RB_ASSERT_IMPL(OneTagMatch, f3_valid_q, $onehot0(f3_match))
   `RB_ASSERT_IMPL(FreshAllocId, take_alloc_o && take_alloc_q, alloc_htid_i != alloc_htid_q)
   `RB_ASSERT_IMPL(BiTakenWhenFree, take_bi_o, bi_free_ok_i && !is_tracker(bi_free_id_i))

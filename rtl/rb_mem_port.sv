@@ -82,7 +82,18 @@ module rb_mem_port
   assign arsize_o  = SIZE_LINE;
   assign arburst_o = BURST_INCR;
   assign wlast_o   = 1'b1;
-  assign bready_o  = 1'b1;
+  // READY stays low in reset and rises in the first cycle after it.
+  logic awake_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awake_q <= 1'b0;
+    end else begin
+      awake_q <= 1'b1;
+    end
+  end
+
+  assign bready_o = awake_q;
 
   // Writes to one line share an AXI ID, so the memory keeps them in order.
   function automatic logic [MEM_ID_W-1:0] write_id(logic [LINE_W-1:0] line);
@@ -100,6 +111,8 @@ module rb_mem_port
   logic [MEM_ID_W-1:0]   slot_id_q[WR_SLOTS];
   logic [MEM_ID_W-1:0]   insert_id;
   logic                  b_valid_q;
+  logic [WR_SLOTS-1:0]   b_match;  // outstanding writes of the answered ID
+  logic [WR_SLOTS-1:0]   b_hit;  // the oldest of them, at most one
   logic [MEM_ID_W-1:0]   b_id_q;
   logic [1:0]            b_resp_q;
   logic                  slot_free_found;
@@ -163,19 +176,16 @@ module rb_mem_port
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
     end else begin
-      b_valid_q <= bvalid_i;
+      b_valid_q <= bvalid_i && bready_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (bvalid_i) begin
+    if (bvalid_i && bready_o) begin
       b_id_q   <= bid_i;
       b_resp_q <= bresp_i;
     end
   end
-
-  logic [WR_SLOTS-1:0] b_match;  // outstanding writes of the answered ID
-  logic [WR_SLOTS-1:0] b_hit;  // the oldest of them, at most one
 
   always_comb begin
     b_slot_found = 1'b0;
@@ -393,7 +403,7 @@ module rb_mem_port
 
   // R STAGE
   assign r_write  = r_valid_q && buf_wr_ready_i;
-  assign rready_o = !r_valid_q || r_write;
+  assign rready_o = awake_q && (!r_valid_q || r_write);
   assign r_take   = rvalid_i && rready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -341,7 +341,8 @@ module rb_trk_entry
     rsp_o        = '0;
     rsp_o.opcode = cb_rsp_pull ? RSP_DATA_PULL : RSP_COMP;
     rsp_o.agent  = req_q.src;
-    rsp_o.htid   = HTID_W'(IDX);
+    // no CompAck follows an error Comp, so it names no tracker
+    rsp_o.htid   = er_rsp_req ? '0 : HTID_W'(IDX);
     rsp_o.txn_id = req_q.txn_id;
     rsp_o.state  = up_rsp_req ? up_rsp_state : ST_I;
     rsp_o.err    = er_rsp_req;

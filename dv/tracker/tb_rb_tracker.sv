@@ -420,7 +420,11 @@ module tb_rb_tracker;
       int id;
       id = by_txn.exists(msg_key(rsp.agent, rsp.txn_id)) ? by_txn[msg_key(rsp.agent, rsp.txn_id)] :
           -1;
-      if (id >= 0 && recs[id].htid != int'(rsp.htid)) id = -1;
+      // an error Comp names no tracker
+      if (id >= 0 && rsp.err && rsp.htid != '0) begin
+        fail($sformatf("error Comp carries HTID %0d", rsp.htid));
+      end
+      if (id >= 0 && !rsp.err && recs[id].htid != int'(rsp.htid)) id = -1;
       if (id < 0) begin
         fail($sformatf("RSP for tracker %0d with no request", rsp.htid));
       end else begin
