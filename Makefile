@@ -30,7 +30,11 @@ ELAB_BLACKBOXES :=
 # TESTS
 # Unit test NAME compiles dv/NAME/tb.f with top module tb_rb_NAME.
 UNIT_TESTS := ram mem_side req_side filter regs tracker
-TOP_TESTS  :=
+TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read read_error \
+  write_error credit_overflow wrong_slice link_credit_error line_reuse miss_stream stale_hit \
+  same_bank random_main@agents8 random_main@agents16 random_main@agents64 \
+  random_main@trackers32 random_main@trackers64 random_main@ways8 random_main@ways16 \
+  $(addprefix layout@,$(BUILDS))
 
 TEST_BUILD   ?= default
 SEED         ?= 1
@@ -52,7 +56,6 @@ DESIGN_ARGS = -f rtl/builds/$(TEST_BUILD).f -f $(MACRO_LIST)
 HARNESS_TOP     := rb_home_slice
 HARNESS_DIR     := $(BUILD_DIR)/harness
 HARNESS_SOURCES := $(wildcard dv/top/*.cpp)
-HARNESS_ARGS    := $(wildcard dv/top/tb.f)
 
 .PHONY: help lint elab test model mutants format-check clean harness
 
@@ -100,10 +103,10 @@ $(ELAB_RUNS): elab/%:
 # Each run records PASS or FAIL in its folder and never stops make, so that
 # the summary sees every test. A test that cannot build or run is a FAIL.
 UNIT_RUNS := $(addprefix test-unit/,$(UNIT_TESTS))
-TOP_RUNS  := $(addprefix test-top/,$(TOP_TESTS))
-.PHONY: $(UNIT_RUNS) $(TOP_RUNS)
+TOP_RUNS  := $(addprefix test-top/,$(filter-out layout@%,$(TOP_TESTS)))
+.PHONY: $(UNIT_RUNS) $(TOP_RUNS) $(LAYOUT_RUNS)
 
-test: $(UNIT_RUNS) $(TOP_RUNS)
+test: $(UNIT_RUNS) $(TOP_RUNS) $(LAYOUT_RUNS)
 	@passed=0; failed=0; unexpected=0; \
 	for name in $(UNIT_TESTS:%=unit/%) $(TOP_TESTS:%=top/%); do \
 	  test=$${name#*/}; \
@@ -144,19 +147,60 @@ $(UNIT_COMPILES): compile-unit/%:
 	@$(CHECK_SIM)
 	$(call sim_compile,$(DESIGN_ARGS) -f dv/$*/tb.f,tb_rb_$*)
 
-harness:
-	@rm -f $(HARNESS_DIR)/built; mkdir -p $(HARNESS_DIR)
-	@if { $(CHECK_SIM) && $(call sim_verilate,$(DESIGN_ARGS) $(addprefix -f ,$(HARNESS_ARGS)) \
-	    $(HARNESS_SOURCES),$(HARNESS_TOP),$(HARNESS_DIR)); } > $(HARNESS_DIR)/build.log 2>&1; then \
-	  touch $(HARNESS_DIR)/built; \
+# TOP-LEVEL TESTS
+# Entry NAME runs on the default build and NAME@BUILD on another; each build
+# gets its own harness, with the build's defines passed to the C++ too.
+harness_defines = $(shell sed -n 's/^+define+/-D/p' rtl/builds/$(1).f)
+TOP_BUILDS := $(sort default $(foreach t,$(filter-out layout@%,$(TOP_TESTS)),$(if $(findstring @,$(t)),$(lastword $(subst @, ,$(t))))))
+HARNESS_BUILT := $(addprefix $(HARNESS_DIR)/,$(addsuffix /built,$(TOP_BUILDS)))
+
+$(HARNESS_DIR)/%/built: $(HARNESS_SOURCES) $(wildcard dv/top/*.h) $(RTL_SOURCES)
+	@mkdir -p $(@D); rm -f $@
+	@if { $(CHECK_SIM) && $(call sim_verilate,-f rtl/builds/$*.f -f $(MACRO_LIST) \
+	    -CFLAGS "$(call harness_defines,$*)" $(HARNESS_SOURCES),$(HARNESS_TOP),$(@D)); } \
+	    > $(@D)/build.log 2>&1; then \
+	  touch $@; \
 	else \
-	  echo "FAIL harness build (log in $(HARNESS_DIR)/build.log)"; \
+	  echo "FAIL harness build for $* (log in $(@D)/build.log)"; \
 	fi
 
+harness: $(HARNESS_BUILT)
+
+# The flit layout of the C++ models is checked against the package on every
+# build, as test layout@BUILD.
+LAYOUT_SOURCES := dv/top/layout/rb_layout_probe.sv dv/top/layout/layout_check.cpp dv/top/flits.cpp
+
+$(BUILD_DIR)/layout/%/built: $(LAYOUT_SOURCES) rtl/rb_pkg.sv
+	@mkdir -p $(@D); rm -f $@
+	@if { $(CHECK_SIM) && $(call sim_verilate,-f rtl/builds/$*.f \
+	    -CFLAGS "$(call harness_defines,$*)" $(LAYOUT_SOURCES),rb_layout_probe,$(@D)); } \
+	    > $(@D)/build.log 2>&1; then \
+	  touch $@; \
+	else \
+	  echo "FAIL layout probe build for $* (log in $(@D)/build.log)"; \
+	fi
+
+LAYOUT_RUNS := $(addprefix test-top/layout@,$(BUILDS))
+$(LAYOUT_RUNS): test-top/layout@%: $(BUILD_DIR)/layout/%/built
+	@dir=$(BUILD_DIR)/test/top/layout@$*; rm -rf $$dir; mkdir -p $$dir; \
+	if [ -f $(BUILD_DIR)/layout/$*/built ] && $(BUILD_DIR)/layout/$*/Vrb_layout_probe > $$dir/sim.log 2>&1 \
+	   && grep -q '^PASS' $$dir/sim.log && ! grep -q '^FAIL' $$dir/sim.log; then \
+	  echo PASS > $$dir/result; echo "PASS layout@$*"; \
+	else \
+	  echo FAIL > $$dir/result; echo "FAIL layout@$* (log in $$dir/sim.log)"; \
+	fi
+
+# Extra arguments per build: the other builds run short random traffic.
+TOP_ARGS_default :=
+TOP_ARGS_other   := +cycles=4000
+
 $(TOP_RUNS): test-top/%: harness
-	@dir=$(BUILD_DIR)/test/top/$*; rm -rf $$dir; mkdir -p $$dir; \
-	if [ -f $(HARNESS_DIR)/built ] && timeout $(TEST_TIMEOUT) \
-	    $(HARNESS_DIR)/V$(HARNESS_TOP) +test=$* +seed=$(SEED) > $$dir/sim.log 2>&1 \
+	@name=$*; test=$${name%@*}; build=default; \
+	case $$name in *@*) build=$${name#*@};; esac; \
+	args="$(TOP_ARGS_default)"; [ $$build = default ] || args="$(TOP_ARGS_other)"; \
+	dir=$(BUILD_DIR)/test/top/$*; rm -rf $$dir; mkdir -p $$dir; \
+	if [ -f $(HARNESS_DIR)/$$build/built ] && timeout $(TEST_TIMEOUT) \
+	    $(HARNESS_DIR)/$$build/V$(HARNESS_TOP) +test=$$test +seed=$(SEED) $$args > $$dir/sim.log 2>&1 \
 	   && grep -q '^PASS' $$dir/sim.log && ! grep -q '^FAIL' $$dir/sim.log; then \
 	  echo PASS > $$dir/result; echo "PASS $*"; \
 	else \
@@ -185,7 +229,7 @@ SYNTH_SDC     := syn/constraints.sdc
 SYNTH_ROOT     = $(BUILD_DIR)/syn/$(BUILD)
 SYNTH_UNITS   := $(filter-out $(MACROS),$(RTL_MODULES))
 SYNTH_RESET   := rst_ni
-SYNTH_STAGES  := a0 a1 f1 f2 f3 f4 f5
+SYNTH_STAGES  := a1 f1 f2 f3 f4 f5
 SYNTH_TIMEOUT ?= 10800
 SYNTH_RUNS    := $(addprefix synth-unit/,$(SYNTH_UNITS))
 

@@ -1,0 +1,546 @@
+#include "agent.h"
+
+namespace rb {
+
+static bool dirty(Moesi state) { return state == Moesi::M || state == Moesi::O; }
+static bool valid(Moesi state) { return state != Moesi::I; }
+
+Agent::Agent(int id, AgentHost& host) : id_(id), host_(host) { reset(); }
+
+void Agent::reset() {
+  cache_.clear();
+  writeback_.clear();
+  by_line_.clear();
+  by_txn_.clear();
+  queue_.clear();
+  queued_lines_.clear();
+  backlog.clear();
+  free_txn_.clear();
+  for (int txn = 0; txn < (1 << TXN_W); txn++) free_txn_.push_back(unsigned(txn));
+  dropped_ = 0;
+  reserved_ = shared_ = 0;
+  first_grant = 0;
+  reserved_granted = 0;
+  completed = 0;
+  issued = 0;
+}
+
+Moesi Agent::state(uint64_t line) const {
+  auto found = cache_.find(line);
+  if (found != cache_.end()) return found->second.state;
+  found = writeback_.find(line);
+  return found != writeback_.end() ? found->second.state : Moesi::I;
+}
+
+// The reference sees one state per line, from the cache or else the writeback buffer
+void Agent::notify(uint64_t line) { host_.reference().holder_changed(id_, line, state(line)); }
+
+void Agent::set_copy(uint64_t line, Moesi state, const LineData* data) {
+  if (state == Moesi::I) {
+    cache_.erase(line);
+  } else {
+    Copy& copy = cache_[line];
+    copy.state = state;
+    if (data) copy.data = *data;
+  }
+  notify(line);
+}
+
+void Agent::set_writeback(uint64_t line, Moesi state, const LineData* data) {
+  if (state == Moesi::I) {
+    writeback_.erase(line);
+  } else {
+    Copy& copy = writeback_[line];
+    copy.state = state;
+    if (data) copy.data = *data;
+  }
+  notify(line);
+}
+
+void Agent::enqueue(const QueuedRequest& request) {
+  queue_.push_back(request);
+  if (request.credited && !request.wrong_slice) queued_lines_.insert(request.line);
+}
+
+void Agent::drop_clean_lines() {
+  std::vector<uint64_t> clean;
+  for (auto& [line, copy] : cache_)
+    if (!dirty(copy.state) && !by_line_.count(line)) clean.push_back(line);
+  for (uint64_t line : clean) set_copy(line, Moesi::I, nullptr);
+}
+
+// LOCAL ACTIONS
+void Agent::local_actions() {
+  Random& random = host_.random();
+  if (lines.empty()) return;
+  if (random.chance(config.store_rate)) {
+    uint64_t line = lines[random.range(0, long(lines.size()) - 1)];
+    auto found = cache_.find(line);
+    if (found != cache_.end() && (found->second.state == Moesi::E || found->second.state == Moesi::M) &&
+        !by_line_.count(line)) {
+      LineData data;
+      for (auto& word : data) word = random.next();
+      set_copy(line, Moesi::M, &data);
+      host_.reference().store(id_, line, data);
+    }
+  }
+  if (random.chance(config.drop_rate)) {
+    uint64_t line = lines[random.range(0, long(lines.size()) - 1)];
+    auto found = cache_.find(line);
+    if (found != cache_.end() && !dirty(found->second.state) && !by_line_.count(line))
+      set_copy(line, Moesi::I, nullptr);
+  }
+  if (random.chance(config.request_rate) && int(queue_.size()) < config.queue_limit) {
+    uint64_t line = lines[random.range(0, long(lines.size()) - 1)];
+    if (!busy(line)) enqueue(QueuedRequest{line});
+  }
+}
+
+// ISSUE
+bool Agent::choose(const QueuedRequest& request, ReqOp& op) {
+  Moesi now = state(request.line);
+  if (!request.automatic) {
+    op = request.op;
+    if ((op == ReqOp::WRITE_BACK || op == ReqOp::EVICT) && !valid(now)) return false;
+    if (op == ReqOp::EVICT && dirty(now)) return false;
+    if (op == ReqOp::CLEAN_UNIQUE && !(now == Moesi::S || now == Moesi::O)) op = ReqOp::READ_UNIQUE;
+    if ((op == ReqOp::READ_SHARED || op == ReqOp::READ_UNIQUE) && valid(now)) return false;
+    return true;
+  }
+  Random& random = host_.random();
+  auto pick = [&](std::initializer_list<std::pair<ReqOp, int>> choices) {
+    int total = 0;
+    for (auto& choice : choices) total += choice.second;
+    if (total == 0) return false;
+    long roll = random.range(0, total - 1);
+    for (auto& choice : choices) {
+      if (roll < choice.second) {
+        op = choice.first;
+        return true;
+      }
+      roll -= choice.second;
+    }
+    return false;
+  };
+  if (random.range(0, 99) < config.weight_atomic) {
+    op = ReqOp::ATOMIC;
+    return true;
+  }
+  switch (now) {
+    case Moesi::I:
+      return pick({{ReqOp::READ_SHARED, config.weight_read_shared}, {ReqOp::READ_UNIQUE, config.weight_read_unique}});
+    case Moesi::S:
+      return pick({{ReqOp::CLEAN_UNIQUE, config.weight_clean_unique}, {ReqOp::EVICT, config.weight_evict}});
+    case Moesi::E:
+      return pick({{ReqOp::WRITE_BACK, config.weight_write_back}, {ReqOp::EVICT, config.weight_evict}});
+    case Moesi::M:
+      op = ReqOp::WRITE_BACK;
+      return true;
+    case Moesi::O:
+      return pick({{ReqOp::WRITE_BACK, config.weight_write_back}, {ReqOp::CLEAN_UNIQUE, config.weight_clean_unique}});
+  }
+  return false;
+}
+
+bool Agent::issue() {
+  while (!queue_.empty()) {
+    QueuedRequest request = queue_.front();
+    if (request.credited && !request.wrong_slice && by_line_.count(request.line)) return false;
+    bool shared_credit;
+    if (!request.credited) {
+      shared_credit = true;
+    } else if (reserved_ > 0) {
+      shared_credit = false;
+    } else if (shared_ > 0) {
+      shared_credit = true;
+    } else {
+      return false;
+    }
+    ReqOp op;
+    queue_.pop_front();
+    queued_lines_.erase(request.line);
+    if (!choose(request, op)) continue;
+    if (free_txn_.empty()) {
+      checker().error("agent %d: out of transaction ids", id_);
+      return false;
+    }
+
+    ReqFlit flit;
+    flit.opcode = op;
+    flit.src = unsigned(id_);
+    flit.txn_id = free_txn_.front();
+    free_txn_.pop_front();
+    unsigned slice = host_.slice();
+    if (request.wrong_slice) slice = (slice + 1 + unsigned(host_.random().range(0, 14))) % 16;
+    flit.addr = pa_of(request.line, slice);
+    AtomicOperand atomic;
+    if (request.bad_atomic) {
+      Random& random = host_.random();
+      op = flit.opcode = ReqOp::ATOMIC;
+      if (random.chance(0.5)) {
+        flit.atomic_op = AtomicOp(7);
+        flit.atomic_size = unsigned(random.range(0, 3));
+      } else {
+        flit.atomic_op = AtomicOp(random.range(0, 6));
+        flit.atomic_size = unsigned(random.range(1, 3));
+        flit.addr += unsigned(random.range(0, (1 << flit.atomic_size) - 2) | 1);
+      }
+    } else if (op == ReqOp::ATOMIC) {
+      Random& random = host_.random();
+      atomic.op = AtomicOp(random.range(0, 6));
+      atomic.size = 1 << random.range(0, 3);
+      atomic.offset = int(random.range(0, LINE_BYTES / atomic.size - 1)) * atomic.size;
+      atomic.operand = random.next();
+      atomic.compare = random.next();
+      flit.atomic_op = atomic.op;
+      flit.atomic_size = unsigned(__builtin_ctz(unsigned(atomic.size)));
+      flit.addr += unsigned(atomic.offset);
+    }
+    flit.shared_credit = shared_credit;
+    flit.demand = !queue_.empty() || !backlog.empty();
+
+    if (request.credited) {
+      if (shared_credit) {
+        shared_--;
+      } else {
+        reserved_--;
+      }
+    }
+    Outstanding outstanding;
+    outstanding.op = op;
+    outstanding.txn = flit.txn_id;
+    outstanding.line = request.line;
+    outstanding.refused = request.wrong_slice || request.bad_atomic;
+    outstanding.credited = request.credited;
+    outstanding.atomic = atomic;
+    outstanding.compare_matches = host_.random().chance(0.5);
+    outstanding.request = host_.reference().request_sent(id_, flit, request.line, outstanding.refused,
+                                                         request.credited, host_.now());
+    by_txn_[flit.txn_id] = outstanding;
+    if (request.credited && !request.wrong_slice) by_line_[request.line] = flit.txn_id;
+    if (!request.credited) dropped_++;
+
+    // The line leaves the cache as the request goes out
+    if (op == ReqOp::EVICT && !request.wrong_slice) set_copy(request.line, Moesi::I, nullptr);
+    if (op == ReqOp::WRITE_BACK && !request.wrong_slice) {
+      Copy copy = cache_[request.line];
+      cache_.erase(request.line);
+      set_writeback(request.line, copy.state, &copy.data);
+    }
+
+    Meta meta;
+    meta.request = outstanding.request;
+    meta.line = request.line;
+    meta.shared_credit = shared_credit;
+    meta.credited = request.credited;
+    host_.send_req(id_, flit, meta);
+    issued++;
+    return true;
+  }
+  return false;
+}
+
+std::string Agent::describe() const {
+  char text[200];
+  snprintf(text, sizeof(text), "agent %d: %zu queued, %zu outstanding, credits %d reserved %d shared", id_,
+           queued(), outstanding(), reserved_, shared_);
+  std::string result = text;
+  if (!queue_.empty()) {
+    snprintf(text, sizeof(text), ", queue head line %010llx%s", (unsigned long long)queue_.front().line,
+             by_line_.count(queue_.front().line) ? " (line busy)" : "");
+    result += text;
+  }
+  for (auto& [txn, outstanding] : by_txn_) {
+    snprintf(text, sizeof(text), ", %s txn %u line %010llx", name(outstanding.op), txn,
+             (unsigned long long)outstanding.line);
+    result += text;
+  }
+  return result;
+}
+
+void Agent::tick() {
+  local_actions();
+  while (!backlog.empty() && int(queue_.size()) < config.queue_limit) {
+    enqueue(backlog.front());
+    backlog.pop_front();
+  }
+  if (issue()) return;
+
+  // Unused shared credits go back once nothing is queued
+  if (queue_.empty() && backlog.empty() && shared_ > 0) {
+    ReqFlit flit;
+    flit.opcode = ReqOp::CREDIT_RETURN;
+    flit.src = unsigned(id_);
+    flit.count = unsigned(std::min(shared_, (1 << COUNT_W) - 1));
+    shared_ -= int(flit.count);
+    Meta meta;
+    meta.shared_credit = true;
+    meta.credited = false;
+    host_.send_req(id_, flit, meta);
+  }
+}
+
+// COMPLETION
+void Agent::finish(const Outstanding& outstanding) {
+  by_txn_.erase(outstanding.txn);
+  auto line = by_line_.find(outstanding.line);
+  if (line != by_line_.end() && line->second == outstanding.txn) by_line_.erase(line);
+  free_txn_.push_back(outstanding.txn);
+  completed++;
+  host_.progress();
+}
+
+void Agent::send_ack(const Outstanding& outstanding, unsigned htid) {
+  RspFlit ack;
+  ack.opcode = RspOp::COMP_ACK;
+  ack.agent = unsigned(id_);
+  ack.htid = htid;
+  ack.txn_id = outstanding.txn;
+  Meta meta;
+  meta.request = outstanding.request;
+  meta.line = outstanding.line;
+  host_.send_rsp(id_, ack, meta);
+  host_.reference().close_sent(outstanding.request);
+}
+
+void Agent::receive_rsp(const RspFlit& flit, const Meta& meta) {
+  if (flit.opcode == RspOp::CREDIT_GRANT) {
+    if (flit.count == 0) checker().error("agent %d: credit grant of zero", id_);
+    if (flit.shared_credit) {
+      shared_ += int(flit.count);
+    } else {
+      reserved_ += int(flit.count);
+      reserved_granted += flit.count;
+      if (first_grant == 0) first_grant = host_.now();
+      if (reserved_ > RESERVED_CREDITS)
+        checker().error("agent %d: holds %d reserved credits, more than %d", id_, reserved_, RESERVED_CREDITS);
+    }
+    return;
+  }
+  if (flit.opcode != RspOp::COMP && flit.opcode != RspOp::DATA_PULL) {
+    checker().error("agent %d: unexpected %s from the home", id_, flit.str().c_str());
+    return;
+  }
+  auto found = by_txn_.find(flit.txn_id);
+  if (found == by_txn_.end()) {
+    checker().error("agent %d: %s for txn %u, which is not outstanding", id_, name(flit.opcode), flit.txn_id);
+    return;
+  }
+  Outstanding outstanding = found->second;
+  Reference& reference = host_.reference();
+  Answer answer;
+  answer.kind = flit.opcode == RspOp::COMP ? Response::COMP : Response::DATA_PULL;
+  answer.state = flit.state;
+  answer.err = flit.err;
+  answer.htid = flit.htid;
+  answer.emitted = meta.emitted;
+  reference.response(id_, outstanding.request, answer, host_.now());
+
+  if (flit.opcode == RspOp::COMP) {
+    if (outstanding.refused || !outstanding.credited) {
+      finish(outstanding);
+      return;
+    }
+    if (outstanding.op == ReqOp::CLEAN_UNIQUE) {
+      auto copy = cache_.find(outstanding.line);
+      if (copy == cache_.end())
+        checker().error("agent %d: upgrade of line %010llx granted without data, but its copy is gone", id_,
+                        (unsigned long long)outstanding.line);
+      else if (flit.state == Moesi::E || flit.state == Moesi::M)
+        set_copy(outstanding.line, flit.state, nullptr);
+    } else if (outstanding.op == ReqOp::WRITE_BACK) {
+      if (writeback_.count(outstanding.line))
+        checker().error("agent %d: WriteBack of line %010llx completed without a pull while it holds the data", id_,
+                        (unsigned long long)outstanding.line);
+    }
+    send_ack(outstanding, flit.htid);
+    finish(outstanding);
+    return;
+  }
+
+  // DataPull
+  if (outstanding.op == ReqOp::WRITE_BACK) {
+    Copy copy;
+    auto held = writeback_.find(outstanding.line);
+    if (held != writeback_.end()) copy = held->second;
+    DatFlit data;
+    data.opcode = DatOp::COPY_BACK;
+    data.agent = unsigned(id_);
+    data.htid = flit.htid;
+    data.txn_id = outstanding.txn;
+    data.state = copy.state;
+    data.dirty = dirty(copy.state);
+    data.data = copy.data;
+    Meta out;
+    out.request = outstanding.request;
+    out.line = outstanding.line;
+    host_.send_dat(id_, data, out);
+    set_writeback(outstanding.line, Moesi::I, nullptr);
+    reference.close_sent(outstanding.request);
+    finish(outstanding);
+  } else if (outstanding.op == ReqOp::ATOMIC) {
+    // CAS compares with the line as it stands half the time, so both outcomes occur
+    AtomicOperand atomic = outstanding.atomic;
+    if (atomic.op == AtomicOp::CAS && outstanding.compare_matches) {
+      LineData line = reference.coherent(outstanding.line);
+      atomic.compare = 0;
+      for (int i = 0; i < atomic.size; i++) {
+        int byte = atomic.offset + i;
+        atomic.compare |= ((line[byte / 8] >> (8 * (byte % 8))) & 0xff) << (8 * i);
+      }
+    }
+    reference.atomic_operand(outstanding.request, atomic);
+    DatFlit data;
+    data.opcode = DatOp::ATOMIC_DATA;
+    data.agent = unsigned(id_);
+    data.htid = flit.htid;
+    data.txn_id = outstanding.txn;
+    uint64_t mask = atomic.size == 8 ? ~0ULL : (1ULL << (8 * atomic.size)) - 1;
+    data.data[0] = atomic.operand & mask;
+    data.data[1] = atomic.op == AtomicOp::CAS ? atomic.compare & mask : 0;
+    Meta out;
+    out.request = outstanding.request;
+    out.line = outstanding.line;
+    host_.send_dat(id_, data, out);
+  } else {
+    checker().error("agent %d: DataPull for %s", id_, name(outstanding.op));
+  }
+}
+
+void Agent::receive_dat(const DatFlit& flit, const Meta& meta) {
+  if (flit.opcode != DatOp::COMP_DATA) {
+    checker().error("agent %d: unexpected %s", id_, flit.str().c_str());
+    return;
+  }
+  auto found = by_txn_.find(flit.txn_id);
+  if (found == by_txn_.end()) {
+    checker().error("agent %d: CompData for txn %u, which is not outstanding", id_, flit.txn_id);
+    return;
+  }
+  Outstanding outstanding = found->second;
+  Answer answer;
+  answer.kind = Response::COMP_DATA;
+  answer.state = flit.state;
+  answer.htid = flit.htid;
+  answer.data = &flit;
+  answer.source = meta.src;
+  answer.emitted = meta.emitted;
+  host_.reference().response(id_, outstanding.request, answer, host_.now());
+  bool install = outstanding.op == ReqOp::READ_SHARED || outstanding.op == ReqOp::READ_UNIQUE ||
+                 outstanding.op == ReqOp::CLEAN_UNIQUE;
+  if (install && !flit.poison && (flit.state == Moesi::S || flit.state == Moesi::E || flit.state == Moesi::M))
+    set_copy(outstanding.line, flit.state, &flit.data);
+  else if (install)
+    set_copy(outstanding.line, Moesi::I, nullptr);
+  send_ack(outstanding, flit.htid);
+  finish(outstanding);
+}
+
+// SNOOPS
+void Agent::receive_snoop(const SnpFlit& flit, const Meta& meta) {
+  (void)meta;
+  uint64_t line = line_of(flit.addr << OFFSET_W);
+  bool in_cache = cache_.count(line) > 0;
+  Copy* copy = in_cache ? &cache_[line] : (writeback_.count(line) ? &writeback_[line] : nullptr);
+  Moesi held = copy ? copy->state : Moesi::I;
+  auto set = [&](Moesi next) {
+    if (in_cache) {
+      set_copy(line, next, nullptr);
+    } else if (copy) {
+      set_writeback(line, next, nullptr);
+    }
+  };
+  auto respond = [&](Moesi final_state, bool fwd_failed) {
+    RspFlit rsp;
+    rsp.opcode = RspOp::SNP_RESP;
+    rsp.agent = unsigned(id_);
+    rsp.htid = flit.htid;
+    rsp.state = final_state;
+    rsp.fwd_failed = fwd_failed;
+    Meta out;
+    out.line = line;
+    host_.send_rsp(id_, rsp, out);
+  };
+  auto respond_data = [&](Moesi final_state, const LineData& data, bool is_dirty) {
+    DatFlit dat;
+    dat.opcode = DatOp::SNP_RESP_DATA;
+    dat.agent = unsigned(id_);
+    dat.htid = flit.htid;
+    dat.state = final_state;
+    dat.dirty = is_dirty;
+    dat.data = data;
+    Meta out;
+    out.line = line;
+    host_.send_dat(id_, dat, out);
+  };
+  auto forward = [&](Moesi grant, const LineData& data, bool is_dirty) {
+    DatFlit dat;
+    dat.opcode = DatOp::COMP_DATA;
+    dat.agent = flit.fwd_agent;
+    dat.htid = flit.htid;
+    dat.txn_id = flit.fwd_txn_id;
+    dat.state = grant;
+    dat.dirty = is_dirty;
+    dat.data = data;
+    Meta out;
+    out.line = line;
+    if (flit.fwd_agent >= unsigned(AGENTS)) {
+      checker().error("agent %d: forward to agent %u, which does not exist", id_, flit.fwd_agent);
+      return;
+    }
+    host_.send_direct(id_, int(flit.fwd_agent), dat, out);
+  };
+
+  switch (flit.opcode) {
+    case SnpOp::SHARED_FWD:
+      if (!valid(held)) {
+        respond(Moesi::I, true);
+      } else {
+        LineData data = copy->data;
+        set(held == Moesi::E ? Moesi::S : held == Moesi::M ? Moesi::O : held);
+        forward(Moesi::S, data, false);
+      }
+      break;
+    case SnpOp::UNIQUE_FWD:
+      if (!valid(held)) {
+        respond(Moesi::I, true);
+      } else {
+        LineData data = copy->data;
+        set(Moesi::I);
+        forward(dirty(held) ? Moesi::M : Moesi::E, data, dirty(held));
+      }
+      break;
+    case SnpOp::ONCE:
+      if (!valid(held)) {
+        respond(Moesi::I, false);
+      } else {
+        respond_data(held, copy->data, dirty(held));
+      }
+      break;
+    case SnpOp::UNIQUE:
+      if (dirty(held)) {
+        LineData data = copy->data;
+        set(Moesi::I);
+        respond_data(Moesi::I, data, true);
+      } else {
+        set(Moesi::I);
+        respond(Moesi::I, false);
+      }
+      break;
+    case SnpOp::UNIQUE_DATA:
+      if (!valid(held)) {
+        respond(Moesi::I, false);
+      } else {
+        LineData data = copy->data;
+        set(Moesi::I);
+        respond_data(Moesi::I, data, dirty(held));
+      }
+      break;
+    default:
+      checker().error("agent %d: snoop with opcode %u", id_, unsigned(flit.opcode));
+      return;
+  }
+  host_.reference().snoop_answered(id_, line, flit.htid, held);
+}
+
+}  // namespace rb

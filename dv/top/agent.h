@@ -1,0 +1,120 @@
+#pragma once
+
+#include <deque>
+#include <unordered_map>
+#include <unordered_set>
+#include <vector>
+
+#include "flits.h"
+#include "mesh.h"
+#include "reference.h"
+
+namespace rb {
+
+struct AgentConfig {
+  double request_rate = 0;  // chance per cycle of queueing a request to a line of its own set
+  double store_rate = 0;    // chance per cycle of a store to a held E or M line
+  double drop_rate = 0;     // chance per cycle of a silent drop of an S or E line
+  int queue_limit = 8;
+  int weight_read_shared = 4;
+  int weight_read_unique = 2;
+  int weight_clean_unique = 2;
+  int weight_write_back = 3;
+  int weight_evict = 1;
+  int weight_atomic = 0;    // from any state
+};
+
+struct QueuedRequest {
+  uint64_t line = 0;
+  bool automatic = true;      // op chosen from the line's state at issue
+  ReqOp op = ReqOp::READ_SHARED;
+  bool wrong_slice = false;   // address of another slice
+  bool credited = true;       // false: sent with no credit held
+  bool bad_atomic = false;    // Atomic with operation 7 or a misaligned offset
+};
+
+// Services the testbench gives its agents
+class AgentHost {
+ public:
+  virtual ~AgentHost() = default;
+  virtual uint64_t now() const = 0;
+  virtual Random& random() = 0;
+  virtual Reference& reference() = 0;
+  virtual unsigned slice() const = 0;
+  virtual void send_req(int agent, const ReqFlit& flit, const Meta& meta) = 0;
+  virtual void send_rsp(int agent, const RspFlit& flit, const Meta& meta) = 0;
+  virtual void send_dat(int agent, const DatFlit& flit, const Meta& meta) = 0;
+  virtual void send_direct(int agent, int target, const DatFlit& flit, const Meta& meta) = 0;
+  virtual void progress() = 0;
+};
+
+class Agent {
+ public:
+  Agent(int id, AgentHost& host);
+
+  AgentConfig config;
+  std::vector<uint64_t> lines;          // working set of random traffic
+  std::deque<QueuedRequest> backlog;    // moves into the queue as room allows
+
+  void reset();
+  void tick();
+  void enqueue(const QueuedRequest& request);
+  void receive_snoop(const SnpFlit& flit, const Meta& meta);
+  void receive_rsp(const RspFlit& flit, const Meta& meta);
+  void receive_dat(const DatFlit& flit, const Meta& meta);
+  void drop_clean_lines();
+
+  int id() const { return id_; }
+  std::string describe() const;
+  Moesi state(uint64_t line) const;
+  bool busy(uint64_t line) const { return queued_lines_.count(line) || by_line_.count(line); }
+  size_t queued() const { return queue_.size() + backlog.size(); }
+  size_t outstanding() const { return by_txn_.size() - dropped_; }
+  int reserved_credits() const { return reserved_; }
+  int shared_credits() const { return shared_; }
+
+  long completed = 0;
+  long reserved_granted = 0;
+  long issued = 0;
+  uint64_t first_grant = 0;
+
+ private:
+  struct Copy {
+    Moesi state = Moesi::I;
+    LineData data{};
+  };
+  struct Outstanding {
+    long request = -1;
+    ReqOp op = ReqOp::READ_SHARED;
+    unsigned txn = 0;
+    uint64_t line = 0;
+    bool refused = false;     // answered with an error Comp
+    bool credited = true;
+    AtomicOperand atomic;
+    bool compare_matches = false;  // CAS compare taken from the line when pulled
+  };
+
+  void set_copy(uint64_t line, Moesi state, const LineData* data);
+  void set_writeback(uint64_t line, Moesi state, const LineData* data);
+  void notify(uint64_t line);
+  bool choose(const QueuedRequest& request, ReqOp& op);
+  bool issue();
+  void finish(const Outstanding& outstanding);
+  void send_ack(const Outstanding& outstanding, unsigned htid);
+  void local_actions();
+
+  int id_;
+  AgentHost& host_;
+  std::unordered_map<uint64_t, Copy> cache_;
+  std::unordered_map<uint64_t, Copy> writeback_;
+  std::unordered_map<uint64_t, unsigned> by_line_;
+  std::unordered_map<unsigned, Outstanding> by_txn_;
+  std::deque<QueuedRequest> queue_;
+  std::unordered_set<uint64_t> queued_lines_;
+  std::deque<unsigned> free_txn_;  // oldest first, so an id is reused as late as possible
+  size_t dropped_ = 0;
+  int reserved_ = 0;
+  int shared_ = 0;
+};
+
+}  // namespace rb

@@ -1,0 +1,237 @@
+#pragma once
+
+#include <algorithm>
+#include <deque>
+#include <functional>
+#include <vector>
+
+#include "check.h"
+#include "params.h"
+
+namespace rb {
+
+constexpr int HOME = -1;
+
+// Testbench bookkeeping that travels with a flit and never reaches the design
+struct Meta {
+  int src = HOME;
+  uint64_t sent = 0;      // cycle the sender gave it to the mesh
+  uint64_t emitted = 0;   // cycle the home sent it (outbound only)
+  long request = -1;      // reference request id
+  uint64_t line = 0;
+  bool shared_credit = false;
+  bool credited = true;
+};
+
+template <class F>
+struct Packet {
+  F flit;
+  Meta meta;
+  int dst = HOME;
+  uint64_t ready = 0;
+};
+
+struct ChannelConfig {
+  int latency = 4;            // one-way mesh latency L
+  double extra_chance = 0;    // chance of an extra delay
+  int extra_max = 0;
+  double stall_chance = 0;    // no flit offered inbound, or no drain outbound
+  double withhold_chance = 0; // outbound: link credit held back
+};
+
+// Agents to home: the mesh offers at most one flit per cycle while it holds a link credit
+template <class F>
+class InboundChannel {
+ public:
+  ChannelConfig config;
+  std::function<void(const Packet<F>&, uint64_t)> on_deliver;
+  const char* label = "";
+
+  InboundChannel() : queues_(AGENTS), last_ready_(AGENTS, 0) {}
+
+  void reset() {
+    for (auto& queue : queues_) queue.clear();
+    std::fill(last_ready_.begin(), last_ready_.end(), 0);
+    credits_ = 0;
+    offered_ = -1;
+    pending_ = 0;
+  }
+
+  void send(int src, const F& flit, Meta meta, uint64_t now, Random& random) {
+    uint64_t ready = now + config.latency;
+    if (random.chance(config.extra_chance)) ready += random.range(1, config.extra_max);
+    ready = std::max(ready, last_ready_[src]);
+    last_ready_[src] = ready;
+    meta.src = src;
+    meta.sent = now;
+    queues_[src].push_back(Packet<F>{flit, meta, HOME, ready});
+    pending_++;
+  }
+
+  // Chooses the flit offered this cycle, oldest ready first
+  const Packet<F>* drive(uint64_t now, Random& random) {
+    offered_ = -1;
+    if (credits_ == 0 || pending_ == 0 || random.chance(config.stall_chance)) return nullptr;
+    uint64_t best = UINT64_MAX;
+    for (int i = 0; i < AGENTS; i++) {
+      int src = (start_ + i) % AGENTS;
+      if (!queues_[src].empty() && queues_[src].front().ready <= now && queues_[src].front().ready < best) {
+        best = queues_[src].front().ready;
+        offered_ = src;
+      }
+    }
+    if (offered_ < 0) return nullptr;
+    return &queues_[offered_].front();
+  }
+
+  void step(bool credit_return, uint64_t now) {
+    if (offered_ >= 0) {
+      Packet<F> packet = queues_[offered_].front();
+      queues_[offered_].pop_front();
+      pending_--;
+      credits_--;
+      start_ = (offered_ + 1) % AGENTS;
+      offered_ = -1;
+      if (on_deliver) on_deliver(packet, now);
+    }
+    if (credit_return) {
+      credits_++;
+      if (credits_ > LINK_CREDITS)
+        checker().error("%s: home returned a link credit beyond the %d it owes", label, LINK_CREDITS);
+    }
+  }
+
+  int credits() const { return credits_; }
+  long pending() const { return pending_; }
+
+ private:
+  std::vector<std::deque<Packet<F>>> queues_;
+  std::vector<uint64_t> last_ready_;
+  int credits_ = 0;
+  int offered_ = -1;
+  int start_ = 0;
+  long pending_ = 0;
+};
+
+// Home to agents: the mesh stop buffers LINK_CREDITS flits and returns a credit as each one leaves
+template <class F>
+class OutboundChannel {
+ public:
+  ChannelConfig config;
+  std::function<void(const Packet<F>&, uint64_t)> on_deliver;
+  const char* label = "";
+
+  OutboundChannel() : network_(AGENTS), last_ready_(AGENTS, 0) {}
+
+  int extra_credits = 0;  // pulses beyond LINK_CREDITS after reset, which the home must ignore
+
+  void reset() {
+    stop_.clear();
+    for (auto& queue : network_) queue.clear();
+    std::fill(last_ready_.begin(), last_ready_.end(), 0);
+    to_return_ = LINK_CREDITS + extra_credits;
+    credit_driven_ = false;
+    in_network_ = 0;
+  }
+
+  bool drive(Random& random) {
+    credit_driven_ = to_return_ > 0 && !random.chance(config.withhold_chance);
+    return credit_driven_;
+  }
+
+  void step(bool valid, const F& flit, int dst, Meta meta, uint64_t now, Random& random) {
+    if (credit_driven_) to_return_--;
+    credit_driven_ = false;
+    if (valid) {
+      if (int(stop_.size()) >= LINK_CREDITS || (extra_credits == 0 && int(stop_.size()) + to_return_ >= LINK_CREDITS))
+        checker().error("%s: home sent a flit without a link credit", label);
+      if (dst < 0 || dst >= AGENTS) {
+        checker().error("%s: flit for agent %d, which does not exist", label, dst);
+      } else {
+        meta.emitted = now;
+        stop_.push_back(Packet<F>{flit, meta, dst, 0});
+      }
+    }
+    if (!stop_.empty() && !random.chance(config.stall_chance)) {
+      Packet<F> packet = stop_.front();
+      stop_.pop_front();
+      uint64_t ready = now + config.latency;
+      if (random.chance(config.extra_chance)) ready += random.range(1, config.extra_max);
+      ready = std::max(ready, last_ready_[packet.dst]);
+      last_ready_[packet.dst] = ready;
+      packet.ready = ready;
+      network_[packet.dst].push_back(packet);
+      in_network_++;
+      to_return_++;
+    }
+  }
+
+  // One flit per agent per cycle
+  void deliver(uint64_t now) {
+    for (int dst = 0; dst < AGENTS; dst++) {
+      if (!network_[dst].empty() && network_[dst].front().ready <= now) {
+        Packet<F> packet = network_[dst].front();
+        network_[dst].pop_front();
+        in_network_--;
+        if (on_deliver) on_deliver(packet, now);
+      }
+    }
+  }
+
+  long pending() const { return long(stop_.size()) + in_network_; }
+
+ private:
+  std::deque<Packet<F>> stop_;
+  std::vector<std::deque<Packet<F>>> network_;
+  std::vector<uint64_t> last_ready_;
+  int to_return_ = LINK_CREDITS;
+  bool credit_driven_ = false;
+  long in_network_ = 0;
+};
+
+// Agent to agent, for direct transfer, never through the home
+template <class F>
+class DirectChannel {
+ public:
+  ChannelConfig config;
+  std::function<void(const Packet<F>&, uint64_t)> on_deliver;
+
+  DirectChannel() : network_(AGENTS), last_ready_(AGENTS, 0) {}
+
+  void reset() {
+    for (auto& queue : network_) queue.clear();
+    std::fill(last_ready_.begin(), last_ready_.end(), 0);
+    in_network_ = 0;
+  }
+
+  void send(int src, int dst, const F& flit, Meta meta, uint64_t now, Random& random) {
+    uint64_t ready = now + config.latency;
+    if (random.chance(config.extra_chance)) ready += random.range(1, config.extra_max);
+    ready = std::max(ready, last_ready_[dst]);
+    last_ready_[dst] = ready;
+    meta.src = src;
+    meta.sent = now;
+    network_[dst].push_back(Packet<F>{flit, meta, dst, ready});
+    in_network_++;
+  }
+
+  void deliver(uint64_t now) {
+    for (int dst = 0; dst < AGENTS; dst++) {
+      if (!network_[dst].empty() && network_[dst].front().ready <= now) {
+        Packet<F> packet = network_[dst].front();
+        network_[dst].pop_front();
+        in_network_--;
+        if (on_deliver) on_deliver(packet, now);
+      }
+    }
+  }
+
+  long pending() const { return in_network_; }
+
+ private:
+  std::vector<std::deque<Packet<F>>> network_;
+  std::vector<uint64_t> last_ready_;
+  long in_network_ = 0;
+};
+
+}  // namespace rb

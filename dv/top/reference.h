@@ -1,0 +1,162 @@
+#pragma once
+
+#include <deque>
+#include <map>
+#include <unordered_map>
+#include <vector>
+
+#include "axi_memory.h"
+#include "flits.h"
+#include "mesh.h"
+
+namespace rb {
+
+class Agent;
+
+enum class FState : unsigned { I = 0, S = 1, O = 2, U = 3 };
+
+struct FilterEntry {
+  FState state = FState::I;
+  int owner = 0;
+  uint64_t sharers = 0;  // every holder, owner included
+};
+
+enum class Response { COMP, COMP_DATA, DATA_PULL };
+
+// One answer from the home, or a forwarded CompData, as the requester sees it
+struct Answer {
+  Response kind = Response::COMP;
+  Moesi state = Moesi::I;
+  bool err = false;
+  unsigned htid = 0;
+  const DatFlit* data = nullptr;
+  int source = HOME;      // forwarding agent, or HOME
+  uint64_t emitted = 0;   // cycle the home sent it
+};
+
+struct AtomicOperand {
+  AtomicOp op = AtomicOp::ADD;
+  int size = 1;           // bytes
+  int offset = 0;
+  uint64_t operand = 0;   // swap value for CAS
+  uint64_t compare = 0;
+};
+
+// What the home must do for one request, from the decision table
+struct Plan {
+  Response response = Response::COMP;
+  Moesi grant = Moesi::I;       // for CompData and the Comp of an upgrade
+  bool check_grant = false;
+  SnpOp snoop = SnpOp::NONE;
+  uint64_t targets = 0;         // agents snooped
+  bool one_of = false;          // exactly one of targets is snooped (forward)
+  bool one_unique_data = false; // one of targets gets SnpUniqueData instead
+  bool memory_source = false;   // data, if any, comes from memory unless a snoop supplies it
+  FilterEntry next;
+};
+
+struct RefRequest {
+  long id = 0;
+  int agent = 0;
+  ReqFlit flit;
+  uint64_t line = 0;
+  bool refused = false;
+  bool credited = true;
+  bool arrived = false;
+  bool pulled = false;          // atomic operand pulled
+  unsigned pull_htid = 0;
+  AtomicOperand atomic;
+  bool completed = false;
+  bool closed = false;
+  bool needs_close = false;
+  uint64_t sent = 0, arrival = 0, completion = 0;
+};
+
+struct SnoopRecord {
+  SnpFlit flit;
+  uint64_t emitted;
+};
+
+struct RefLine {
+  FilterEntry filter;
+  std::deque<long> queue;       // arrival order at the home
+  long open = -1;               // completed transaction waiting for its CompAck or copy-back
+  uint64_t closed_at = 0;
+  uint64_t handoff_mark = 0;    // close already counted in the handoff figure
+  std::vector<SnoopRecord> snoops;
+  uint64_t invalidating = 0;    // back-invalidation targets that have not answered
+  bool snooped_dirty = false;   // a holder snooped for the current transaction held M or O
+  bool unknown = false;         // data lost to a memory write error
+  bool read_error = false;      // last memory read of the line returned an error
+  std::map<int, Moesi> holders; // agents' own states, cache and writeback buffer
+};
+
+class Reference {
+ public:
+  Reference(AxiMemory& memory, std::vector<Agent*>& agents, unsigned slice);
+
+  void reset();
+
+  // Requests
+  long request_sent(int agent, const ReqFlit& flit, uint64_t line, bool refused, bool credited, uint64_t now);
+  void request_arrived(long id, uint64_t now);
+  void response(int agent, long id, const Answer& answer, uint64_t now);
+  void atomic_operand(long id, const AtomicOperand& operand);
+  void close_sent(long id);
+  void close_arrived(long id, uint64_t now);
+
+  // Snoops and data seen at the home's ports
+  void snoop_emitted(const SnpFlit& flit, uint64_t now);
+  void snoop_answered(int agent, uint64_t line, unsigned htid, Moesi before);
+  void data_arrived(const DatFlit& flit, uint64_t line);
+
+  // Agents' own changes
+  void store(int agent, uint64_t line, const LineData& data);
+  void holder_changed(int agent, uint64_t line, Moesi state);
+
+  // I/O ports, seen as their read beats and their finished write bursts
+  void io_read_beat(uint64_t pa, int bytes, const LineData& data, bool first);
+  void io_write_done(const std::map<uint64_t, std::pair<uint64_t, LineData>>& lines);
+
+  // Memory
+  void memory_read(uint64_t pa);
+  void memory_read_data(uint64_t pa, bool error);
+  void memory_write_response(uint64_t pa, bool error);
+
+  void final_checks();
+  long outstanding() const { return outstanding_; }
+  long completions() const { return completions_; }
+  long write_error_responses() const { return write_error_responses_; }
+  const RefRequest* request(long id) const;
+  bool check_snoops = true;
+  // Mean cycles from a close reaching the home to the next snoop for the line
+  double handoff_mean() const { return handoffs_ ? double(handoff_cycles_) / double(handoffs_) : 0.0; }
+
+  LineData coherent(uint64_t line) const;
+  LineData golden(uint64_t line) const;
+
+ private:
+  Plan decide(const RefLine& state, const RefRequest& request) const;
+  void check_snoop_plan(RefLine& state, const RefRequest& request, const Plan& plan, const Answer& answer);
+  void check_data(RefLine& state, RefRequest& request, const Plan& plan, const Answer& answer);
+  void check_filter_removal(uint64_t line, const FilterEntry& before, const FilterEntry& after);
+  bool live(int agent, uint64_t line) const;
+  RefLine& line(uint64_t line) { return lines_[line]; }
+
+  AxiMemory& memory_;
+  std::vector<Agent*>& agents_;
+  unsigned slice_;
+  std::unordered_map<uint64_t, RefLine> lines_;
+  std::unordered_map<long, RefRequest> requests_;
+  std::map<std::pair<int, uint64_t>, long> live_;  // (agent, line) to open request
+  std::unordered_map<uint64_t, LineData> coherent_;
+  std::unordered_map<uint64_t, LineData> golden_;
+  long next_id_ = 0;
+  long outstanding_ = 0;
+  long completions_ = 0;
+  long write_error_responses_ = 0;
+  uint64_t handoff_cycles_ = 0;
+  long handoffs_ = 0;
+};
+
+}  // namespace rb

@@ -1,0 +1,596 @@
+#include "testbench.h"
+
+namespace rb {
+
+Checker& checker() {
+  static Checker instance;
+  return instance;
+}
+
+// Verilator gives a port of W bits the smallest of 8, 16, 32 or 64 bits, or 32-bit words
+constexpr int expected_capacity(int width) {
+  return width <= 8 ? 8 : width <= 16 ? 16 : width <= 32 ? 32 : width <= 64 ? 64 : 32 * ((width + 31) / 32);
+}
+template <class T>
+constexpr int capacity() {
+  return 8 * int(sizeof(T));
+}
+static_assert(capacity<decltype(Vrb_home_slice::req_flit_i)>() == expected_capacity(ReqFlit::WIDTH),
+              "REQ flit width differs from the design's");
+static_assert(capacity<decltype(Vrb_home_slice::snp_flit_o)>() == expected_capacity(SnpFlit::WIDTH),
+              "SNP flit width differs from the design's");
+static_assert(capacity<decltype(Vrb_home_slice::rsp_in_flit_i)>() == expected_capacity(RspFlit::WIDTH),
+              "RSP flit width differs from the design's");
+static_assert(capacity<decltype(Vrb_home_slice::dat_in_flit_i)>() == expected_capacity(DatFlit::WIDTH),
+              "DAT flit width differs from the design's");
+
+MeshConfig MeshConfig::plain(int latency) {
+  MeshConfig mesh;
+  for (ChannelConfig* channel : {&mesh.req, &mesh.rsp_in, &mesh.dat_in, &mesh.snp, &mesh.rsp_out, &mesh.dat_out,
+                                 &mesh.direct})
+    *channel = ChannelConfig{latency, 0, 0, 0, 0};
+  return mesh;
+}
+
+MeshConfig MeshConfig::congested(int latency) {
+  MeshConfig mesh;
+  for (ChannelConfig* channel : {&mesh.req, &mesh.rsp_in, &mesh.dat_in, &mesh.snp, &mesh.rsp_out, &mesh.dat_out,
+                                 &mesh.direct})
+    *channel = ChannelConfig{latency, 0.3, 12, 0.2, 0.25};
+  return mesh;
+}
+
+Testbench::Testbench(VerilatedContext* context, uint64_t seed, unsigned slice)
+    : memory(random_), context_(context), random_(seed), slice_(slice) {
+  dut_ = std::make_unique<Vrb_home_slice>(context_);
+  for (int agent = 0; agent < AGENTS; agent++) agents.push_back(new Agent(agent, *this));
+  reference_ = std::make_unique<Reference>(memory, agents, slice_);
+  for (int port = 0; port < IO_PORTS; port++) {
+    IoMaster* master = new IoMaster(port, random_);
+    master->on_read_beat = [this](int, uint64_t pa, int bytes, const LineData& data, bool first) {
+      reference_->io_read_beat(pa, bytes, data, first);
+    };
+    master->on_write_done = [this](int, const std::map<uint64_t, std::pair<uint64_t, LineData>>& lines) {
+      reference_->io_write_done(lines);
+    };
+    io.push_back(master);
+  }
+  reserved_requests_in_mesh_.assign(AGENTS, 0);
+  reserved_grants_in_mesh_.assign(AGENTS, 0);
+  shared_requests_in_mesh_.assign(AGENTS, 0);
+  shared_returns_in_mesh_.assign(AGENTS, 0);
+  shared_grants_in_mesh_.assign(AGENTS, 0);
+  memory.slice = slice_;
+  req_.label = "REQ";
+  rsp_in_.label = "RSP in";
+  dat_in_.label = "DAT in";
+  snp_.label = "SNP";
+  rsp_out_.label = "RSP out";
+  dat_out_.label = "DAT out";
+
+  // Inbound deliveries at the home
+  req_.on_deliver = [this](const Packet<ReqFlit>& packet, uint64_t now) {
+    if (packet.flit.opcode == ReqOp::CREDIT_RETURN) {
+      checker().note("REQ in: %s", packet.flit.str().c_str());
+      shared_returns_in_mesh_[packet.meta.src] -= packet.flit.count;
+      return;
+    }
+    if (packet.meta.credited) {
+      if (packet.meta.shared_credit) {
+        shared_requests_in_mesh_[packet.meta.src]--;
+      } else {
+        reserved_requests_in_mesh_[packet.meta.src]--;
+      }
+    }
+    requests_accepted++;
+    checker().note("REQ in: %s", packet.flit.str().c_str());
+    reference_->request_arrived(packet.meta.request, now);
+  };
+  rsp_in_.on_deliver = [this](const Packet<RspFlit>& packet, uint64_t now) {
+    checker().note("RSP in: %s", packet.flit.str().c_str());
+    if (packet.flit.opcode == RspOp::COMP_ACK) reference_->close_arrived(packet.meta.request, now);
+  };
+  dat_in_.on_deliver = [this](const Packet<DatFlit>& packet, uint64_t now) {
+    checker().note("DAT in: %s line %010llx", packet.flit.str().c_str(), (unsigned long long)packet.meta.line);
+    reference_->data_arrived(packet.flit, packet.meta.line);
+    if (packet.flit.opcode == DatOp::COPY_BACK) reference_->close_arrived(packet.meta.request, now);
+  };
+
+  // Outbound deliveries at the agents
+  snp_.on_deliver = [this](const Packet<SnpFlit>& packet, uint64_t) {
+    agents[packet.dst]->receive_snoop(packet.flit, packet.meta);
+  };
+  rsp_out_.on_deliver = [this](const Packet<RspFlit>& packet, uint64_t) { deliver_rsp(packet.flit, packet.meta); };
+  dat_out_.on_deliver = [this](const Packet<DatFlit>& packet, uint64_t) {
+    comp_data++;
+    agents[packet.dst]->receive_dat(packet.flit, packet.meta);
+  };
+  direct_.on_deliver = [this](const Packet<DatFlit>& packet, uint64_t) {
+    comp_data++;
+    agents[packet.dst]->receive_dat(packet.flit, packet.meta);
+  };
+
+  memory.on_read_accept = [this](uint64_t pa) { reference_->memory_read(pa); };
+  memory.on_read_data = [this](uint64_t pa, bool error) { reference_->memory_read_data(pa, error); };
+  memory.on_write_response = [this](uint64_t pa, bool error) { reference_->memory_write_response(pa, error); };
+
+  configure(MeshConfig::plain(4));
+}
+
+Testbench::~Testbench() {
+  dut_->final();
+  for (Agent* agent : agents) delete agent;
+  for (IoMaster* master : io) delete master;
+}
+
+void Testbench::configure(const MeshConfig& mesh) {
+  mesh_ = mesh;
+  req_.config = mesh.req;
+  rsp_in_.config = mesh.rsp_in;
+  dat_in_.config = mesh.dat_in;
+  snp_.config = mesh.snp;
+  rsp_out_.config = mesh.rsp_out;
+  dat_out_.config = mesh.dat_out;
+  direct_.config = mesh.direct;
+}
+
+void Testbench::extra_link_credits(int snp, int rsp, int dat) {
+  snp_.extra_credits = snp;
+  rsp_out_.extra_credits = rsp;
+  dat_out_.extra_credits = dat;
+}
+
+void Testbench::reset(int cycles) {
+  in_reset_ = true;
+  reset_start = now_;
+  req_.reset();
+  rsp_in_.reset();
+  dat_in_.reset();
+  snp_.reset();
+  rsp_out_.reset();
+  dat_out_.reset();
+  direct_.reset();
+  memory.reset();
+  for (Agent* agent : agents) agent->reset();
+  for (IoMaster* master : io) master->reset();
+  reference_->reset();
+  std::fill(reserved_requests_in_mesh_.begin(), reserved_requests_in_mesh_.end(), 0);
+  std::fill(reserved_grants_in_mesh_.begin(), reserved_grants_in_mesh_.end(), 0);
+  std::fill(shared_requests_in_mesh_.begin(), shared_requests_in_mesh_.end(), 0);
+  std::fill(shared_returns_in_mesh_.begin(), shared_returns_in_mesh_.end(), 0);
+  std::fill(shared_grants_in_mesh_.begin(), shared_grants_in_mesh_.end(), 0);
+  apb_ = ApbState();
+  dut_->rst_ni = 0;
+  dut_->eval();
+  for (int i = 0; i < cycles; i++) cycle();
+  in_reset_ = false;
+  reset_done = now_;
+  last_progress_ = now_;
+}
+
+// SENDING
+void Testbench::send_req(int agent, const ReqFlit& flit, const Meta& meta) {
+  if (flit.opcode == ReqOp::CREDIT_RETURN) {
+    shared_returns_in_mesh_[agent] += flit.count;
+  } else if (meta.credited) {
+    if (meta.shared_credit) {
+      shared_requests_in_mesh_[agent]++;
+    } else {
+      reserved_requests_in_mesh_[agent]++;
+    }
+  }
+  req_.send(agent, flit, meta, now_, random_);
+}
+
+void Testbench::send_rsp(int agent, const RspFlit& flit, const Meta& meta) {
+  rsp_in_.send(agent, flit, meta, now_ + mesh_.turnaround, random_);
+}
+
+void Testbench::send_dat(int agent, const DatFlit& flit, const Meta& meta) {
+  dat_in_.send(agent, flit, meta, now_ + mesh_.turnaround, random_);
+}
+
+void Testbench::send_direct(int agent, int target, const DatFlit& flit, const Meta& meta) {
+  direct_.send(agent, target, flit, meta, now_ + mesh_.turnaround, random_);
+}
+
+void Testbench::deliver_rsp(const RspFlit& flit, const Meta& meta) {
+  if (flit.opcode == RspOp::CREDIT_GRANT) {
+    if (flit.shared_credit) {
+      shared_grants_in_mesh_[flit.agent] -= flit.count;
+    } else {
+      reserved_grants_in_mesh_[flit.agent] -= flit.count;
+    }
+  }
+  agents[flit.agent]->receive_rsp(flit, meta);
+}
+
+// CYCLE
+void Testbench::drive() {
+  Vrb_home_slice& dut = *dut_;
+  dut.rst_ni = !in_reset_;
+  dut.slice_id_i = slice_;
+
+  // Mesh in
+  req_offer_ = in_reset_ ? nullptr : req_.drive(now_, random_);
+  rsp_offer_ = in_reset_ ? nullptr : rsp_in_.drive(now_, random_);
+  dat_offer_ = in_reset_ ? nullptr : dat_in_.drive(now_, random_);
+  dut.req_valid_i = req_offer_ != nullptr;
+  to_port(dut.req_flit_i, req_offer_ ? req_offer_->flit.pack() : Bits(), ReqFlit::WIDTH);
+  dut.rsp_in_valid_i = rsp_offer_ != nullptr;
+  to_port(dut.rsp_in_flit_i, rsp_offer_ ? rsp_offer_->flit.pack() : Bits(), RspFlit::WIDTH);
+  dut.dat_in_valid_i = dat_offer_ != nullptr;
+  to_port(dut.dat_in_flit_i, dat_offer_ ? dat_offer_->flit.pack() : Bits(), DatFlit::WIDTH);
+
+  // Mesh out credits
+  dut.snp_lcrd_i = !in_reset_ && snp_.drive(random_);
+  dut.rsp_out_lcrd_i = !in_reset_ && rsp_out_.drive(random_);
+  dut.dat_out_lcrd_i = !in_reset_ && dat_out_.drive(random_);
+
+  // Memory
+  MemoryDrive idle;
+  const MemoryDrive& memory_drive = in_reset_ ? idle : memory.drive(now_);
+  dut.mem_arready_i = memory_drive.arready;
+  dut.mem_awready_i = memory_drive.awready;
+  dut.mem_wready_i = memory_drive.wready;
+  dut.mem_rvalid_i = memory_drive.rvalid;
+  dut.mem_rid_i = memory_drive.rid;
+  dut.mem_rresp_i = memory_drive.rresp;
+  dut.mem_rlast_i = memory_drive.rlast;
+  Bits data;
+  data.set_words(0, memory_drive.rdata.data(), LINE_WORDS);
+  to_port(dut.mem_rdata_i, data, LINE_BITS);
+  dut.mem_bvalid_i = memory_drive.bvalid;
+  dut.mem_bid_i = memory_drive.bid;
+  dut.mem_bresp_i = memory_drive.bresp;
+
+  // I/O masters
+  Bits aw_id, aw_addr, aw_len, aw_size, aw_burst, w_data, w_strb, ar_id, ar_addr, ar_len, ar_size, ar_burst;
+  unsigned aw_valid = 0, aw_lock = 0, w_valid = 0, w_last = 0, b_ready = 0, ar_valid = 0, ar_lock = 0, r_ready = 0;
+  for (int port = 0; port < IO_PORTS && !in_reset_; port++) {
+    const IoMaster::Drive& master = io[port]->drive();
+    aw_valid |= unsigned(master.awvalid) << port;
+    aw_lock |= unsigned(master.awlock) << port;
+    w_valid |= unsigned(master.wvalid) << port;
+    w_last |= unsigned(master.wlast) << port;
+    b_ready |= unsigned(master.bready) << port;
+    ar_valid |= unsigned(master.arvalid) << port;
+    ar_lock |= unsigned(master.arlock) << port;
+    r_ready |= unsigned(master.rready) << port;
+    aw_id.set(port * IO_ID_W, IO_ID_W, master.awid);
+    aw_addr.set(port * PA_W, PA_W, master.awaddr);
+    aw_len.set(port * 8, 8, master.awlen);
+    aw_size.set(port * 3, 3, master.awsize);
+    aw_burst.set(port * 2, 2, master.awburst);
+    w_data.set_words(port * LINE_BITS, master.wdata.data(), LINE_WORDS);
+    w_strb.set(port * LINE_BYTES, LINE_BYTES, master.wstrb);
+    ar_id.set(port * IO_ID_W, IO_ID_W, master.arid);
+    ar_addr.set(port * PA_W, PA_W, master.araddr);
+    ar_len.set(port * 8, 8, master.arlen);
+    ar_size.set(port * 3, 3, master.arsize);
+    ar_burst.set(port * 2, 2, master.arburst);
+  }
+  dut.io_awvalid_i = aw_valid;
+  dut.io_awlock_i = aw_lock;
+  dut.io_wvalid_i = w_valid;
+  dut.io_wlast_i = w_last;
+  dut.io_bready_i = b_ready;
+  dut.io_arvalid_i = ar_valid;
+  dut.io_arlock_i = ar_lock;
+  dut.io_rready_i = r_ready;
+  to_port(dut.io_awid_i, aw_id, IO_PORTS * IO_ID_W);
+  to_port(dut.io_awaddr_i, aw_addr, IO_PORTS * PA_W);
+  to_port(dut.io_awlen_i, aw_len, IO_PORTS * 8);
+  to_port(dut.io_awsize_i, aw_size, IO_PORTS * 3);
+  to_port(dut.io_awburst_i, aw_burst, IO_PORTS * 2);
+  to_port(dut.io_wdata_i, w_data, IO_PORTS * LINE_BITS);
+  to_port(dut.io_wstrb_i, w_strb, IO_PORTS * LINE_BYTES);
+  to_port(dut.io_arid_i, ar_id, IO_PORTS * IO_ID_W);
+  to_port(dut.io_araddr_i, ar_addr, IO_PORTS * PA_W);
+  to_port(dut.io_arlen_i, ar_len, IO_PORTS * 8);
+  to_port(dut.io_arsize_i, ar_size, IO_PORTS * 3);
+  to_port(dut.io_arburst_i, ar_burst, IO_PORTS * 2);
+
+  // APB
+  dut.apb_psel_i = apb_.busy;
+  dut.apb_penable_i = apb_.busy && apb_.enable;
+  dut.apb_pwrite_i = apb_.write;
+  dut.apb_paddr_i = apb_.address;
+  dut.apb_pwdata_i = apb_.data;
+}
+
+void Testbench::sample_and_step() {
+  Vrb_home_slice& dut = *dut_;
+  dut.clk_i = 0;
+  dut.eval();
+
+  // Outputs as the clock edge sees them
+  bool req_credit = dut.req_lcrd_o, rsp_credit = dut.rsp_in_lcrd_o, dat_credit = dut.dat_in_lcrd_o;
+  bool snp_valid = dut.snp_valid_o, rsp_valid = dut.rsp_out_valid_o, dat_valid = dut.dat_out_valid_o;
+  SnpFlit snp = snp_valid ? SnpFlit::unpack(from_port(dut.snp_flit_o)) : SnpFlit();
+  RspFlit rsp = rsp_valid ? RspFlit::unpack(from_port(dut.rsp_out_flit_o)) : RspFlit();
+  DatFlit dat = dat_valid ? DatFlit::unpack(from_port(dut.dat_out_flit_o)) : DatFlit();
+  MemorySample memory_sample;
+  memory_sample.arvalid = dut.mem_arvalid_o;
+  memory_sample.arid = dut.mem_arid_o;
+  memory_sample.araddr = dut.mem_araddr_o;
+  memory_sample.arlen = dut.mem_arlen_o;
+  memory_sample.arsize = dut.mem_arsize_o;
+  memory_sample.arburst = dut.mem_arburst_o;
+  memory_sample.rready = dut.mem_rready_o;
+  memory_sample.awvalid = dut.mem_awvalid_o;
+  memory_sample.awid = dut.mem_awid_o;
+  memory_sample.awaddr = dut.mem_awaddr_o;
+  memory_sample.awlen = dut.mem_awlen_o;
+  memory_sample.awsize = dut.mem_awsize_o;
+  memory_sample.awburst = dut.mem_awburst_o;
+  memory_sample.wvalid = dut.mem_wvalid_o;
+  from_port(dut.mem_wdata_o).get_words(0, memory_sample.wdata.data(), LINE_WORDS);
+  memory_sample.wstrb = dut.mem_wstrb_o;
+  memory_sample.wlast = dut.mem_wlast_o;
+  memory_sample.bready = dut.mem_bready_o;
+  bool apb_ready = dut.apb_pready_o;
+  uint32_t apb_data = dut.apb_prdata_o;
+  bool apb_error = dut.apb_pslverr_o;
+  irq = dut.irq_o;
+  bool io_ready = dut.io_awready_o || dut.io_wready_o || dut.io_arready_o;
+  bool io_valid = dut.io_bvalid_o || dut.io_rvalid_o;
+  std::vector<IoMaster::Sample> io_sample(IO_PORTS);
+  {
+    Bits b_id = from_port(dut.io_bid_o), b_resp = from_port(dut.io_bresp_o), r_id = from_port(dut.io_rid_o);
+    Bits r_resp = from_port(dut.io_rresp_o), r_data = from_port(dut.io_rdata_o);
+    for (int port = 0; port < IO_PORTS; port++) {
+      IoMaster::Sample& sample = io_sample[port];
+      sample.awready = (dut.io_awready_o >> port) & 1;
+      sample.wready = (dut.io_wready_o >> port) & 1;
+      sample.arready = (dut.io_arready_o >> port) & 1;
+      sample.bvalid = (dut.io_bvalid_o >> port) & 1;
+      sample.rvalid = (dut.io_rvalid_o >> port) & 1;
+      sample.rlast = (dut.io_rlast_o >> port) & 1;
+      sample.bid = unsigned(b_id.get(port * IO_ID_W, IO_ID_W));
+      sample.bresp = unsigned(b_resp.get(port * 2, 2));
+      sample.rid = unsigned(r_id.get(port * IO_ID_W, IO_ID_W));
+      sample.rresp = unsigned(r_resp.get(port * 2, 2));
+      r_data.get_words(port * LINE_BITS, sample.rdata.data(), LINE_WORDS);
+    }
+  }
+
+  dut.clk_i = 1;
+  dut.eval();
+
+  if (in_reset_) {
+    if (now_ > reset_start) {
+      std::string active;
+      const std::pair<bool, const char*> outputs[] = {
+          {req_credit, "req_lcrd"},          {rsp_credit, "rsp_in_lcrd"},       {dat_credit, "dat_in_lcrd"},
+          {snp_valid, "snp_valid"},          {rsp_valid, "rsp_out_valid"},      {dat_valid, "dat_out_valid"},
+          {memory_sample.arvalid, "mem_arvalid"}, {memory_sample.awvalid, "mem_awvalid"},
+          {memory_sample.wvalid, "mem_wvalid"},   {memory_sample.rready, "mem_rready"},
+          {memory_sample.bready, "mem_bready"},   {io_ready, "an I/O READY"},   {io_valid, "an I/O VALID"},
+          {apb_ready, "apb_pready"},         {irq, "irq"}};
+      for (auto& [high, name] : outputs)
+        if (high) active += std::string(" ") + name;
+      if (!active.empty()) checker().error("outputs active during reset:%s", active.c_str());
+    }
+    return;
+  }
+
+  // Nothing opens before the filter sweep can have ended
+  if (now_ + 2 < reset_done + SWEEP_CYCLES) {
+    if (req_credit || rsp_credit || dat_credit || io_ready)
+      checker().error("link credit or I/O READY %llu cycles after reset, before the %d-cycle sweep can end",
+                      (unsigned long long)(now_ - reset_done), SWEEP_CYCLES);
+    if (rsp_valid && rsp.opcode == RspOp::CREDIT_GRANT)
+      checker().error("CreditGrant %llu cycles after reset, before the %d-cycle sweep can end",
+                      (unsigned long long)(now_ - reset_done), SWEEP_CYCLES);
+  }
+  check_unused_fields(snp_valid, snp, rsp_valid, rsp, dat_valid, dat);
+
+  // Mesh in
+  req_.step(req_credit, now_);
+  rsp_in_.step(rsp_credit, now_);
+  dat_in_.step(dat_credit, now_);
+
+  // Mesh out
+  if (snp_valid) checker().note("SNP out: %s", snp.str().c_str());
+  if (rsp_valid) checker().note("RSP out: %s", rsp.str().c_str());
+  if (dat_valid) checker().note("DAT out: %s", dat.str().c_str());
+  if (memory_sample.arvalid && memory.drive_state().arready)
+    checker().note("AR: id %u addr %012llx", memory_sample.arid, (unsigned long long)memory_sample.araddr);
+  if (memory_sample.awvalid && memory.drive_state().awready)
+    checker().note("AW: id %u addr %012llx", memory_sample.awid, (unsigned long long)memory_sample.awaddr);
+  if (snp_valid) reference_->snoop_emitted(snp, now_);
+  if (rsp_valid) {
+    if (rsp.opcode == RspOp::CREDIT_GRANT) {
+      if (rsp.agent < unsigned(AGENTS)) {
+        if (rsp.shared_credit) {
+          shared_grants_in_mesh_[rsp.agent] += rsp.count;
+        } else {
+          reserved_grants_in_mesh_[rsp.agent] += rsp.count;
+        }
+      }
+    } else if (rsp.opcode != RspOp::COMP && rsp.opcode != RspOp::DATA_PULL) {
+      checker().error("RSP out carries %s", rsp.str().c_str());
+    }
+  }
+  if (dat_valid && dat.opcode != DatOp::COMP_DATA) checker().error("DAT out carries %s", dat.str().c_str());
+  snp_.step(snp_valid, snp, int(snp.tgt), Meta(), now_, random_);
+  rsp_out_.step(rsp_valid, rsp, int(rsp.agent), Meta(), now_, random_);
+  dat_out_.step(dat_valid, dat, int(dat.agent), Meta(), now_, random_);
+
+  memory.step(memory_sample, now_);
+  for (int port = 0; port < IO_PORTS; port++) io[port]->step(io_sample[port]);
+
+  // APB
+  if (apb_.busy) {
+    if (!apb_.enable) {
+      apb_.enable = true;
+    } else if (apb_ready) {
+      apb_.busy = false;
+      apb_.read = apb_data;
+      apb_.error = apb_error;
+    }
+  }
+
+  // Agents
+  snp_.deliver(now_);
+  rsp_out_.deliver(now_);
+  dat_out_.deliver(now_);
+  direct_.deliver(now_);
+  for (Agent* agent : agents) agent->tick();
+}
+
+void Testbench::check_credits() {
+  long shared = 0;
+  for (int agent = 0; agent < AGENTS; agent++) {
+    int reserved = agents[agent]->reserved_credits() + reserved_requests_in_mesh_[agent] +
+                   reserved_grants_in_mesh_[agent];
+    if (reserved > RESERVED_CREDITS)
+      checker().error("agent %d: %d reserved credits held or in flight, more than %d (credit created)", agent,
+                      reserved, RESERVED_CREDITS);
+
+    // The home counts a shared credit as unused from its grant until the request or return reaches it
+    int unused = agents[agent]->shared_credits() + shared_requests_in_mesh_[agent] + shared_returns_in_mesh_[agent] +
+                 shared_grants_in_mesh_[agent];
+    if (unused > SHARED_HELD_MAX)
+      checker().error("agent %d: %d unused shared credits, more than %d", agent, unused, SHARED_HELD_MAX);
+    shared += unused;
+  }
+  if (shared > SHARED_POOL)
+    checker().error("%ld shared credits held or in flight, more than the pool of %d (credit created)", shared,
+                    SHARED_POOL);
+}
+
+// Fields a message does not use must be zero
+void Testbench::check_unused_fields(bool snp_valid, const SnpFlit& snp, bool rsp_valid, const RspFlit& rsp,
+                                    bool dat_valid, const DatFlit& dat) {
+  if (snp_valid) {
+    bool forward = snp.opcode == SnpOp::SHARED_FWD || snp.opcode == SnpOp::UNIQUE_FWD;
+    if (snp.opcode == SnpOp::NONE || unsigned(snp.opcode) > unsigned(SnpOp::UNIQUE_DATA))
+      checker().error("SNP with opcode %u", unsigned(snp.opcode));
+    if (!forward && (snp.fwd_agent || snp.fwd_txn_id)) checker().error("non-forward snoop with forward fields: %s", snp.str().c_str());
+  }
+  if (rsp_valid) {
+    bool bad = false;
+    switch (rsp.opcode) {
+      case RspOp::COMP: bad = rsp.fwd_failed || rsp.shared_credit || rsp.count; break;
+      case RspOp::DATA_PULL: bad = rsp.state != Moesi::I || rsp.fwd_failed || rsp.err || rsp.shared_credit || rsp.count; break;
+      case RspOp::CREDIT_GRANT:
+        bad = rsp.htid || rsp.txn_id || rsp.state != Moesi::I || rsp.fwd_failed || rsp.err || rsp.count == 0;
+        break;
+      default: break;
+    }
+    if (bad) checker().error("RSP out with a field its message does not use, or a zero count: %s", rsp.str().c_str());
+  }
+  if (dat_valid && dat.opcode == DatOp::COMP_DATA && dat.poison && dat.state == Moesi::M)
+    checker().error("DAT out: poisoned CompData granting M: %s", dat.str().c_str());
+}
+
+void Testbench::cycle() {
+  checker().now = now_;
+  drive();
+  sample_and_step();
+  if (context_->gotError()) checker().error("design assertion failed, see the message above");
+  if (!in_reset_) {
+    check_credits();
+
+    // Watchdog
+    long waiting = 0;
+    for (Agent* agent : agents) waiting += long(agent->queued() + agent->outstanding());
+    long io_done = 0;
+    for (IoMaster* master : io) {
+      waiting += long(master->busy());
+      io_done += master->reads_done + master->writes_done;
+    }
+    if (io_done != io_done_) last_progress_ = now_;
+    io_done_ = io_done;
+    if (waiting == 0) {
+      last_progress_ = now_;
+    } else if (now_ - last_progress_ > watchdog) {
+      std::string stuck;
+      for (Agent* agent : agents)
+        if (stuck.empty() && (agent->queued() || agent->outstanding())) stuck = agent->describe();
+      for (IoMaster* master : io)
+        if (stuck.empty() && master->busy())
+          stuck = "I/O port " + std::to_string(master->port()) + ": " + std::to_string(master->busy()) +
+                  " bursts waiting or open";
+      checker().error("watchdog: no completion for %llu cycles while %ld requests wait or are outstanding (%s)",
+                      (unsigned long long)watchdog, waiting, stuck.c_str());
+      last_progress_ = now_;
+    }
+    if (now_ == reset_done + SWEEP_CYCLES + 1000) {
+      int missing = 0;
+      for (Agent* agent : agents) missing += agent->reserved_granted == 0;
+      if (missing)
+        checker().error("%d agents have no request credit %d cycles after reset", missing, SWEEP_CYCLES + 1000);
+    }
+  }
+  now_++;
+}
+
+bool Testbench::run(uint64_t cycles) {
+  for (uint64_t i = 0; i < cycles && !checker().failed(); i++) cycle();
+  return !checker().failed();
+}
+
+bool Testbench::run_until(const std::function<bool()>& done, uint64_t limit, const char* what) {
+  uint64_t start = now_;
+  while (!done()) {
+    if (checker().failed()) return false;
+    if (now_ - start >= limit) {
+      checker().error("%s did not happen within %llu cycles", what, (unsigned long long)limit);
+      return false;
+    }
+    cycle();
+  }
+  return !checker().failed();
+}
+
+bool Testbench::quiet() const {
+  for (Agent* agent : agents)
+    if (agent->queued() || agent->outstanding() || agent->shared_credits()) return false;
+  for (IoMaster* master : io)
+    if (master->busy()) return false;
+  return req_.pending() == 0 && rsp_in_.pending() == 0 && dat_in_.pending() == 0 && snp_.pending() == 0 &&
+         rsp_out_.pending() == 0 && dat_out_.pending() == 0 && direct_.pending() == 0 && memory.outstanding() == 0 &&
+         reference_->outstanding() == 0;
+}
+
+void Testbench::stop_traffic() {
+  for (Agent* agent : agents) {
+    agent->config.request_rate = 0;
+    agent->backlog.clear();
+  }
+}
+
+bool Testbench::drain(uint64_t limit) {
+  stop_traffic();
+  if (!run_until([this] { return quiet(); }, limit, "draining every request")) return false;
+  if (!run(300)) return false;
+  if (!quiet()) checker().error("traffic after the drain");
+  for (Agent* agent : agents)
+    if (agent->reserved_credits() != RESERVED_CREDITS)
+      checker().error("agent %d holds %d reserved credits after the drain, expected %d (credit lost)", agent->id(),
+                      agent->reserved_credits(), RESERVED_CREDITS);
+  if (req_.credits() != LINK_CREDITS || rsp_in_.credits() != LINK_CREDITS || dat_in_.credits() != LINK_CREDITS)
+    checker().error("link credits held by the mesh after the drain: REQ %d, RSP %d, DAT %d, expected %d each",
+                    req_.credits(), rsp_in_.credits(), dat_in_.credits(), LINK_CREDITS);
+  reference_->final_checks();
+  return !checker().failed();
+}
+
+// REGISTERS
+void Testbench::apb_write(uint32_t address, uint32_t data) {
+  apb_ = ApbState{true, false, true, address, data, 0, false};
+  run_until([this] { return !apb_.busy; }, 100, "APB write");
+  if (apb_.error) checker().error("APB write to %03x answered with PSLVERR", address);
+}
+
+uint32_t Testbench::apb_read(uint32_t address) {
+  apb_ = ApbState{true, false, false, address, 0, 0, false};
+  run_until([this] { return !apb_.busy; }, 100, "APB read");
+  if (apb_.error) checker().error("APB read of %03x answered with PSLVERR", address);
+  return apb_.read;
+}
+
+}  // namespace rb

@@ -1,0 +1,119 @@
+#pragma once
+
+#include <functional>
+#include <memory>
+#include <vector>
+
+#include "Vrb_home_slice.h"
+#include "agent.h"
+#include "axi_memory.h"
+#include "io_master.h"
+#include "mesh.h"
+#include "reference.h"
+
+namespace rb {
+
+struct MeshConfig {
+  ChannelConfig req, rsp_in, dat_in, snp, rsp_out, dat_out, direct;
+  int turnaround = 1;  // agent's reply delay t
+
+  // Fixed latency L, no extra delay and no backpressure
+  static MeshConfig plain(int latency);
+  // Latency L with random extra delay, stalls and withheld credits on every channel
+  static MeshConfig congested(int latency);
+};
+
+class Testbench : public AgentHost {
+ public:
+  Testbench(VerilatedContext* context, uint64_t seed, unsigned slice);
+  ~Testbench() override;
+
+  // Setup
+  void configure(const MeshConfig& mesh);
+  void extra_link_credits(int snp, int rsp, int dat);
+  void reset(int cycles = 8);
+
+  // Running
+  void cycle();
+  bool run(uint64_t cycles);
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what);
+  bool quiet() const;
+  bool drain(uint64_t limit = 200000);
+  void stop_traffic();
+
+  // Registers
+  void apb_write(uint32_t address, uint32_t data);
+  uint32_t apb_read(uint32_t address);
+
+  // AgentHost
+  uint64_t now() const override { return now_; }
+  Random& random() override { return random_; }
+  Reference& reference() override { return *reference_; }
+  unsigned slice() const override { return slice_; }
+  void send_req(int agent, const ReqFlit& flit, const Meta& meta) override;
+  void send_rsp(int agent, const RspFlit& flit, const Meta& meta) override;
+  void send_dat(int agent, const DatFlit& flit, const Meta& meta) override;
+  void send_direct(int agent, int target, const DatFlit& flit, const Meta& meta) override;
+  void progress() override { last_progress_ = now_; }
+
+  std::vector<Agent*> agents;
+  std::vector<IoMaster*> io;
+  AxiMemory memory;
+  uint64_t watchdog = 4000;   // cycles without a completion while requests wait
+  uint64_t reset_done = 0;    // first cycle out of reset
+  uint64_t reset_start = 0;
+  bool irq = false;
+
+  // Counters for the measured targets
+  long requests_accepted = 0;  // request flits taken by the home, credit returns excluded
+  long comp_data = 0;          // CompData flits that reached agents
+
+ private:
+  void drive();
+  void sample_and_step();
+  void check_credits();
+  void check_unused_fields(bool snp_valid, const SnpFlit& snp, bool rsp_valid, const RspFlit& rsp, bool dat_valid,
+                           const DatFlit& dat);
+  void deliver_rsp(const RspFlit& flit, const Meta& meta);
+
+  VerilatedContext* context_;
+  std::unique_ptr<Vrb_home_slice> dut_;
+  Random random_;
+  unsigned slice_;
+  uint64_t now_ = 0;
+  uint64_t last_progress_ = 0;
+  long io_done_ = 0;
+  bool in_reset_ = false;
+  std::unique_ptr<Reference> reference_;
+  MeshConfig mesh_;
+
+  InboundChannel<ReqFlit> req_;
+  InboundChannel<RspFlit> rsp_in_;
+  InboundChannel<DatFlit> dat_in_;
+  OutboundChannel<SnpFlit> snp_;
+  OutboundChannel<RspFlit> rsp_out_;
+  OutboundChannel<DatFlit> dat_out_;
+  DirectChannel<DatFlit> direct_;
+
+  const Packet<ReqFlit>* req_offer_ = nullptr;
+  const Packet<RspFlit>* rsp_offer_ = nullptr;
+  const Packet<DatFlit>* dat_offer_ = nullptr;
+
+  // Credits in flight, for conservation
+  std::vector<int> reserved_requests_in_mesh_;
+  std::vector<int> reserved_grants_in_mesh_;
+  std::vector<int> shared_requests_in_mesh_;
+  std::vector<int> shared_returns_in_mesh_;
+  std::vector<int> shared_grants_in_mesh_;
+
+  // APB master
+  struct ApbState {
+    bool busy = false;
+    bool enable = false;
+    bool write = false;
+    uint32_t address = 0, data = 0, read = 0;
+    bool error = false;
+  } apb_;
+};
+
+}  // namespace rb

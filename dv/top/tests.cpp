@@ -1,0 +1,1108 @@
+#include <algorithm>
+#include <climits>
+#include <cstdio>
+#include <cstring>
+#include <map>
+#include <set>
+#include <string>
+
+#include "testbench.h"
+
+using namespace rb;
+
+namespace {
+
+struct Options {
+  uint64_t seed = 1;
+  uint64_t cycles = 0;  // 0: the test's own length
+  unsigned slice = 5;
+};
+
+uint64_t length(const Options& options, uint64_t fallback) { return options.cycles ? options.cycles : fallback; }
+
+// LINE SETS
+// Lines go round the filter sets so that no set holds more than its share
+class LineSource {
+ public:
+  explicit LineSource(Random& random) : random_(random) {}
+  uint64_t next() {
+    for (;;) {
+      uint64_t tag = random_.next() & ((1ULL << (LINE_W - SET_W)) - 1);
+      uint64_t line = (tag << SET_W) | (set_++ % FILTER_SETS);
+      if (used_.insert(line).second) return line;
+    }
+  }
+  std::vector<uint64_t> take(int count) {
+    std::vector<uint64_t> lines;
+    for (int i = 0; i < count; i++) lines.push_back(next());
+    return lines;
+  }
+  // A new line in the given filter set
+  uint64_t in_set(unsigned set) {
+    for (;;) {
+      uint64_t tag = random_.next() & ((1ULL << (LINE_W - SET_W)) - 1);
+      uint64_t line = (tag << SET_W) | set;
+      if (used_.insert(line).second) return line;
+    }
+  }
+
+ private:
+  Random& random_;
+  uint64_t set_ = 0;
+  std::set<uint64_t> used_;
+};
+
+// Lines per agent that keep the whole set within half the filter
+int fitting_lines(int wanted, int agents_sharing = AGENTS) {
+  return std::max(1, std::min(wanted, FILTER_SETS * FILTER_WAYS / (2 * agents_sharing)));
+}
+
+void private_traffic(Testbench& bench, LineSource& source, int lines_per_agent) {
+  for (Agent* agent : bench.agents) {
+    agent->lines = source.take(fitting_lines(lines_per_agent));
+    agent->config = AgentConfig();
+    agent->config.request_rate = 0.05;
+    agent->config.store_rate = 0.05;
+    agent->config.drop_rate = 0.01;
+    agent->config.queue_limit = 6;
+  }
+}
+
+void random_memory(Testbench& bench) {
+  MemoryConfig& memory = bench.memory.config;
+  memory = MemoryConfig();
+  memory.read_latency_min = 5;
+  memory.read_latency_max = 200;
+  memory.write_latency_min = 1;
+  memory.write_latency_max = 60;
+  memory.ar_ready = memory.aw_ready = memory.w_ready = 0.6;
+  memory.r_valid = memory.b_valid = 0.7;
+}
+
+bool enough(Testbench& bench, long minimum) {
+  if (bench.reference().completions() < minimum)
+    checker().error("only %ld requests completed, the test needs at least %ld", bench.reference().completions(),
+                    minimum);
+  return !checker().failed();
+}
+
+// REGISTERS
+constexpr uint32_t REG_STATUS = 0x000, REG_IRQ_ENABLE = 0x004, REG_ERR_FIRST = 0x008, REG_ERR_COUNT = 0x010;
+constexpr unsigned ERR_MEM_READ = 3, ERR_MEM_WRITE = 4, ERR_CREDIT = 5, ERR_WRONG_SLICE = 8;
+
+// The error log must show code as pending, and as the first error when nothing else was logged
+void expect_logged(Testbench& bench, unsigned code, bool first, long at_least) {
+  uint32_t count = bench.apb_read(REG_ERR_COUNT);
+  if (!((count >> code) & 1)) checker().error("error code %u not pending in ERR_COUNT (%08x)", code, count);
+  if (long((count >> 16) & 0xfff) < at_least)
+    checker().error("ERR_COUNT counts %u errors, expected at least %ld", (count >> 16) & 0xfff, at_least);
+  if (first) {
+    uint32_t logged = bench.apb_read(REG_ERR_FIRST);
+    if (logged >> 28 != code) checker().error("ERR_FIRST holds code %u, expected %u", logged >> 28, code);
+  }
+}
+
+bool all_done(Testbench& bench) {
+  for (Agent* agent : bench.agents)
+    if (agent->queued() || agent->outstanding()) return false;
+  return true;
+}
+
+// MAIN PATH
+bool random_main(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::congested(4));
+  random_memory(bench);
+  bench.reset();
+  private_traffic(bench, source, 48);
+  if (!bench.run(length(options, 20000))) return false;
+  return bench.drain() && enough(bench, 1000);
+}
+
+bool random_init(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::congested(4));
+  random_memory(bench);
+  bench.reset();
+  private_traffic(bench, source, 32);
+  if (!bench.run(length(options, 8000))) return false;
+  return bench.drain() && enough(bench, 300);
+}
+
+// Every agent has a read queued before the ports open, so each first request goes out the cycle its credit lands
+bool queue_first_reads(Testbench& bench, LineSource& source) {
+  for (Agent* agent : bench.agents) {
+    QueuedRequest request;
+    request.line = source.next();
+    request.automatic = false;
+    request.op = ReqOp::READ_SHARED;
+    agent->enqueue(request);
+  }
+  bool ok = bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 3000, "first reads after reset");
+  uint64_t earliest = UINT64_MAX;
+  for (Agent* agent : bench.agents) earliest = std::min(earliest, agent->first_grant);
+  printf("first request credit %llu cycles after reset\n", (unsigned long long)(earliest - bench.reset_done));
+  return ok;
+}
+
+bool first_access(Testbench& bench, const Options& options) {
+  (void)options;
+  LineSource source(bench.random());
+  MeshConfig mesh = MeshConfig::plain(4);
+  mesh.req.latency = 0;
+  mesh.rsp_out.latency = 0;
+  bench.configure(mesh);
+  bench.reset();
+
+  // The register port works from the first cycle and shows the sweep end in time
+  uint32_t enable = bench.apb_read(REG_IRQ_ENABLE);
+  if (enable != 0x14) checker().error("IRQ_ENABLE reads %08x after reset, expected 00000014", enable);
+  uint32_t status = bench.apb_read(REG_STATUS);
+  if (((status >> 4) & 15) != bench.slice()) checker().error("STATUS.SLICE_ID reads %u, expected %u", (status >> 4) & 15, bench.slice());
+  while (!(status & 1) && !checker().failed()) {
+    if (bench.now() > bench.reset_done + SWEEP_CYCLES + 8)
+      checker().error("STATUS.SWEEP_DONE still 0 %llu cycles after reset, limit %d",
+                      (unsigned long long)(bench.now() - bench.reset_done), SWEEP_CYCLES + 8);
+    status = bench.apb_read(REG_STATUS);
+  }
+  if (checker().failed()) return false;
+
+  if (!queue_first_reads(bench, source)) return false;
+  bench.configure(MeshConfig::plain(4));
+  private_traffic(bench, source, 16);
+  if (!bench.run(2000)) return false;
+  return bench.drain() && enough(bench, AGENTS + 50);
+}
+
+bool reset_traffic(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  random_memory(bench);
+  for (int round = 0; round < 3; round++) {
+    bench.configure(MeshConfig::congested(4));
+    bench.reset(round == 0 ? 8 : int(bench.random().range(1, 12)));
+    private_traffic(bench, source, 24);
+    if (round == 2) break;
+    if (!bench.run(length(options, 3000) + uint64_t(bench.random().range(0, 500)))) return false;
+    printf("reset in traffic at cycle %llu with %ld requests completed\n", (unsigned long long)bench.now(),
+           bench.reference().completions());
+
+    // First access right after the reset below
+    MeshConfig mesh = MeshConfig::plain(4);
+    mesh.req.latency = 0;
+    mesh.rsp_out.latency = 0;
+    bench.configure(mesh);
+    bench.stop_traffic();
+    bench.reset(int(bench.random().range(1, 12)));
+    if (!queue_first_reads(bench, source)) return false;
+  }
+  if (!bench.run(3000)) return false;
+  return bench.drain() && enough(bench, 200);
+}
+
+// A read queued behind a WriteBack must see the written data although AW and W are held off
+bool writeback_read(Testbench& bench, const Options& options) {
+  (void)options;
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.reset();
+  const int writers = std::min(8, AGENTS / 2);
+  std::vector<uint64_t> lines = source.take(writers);
+
+  for (int i = 0; i < writers; i++) {
+    Agent* writer = bench.agents[i];
+    writer->config = AgentConfig();
+    writer->lines = {lines[i]};
+    writer->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_UNIQUE});
+  }
+  if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 3000, "ReadUnique of the lines")) return false;
+
+  // Make every line dirty
+  for (int i = 0; i < writers; i++) {
+    Agent* writer = bench.agents[i];
+    writer->config.store_rate = 1.0;
+    if (!bench.run_until([&] { return writer->state(lines[i]) == Moesi::M; }, 100, "store")) return false;
+    writer->config.store_rate = 0;
+  }
+
+  // Write back, then read once the WriteBack is ahead, by the writer itself or by another agent
+  bench.memory.hold_aw_until = bench.now() + 400;
+  bench.memory.hold_w_until = bench.now() + 500;
+  for (int i = 0; i < writers; i++) bench.agents[i]->enqueue(QueuedRequest{lines[i], false, ReqOp::WRITE_BACK});
+  if (!bench.run(10)) return false;
+  for (int i = 0; i < writers; i++) {
+    Agent* reader = i % 2 ? bench.agents[writers + i] : bench.agents[i];
+    reader->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_SHARED});
+  }
+  if (!bench.run_until([&] { return all_done(bench); }, 5000, "reads behind the WriteBacks")) return false;
+  if (bench.memory.writes < writers) checker().error("only %ld memory writes for %d WriteBacks", bench.memory.writes, writers);
+  return bench.drain() && enough(bench, 3 * writers);
+}
+
+// ERRORS
+bool read_error(Testbench& bench, const Options& options) {
+  (void)options;
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.reset();
+  std::vector<uint64_t> lines = source.take(AGENTS);
+  for (int i = 0; i < AGENTS; i++) {
+    if (i % 3 == 0) bench.memory.inject_read_error(pa_of(lines[i], bench.slice()), i % 2 ? AXI_SLVERR : AXI_DECERR);
+    bench.agents[i]->enqueue(QueuedRequest{lines[i], false, i % 2 ? ReqOp::READ_SHARED : ReqOp::READ_UNIQUE});
+  }
+  if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 4000, "reads with errors")) return false;
+  if (bench.memory.read_errors != (AGENTS + 2) / 3)
+    checker().error("%ld read errors returned, expected %d", bench.memory.read_errors, (AGENTS + 2) / 3);
+
+  expect_logged(bench, ERR_MEM_READ, true, (AGENTS + 2) / 3);
+
+  // The poisoned lines were dropped, and reading them again gives good data
+  for (int i = 0; i < AGENTS; i += 3) bench.agents[i]->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_SHARED});
+  return bench.drain() && enough(bench, AGENTS + AGENTS / 3);
+}
+
+bool write_error(Testbench& bench, const Options& options) {
+  (void)options;
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.reset();
+  uint64_t line = source.next();
+  Agent* agent = bench.agents[1];
+  agent->enqueue(QueuedRequest{line, false, ReqOp::READ_UNIQUE});
+  if (!bench.run_until([&] { return all_done(bench); }, 3000, "ReadUnique")) return false;
+  agent->config.store_rate = 1.0;
+  agent->lines = {line};
+  if (!bench.run_until([&] { return agent->state(line) == Moesi::M; }, 100, "store")) return false;
+  agent->config.store_rate = 0;
+  if (bench.irq) checker().error("interrupt raised before any error");
+
+  bench.memory.inject_write_error(pa_of(line, bench.slice()), AXI_SLVERR);
+  agent->enqueue(QueuedRequest{line, false, ReqOp::WRITE_BACK});
+  if (!bench.run_until([&] { return bench.reference().write_error_responses() > 0; }, 3000, "write error response"))
+    return false;
+  if (!bench.run_until([&] { return bench.irq; }, 200, "error interrupt after the write error")) return false;
+  expect_logged(bench, ERR_MEM_WRITE, true, 1);
+
+  // Clearing the pending bit drops the interrupt
+  bench.apb_write(REG_ERR_COUNT, 1u << ERR_MEM_WRITE);
+  if (!bench.run(2)) return false;
+  if (bench.irq) checker().error("interrupt still raised after its pending bit was cleared");
+  return bench.drain();
+}
+
+// A request with no credit behind it is dropped and never answered
+bool credit_overflow(Testbench& bench, const Options& options) {
+  (void)options;
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.reset();
+  private_traffic(bench, source, 8);
+  std::vector<int> offenders = {2, AGENTS - 1};
+  for (Agent* agent : bench.agents) agent->config.request_rate = 0.02;
+  for (int index : offenders) bench.agents[index]->config.request_rate = 0;
+  if (!bench.run(SWEEP_CYCLES + 500)) return false;
+
+  // Agents that never asked for shared credits spend one they do not hold
+  for (int index : offenders) {
+    Agent* agent = bench.agents[index];
+    if (agent->shared_credits() != 0) checker().error("agent %d holds shared credits; the test needs none", index);
+    QueuedRequest request;
+    request.line = source.next();
+    request.automatic = false;
+    request.op = ReqOp::READ_SHARED;
+    request.credited = false;
+    agent->enqueue(request);
+  }
+  if (!bench.run(3000)) return false;
+  for (int index : offenders)
+    if (bench.agents[index]->queued())
+      checker().error("agent %d never sent its request without a credit", index);
+  expect_logged(bench, ERR_CREDIT, true, long(offenders.size()));
+  return bench.drain() && enough(bench, 100);
+}
+
+bool wrong_slice(Testbench& bench, const Options& options) {
+  (void)options;
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::congested(4));
+  random_memory(bench);
+  bench.reset();
+  private_traffic(bench, source, 8);
+  for (int round = 0; round < 4; round++) {
+    for (int i = round; i < AGENTS; i += 4) {
+      QueuedRequest request;
+      request.line = source.next();
+      request.automatic = false;
+      request.op = i % 2 ? ReqOp::READ_SHARED : ReqOp::READ_UNIQUE;
+      request.wrong_slice = true;
+      bench.agents[i]->enqueue(request);
+    }
+    if (!bench.run(1500)) return false;
+  }
+  expect_logged(bench, ERR_WRONG_SLICE, true, AGENTS);
+  return bench.drain() && enough(bench, AGENTS + 100);
+}
+
+// The mesh returns one RSP credit too many after reset, which the home must ignore and log
+bool link_credit_error(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::congested(4));
+  bench.extra_link_credits(0, 1, 0);
+  bench.reset();
+  private_traffic(bench, source, 16);
+  if (!bench.run(length(options, 3000))) return false;
+  uint32_t logged = bench.apb_read(REG_ERR_FIRST);
+  if (logged != ((6u << 28) | (1u << 4)))
+    checker().error("ERR_FIRST reads %08x, expected a link-credit error on RSP out (%08x)", logged, (6u << 28) | (1u << 4));
+  return bench.drain() && enough(bench, 200);
+}
+
+// Each agent runs a chain of transactions on its own line, sending the next one a fixed 0 to 15 cycles after the
+// previous completes, so the next request reaches the home just before or after the previous close
+bool line_reuse(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.reset();
+  const ReqOp chain[] = {ReqOp::READ_SHARED, ReqOp::WRITE_BACK, ReqOp::READ_UNIQUE, ReqOp::EVICT,
+                         ReqOp::READ_SHARED, ReqOp::EVICT,      ReqOp::READ_UNIQUE, ReqOp::WRITE_BACK};
+  const int steps = int(length(options, 3 * 8));
+  std::vector<uint64_t> lines = source.take(AGENTS);
+  std::vector<int> step(AGENTS, 0);
+  std::vector<uint64_t> idle_since(AGENTS, 0);
+  std::vector<bool> idle(AGENTS, true);
+  uint64_t limit = bench.now() + SWEEP_CYCLES + uint64_t(steps) * 600;
+  for (;;) {
+    bool finished = true;
+    for (Agent* agent : bench.agents) {
+      int a = agent->id();
+      if (step[a] >= steps) continue;
+      finished = false;
+      bool now_idle = agent->queued() == 0 && agent->outstanding() == 0;
+      if (now_idle && !idle[a]) idle_since[a] = bench.now();
+      idle[a] = now_idle;
+      if (now_idle && bench.now() >= idle_since[a] + uint64_t(a % 16)) {
+        agent->enqueue(QueuedRequest{lines[a], false, chain[step[a] % 8]});
+        step[a]++;
+        idle[a] = false;
+      }
+    }
+    if (finished) break;
+    if (bench.now() > limit) {
+      checker().error("line reuse chains did not finish in %llu cycles", (unsigned long long)limit);
+      return false;
+    }
+    if (!bench.run(1)) return false;
+  }
+  return bench.drain() && enough(bench, long(AGENTS) * steps);
+}
+
+// TARGETS
+bool report(const char* what, double measured, double target, const char* unit) {
+  printf("%s: %.3f %s (target %.2f)\n", what, measured, unit, target);
+  if (measured < target) checker().error("%s %.3f %s is below the target of %.2f", what, measured, unit, target);
+  return !checker().failed();
+}
+
+// The window opens 1,000 cycles after the first request and lasts at least 10,000 cycles
+constexpr uint64_t TARGET_WINDOW = 10000;
+
+bool open_window(Testbench& bench) {
+  bool first = bench.run_until(
+      [&] {
+        for (Agent* agent : bench.agents)
+          if (agent->issued) return true;
+        return false;
+      },
+      SWEEP_CYCLES + 2000, "first request of the measurement");
+  return first && bench.run(1000);
+}
+
+// Lines per agent for a stream of at most one request per cycle over the warm-up and the window
+int stream_lines(uint64_t window) { return fitting_lines(int((window + SWEEP_CYCLES + 2000) * 1.2 / AGENTS) + 64); }
+
+bool starved(Testbench& bench) {
+  for (Agent* agent : bench.agents)
+    if (agent->queued() == 0) {
+      checker().error("agent %d ran out of requests inside the window, so the measurement is void", agent->id());
+      return true;
+    }
+  return false;
+}
+
+void stream(Testbench& bench, Agent* agent, const std::vector<uint64_t>& lines, ReqOp op) {
+  for (uint64_t line : lines) agent->backlog.push_back(QueuedRequest{line, false, op});
+}
+
+bool miss_stream(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.fixed = true;
+  bench.memory.config.fixed_latency = 120;
+  bench.reset();
+  const uint64_t window = length(options, TARGET_WINDOW);
+  const int per_agent = stream_lines(window);
+  for (Agent* agent : bench.agents) {
+    agent->config = AgentConfig();
+    agent->config.queue_limit = 16;
+    stream(bench, agent, source.take(per_agent), ReqOp::READ_SHARED);
+  }
+  if (!open_window(bench)) return false;
+  long start = bench.comp_data, occupancy = bench.memory.read_occupancy;
+  if (!bench.run(window) || starved(bench)) return false;
+  double rate = double(bench.comp_data - start) / double(window);
+  printf("memory reads outstanding: mean %.1f, most %ld (MEM_READS %d)\n",
+         double(bench.memory.read_occupancy - occupancy) / double(window), bench.memory.most_reads, MEM_READS);
+  if (!report("miss stream", rate, 0.8, "lines per cycle")) return false;
+  return bench.drain();
+}
+
+// Fills the filter with lines the agents read once, then gives each agent the lines to read again
+bool fill_filter(Testbench& bench, LineSource& source, int per_agent, std::vector<std::vector<uint64_t>>& lines) {
+  lines.assign(AGENTS, {});
+  for (Agent* agent : bench.agents) {
+    agent->config = AgentConfig();
+    agent->config.queue_limit = 16;
+    lines[agent->id()] = source.take(per_agent);
+    stream(bench, agent, lines[agent->id()], ReqOp::READ_SHARED);
+  }
+  return bench.run_until([&] { return all_done(bench); }, 400000, "filling the filter");
+}
+
+void shuffle(Testbench& bench, std::vector<uint64_t>& lines) {
+  for (size_t i = lines.size() - 1; i > 0; i--) std::swap(lines[i], lines[bench.random().range(0, long(i))]);
+}
+
+// Re-reads of silently dropped lines hit the requester's own stale entry and need no snoop
+bool stale_hit(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.fixed = true;
+  bench.memory.config.fixed_latency = 20;
+  bench.reset();
+  const uint64_t window = length(options, 4000);
+  std::vector<std::vector<uint64_t>> lines;
+  if (!fill_filter(bench, source, stream_lines(window), lines)) return false;
+  for (Agent* agent : bench.agents) {
+    agent->drop_clean_lines();
+    agent->issued = 0;
+    shuffle(bench, lines[agent->id()]);
+    stream(bench, agent, lines[agent->id()], ReqOp::READ_SHARED);
+  }
+  if (!open_window(bench)) return false;
+  long start = bench.requests_accepted;
+  if (!bench.run(window) || starved(bench)) return false;
+  double rate = double(bench.requests_accepted - start) / double(window);
+  if (!report("stale-hit reads", rate, 0.9, "accepted requests per cycle")) return false;
+  return bench.drain();
+}
+
+// Every line of one filter bank, so each decision's row write meets the next read in the same bank
+bool same_bank(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.fixed = true;
+  bench.memory.config.fixed_latency = 20;
+  bench.reset();
+  const uint64_t window = length(options, 1500);
+  const int per_agent = fitting_lines(int((window + 2000) / AGENTS) + 32, AGENTS * FILTER_BANKS);
+  std::vector<std::vector<uint64_t>> lines(AGENTS);
+  unsigned set = 0;
+  for (Agent* agent : bench.agents) {
+    agent->config = AgentConfig();
+    agent->config.queue_limit = 16;
+    for (int i = 0; i < per_agent; i++) {
+      lines[agent->id()].push_back(source.in_set(set));
+      set = (set + FILTER_BANKS) % FILTER_SETS;
+    }
+    stream(bench, agent, lines[agent->id()], ReqOp::READ_SHARED);
+  }
+  if (!open_window(bench)) return false;
+  long start = bench.requests_accepted;
+  if (!bench.run(window)) return false;
+  printf("same-bank misses: %.3f accepted requests per cycle\n", double(bench.requests_accepted - start) / window);
+
+  // Re-read the dropped lines, which hit their own entries in the same bank
+  for (Agent* agent : bench.agents) agent->backlog.clear();
+  if (!bench.run_until([&] { return all_done(bench); }, 20000, "same-bank misses")) return false;
+  for (Agent* agent : bench.agents) {
+    agent->drop_clean_lines();
+    shuffle(bench, lines[agent->id()]);
+    stream(bench, agent, lines[agent->id()], ReqOp::READ_SHARED);
+  }
+  start = bench.requests_accepted;
+  if (!bench.run(window)) return false;
+  printf("same-bank hits: %.3f accepted requests per cycle\n", double(bench.requests_accepted - start) / window);
+  return bench.drain() && enough(bench, long(window / 2));
+}
+
+// SNOOPING
+void shared_traffic(Testbench& bench, LineSource& source, int lines) {
+  std::vector<uint64_t> pool = source.take(lines);
+  for (Agent* agent : bench.agents) {
+    agent->lines = pool;
+    agent->config = AgentConfig();
+    agent->config.request_rate = 0.03;
+    agent->config.store_rate = 0.05;
+    agent->config.drop_rate = 0.01;
+    agent->config.queue_limit = 4;
+  }
+}
+
+bool random_shared(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::congested(4));
+  random_memory(bench);
+  bench.reset();
+  shared_traffic(bench, source, 96);
+  if (!bench.run(length(options, 20000))) return false;
+  return bench.drain() && enough(bench, 1000);
+}
+
+bool hot_line(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.reset();
+  uint64_t line = source.next();
+  for (Agent* agent : bench.agents) {
+    agent->lines = {line};
+    agent->config = AgentConfig();
+    agent->config.request_rate = 1.0;
+    agent->config.queue_limit = 1;
+    agent->config.weight_read_shared = 0;
+    agent->config.weight_write_back = 0;
+    agent->config.weight_evict = 0;
+    agent->config.weight_clean_unique = 0;
+  }
+  if (!bench.run(SWEEP_CYCLES + 200)) return false;
+  std::vector<long> start;
+  for (Agent* agent : bench.agents) start.push_back(agent->completed);
+  uint64_t window = length(options, 20000);
+  if (!bench.run(window)) return false;
+  long total = 0, low = LONG_MAX, high = 0;
+  for (Agent* agent : bench.agents) {
+    long done = agent->completed - start[agent->id()];
+    total += done;
+    low = std::min(low, done);
+    high = std::max(high, done);
+  }
+  double mean = double(total) / AGENTS;
+  printf("hot line: %ld completions in %llu cycles, per agent %ld to %ld, mean %.1f, home share H %.1f cycles\n",
+         total, (unsigned long long)window, low, high, mean, bench.reference().handoff_mean());
+  if (total < 640) checker().error("hot line: %ld completions, target at least 640", total);
+  if (low < 0.95 * mean || high > 1.05 * mean)
+    checker().error("hot line: per-agent completions %ld to %ld are not within 5%% of the mean %.1f", low, high, mean);
+  if (checker().failed()) return false;
+  return bench.drain();
+}
+
+// Sharers all upgrade at once, so every upgrade but the first loses its copy in flight
+bool upgrade_race(Testbench& bench, const Options& options) {
+  (void)options;
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::congested(4));
+  bench.reset();
+  std::vector<uint64_t> lines = source.take(8);
+  for (int round = 0; round < 6; round++) {
+    for (uint64_t line : lines)
+      for (Agent* agent : bench.agents)
+        if (agent->state(line) == Moesi::I) agent->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
+    if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 20000, "sharing the lines")) return false;
+    for (uint64_t line : lines)
+      for (Agent* agent : bench.agents)
+        if (agent->state(line) == Moesi::S || agent->state(line) == Moesi::O)
+          agent->enqueue(QueuedRequest{line, false, ReqOp::CLEAN_UNIQUE});
+    if (!bench.run_until([&] { return all_done(bench); }, 40000, "upgrades")) return false;
+  }
+  return bench.drain() && enough(bench, 100);
+}
+
+// A WriteBack meets a snoop: the reader's request reaches the home first and the writer answers from its buffer
+bool writeback_snoop(Testbench& bench, const Options& options) {
+  (void)options;
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::congested(4));
+  random_memory(bench);
+  bench.reset();
+  std::vector<uint64_t> lines = source.take(AGENTS / 2);
+  for (int round = 0; round < 8; round++) {
+    for (size_t i = 0; i < lines.size(); i++) {
+      Agent* writer = bench.agents[(i + round) % AGENTS];
+      if (writer->state(lines[i]) == Moesi::I) writer->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_UNIQUE});
+      writer->lines = {lines[i]};
+      writer->config.store_rate = 0.5;
+    }
+    if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 20000, "ReadUnique")) return false;
+    if (!bench.run(20)) return false;
+    for (size_t i = 0; i < lines.size(); i++) {
+      Agent* writer = bench.agents[(i + round) % AGENTS];
+      Agent* reader = bench.agents[(i + round + AGENTS / 2) % AGENTS];
+      writer->config.store_rate = 0;
+      reader->enqueue(QueuedRequest{lines[i], false, round % 2 ? ReqOp::READ_SHARED : ReqOp::READ_UNIQUE});
+      writer->enqueue(QueuedRequest{lines[i], false, ReqOp::WRITE_BACK});
+    }
+    if (!bench.run_until([&] { return all_done(bench); }, 20000, "WriteBacks against reads")) return false;
+  }
+  return bench.drain() && enough(bench, 100);
+}
+
+// The filter-hit target: each agent reads lines its neighbour holds, which the neighbour forwards
+bool filter_hit(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.fixed = true;
+  bench.memory.config.fixed_latency = 120;
+  bench.reset();
+  const uint64_t window = length(options, TARGET_WINDOW);
+  std::vector<std::vector<uint64_t>> lines;
+  if (!fill_filter(bench, source, stream_lines(window), lines)) return false;
+  for (Agent* agent : bench.agents) {
+    std::vector<uint64_t> other = lines[(agent->id() + 1) % AGENTS];
+    shuffle(bench, other);
+    agent->issued = 0;
+    stream(bench, agent, other, ReqOp::READ_SHARED);
+  }
+  if (!open_window(bench)) return false;
+  long start = bench.requests_accepted;
+  if (!bench.run(window) || starved(bench)) return false;
+  double rate = double(bench.requests_accepted - start) / double(window);
+  if (!report("filter-hit reads", rate, 0.9, "accepted requests per cycle")) return false;
+  return bench.drain();
+}
+
+bool atomics(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::congested(4));
+  random_memory(bench);
+  bench.reset();
+  shared_traffic(bench, source, 48);
+  for (Agent* agent : bench.agents) agent->config.weight_atomic = 20;
+  if (!bench.run(length(options, 15000))) return false;
+  return bench.drain() && enough(bench, 500);
+}
+
+// Partition A streams misses against partition B, weights 3 and 1
+bool partition_run(Testbench& bench, LineSource& source, bool b_saturated, uint64_t window) {
+  const int b_first = AGENTS - AGENTS / 4;
+  bench.configure(MeshConfig::plain(4));
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.fixed = true;
+  bench.memory.config.fixed_latency = 120;
+  bench.reset();
+  for (int word = 0; word < (AGENTS + 7) / 8; word++) {
+    uint32_t map = 0;
+    for (int k = 0; k < 8; k++)
+      if (8 * word + k >= b_first) map |= 1u << (4 * k);
+    bench.apb_write(0x080 + 4 * word, map);
+  }
+  bench.apb_write(0x040, 3);
+  bench.apb_write(0x044, 1);
+
+  const int per_agent = fitting_lines(int((window + 2000) * 0.9 / AGENTS) + 64);
+  std::vector<std::vector<uint64_t>> lines(AGENTS);
+  for (Agent* agent : bench.agents) {
+    agent->config = AgentConfig();
+    agent->config.queue_limit = 16;
+    lines[agent->id()] = source.take(per_agent);
+    if (agent->id() < b_first || b_saturated) stream(bench, agent, lines[agent->id()], ReqOp::READ_SHARED);
+  }
+
+  // Unsaturated B asks for half its share of a 0.8 lines per cycle stream
+  const double b_rate = 0.5 * 0.25 * 0.8 / (AGENTS - b_first);
+  std::vector<size_t> next(AGENTS, 0);
+  long b_demand = 0;
+  auto feed = [&](bool count) {
+    if (b_saturated) return;
+    for (int a = b_first; a < AGENTS; a++)
+      if (bench.random().chance(b_rate) && next[a] < lines[a].size()) {
+        bench.agents[a]->backlog.push_back(QueuedRequest{lines[a][next[a]++], false, ReqOp::READ_SHARED});
+        if (count) b_demand++;
+      }
+  };
+  uint64_t start_cycle = bench.now();
+  while (bench.now() < start_cycle + SWEEP_CYCLES + 1000 && !checker().failed()) {
+    feed(false);
+    bench.cycle();
+  }
+  std::vector<long> before;
+  for (Agent* agent : bench.agents) before.push_back(agent->completed);
+  for (uint64_t i = 0; i < window && !checker().failed(); i++) {
+    feed(true);
+    bench.cycle();
+  }
+  if (checker().failed()) return false;
+  long a_lines = 0, b_lines = 0;
+  for (Agent* agent : bench.agents) {
+    long done = agent->completed - before[agent->id()];
+    (agent->id() < b_first ? a_lines : b_lines) += done;
+  }
+  double share = 0.25 * double(a_lines + b_lines);
+  double bound = b_saturated ? share : std::min(share, double(b_demand));
+  printf("partitions, B %s: A %ld lines, B %ld lines, B demand %s, B share %.0f, bound %.0f\n",
+         b_saturated ? "saturated" : "below its share", a_lines, b_lines,
+         b_saturated ? "unlimited" : std::to_string(b_demand).c_str(), share, bound);
+  if (b_lines < 0.9 * bound)
+    checker().error("partition B completed %ld lines, below 90%% of %.0f", b_lines, bound);
+  return bench.drain();
+}
+
+bool partitions(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  uint64_t window = length(options, TARGET_WINDOW);
+  return partition_run(bench, source, true, window) && partition_run(bench, source, false, window);
+}
+
+// I/O
+// Bursts go to a few 4 KiB granules, and never to a line that another burst in flight touches
+bool random_burst(Testbench& bench, const std::vector<uint64_t>& granules, const std::set<uint64_t>& busy,
+                  IoBurst& burst) {
+  Random& random = bench.random();
+  burst = IoBurst();
+  burst.write = random.chance(0.5);
+  burst.id = unsigned(random.range(0, 3));
+  burst.lock = random.chance(0.1);
+  burst.size = unsigned(random.range(0, 6));
+  uint64_t bytes = 1ULL << burst.size;
+  uint64_t base = pa_of(granules[random.range(0, long(granules.size()) - 1)] << 6, bench.slice());
+  if (random.chance(0.2)) {
+    burst.burst = AXI_WRAP;
+    burst.len = unsigned((2 << random.range(0, 3)) - 1);
+    burst.addr = base + uint64_t(random.range(0, long(4096 / bytes) - 1)) * bytes;
+  } else if (random.chance(0.1)) {
+    burst.burst = AXI_INCR;
+    burst.size = 6;
+    burst.len = 63;
+    burst.addr = base;
+    bytes = 64;
+  } else {
+    burst.burst = AXI_INCR;
+    burst.len = unsigned(random.range(0, 15));
+    uint64_t span = (burst.len + 1) * bytes;
+    burst.addr = base + (span >= 4096 ? 0 : uint64_t(random.range(0, long((4096 - span) / bytes))) * bytes);
+  }
+
+  // Refused bursts
+  if (random.chance(0.1)) {
+    burst.refused = true;
+    switch (random.range(0, 4)) {
+      case 0: burst.burst = AXI_FIXED; break;
+      case 1: burst.size = 7; break;
+      case 2: burst.burst = AXI_WRAP; burst.len = 2; break;
+      case 3:
+        burst.burst = AXI_INCR;
+        burst.size = 6;
+        burst.len = 3;
+        burst.addr = base + 4096 - 128;
+        break;
+      default: burst.addr ^= uint64_t(1 + random.range(0, 14)) << SLICE_LSB; break;
+    }
+  } else {
+    for (uint64_t line : IoMaster::lines_of(burst))
+      if (busy.count(line)) return false;
+  }
+
+  if (burst.write) {
+    for (unsigned beat = 0; beat <= burst.len; beat++) {
+      LineData data;
+      for (auto& word : data) word = random.next();
+      uint64_t strobe = 0;
+      if (!burst.refused) {
+        uint64_t pa = IoMaster::beat_address(burst, int(beat));
+        int offset = int(pa & (LINE_BYTES - 1));
+        for (uint64_t byte = 0; byte < bytes; byte++)
+          if (random.chance(0.8)) strobe |= 1ULL << (offset + byte);
+      }
+      burst.data.push_back(data);
+      burst.strobe.push_back(strobe);
+    }
+  }
+  return true;
+}
+
+bool io_coherent(Testbench& bench, const Options& options) {
+  bench.configure(MeshConfig::congested(4));
+  random_memory(bench);
+  bench.reset();
+  std::vector<uint64_t> granules, pool;
+  for (int granule = 0; granule < 4; granule++) {
+    uint64_t high = bench.random().next() & ((1ULL << (LINE_W - 6)) - 1);
+    granules.push_back(high);
+    for (uint64_t line = 0; line < 64; line++) pool.push_back((high << 6) | line);
+  }
+  long refused = 0;
+  const int rounds = int(length(options, 5));
+  for (int round = 0; round < rounds; round++) {
+    // Agents take lines, make some dirty, then go quiet
+    for (Agent* agent : bench.agents) {
+      agent->lines = pool;
+      agent->config = AgentConfig();
+      agent->config.request_rate = 0.03;
+      agent->config.store_rate = 0.05;
+      agent->config.queue_limit = 4;
+    }
+    if (!bench.run(3000)) return false;
+    bench.stop_traffic();
+    for (Agent* agent : bench.agents) agent->config.store_rate = agent->config.drop_rate = 0;
+    if (!bench.run_until([&] { return all_done(bench); }, 20000, "agents going quiet")) return false;
+
+    // Bursts from every port
+    for (uint64_t cycle = 0; cycle < 3000 && !checker().failed(); cycle++) {
+      for (IoMaster* master : bench.io) {
+        if (master->busy() >= 4 || !bench.random().chance(0.2)) continue;
+        std::set<uint64_t> busy;
+        for (IoMaster* other : bench.io)
+          for (uint64_t line : other->lines_in_use()) busy.insert(line);
+        IoBurst burst;
+        if (!random_burst(bench, granules, busy, burst)) continue;
+        refused += burst.refused;
+        master->submit(burst);
+      }
+      bench.cycle();
+    }
+    if (!bench.run_until(
+            [&] {
+              for (IoMaster* master : bench.io)
+                if (master->busy()) return false;
+              return true;
+            },
+            20000, "I/O bursts finishing"))
+      return false;
+  }
+  long done = 0;
+  for (IoMaster* master : bench.io) done += master->reads_done + master->writes_done;
+  printf("I/O: %ld bursts, %ld refused\n", done, refused);
+  if (refused) expect_logged(bench, 10, false, refused);
+  return bench.drain() && enough(bench, 500);
+}
+
+// Lines crowd a few sets, so victims are back-invalidated while requests for them arrive and snoop answers are slow
+bool full_sets(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  MeshConfig mesh = MeshConfig::congested(4);
+  mesh.rsp_in.extra_chance = mesh.dat_in.extra_chance = 0.6;
+  mesh.rsp_in.extra_max = mesh.dat_in.extra_max = 60;
+  bench.configure(mesh);
+  random_memory(bench);
+  bench.reset();
+  std::vector<uint64_t> pool;
+  for (unsigned set = 0; set < 4; set++)
+    for (int i = 0; i < 3 * FILTER_WAYS; i++) pool.push_back(source.in_set(set * 5));
+  for (Agent* agent : bench.agents) {
+    agent->lines = pool;
+    agent->config = AgentConfig();
+    agent->config.request_rate = 0.05;
+    agent->config.store_rate = 0.05;
+    agent->config.queue_limit = 4;
+  }
+  if (!bench.run(length(options, 15000))) return false;
+  return bench.drain() && enough(bench, 500);
+}
+
+// Eight hot lines keep one set busy while another agent keeps asking for new lines of that set
+bool hot_set(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.reset();
+  const unsigned set = 3;
+  std::vector<uint64_t> hot;
+  for (int i = 0; i < FILTER_WAYS; i++) hot.push_back(source.in_set(set));
+  for (Agent* agent : bench.agents) {
+    agent->lines = hot;
+    agent->config = AgentConfig();
+    agent->config.request_rate = 0.5;
+    agent->config.queue_limit = 2;
+    agent->config.weight_read_shared = 0;
+    agent->config.weight_evict = 0;
+    agent->config.weight_clean_unique = 0;
+  }
+  Agent* newcomer = bench.agents[AGENTS - 1];
+  newcomer->config.request_rate = 0;
+  uint64_t worst = 0;
+  for (int round = 0; round < 20 && !checker().failed(); round++) {
+    if (!bench.run(500)) return false;
+    QueuedRequest request{source.in_set(set), false, ReqOp::READ_SHARED};
+    newcomer->enqueue(request);
+    uint64_t start = bench.now();
+    if (!bench.run_until([&] { return newcomer->state(request.line) != Moesi::I; }, bench.watchdog,
+                         "new line in a set of hot lines"))
+      return false;
+    worst = std::max(worst, bench.now() - start);
+    newcomer->enqueue(QueuedRequest{request.line, false, ReqOp::EVICT});
+  }
+  printf("hot set: slowest new line took %llu cycles\n", (unsigned long long)worst);
+  return bench.drain() && enough(bench, 200);
+}
+
+// Same line from two partitions: the agent with a long backlog asks first and must be served first
+bool partition_order(Testbench& bench, const Options& options) {
+  (void)options;
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.reset();
+  Agent* busy = bench.agents[0];
+  Agent* idle = bench.agents[1];
+  bench.apb_write(0x080, 0x21);  // agent 0 in partition 1, agent 1 in partition 2
+  for (int round = 0; round < 10 && !checker().failed(); round++) {
+    stream(bench, busy, source.take(40), ReqOp::READ_SHARED);
+    uint64_t line = source.next();
+    busy->backlog.push_back(QueuedRequest{line, false, ReqOp::READ_UNIQUE});
+    if (!bench.run_until([&] { return busy->queued() == 0; }, 20000, "backlog issued")) return false;
+    if (!bench.run(5)) return false;
+    idle->enqueue(QueuedRequest{line, false, ReqOp::READ_UNIQUE});
+    if (!bench.run_until([&] { return all_done(bench); }, 20000, "both ReadUniques")) return false;
+    busy->enqueue(QueuedRequest{line, false, ReqOp::WRITE_BACK});
+    idle->enqueue(QueuedRequest{line, false, ReqOp::WRITE_BACK});
+    busy->drop_clean_lines();
+    if (!bench.run_until([&] { return all_done(bench); }, 20000, "clean-up")) return false;
+  }
+  return bench.drain() && enough(bench, 400);
+}
+
+// Partition map and cap writes under traffic, with credit conservation checked every cycle
+bool remap(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::congested(4));
+  random_memory(bench);
+  bench.reset();
+  private_traffic(bench, source, 24);
+  for (Agent* agent : bench.agents) agent->config.request_rate = 0.2;
+  uint64_t end = bench.now() + length(options, 15000);
+  while (bench.now() < end && !checker().failed()) {
+    if (!bench.run(uint64_t(bench.random().range(50, 400)))) return false;
+    int word = int(bench.random().range(0, (AGENTS + 7) / 8 - 1));
+    uint32_t map = 0;
+    for (int k = 0; k < 8; k++) map |= uint32_t(bench.random().range(0, PARTITIONS - 1)) << (4 * k);
+    bench.apb_write(0x080 + 4 * word, map);
+    if (bench.random().chance(0.3))
+      bench.apb_write(0x060 + 4 * uint32_t(bench.random().range(0, PARTITIONS - 1)),
+                      uint32_t(bench.random().range(1, SHARED_POOL)));
+  }
+  for (int partition = 0; partition < PARTITIONS; partition++) bench.apb_write(0x060 + 4 * partition, SHARED_POOL);
+  return bench.drain() && enough(bench, 1000);
+}
+
+bool atomic_hot(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::congested(4));
+  random_memory(bench);
+  bench.reset();
+  shared_traffic(bench, source, 1);
+  for (Agent* agent : bench.agents) {
+    agent->config.request_rate = 0.2;
+    agent->config.weight_atomic = 50;
+  }
+  if (!bench.run(length(options, 10000))) return false;
+  return bench.drain() && enough(bench, 50);
+}
+
+bool bad_atomic(Testbench& bench, const Options& options) {
+  (void)options;
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.reset();
+  private_traffic(bench, source, 8);
+  for (int round = 0; round < 3; round++) {
+    for (int i = round; i < AGENTS; i += 3) {
+      QueuedRequest request;
+      request.line = source.next();
+      request.automatic = false;
+      request.op = ReqOp::ATOMIC;
+      request.bad_atomic = true;
+      bench.agents[i]->enqueue(request);
+    }
+    if (!bench.run(1000)) return false;
+  }
+  expect_logged(bench, 9, true, AGENTS);
+  return bench.drain() && enough(bench, AGENTS + 50);
+}
+
+struct Test {
+  const char* name;
+  bool (*run)(Testbench&, const Options&);
+  bool later;  // needs snoops, atomics or another unit the home does not have yet
+};
+
+const Test tests[] = {
+    {"random_main", random_main, false},
+    {"random_init", random_init, false},
+    {"first_access", first_access, false},
+    {"reset_traffic", reset_traffic, false},
+    {"writeback_read", writeback_read, false},
+    {"read_error", read_error, false},
+    {"write_error", write_error, false},
+    {"credit_overflow", credit_overflow, false},
+    {"wrong_slice", wrong_slice, false},
+    {"link_credit_error", link_credit_error, false},
+    {"line_reuse", line_reuse, false},
+    {"miss_stream", miss_stream, false},
+    {"stale_hit", stale_hit, false},
+    {"same_bank", same_bank, false},
+    {"random_shared", random_shared, true},
+    {"hot_line", hot_line, true},
+    {"upgrade_race", upgrade_race, true},
+    {"writeback_snoop", writeback_snoop, true},
+    {"filter_hit", filter_hit, true},
+    {"atomics", atomics, true},
+    {"bad_atomic", bad_atomic, true},
+    {"partitions", partitions, true},
+    {"io_coherent", io_coherent, true},
+    {"full_sets", full_sets, true},
+    {"hot_set", hot_set, true},
+    {"partition_order", partition_order, true},
+    {"remap", remap, true},
+    {"atomic_hot", atomic_hot, true},
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options options;
+  std::string name = "random_main";
+  for (int i = 1; i < argc; i++) {
+    std::string argument = argv[i];
+    auto value = [&](const char* key) -> const char* {
+      size_t size = strlen(key);
+      return argument.compare(0, size, key) == 0 ? argv[i] + size : nullptr;
+    };
+    if (const char* text = value("+test=")) name = text;
+    if (const char* text = value("+seed=")) options.seed = strtoull(text, nullptr, 0);
+    if (const char* text = value("+cycles=")) options.cycles = strtoull(text, nullptr, 0);
+    if (const char* text = value("+slice=")) options.slice = unsigned(strtoul(text, nullptr, 0)) & 15;
+    if (argument == "+verbose") checker().verbose = true;
+    if (argument == "--list") {
+      for (const Test& test : tests) printf("%s%s\n", test.name, test.later ? " later" : "");
+      return 0;
+    }
+  }
+
+  const Test* test = nullptr;
+  for (const Test& candidate : tests)
+    if (name == candidate.name) test = &candidate;
+  if (!test) {
+    printf("FAIL %s: no such test\n", name.c_str());
+    return 2;
+  }
+
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->randSeed(int(options.seed));
+  // A failed design assertion is reported as a test failure with the cycle, not as an abort
+  context->fatalOnError(false);
+  // Random initial state for every flop and memory, so the design must not rely on initial values
+  if (name == "random_init") context->randReset(2);
+
+  bool pass;
+  uint64_t cycles;
+  {
+    Testbench bench(context.get(), options.seed, options.slice);
+    pass = test->run(bench, options) && !checker().failed();
+    cycles = bench.now();
+  }
+  if (checker().failed()) pass = false;
+  printf("%s %s seed=%llu agents=%d cycles=%llu%s%s\n", pass ? "PASS" : "FAIL", test->name,
+         (unsigned long long)options.seed, AGENTS, (unsigned long long)cycles, pass ? "" : ": ",
+         pass ? "" : (checker().failed() ? checker().first().c_str() : "no check passed"));
+  return pass ? 0 : 1;
+}
