@@ -64,6 +64,24 @@ synth_run = $(SYNTH) --top $(2) \
   $(foreach cell,$(SYNTH_DONT_USE),--dont-use '$(cell)') \
   --threads $(NPROC) --sdc $(3) --same-polarity --stages $(5) -o $(4) $(1)
 
+# SYNTHESIS WITH REPORTS
+# The script writes the netlist, its reports and synth.log into the output
+# folder. The summary helper reads them and writes summary.txt, or fails.
+SYNTH_SCRIPT  = tools/synth.tcl
+SYNTH_SUMMARY = python3 tools/synth_summary.py
+
+# $(1) file lists, $(2) top, $(3) SDC file, $(4) output folder, which must
+# exist, $(5) reset port, $(6) prefixes of pipeline stage registers
+synth_unit = $(SYNTH) $(SYNTH_SCRIPT) -top $(2) -sdc $(3) -out $(4) \
+  $(addprefix -list ,$(1)) \
+  $(addprefix -lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
+  $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
+  $(addprefix -reset ,$(5)) $(addprefix -stage ,$(6)) \
+  -threads $(NPROC) > $(4)/synth.log 2>&1
+
+# $(1) output folder, $(2) unit, $(3) build
+synth_summary = $(SYNTH_SUMMARY) $(1) $(2) $(3)
+
 # EQUIVALENCE
 # $(1) arguments, $(2) top, $(3) reference netlist to write
 equiv_reference = $(SYNTH) ref --top $(2) \
