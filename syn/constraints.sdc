@@ -1,0 +1,22 @@
+# CLOCK
+# Times are in picoseconds, the time unit of the ASAP7 libraries.
+set clock_period 1876
+create_clock -name clk_i -period $clock_period [get_ports clk_i]
+
+# PORT DELAYS
+# Logic outside the block may use up to 30 % of the period on each side of a
+# port, which leaves 1313 ps inside, room for one 32-bit add of 1.1 ns. The 5 %
+# minimum stands for the neighbour's shortest clock-to-output delay and keeps
+# hold repair at the ports small.
+set port_max [expr {0.30 * $clock_period}]
+set port_min [expr {0.05 * $clock_period}]
+
+# The asynchronous reset gets no port delay, so only data pins are timed. Its
+# net stays unbuffered until placement and would otherwise show a false
+# recovery miss.
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+
+set_input_delay -max $port_max -clock clk_i $data_inputs
+set_input_delay -min $port_min -clock clk_i $data_inputs
+set_output_delay -max $port_max -clock clk_i [all_outputs]
+set_output_delay -min $port_min -clock clk_i [all_outputs]
