@@ -61,7 +61,7 @@ Units
    * - snoop engine
      - Expands target vectors into snoop flits and counts answers per HTID.
    * - data buffer
-     - One line per HTID, byte-masked writes, byte-valid flags.
+     - One line per HTID, byte-masked writes.
    * - memory port
      - AXI4 master, read IDs by HTID, write IDs by line, read-after-write
        hold.
@@ -82,9 +82,11 @@ Request path
 The ingress takes one request per cycle, from mesh REQ or from one of the
 four I/O ports in round robin. It checks the credit the request spends, its
 opcode and its slice, then writes the payload into a free request-buffer
-entry and charges the entry as reserved or shared. A request without a
-credit is dropped and logged. A misaddressed one takes no entry and is
-answered with an error Comp.
+entry and charges the entry as reserved or shared. Arrival order is fixed
+when the ingress registers the request (I1). The entry is written a cycle
+later (I2), so allocation takes two cycles. A request without a credit is
+dropped and logged. A misaddressed one takes no entry and is answered with
+an error Comp.
 
 The ingress also fixes line order. A CAM over the line addresses of queued
 chain heads (requests that have not yet committed at F5) finds an older
@@ -95,6 +97,15 @@ commits, its chain becomes the front of the line's pending list, or the
 whole list of the tracker it starts, so a line's requests are served in
 arrival order whatever their partitions.
 
+The CAM compares at I1, so the matched head may commit before the entry is
+written at I2.
+
+* If the head commits in the same cycle as I2, the arrival joins that commit
+  as the new chain tail and lands in the owner's pending list.
+* If the head committed earlier, the stale match is dropped. The arrival
+  becomes a new chain head and links to the owner when it reaches the
+  decision.
+
 Credits
 ^^^^^^^
 
@@ -103,21 +114,25 @@ Agents mark every request with the credit it spends and with a demand bit
 that says more requests are queued. The ingress grants at most one shared
 credit per cycle, round robin over every requester with demand, the I/O
 ports included, while the pool has room and the requester's partition is
-under its cap. Grants to one agent are coalesced into CreditGrant flits of
+under its cap. An I/O port is granted a credit only while its request is
+valid. Grants to one agent are coalesced into CreditGrant flits of
 up to 15. An agent whose queue empties returns its unused shared credits
 with a CreditReturn, which takes no entry, so credits are not stranded with
 an idle agent.
 
 An entry frees as soon as its request owns a tracker, so entries measure
-waiting requests only. A reserved entry then owes a credit to its agent and
-a shared one goes back to the pool.
+waiting requests only. Its credit is returned one cycle after the commit
+that freed it. A reserved entry owes the credit to its agent, and a shared
+one goes back to the pool.
 
 Partition caps count the shared entries in use and the unused shared credits
-held by the partition's members. We keep the unused count per agent and move
-it between partitions in the same cycle as an agent-map write, because
-otherwise credits granted under the old partition would be spent under the
-new one and never come back to the old one. An entry stays charged to the
-partition it was charged to.
+held by the partition's members. We keep the unused count per requester and
+move it with the requester when its map entry changes, because otherwise
+credits granted under the old partition would be spent under the new one
+and never come back to the old one. Map changes are applied one requester
+per cycle, lowest first. That requester is kept out of grants and of source
+selection in its cycle, so the count it carries is exact. An entry stays
+charged to the partition it was charged to.
 
 Request buffer
 ^^^^^^^^^^^^^^
@@ -153,7 +168,8 @@ first. It holds entry ids (a pending-list head that takes over its owner)
 and HTIDs (a parked tracker to retry, which has no entry and replays from
 its own copy of the request). New traffic comes from the eight partition
 arrival queues by weighted round robin with the weights of the registers.
-Within a partition the queue is in arrival order, which is the limit case of
+A turn that is cut short leaves no grants over for the next round. Within a
+partition the queue is in arrival order, which is the limit case of
 aging.
 
 A new request issues only against a tracker reservation, so the pipeline
@@ -186,10 +202,10 @@ single-port macros, 40 macros in all.
    * - Stage
      - Work
    * - A0
-     - Arbiter grant and tracker reservation.
+     - Arbiter grant and tracker reservation. A retry reads its request from
+       the tracker table here, so A1 has its line.
    * - A1
-     - Payload read from the request buffer, or from the tracker table for a
-       retry. Bank address sent to the macro.
+     - Payload read from the request buffer. Bank address sent to the macro.
    * - F1
      - RAM read and bank select, overlay of a queued write for the same set,
        raw row registered. Line CAM compare starts.
@@ -206,8 +222,14 @@ single-port macros, 40 macros in all.
      - ECC encode and commit: write queue, tracker or BI start or link,
        request-buffer update.
 
+The decision samples the tracker side at fixed stages: the owner view in the
+last F1 cycle, pins in F2, way gifts in F3, and the tracker pool and BI
+inputs in F4.
+
 The ``hold`` output of the filter, driven from a flop, stops the arbiter and
-freezes A1 and F1 for a cycle.
+freezes A1 and F1. It is high from reset through the sweep and whenever the
+write queue will be full in the next cycle. A1 does not read the RAM during
+hold, so every bank can drain a row.
 
 Write queue and same-set hazards
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -215,9 +237,8 @@ Write queue and same-set hazards
 Every decision rewrites its row. Decisions leave F5 at up to one per cycle
 into a shared write queue of ``WQ_ROWS`` (8) rows. A new row for a set that
 is already queued replaces it, so a set has at most one queued row. The
-queue drains out of order, one row into every bank that F1 is not reading in
-that cycle. When the queue is full its oldest row takes its bank, and F1 and
-the stages before it hold for one cycle. That is the only stall.
+queue drains out of order, one row into every bank that is not read in that
+cycle. Hold is the only stall after the sweep.
 
 A request decides on the newest row. That is the RAM data, overridden by the
 write queue as of the read cycle and then by any older request that
@@ -232,7 +253,12 @@ ECC and the sweep
 A single-bit error is corrected for the decision, and the corrected row is
 always written back, even when the decision changes nothing. A double-bit
 error logs set and way, raises the interrupt, and the way is treated as
-invalid and rewritten. Coherence of that line is lost.
+invalid and rewritten. Coherence of that line is lost. ECC injection flips
+the requested bits of the requested way in the next RAM write of the
+requested set.
+
+An invalid entry is stored as all zeros, check bits included, so a row stuck
+at zero is not detected. This is a known limit.
 
 Reset clears flops only. After reset the filter sweeps every row to invalid
 with good check bits, all banks in parallel, which takes
@@ -244,30 +270,41 @@ and no I/O READY until it is set.
 Victims, parking and back-invalidation
 --------------------------------------
 
-Victim choice considers only ways with no live tracker pinned to them: an
-invalid way first, then a rotating pick. A tracker pins the way its line hit
-or was given. The victim's tag and sharers move into a free BI entry in the
-same commit that gives the way to the new line, and that commit also
-reserves a tracker for the BI entry's later handover. If every way is
-pinned, or no BI entry or handover tracker is free, the request still takes
-its tracker, which parks as way-wait or BI-wait. The parked tracker owns the
-line, so later requests link behind it, and it is replayed by HTID.
+Victim choice considers only ways that no tracker pins. The lowest invalid
+way is taken first. Otherwise the victim is the first valid way at or after
+a rotating pointer, one for the whole filter, which then moves to the victim
+plus one. A tracker pins the way its line hit or was given. The victim's tag
+and sharers move into a free BI entry in the same commit that gives the way
+to the new line, and that commit also reserves a tracker for the BI entry's
+later handover. If every way is pinned, or no BI entry or handover tracker
+is free, the request still takes its tracker, which parks as way-wait or
+BI-wait. The parked tracker owns the line, so later requests link behind it,
+and it is replayed by HTID.
 
-Parked trackers are served oldest first and cannot be overtaken. A freed BI
-entry goes to the oldest BI-wait tracker, which wakes once a BI entry and a
-handover tracker are both available.
+A tracker that frees wakes every way-wait tracker of its set, and their
+retries go oldest first. A park that commits within the pipeline window
+after such a free wakes at once. BI-wait trackers wake one at a time, oldest
+first, when a BI entry and a handover tracker are both free.
 
 A set full of hot lines would otherwise never free a way, because each
-finishing tracker hands its line to the next request in its list. So while
-a set has a parked tracker, the next tracker of that set to finish keeps its
+finishing tracker hands its line to the next request in its list. So while a
+set has a parked tracker, the next tracker of that set to finish keeps its
 way pinned and hands it to the oldest parked tracker of the set, even with a
 non-empty pending list. The parked tracker's retry takes that way as its
 victim. The finished line's record and pending list move into a BI entry in
 the same commit, and the finished tracker becomes that entry's reserved
 handover tracker.
 
-A BI entry invalidates every holder with SnpUnique, writes dirty data to
-memory, and then hands its pending list over. The head replays, takes the
+The gift is decided when a tracker finishes, one gift at a time, and only a
+tracker that holds a way the filter placed can give one. A receiver that
+starts without the way releases the giver, which goes back to handoff or
+linger and makes no further gift in that transaction.
+
+The back-invalidation engine is not built yet, so a BI entry is a record
+only. Once allocated it keeps its line and its reserved handover tracker,
+and requests for the victim line wait behind it. This is a known issue. The
+engine is to invalidate every holder with SnpUnique, write dirty data to
+memory, and then hand the pending list over. The head replays, takes the
 reserved tracker and inherits the rest of the list. A replay that needs a
 new tracker reserves it before it enters the replay queue, so it never
 blocks the takeover replays behind it.
@@ -288,15 +325,23 @@ A tracker finishes on CompAck (or the CopyBack), on its last snoop answer
 where it snooped, and only once the memory port has taken every write it
 owes. Taken means the address is queued at the port and the data has been
 read out of the data buffer. The port's same-line read check therefore sees
-the write, and the buffer line can be reused.
+the write, and the buffer line can be reused. A read also waits until its
+CompData has left the buffer. A tracker that answers with an error Comp
+finishes once the Comp is queued for the egress.
 
-* With an empty pending list the tracker lingers for ``LINGER_CYCLES`` (6),
-  the depth from CAM compare to commit plus one, and then frees. A request
-  that matched it in the CAM can still link, and a link to a lingering
-  tracker sends it to handoff.
+* With an empty pending list the tracker lingers as a visible owner for
+  ``LINGER_CYCLES``. It then drains for another ``LINGER_CYCLES`` and frees.
+  A draining tracker has left the owner view but still accepts a LINK and
+  keeps its way pinned. A LINK in either phase sends it to handoff.
 * With a waiting list it moves to handoff. The head is pushed on the replay
   queue, and when that request reaches F4 it takes over the same tracker and
   pops itself from the list. New requests keep linking at the tail.
+
+``LINGER_CYCLES`` is 6, the depth from CAM compare to commit plus one.
+
+A new request may hit the way of a draining tracker and start a new tracker
+on it. Later requests see the new owner, because the pipeline is in order,
+so the draining tracker takes no further LINK.
 
 A BI entry whose list is empty also stays matchable for the pipeline depth
 before it frees, for the same reason.
@@ -321,17 +366,24 @@ tracker invalidates them all and sends CompData itself.
 Data, memory, I/O, atomics and registers
 ----------------------------------------
 
-* Data buffer. One line per HTID in a 1R1W RAM with a byte write mask, plus
-  byte-valid flags in flops. One line is written and one read per cycle.
-  Writers are mesh DAT in (first, with a small skid), memory R (by RREADY
-  backpressure), I/O write data and the atomic result. Readers are mesh DAT
-  out, memory W, I/O read data and the atomic operand read.
+* Data buffer. One line per HTID in a 1R1W RAM with a byte write mask. One
+  line is written and one read per cycle, and a write reaches the RAM the
+  cycle after it is presented. Writers are mesh DAT in (first, with a small
+  skid), memory R (by RREADY backpressure), I/O write data and the atomic
+  result. Readers are mesh DAT out, memory W, I/O read data and the atomic
+  operand read. A merge under a byte mask is a full-line write followed by
+  the masked write. For an I/O partial write to a dirty line, the owner's
+  data goes in first and the I/O bytes over it. Memory data and snoop data
+  for one transaction are never in flight together, because memory is read
+  only after every snoop answer shows that no data came.
 * Memory port. ARID is the HTID, so reads return in any order. AWID is the
   line address XOR-folded to the ID width, so writes to one line stay in
-  order. A read waits while an
-  older write to the same line is queued or outstanding. A write never meets
-  an older read of its line, and an assertion checks that. At most
-  ``MEM_READS`` reads are outstanding.
+  order. A read waits while an older write to the same line is queued or
+  outstanding. A write never meets an older read of its line, and an
+  assertion checks that. At most ``MEM_READS`` reads are outstanding,
+  counted from the cycle an AR is loaded into the output register. Each
+  write request and each B response is registered before use, and every
+  outstanding write holds one of ``WR_SLOTS`` write slots.
 * I/O ports. INCR and WRAP bursts split into one internal request per line,
   and beats within one line merge into one partial write. Each port stages
   write and read data in its own line buffers, so trackers finish without
@@ -341,7 +393,8 @@ Data, memory, I/O, atomics and registers
   goes to memory.
 * Registers. APB, 32-bit. A register change applies to the next decision or
   grant. Error reports from every unit (``err_valid_o``, ``err_o``) are
-  merged into one log.
+  merged into one log. Up to two unexpected-message errors can be logged per
+  cycle.
 
 
 Unit interfaces
@@ -369,9 +422,11 @@ valid/ready unless the table says otherwise.
    * - ``hold``
      - From a flop. The arbiter grants nothing and A1 and F1 keep their
        contents.
-   * - ``commit_valid``, ``commit``
+   * - ``commit_valid``, ``commit``, ``commit_pin``
      - The F5 commit (``rb_commit_t``), at most one per cycle, from a
-       register.
+       register. ``commit_pin`` is set only when the line sits in the
+       commit's way (a hit or a new allocation), so a WriteBack, Evict, I/O
+       or atomic request that misses pins nothing.
 
 .. list-table:: Commit kinds
    :header-rows: 1
@@ -394,6 +449,11 @@ valid/ready unless the table says otherwise.
      - BI entry ``victim_bi`` takes ``victim_line`` and ``victim_entry``
        with ``handover_htid`` reserved. With ``victim_from_valid``, the list
        of ``victim_from_htid`` moves to the BI entry.
+
+A LINK carries plan 0, and a PARK carries the plan of a miss. An Atomic with
+a bad opcode or alignment gets ``TXN_ERROR``. List moves apply before a
+commit in the same cycle, and a commit aimed at the source list follows the
+move.
 
 Owners become visible in the owner view one cycle after their commit, and
 the filter corrects its CAM result for every older request between its CAM
@@ -452,9 +512,9 @@ retry queued, so it cannot overflow.
    * - ``snp_req``
      - Snoop job to the snoop engine.
    * - ``rsp_ev``, ``dat_ev``
-     - Inbound CompAck, SnpResp and data events. ``dat_ev`` comes one cycle
-       after the line is written into the data buffer. Trackers always sink
-       both.
+     - Inbound CompAck, SnpResp and data events. ``dat_ev`` and
+       ``mrd_done_valid`` come two cycles after their write is presented to
+       the data buffer. Trackers always sink both.
    * - ``sweep_done``
      - From the filter, registered. Gates every credit and READY.
 
@@ -492,6 +552,15 @@ Smaller arrays are flops.
 
 The filter macros carry no write mask, which suits whole-row writes. The
 data buffer needs its mask for partial merges and snoop data.
+
+
+Protocol model
+--------------
+
+The protocol model checks three agents and the I/O requester on one line,
+because a two-line run did not finish within five minutes. What it leaves
+out is listed in the Protocol models document, section "What the model leaves
+out".
 
 
 Budgets

@@ -995,10 +995,11 @@ The home hands out at most one shared credit per cycle. It goes to the next
 requester, in round-robin order over the agents and the I/O ports, that has
 its demand flag set, while the pool has room and that requester's partition
 is below its cap. An agent holds at most 15 unused shared credits, and one
-at that limit is passed over. An agent's shared credits are sent in CreditGrants with
-``shared_credit`` = 1. The number of shared credits an agent collects
-therefore depends on timing, and a reference model should check the
-conservation rules below rather than exact grants.
+at that limit is passed over. An I/O port holds at most one. An agent's
+shared credits are sent in CreditGrants with ``shared_credit`` = 1. The
+number of shared credits an agent collects therefore depends on timing, and
+a reference model should check the conservation rules below rather than
+exact grants.
 
 An agent whose request queue is empty returns every shared credit it still
 holds with a CreditReturn. The CreditReturn takes no entry and spends no
@@ -1015,9 +1016,12 @@ to the same partition until it frees. A partition's charge is its charged
 entries plus the unused shared credits of its members. A shared credit is
 granted only while the charge is below the partition's cap.
 
-* A write to the agent map moves the agent's unused shared count to its new
-  partition in the same cycle. Entries already charged stay with the
-  partition they were charged to.
+* Map changes are applied one requester per cycle, lowest first, with the
+  agents numbered before the I/O ports. The requester being moved gets no
+  grant and has no request taken in that cycle, and its unused shared count
+  moves with it to the new partition. A full remap takes effect within
+  ``AGENTS`` + ``IO_PORTS`` cycles of the write (36 at the default build).
+  Entries already charged stay with the partition they were charged to.
 * A cap lowered below the charge stops new grants to that partition and takes
   nothing back.
 * Caps reset to ``SHARED_POOL``. A partition that holds an I/O port must have
@@ -1101,8 +1105,9 @@ In the tables, R is the requester, r is R's sharer bit, H is the sharer
 vector, P the owner, and *others* is H without R. "Memory" as a fallback
 means the home reads memory after the snoop answers show that no holder
 supplied the data. Where no snoop can supply data, memory is read at once.
-Where the tables leave a choice among sharers, the choice is free and a
-model must accept any sharer in *others*. Grants are S, E or M. O is never
+Where a table snoops one sharer in *others* (a forward under S, or
+SnpUniqueData), the home picks the first agent in *others* above R, wrapping
+from the highest agent to agent 0. Grants are S, E or M. O is never
 granted.
 
 ReadShared
@@ -1325,16 +1330,19 @@ I/O internal requests
 Allocation and back-invalidation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Only a ReadShared, ReadUnique or CleanUnique to a line in state I takes a new
-filter way. A way whose entry becomes I is freed. When the set of a new line
-has no free way, a valid way with no live transaction is chosen as victim.
-Which one is free to the design. The victim's holders each get a SnpUnique
-from a back-invalidation entry (HTID of ``TRACKERS`` or above), and dirty
-data is written to memory as a full line. Requests that arrive for the victim
-line meanwhile wait and are then served in arrival order. No completion
-message belongs to a back-invalidation. An agent can therefore receive a
-SnpUnique for any line it holds, at any time it has no open transaction on
-that line.
+Only a ReadShared, ReadUnique or CleanUnique to a line in state I takes a
+new filter way. A way whose entry becomes I is freed. A new line takes the
+lowest free way with no live transaction. When there is none, the victim is
+the first valid way with no live transaction at or after a rotating pointer,
+counting up and wrapping. The filter has one pointer, which is 0 after reset
+and moves to the way after each victim. The victim's holders each get a
+SnpUnique from a back-invalidation entry (HTID of ``TRACKERS`` or above),
+and dirty data is written to memory as a full line. Requests that arrive for
+the victim line meanwhile wait and are then served in arrival order. No
+completion message belongs to a back-invalidation. An agent can therefore
+receive a SnpUnique for any line it holds, at any time it has no open
+transaction on that line, and also while its own request for the line is
+queued at the home and not yet decided.
 
 
 Agent rules and snoop answers
@@ -1352,10 +1360,15 @@ Agents must follow these rules, and the testbench's agent models do.
   written-back copy as if the line were still in its cache.
 * Every Comp and CompData is answered with a CompAck, except an error Comp.
   A WriteBack's CopyBack takes the place of the CompAck.
+* An agent keeps its copy while its CleanUnique waits and loses it only to
+  a snoop. A silent drop would leave the agent's bit set, and the home would
+  grant E or M for a copy that is gone.
 * A CleanUnique may be answered with Comp (the copy was kept) or with
-  CompData (the copy was invalidated while the request waited). Requests are
-  matched to answers by ``txn_id``, because a forwarded CompData comes from
-  another agent.
+  CompData (the copy was invalidated while the request waited). This
+  includes a back-invalidation SnpUnique that arrives while the CleanUnique
+  is queued at the home, after which the request is served as a ReadUnique.
+  Requests are matched to answers by ``txn_id``, because a forwarded
+  CompData comes from another agent.
 * An agent returns its unused shared credits once its request queue is
   empty.
 
@@ -1412,6 +1425,10 @@ A snoop is answered according to the agent's state when it arrives.
 
 A successful forward sends nothing to the home. The requester's CompAck,
 which carries the snoop's HTID, tells the home that the forward is done.
+
+A ReadOnce returns the line as it was when the holder answered SnpOnce.
+Stores that the holder makes after its answer are not seen, and a test must
+not expect them.
 
 
 Transactions
@@ -1508,9 +1525,10 @@ When a transaction finishes
 
 The next transaction on a line starts only after the current one has
 finished. A transaction finishes when every message it expects has arrived
-(CompAck, CopyBack, every snoop answer) and the memory port has taken every
-write it owes, which means the address has been accepted by the port's
-queue and the data read out of the line buffer. The memory write may still be
+(CompAck, CopyBack, every snoop answer), any CompData the home sends has
+been read out of the line buffer, and the memory port has taken every write
+it owes, which means the address has been accepted by the port's queue and
+the data read out of the line buffer. The memory write may still be
 outstanding on AXI.
 
 
@@ -1521,7 +1539,9 @@ Every memory access is one 64-byte beat (length 0, size 6, INCR) at the
 line's physical address, built from the line address and ``slice_id_i``.
 
 * Reads use the HTID as ARID. IDs of outstanding reads are distinct, at most
-  ``MEM_READS`` are outstanding, and R may return in any order.
+  ``MEM_READS`` are outstanding, and R may return in any order. A read counts
+  as outstanding from the cycle its ARVALID is raised.
+* At most 16 writes are outstanding.
 * The AWID of a write is the line address folded into ``MEM_ID_W`` bits.
   AWID bit i is the XOR of every ``LINE`` bit b with b mod ``MEM_ID_W`` = i.
   Writes to one line therefore share an ID and stay in order. WLAST is
@@ -1644,7 +1664,9 @@ Reset
 The slice has one clock domain and one reset, so a reset always takes the
 whole slice. While ``rst_ni`` is low every valid output is 0, every credit
 output is 0, every AXI READY is 0, ``apb_pready_o`` is 0 and ``irq_o`` is 0.
-No port accepts a transfer.
+No port accepts a transfer. The memory master's ``mem_rready_o`` and
+``mem_bready_o`` rise in the first cycle after ``rst_ni`` rises and do not
+wait for the sweep.
 
 After ``rst_ni`` rises, the filter writes every row invalid with good check
 bits, all banks in parallel. This takes ``FILTER_SETS`` / ``FILTER_BANKS``
@@ -1841,7 +1863,8 @@ writes.
      - [8:0]
      - RW
      - ``SHARED_POOL``
-     - ``CAP``, the most shared credits charged to the partition.
+     - ``CAP``, the most shared credits charged to the partition. A value
+       above ``SHARED_POOL`` acts as ``SHARED_POOL``.
    * - ``AGENT_MAP[w]``
      - [4k+2:4k]
      - RW
@@ -1886,9 +1909,9 @@ number of request-buffer entries that the partition's requests hold, so
 ``WAIT`` / ``COMPLETIONS`` is the mean time a request waited for a tracker.
 Both are 48 bits and wrap.
 
-A change to a weight, cap or map applies from the next arbitration or grant
-after the write. A map write also moves the agent's unused shared credits,
-as described under Request credits.
+A change to a weight or cap applies from the next arbitration or grant
+after the write. A map write takes effect as described under Request
+credits, Partition charging.
 
 
 Errors
@@ -1976,7 +1999,9 @@ bit 20 only. I/O refusal reasons are 1 FIXED or reserved burst type, 2 a
 4 KiB crossing, 3 size, 4 WRAP length or alignment, and 5 another slice's
 address. Fields of ``INFO`` not listed are zero. An ECC error is logged once
 per row read, with the lowest failing way, and an uncorrectable way takes
-precedence over a corrected one.
+precedence over a corrected one. Only the request that decoded the row read
+from the RAM logs it. A request that decides on a newer row forwarded from
+an older request logs nothing.
 
 Checks run in this order at the REQ input: credit, then opcode, then slice.
 A request that fails one check is not checked further.
