@@ -34,6 +34,8 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   write_error credit_overflow wrong_slice link_credit_error line_reuse miss_stream stale_hit \
   same_bank random_main@agents8 random_main@agents16 random_main@agents64 \
   random_main@trackers32 random_main@trackers64 random_main@ways8 random_main@ways16 \
+  partitions remap random_shared hot_line upgrade_race writeback_snoop filter_hit atomics \
+  bad_atomic io_coherent full_sets hot_set partition_order atomic_hot \
   $(addprefix layout@,$(BUILDS))
 
 TEST_BUILD   ?= default
@@ -128,7 +130,8 @@ test: $(UNIT_RUNS) $(TOP_RUNS) $(LAYOUT_RUNS)
 # The simulator ignores a random-start module that does not exist, so each one
 # must have its own file in rtl/.
 $(UNIT_RUNS): test-unit/%:
-	@dir=$(BUILD_DIR)/test/unit/$*; rm -rf $$dir; mkdir -p $$dir; \
+	@mkdir -p $(BUILD_DIR)/test/unit; exec 9>$(BUILD_DIR)/test/unit/$*.lock; flock 9; \
+	dir=$(BUILD_DIR)/test/unit/$*; rm -rf $$dir; mkdir -p $$dir; \
 	if { $(CHECK_SIM) && ( for module in $(call random_start,$*); do \
 	       [ -f rtl/$$module.sv ] || { echo "FAIL: no rtl/$$module.sv for a random start"; exit 1; }; \
 	     done ) && timeout $(TEST_TIMEOUT) \
@@ -154,9 +157,10 @@ harness_defines = $(shell sed -n 's/^+define+/-D/p' rtl/builds/$(1).f)
 TOP_BUILDS := $(sort default $(foreach t,$(filter-out layout@%,$(TOP_TESTS)),$(if $(findstring @,$(t)),$(lastword $(subst @, ,$(t))))))
 HARNESS_BUILT := $(addprefix $(HARNESS_DIR)/,$(addsuffix /built,$(TOP_BUILDS)))
 
+# A lock beside each build folder keeps runs from two shells apart.
 $(HARNESS_DIR)/%/built: $(HARNESS_SOURCES) $(wildcard dv/top/*.h) $(RTL_SOURCES)
-	@mkdir -p $(@D); rm -f $@
-	@if { $(CHECK_SIM) && $(call sim_verilate,-f rtl/builds/$*.f -f $(MACRO_LIST) \
+	@mkdir -p $(@D); exec 9>$(@D).lock; flock 9; rm -f $@; \
+	if { $(CHECK_SIM) && $(call sim_verilate,-f rtl/builds/$*.f -f $(MACRO_LIST) \
 	    -CFLAGS "$(call harness_defines,$*)" $(HARNESS_SOURCES),$(HARNESS_TOP),$(@D)); } \
 	    > $(@D)/build.log 2>&1; then \
 	  touch $@; \
@@ -195,7 +199,8 @@ TOP_ARGS_default :=
 TOP_ARGS_other   := +cycles=4000
 
 $(TOP_RUNS): test-top/%: harness
-	@name=$*; test=$${name%@*}; build=default; \
+	@mkdir -p $(BUILD_DIR)/test/top; exec 9>$(BUILD_DIR)/test/top/$*.lock; flock 9; \
+	name=$*; test=$${name%@*}; build=default; \
 	case $$name in *@*) build=$${name#*@};; esac; \
 	args="$(TOP_ARGS_default)"; [ $$build = default ] || args="$(TOP_ARGS_other)"; \
 	dir=$(BUILD_DIR)/test/top/$*; rm -rf $$dir; mkdir -p $$dir; \
