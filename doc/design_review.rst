@@ -24,8 +24,8 @@ Ordinary operation
      - serious
      - A tracker finishes only once the memory port has taken every write
        it owes (address queued, data read out of the buffer).
-     - WriteBack then ReadShared of one line with AW and W held off by the
-       memory model, planned
+     - ``writeback_read`` at the top level; the write-then-read cases of the
+       tracker and memory-side unit tests
    * - With 32 trackers and 4 BI entries, misses into full sets park every
        tracker waiting for a BI entry, while each BI entry waits for a free
        tracker to hand its list to. The slice deadlocks.
@@ -33,8 +33,8 @@ Ordinary operation
      - The evicting commit reserves the handover tracker together with the
        BI entry, or the request parks. A freed BI entry goes to the oldest
        tracker waiting for one.
-     - 32 trackers, 4 BI entries, 8 ways, full sets, slow snoop answers and
-       requests for the victims, planned. Pipeline model case, planned
+     - ``full_sets`` (known failure until back-invalidation is built);
+       pipeline model
    * - Eight hot lines fill an 8-way set and each keeps a non-empty pending
        list. Handoffs keep every way pinned, and a new line in the set waits
        forever.
@@ -43,24 +43,27 @@ Ordinary operation
        finish hands its way to the oldest parked tracker. The finished line
        and its list move into a BI entry, with the finished tracker as its
        handover tracker.
-     - That traffic on the 8-way build with a bound on the new line's
-       completion, planned
+     - ``way_wait`` in the filter test and the parking case of the tracker
+       test; ``hot_set`` at the top level (known failure until snoops and
+       back-invalidation are built)
    * - Agent a (partition 1, backlog of 40) sends ReadUnique L, and agent b
        (partition 2, idle) sends ReadUnique L a cycle later. Weighted round
        robin issues b first, so b completes first.
      - serious
      - The ingress CAM over queued chain heads chains a same-line arrival
        behind the older queued request, whatever its partition.
-     - That case, and the hot-line test with agents spread over partitions,
-       planned
+     - The same-line order case of the request-side test;
+       ``partition_order`` at the top level (known failure until snoops are
+       built)
    * - Q's request matches a BI entry in the CAM. The holder's no-data answer
        arrives, the entry's list is empty and it frees. Q then links to a
        freed or reused entry and is lost.
      - serious
      - Every line owner with an empty list, tracker or BI entry, stays
        matchable for the pipeline depth before it frees.
-     - Pipeline model case and a directed top-level case with that timing,
-       planned
+     - The linger race of the tracker test and ``line_reuse`` at the top
+       level for trackers; pipeline model. The BI case waits for the
+       back-invalidation engine
 
 Limits, errors and mode changes
 -------------------------------
@@ -78,9 +81,10 @@ Limits, errors and mode changes
        them back.
      - serious
      - The home counts unused shared credits per agent, and a map write
-       moves that count between partitions in the same cycle.
-     - Remap under traffic with pool and cap counts checked, planned. Credit
-       conservation proof including map writes, planned
+       moves that count between partitions, one requester per cycle, with
+       that requester kept out of grants while its count moves.
+     - The caps-and-remap case of the request-side test and ``remap`` at the
+       top level. Credit conservation proof, planned
    * - A partition's agents finish a burst holding shared credits granted
        for demand that has gone. The partition sits at its cap and an I/O
        port's DMA write in it never enters.
@@ -89,7 +93,7 @@ Limits, errors and mode changes
        entry. Pool grants go round robin over every requester with demand,
        I/O ports included. A partition with an I/O port needs a cap of at
        least one.
-     - That case at the top level, planned
+     - ``io_coherent`` (known failure until the I/O ports are built)
    * - Reset clears flops only. Uninitialised filter rows decode as
        uncorrectable in most sets and as random valid entries in others, and
        a reset in mid-traffic leaves entries for agents that were reset.
@@ -97,8 +101,9 @@ Limits, errors and mode changes
      - A sweep writes every row invalid with good check bits after reset.
        No credits and no READY are given until it ends, and a status bit
        shows it.
-     - Start from random state, reset in mid-traffic, and an access in the
-       first cycle the ports open, planned
+     - ``sweep_first_cycle`` and ``reset_mid_traffic`` of the filter test;
+       ``random_init``, ``first_access`` and ``reset_traffic`` at the top
+       level
 
 Budgets
 -------
@@ -118,14 +123,15 @@ Budgets
      - Eight rows, same-set rows merged, out-of-order drain into every bank
        F1 is not reading. When full, the oldest row takes its bank and F1
        and earlier stages hold a cycle.
-     - Filter-hit throughput target and a same-bank stream, planned
+     - ``queue_full`` and ``same_set`` of the filter test, ``same_bank`` at
+       the top level; the target test ``filter_hit`` waits for snoops
    * - Once caches or the filter are full, each miss also costs an Evict,
        WriteBack or back-invalidation. That doubles REQ or inbound RSP
        traffic and caps the stream at 0.5 lines per cycle.
      - serious
      - The target is defined on lines that fit in the caches and the filter.
        The README states the 0.5 limit for sustained miss-and-evict streams.
-     - Miss-stream target test, planned
+     - ``miss_stream``: 0.771 lines per cycle, a known miss
    * - 640 completions in 20,000 cycles allow 31 cycles per hot-line handoff,
        and a handoff costs H + 3L + 2t. The loop closes only for a mesh
        latency of 5 or less.
@@ -133,15 +139,15 @@ Budgets
      - The home share H is budgeted at 11 cycles, and the target tests fix
        L = 4 and t = 1. If the test still misses, the head is replayed while
        its tracker waits only for CompAck.
-     - Hot-line test reporting completions, spread and the measured H,
-       planned
+     - ``hot_line`` (known failure until snoops are built)
    * - F4 held the CAM correction, the forward mux, the decision and a
        66-bit SECDED encode, about two add delays. F2 was marginal.
      - serious
      - Encode moved to F5 with unencoded forwarding. The raw RAM row is
        registered in F1 and F2 only decodes. The 144-entry CAM spans F1 and
        F2.
-     - First synthesis, slack per stage, planned
+     - ``make synth-units``: F2 to F5 meet the clock in the netlist
+       timing; A1 misses by 25 ps
 
 Second review
 -------------
@@ -161,26 +167,29 @@ Second review
      - One tracker is kept for handovers only (``HANDOVER_RESERVE`` = 1) and
        is refilled before A0 may reserve again. The oldest BI-wait tracker
        wakes when a BI entry and a handover tracker are both available.
-     - Full sets on the 32-tracker build with every tracker in use,
-       planned. Pipeline model case, planned
+     - The pool case of the tracker test (127 reservations at 128
+       trackers); ``full_sets`` (known failure until back-invalidation is
+       built); pipeline model
    * - With slices interleaved on PA[9:6], every I/O burst longer than one
        line runs into another slice's addresses.
      - serious
      - Slices interleave on PA[15:12], so a legal burst, which never crosses
        4 KiB, stays in one slice.
-     - I/O bursts of up to 4 KiB on every port, planned
+     - ``wrong_slice`` at the top level and in the request-side test, on
+       PA[15:12]; ``io_coherent`` (known failure until the I/O ports are
+       built)
    * - One partition's set conflicts park tracker after tracker until nearly
        all are parked, and the other partitions starve.
      - serious
      - No new request of a partition is issued while it has ``PARK_LIMIT``
        (4) or more parked trackers. Replays are never held.
-     - One partition on conflicting sets against a second partition's
-       stream, planned
+     - The ``park_full`` check of the tracker test; the two-partition case
+       on conflicting sets, planned
    * - An Atomic must snoop its own requester to collect a dirty copy, but
        the CompAck rule forbids snooping a requester whose transaction is
        open. An agent that waits for its result before answering deadlocks.
      - serious
      - An agent with an Atomic outstanding must answer snoops to that line
        until it receives the result.
-     - Protocol model with atomics, and atomics on a hot line at the top
-       level, planned
+     - Protocol model with atomics; ``atomic_hot`` at the top level (known
+       failure until atomics are built)

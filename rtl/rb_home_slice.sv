@@ -1,4 +1,6 @@
 // Home node slice: snoop filter, trackers and request buffer behind the mesh and AXI ports.
+`include "rb_assert.svh"
+
 module rb_home_slice
   import rb_pkg::*;
 (
@@ -605,6 +607,27 @@ module rb_home_slice
   assign err_valid[ERR_SOURCES-1:6] = '0;
   assign err[ERR_SOURCES-1:6]       = '0;
 
+  // ENTRIES IN USE PER PARTITION
+  // The wait-cycle counters add these every cycle: an entry is counted from its
+  // allocation until its request owns a tracker.
+  localparam int OCCUPANCY_W = $clog2(REQ_ENTRIES + 1);
+
+  logic [PARTITIONS-1:0][OCCUPANCY_W-1:0] occupancy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupancy_q <= '0;
+    end else begin
+      for (int p = 0; p < PARTITIONS; p++) begin
+        occupancy_q[p] <= occupancy_q[p]
+                          + OCCUPANCY_W'(alloc_valid && alloc_part == PART_W'(p))
+                          - OCCUPANCY_W'(release_valid && release_part == PART_W'(p));
+      end
+    end
+  end
+
+  `RB_ASSERT_IMPL(ReleaseOfCountedEntry, release_valid, occupancy_q[release_part] != '0)
+
   // REGISTER BLOCK
   rb_regs #(
     .ERR_SOURCES(ERR_SOURCES)
@@ -635,7 +658,7 @@ module rb_home_slice
     .io_part_o         (io_part),
     .done_valid_i      (done_valid),
     .done_partition_i  (done_partition),
-    .part_occupancy_i  ('0)
+    .part_occupancy_i  (occupancy_q)
   );
 
 endmodule
