@@ -52,17 +52,20 @@ module rb_filter_wq
 
   // DRAIN CHOICE
   // Each bank that A1 is not reading takes its lowest queued row.
+  logic [FILTER_BANKS-1:0][WQ_ROWS-1:0] bank_pick;
+
   always_comb begin
-    drain_pick = '0;
+    bank_pick = '0;
     for (int unsigned b = 0; b < FILTER_BANKS; b++) begin
-      if (!(read_valid_i && (read_bank_i == BANK_W'(b)))) begin
-        for (int e = WQ_ROWS - 1; e >= 0; e--) begin
-          if (valid_q[e] && (bank_of(set_q[e]) == BANK_W'(b))) begin
-            drain_pick[b]    = '0;
-            drain_pick[b][e] = 1'b1;
-          end
+      for (int e = WQ_ROWS - 1; e >= 0; e--) begin
+        if (valid_q[e] && (bank_of(set_q[e]) == BANK_W'(b))) begin
+          bank_pick[b]    = '0;
+          bank_pick[b][e] = 1'b1;
         end
       end
+    end
+    for (int unsigned b = 0; b < FILTER_BANKS; b++) begin
+      drain_pick[b] = (read_valid_i && (read_bank_i == BANK_W'(b))) ? '0 : bank_pick[b];
     end
   end
 
@@ -103,7 +106,37 @@ module rb_filter_wq
     valid_d = (valid_q & ~draining) | write;
   end
 
-  assign full_next_o = &valid_d;
+  // FULL NEXT CYCLE
+  // The full flag is worked out for every bank that A1 could be reading, from
+  // the queue alone, and picked by the read bank at the end. That keeps the
+  // read bank and the insert set off the long drain and slot logic. With at
+  // most one hole left, the queue stays full when an insert fills that hole or
+  // rewrites the row that drains.
+  logic [FILTER_BANKS-1:0] full_case;  // A1 reads that bank
+  logic                    full_idle;  // A1 reads no bank
+  logic                    any_merge;
+
+  always_comb begin
+    logic               one_left;
+    logic [WQ_ROWS-1:0] holes;
+    any_merge = |merge;
+    for (int unsigned x = 0; x <= FILTER_BANKS; x++) begin
+      holes = ~valid_q;
+      for (int unsigned b = 0; b < FILTER_BANKS; b++) begin
+        if (b != x) begin
+          holes |= bank_pick[b];
+        end
+      end
+      one_left = insert_valid_i && $onehot(holes) && (!any_merge || |(holes & merge));
+      if (x == FILTER_BANKS) begin
+        full_idle = (holes == '0) || one_left;
+      end else begin
+        full_case[x] = (holes == '0) || one_left;
+      end
+    end
+  end
+
+  assign full_next_o = read_valid_i ? full_case[read_bank_i] : full_idle;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -134,6 +167,7 @@ module rb_filter_wq
 
   `RB_ASSERT(OneRowPerSet, !duplicate_set)
   `RB_ASSERT_IMPL(InsertFindsSlot, insert_valid_i, $onehot(slot))
+  `RB_ASSERT(FullNextMatches, full_next_o == &valid_d)
   `RB_ASSERT(LookupOneHit, $onehot0(lookup_match))
   `RB_ASSERT_IMPL(ReadBankNotDrained, read_valid_i, !drain_valid_o[read_bank_i])
   `RB_ASSERT_KNOWN(InsertValidKnown, insert_valid_i)

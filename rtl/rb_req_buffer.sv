@@ -80,6 +80,7 @@ module rb_req_buffer
   logic [REQ_ENTRIES-1:0][ENTRY_W-1:0] next_q;  // chain and pending-list link
   logic [REQ_ENTRIES-1:0][ENTRY_W-1:0] queue_next_q;  // arrival-queue link
   logic [REQ_ENTRIES-1:0][ENTRY_W-1:0] chain_tail_q;  // youngest follower, on chain heads
+  logic [REQ_ENTRIES-1:0] chained_q;  // chain head has a follower
   logic [REQ_ENTRIES-1:0][PART_W-1:0] entry_part_q;  // partition the entry is charged to
   logic [REQ_ENTRIES-1:0] entry_shared_q;
 
@@ -172,20 +173,26 @@ module rb_req_buffer
   // into that commit as the new chain tail, so it lands in the owner's list.
   assign commit_bypass = commit_new && chain && head_vec[commit_entry];
   assign commit_chain_tail = commit_bypass ? alloc_entry : chain_tail_q[commit_entry];
-  assign commit_has_chain = commit_bypass || (chain_tail_q[commit_entry] != commit_entry);
-  assign commit_chain_first = (chain_tail_q[commit_entry] == commit_entry) ? alloc_entry :
-      next_q[commit_entry];
+  assign commit_has_chain = commit_bypass || chained_q[commit_entry];
+  assign commit_chain_first = chained_q[commit_entry] ? next_q[commit_entry] : alloc_entry;
 
   // LIST MOVES
   // Moves apply first, and a commit aimed at a list that moves in the same
-  // cycle follows it to its new owner.
-  logic              move_valid;
-  logic [HTID_W-1:0] move_from;
-  logic [HTID_W-1:0] move_to;
-  logic              victim_move;
-  logic [HTID_W-1:0] victim_from;
-  logic [HTID_W-1:0] victim_to;
-  logic [HTID_W-1:0] commit_owner;
+  // cycle follows it to its new owner. A handover moves a BI entry's list to
+  // a tracker and a victim moves a tracker's list to a BI entry, so each move
+  // reads and writes one side of the anchors only.
+  logic                 move_valid;
+  logic [   HTID_W-1:0] move_from;
+  logic [   HTID_W-1:0] move_to;
+  logic                 victim_move;
+  logic [   HTID_W-1:0] victim_from;
+  logic [   HTID_W-1:0] victim_to;
+  logic [     BI_W-1:0] move_from_bi;
+  logic [TRACKER_W-1:0] victim_from_tracker;
+  logic                 move_hit;
+  logic                 victim_hit;
+  logic [   HTID_W-1:0] commit_owner;
+  logic [    HTIDS-1:0] owner_sel;
 
   assign move_valid = list_move_valid_i;
   assign move_from = list_move_from_i;
@@ -193,94 +200,172 @@ module rb_req_buffer
   assign victim_move = commit_valid_i && commit_i.victim_valid && commit_i.victim_from_valid;
   assign victim_from = commit_i.victim_from_htid;
   assign victim_to = commit_i.victim_bi;
+  assign move_from_bi = BI_W'(move_from - HTID_W'(TRACKERS));
+  assign victim_from_tracker = TRACKER_W'(victim_from);
+  assign move_hit = move_valid && (commit_i.htid == move_from);
+  assign victim_hit = victim_move && (commit_i.htid == victim_from);
 
   always_comb begin
     commit_owner = commit_i.htid;
-    if (move_valid && (commit_owner == move_from)) begin
+    if (move_hit) begin
       commit_owner = move_to;
-    end
-    if (victim_move && (commit_owner == victim_from)) begin
+    end else if (victim_hit) begin
       commit_owner = victim_to;
     end
   end
 
-  logic [  HTIDS-1:0]              moved_valid;
-  logic [  HTIDS-1:0][ENTRY_W-1:0] moved_head;
-  logic [  HTIDS-1:0][ENTRY_W-1:0] moved_tail;
-  logic [  HTIDS-1:0]              list_valid_d;
-  logic [  HTIDS-1:0][ENTRY_W-1:0] list_head_d;
-  logic [  HTIDS-1:0][ENTRY_W-1:0] list_tail_d;
-  logic                            owner_listed;
-  logic [ENTRY_W-1:0]              owner_head;
-  logic [ENTRY_W-1:0]              owner_tail;
-  logic                            link_write;
-  logic [ENTRY_W-1:0]              link_write_addr;
+  // anchors carried by each move, read once and fanned out
+  logic [  HTIDS-1:0] tail_is_entry;
+  logic               move_listed;
+  logic [ENTRY_W-1:0] move_head;
+  logic [ENTRY_W-1:0] move_tail;
+  logic               move_single;
+  logic               victim_listed;
+  logic [ENTRY_W-1:0] victim_head;
+  logic [ENTRY_W-1:0] victim_tail;
+  logic               victim_single;
 
   always_comb begin
-    logic               from_valid;
-    logic [ENTRY_W-1:0] from_head;
-    logic [ENTRY_W-1:0] from_tail;
-    from_valid  = 1'b0;
-    from_head   = '0;
-    from_tail   = '0;
-    moved_valid = list_valid_q;
-    moved_head  = list_head_q;
-    moved_tail  = list_tail_q;
-
-    if (move_valid) begin
-      from_valid = list_valid_q[move_from];
-      from_head  = list_head_q[move_from];
-      from_tail  = list_tail_q[move_from];
-      moved_valid[move_from] = 1'b0;
-      moved_valid[move_to]   = from_valid;
-      moved_head[move_to]    = from_head;
-      moved_tail[move_to]    = from_tail;
+    for (int h = 0; h < HTIDS; h++) begin
+      tail_is_entry[h] = (list_tail_q[h] == commit_entry);
     end
-    if (victim_move) begin
-      from_valid = list_valid_q[victim_from];
-      from_head  = list_head_q[victim_from];
-      from_tail  = list_tail_q[victim_from];
-      moved_valid[victim_from] = 1'b0;
-      moved_valid[victim_to]   = from_valid;
-      moved_head[victim_to]    = from_head;
-      moved_tail[victim_to]    = from_tail;
-    end
+  end
 
-    owner_listed    = moved_valid[commit_owner];
-    owner_head      = moved_head[commit_owner];
-    owner_tail      = moved_tail[commit_owner];
+  always_comb begin
+    logic [BI_ENTRIES-1:0]              bi_valid;
+    logic [BI_ENTRIES-1:0][ENTRY_W-1:0] bi_head;
+    logic [BI_ENTRIES-1:0][ENTRY_W-1:0] bi_tail;
+    logic [BI_ENTRIES-1:0]              bi_single;
+    logic [  TRACKERS-1:0]              tracker_valid;
+    logic [  TRACKERS-1:0][ENTRY_W-1:0] tracker_head;
+    logic [  TRACKERS-1:0][ENTRY_W-1:0] tracker_tail;
+    logic [  TRACKERS-1:0]              tracker_single;
+    bi_valid       = list_valid_q[HTIDS-1:TRACKERS];
+    bi_head        = list_head_q[HTIDS-1:TRACKERS];
+    bi_tail        = list_tail_q[HTIDS-1:TRACKERS];
+    bi_single      = tail_is_entry[HTIDS-1:TRACKERS];
+    tracker_valid  = list_valid_q[TRACKERS-1:0];
+    tracker_head   = list_head_q[TRACKERS-1:0];
+    tracker_tail   = list_tail_q[TRACKERS-1:0];
+    tracker_single = tail_is_entry[TRACKERS-1:0];
+    move_listed    = bi_valid[move_from_bi];
+    move_head      = bi_head[move_from_bi];
+    move_tail      = bi_tail[move_from_bi];
+    move_single    = bi_single[move_from_bi];
+    victim_listed  = tracker_valid[victim_from_tracker];
+    victim_head    = tracker_head[victim_from_tracker];
+    victim_tail    = tracker_tail[victim_from_tracker];
+    victim_single  = tracker_single[victim_from_tracker];
+  end
 
-    list_valid_d    = moved_valid;
-    list_head_d     = moved_head;
-    list_tail_d     = moved_tail;
-    link_write      = 1'b0;
-    link_write_addr = owner_tail;
+  logic [HTIDS-1:0]              moved_valid;
+  logic [HTIDS-1:0][ENTRY_W-1:0] moved_head;
+  logic [HTIDS-1:0][ENTRY_W-1:0] moved_tail;
+  logic [HTIDS-1:0]              list_valid_d;
+  logic [HTIDS-1:0][ENTRY_W-1:0] list_head_d;
+  logic [HTIDS-1:0][ENTRY_W-1:0] list_tail_d;
 
-    // the chain of a head that takes a tracker becomes that tracker's list
-    if (commit_own && commit_has_chain) begin
-      list_valid_d[commit_owner] = 1'b1;
-      list_head_d[commit_owner]  = commit_chain_first;
-      list_tail_d[commit_owner]  = commit_chain_tail;
-    end
-
-    // a linking head brings its chain to the tail of the owner's list
-    if (commit_link) begin
-      if (owner_listed) begin
-        link_write = 1'b1;
+  always_comb begin
+    for (int h = 0; h < HTIDS; h++) begin
+      logic move_in;
+      logic victim_in;
+      logic emptied;
+      if (h < TRACKERS) begin
+        move_in   = move_valid && (move_to == HTID_W'(h));
+        victim_in = 1'b0;
+        emptied   = victim_move && (victim_from == HTID_W'(h));
       end else begin
-        list_valid_d[commit_owner] = 1'b1;
-        list_head_d[commit_owner]  = commit_entry;
+        move_in   = 1'b0;
+        victim_in = victim_move && (victim_to == HTID_W'(h));
+        emptied   = move_valid && (move_from == HTID_W'(h));
       end
-      list_tail_d[commit_owner] = commit_chain_tail;
+      owner_sel[h] = ((commit_i.htid == HTID_W'(h)) && !emptied) || (move_in && move_hit) ||
+          (victim_in && victim_hit);
+      moved_valid[h] = list_valid_q[h] && !emptied;
+      moved_head[h] = list_head_q[h];
+      moved_tail[h] = list_tail_q[h];
+      if (move_in) begin
+        moved_valid[h] = move_listed;
+        moved_head[h]  = move_head;
+        moved_tail[h]  = move_tail;
+      end
+      if (victim_in) begin
+        moved_valid[h] = victim_listed;
+        moved_head[h]  = victim_head;
+        moved_tail[h]  = victim_tail;
+      end
     end
+  end
 
-    // a replayed head leaves the list it was at the front of
-    if (commit_replay) begin
-      if (owner_tail == commit_entry) begin
-        list_valid_d[commit_owner] = 1'b0;
-      end else begin
-        list_head_d[commit_owner] = next_q[commit_entry];
-      end
+  // The owner's list state is read at every candidate source at once and
+  // picked late, because it gates every anchor.
+  logic               owner_listed;
+  logic [ENTRY_W-1:0] owner_head;
+  logic [ENTRY_W-1:0] owner_tail;
+  logic               owner_single;
+  logic               link_write;
+  logic [ENTRY_W-1:0] link_write_addr;
+
+  always_comb begin
+    owner_listed = list_valid_q[commit_i.htid];
+    owner_head   = list_head_q[commit_i.htid];
+    owner_tail   = list_tail_q[commit_i.htid];
+    owner_single = tail_is_entry[commit_i.htid];
+    if (victim_move && (commit_i.htid == victim_to)) begin
+      owner_listed = victim_listed;
+      owner_head   = victim_head;
+      owner_tail   = victim_tail;
+      owner_single = victim_single;
+    end
+    if (move_valid && (commit_i.htid == move_to)) begin
+      owner_listed = move_listed;
+      owner_head   = move_head;
+      owner_tail   = move_tail;
+      owner_single = move_single;
+    end
+  end
+
+  assign link_write = commit_link && owner_listed;
+  assign link_write_addr = owner_tail;
+
+  // ANCHOR UPDATE
+  // A head that takes a tracker hands it its chain, a linking head appends
+  // its chain to the owner's list, and a replayed head leaves the front.
+  // The anchors of an empty list are never read. So a replay writes the head
+  // even when it empties the list, and a head that takes a tracker writes both
+  // anchors even without a chain, which keeps the late single-entry and chain
+  // tests off the anchor multiplexers.
+  logic               list_set;
+  logic               anchor_write;
+  logic               list_clear;
+  logic [ENTRY_W-1:0] head_update;
+
+  assign list_set = (commit_own && commit_has_chain) || commit_link;
+  assign anchor_write = commit_own || commit_link;
+  assign list_clear = commit_replay && owner_single;
+
+  always_comb begin
+    head_update = next_q[commit_entry];
+    if (commit_own) begin
+      head_update = commit_chain_first;
+    end else if (commit_link) begin
+      head_update = commit_entry;
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < HTIDS; h++) begin
+      logic set_list;
+      logic set_head;
+      logic set_tail;
+      logic clear_list;
+      set_list = owner_sel[h] && list_set;
+      set_head = owner_sel[h] && (commit_own || commit_replay || (commit_link && !moved_valid[h]));
+      set_tail = owner_sel[h] && anchor_write;
+      clear_list = owner_sel[h] && list_clear;
+      list_valid_d[h] = set_list || (moved_valid[h] && !clear_list);
+      list_head_d[h] = set_head ? head_update : moved_head[h];
+      list_tail_d[h] = set_tail ? commit_chain_tail : moved_tail[h];
     end
   end
 
@@ -453,11 +538,13 @@ module rb_req_buffer
       for (int e = 0; e < REQ_ENTRIES; e++) begin
         if (head_vec[e]) begin
           chain_tail_q[e] <= alloc_entry;
+          chained_q[e]    <= 1'b1;
         end
       end
     end
     if (new_head) begin
       chain_tail_q[alloc_entry] <= alloc_entry;
+      chained_q[alloc_entry]    <= 1'b0;
     end
     if (link_write) begin
       next_q[link_write_addr] <= commit_entry;
@@ -502,6 +589,10 @@ module rb_req_buffer
   `RB_ASSERT_IMPL(HandoffHasList, handoff_valid_i, handoff_htid_i < HTID_W'(HTIDS))
   `RB_ASSERT_IMPL(HandoffListValid, handoff_valid_i && handoff_ready_o,
                   list_valid_q[handoff_htid_i])
+  `RB_ASSERT_IMPL(HandoverMoveSides, move_valid, !is_tracker(move_from
+                  ) && (move_from < HTID_W'(HTIDS)) && is_tracker(move_to))
+  `RB_ASSERT_IMPL(VictimMoveSides, victim_move, is_tracker(victim_from) && !is_tracker(victim_to
+                  ) && (victim_to < HTID_W'(HTIDS)))
   `RB_ASSERT_IMPL(
       MovesDisjoint, move_valid && victim_move,
       (move_from != victim_from) && (move_to != victim_to) && (move_from != victim_to) && (move_to != victim_from))

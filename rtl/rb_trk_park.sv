@@ -67,7 +67,6 @@ module rb_trk_park
   logic [SLOTS-1:0] commit_hit;
   logic [SLOTS-1:0] removed_below;
   logic [SLOTS-1:0] tail_onehot;
-  logic [SLOT_COUNT_W-1:0] tail;
   logic recent_free;
   slot_t new_slot;
   logic [PART_W-1:0] unpark_partition;
@@ -95,7 +94,6 @@ module rb_trk_park
   logic bi_wait_q;
 
   logic [SLOTS-1:0] gift_cand;
-  logic [SLOTS-1:0] gift_first;
   logic gift_found_q;
   logic [TRACKER_W-1:0] gift_htid_q;
 
@@ -163,12 +161,19 @@ module rb_trk_park
   end
 
   // REMOVE AND INSERT
-  assign removed_below = (unpark ? commit_hit : '0) | above_any(unpark ? commit_hit : '0);
-  assign tail = count_q - SLOT_COUNT_W'(unpark);
+  // The commit action gates the shift and the tail late, after the slot
+  // compare and the count decode that need only the HTID and the count.
+  logic [SLOTS-1:0] hit_below;
+  logic [  SLOTS:0] count_is;
+
+  assign hit_below = commit_hit | above_any(commit_hit);
+  assign removed_below = unpark ? hit_below : '0;
 
   always_comb begin
-    tail_onehot = '0;
-    for (int i = 0; i < SLOTS; i++) tail_onehot[i] = park_new && (tail == SLOT_COUNT_W'(i));
+    for (int i = 0; i <= SLOTS; i++) count_is[i] = (count_q == SLOT_COUNT_W'(i));
+    for (int i = 0; i < SLOTS; i++) begin
+      tail_onehot[i] = park_new && (unpark ? count_is[i+1] : count_is[i]);
+    end
   end
 
   always_comb begin
@@ -281,18 +286,53 @@ module rb_trk_park
                   && !slot_q[i].gifted && slot_q[i].set == gift_query_set_i;
     end
   end
-  assign gift_first = gift_cand & ~above_any(gift_cand);
+
+  // The oldest candidate is picked in groups of eight slots and then across
+  // the groups, because one pick over every slot misses the clock behind the
+  // set compare.
+  localparam int GROUP_SIZE = 8;
+  localparam int GROUPS = SLOTS / GROUP_SIZE;
+
+  logic [   GROUPS-1:0]                gift_group_any;
+  logic [   GROUPS-1:0][TRACKER_W-1:0] gift_group_htid;
+  logic [   GROUPS-1:0]                gift_group_first;
+  logic                                gift_any;
+  logic [TRACKER_W-1:0]                gift_pick;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      logic [GROUP_SIZE-1:0] cand;
+      logic [GROUP_SIZE-1:0] first;
+      cand = gift_cand[g*GROUP_SIZE+:GROUP_SIZE];
+      first = cand & ~(cand << 1 | cand << 2 | cand << 3 | cand << 4 | cand << 5 | cand << 6 |
+          cand << 7);
+      gift_group_any[g] = |cand;
+      gift_group_htid[g] = '0;
+      for (int i = 0; i < GROUP_SIZE; i++) begin
+        gift_group_htid[g] |= first[i] ? slot_q[g*GROUP_SIZE+i].htid : '0;
+      end
+    end
+    gift_group_first = '0;
+    for (int g = GROUPS - 1; g >= 0; g--) begin
+      if (gift_group_any[g]) begin
+        gift_group_first    = '0;
+        gift_group_first[g] = 1'b1;
+      end
+    end
+    gift_any  = |gift_group_any;
+    gift_pick = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      gift_pick |= gift_group_first[g] ? gift_group_htid[g] : '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gift_found_q <= 1'b0;
       gift_htid_q  <= '0;
     end else begin
-      gift_found_q <= |gift_cand;
-      gift_htid_q  <= '0;
-      for (int i = 0; i < SLOTS; i++) begin
-        if (gift_first[i]) gift_htid_q <= slot_q[i].htid;
-      end
+      gift_found_q <= gift_any;
+      gift_htid_q  <= gift_pick;
     end
   end
 
