@@ -429,29 +429,19 @@ module rb_mem_port
   assign buf_wr_data_o  = r_data_q;
 
   // The buffer writes a line the cycle after it is presented, so the tracker
-  // hears of the read one cycle after that.
-  logic              done_valid_q;
-  logic [HTID_W-1:0] done_htid_q;
-  logic              done_err_q;
-
+  // hears of the read in the cycle of the RAM write and reads it later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_valid_q     <= 1'b0;
       mrd_done_valid_o <= 1'b0;
     end else begin
-      done_valid_q     <= r_write;
-      mrd_done_valid_o <= done_valid_q;
+      mrd_done_valid_o <= r_write;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (r_write) begin
-      done_htid_q <= r_htid_q;
-      done_err_q  <= r_err_q;
-    end
-    if (done_valid_q) begin
-      mrd_done_htid_o <= done_htid_q;
-      mrd_done_err_o  <= done_err_q;
+      mrd_done_htid_o <= r_htid_q;
+      mrd_done_err_o  <= r_err_q;
     end
   end
 

@@ -77,26 +77,20 @@ module rb_mesh_in
 
   // DAT INTO THE BUFFER, THEN TO TRACKERS
   // The buffer writes a line the cycle after it is presented, so the event
-  // follows two cycles behind the write.
-  logic        dat_ev_valid_q;
-  rb_dat_hdr_t dat_ev_q;
-
+  // comes in the cycle of the RAM write.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dat_valid_q    <= 1'b0;
-      dat_ev_valid_q <= 1'b0;
       dat_ev_valid_o <= 1'b0;
     end else begin
       dat_valid_q    <= dat_take;
-      dat_ev_valid_q <= dat_valid_q;
-      dat_ev_valid_o <= dat_ev_valid_q;
+      dat_ev_valid_o <= dat_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (dat_take) dat_q <= dat_flit_i;
-    if (dat_valid_q) dat_ev_q <= dat_q.hdr;
-    if (dat_ev_valid_q) dat_ev_o <= dat_ev_q;
+    if (dat_valid_q) dat_ev_o <= dat_q.hdr;
   end
 
   assign buf_wr_valid_o = dat_valid_q;

@@ -48,7 +48,8 @@ package rb_pkg;
   localparam int PARK_LIMIT = 4;  // parked trackers per partition before new issue stops
   localparam int WQ_ROWS = 8;  // filter write queue
   localparam int ATOMIC_SLOTS = 8;
-  localparam int LINGER_CYCLES = 6;  // owner stays matchable after it finishes
+  localparam int LINGER_CYCLES = 6;  // pipeline window from an owner or pin read to its commit
+  localparam int DRAIN_CYCLES = 6;  // a finished tracker still takes a LINK
 
   // ADDRESS MAP
   localparam int PA_W = 48;

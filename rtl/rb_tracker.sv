@@ -275,8 +275,9 @@ module rb_tracker
   logic [ SNP_W-1:0] snp_out;
 
   rb_trk_sched #(
-      .N(TRACKERS),
-      .W(MRD_W)
+      .N     (TRACKERS),
+      .W     (MRD_W),
+      .BYPASS(1'b1)
   ) u_mrd_sched (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -317,8 +318,9 @@ module rb_tracker
   );
 
   rb_trk_sched #(
-      .N(TRACKERS),
-      .W(DAT_W)
+      .N     (TRACKERS),
+      .W     (DAT_W),
+      .BYPASS(1'b1)
   ) u_dat_sched (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -374,8 +376,9 @@ module rb_tracker
   );
 
   rb_trk_sched #(
-      .N(TRACKERS),
-      .W(FREE_W)
+      .N     (TRACKERS),
+      .W     (FREE_W),
+      .BYPASS(1'b1)
   ) u_free_sched (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),

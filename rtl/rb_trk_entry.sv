@@ -78,83 +78,81 @@ module rb_trk_entry
     output logic snoop_wait_o
 );
 
-  localparam int LINGER_W = $clog2(LINGER_CYCLES);
-  localparam logic [LINGER_W-1:0] LINGER_LAST = LINGER_W'(LINGER_CYCLES - 1);
+  localparam int DRAIN_W = $clog2(DRAIN_CYCLES);
+  localparam logic [DRAIN_W-1:0] DRAIN_LAST = DRAIN_W'(DRAIN_CYCLES - 1);
 
   typedef enum logic [3:0] {
     L_IDLE        = 4'd0,
-    L_RESERVED    = 4'd1,   // handover tracker of a BI entry
+    L_RESERVED    = 4'd1,  // handover tracker of a BI entry
     L_ACTIVE      = 4'd2,
     L_PARKED      = 4'd3,
     L_GIFT_REQ    = 4'd4,
     L_GIFT_WAIT   = 4'd5,
-    L_GIFT        = 4'd6,   // way promised to a parked tracker, line still owned
+    L_GIFT        = 4'd6,  // way promised to a parked tracker, line still owned
     L_HANDOFF_REQ = 4'd7,
     L_HANDOFF     = 4'd8,
-    L_LINGER      = 4'd9,   // owner, empty list
-    L_DRAIN       = 4'd10,  // no longer matchable, still takes a LINK
-    L_FREE_REQ    = 4'd11
+    L_DRAIN       = 4'd9,  // not matchable, still takes a LINK
+    L_FREE_REQ    = 4'd10
   } life_e;
 
-  life_e                    life_q;
-  life_e                    life_d;
-  life_e                    finish_next;
-  logic      [LINGER_W-1:0] linger_q;
-  logic      [LINGER_W-1:0] linger_d;
-  logic                     gift_tried_q;
-  logic                     gift_tried_d;
-  logic                     done_pending_q;
-  logic                     owner_q;
-  logic                     pin_q;
-  logic                     has_way_q;  // the filter placed this line in way_q
-  rb_req_t                  req_q;
-  logic      [  PART_W-1:0] partition_q;
-  logic      [   WAY_W-1:0] way_q;
-  rb_park_e                 park_q;
-  logic                     gift_valid_q;
-  logic      [   WAY_W-1:0] gift_way_q;
-  logic      [  HTID_W-1:0] gift_from_q;
+  life_e                   life_q;
+  life_e                   life_d;
+  life_e                   finish_next;
+  logic      [DRAIN_W-1:0] drain_q;
+  logic      [DRAIN_W-1:0] drain_d;
+  logic                    done_pending_q;
+  logic                    owner_q;
+  logic                    pin_q;
+  logic                    has_way_q;  // the filter placed this line in way_q
+  rb_req_t                 req_q;
+  logic      [ PART_W-1:0] partition_q;
+  logic      [  WAY_W-1:0] way_q;
+  rb_park_e                park_q;
+  logic                    gift_valid_q;
+  logic      [  WAY_W-1:0] gift_way_q;
+  logic      [ HTID_W-1:0] gift_from_q;
 
-  logic                     start;
-  logic                     has_list;
-  logic                     txn_done;
-  logic                     done_ready;
-  logic                     read_start;
-  logic                     upgrade_start;
-  logic                     copy_back_start;
-  logic                     error_start;
+  logic                    start;
+  logic                    has_list;
+  logic                    txn_done;
+  logic                    done_ready;
+  logic                    read_start;
+  logic                    upgrade_start;
+  logic                    copy_back_start;
+  logic                    error_start;
 
-  logic                     rd_mrd_req;
-  logic                     rd_dat_req;
-  rb_moesi_e                rd_dat_state;
-  logic                     rd_dat_poison;
-  logic                     rd_wait_ack;
-  logic                     rd_snoop_wait;
-  logic                     rd_busy;
-  logic                     rd_done;
-  logic                     up_rsp_req;
-  rb_moesi_e                up_rsp_state;
-  logic                     up_wait_ack;
-  logic                     up_snoop_wait;
-  logic                     up_busy;
-  logic                     up_done;
-  logic                     cb_rsp_req;
-  logic                     cb_rsp_pull;
-  logic                     cb_wait_ack;
-  logic                     cb_busy;
-  logic                     cb_done;
-  logic                     er_rsp_req;
-  logic                     er_busy;
-  logic                     er_done;
+  logic                    rd_mrd_req;
+  logic                    rd_dat_req;
+  rb_moesi_e               rd_dat_state;
+  logic                    rd_dat_poison;
+  logic                    rd_wait_ack;
+  logic                    rd_snoop_wait;
+  logic                    rd_busy;
+  logic                    rd_done;
+  logic                    up_rsp_req;
+  rb_moesi_e               up_rsp_state;
+  logic                    up_wait_ack;
+  logic                    up_snoop_wait;
+  logic                    up_busy;
+  logic                    up_done;
+  logic                    cb_rsp_req;
+  logic                    cb_rsp_pull;
+  logic                    cb_wait_ack;
+  logic                    cb_busy;
+  logic                    cb_done;
+  logic                    er_rsp_req;
+  logic                    er_busy;
+  logic                    er_done;
 
   function automatic logic owns_line(life_e life);
     return life inside {L_ACTIVE, L_PARKED, L_GIFT_REQ, L_GIFT_WAIT, L_GIFT, L_HANDOFF_REQ,
-                        L_HANDOFF, L_LINGER};
+                        L_HANDOFF};
   endfunction
 
+  // The pin drops as the drain ends, so the way is never seen pinned after its free.
   function automatic logic pins_way(life_e life);
     return life inside {L_ACTIVE, L_GIFT_REQ, L_GIFT_WAIT, L_GIFT, L_HANDOFF_REQ, L_HANDOFF,
-                        L_LINGER, L_DRAIN, L_FREE_REQ};
+                        L_DRAIN};
   endfunction
 
   // TRANSACTION TYPE
@@ -240,18 +238,20 @@ module rb_trk_entry
   );
 
   // LIFE
+  // A finished tracker stops owning its line at once and only drains, because a request can
+  // link to it only if its CAM compare saw it as owner. The way hand-over is therefore decided
+  // here, while the line is still owned.
   assign has_list = list_nonempty_i || link_i;
 
   always_comb begin
     if (set_parked_i && has_way_q) finish_next = L_GIFT_REQ;
     else if (has_list) finish_next = L_HANDOFF_REQ;
-    else finish_next = L_LINGER;
+    else finish_next = L_DRAIN;
   end
 
   always_comb begin
-    life_d       = life_q;
-    linger_d     = linger_q;
-    gift_tried_d = gift_tried_q;
+    life_d  = life_q;
+    drain_d = drain_q;
     case (life_q)
       L_IDLE, L_RESERVED, L_PARKED, L_HANDOFF: begin
         if (cmt_i) life_d = start ? L_ACTIVE : L_PARKED;
@@ -265,47 +265,36 @@ module rb_trk_entry
         end else if (gift_given_i) begin
           life_d = L_GIFT;
         end else if (gift_none_i || gift_release_i) begin
-          life_d       = has_list ? L_HANDOFF_REQ : L_LINGER;
-          gift_tried_d = 1'b1;
+          life_d = has_list ? L_HANDOFF_REQ : L_DRAIN;
         end
       end
       L_HANDOFF_REQ: if (handoff_grant_i) life_d = L_HANDOFF;
-      L_LINGER: begin
-        if (link_i) begin
-          life_d = L_HANDOFF_REQ;
-        end else if (linger_q == '0) begin
-          life_d = (set_parked_i && has_way_q && !gift_tried_q) ? L_GIFT_REQ : L_DRAIN;
-        end
-      end
       L_DRAIN: begin
         if (link_i) life_d = L_HANDOFF_REQ;
-        else if (linger_q == '0) life_d = L_FREE_REQ;
+        else if (drain_q == '0) life_d = L_FREE_REQ;
       end
       L_FREE_REQ:    if (free_grant_i) life_d = L_IDLE;
       default:       life_d = L_IDLE;
     endcase
 
-    if (life_d != life_q && life_d inside {L_LINGER, L_DRAIN}) linger_d = LINGER_LAST;
-    else if (linger_q != '0) linger_d = linger_q - 1'b1;
-    if (cmt_i) gift_tried_d = 1'b0;
+    if (life_d != life_q && life_d == L_DRAIN) drain_d = DRAIN_LAST;
+    else if (drain_q != '0) drain_d = drain_q - 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       life_q         <= L_IDLE;
-      linger_q       <= '0;
-      gift_tried_q   <= 1'b0;
+      drain_q        <= '0;
       done_pending_q <= 1'b0;
       owner_q        <= 1'b0;
       pin_q          <= 1'b0;
       has_way_q      <= 1'b0;
       gift_valid_q   <= 1'b0;
     end else begin
-      life_q       <= life_d;
-      linger_q     <= linger_d;
-      gift_tried_q <= gift_tried_d;
-      owner_q      <= owns_line(life_d);
-      pin_q        <= pins_way(life_d) && (cmt_i ? cmt_pin_i : has_way_q);
+      life_q  <= life_d;
+      drain_q <= drain_d;
+      owner_q <= owns_line(life_d);
+      pin_q   <= pins_way(life_d) && (cmt_i ? cmt_pin_i : has_way_q);
       if (cmt_i) has_way_q <= cmt_pin_i;
       else if (handover_i) has_way_q <= 1'b0;
       if (life_q == L_ACTIVE && txn_done && !done_pending_q) done_pending_q <= 1'b1;

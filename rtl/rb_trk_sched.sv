@@ -1,9 +1,9 @@
 // Tracker resource scheduler: one round-robin grant per cycle into a short output queue.
 module rb_trk_sched #(
-    parameter  int N     = 4,
-    parameter  int W     = 1,
-    parameter  int DEPTH = 3,
-    localparam int IDX_W = (N > 1) ? $clog2(N) : 1,
+    parameter int N = 4,
+    parameter int W = 1,
+    parameter int DEPTH = 3,
+    parameter bit BYPASS = 1'b0,  // an empty queue passes the pick out in its grant cycle
     localparam int PTR_W = $clog2(DEPTH),
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
@@ -19,10 +19,10 @@ module rb_trk_sched #(
 
   logic                    pick_valid_q;
   logic [    N-1:0]        pick_grant_q;
-  logic [IDX_W-1:0]        pick_idx_q;
   logic                    arb_valid;
   logic [    N-1:0]        arb_grant;
-  logic [IDX_W-1:0]        arb_idx;
+  logic [    W-1:0]        picked;
+  logic [    W-1:0]        queued;
   logic                    space;
   logic                    pick;
 
@@ -30,6 +30,7 @@ module rb_trk_sched #(
   logic [PTR_W-1:0]        head_q;
   logic [PTR_W-1:0]        tail_q;
   logic [CNT_W-1:0]        count_q;
+  logic                    empty;
   logic                    push;
   logic                    pop;
 
@@ -44,7 +45,7 @@ module rb_trk_sched #(
       .advance_i(pick),
       .valid_o  (arb_valid),
       .grant_o  (arb_grant),
-      .idx_o    (arb_idx)
+      .idx_o    ()
   );
 
   assign space = (32'(count_q) + 32'(pick_valid_q)) < DEPTH;
@@ -54,21 +55,35 @@ module rb_trk_sched #(
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
       pick_grant_q <= '0;
-      pick_idx_q   <= '0;
     end else begin
       pick_valid_q <= pick;
       pick_grant_q <= pick ? arb_grant : '0;
-      pick_idx_q   <= arb_idx;
     end
   end
 
   assign grant_o = pick_grant_q;
 
+  // The registered one-hot grant selects the data, which keeps the select fanout low.
+  always_comb begin
+    picked = '0;
+    for (int i = 0; i < N; i++) picked |= data_i[i] & {W{pick_grant_q[i]}};
+  end
+
   // OUTPUT QUEUE
-  assign push    = pick_valid_q;
-  assign pop     = valid_o && ready_i;
-  assign valid_o = count_q != '0;
-  assign data_o  = queue_q[head_q];
+  assign empty  = count_q == '0;
+  assign queued = queue_q[head_q];
+
+  if (BYPASS) begin : g_bypass
+    assign valid_o = !empty || pick_valid_q;
+    assign data_o  = empty ? picked : queued;
+    assign push    = pick_valid_q && !(empty && ready_i);
+  end else begin : g_queued
+    assign valid_o = !empty;
+    assign data_o  = queued;
+    assign push    = pick_valid_q;
+  end
+
+  assign pop = !empty && ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -83,7 +98,7 @@ module rb_trk_sched #(
   end
 
   always_ff @(posedge clk_i) begin
-    if (push) queue_q[tail_q] <= data_i[pick_idx_q];
+    if (push) queue_q[tail_q] <= picked;
   end
 
   `include "rb_assert.svh"

@@ -80,8 +80,7 @@ module tb_rb_tracker;
   } dat_item_t;
 
   localparam int NEVER = 32'h7fff_ffff;
-  localparam int LIFE_LINGER = 9;
-  localparam int LIFE_DRAIN = 10;
+  localparam int LIFE_DRAIN = 9;
 
   // CLOCK AND DUT
   logic clk;
@@ -223,12 +222,10 @@ module tb_rb_tracker;
       .err_o             (err)
   );
 
-  // Life state of each tracker, read only to prove that the linger races were reached.
+  // Life state of each tracker, read only to prove that the drain race was reached.
   logic [TRACKERS-1:0][3:0] probe_life;
-  logic [TRACKERS-1:0][2:0] probe_linger;
   for (genvar t = 0; t < TRACKERS; t++) begin : g_probe
-    assign probe_life[t]   = 4'(dut.g_entry[t].u_entry.life_q);
-    assign probe_linger[t] = 3'(dut.g_entry[t].u_entry.linger_q);
+    assign probe_life[t] = 4'(dut.g_entry[t].u_entry.life_q);
   end
 
   // MODEL STATE
@@ -264,8 +261,10 @@ module tb_rb_tracker;
   int        mem_latency_max;
   bit        hold_taken;
   bit        manual_retry;
-  int        link_last_linger;
+  int        link_last_seen;
   int        link_in_drain;
+  int        owner_fall       [  TRACKERS];  // first cycle with the owner view low
+  bit        owner_seen       [  TRACKERS];
   int        handoffs;
 
   // HELPERS
@@ -677,9 +676,7 @@ module tb_rb_tracker;
     if (c.action == ACT_LINK) begin
       int ln;
       for (int t = 0; t < TRACKERS; t++) begin
-        if (t == int'(c.htid) && probe_life[t] == LIFE_LINGER && probe_linger[t] == 0) begin
-          link_last_linger++;
-        end
+        if (t == int'(c.htid) && owner_fall[t] == item.a0 + 3) link_last_seen++;
         if (t == int'(c.htid) && probe_life[t] == LIFE_DRAIN) link_in_drain++;
       end
       ln = int'(c.htid);
@@ -833,6 +830,10 @@ module tb_rb_tracker;
 
   // MONITORS
   task automatic monitor_step();
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (owner_seen[t] && !owner_valid[t]) owner_fall[t] = cycle;
+      owner_seen[t] = owner_valid[t];
+    end
     if (done_valid) begin
       done_count[done_partition]++;
       if (done_count[done_partition] > completed[done_partition] + errors_open[done_partition]) begin
@@ -1130,10 +1131,10 @@ module tb_rb_tracker;
     end
   endtask
 
-  // LINK AGAINST LINGER AND DRAIN
-  task automatic test_linger_race();
+  // LINK AGAINST THE DRAIN
+  task automatic test_drain_race();
     set_backpressure(100);
-    for (int delay = 0; delay < 2 * LINGER_CYCLES + 6; delay++) begin
+    for (int delay = 0; delay < 2 * DRAIN_CYCLES + 6; delay++) begin
       int first;
       int second;
       logic [LINE_W-1:0] line;
@@ -1145,13 +1146,13 @@ module tb_rb_tracker;
       second = add_request(T_RU, line, 5, 1, 1'b0, 1'b0);
       issue(second);
       release_ack(first, delay);
-      wait_quiet(2000, "linger race");
+      wait_quiet(2000, "drain race");
     end
-    check_all_done("linger race");
-    if (link_last_linger == 0) fail("no LINK landed in the last linger cycle");
+    check_all_done("drain race");
+    if (link_last_seen == 0) fail("no LINK came from the last cycle of an owner view");
     if (link_in_drain == 0) fail("no LINK landed in the drain");
-    $display("[%0d] linger race: %0d LINKs in the last linger cycle, %0d in the drain", cycle,
-             link_last_linger, link_in_drain);
+    $display("[%0d] drain race: %0d LINKs from the last owner view cycle, %0d in the drain",
+             cycle, link_last_seen, link_in_drain);
   endtask
 
   // RESET IN MID-TRAFFIC
@@ -1479,8 +1480,12 @@ module tb_rb_tracker;
     mem_latency_max  = 30;
     hold_taken       = 1'b0;
     manual_retry     = 1'b0;
-    link_last_linger = 0;
+    link_last_seen   = 0;
     link_in_drain    = 0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      owner_fall[t] = NEVER;
+      owner_seen[t] = 1'b0;
+    end
     handoffs         = 0;
     for (int a = 0; a < AGENTS; a++) txn_counter[a] = 0;
     set_backpressure(100);
@@ -1491,7 +1496,7 @@ module tb_rb_tracker;
     test_write_then_read(100);
     test_write_then_read(50);
     test_handoff_chain();
-    test_linger_race();
+    test_drain_race();
     test_reset_mid_traffic();
     test_parking();
     apply_reset();
