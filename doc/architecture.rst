@@ -298,7 +298,7 @@ handover tracker.
 The gift is decided when a tracker finishes, one gift at a time, and only a
 tracker that holds a way the filter placed can give one. A receiver that
 starts without the way releases the giver, which goes back to handoff or
-linger and makes no further gift in that transaction.
+drains and makes no further gift in that transaction.
 
 The back-invalidation engine is not built yet, so a BI entry is a record
 only. Once allocated it keeps its line and its reserved handover tracker,
@@ -329,22 +329,25 @@ the write, and the buffer line can be reused. A read also waits until its
 CompData has left the buffer. A tracker that answers with an error Comp
 finishes once the Comp is queued for the egress.
 
-* With an empty pending list the tracker lingers as a visible owner for
-  ``LINGER_CYCLES``. It then drains for another ``LINGER_CYCLES`` and frees.
-  A draining tracker has left the owner view but still accepts a LINK and
-  keeps its way pinned. A LINK in either phase sends it to handoff.
+* With an empty pending list the tracker leaves the owner view in the next
+  cycle and drains for ``DRAIN_CYCLES``, then frees. A draining tracker still
+  accepts a LINK from a request that saw it as owner and keeps its way
+  pinned, releasing the pin in the first cycle after the drain. A LINK while
+  it drains sends it to handoff.
 * With a waiting list it moves to handoff. The head is pushed on the replay
   queue, and when that request reaches F4 it takes over the same tracker and
   pops itself from the list. New requests keep linking at the tail.
 
-``LINGER_CYCLES`` is 6, the depth from CAM compare to commit plus one.
+``DRAIN_CYCLES`` is 6, more than the four cycles from the owner-view read in
+F1 to the commit. A finished tracker never becomes visible again except
+through such a LINK, which is why a gift is decided at finish and never
+while the tracker drains.
 
 A new request may hit the way of a draining tracker and start a new tracker
 on it. Later requests see the new owner, because the pipeline is in order,
 so the draining tracker takes no further LINK.
 
-A BI entry whose list is empty also stays matchable for the pipeline depth
-before it frees, for the same reason.
+A BI entry whose list is empty is to drain the same way before it frees.
 
 
 Snoop engine
@@ -368,7 +371,9 @@ Data, memory, I/O, atomics and registers
 
 * Data buffer. One line per HTID in a 1R1W RAM with a byte write mask. One
   line is written and one read per cycle, and a write reaches the RAM the
-  cycle after it is presented. Writers are mesh DAT in (first, with a small
+  cycle after it is presented. The events that tell a tracker a line is in
+  the buffer come in that same cycle, so its first read of the line is a
+  cycle later still. Writers are mesh DAT in (first, with a small
   skid), memory R (by RREADY backpressure), I/O write data and the atomic
   result. Readers are mesh DAT out, memory W, I/O read data and the atomic
   operand read. A merge under a byte mask is a full-line write followed by
@@ -475,7 +480,7 @@ compare and its own F4.
      - A tracker frees, or a BI entry with an empty list frees its handover
        tracker.
    * - ``owner_valid``, ``owner_line``
-     - Per HTID, registered. Live, parked, in handoff or lingering.
+     - Per HTID, registered. Live, parked or in handoff.
    * - ``pin_valid``, ``pin_way``
      - Per tracker, the way its line holds. Way-wait trackers pin nothing.
    * - ``list_nonempty``
@@ -596,7 +601,8 @@ the target tests.
    * - trackers on misses
      - 128 / (136 + 2L + t)
      - 0.88 lines per cycle. A tracker's life counts the pipeline, memory,
-       DAT out, CompAck and the linger.
+       DAT out, CompAck and the drain. As built a tracker lives about 154
+       cycles on a miss (``miss_stream`` in ``make test``).
    * - data buffer
      - 1 line in and 1 line out per cycle
      - 34 GB/s each way at 533 MHz.
