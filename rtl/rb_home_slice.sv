@@ -433,7 +433,9 @@ module rb_home_slice
     .done_valid_o      (done_valid),
     .done_partition_o  (done_partition),
     .err_valid_o       (err_valid[2]),
-    .err_o             (err[2])
+    .err_o             (err[2]),
+    .bad_atomic_valid_o(err_valid[6]),
+    .bad_atomic_o      (err[6])
   );
 
   // DATA BUFFER
@@ -604,8 +606,8 @@ module rb_home_slice
   assign io_rresp_o   = '0;
   assign io_rlast_o   = '0;
 
-  assign err_valid[ERR_SOURCES-1:6] = '0;
-  assign err[ERR_SOURCES-1:6]       = '0;
+  assign err_valid[ERR_SOURCES-1] = 1'b0;
+  assign err[ERR_SOURCES-1]       = '0;
 
   // ENTRIES IN USE PER PARTITION
   // The wait-cycle counters add these every cycle: an entry is counted from its

@@ -80,7 +80,9 @@ module rb_tracker
     output logic                                      done_valid_o,
     output logic         [    PART_W-1:0]             done_partition_o,
     output logic                                      err_valid_o,
-    output rb_err_t                                   err_o
+    output rb_err_t                                   err_o,
+    output logic                                      bad_atomic_valid_o,
+    output rb_err_t                                   bad_atomic_o
 );
 
   localparam int MRD_W = $bits(rb_mem_rd_t);
@@ -667,6 +669,21 @@ module rb_tracker
 
   assign err_valid_o = err_valid_q;
   assign err_o       = err_q;
+
+  // BAD ATOMIC
+  // The filter answers a bad size, alignment or opcode with an error plan, and
+  // the log learns of it as that plan starts.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bad_atomic_valid_o <= 1'b0;
+      bad_atomic_o       <= '0;
+    end else begin
+      bad_atomic_valid_o <= commit_start && commit_i.plan.txn == TXN_ERROR
+                            && commit_i.req.op == REQ_ATOMIC;
+      bad_atomic_o.code  <= ERR_BAD_ATOMIC;
+      bad_atomic_o.info  <= {12'd0, 8'(commit_i.req.txn_id), 8'(commit_i.req.src)};
+    end
+  end
 
   // RETRY READ PORT
   // Read at A0, so the arbiter has the line for the bank address at A1.

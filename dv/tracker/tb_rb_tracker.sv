@@ -219,7 +219,9 @@ module tb_rb_tracker;
       .done_valid_o      (done_valid),
       .done_partition_o  (done_partition),
       .err_valid_o       (err_valid),
-      .err_o             (err)
+      .err_o             (err),
+      .bad_atomic_valid_o(),
+      .bad_atomic_o      ()
   );
 
   // Life state of each tracker, read only to prove that the drain race was reached.
