@@ -209,3 +209,253 @@ The decision tables held. Each case below is a directed test.
        and keeps E, then stores before the home completes the read.
      - A ReadOnce returns the line as it was when the holder answered. Later
        stores by the holder are not seen, and a test must not expect them.
+
+Pipeline model
+--------------
+
+``dv/murphi/pipeline.m`` follows one slice's request path from the arbiter
+grant to the commit, one rule firing per clock cycle. A request passes A0
+(grant and tracker reservation), A1, and F1 to F5. F1 reads the set row from
+the RAM, overlays the write-queue row of the same set and looks the line up
+in the line CAM. F2 is a register stage, because SECDED is abstracted away.
+F4 decides on the view it carries, and F5 commits the row into the write
+queue, allocates or links in the tracker and BI tables and updates the
+request buffer. The tables are the ones the RTL keeps: request-buffer
+entries with their chains, one arrival queue per partition, the replay
+queue, trackers with pending lists, the BI entries, the park queue, the RAM
+rows and the write queue.
+
+Normal operation in the model runs as follows.
+
+* An arrival takes its requester's reserved entry. The ingress CAM chains it
+  behind an older request for the same line that has not committed,
+  whatever its partition, and otherwise appends it to its partition queue.
+* A0 grants the replay queue first. A new request is granted only while more
+  than one tracker is free, and it reserves one of them. The arbiter choice
+  between two partitions is free.
+* A request with no owner that hits takes its reserved tracker and pins the
+  way. A miss takes an invalid unpinned way, or the lowest valid unpinned way
+  as victim. A valid victim needs a free BI entry and a free handover
+  tracker, both claimed at F4, and the commit moves the victim line into the
+  BI entry.
+* A request whose line has an owner links behind it and gives its tracker
+  back. The chain behind the request moves into the pending list with it.
+* A tracker finishes at any cycle after its commit. With a pending list it
+  pushes the head onto the replay queue, and the head takes the same tracker
+  over at F4. With an empty list it lingers. A BI entry finishes the same
+  way, and its head replays as a miss on the handover tracker.
+* Each row written by a decision is kept in a golden copy. The write queue
+  merges rows of one set and drains every row whose bank F1 is not reading.
+
+Parking works as the architecture describes. A miss parks with its tracker
+when every way is pinned (way-wait), or when a victim needs a BI entry and
+none is free or a tracker already waits for one (BI-wait). A tracker of a set
+with a parked tracker that finishes, or that is lingering, hands its way to
+the oldest parked tracker of the set. That tracker wakes when a BI entry is
+free, its replay installs into the handed way, and the finished line and its
+pending list move into the BI entry, with the finished tracker as the
+handover tracker. The oldest BI-wait tracker wakes when a BI entry and a
+free tracker are both there, and gives back what its replay does not use.
+
+Sizes
+^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Item
+     - Model
+     - Note
+   * - Requesters and partitions
+     - 2
+     - one reserved entry each, no shared pool
+   * - Request-buffer entries
+     - 2
+     - 3 with a shared entry, not run to the end (below)
+   * - Trackers
+     - 3
+     - one kept as the handover reserve
+   * - BI entries
+     - 1
+     -
+   * - Sets and banks
+     - 2
+     - one set per bank
+   * - Ways
+     - 2
+     -
+   * - Lines
+     - 4
+     - three in set 0, one in set 1
+   * - Write-queue rows
+     - 2
+     -
+   * - Linger
+     - 5 cycles
+     -
+
+Abstractions
+^^^^^^^^^^^^
+
+* A transaction is a tracker that stays running for any number of cycles.
+  Snoops, memory, data and CompAck are not modeled.
+* A filter entry is a valid bit and a tag. States, owners and sharers are
+  left out, and so is SECDED. Links and parks write no row.
+* By default a hit keeps its line valid. Setting ``DROPS`` lets a hit or a
+  takeover leave the way invalid (an Evict or Atomic), so a takeover
+  reinstalls its line into its own pinned way.
+* By default the victim is the lowest valid unpinned way. Setting
+  ``VICTIM_CHOICE`` tries both, which stands for the rotating pick.
+* At most one transaction finishes per cycle. Credits, partition weights and
+  caps, and the parked limit per partition are not modeled.
+
+Checks
+^^^^^^
+
+Idle fields are undefined. The checks are the following.
+
+* The F4 view equals the committed tables after the F5 commit of the same
+  cycle: the row equals the golden row and the line CAM result names the
+  live owner.
+* A line has at most one live owner (tracker or BI entry), and a filter row
+  never holds one tag twice.
+* RAM and write queue together hold the golden rows, with one queued row per
+  set.
+* A pinned way holds its own line or is invalid, each way has at most one
+  pinning tracker, and an owned line in the filter sits in its owner's way.
+* Every buffer entry in use is in exactly one place: a partition queue, a
+  chain, a pending list or in flight as a new request. Each live request
+  holds a ticket equal to the number of older live requests of its line,
+  the tickets of a line are distinct and match the count of issued but not
+  completed requests, and a tracker completes only with ticket 0.
+* A replayed head is the head of its owner's list, a link finds the owner it
+  decided on, and a request that takes a new way passes no parked tracker of
+  its set.
+* Progress is checked by draining. From any state with an empty pipeline
+  the model may stop arrivals and finish the lowest running transaction
+  every cycle. The drain must reach a slice with no tracker, BI entry or
+  entry in use, and 16 cycles without a completion, a commit that is not a
+  re-park, or a freed tracker or BI entry is an error.
+
+We planted three faults to see the checks fire: no wake-up for BI-wait
+trackers (caught by the drain check), no chaining for the second partition
+(out of order), and a victim line left out of the commit snoop (line CAM
+view).
+
+Results
+^^^^^^^
+
+``make model`` runs the default sizes. Run times were taken on the 8-core
+build machine while other jobs were running.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 15 25
+
+   * - Run
+     - States
+     - Time
+     - Result
+   * - Default
+     - 3,000,165
+     - 134 s
+     - no error
+   * - ``DROPS``
+     - 10,240,028
+     - 526 s
+     - no error
+   * - ``DROPS`` and ``VICTIM_CHOICE``
+     - 11,520,242
+     - 428 s
+     - no error
+   * - Three entries with a shared one, ``DROPS``
+     - over 3,600,000
+     - stopped after 5 min
+     - no error up to there
+
+The two longer runs and the stopped run were made once, by hand, and are
+not part of ``make model``. The default run does not check a hit that drops
+its line, nor a shared entry.
+
+Decisions
+^^^^^^^^^
+
+The model fixes the following points, which the RTL must follow.
+
+* F1 reads the RAM, the write queue and the line CAM as they stand at the
+  start of the cycle. The F5 commit of the same cycle reaches F1 through the
+  commit snoop below, not through the write queue.
+* Every stage from F1 to F4 compares its set and line with the F5 commit of
+  each cycle and takes over the new row and the new owner. A commit carries
+  at most two owner changes: the request's own line, and a victim line that
+  is now owned by its BI entry.
+* In a cycle the write queue drains first and the F5 row enters afterwards.
+  A row drains only into a bank that F1 does not read. When the queue is
+  full at the start of a cycle, every row drains and F1, A1 and A0 hold.
+  A merged row keeps its place in the queue.
+* An arrival in the cycle its chain head commits joins the chain, and the
+  commit carries it into the pending list.
+* The F4 decision claims the BI entry and the handover tracker in its own
+  cycle, and the wake logic of that cycle sees the claim.
+* A lingering owner is freed 5 cycles after its done cycle, and every F1 hit
+  on a lingering owner restarts the count at 5. A link committed in the
+  cycle the count expires wins, and the owner hands off instead.
+* A finishing tracker hands its way to the oldest parked tracker of its set
+  that has no way yet. When that tracker is already woken and replaying,
+  nothing is handed and the finishing tracker hands off or lingers, and a
+  lingering tracker hands its way as soon as such a parked tracker appears.
+* A miss parks way-wait when its set has any parked tracker, and BI-wait
+  when any tracker waits for a BI entry, so parked trackers are never
+  overtaken. A handed replay always needs a BI entry, even when the handed
+  way is invalid.
+* A takeover uses the pinned way of its tracker, whether or not the line
+  is still valid there.
+
+Cases found
+^^^^^^^^^^^
+
+Cycles count from the first one shown. Directed tests written from these
+traces are planned. The filter test's same-set case exercises the first one,
+and the tracker test's drain race the other two.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Trace
+     - Rule
+   * - A new request A for line 0 decides at F4 in cycle 1 to install into
+       way 0, and B for line 1 reads the empty row at F1 in the same cycle.
+       A commits in cycle 2 while B is in F2. With the commit taken only at
+       F3 and F4, B decides in cycle 4 on a row without line 0.
+     - Every stage from F1 to F4 takes the F5 commit of its set and line.
+   * - Line 3's tracker finishes with an empty list in cycle 1, in which a
+       new request for line 3 matches it at F1. With a linger of 4 cycles the
+       tracker frees at the end of cycle 5 and the request links to no owner
+       in cycle 6.
+     - The linger covers F1 to F5, so 5 cycles.
+   * - Line 0's tracker finishes in cycle 1 and lingers. A new request for
+       line 0 matches it at F1 in cycle 4. The tracker frees at the end of
+       cycle 6, and the request reaches F4 in cycle 7 with an owner that is
+       gone.
+     - An F1 hit on a lingering owner restarts its count.
+
+A lingering tracker that frees while a way-wait tracker of its set is parked
+leaves that tracker with no one to hand it a way. With the hand-over from
+linger turned off (``LINGER_HANDS_WAY``), a run with three lines and two
+entries found no such trace in 4,106,990 states. We keep the rule, because
+the architecture names only a tracker that finishes, and the directed test
+for it should use more trackers than the model.
+
+How the RTL takes these rules
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The trackers keep no visible linger. A tracker that finishes with an empty
+list leaves the owner view in the next cycle and drains for
+``DRAIN_CYCLES`` (6), accepting a LINK from any request that saw it as owner.
+Since a request can match only while the owner is visible, the drain counts
+from the last cycle a request could have matched, which is what the restart
+rule of the model gives. A draining tracker hands no way over, so the model's
+hand-over from linger is not built; a freed tracker wakes every way-wait
+tracker of its set instead. The model has not been rerun with these rules.
