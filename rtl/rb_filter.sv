@@ -209,15 +209,24 @@ module rb_filter
     end
   end
 
-  assign ecc_inject_done_o = |inject_bank;
+  // Done leaves from a register; the request that caused it stays disarmed
+  // until the register block drops it a cycle later.
+  logic inject_now;
+  logic inject_spent_q;
+
+  assign inject_now = |inject_bank;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inject_armed_q <= 1'b0;
+      inject_spent_q <= 1'b0;
+      ecc_inject_done_o <= 1'b0;
       inject_set_q   <= '0;
       inject_mask_q  <= '0;
     end else begin
-      inject_armed_q <= ecc_inject_valid_i && !ecc_inject_done_o;
+      inject_armed_q <= ecc_inject_valid_i && !inject_now && !inject_spent_q;
+      inject_spent_q <= ecc_inject_valid_i && (inject_now || inject_spent_q);
+      ecc_inject_done_o <= inject_now;
       inject_set_q   <= ecc_inject_set_i;
       inject_mask_q  <= FROW_W'(ecc_inject_mask_i) << (FCODE_W * int'(ecc_inject_way_i));
     end

@@ -137,13 +137,30 @@ module rb_ingress
       .count_o     ()
   );
 
+  // CAPS
+  // Caps are registered on entry, so a cap write counts from the next cycle.
+  logic [PARTITIONS-1:0][CAP_W-1:0] part_cap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_cap_q <= '0;
+    end else begin
+      part_cap_q <= part_cap_i;
+    end
+  end
+
   // PARTITION MAP CHANGES
   // One requester moves per cycle, lowest first. Its unused shared credits move
   // with it, and it is kept out of grants and source selection in that cycle so
-  // that the moved count is exact.
+  // that the moved count is exact. The requester to move is picked a cycle
+  // ahead, from registers, so the pick and the charge update sit in separate
+  // cycles; a requester being moved is not picked again.
   logic [REQUESTERS-1:0][PART_W-1:0] part_reg;
+  logic                              pick_valid;
+  logic [     REQ_W-1:0]             pick_idx;
   logic                              move_valid;
   logic [     REQ_W-1:0]             move_idx;
+  logic [    PART_W-1:0]             move_to_q;
   logic [   COUNT_W-1:0]             move_count;
 
   always_comb begin
@@ -153,12 +170,12 @@ module rb_ingress
     for (int i = 0; i < IO_PORTS; i++) begin
       part_reg[AGENTS+i] = io_part_i[i];
     end
-    move_valid = 1'b0;
-    move_idx   = '0;
+    pick_valid = 1'b0;
+    pick_idx   = '0;
     for (int r = REQUESTERS - 1; r >= 0; r--) begin
-      if (part_reg[r] != part_q[r]) begin
-        move_valid = 1'b1;
-        move_idx   = REQ_W'(r);
+      if (part_reg[r] != part_q[r] && !(move_valid && move_idx == REQ_W'(r))) begin
+        pick_valid = 1'b1;
+        pick_idx   = REQ_W'(r);
       end
     end
     move_count = '0;
@@ -171,6 +188,18 @@ module rb_ingress
       if (move_idx == REQ_W'(AGENTS + i)) begin
         move_count = COUNT_W'(io_credit_q[i]);
       end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_valid <= 1'b0;
+      move_idx   <= '0;
+      move_to_q  <= '0;
+    end else begin
+      move_valid <= pick_valid;
+      move_idx   <= pick_idx;
+      move_to_q  <= part_reg[pick_idx];
     end
   end
 
@@ -266,7 +295,7 @@ module rb_ingress
     logic [REQ_W-1:0] pick_low;
     logic [REQ_W-1:0] pick_high;
     for (int p = 0; p < PARTITIONS; p++) begin
-      part_open[p] = charge_q[p] < part_cap_i[p];
+      part_open[p] = charge_q[p] < part_cap_q[p];
     end
     for (int a = 0; a < AGENTS; a++) begin
       grant_req[a] = demand_q[a] && (unused_q[a] != UNUSED_MAX) && part_open[part_q[a]];
@@ -415,7 +444,7 @@ module rb_ingress
 
   assign mesh_part = part_q[mesh_src];
   assign move_from = part_q[move_idx];
-  assign move_to   = part_reg[move_idx];
+  assign move_to   = move_to_q;
 
   always_comb begin
     pool_used_d = pool_used_q;
@@ -553,7 +582,7 @@ module rb_ingress
       end
 
       if (move_valid) begin
-        part_q[move_idx] <= part_reg[move_idx];
+        part_q[move_idx] <= move_to_q;
       end
 
       if (source_any) begin
@@ -657,7 +686,7 @@ module rb_ingress
   `RB_ASSERT(PoolIsSumOfCharges, charge_sum == (CAP_W + 4)'(pool_used_q))
   `RB_ASSERT(UnusedWithinPool, unused_sum <= (CAP_W + 4)'(pool_used_q))
   `RB_ASSERT(AgentCreditsInRange, reserved_in_range)
-  `RB_ASSERT_IMPL(GrantUnderCap, grant_valid, charge_q[grant_part] < part_cap_i[grant_part])
+  `RB_ASSERT_IMPL(GrantUnderCap, grant_valid, charge_q[grant_part] < part_cap_q[grant_part])
   `RB_ASSERT_IMPL(GrantPoolRoom, grant_valid, pool_used_q < CAP_W'(SHARED_POOL))
   `RB_ASSERT_IMPL(NoGrantBeforeSweep, !sweep_seen_q, !grant_valid && !rsp_valid_q)
   `RB_ASSERT_IMPL(NoIoReadyBeforeSweep, !sweep_seen_q, io_req_ready_o == '0)

@@ -167,6 +167,8 @@ module tb_rb_filter;
   int retry_max = 30;
   bit bi_block = 0;
   bit inject_request;
+  bit inject_applied;  // the armed injection has hit the RAM
+  bit inject_written;  // and did so in the cycle just checked
   int inject_count;
   int inject_bit;
   int inject_set;
@@ -1044,22 +1046,25 @@ module tb_rb_filter;
         shadow[set] = '0;
       end
     end else begin
-      int inject_done_bank = -1;
-      if (ecc_inject_done_o) begin
-        for (int b = FILTER_BANKS - 1; b >= 0; b--) if (bank_write[b]) inject_done_bank = b;
-        if (inject_done_bank < 0) fail("injection done without a write");
-        n_inject++;
+      // Done follows the corrupted write by one cycle.
+      if (ecc_inject_done_o != inject_written) begin
+        fail(ecc_inject_done_o ? "injection done without a write" : "injection done missing");
       end
+      inject_written = 1'b0;
       if (hold_o) n_hold++;
       for (int b = 0; b < FILTER_BANKS; b++) begin
         if (bank_write[b]) begin
           int set = int'({bank_row[b], BANK_W'(b)});
           logic [FROW_W-1:0] want = encode_row(model_row[set]);
-          if (b == inject_done_bank) begin
-            if (set != int'(ecc_inject_set_i)) fail("injection landed in another set");
-            want ^= FROW_W'(ecc_inject_mask_i) << (FCODE_W * int'(ecc_inject_way_i));
+          if (ecc_inject_valid_i && !inject_applied && set == int'(ecc_inject_set_i)
+              && bank_data[b] === (want ^ (FROW_W'(ecc_inject_mask_i)
+                                           << (FCODE_W * int'(ecc_inject_way_i))))) begin
+            inject_applied = 1'b1;
+            inject_written = 1'b1;
+            n_inject++;
+          end else if (bank_data[b] !== want) begin
+            fail($sformatf("row of set %0d written wrong", set));
           end
-          if (bank_data[b] !== want) fail($sformatf("row of set %0d written wrong", set));
           shadow[set] = bank_data[b];
           write_cycle[set].push_back(now);
           write_data[set].push_back(bank_data[b]);
@@ -1075,6 +1080,7 @@ module tb_rb_filter;
     if (ecc_inject_done_o) begin
       ecc_inject_valid_i <= 1'b0;
     end else if (inject_request) begin
+      inject_applied = 1'b0;
       ecc_inject_set_i   <= SET_W'(inject_set);
       ecc_inject_way_i   <= WAY_W'(inject_bit / FCODE_W);
       ecc_inject_mask_i  <= ((FCODE_W'(1) << inject_count) - FCODE_W'(1)) << (inject_bit % FCODE_W);
