@@ -69,6 +69,7 @@ module rb_filter_decide
   logic       [ AGENTS-1:0] requester;
   logic       [ AGENTS-1:0] others;
   logic       [ AGENTS-1:0] remaining;
+  logic       [ AGENTS-1:0] sharer_onehot;
   logic       [AGENT_W-1:0] sharer_pick;
   logic                     own_bit;
   logic                     owner_is_requester;
@@ -79,15 +80,14 @@ module rb_filter_decide
   logic                     victim_found;
   logic       [  WAY_W-1:0] victim_way;
 
-  function automatic logic [AGENT_W-1:0] lowest_agent(logic [AGENTS-1:0] mask);
-    logic [AGENT_W-1:0] agent;
-    agent = '0;
-    for (int a = AGENTS - 1; a >= 0; a--) begin
-      if (mask[a]) begin
-        agent = AGENT_W'(a);
-      end
+  // Lowest set bit, through a log-depth prefix of the bits below each one.
+  function automatic logic [AGENTS-1:0] lowest_agent(logic [AGENTS-1:0] mask);
+    logic [AGENTS-1:0] below;
+    below = mask << 1;
+    for (int shift = 1; shift < AGENTS; shift = shift * 2) begin
+      below = below | (below << shift);
     end
-    return agent;
+    return mask & ~below;
   endfunction
 
   // REQUESTER VIEW
@@ -102,8 +102,16 @@ module rb_filter_decide
   // wrapping, so that one sharer does not serve every read.
   always_comb begin
     logic [AGENTS-1:0] above;
-    above = others & ~((AGENTS'(2) << src_i) - AGENTS'(1));
-    sharer_pick = (|above) ? lowest_agent(above) : lowest_agent(others);
+    for (int a = 0; a < AGENTS; a++) begin
+      above[a] = others[a] && (AGENT_W'(a) > src_i);
+    end
+    sharer_onehot = (|above) ? lowest_agent(above) : lowest_agent(others);
+    sharer_pick   = '0;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (sharer_onehot[a]) begin
+        sharer_pick = sharer_pick | AGENT_W'(a);
+      end
+    end
   end
 
   assign atomic_bad = (atomic_op_i > AOP_CAS) ||
@@ -149,8 +157,7 @@ module rb_filter_decide
           plan.grant = ST_S;
         end else begin
           plan.snp_op = SNP_SHARED_FWD;
-          plan.snp_targets = (entry.state == FS_S) ? (AGENTS'(1) << sharer_pick) :
-                                                     (AGENTS'(1) << entry.owner);
+          plan.snp_targets = (entry.state == FS_S) ? sharer_onehot : (AGENTS'(1) << entry.owner);
           plan.grant = ST_S;
           next_entry.sharers = entry.sharers | requester;
           if (entry.state == FS_U) begin

@@ -72,10 +72,10 @@ module rb_ingress
   logic         [  IO_PORTS-1:0]                 io_credit_q;
   logic         [REQUESTERS-1:0][    PART_W-1:0] part_q;  // map in force here
   logic         [     CAP_W-1:0]                 pool_used_q;
-  logic         [PARTITIONS-1:0][     CAP_W-1:0] charge_q;
+  logic         [PARTITIONS-1:0][     CAP_W-1:0] charge_q;  // lags the pool by the held grant
+  logic                                          grant_held_q;
+  logic         [    PART_W-1:0]                 grant_held_part_q;
   logic         [  SOURCE_W-1:0]                 source_ptr_q;
-  logic         [     REQ_W-1:0]                 grant_ptr_q;
-  logic         [   AGENT_W-1:0]                 rsp_ptr_q;
   logic                                          rsp_valid_q;
   rb_rsp_flit_t                                  rsp_q;
   logic                                          err_valid_q;
@@ -284,18 +284,23 @@ module rb_ingress
   // SHARED CREDIT GRANTS
   // One shared credit per cycle, round robin over every requester with demand,
   // while the pool has room and the requester's partition is under its cap.
+  // A grant reaches its partition's charge a cycle late, to keep the pick and
+  // the charge adders in separate cycles. The cap test adds the held grant, so
+  // every pick sees the same charge as without the delay.
   logic [PARTITIONS-1:0] part_open;
   logic [REQUESTERS-1:0] grant_req;
   logic                  grant_valid;
+  logic [REQUESTERS-1:0] grant_onehot;
   logic [     REQ_W-1:0] grant_idx;
   logic [    PART_W-1:0] grant_part;
 
   always_comb begin
-    logic             found_high;
-    logic [REQ_W-1:0] pick_low;
-    logic [REQ_W-1:0] pick_high;
     for (int p = 0; p < PARTITIONS; p++) begin
-      part_open[p] = charge_q[p] < part_cap_q[p];
+      if (grant_held_q && (grant_held_part_q == PART_W'(p))) begin
+        part_open[p] = (CAP_W + 1)'(charge_q[p]) + 1'b1 < (CAP_W + 1)'(part_cap_q[p]);
+      end else begin
+        part_open[p] = charge_q[p] < part_cap_q[p];
+      end
     end
     for (int a = 0; a < AGENTS; a++) begin
       grant_req[a] = demand_q[a] && (unused_q[a] != UNUSED_MAX) && part_open[part_q[a]];
@@ -309,59 +314,63 @@ module rb_ingress
     if (!sweep_seen_q || (pool_used_q == CAP_W'(SHARED_POOL))) begin
       grant_req = '0;
     end
-    found_high = 1'b0;
-    pick_low   = '0;
-    pick_high  = '0;
-    for (int r = REQUESTERS - 1; r >= 0; r--) begin
-      if (grant_req[r]) begin
-        pick_low = REQ_W'(r);
-        if (REQ_W'(r) >= grant_ptr_q) begin
-          pick_high  = REQ_W'(r);
-          found_high = 1'b1;
-        end
-      end
-    end
-    grant_valid = |grant_req;
-    grant_idx   = found_high ? pick_high : pick_low;
-    grant_part  = part_q[grant_idx];
   end
+
+  rb_rr_arb #(
+      .N(REQUESTERS)
+  ) u_grant_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (grant_req),
+      .advance_i(1'b1),
+      .valid_o  (grant_valid),
+      .grant_o  (grant_onehot),
+      .idx_o    (grant_idx)
+  );
+
+  assign grant_part = part_q[grant_idx];
 
   // RSP OUT SELECTION
   // Error Comps go first. Grants for one agent coalesce, and a flit carries
   // every credit of one type that is waiting for that agent.
   logic               rsp_load;
   logic [ AGENTS-1:0] grant_waiting;
+  logic [ AGENTS-1:0] reserved_waiting;
   logic               grant_any;
+  logic [ AGENTS-1:0] grant_agent_onehot;
   logic [AGENT_W-1:0] grant_agent;
-  logic               send_reserved;
-  logic               send_shared;
+  logic [ AGENTS-1:0] send_reserved;
+  logic [ AGENTS-1:0] send_shared;
+  logic               send_reserved_any;
 
   assign rsp_load = !rsp_valid_q || ing_rsp_ready_i;
   assign errq_pop = rsp_load && errq_valid;
 
   always_comb begin
-    logic               found_high;
-    logic [AGENT_W-1:0] pick_low;
-    logic [AGENT_W-1:0] pick_high;
     for (int a = 0; a < AGENTS; a++) begin
-      grant_waiting[a] = (grant_reserved_q[a] != '0) || (grant_shared_q[a] != '0);
+      reserved_waiting[a] = grant_reserved_q[a] != '0;
+      grant_waiting[a] = reserved_waiting[a] || (grant_shared_q[a] != '0);
     end
-    found_high = 1'b0;
-    pick_low   = '0;
-    pick_high  = '0;
-    for (int a = AGENTS - 1; a >= 0; a--) begin
-      if (grant_waiting[a]) begin
-        pick_low = AGENT_W'(a);
-        if (AGENT_W'(a) >= rsp_ptr_q) begin
-          pick_high  = AGENT_W'(a);
-          found_high = 1'b1;
-        end
-      end
+  end
+
+  rb_rr_arb #(
+      .N(AGENTS)
+  ) u_rsp_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (grant_waiting),
+      .advance_i(rsp_load && !errq_valid),
+      .valid_o  (grant_any),
+      .grant_o  (grant_agent_onehot),
+      .idx_o    (grant_agent)
+  );
+
+  always_comb begin
+    for (int a = 0; a < AGENTS; a++) begin
+      send_reserved[a] = rsp_load && !errq_valid && grant_agent_onehot[a] && reserved_waiting[a];
+      send_shared[a]   = rsp_load && !errq_valid && grant_agent_onehot[a] && !reserved_waiting[a];
     end
-    grant_any = |grant_waiting;
-    grant_agent = found_high ? pick_high : pick_low;
-    send_reserved = rsp_load && !errq_valid && grant_any && (grant_reserved_q[grant_agent] != '0);
-    send_shared = rsp_load && !errq_valid && grant_any && (grant_reserved_q[grant_agent] == '0);
+    send_reserved_any = |send_reserved;
   end
 
   // PER-AGENT CREDIT STATE
@@ -376,24 +385,29 @@ module rb_ingress
 
   always_comb begin
     for (int a = 0; a < AGENTS; a++) begin
-      logic is_mesh;
-      logic is_grant;
-      logic is_release;
+      logic               is_mesh;
+      logic               is_grant;
+      logic               is_release;
+      logic               shared_refund;
+      logic [COUNT_W-1:0] unused_taken;
+      logic [COUNT_W-1:0] unused_less;
+      logic [COUNT_W-1:0] unused_more;
       is_mesh = take_mesh && (mesh_src == AGENT_W'(a));
-      is_grant = grant_valid && (grant_idx == REQ_W'(a));
+      is_grant = grant_onehot[a];
       is_release = release_valid_i && !release_io_i && !release_shared_i &&
           (release_src_i == AGENT_W'(a));
 
-      unused_d[a] = unused_q[a];
-      if (is_grant) begin
-        unused_d[a] = unused_d[a] + 1'b1;
-      end
+      // The grant pick arrives last, so it only selects between two sums.
+      unused_taken = '0;
       if (is_mesh && mesh_accept && link_head.shared_credit) begin
-        unused_d[a] = unused_d[a] - 1'b1;
+        unused_taken = COUNT_W'(1);
       end
       if (is_mesh && mesh_return_take) begin
-        unused_d[a] = unused_d[a] - link_head.count;
+        unused_taken = link_head.count;
       end
+      unused_less = unused_q[a] - unused_taken;
+      unused_more = (unused_q[a] + 1'b1) - unused_taken;
+      unused_d[a] = is_grant ? unused_more : unused_less;
 
       reserved_used_d[a] = reserved_used_q[a];
       if (is_mesh && mesh_accept && !link_head.shared_credit) begin
@@ -404,7 +418,7 @@ module rb_ingress
       end
 
       grant_reserved_d[a] = grant_reserved_q[a];
-      if (send_reserved && (grant_agent == AGENT_W'(a))) begin
+      if (send_reserved[a]) begin
         grant_reserved_d[a] = '0;
       end
       if (sweep_rise) begin
@@ -417,15 +431,15 @@ module rb_ingress
         grant_reserved_d[a] = grant_reserved_d[a] + 1'b1;
       end
 
-      grant_shared_d[a] = grant_shared_q[a];
-      if (send_shared && (grant_agent == AGENT_W'(a))) begin
-        grant_shared_d[a] = '0;
-      end
-      if (is_grant) begin
-        grant_shared_d[a] = grant_shared_d[a] + 1'b1;
-      end
-      if (is_mesh && mesh_refused && link_head.shared_credit) begin
-        grant_shared_d[a] = grant_shared_d[a] + 1'b1;
+      shared_refund = is_mesh && mesh_refused && link_head.shared_credit;
+      if (send_shared[a]) begin
+        grant_shared_d[a] = COUNT_W'(is_grant) + COUNT_W'(shared_refund);
+      end else if (is_grant && shared_refund) begin
+        grant_shared_d[a] = grant_shared_q[a] + COUNT_W'(2);
+      end else if (is_grant || shared_refund) begin
+        grant_shared_d[a] = grant_shared_q[a] + COUNT_W'(1);
+      end else begin
+        grant_shared_d[a] = grant_shared_q[a];
       end
 
       demand_d[a] = demand_q[a];
@@ -438,6 +452,8 @@ module rb_ingress
   // POOL AND PARTITION CHARGES
   logic [     CAP_W-1:0]            pool_used_d;
   logic [PARTITIONS-1:0][CAP_W-1:0] charge_d;
+  logic [PARTITIONS-1:0][CAP_W-1:0] charge_add;
+  logic [PARTITIONS-1:0][CAP_W-1:0] charge_sub;
   logic [    PART_W-1:0]            mesh_part;
   logic [    PART_W-1:0]            move_from;
   logic [    PART_W-1:0]            move_to;
@@ -459,22 +475,24 @@ module rb_ingress
     end
 
     for (int p = 0; p < PARTITIONS; p++) begin
-      charge_d[p] = charge_q[p];
-      if (grant_valid && (grant_part == PART_W'(p))) begin
-        charge_d[p] = charge_d[p] + 1'b1;
-      end
-      if (mesh_return_take && (mesh_part == PART_W'(p))) begin
-        charge_d[p] = charge_d[p] - CAP_W'(link_head.count);
-      end
-      if (release_valid_i && release_shared_i && (release_part_i == PART_W'(p))) begin
-        charge_d[p] = charge_d[p] - 1'b1;
-      end
-      if (move_valid && (move_from == PART_W'(p))) begin
-        charge_d[p] = charge_d[p] - CAP_W'(move_count);
+      charge_add[p] = '0;
+      charge_sub[p] = '0;
+      if (grant_held_q && (grant_held_part_q == PART_W'(p))) begin
+        charge_add[p] = charge_add[p] + 1'b1;
       end
       if (move_valid && (move_to == PART_W'(p))) begin
-        charge_d[p] = charge_d[p] + CAP_W'(move_count);
+        charge_add[p] = charge_add[p] + CAP_W'(move_count);
       end
+      if (mesh_return_take && (mesh_part == PART_W'(p))) begin
+        charge_sub[p] = charge_sub[p] + CAP_W'(link_head.count);
+      end
+      if (release_valid_i && release_shared_i && (release_part_i == PART_W'(p))) begin
+        charge_sub[p] = charge_sub[p] + 1'b1;
+      end
+      if (move_valid && (move_from == PART_W'(p))) begin
+        charge_sub[p] = charge_sub[p] + CAP_W'(move_count);
+      end
+      charge_d[p] = charge_q[p] + charge_add[p] - charge_sub[p];
     end
   end
 
@@ -540,9 +558,9 @@ module rb_ingress
       part_q             <= '0;
       pool_used_q        <= '0;
       charge_q           <= '0;
+      grant_held_q       <= 1'b0;
+      grant_held_part_q  <= '0;
       source_ptr_q       <= '0;
-      grant_ptr_q        <= '0;
-      rsp_ptr_q          <= '0;
       rsp_valid_q        <= 1'b0;
       rsp_q              <= '0;
       err_valid_q        <= 1'b0;
@@ -572,11 +590,15 @@ module rb_ingress
       grant_shared_q   <= grant_shared_d;
       pool_used_q      <= pool_used_d;
       charge_q         <= charge_d;
+      grant_held_q     <= grant_valid;
+      if (grant_valid) begin
+        grant_held_part_q <= grant_part;
+      end
 
       for (int i = 0; i < IO_PORTS; i++) begin
         if (take_io[i]) begin
           io_credit_q[i] <= 1'b0;
-        end else if (grant_valid && (grant_idx == REQ_W'(AGENTS + i))) begin
+        end else if (grant_onehot[AGENTS+i]) begin
           io_credit_q[i] <= 1'b1;
         end
       end
@@ -587,9 +609,6 @@ module rb_ingress
 
       if (source_any) begin
         source_ptr_q <= (source_sel == SOURCE_W'(SOURCES - 1)) ? '0 : source_sel + 1'b1;
-      end
-      if (grant_valid) begin
-        grant_ptr_q <= (grant_idx == REQ_W'(REQUESTERS - 1)) ? '0 : grant_idx + 1'b1;
       end
 
       // RSP out register
@@ -606,10 +625,9 @@ module rb_ingress
           rsp_q <= '0;
           rsp_q.opcode <= RSP_CREDIT_GRANT;
           rsp_q.agent <= grant_agent;
-          rsp_q.shared_credit <= send_shared;
-          rsp_q.count         <= send_reserved ? grant_reserved_q[grant_agent] :
+          rsp_q.shared_credit <= !send_reserved_any;
+          rsp_q.count         <= send_reserved_any ? grant_reserved_q[grant_agent] :
               grant_shared_q[grant_agent];
-          rsp_ptr_q <= (grant_agent == AGENT_W'(AGENTS - 1)) ? '0 : grant_agent + 1'b1;
         end
       end
 
@@ -653,13 +671,18 @@ module rb_ingress
   // CHECKS
 `ifndef SYNTHESIS
   logic [CAP_W+3:0] charge_sum;
+  logic [CAP_W+3:0] grant_charge;
   logic [CAP_W+3:0] unused_sum;
   logic             reserved_in_range;
 
   always_comb begin
-    charge_sum = '0;
+    charge_sum = (CAP_W + 4)'(grant_held_q);
     for (int p = 0; p < PARTITIONS; p++) begin
       charge_sum = charge_sum + (CAP_W + 4)'(charge_q[p]);
+    end
+    grant_charge = (CAP_W + 4)'(charge_q[grant_part]);
+    if (grant_held_q && (grant_held_part_q == grant_part)) begin
+      grant_charge = grant_charge + 1'b1;
     end
     unused_sum = '0;
     for (int a = 0; a < AGENTS; a++) begin
@@ -686,7 +709,7 @@ module rb_ingress
   `RB_ASSERT(PoolIsSumOfCharges, charge_sum == (CAP_W + 4)'(pool_used_q))
   `RB_ASSERT(UnusedWithinPool, unused_sum <= (CAP_W + 4)'(pool_used_q))
   `RB_ASSERT(AgentCreditsInRange, reserved_in_range)
-  `RB_ASSERT_IMPL(GrantUnderCap, grant_valid, charge_q[grant_part] < part_cap_q[grant_part])
+  `RB_ASSERT_IMPL(GrantUnderCap, grant_valid, grant_charge < (CAP_W + 4)'(part_cap_q[grant_part]))
   `RB_ASSERT_IMPL(GrantPoolRoom, grant_valid, pool_used_q < CAP_W'(SHARED_POOL))
   `RB_ASSERT_IMPL(NoGrantBeforeSweep, !sweep_seen_q, !grant_valid && !rsp_valid_q)
   `RB_ASSERT_IMPL(NoIoReadyBeforeSweep, !sweep_seen_q, io_req_ready_o == '0)
