@@ -17,6 +17,27 @@ module tb_rb_req_side;
   longint unsigned now = 0;
   always @(posedge clk) now <= now + 1;
 
+  // SOURCE ROUND ROBIN
+  // The mesh REQ and the I/O ports take turns: the pick is the first source
+  // with a request at or after the one that follows the last pick.
+  int source_rr_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_ingress.source_any) begin
+      automatic int sources = IO_PORTS + 1;
+      automatic int expect_source = -1;
+      for (int k = 0; k < sources && expect_source < 0; k++) begin
+        automatic int s = (int'(u_ingress.source_ptr_q) + k) % sources;
+        if (u_ingress.source_req[s]) expect_source = s;
+      end
+      if (int'(u_ingress.source_sel) != expect_source) begin
+        fail($sformatf("ingress picked source %0d, round robin gives %0d",
+                       u_ingress.source_sel, expect_source));
+      end
+      if ($countones(u_ingress.source_req) > 1) source_rr_checks++;
+    end
+  end
+
   // DUT SIGNALS
   logic                                         sweep_done;
   logic                                         req_valid;
@@ -1811,6 +1832,8 @@ module tb_rb_req_side;
     test_victim_move();
     test_reset_mid_traffic();
 
+    if (source_rr_checks == 0) fail("no cycle had two request sources to arbitrate");
+    $display("source round robin checked on %0d contended picks", source_rr_checks);
     if (failures == 0) begin
       $display("PASS tb_req_side");
     end else begin
