@@ -1,0 +1,101 @@
+# Riverbank-HN home node slice
+
+Riverbank-HN is the directory home node for one of the 16 address-interleaved
+slices of a 32-cluster server processor. It keeps a 32,768-entry, 16-way
+inclusive snoop filter with full sharer vectors, 128 transaction trackers and
+a 256-entry request buffer with per-line pending lists, so it never refuses
+or retries a credited request and serves the requests for each line in the
+order they arrived. It is written in SystemVerilog for one 533 MHz clock on
+ASAP7.
+
+```
+ mesh REQ ──► ingress ──► request buffer ──► arbiter ──► filter pipeline ──► trackers ──┬──► egress ──► mesh SNP/RSP/DAT
+ I/O AXI ×4 ─► I/O ports ┘  credits,         replay first,   A1, F1..F5,       state      │
+                            line CAM,        weighted RR     SECDED, write      machines,  ├──► memory port ──► AXI4 master
+                            pending lists                    queue, victims     schedulers │
+ mesh RSP/DAT ──► mesh inbound ──────────────────────────────────────────────────────────┴──► data buffer
+ APB ──► registers (partition map, weights, caps, error log, counters)
+```
+
+## Features
+
+- Mesh channels REQ, SNP, RSP and DAT with link credits; end-to-end request
+  credits (four reserved per agent, a shared pool with per-partition caps and
+  a demand bit).
+- Per-line arrival order across partitions, kept by a line CAM over queued
+  requests at the ingress and by pending lists behind each line's tracker.
+- Snoop filter with the stable states I, S, O and U, a single decision point
+  per request, SECDED per entry, an eight-row write queue and forwarding
+  instead of stalls for same-set and same-line hazards.
+- Victims chosen among ways with no live tracker, with parking and a
+  back-invalidation handover.
+- AXI4 memory master with one beat per line, reads ordered behind older
+  writes to their line, and up to 112 outstanding reads.
+- APB registers for partition weights and caps, the error log and
+  per-partition counters.
+
+The main path is built at full size: ingress and credits, request buffer with
+pending lists and replay, arbiter, filter pipeline, trackers for reads,
+upgrades, copy-backs and evicts that need no snoop, data buffer, memory port,
+completion and registers. The snoop engine with direct transfer,
+back-invalidation, atomics and the I/O ports are specified but not built yet:
+the I/O ports keep their final widths and accept nothing, and a transaction
+that needs a snoop stops at an assertion in the trackers.
+
+The interface, the decision table and every error case are specified in
+`doc/interface.rst`. The microarchitecture notes are in
+`doc/architecture.rst`, and the design review in `doc/design_review.rst`.
+
+## Using the repository
+
+| Command | What it does |
+| --- | --- |
+| `make test` | Unit tests and top-level tests on fixed seeds, with a summary line |
+| `make lint` | Verilator `-Wall` and slang on every shipped build |
+| `make elab` | Synthesis lint with chip rules (no latch, loop, undriven or multiply driven net) |
+| `make model` | Runs the two Murphi models (outside CI) |
+| `make mutants` | Runs every planted test bug of the mutant table against its test |
+| `make synth` | Synthesis and timing of one unit or of the slice |
+
+The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
+`make test`, `make elab` and `make mutants`. The tools behind each step,
+their versions and their make variables are described in `tools/README.rst`.
+
+## Builds
+
+| Build | Agents | Trackers | Entries | Filter |
+| --- | --- | --- | --- | --- |
+| default | 32 | 128 | 256 | 2048 × 16 |
+| agents8, agents16 | 8, 16 | 128 | 256 | 2048 × 16 |
+| agents64 | 64 | 128 | 384 | 2048 × 16 |
+| trackers32, trackers64 | 32 | 32, 64 | 256 | 2048 × 16 |
+| ways8 | 32 | 128 | 256 | 256 × 8 |
+| ways16 | 32 | 128 | 256 | 64 × 16 |
+
+## Measured results
+
+Each figure comes from the make target named beside it, at the default build
+and seed 1. The target tests run with a one-way mesh latency of 4 cycles and
+an agent turnaround of 1 cycle, as the specification sets out.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Miss stream, 120-cycle memory | ≥ 0.8 lines per cycle | 0.818 | `make test` (`miss_stream`) |
+| Partition B against partition A | ≥ 90 % of its weighted share | 99.9 % (1927 of 1928 lines) | `make test` (`partitions`) |
+| Filter-hit reads | ≥ 0.9 accepted per cycle | not measured: needs the snoop engine | `make test` (`filter_hit`) |
+| Hot line, 32 agents | spread ≤ 5 % of the mean | not measured: needs the snoop engine | `make test` (`hot_line`) |
+| Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
+| Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +61 ps; netlist before buffering -236 ps (missed) | `make synth` |
+
+A sustained stream in which every miss also evicts a line costs two requests
+per line, so the one-request-per-cycle pipeline and REQ channel limit it to
+0.5 lines per cycle. The miss-stream target is therefore measured on lines
+that fit in the agents' caches and the filter.
+
+The full-size slice is synthesized by `make synth`. Layout (`make pnr`) is not
+set up yet; it is to run at a reduced build from the same configuration.
+
+## Known issues
+
+The list of failing tests, missed targets and features not yet built is kept
+in `doc/known_issues.rst`.
