@@ -120,6 +120,11 @@ up to 15. An agent whose queue empties returns its unused shared credits
 with a CreditReturn, which takes no entry, so credits are not stranded with
 an idle agent.
 
+A grant reaches its partition's charge a cycle after the pick, and the cap
+test of that cycle counts the grant still on its way, so the pick and the
+charge update sit in separate cycles. Caps are registered on entry, and the
+requester to move on a map write is picked a cycle ahead of the move.
+
 An entry frees as soon as its request owns a tracker, so entries measure
 waiting requests only. Its credit is returned one cycle after the commit
 that freed it. A reserved entry owes the credit to its agent, and a shared

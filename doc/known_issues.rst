@@ -23,10 +23,6 @@ Features not built
 Failing tests
 -------------
 
-* ``miss_stream``: 0.771 lines per cycle against the target of 0.80. A tracker
-  lives about 166 cycles on a miss and the target needs 160 or less.
-* ``bad_atomic``: the error Comp is sent, but ``ERR_BAD_ATOMIC`` is never
-  written to the error log.
 * ``random_shared``, ``hot_line``, ``upgrade_race``, ``writeback_snoop``,
   ``filter_hit``, ``partition_order``: need the snoop engine.
 * ``full_sets``, ``hot_set``: need back-invalidation and snoops.
@@ -39,19 +35,44 @@ Targets not yet measured
 * Filter-hit reads (0.9 accepted per cycle) and the hot line (spread within
   5 % of the mean) need the snoop engine. ``stale_hit``, which re-reads the
   requester's own stale entries without snoops, holds the 0.9 bar as a check
-  of the pipeline only.
+  of the pipeline only (it measures 1.000).
+* The miss stream meets its target with little margin: 0.818 lines per cycle
+  against 0.80 (``miss_stream``).
 
 Timing
 ------
 
-* The first synthesis (``make synth-units``) meets the clock on every unit by
-  the synthesis estimate, but the netlist timed before buffering misses it in
-  ``rb_req_buffer`` (-434 ps), ``rb_ingress`` (-124 ps), ``rb_filter_wq``
-  (-108 ps), ``rb_trk_park`` (-54 ps), ``rb_filter`` (-35 ps) and into A1
-  (-25 ps). Layout has not been run, so neither figure is a sign-off.
-* Synthesis warns of reads past the end of arrays of 144 entries in the
-  request buffer, the filter and the schedulers; simulation asserts that no
-  such index is used.
+Two passes of RTL fixes were made after the first synthesis. The synthesis
+estimate, which counts the buffering that layout adds, meets the 1.876 ns
+clock on every unit and on the slice (+61 ps, ``make synth``). Timed as a
+bare netlist before buffering, the clock is still missed:
+
+* the slice by 236 ps, on a tracker's copy-back state into the memory-write
+  scheduler's round-robin pick (depth 36);
+* ``rb_req_buffer`` by 108 ps, commit into the pending-list next pointers;
+* ``rb_tracker`` by 69 ps, an entry's state into the way hand-over pick;
+* ``rb_filter`` by 35 ps, the F5 snoop-data agent into the commit register;
+* ``rb_trk_park`` by 26 ps, the gift query into the oldest-slot pick.
+
+Layout has not been run, so neither figure is a sign-off. Synthesis also
+warns of reads past the end of arrays of 144 entries in the request buffer,
+the filter and the schedulers; simulation asserts that no such index is used.
+
+Test gaps
+---------
+
+* The top-level testbench checks at every cycle that no shared credit is
+  created, but has no end-of-test check that none was lost.
+* The request-side test does not check that a shared credit is granted only
+  to a requester with demand.
+* The cases found by the pipeline model have no directed tests of their own
+  yet; the filter's same-set case and the tracker's drain race cover them in
+  part. The pipeline model has not been rerun since the trackers replaced
+  their linger by the drain.
+* The two-partition case on conflicting sets (parked-tracker limit) needs
+  back-invalidation and is not written.
+* Reserved-credit overflow, bad CreditReturn counts, ECC error injection and
+  the per-partition counters are not exercised at the top level.
 
 Limits
 ------
