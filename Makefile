@@ -106,6 +106,7 @@ $(ELAB_RUNS): elab/%:
 # the summary sees every test. A test that cannot build or run is a FAIL.
 UNIT_RUNS := $(addprefix test-unit/,$(UNIT_TESTS))
 TOP_RUNS  := $(addprefix test-top/,$(filter-out layout@%,$(TOP_TESTS)))
+LAYOUT_RUNS := $(addprefix test-top/,$(filter layout@%,$(TOP_TESTS)))
 .PHONY: $(UNIT_RUNS) $(TOP_RUNS) $(LAYOUT_RUNS)
 
 test: $(UNIT_RUNS) $(TOP_RUNS) $(LAYOUT_RUNS)
@@ -124,7 +125,7 @@ test: $(UNIT_RUNS) $(TOP_RUNS) $(LAYOUT_RUNS)
 	    else unexpected=$$((unexpected + 1)); fi; \
 	  fi; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "$$passed passed, $$((failed - unexpected)) known failures, $$unexpected unexpected failures"; \
 	[ $$unexpected -eq 0 ]
 
 # The simulator ignores a random-start module that does not exist, so each one
@@ -184,7 +185,6 @@ $(BUILD_DIR)/layout/%/built: $(LAYOUT_SOURCES) rtl/rb_pkg.sv
 	  echo "FAIL layout probe build for $* (log in $(@D)/build.log)"; \
 	fi
 
-LAYOUT_RUNS := $(addprefix test-top/layout@,$(BUILDS))
 $(LAYOUT_RUNS): test-top/layout@%: $(BUILD_DIR)/layout/%/built
 	@dir=$(BUILD_DIR)/test/top/layout@$*; rm -rf $$dir; mkdir -p $$dir; \
 	if [ -f $(BUILD_DIR)/layout/$*/built ] && $(BUILD_DIR)/layout/$*/Vrb_layout_probe > $$dir/sim.log 2>&1 \
