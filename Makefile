@@ -34,7 +34,7 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   write_error credit_overflow wrong_slice link_credit_error line_reuse miss_stream stale_hit \
   same_bank random_main@agents8 random_main@agents16 random_main@agents64 \
   random_main@trackers32 random_main@trackers64 random_main@ways8 random_main@ways16 \
-  partitions remap random_shared hot_line upgrade_race writeback_snoop filter_hit atomics \
+  partitions remap ecc_inject reserved_overflow counters random_shared hot_line upgrade_race writeback_snoop filter_hit atomics \
   bad_atomic io_coherent full_sets hot_set partition_order atomic_hot \
   $(addprefix layout@,$(BUILDS))
 
@@ -59,7 +59,7 @@ HARNESS_TOP     := rb_home_slice
 HARNESS_DIR     := $(BUILD_DIR)/harness
 HARNESS_SOURCES := $(wildcard dv/top/*.cpp)
 
-.PHONY: help lint elab test model mutants format-check clean harness
+.PHONY: help lint elab test model mutants format-check clean harness harness-verilator
 
 help:
 	@echo "make lint | test | elab | model | mutants | format-check | clean"
@@ -170,6 +170,13 @@ $(HARNESS_DIR)/%/built: $(HARNESS_SOURCES) $(wildcard dv/top/*.h) $(RTL_SOURCES)
 	fi
 
 harness: $(HARNESS_BUILT)
+
+# The same harness under Verilator, which will measure coverage.
+harness-verilator:
+	mkdir -p $(BUILD_DIR)/vharness/$(TEST_BUILD)
+	$(VERILATOR) --cc --exe --build -j $(NPROC) -Wno-fatal --assert \
+	  -CFLAGS "-O2 $(call harness_defines,$(TEST_BUILD))" --Mdir $(BUILD_DIR)/vharness/$(TEST_BUILD) \
+	  --top-module $(HARNESS_TOP) -f rtl/builds/$(TEST_BUILD).f -f $(MACRO_LIST) $(HARNESS_SOURCES)
 
 # The flit layout of the C++ models is checked against the package on every
 # build, as test layout@BUILD.

@@ -16,8 +16,6 @@ Features not built
 * Atomics and their ALU: an Atomic with a good size and alignment has no state
   machine; a bad one gets its error Comp.
 * I/O ports: the four AXI slaves hold every READY low and answer nothing.
-* The wait-cycle counters of the register block read zero, because the
-  request buffer does not yet report occupancy per partition.
 * Coverage, formal proofs and ``make pnr`` are not set up.
 
 Failing tests
@@ -61,8 +59,6 @@ the filter and the schedulers; simulation asserts that no such index is used.
 Test gaps
 ---------
 
-* The top-level testbench checks at every cycle that no shared credit is
-  created, but has no end-of-test check that none was lost.
 * The request-side test does not check that a shared credit is granted only
   to a requester with demand.
 * The cases found by the pipeline model have no directed tests of their own
@@ -71,8 +67,9 @@ Test gaps
   their linger by the drain.
 * The two-partition case on conflicting sets (parked-tracker limit) needs
   back-invalidation and is not written.
-* Reserved-credit overflow, bad CreditReturn counts, ECC error injection and
-  the per-partition counters are not exercised at the top level.
+* Bad CreditReturn counts are not exercised at the top level, and the
+  end-of-test check that the shared pool is whole is skipped on the 8-agent
+  build, whose agents cannot hold the whole pool.
 
 Limits
 ------

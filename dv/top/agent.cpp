@@ -148,7 +148,7 @@ bool Agent::issue() {
     if (request.credited && !request.wrong_slice && by_line_.count(request.line)) return false;
     bool shared_credit;
     if (!request.credited) {
-      shared_credit = true;
+      shared_credit = !request.claims_reserved;
     } else if (reserved_ > 0) {
       shared_credit = false;
     } else if (shared_ > 0) {
@@ -197,7 +197,7 @@ bool Agent::issue() {
       flit.addr += unsigned(atomic.offset);
     }
     flit.shared_credit = shared_credit;
-    flit.demand = !queue_.empty() || !backlog.empty();
+    flit.demand = hold_shared || !queue_.empty() || !backlog.empty();
 
     if (request.credited) {
       if (shared_credit) {
@@ -267,7 +267,7 @@ void Agent::tick() {
   if (issue()) return;
 
   // Unused shared credits go back once nothing is queued
-  if (queue_.empty() && backlog.empty() && shared_ > 0) {
+  if (queue_.empty() && backlog.empty() && shared_ > 0 && !hold_shared) {
     ReqFlit flit;
     flit.opcode = ReqOp::CREDIT_RETURN;
     flit.src = unsigned(id_);

@@ -31,6 +31,7 @@ struct QueuedRequest {
   bool wrong_slice = false;   // address of another slice
   bool credited = true;       // false: sent with no credit held
   bool bad_atomic = false;    // Atomic with operation 7 or a misaligned offset
+  bool claims_reserved = false;  // uncredited request that names a reserved credit
 };
 
 // Services the testbench gives its agents
@@ -55,6 +56,7 @@ class Agent {
   AgentConfig config;
   std::vector<uint64_t> lines;          // working set of random traffic
   std::deque<QueuedRequest> backlog;    // moves into the queue as room allows
+  bool hold_shared = false;             // keeps granted shared credits and signals demand
 
   void reset();
   void tick();

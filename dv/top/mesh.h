@@ -124,8 +124,10 @@ class OutboundChannel {
   OutboundChannel() : network_(AGENTS), last_ready_(AGENTS, 0) {}
 
   int extra_credits = 0;  // pulses beyond LINK_CREDITS after reset, which the home must ignore
+  bool held = false;      // the stop neither drains nor returns credits
 
   void reset() {
+    held = false;
     stop_.clear();
     for (auto& queue : network_) queue.clear();
     std::fill(last_ready_.begin(), last_ready_.end(), 0);
@@ -135,7 +137,7 @@ class OutboundChannel {
   }
 
   bool drive(Random& random) {
-    credit_driven_ = to_return_ > 0 && !random.chance(config.withhold_chance);
+    credit_driven_ = !held && to_return_ > 0 && !random.chance(config.withhold_chance);
     return credit_driven_;
   }
 
@@ -152,7 +154,7 @@ class OutboundChannel {
         stop_.push_back(Packet<F>{flit, meta, dst, 0});
       }
     }
-    if (!stop_.empty() && !random.chance(config.stall_chance)) {
+    if (!held && !stop_.empty() && !random.chance(config.stall_chance)) {
       Packet<F> packet = stop_.front();
       stop_.pop_front();
       uint64_t ready = now + config.latency;
@@ -179,6 +181,8 @@ class OutboundChannel {
   }
 
   long pending() const { return long(stop_.size()) + in_network_; }
+  // Link credits the home holds, for a channel with no extra credits
+  int home_credits() const { return LINK_CREDITS - int(stop_.size()) - to_return_; }
 
  private:
   std::deque<Packet<F>> stop_;

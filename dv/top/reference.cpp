@@ -373,6 +373,7 @@ void Reference::response(int agent, long id, const Answer& answer, uint64_t now)
                       agent, name(request.flit.opcode), name(kind), answer.err, name(answer.state), answer.htid);
     request.completed = request.closed = true;
     request.completion = now;
+    request.emitted = answer.emitted;
     outstanding_--;
     completions_++;
     return;
@@ -445,6 +446,7 @@ void Reference::response(int agent, long id, const Answer& answer, uint64_t now)
   request.completed = true;
   request.needs_close = true;
   request.completion = now;
+  request.emitted = answer.emitted;
   outstanding_--;
   completions_++;
 }
@@ -670,6 +672,21 @@ void Reference::memory_write_response(uint64_t pa, bool error) {
   if (!error) return;
   line(line_of(pa)).unknown = true;
   write_error_responses_++;
+}
+
+void Reference::entry_lost(uint64_t address) {
+  RefLine& state = line(address);
+  FilterEntry before = state.filter;
+  state.filter = FilterEntry();
+  check_filter_removal(address, before, state.filter);
+}
+
+std::vector<int> Reference::filter_load() const {
+  std::vector<int> load(FILTER_SETS, 0);
+  for (auto& [address, state] : lines_)
+    if (state.filter.state != FState::I || state.invalidating || state.open >= 0 || !state.queue.empty())
+      load[set_of(address)]++;
+  return load;
 }
 
 void Reference::final_checks() {

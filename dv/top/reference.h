@@ -70,6 +70,7 @@ struct RefRequest {
   bool closed = false;
   bool needs_close = false;
   uint64_t sent = 0, arrival = 0, completion = 0;
+  uint64_t emitted = 0;         // cycle the home sent the completion
 };
 
 struct SnoopRecord {
@@ -122,6 +123,12 @@ class Reference {
   void memory_read(uint64_t pa);
   void memory_read_data(uint64_t pa, bool error);
   void memory_write_response(uint64_t pa, bool error);
+
+  // Filter entries lost to an uncorrectable ECC error
+  void entry_lost(uint64_t line);
+  // Valid filter entries per set
+  std::vector<int> filter_load() const;
+  bool known(uint64_t line) const { return lines_.count(line) > 0; }
 
   void final_checks();
   long outstanding() const { return outstanding_; }

@@ -575,8 +575,48 @@ bool Testbench::drain(uint64_t limit) {
   if (req_.credits() != LINK_CREDITS || rsp_in_.credits() != LINK_CREDITS || dat_in_.credits() != LINK_CREDITS)
     checker().error("link credits held by the mesh after the drain: REQ %d, RSP %d, DAT %d, expected %d each",
                     req_.credits(), rsp_in_.credits(), dat_in_.credits(), LINK_CREDITS);
+  if (check_pool && !checker().failed() && !collect_pool()) return false;
   reference_->final_checks();
   return !checker().failed();
+}
+
+// POOL CHECK
+// After a drain every agent sends one read with demand set and keeps the shared credits it is granted. The home
+// grants while the pool has room, so the agents must end up holding the whole pool. Caps must be at least the pool.
+bool Testbench::collect_pool() {
+  std::vector<int> load = reference_->filter_load();
+  for (Agent* agent : agents) {
+    // A new line in a set with free ways, so the read needs no victim
+    uint64_t line = 0;
+    for (long tries = 0;; tries++) {
+      line = random_.next() & ((1ULL << LINE_W) - 1);
+      if (load[set_of(line)] >= FILTER_WAYS / 2 && tries < 10000) continue;
+      if (reference_->known(line)) continue;
+      bool held = false;
+      for (Agent* other : agents) held |= other->busy(line);
+      if (!held) break;
+    }
+    load[set_of(line)]++;
+    agent->hold_shared = true;
+    agent->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
+  }
+  auto held = [this] {
+    int total = 0;
+    for (Agent* agent : agents) total += agent->shared_credits();
+    return total;
+  };
+  bool whole = run_until([&] { return held() == SHARED_POOL; }, 4 * SHARED_POOL + 2000, "collecting the shared pool");
+  if (!whole) {
+    checker().error("agents with demand collected %d of the %d shared credits after the drain (credit lost)", held(),
+                    SHARED_POOL);
+    return false;
+  }
+  if (!run(100)) return false;
+  printf("shared pool whole after the drain: %d credits collected\n", held());
+
+  for (Agent* agent : agents) agent->hold_shared = false;
+  if (!run_until([this] { return quiet(); }, 20000, "returning the shared pool")) return false;
+  return run(100);
 }
 
 // REGISTERS

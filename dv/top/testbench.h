@@ -40,6 +40,8 @@ class Testbench : public AgentHost {
   bool quiet() const;
   bool drain(uint64_t limit = 200000);
   void stop_traffic();
+  void hold_rsp_out(bool hold) { rsp_out_.held = hold; }
+  int rsp_out_home_credits() const { return rsp_out_.home_credits(); }
 
   // Registers
   void apb_write(uint32_t address, uint32_t data);
@@ -63,6 +65,7 @@ class Testbench : public AgentHost {
   uint64_t reset_done = 0;    // first cycle out of reset
   uint64_t reset_start = 0;
   bool irq = false;
+  bool check_pool = AGENTS * SHARED_HELD_MAX >= SHARED_POOL;  // drain ends by collecting the whole pool
 
   // Counters for the measured targets
   long requests_accepted = 0;  // request flits taken by the home, credit returns excluded
@@ -72,6 +75,7 @@ class Testbench : public AgentHost {
   void drive();
   void sample_and_step();
   void check_credits();
+  bool collect_pool();
   void check_unused_fields(bool snp_valid, const SnpFlit& snp, bool rsp_valid, const RspFlit& rsp, bool dat_valid,
                            const DatFlit& dat);
   void deliver_rsp(const RspFlit& flit, const Meta& meta);

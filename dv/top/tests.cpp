@@ -87,8 +87,12 @@ bool enough(Testbench& bench, long minimum) {
 }
 
 // REGISTERS
-constexpr uint32_t REG_STATUS = 0x000, REG_IRQ_ENABLE = 0x004, REG_ERR_FIRST = 0x008, REG_ERR_COUNT = 0x010;
-constexpr unsigned ERR_MEM_READ = 3, ERR_MEM_WRITE = 4, ERR_CREDIT = 5, ERR_WRONG_SLICE = 8;
+constexpr uint32_t REG_STATUS = 0x000, REG_IRQ_ENABLE = 0x004, REG_ERR_FIRST = 0x008, REG_ERR_INFO = 0x00C,
+                   REG_ERR_COUNT = 0x010, REG_ECC_INJECT = 0x014, REG_COUNTERS = 0x100;
+constexpr unsigned ERR_ECC_CORRECTED = 1, ERR_ECC_FATAL = 2, ERR_MEM_READ = 3, ERR_MEM_WRITE = 4, ERR_CREDIT = 5,
+                   ERR_WRONG_SLICE = 8;
+constexpr uint32_t IRQ_ENABLE_RESET = 0x14;
+constexpr uint32_t ERR_CLEAR = 1u << 31;
 
 // The error log must show code as pending, and as the first error when nothing else was logged
 void expect_logged(Testbench& bench, unsigned code, bool first, long at_least) {
@@ -822,6 +826,8 @@ bool random_burst(Testbench& bench, const std::vector<uint64_t>& granules, const
 }
 
 bool io_coherent(Testbench& bench, const Options& options) {
+  // A port may keep the one shared credit it holds when its bursts end, so the pool is not checked whole
+  bench.check_pool = false;
   bench.configure(MeshConfig::congested(4));
   random_memory(bench);
   bench.reset();
@@ -1018,6 +1024,382 @@ bool bad_atomic(Testbench& bench, const Options& options) {
   return bench.drain() && enough(bench, AGENTS + 50);
 }
 
+// ERROR LOG
+// The whole log against what a test expects: pending bits, count, and the first and latest errors
+void expect_log(Testbench& bench, uint32_t pending, unsigned count, uint32_t first, uint32_t latest,
+                const char* when) {
+  uint32_t status = bench.apb_read(REG_ERR_COUNT);
+  uint32_t logged_first = bench.apb_read(REG_ERR_FIRST);
+  uint32_t logged_latest = bench.apb_read(REG_ERR_INFO);
+  if (((status >> 1) & 0x3ff) != pending >> 1)
+    checker().error("%s: ERR_COUNT.PENDING is %03x, expected %03x", when, (status >> 1) & 0x3ff, pending >> 1);
+  if (((status >> 16) & 0xfff) != count)
+    checker().error("%s: ERR_COUNT.COUNT is %u, expected %u", when, (status >> 16) & 0xfff, count);
+  if (status & ~((0x3ffu << 1) | (0xfffu << 16)))
+    checker().error("%s: ERR_COUNT has reserved or CLEAR bits set (%08x)", when, status);
+  if (logged_first != first) checker().error("%s: ERR_FIRST is %08x, expected %08x", when, logged_first, first);
+  if (logged_latest != latest) checker().error("%s: ERR_INFO is %08x, expected %08x", when, logged_latest, latest);
+}
+
+// irq_o must settle to the level within two cycles and then hold it
+bool expect_irq(Testbench& bench, bool level, uint64_t hold, const char* when) {
+  if (!bench.run(2)) return false;
+  for (uint64_t i = 0; i <= hold && !checker().failed(); i++) {
+    if (bench.irq != level) {
+      checker().error("%s: irq_o is %d, expected %d", when, bench.irq, level);
+      return false;
+    }
+    if (i < hold) bench.cycle();
+  }
+  return !checker().failed();
+}
+
+bool run_directed(Testbench& bench, Agent* agent, uint64_t line, ReqOp op, const char* what) {
+  agent->enqueue(QueuedRequest{line, false, op});
+  return bench.run_until([&] { return agent->queued() == 0 && agent->outstanding() == 0; }, 3000, what);
+}
+
+// ECC INJECTION
+constexpr uint32_t ecc_inject(bool arm, bool two_bits, unsigned way, unsigned bit, unsigned set) {
+  return uint32_t(arm) | uint32_t(two_bits) << 1 | (way & 15) << 4 | (bit & 127) << 8 | (set & 0x7ff) << 16;
+}
+
+constexpr uint32_t ecc_info(unsigned code, unsigned set, unsigned way) {
+  return code << 28 | (way & 0xff) << 16 | (set & 0xffff);
+}
+
+bool ecc_inject(Testbench& bench, const Options& options) {
+  (void)options;
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.reset();
+  const unsigned corrected_set = FILTER_SETS - 3, fatal_set = FILTER_SETS - 6, quiet_set = FILTER_SETS - 9;
+
+  // Background traffic away from the three sets
+  const int directed = 12;
+  std::vector<uint64_t> background;
+  while (background.size() < size_t(8 * (AGENTS - directed))) {
+    uint64_t line = source.next();
+    unsigned set = set_of(line);
+    if (set != corrected_set && set != fatal_set && set != quiet_set) background.push_back(line);
+  }
+  for (int a = 0; a < AGENTS; a++) {
+    Agent* agent = bench.agents[a];
+    agent->config = AgentConfig();
+    if (a < directed) continue;
+    agent->lines.assign(background.begin() + 8 * (a - directed), background.begin() + 8 * (a - directed + 1));
+    agent->config.request_rate = 0.02;
+    agent->config.store_rate = 0.05;
+    agent->config.queue_limit = 4;
+  }
+  if (!bench.run_until([&] { return (bench.apb_read(REG_STATUS) & 1) != 0; }, SWEEP_CYCLES + 100, "sweep end"))
+    return false;
+  if (!bench.run(300)) return false;
+
+  // Single-bit error in way 0, stored by the first line of the set
+  const uint32_t single = ecc_inject(true, false, 0, 5, corrected_set);
+  bench.apb_write(REG_ECC_INJECT, single);
+  uint32_t armed = bench.apb_read(REG_ECC_INJECT);
+  if (armed != single) checker().error("ECC_INJECT reads %08x after the write of %08x", armed, single);
+  Agent* writer = bench.agents[0];
+  uint64_t corrupted = source.in_set(corrected_set);
+  if (!run_directed(bench, writer, corrupted, ReqOp::READ_SHARED, "first read of the ECC set")) return false;
+  uint32_t done = bench.apb_read(REG_ECC_INJECT);
+  if (done != (single & ~1u)) checker().error("ECC_INJECT reads %08x after the row write, expected %08x", done, single & ~1u);
+  expect_log(bench, 0, 0, 0, 0, "before the corrupted row is read");
+
+  // Back-to-back reads of new lines in the set: only the first decodes the bad row from the RAM
+  std::vector<uint64_t> neighbours;
+  for (int a = 1; a <= 6; a++) {
+    neighbours.push_back(source.in_set(corrected_set));
+    bench.agents[a]->enqueue(QueuedRequest{neighbours.back(), false, ReqOp::READ_SHARED});
+  }
+  if (!bench.run_until(
+          [&] {
+            for (int a = 1; a <= 6; a++)
+              if (bench.agents[a]->queued() || bench.agents[a]->outstanding()) return false;
+            return true;
+          },
+          3000, "same-set reads after the injection"))
+    return false;
+  const uint32_t corrected = ecc_info(ERR_ECC_CORRECTED, corrected_set, 0);
+  expect_log(bench, 1u << ERR_ECC_CORRECTED, 1, corrected, corrected, "after the corrected error");
+  if (!expect_irq(bench, false, 20, "corrected error with its interrupt disabled")) return false;
+
+  // The corrected entry still names the writer: its WriteBack is pulled and a later reader sees the data
+  writer->lines = {corrupted};
+  writer->config.store_rate = 1.0;
+  if (!bench.run_until([&] { return writer->state(corrupted) == Moesi::M; }, 100, "store")) return false;
+  writer->config.store_rate = 0;
+  writer->lines.clear();
+  if (!run_directed(bench, writer, corrupted, ReqOp::WRITE_BACK, "WriteBack of the corrected line")) return false;
+  if (!run_directed(bench, bench.agents[7], corrupted, ReqOp::READ_SHARED, "read of the written-back line"))
+    return false;
+  for (int a = 1; a <= 6; a++)
+    if (!run_directed(bench, bench.agents[a], neighbours[a - 1], ReqOp::EVICT, "Evict in the corrected set"))
+      return false;
+  expect_log(bench, 1u << ERR_ECC_CORRECTED, 1, corrected, corrected, "after more traffic to the corrected set");
+
+  // Interrupt enable, W1C and CLEAR
+  bench.apb_write(REG_IRQ_ENABLE, IRQ_ENABLE_RESET | 1u << ERR_ECC_CORRECTED);
+  if (!expect_irq(bench, true, 10, "corrected error pending and enabled")) return false;
+  bench.apb_write(REG_ERR_COUNT, 1u << ERR_ECC_CORRECTED);
+  if (!expect_irq(bench, false, 10, "corrected pending bit cleared")) return false;
+  expect_log(bench, 0, 1, corrected, corrected, "after the W1C of the pending bit");
+  bench.apb_write(REG_ERR_COUNT, ERR_CLEAR);
+  expect_log(bench, 0, 0, 0, 0, "after CLEAR");
+  bench.apb_write(REG_IRQ_ENABLE, IRQ_ENABLE_RESET);
+  if (checker().failed()) return false;
+
+  // Double-bit error: the way is lost, so the next request for its line is a miss
+  const uint32_t two_bits = ecc_inject(true, true, 0, 9, fatal_set);
+  bench.apb_write(REG_ECC_INJECT, two_bits);
+  Agent* holder = bench.agents[8];
+  uint64_t lost = source.in_set(fatal_set);
+  if (!run_directed(bench, holder, lost, ReqOp::READ_SHARED, "first read of the fatal set")) return false;
+  done = bench.apb_read(REG_ECC_INJECT);
+  if (done != (two_bits & ~1u)) checker().error("ECC_INJECT reads %08x after the row write, expected %08x", done, two_bits & ~1u);
+
+  // The holder drops its clean copy, so losing the entry leaves no copy unsnooped
+  holder->drop_clean_lines();
+  bench.reference().entry_lost(lost);
+  if (!run_directed(bench, bench.agents[9], lost, ReqOp::READ_SHARED, "read of the lost line")) return false;
+  const uint32_t fatal = ecc_info(ERR_ECC_FATAL, fatal_set, 0);
+  expect_log(bench, 1u << ERR_ECC_FATAL, 1, fatal, fatal, "after the uncorrectable error");
+  if (!expect_irq(bench, true, 10, "uncorrectable error, enabled at reset")) return false;
+  bench.apb_write(REG_IRQ_ENABLE, 0);
+  if (!expect_irq(bench, false, 10, "every interrupt disabled")) return false;
+  bench.apb_write(REG_IRQ_ENABLE, IRQ_ENABLE_RESET);
+  if (!expect_irq(bench, true, 10, "interrupt enable restored")) return false;
+
+  // The way was rewritten, so the set reads clean from now on
+  if (!run_directed(bench, bench.agents[10], source.in_set(fatal_set), ReqOp::READ_SHARED, "read in the fatal set"))
+    return false;
+  if (!run_directed(bench, bench.agents[9], lost, ReqOp::EVICT, "Evict of the lost line")) return false;
+  expect_log(bench, 1u << ERR_ECC_FATAL, 1, fatal, fatal, "after more traffic to the fatal set");
+  bench.apb_write(REG_ERR_COUNT, 1u << ERR_ECC_FATAL);
+  if (!expect_irq(bench, false, 10, "uncorrectable pending bit cleared")) return false;
+  bench.apb_write(REG_ERR_COUNT, ERR_CLEAR);
+
+  // A bit number past the stored word flips nothing
+  const uint32_t outside = ecc_inject(true, false, 0, 127, quiet_set);
+  bench.apb_write(REG_ECC_INJECT, outside);
+  if (!run_directed(bench, bench.agents[11], source.in_set(quiet_set), ReqOp::READ_SHARED, "first read of the third set"))
+    return false;
+  done = bench.apb_read(REG_ECC_INJECT);
+  if (done != (outside & ~1u)) checker().error("ECC_INJECT reads %08x after the row write, expected %08x", done, outside & ~1u);
+  if (!run_directed(bench, bench.agents[10], source.in_set(quiet_set), ReqOp::READ_SHARED, "second read of the third set"))
+    return false;
+  expect_log(bench, 0, 0, 0, 0, "after an injection past the word");
+  if (checker().failed()) return false;
+  return bench.drain() && enough(bench, 150);
+}
+
+// CREDIT OVERFLOW
+// A fifth reserved request while the home can send no CreditGrant, so all four credits are in entries or owed
+bool reserved_overflow(Testbench& bench, const Options& options) {
+  (void)options;
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.reset();
+  const int offender = 3;
+  if (!bench.run_until([&] { return (bench.apb_read(REG_STATUS) & 1) != 0; }, SWEEP_CYCLES + 100, "sweep end"))
+    return false;
+
+  // Sixteen agents take a clean line each, whose Evicts later use up the home's RSP link credits
+  std::vector<int> evicting;
+  std::vector<uint64_t> evicted;
+  for (int a = 0; a < AGENTS && evicting.size() < size_t(LINK_CREDITS); a++) {
+    if (a == offender) continue;
+    evicting.push_back(a);
+    evicted.push_back(source.next());
+    bench.agents[a]->enqueue(QueuedRequest{evicted.back(), false, ReqOp::READ_SHARED});
+  }
+  if (!bench.run_until([&] { return all_done(bench); }, 3000, "reads before the hold")) return false;
+  if (int(evicting.size()) < LINK_CREDITS) checker().error("the build has too few agents for this test");
+  if (!bench.run_until([&] { return bench.agents[offender]->reserved_credits() == RESERVED_CREDITS; }, 1000,
+                       "reserved credits of the offender"))
+    return false;
+
+  bench.hold_rsp_out(true);
+  for (size_t i = 0; i < evicting.size(); i++)
+    bench.agents[evicting[i]]->enqueue(QueuedRequest{evicted[i], false, ReqOp::EVICT});
+  if (!bench.run_until([&] { return bench.rsp_out_home_credits() == 0; }, 1000, "RSP link credits used up"))
+    return false;
+
+  // Four reads on reserved credits, then a fifth with none left
+  Agent* agent = bench.agents[offender];
+  for (int i = 0; i < RESERVED_CREDITS; i++) agent->enqueue(QueuedRequest{source.next(), false, ReqOp::READ_SHARED});
+  QueuedRequest fifth{source.next(), false, ReqOp::READ_SHARED};
+  fifth.credited = false;
+  fifth.claims_reserved = true;
+  agent->enqueue(fifth);
+  if (!bench.run_until([&] { return agent->queued() == 0 && agent->outstanding() == 0; }, 2000,
+                       "reads of the offender"))
+    return false;
+  if (!bench.run(100)) return false;
+  const uint32_t credit_error = ERR_CREDIT << 28 | unsigned(offender);
+  expect_log(bench, 1u << ERR_CREDIT, 1, credit_error, credit_error, "after the fifth reserved request");
+  if (!expect_irq(bench, false, 10, "credit error with its interrupt disabled")) return false;
+
+  // The held Comps and grants go out and traffic runs on
+  bench.hold_rsp_out(false);
+  if (!bench.run_until([&] { return all_done(bench) && agent->reserved_credits() == RESERVED_CREDITS; }, 2000,
+                       "release of the held RSP flits"))
+    return false;
+  private_traffic(bench, source, 8);
+  if (!bench.run(3000)) return false;
+  bench.stop_traffic();
+  if (!bench.run_until([&] { return all_done(bench); }, 20000, "traffic after the overflow")) return false;
+  if (!bench.run_until([&] { return agent->shared_credits() == 0; }, 2000, "credit return of the offender"))
+    return false;
+
+  // A shared credit it does not hold
+  QueuedRequest unheld{source.next(), false, ReqOp::READ_SHARED};
+  unheld.credited = false;
+  agent->enqueue(unheld);
+  if (!bench.run(500)) return false;
+  expect_log(bench, 1u << ERR_CREDIT, 2, credit_error, credit_error, "after the unheld shared credit");
+  if (checker().failed()) return false;
+  return bench.drain() && enough(bench, 100);
+}
+
+// PARTITION COUNTERS
+// COMPLETIONS counts every request that took an entry: credited requests to this slice, whatever their answer.
+// Misaddressed and uncredited requests and CreditReturns take no entry. WAIT is bounded from above by the cycles
+// from each request's arrival to its completion, and from below by the requests that cannot all hold a tracker:
+// the REQ input buffer and a few pipeline stages hold the rest.
+constexpr int INGRESS_SLACK = LINK_CREDITS + 8;
+
+struct CounterPhase {
+  std::vector<int> partition;  // per agent
+  long first = 0, last = 0;    // request ids
+};
+
+uint64_t read_counter(Testbench& bench, int partition, uint32_t offset) {
+  uint32_t base = REG_COUNTERS + 16 * uint32_t(partition) + offset;
+  uint64_t low = bench.apb_read(base);
+  uint64_t high = bench.apb_read(base + 4);
+  if (high >> 16) checker().error("COUNTERS[%d] + %x has reserved bits set (%08llx)", partition, offset + 4,
+                                  (unsigned long long)high);
+  return (high & 0xffff) << 32 | low;
+}
+
+long next_request_id(Testbench& bench) {
+  long id = 0;
+  while (bench.reference().request(id)) id++;
+  return id;
+}
+
+void set_map(Testbench& bench, const std::vector<int>& partition) {
+  for (int word = 0; word < (AGENTS + 7) / 8; word++) {
+    uint32_t map = 0;
+    for (int k = 0; k < 8 && 8 * word + k < AGENTS; k++) map |= uint32_t(partition[8 * word + k]) << (4 * k);
+    bench.apb_write(0x080 + 4 * word, map);
+  }
+}
+
+bool counter_phase(Testbench& bench, LineSource& source, CounterPhase& phase, uint64_t cycles) {
+  set_map(bench, phase.partition);
+  if (!bench.run(AGENTS + IO_PORTS + 10)) return false;
+  phase.first = next_request_id(bench);
+
+  // A miss stream that keeps more requests waiting than there are trackers, with stray requests mixed in
+  for (Agent* agent : bench.agents) {
+    agent->config = AgentConfig();
+    agent->config.queue_limit = 16;
+    agent->lines = source.take(fitting_lines(12));
+    agent->config.request_rate = 0.02;
+    agent->config.store_rate = 0.05;
+    agent->config.drop_rate = 0.01;
+    stream(bench, agent, source.take(fitting_lines(40)), ReqOp::READ_SHARED);
+  }
+  uint64_t end = bench.now() + cycles;
+  while (bench.now() < end && !checker().failed()) {
+    if (!bench.run(250)) return false;
+    Agent* agent = bench.agents[bench.random().range(0, AGENTS - 1)];
+    QueuedRequest stray{source.next(), false, ReqOp::READ_UNIQUE};
+    stray.wrong_slice = true;
+    agent->enqueue(stray);
+  }
+  if (!bench.drain()) return false;
+  phase.last = next_request_id(bench);
+  return true;
+}
+
+void check_counters(Testbench& bench, const std::vector<CounterPhase>& phases) {
+  std::vector<uint64_t> completions(PARTITIONS, 0), wait_high(PARTITIONS, 0);
+  uint64_t wait_low = 0;
+  for (const CounterPhase& phase : phases) {
+    std::map<uint64_t, long> open;
+    for (long id = phase.first; id < phase.last; id++) {
+      const RefRequest* request = bench.reference().request(id);
+      if (!request->credited || request->refused) continue;
+      if (!request->completed || !request->arrived || request->emitted < request->arrival) {
+        checker().error("request %ld of agent %d has no arrival or completion to count", id, request->agent);
+        continue;
+      }
+      int partition = phase.partition[request->agent];
+      completions[partition]++;
+      wait_high[partition] += request->emitted - request->arrival + 1;
+      open[request->arrival]++;
+      open[request->emitted]--;
+    }
+    long level = 0;
+    uint64_t previous = 0;
+    for (auto& [cycle, change] : open) {
+      if (level > TRACKERS + INGRESS_SLACK) wait_low += uint64_t(level - TRACKERS - INGRESS_SLACK) * (cycle - previous);
+      level += change;
+      previous = cycle;
+    }
+  }
+
+  uint64_t wait_total = 0;
+  for (int partition = 0; partition < PARTITIONS; partition++) {
+    uint64_t counted = read_counter(bench, partition, 0);
+    uint64_t wait = read_counter(bench, partition, 8);
+    wait_total += wait;
+    printf("partition %d: COMPLETIONS %llu (expected %llu), WAIT %llu (at most %llu)\n", partition,
+           (unsigned long long)counted, (unsigned long long)completions[partition], (unsigned long long)wait,
+           (unsigned long long)wait_high[partition]);
+    if (counted != completions[partition])
+      checker().error("COMPLETIONS[%d] is %llu, expected %llu", partition, (unsigned long long)counted,
+                      (unsigned long long)completions[partition]);
+    if (wait > wait_high[partition])
+      checker().error("WAIT[%d] is %llu, more than the %llu cycles its requests spent between arrival and completion",
+                      partition, (unsigned long long)wait, (unsigned long long)wait_high[partition]);
+  }
+  printf("WAIT over all partitions: %llu (at least %llu)\n", (unsigned long long)wait_total,
+         (unsigned long long)wait_low);
+  if (wait_low == 0) checker().error("the traffic never kept more requests waiting than trackers, so WAIT is unchecked");
+  if (wait_total < wait_low)
+    checker().error("WAIT over all partitions is %llu, below the %llu entry-cycles of requests that had no tracker",
+                    (unsigned long long)wait_total, (unsigned long long)wait_low);
+}
+
+bool counters(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.fixed = true;
+  bench.memory.config.fixed_latency = 200;
+  bench.reset();
+  std::vector<CounterPhase> phases(2);
+  for (int a = 0; a < AGENTS; a++) {
+    phases[0].partition.push_back(1 + a % 3);
+    phases[1].partition.push_back(a < AGENTS / 4 ? 6 : 3);
+  }
+  for (CounterPhase& phase : phases)
+    if (!counter_phase(bench, source, phase, length(options, 2500))) return false;
+
+  // Partitions 0, 2, 4, 5 and 7 end with no traffic of the second phase, and 0, 4, 5 and 7 had none at all
+  check_counters(bench, phases);
+  uint64_t again = read_counter(bench, 3, 0);
+  if (!bench.run(200)) return false;
+  if (read_counter(bench, 3, 0) != again) checker().error("COMPLETIONS[3] changed while the slice was idle");
+  return !checker().failed() && enough(bench, 1000);
+}
+
 struct Test {
   const char* name;
   bool (*run)(Testbench&, const Options&);
@@ -1039,6 +1421,9 @@ const Test tests[] = {
     {"miss_stream", miss_stream, false},
     {"stale_hit", stale_hit, false},
     {"same_bank", same_bank, false},
+    {"ecc_inject", ecc_inject, false},
+    {"reserved_overflow", reserved_overflow, false},
+    {"counters", counters, false},
     {"random_shared", random_shared, true},
     {"hot_line", hot_line, true},
     {"upgrade_race", upgrade_race, true},
