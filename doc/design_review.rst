@@ -61,7 +61,7 @@ Ordinary operation
      - serious
      - Every line owner with an empty list, tracker or BI entry, stays
        matchable for the pipeline depth before it frees.
-     - The linger race of the tracker test and ``line_reuse`` at the top
+     - The drain race of the tracker test and ``line_reuse`` at the top
        level for trackers; pipeline model. The BI case waits for the
        back-invalidation engine
 
