@@ -59,8 +59,9 @@ Ordinary operation
        arrives, the entry's list is empty and it frees. Q then links to a
        freed or reused entry and is lost.
      - serious
-     - Every line owner with an empty list, tracker or BI entry, stays
-       matchable for the pipeline depth before it frees.
+     - Every line owner with an empty list, tracker or BI entry, keeps
+       taking LINKs for the pipeline depth after it leaves the owner view,
+       and only then frees.
      - The drain race of the tracker test and ``line_reuse`` at the top
        level for trackers; pipeline model. The BI case waits for the
        back-invalidation engine
