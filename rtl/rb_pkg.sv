@@ -48,7 +48,7 @@ package rb_pkg;
   localparam int PARK_LIMIT = 4;  // parked trackers per partition before new issue stops
   localparam int WQ_ROWS = 8;  // filter write queue
   localparam int ATOMIC_SLOTS = 8;
-  localparam int LINGER_CYCLES = 6;  // pipeline window from an owner or pin read to its commit
+  localparam int COMMIT_WINDOW = 6;  // cycles from an owner or pin read to its commit
   localparam int DRAIN_CYCLES = 6;  // a finished tracker still takes a LINK
 
   // ADDRESS MAP
@@ -227,6 +227,18 @@ package rb_pkg;
     rb_dat_hdr_t          hdr;
     logic [LINE_BITS-1:0] data;
   } rb_dat_flit_t;
+
+  // SNOOP JOB (trackers and BI entries to the snoop engine)
+  typedef struct packed {
+    logic [HTID_W-1:0]  htid;
+    rb_snp_op_e         op;          // to every target
+    logic [AGENTS-1:0]  targets;
+    logic               data_valid;  // data_agent gets SnpUniqueData instead
+    logic [AGENT_W-1:0] data_agent;
+    logic [LINE_W-1:0]  line;
+    logic [AGENT_W-1:0] fwd_agent;   // requester of a forward
+    logic [TXN_W-1:0]   fwd_txn_id;
+  } rb_snp_job_t;
 
   // INTERNAL REQUEST RECORD
   typedef struct packed {

@@ -71,8 +71,8 @@ module rb_trk_park
   slot_t new_slot;
   logic [PART_W-1:0] unpark_partition;
 
-  logic [LINGER_CYCLES-1:0] history_valid_q;
-  logic [LINGER_CYCLES-1:0][SET_W-1:0] history_set_q;
+  logic [COMMIT_WINDOW-1:0] history_valid_q;
+  logic [COMMIT_WINDOW-1:0][SET_W-1:0] history_set_q;
 
   logic [SLOTS-1:0] retry_cand;
   logic [SLOTS-1:0] retry_first;
@@ -114,7 +114,7 @@ module rb_trk_park
   // A way freed within the pipeline depth may have been seen pinned by the parking decision.
   always_comb begin
     recent_free = free_valid_i && (free_set_i == commit_i.set);
-    for (int i = 0; i < LINGER_CYCLES; i++) begin
+    for (int i = 0; i < COMMIT_WINDOW; i++) begin
       if (history_valid_q[i] && history_set_q[i] == commit_i.set) recent_free = 1'b1;
     end
   end
@@ -123,12 +123,12 @@ module rb_trk_park
     if (!rst_ni) begin
       history_valid_q <= '0;
     end else begin
-      history_valid_q <= {history_valid_q[LINGER_CYCLES-2:0], free_valid_i};
+      history_valid_q <= {history_valid_q[COMMIT_WINDOW-2:0], free_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    history_set_q <= {history_set_q[LINGER_CYCLES-2:0], free_set_i};
+    history_set_q <= {history_set_q[COMMIT_WINDOW-2:0], free_set_i};
   end
 
   // SLOT UPDATES IN PLACE

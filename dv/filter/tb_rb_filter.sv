@@ -909,7 +909,7 @@ module tb_rb_filter;
     if (olist[h].size() > 0) push_replay(h);
     else begin
       ost[h] = O_LINGER;
-      otimer[h] = LINGER_CYCLES;
+      otimer[h] = COMMIT_WINDOW;
     end
   endfunction
 
