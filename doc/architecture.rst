@@ -358,15 +358,77 @@ A BI entry whose list is empty is to drain the same way before it frees.
 Snoop engine
 ------------
 
-The snoop engine takes one job per cycle from trackers and BI entries,
-expands the target vector into unicast snoop flits (one per cycle, lowest
-agent first from a rotating start), and counts the expected answers per
-HTID. When a count reaches zero it tells the owner whether dirty data
-arrived and whether a forward failed. Snoop data always lands in the owner's
-data-buffer line.
+The snoop engine sends every snoop of the slice and keeps account of the
+answers. It takes at most one job per cycle and sends at most one snoop flit
+per cycle. A job (``rb_snp_job_t``) names the HTID, the snoop opcode, the
+target vector, an optional agent that gets SnpUniqueData instead, the line,
+and for a forward the requester and its ``txn_id``.
+
+Trackers hand over a job in the cycle of the START commit whose plan
+snoops, so a tracker never asks for a snoop later and needs no copy of the
+target vector. These jobs are never refused. Each HTID has at most one job
+at a time, so a queue of ``HTIDS`` jobs cannot overflow. BI entries hand
+over their jobs through a second port with a ready, and wait while the queue
+is busy.
+
+The job at the head of the queue is expanded into unicast flits, one per
+cycle while the SNP link has a credit. Targets go out in increasing agent
+order from a start agent that moves up by one after every job, so no agent
+is always snooped first. The agent named for SnpUniqueData gets that opcode
+and the others get the job's.
+
+Answers are counted with a pending vector per HTID, one bit per agent whose
+answer is still owed. The vector is set when the job is taken, before any of
+its flits can leave.
+
+* A SnpResp or SnpRespData from a pending agent clears its bit. SnpRespData
+  sets the HTID's data flag, and its ``dirty`` bit the dirty flag.
+* A forward has a single target. The requester's CompAck with the forward's
+  HTID clears it, because a forward that succeeds sends nothing to the home.
+  A SnpResp with ``fwd_failed`` clears it and sets the failed flag.
+* When the vector becomes empty the engine pulses ``done`` for the HTID and
+  holds the data, dirty and failed flags until the HTID's next job.
+* An answer from an agent that is not pending, for an HTID with no job, or
+  of a kind the job cannot get (data to a forward, a SnpResp without
+  ``fwd_failed`` to a forward) is not taken. It is logged as
+  ``ERR_UNEXPECTED`` and dropped.
+
+The engine judges a DAT flit on its header a cycle before the flit's event,
+in the cycle its data is presented to the data buffer. The mesh inbound unit
+writes the data only when the engine or a tracker takes the flit, so an
+unexpected flit never overwrites a line in use. RSP flits are judged on their
+event.
+
+Snoop data always lands in the owner's data-buffer line. Memory is read
+only after the done pulse shows that no data came, so snoop data and memory
+data of one transaction are never in flight together.
+
+.. list-table:: Snoop engine interface
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Meaning
+   * - ``job_valid``, ``job``
+     - Job from a tracker's START commit. Never refused.
+   * - ``bi_job_valid``, ``bi_job_ready``, ``bi_job``
+     - Job from a BI entry.
+   * - ``snp_valid``, ``snp_ready``, ``snp``
+     - Snoop flit to the egress, which takes it while the SNP link has a
+       credit.
+   * - ``rsp_ev``, ``rsp_take``
+     - Inbound RSP event and, in the same cycle, whether the engine takes it.
+   * - ``dat_hdr``, ``dat_take``
+     - Header of an inbound DAT flit a cycle before its event, and in the same
+       cycle whether the engine takes it.
+   * - ``dat_ev``
+     - A taken DAT flit, in the cycle its data is written.
+   * - ``done``, ``data``, ``dirty``, ``fwd_failed``
+     - Per HTID. ``done`` is a one-cycle pulse from a register. The flags
+       hold until the HTID's next job.
 
 A forward that succeeds sends nothing to the home. The requester's CompAck
-retires the forward's count, which keeps inbound RSP to at most one flit per
+retires the forward, which keeps inbound RSP to at most one flit per
 transaction. Forwards go to a single target only. With several holders the
 tracker invalidates them all and sends CompData itself.
 
@@ -519,12 +581,18 @@ retry queued, so it cannot overflow.
    * - ``trk_dat``, ``dat_sent_valid``, ``dat_sent_htid``
      - DAT out header (``rb_dat_hdr_t``). The egress reads the line of
        ``htid`` and reports when it has been read.
-   * - ``snp_req``
-     - Snoop job to the snoop engine.
+   * - ``snp_job``
+     - Snoop job to the snoop engine, in the cycle of the START commit.
+   * - ``snp_done``, ``snp_data``, ``snp_dirty``, ``snp_fwd_failed``
+     - Per HTID, from the snoop engine (see Snoop engine).
    * - ``rsp_ev``, ``dat_ev``
      - Inbound CompAck, SnpResp and data events. ``dat_ev`` and
        ``mrd_done_valid`` come two cycles after their write is presented to
        the data buffer. Trackers always sink both.
+   * - ``dat_hdr``, ``dat_accept``
+     - Header of an inbound DAT flit a cycle before its event, and whether a
+       tracker or the snoop engine takes it. Only a taken flit is written to
+       the data buffer and becomes a ``dat_ev``.
    * - ``sweep_done``
      - From the filter, registered. Gates every credit and READY.
 
