@@ -305,14 +305,69 @@ tracker that holds a way the filter placed can give one. A receiver that
 starts without the way releases the giver, which goes back to handoff or
 drains and makes no further gift in that transaction.
 
-The back-invalidation engine is not built yet, so a BI entry is a record
-only. Once allocated it keeps its line and its reserved handover tracker,
-and requests for the victim line wait behind it. This is a known issue. The
-engine is to invalidate every holder with SnpUnique, write dirty data to
-memory, and then hand the pending list over. The head replays, takes the
-reserved tracker and inherits the rest of the list. A replay that needs a
-new tracker reserves it before it enters the replay queue, so it never
-blocks the takeover replays behind it.
+Back-invalidation engine
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each of the ``BI_ENTRIES`` entries owns one victim line from the commit that
+gave its way away until its pending list has been handed over. An entry runs
+these steps.
+
+#. Take: F4 claims the lowest free entry, and the commit brings the victim
+   line, its filter entry and the reserved handover tracker. With
+   ``victim_from_valid`` the finished tracker's pending list moves to the
+   entry in the same cycle.
+#. Snoop: one job to the snoop engine, SnpUnique to every agent in the
+   victim's sharer vector. An entry with no sharers skips this step.
+#. Write: if the snoop engine reports dirty data, the entry writes the line
+   from its own data-buffer line to memory and waits until the memory port
+   has taken the write.
+#. Hand over: with a non-empty list, the list anchors move from the entry to
+   the handover tracker and the handover tracker's head is pushed on the
+   replay queue. The head takes over the reserved tracker, is served from
+   state I and inherits the rest of the list. With an empty list the entry
+   leaves the owner view and drains for ``DRAIN_CYCLES``, still taking a
+   LINK, which sends it to hand-over. After the drain it frees, and the
+   reserved handover tracker goes back to the pool.
+
+A BI entry sends no completion message. Up to ``BI_ENTRIES`` entries run at
+once, so a sustained miss stream into a full filter keeps them all busy.
+The entry is matchable as a line owner from its commit to the end of its
+drain, exactly as a tracker is.
+
+A holder's WriteBack or Evict that crosses the SnpUnique links behind the
+entry. It is replayed after the hand-over, finds the line in state I and is
+answered with Comp(I) and no DataPull.
+
+.. list-table:: Back-invalidation engine interface
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Meaning
+   * - ``take_bi``, ``bi_free_ok``, ``bi_free_id``
+     - F4 claims the entry offered, which is the lowest free one, registered.
+   * - ``commit``
+     - Victim record, and LINKs aimed at a BI entry.
+   * - ``owner_valid``, ``owner_line``
+     - Owner view of the victim lines, per entry.
+   * - ``list_nonempty``
+     - Per entry, from the request side.
+   * - ``bi_job_valid``, ``bi_job_ready``, ``bi_job``
+     - Snoop job to the snoop engine.
+   * - ``snp_done``, ``snp_dirty``
+     - Per entry, from the snoop engine.
+   * - ``mwr``, ``mwr_taken``
+     - Memory write of dirty victim data, ready when the memory port
+       accepts the address; taken once the data has left the buffer.
+   * - ``list_move_valid``, ``list_move_from``, ``list_move_to``
+     - Move of list anchors: tracker to entry in the commit cycle of a way
+       gift, entry to handover tracker at hand-over. The commit's move goes
+       first.
+   * - ``handoff_valid``, ``handoff_htid``, ``handoff_ready``
+     - Push the head of the handover tracker's list on the replay queue.
+   * - ``free_valid``, ``free_htid``
+     - The reserved handover tracker of a drained entry goes back to the
+       pool.
 
 
 Trackers, pending lists and handoff
