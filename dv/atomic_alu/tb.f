@@ -1,0 +1,1 @@
+dv/atomic_alu/tb_rb_atomic_alu.sv
