@@ -468,6 +468,69 @@ Data, memory, I/O, atomics and registers
   merged into one log. Up to two unexpected-message errors can be logged per
   cycle.
 
+Atomic ALU
+^^^^^^^^^^
+
+``rb_atomic_alu`` takes one operation per cycle and never stalls. Its
+results appear exactly three cycles after ``valid_i``, in issue order, with
+the tag given at the input. The operands follow the layout of the Atomic
+transaction in the interface specification.
+
+* Stage 1 picks the old value out of the line by the offset and shifts it to
+  bit 0. The old value and the operand (for CAS, the compare value) are
+  sign-extended to 64 bits for SMIN and SMAX, and zero-extended otherwise.
+* Stage 2 adds and compares the low and high 32-bit halves apart. The carry
+  out of the low half and the less and equal flags of both halves are
+  registered.
+* Stage 3 adds the carry into the high half, picks the result and merges it
+  into the line under a byte mask. A signed order is taken from the sign
+  bits where they differ.
+
+Bytes outside the operand leave the unit unchanged, and a CAS that fails
+writes back the old value. Opcode 7 and a misaligned offset never reach the
+unit, since the filter turns them into ``TXN_ERROR``, and assertions check
+this. Synthesis of the unit alone meets the 1.876 ns clock on the netlist
+with 50 ps to spare, on the high-half adder of stage 2.
+
+.. list-table:: Atomic ALU ports
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``valid_i``
+     - 1
+     - An operation is presented.
+   * - ``op_i``
+     - 3
+     - ``rb_atomic_op_e``.
+   * - ``size_i``
+     - 2
+     - Log2 of the operand bytes n.
+   * - ``offset_i``
+     - 6
+     - Byte offset o in the line, a multiple of n.
+   * - ``tag_i``, ``tag_o``
+     - ``HTID_W``
+     - HTID, carried alongside the operation.
+   * - ``line_i``
+     - 512
+     - The line before the operation.
+   * - ``data_i``
+     - 512
+     - The AtomicData line. Only bytes 0 to 15 are read.
+   * - ``valid_o``
+     - 1
+     - The result is valid, three cycles after ``valid_i``.
+   * - ``line_o``
+     - 512
+     - The line after the operation.
+   * - ``old_o``
+     - 512
+     - The old value in bytes 0 to n - 1, every other bit zero, as
+       CompData carries it.
+
 
 Unit interfaces
 ---------------
