@@ -32,5 +32,9 @@ rtl/rb_trk_error.sv
 rtl/rb_trk_entry.sv
 rtl/rb_trk_park.sv
 rtl/rb_bi_table.sv
+rtl/rb_io_check.sv
+rtl/rb_io_read.sv
+rtl/rb_io_write.sv
+rtl/rb_io_port.sv
 rtl/rb_tracker.sv
 rtl/rb_home_slice.sv

@@ -1,0 +1,300 @@
+// AXI4 write address and data side of an I/O port: checks each burst and gathers its beats into line segments.
+`include "rb_assert.svh"
+
+module rb_io_write
+  import rb_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic [SLICE_W-1:0] slice_id_i,
+    input logic               open_i,
+
+    // AXI4 write address and data
+    input  logic                  awvalid_i,
+    output logic                  awready_o,
+    input  logic [   IO_ID_W-1:0] awid_i,
+    input  logic [AXI_ADDR_W-1:0] awaddr_i,
+    input  logic [           7:0] awlen_i,
+    input  logic [           2:0] awsize_i,
+    input  logic [           1:0] awburst_i,
+    input  logic                  wvalid_i,
+    output logic                  wready_o,
+    input  logic [AXI_DATA_W-1:0] wdata_i,
+    input  logic [AXI_STRB_W-1:0] wstrb_i,
+    input  logic                  wlast_i,
+
+    // one segment per line visit, registered
+    output logic                  seg_valid_o,
+    input  logic                  seg_ready_i,
+    output logic [    LINE_W-1:0] seg_line_o,
+    output logic [   IO_ID_W-1:0] seg_id_o,
+    output logic [ LINE_BITS-1:0] seg_data_o,
+    output logic [LINE_BYTES-1:0] seg_strb_o,
+    output logic                  seg_last_o,     // last segment of the burst
+    output logic                  seg_refused_o,  // a refused burst has only its last segment
+    output logic                  seg_keep_o,     // start line of a wrap, visited again at the end
+    output logic                  seg_again_o,    // that second visit
+
+    // refusal log
+    output logic    err_valid_o,
+    output rb_err_t err_o,
+    input  logic    err_taken_i
+);
+
+  localparam int AW_W = IO_ID_W + AXI_ADDR_W + 8 + 3 + 2;
+  localparam int UPPER_W = LINE_W - 6;
+  localparam int BYTE_W = 8;
+
+  // ADDRESS QUEUE
+  logic                  aw_full;
+  logic                  aw_empty;
+  logic                  aw_pop;
+  logic [   IO_ID_W-1:0] head_id;
+  logic [AXI_ADDR_W-1:0] head_addr;
+  logic [           7:0] head_len;
+  logic [           2:0] head_size;
+  logic [           1:0] head_burst;
+
+  assign awready_o = open_i && !aw_full;
+
+  rb_fifo #(
+      .DEPTH(2),
+      .WIDTH(AW_W)
+  ) u_aw_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (awvalid_i && awready_o),
+      .push_data_i({awid_i, awaddr_i, awlen_i, awsize_i, awburst_i}),
+      .full_o     (aw_full),
+      .pop_i      (aw_pop),
+      .pop_data_o ({head_id, head_addr, head_len, head_size, head_burst}),
+      .empty_o    (aw_empty),
+      .count_o    ()
+  );
+
+  // BURST CHECK
+  logic [ 2:0] head_reason;
+  logic        head_wrap;
+  logic [11:0] head_wrap_mask;
+  logic        head_single;
+
+  rb_io_check u_check (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .valid_i      (!aw_empty),
+      .slice_id_i   (slice_id_i),
+      .addr_i       (head_addr),
+      .len_i        (head_len),
+      .size_i       (head_size),
+      .burst_i      (head_burst),
+      .reason_o     (head_reason),
+      .wrap_o       (head_wrap),
+      .wrap_mask_o  (head_wrap_mask),
+      .single_line_o(head_single)
+  );
+
+  // BURST STATE
+  logic                     busy_q;
+  logic                     refused_q;
+  logic    [   IO_ID_W-1:0] id_q;
+  logic    [          11:0] addr_q;  // PA[11:0] of the next beat
+  logic    [   UPPER_W-1:0] upper_q;  // PA[47:16]
+  logic    [           2:0] size_q;
+  logic    [           7:0] left_q;  // beats after the next one
+  logic    [          11:0] wrap_mask_q;
+  logic                     single_q;
+  logic                     revisit_q;  // wrap that starts inside a line and ends in it again
+  logic                     first_q;  // next beat is in the first segment
+  logic                     err_q;
+  rb_err_t                  err_info_q;
+
+  // BEAT LANES
+  logic    [  OFFSET_W-1:0] size_mask;
+  logic    [  OFFSET_W-1:0] lane_low;
+  logic    [  OFFSET_W-1:0] lane_high;
+  logic    [LINE_BYTES-1:0] lanes;
+  logic    [LINE_BYTES-1:0] beat_strb;
+  logic                     beat_last;
+  logic                     seg_end;
+  logic    [          11:0] next_addr;
+
+  assign size_mask = OFFSET_W'((7'd1 << size_q) - 7'd1);
+  assign lane_low  = addr_q[OFFSET_W-1:0];
+  assign lane_high = addr_q[OFFSET_W-1:0] | size_mask;
+
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      lanes[b] = (OFFSET_W'(b) >= lane_low) && (OFFSET_W'(b) <= lane_high);
+    end
+  end
+
+  // Strobes outside the beat's lanes are dropped, as AXI requires of the master anyway.
+  assign beat_strb = wstrb_i & lanes;
+  assign beat_last = (left_q == '0);
+  assign seg_end = beat_last || ((lane_high == '1) && !single_q);
+  assign next_addr = ((({addr_q[11:OFFSET_W], lane_high}) + 12'd1) & wrap_mask_q) |
+                     (addr_q & ~wrap_mask_q);
+
+  // BEAT ACCEPT
+  logic seg_room;
+  logic beat_fire;
+  logic seg_load;
+
+  assign seg_room  = !seg_valid_o || seg_ready_i;
+  assign wready_o  = busy_q && (seg_room || (!seg_end && !refused_q) || (refused_q && !beat_last));
+  assign beat_fire = wvalid_i && wready_o;
+  assign seg_load  = beat_fire && seg_end && (!refused_q || beat_last);
+
+  // LOAD
+  logic load_room;
+  logic load;
+  logic head_refused;
+
+  assign head_refused = (head_reason != '0);
+  assign load_room    = !busy_q || (beat_fire && beat_last);
+  assign load         = load_room && !aw_empty && !(head_refused && err_q && !err_taken_i);
+  assign aw_pop       = load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q      <= 1'b0;
+      refused_q   <= 1'b0;
+      id_q        <= '0;
+      addr_q      <= '0;
+      upper_q     <= '0;
+      size_q      <= '0;
+      left_q      <= '0;
+      wrap_mask_q <= '0;
+      single_q    <= 1'b0;
+      revisit_q   <= 1'b0;
+      first_q     <= 1'b0;
+    end else if (load) begin
+      busy_q      <= 1'b1;
+      refused_q   <= head_refused;
+      id_q        <= head_id;
+      addr_q      <= head_addr[11:0];
+      upper_q     <= head_addr[AXI_ADDR_W-1:16];
+      size_q      <= head_size;
+      left_q      <= head_len;
+      wrap_mask_q <= head_wrap_mask;
+      single_q    <= head_single;
+      revisit_q   <= !head_refused && head_wrap && !head_single && (head_addr[OFFSET_W-1:0] != '0);
+      first_q     <= 1'b1;
+    end else if (beat_fire) begin
+      if (beat_last) begin
+        busy_q <= 1'b0;
+      end
+      addr_q <= next_addr;
+      left_q <= left_q - 8'd1;
+      if (seg_end) begin
+        first_q <= 1'b0;
+      end
+    end
+  end
+
+  // LINE GATHER
+  logic [ LINE_BITS-1:0] gather_data_q;
+  logic [LINE_BYTES-1:0] gather_strb_q;
+  logic [ LINE_BITS-1:0] merged_data;
+  logic [LINE_BYTES-1:0] merged_strb;
+
+  always_comb begin
+    for (int b = 0; b < LINE_BYTES; b++) begin
+      merged_data[b*BYTE_W+:BYTE_W] = beat_strb[b] ? wdata_i[b*BYTE_W+:BYTE_W] :
+                                                     gather_data_q[b*BYTE_W+:BYTE_W];
+    end
+  end
+  assign merged_strb = gather_strb_q | beat_strb;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gather_strb_q <= '0;
+    end else if (beat_fire && !refused_q) begin
+      gather_strb_q <= seg_end ? '0 : merged_strb;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_fire && !refused_q && !seg_end) begin
+      gather_data_q <= merged_data;
+    end
+  end
+
+  // SEGMENT REGISTER
+  logic                  seg_valid_q;
+  logic [    LINE_W-1:0] seg_line_q;
+  logic [   IO_ID_W-1:0] seg_id_q;
+  logic                  seg_last_q;
+  logic                  seg_refused_q;
+  logic                  seg_keep_q;
+  logic                  seg_again_q;
+  logic [ LINE_BITS-1:0] seg_data_q;
+  logic [LINE_BYTES-1:0] seg_strb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_valid_q   <= 1'b0;
+      seg_line_q    <= '0;
+      seg_id_q      <= '0;
+      seg_last_q    <= 1'b0;
+      seg_refused_q <= 1'b0;
+      seg_keep_q    <= 1'b0;
+      seg_again_q   <= 1'b0;
+      seg_strb_q    <= '0;
+    end else if (seg_load) begin
+      seg_valid_q   <= 1'b1;
+      seg_line_q    <= {upper_q, addr_q[11:OFFSET_W]};
+      seg_id_q      <= id_q;
+      seg_last_q    <= beat_last;
+      seg_refused_q <= refused_q;
+      seg_keep_q    <= revisit_q && first_q;
+      seg_again_q   <= revisit_q && beat_last;
+      seg_strb_q    <= refused_q ? '0 : merged_strb;
+    end else if (seg_ready_i) begin
+      seg_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seg_load) begin
+      seg_data_q <= merged_data;
+    end
+  end
+
+  assign seg_valid_o   = seg_valid_q;
+  assign seg_line_o    = seg_line_q;
+  assign seg_id_o      = seg_id_q;
+  assign seg_data_o    = seg_data_q;
+  assign seg_strb_o    = seg_strb_q;
+  assign seg_last_o    = seg_last_q;
+  assign seg_refused_o = seg_refused_q;
+  assign seg_keep_o    = seg_keep_q;
+  assign seg_again_o   = seg_again_q;
+
+  // REFUSAL LOG
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q      <= 1'b0;
+      err_info_q <= '0;
+    end else if (load && head_refused) begin
+      err_q           <= 1'b1;
+      err_info_q.code <= ERR_IO;
+      err_info_q.info <= {11'd0, 1'b1, head_id, 3'd0, head_reason, 2'(PORT)};
+    end else if (err_taken_i) begin
+      err_q <= 1'b0;
+    end
+  end
+
+  assign err_valid_o = err_q;
+  assign err_o       = err_info_q;
+
+  // CHECKS
+  `RB_ASSERT_HANDSHAKE(SegmentHeld, seg_valid_o, seg_ready_i, {seg_line_o, seg_id_o, seg_strb_o,
+                                                               seg_last_o, seg_refused_o})
+  `RB_ASSERT_IMPL(TakenOnlyWhenValid, err_taken_i, err_q)
+  `RB_ASSERT_IMPL(NoReadyBeforeOpen, !open_i, !awready_o && !wready_o)
+  `RB_ASSERT_IMPL(LastMatchesLength, beat_fire, wlast_i == beat_last)
+
+endmodule
