@@ -1,0 +1,1 @@
+dv/io_port/tb_rb_io_port.sv

@@ -1,0 +1,1068 @@
+// I/O port test against the I/O ports, Errors and Reset sections of the slice interface specification.
+`timescale 1ns / 1ps
+
+module tb_rb_io_port;
+  import rb_pkg::*;
+
+  localparam int PORT = 2;
+  localparam int IO_SLOTS = 128;
+  localparam logic [SLICE_W-1:0] SLICE = 4'h5;
+  localparam int HALF_PERIOD = 5;
+  localparam int WATCHDOG = 5000;  // cycles without a handshake while work is outstanding
+  localparam int PAGE = 4096;
+  localparam int BUS_BYTES = 64;
+
+  localparam logic [1:0] FIXED = 2'b00;
+  localparam logic [1:0] INCR = 2'b01;
+  localparam logic [1:0] WRAP = 2'b10;
+  localparam logic [1:0] RESERVED = 2'b11;
+  localparam logic [1:0] OKAY = 2'b00;
+  localparam logic [1:0] SLVERR = 2'b10;
+
+  // refusal reasons as the Errors section numbers them
+  localparam int REASON_TYPE = 1;
+  localparam int REASON_PAGE = 2;
+  localparam int REASON_SIZE = 3;
+  localparam int REASON_WRAP = 4;
+  localparam int REASON_SLICE = 5;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic open = 1'b0;
+  always #HALF_PERIOD clk = ~clk;
+
+  // DUT SIGNALS
+  logic                     awvalid = 1'b0;
+  logic                     awready;
+  logic    [   IO_ID_W-1:0] awid = '0;
+  logic    [AXI_ADDR_W-1:0] awaddr = '0;
+  logic    [           7:0] awlen = '0;
+  logic    [           2:0] awsize = '0;
+  logic    [           1:0] awburst = '0;
+  logic                     awlock = 1'b0;
+  logic                     wvalid = 1'b0;
+  logic                     wready;
+  logic    [AXI_DATA_W-1:0] wdata = '0;
+  logic    [AXI_STRB_W-1:0] wstrb = '0;
+  logic                     wlast = 1'b0;
+  logic                     bvalid;
+  logic                     bready = 1'b0;
+  logic    [   IO_ID_W-1:0] bid;
+  logic    [           1:0] bresp;
+  logic                     arvalid = 1'b0;
+  logic                     arready;
+  logic    [   IO_ID_W-1:0] arid = '0;
+  logic    [AXI_ADDR_W-1:0] araddr = '0;
+  logic    [           7:0] arlen = '0;
+  logic    [           2:0] arsize = '0;
+  logic    [           1:0] arburst = '0;
+  logic                     arlock = 1'b0;
+  logic                     rvalid;
+  logic                     rready = 1'b0;
+  logic    [   IO_ID_W-1:0] rid;
+  logic    [AXI_DATA_W-1:0] rdata;
+  logic    [           1:0] rresp;
+  logic                     rlast;
+  logic                     req_valid;
+  rb_req_t                  req;
+  logic                     req_ready = 1'b0;
+  logic                     wcmd_valid = 1'b0;
+  logic                     wcmd_ready;
+  logic    [     TXN_W-1:0] wcmd_slot = '0;
+  logic    [    HTID_W-1:0] wcmd_htid = '0;
+  logic                     buf_wr_valid;
+  logic                     buf_wr_ready = 1'b0;
+  logic    [    HTID_W-1:0] buf_wr_htid;
+  logic    [LINE_BYTES-1:0] buf_wr_strb;
+  logic    [ LINE_BITS-1:0] buf_wr_data;
+  logic                     rcmd_valid = 1'b0;
+  logic                     rcmd_ready;
+  logic    [     TXN_W-1:0] rcmd_slot = '0;
+  logic    [    HTID_W-1:0] rcmd_htid = '0;
+  logic                     rcmd_err = 1'b0;
+  logic                     buf_rd_valid;
+  logic                     buf_rd_ready = 1'b0;
+  logic    [    HTID_W-1:0] buf_rd_htid;
+  logic    [ LINE_BITS-1:0] buf_rd_data = 'x;
+  logic                     wdone_valid = 1'b0;
+  logic    [     TXN_W-1:0] wdone_slot = '0;
+  logic                     err_valid;
+  rb_err_t                  err;
+
+  rb_io_port #(
+      .PORT    (PORT),
+      .IO_SLOTS(IO_SLOTS)
+  ) u_dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .slice_id_i       (SLICE),
+      .open_i           (open),
+      .awvalid_i        (awvalid),
+      .awready_o        (awready),
+      .awid_i           (awid),
+      .awaddr_i         (awaddr),
+      .awlen_i          (awlen),
+      .awsize_i         (awsize),
+      .awburst_i        (awburst),
+      .awlock_i         (awlock),
+      .wvalid_i         (wvalid),
+      .wready_o         (wready),
+      .wdata_i          (wdata),
+      .wstrb_i          (wstrb),
+      .wlast_i          (wlast),
+      .bvalid_o         (bvalid),
+      .bready_i         (bready),
+      .bid_o            (bid),
+      .bresp_o          (bresp),
+      .arvalid_i        (arvalid),
+      .arready_o        (arready),
+      .arid_i           (arid),
+      .araddr_i         (araddr),
+      .arlen_i          (arlen),
+      .arsize_i         (arsize),
+      .arburst_i        (arburst),
+      .arlock_i         (arlock),
+      .rvalid_o         (rvalid),
+      .rready_i         (rready),
+      .rid_o            (rid),
+      .rdata_o          (rdata),
+      .rresp_o          (rresp),
+      .rlast_o          (rlast),
+      .req_valid_o      (req_valid),
+      .req_o            (req),
+      .req_ready_i      (req_ready),
+      .wdata_cmd_valid_i(wcmd_valid),
+      .wdata_cmd_ready_o(wcmd_ready),
+      .wdata_cmd_slot_i (wcmd_slot),
+      .wdata_cmd_htid_i (wcmd_htid),
+      .buf_wr_valid_o   (buf_wr_valid),
+      .buf_wr_ready_i   (buf_wr_ready),
+      .buf_wr_htid_o    (buf_wr_htid),
+      .buf_wr_strb_o    (buf_wr_strb),
+      .buf_wr_data_o    (buf_wr_data),
+      .rdata_cmd_valid_i(rcmd_valid),
+      .rdata_cmd_ready_o(rcmd_ready),
+      .rdata_cmd_slot_i (rcmd_slot),
+      .rdata_cmd_htid_i (rcmd_htid),
+      .rdata_cmd_err_i  (rcmd_err),
+      .buf_rd_valid_o   (buf_rd_valid),
+      .buf_rd_ready_i   (buf_rd_ready),
+      .buf_rd_htid_o    (buf_rd_htid),
+      .buf_rd_data_i    (buf_rd_data),
+      .wdone_valid_i    (wdone_valid),
+      .wdone_slot_i     (wdone_slot),
+      .err_valid_o      (err_valid),
+      .err_o            (err)
+  );
+
+  // REFERENCE RECORDS
+  typedef class Rec;
+
+  class Burst;
+    bit write;
+    bit [7:0] id;
+    bit [47:0] addr;
+    int len;
+    int size;
+    bit [1:0] kind;
+    bit lock;
+    int reason;
+    bit [47:0] beat_addr[];
+    bit [63:0] beat_lanes[];
+    bit [511:0] wdata[];
+    bit [63:0] wstrb[];
+    int beat_line[];  // index into lines
+    bit [LINE_W-1:0] lines[$];  // request order
+    int beats_done;
+    bit [63:0] mask[];  // write lines, per index of lines
+    bit [511:0] data[];
+    int requests;  // expected write requests
+    Rec recs[$];  // requests seen, in order
+  endclass
+
+  class Rec;
+    bit                      read;
+    bit         [LINE_W-1:0] line;
+    int                      slot;
+    rb_req_op_e              op;
+    Burst                    burst;
+    bit         [     511:0] data;  // read data the home supplies
+    bit                      err;
+    int                      htid;
+    bit                      cmd_sent;
+    bit                      delivered;
+    bit                      matched;  // write checked against its burst
+    bit         [      63:0] exp_mask;
+    bit         [     511:0] exp_data;
+    bit                      copied;
+    bit         [      63:0] copy_strb;
+    bit         [     511:0] copy_data;
+    bit                      wdone_sent;
+    longint                  wdone_cycle;
+  endclass
+
+  class Timed;
+    Rec     rec;
+    longint due;
+  endclass
+
+  // TEST STATE
+  longint cycle = 0;
+  longint last_progress = 0;
+  int errors = 0;
+  int checks = 0;
+
+  Burst aw_queue[$];  // to be sent on AW
+  Burst w_queue[$];  // W beats to send, in AW order
+  int w_beat = 0;
+  Burst ar_queue[$];
+  Burst w_open[$];  // accepted, W beats still due
+  Burst writes_out[$];  // accepted, no B yet
+  Burst reads_out[$];  // accepted, R not complete
+  Burst read_lines_burst[$];  // expected ReadOnce, burst and line index
+  int read_lines_index[$];
+  Burst write_lines_burst[$];
+  int write_lines_index[$];
+  Rec write_seen[$];  // write requests not yet matched
+  Burst err_writes[$];
+  Burst err_reads[$];
+  Rec slot_rec[IO_SLOTS];
+  Rec htid_rec[HTIDS];
+  bit [511:0] buffer[HTIDS];
+  Timed read_home[$];
+  Timed write_home[$];
+  Timed wdone_home[$];
+  Rec rcmd_rec;
+  Rec wcmd_rec;
+  bit ret_pending = 1'b0;
+  bit [511:0] ret_data;
+  bit b_seen = 1'b0;
+  bit aw_fire = 1'b0;  // handshakes seen at the last falling edge
+  bit w_fire = 1'b0;
+  bit ar_fire = 1'b0;
+  bit rcmd_fire = 1'b0;
+  bit wcmd_fire = 1'b0;
+
+  // knobs
+  int req_ready_pct = 70;
+  int master_ready_pct = 70;
+  int master_valid_pct = 70;
+  int buf_ready_pct = 70;
+  int home_delay_max = 60;
+  int err_pct = 10;
+  longint stall_until = 0;
+  int requests_seen = 0;
+  longint first_request_cycle = 0;
+  longint last_request_cycle = 0;
+
+  function automatic void fail(string text);
+    errors++;
+    $display("FAIL cycle %0d: %s", cycle, text);
+  endfunction
+
+  function automatic void check(bit ok, string text);
+    checks++;
+    if (!ok) fail(text);
+  endfunction
+
+  // REFERENCE MODEL
+  // Refusal reasons in the order the I/O ports section lists them.
+  function automatic int reason_of(Burst b);
+    int bytes;
+    int start;
+    if (b.kind == FIXED || b.kind == RESERVED) return REASON_TYPE;
+    if (b.size > 6) return REASON_SIZE;
+    bytes = 1 << b.size;
+    if (b.kind == WRAP && (!(b.len + 1 inside {2, 4, 8, 16}) || (b.addr % bytes) != 0)) begin
+      return REASON_WRAP;
+    end
+    start = int'(b.addr % PAGE) / bytes * bytes;
+    if (b.kind == INCR && start + (b.len + 1) * bytes > PAGE) return REASON_PAGE;
+    if (b.addr[15:12] != SLICE) return REASON_SLICE;
+    return 0;
+  endfunction
+
+  function automatic bit [LINE_W-1:0] line_of_pa(bit [47:0] pa);
+    return {pa[47:16], pa[11:6]};
+  endfunction
+
+  // Beat addresses and byte lanes as the AXI specification defines them,
+  // and the lines in request order: reads by first beat, writes by last beat.
+  function automatic void plan(Burst b);
+    int bytes = 1 << b.size;
+    int beats = b.len + 1;
+    longint start = b.addr;
+    longint aligned = start / bytes * bytes;
+    longint boundary = start / (bytes * beats) * (bytes * beats);
+    longint address = start;
+    int first_touch[bit [LINE_W-1:0]];
+    int last_touch[bit [LINE_W-1:0]];
+    bit [LINE_W-1:0] order[$];
+    b.beat_addr  = new[beats];
+    b.beat_lanes = new[beats];
+    b.beat_line  = new[beats];
+    for (int n = 0; n < beats; n++) begin
+      int lower;
+      int upper;
+      bit [LINE_W-1:0] line;
+      b.beat_addr[n] = address;
+      lower = int'(address % BUS_BYTES);
+      upper = (n == 0) ? int'(aligned % BUS_BYTES) + bytes - 1 : lower + bytes - 1;
+      b.beat_lanes[n] = '0;
+      for (int lane = lower; lane <= upper; lane++) b.beat_lanes[n][lane] = 1'b1;
+      line = line_of_pa(address);
+      if (!first_touch.exists(line)) first_touch[line] = n;
+      last_touch[line] = n;
+      address = address / bytes * bytes + bytes;
+      if (b.kind == WRAP && address == boundary + bytes * beats) address = boundary;
+    end
+    order = {};
+    for (int n = 0; n < beats; n++) begin
+      bit [LINE_W-1:0] line = line_of_pa(b.beat_addr[n]);
+      if (b.write ? (last_touch[line] == n) : (first_touch[line] == n)) order.push_back(line);
+    end
+    b.lines = order;
+    for (int n = 0; n < beats; n++) begin
+      for (int k = 0; k < b.lines.size(); k++) begin
+        if (b.lines[k] == line_of_pa(b.beat_addr[n])) b.beat_line[n] = k;
+      end
+    end
+    b.mask = new[b.lines.size()];
+    b.data = new[b.lines.size()];
+    foreach (b.mask[k]) begin
+      b.mask[k] = '0;
+      b.data[k] = '0;
+    end
+  endfunction
+
+  // STIMULUS
+  function automatic bit [47:0] random_pa(bit [3:0] slice);
+    bit [47:0] pa;
+    pa = {$urandom, $urandom};
+    pa[47:16] = 32'h0001_2340 + ($urandom % 4);  // few pages, so lines repeat
+    pa[15:12] = slice;
+    return pa;
+  endfunction
+
+  function automatic Burst good_burst(bit write);
+    Burst b = new();
+    int   bytes;
+    int   room;
+    int   pick;
+    b.write = write;
+    b.id = ($urandom % 8 == 0) ? 8'($urandom) : 8'($urandom % 4);
+    b.lock = ($urandom % 8 == 0);
+    b.size = ($urandom % 5 < 2) ? 6 : int'($urandom % 6);
+    bytes = 1 << b.size;
+    b.addr = random_pa(SLICE);
+    if ($urandom % 3 == 0) begin
+      b.kind = WRAP;
+      b.len  = (1 << ($urandom % 4 + 1)) - 1;
+      b.addr = b.addr / bytes * bytes;
+    end else begin
+      b.kind = INCR;
+      if ($urandom % 3 != 0) b.addr = b.addr / bytes * bytes;
+      room = (PAGE - int'(b.addr % PAGE) / bytes * bytes) / bytes;
+      pick = $urandom % 10;
+      b.len = (pick < 5) ? int'($urandom % 4) : (pick < 8) ? int'($urandom % 16) :
+              int'($urandom % 256);
+      if (b.len > room - 1) b.len = room - 1;
+    end
+    return b;
+  endfunction
+
+  function automatic Burst refused_burst(bit write, int reason);
+    Burst b = good_burst(write);
+    int   bytes;
+    case (reason)
+      REASON_TYPE: b.kind = ($urandom % 2) ? FIXED : RESERVED;
+      REASON_PAGE: begin
+        b.kind = INCR;
+        b.size = $urandom % 7;
+        bytes = 1 << b.size;
+        b.addr[11:0] = 12'(PAGE - bytes * int'($urandom % 4 + 1));
+        b.len = 4 + $urandom % 8;
+      end
+      REASON_SIZE: b.size = 7;
+      REASON_WRAP: begin
+        b.kind = WRAP;
+        if ($urandom % 2) begin
+          b.len = 2 + 3 * int'($urandom % 4);
+        end else begin
+          b.size = 1 + $urandom % 6;
+          b.len = 3;
+          b.addr[0] = 1'b1;
+        end
+      end
+      default: b.addr[15:12] = SLICE + 4'd1 + 4'($urandom % 15);
+    endcase
+    return b;
+  endfunction
+
+  function automatic void fill_write(Burst b);
+    int beats = b.len + 1;
+    int mode = $urandom % 10;
+    b.wdata = new[beats];
+    b.wstrb = new[beats];
+    for (int n = 0; n < beats; n++) begin
+      for (int w = 0; w < 16; w++) b.wdata[n][w*32+:32] = $urandom;
+      if (b.reason != 0) begin
+        b.wstrb[n] = {$urandom, $urandom};
+      end else if (mode < 6) begin
+        b.wstrb[n] = b.beat_lanes[n];
+      end else if (mode < 9) begin
+        b.wstrb[n] = {$urandom, $urandom} & b.beat_lanes[n];
+      end else begin
+        b.wstrb[n] = '0;
+      end
+    end
+  endfunction
+
+  function automatic void queue_burst(Burst b);
+    b.reason = reason_of(b);
+    if (b.reason == 0) plan(b);
+    if (b.write) begin
+      if (b.reason != 0) begin
+        b.beat_lanes = new[b.len + 1];
+      end
+      fill_write(b);
+      aw_queue.push_back(b);
+      w_queue.push_back(b);
+    end else begin
+      ar_queue.push_back(b);
+    end
+  endfunction
+
+  function automatic void queue_random(int count, int refused_pct);
+    for (int i = 0; i < count; i++) begin
+      bit write = $urandom % 2;
+      if ($urandom % 100 < refused_pct) queue_burst(refused_burst(write, 1 + $urandom % 5));
+      else queue_burst(good_burst(write));
+    end
+  endfunction
+
+  // Directed bursts: Number_Bytes 8, 16 beats, a wrap container of two lines
+  // that starts inside its first line, so that line is visited twice.
+  function automatic Burst wrap_burst(bit write, int offset);
+    Burst b = new();
+    b.write = write;
+    b.id = 8'h40;
+    b.size = 3;
+    b.len = 15;
+    b.kind = WRAP;
+    b.addr = random_pa(SLICE);
+    b.addr[6:0] = 7'(offset);
+    return b;
+  endfunction
+
+  function automatic Burst stream_burst(bit write);
+    Burst b = new();
+    b.write = write;
+    b.id = 8'h77;
+    b.size = 6;
+    b.len = 63;
+    b.kind = INCR;
+    b.addr = random_pa(SLICE);
+    b.addr[11:0] = '0;
+    return b;
+  endfunction
+
+  function automatic bit idle();
+    return aw_queue.size() == 0 && w_queue.size() == 0 && ar_queue.size() == 0 &&
+           writes_out.size() == 0 && reads_out.size() == 0 && write_seen.size() == 0 &&
+           read_lines_burst.size() == 0 && write_lines_burst.size() == 0 &&
+           read_home.size() == 0 && write_home.size() == 0 && wdone_home.size() == 0 &&
+           err_writes.size() == 0 && err_reads.size() == 0 && rcmd_rec == null && wcmd_rec == null;
+  endfunction
+
+  function automatic void forget_all();
+    aw_queue = {};
+    w_queue = {};
+    w_beat = 0;
+    ar_queue = {};
+    w_open = {};
+    writes_out = {};
+    reads_out = {};
+    read_lines_burst = {};
+    read_lines_index = {};
+    write_lines_burst = {};
+    write_lines_index = {};
+    write_seen = {};
+    err_writes = {};
+    err_reads = {};
+    foreach (slot_rec[s]) slot_rec[s] = null;
+    foreach (htid_rec[h]) htid_rec[h] = null;
+    read_home = {};
+    write_home = {};
+    wdone_home = {};
+    rcmd_rec = null;
+    wcmd_rec = null;
+    ret_pending = 1'b0;
+    b_seen = 1'b0;
+  endfunction
+
+  function automatic int free_htid();
+    int start = $urandom % HTIDS;
+    for (int i = 0; i < HTIDS; i++) begin
+      int h = (start + i) % HTIDS;
+      if (htid_rec[h] == null) return h;
+    end
+    return -1;
+  endfunction
+
+  function automatic int pick_due(ref Timed list[$]);
+    int ready[$];
+    foreach (list[i]) if (list[i].due <= cycle) ready.push_back(i);
+    if (ready.size() == 0) return -1;
+    return ready[$urandom%ready.size()];
+  endfunction
+
+  function automatic Timed timed(Rec rec, int delay);
+    Timed t = new();
+    t.rec = rec;
+    t.due = cycle + delay;
+    return t;
+  endfunction
+
+  // WRITE REQUEST MATCHING
+  function automatic void check_copy(Rec r);
+    check(r.copy_strb == r.exp_mask, $sformatf(
+          "slot %0d line %h copied strobes %h, expected %h", r.slot, r.line, r.copy_strb, r.exp_mask
+          ));
+    for (int k = 0; k < 64; k++) begin
+      if (r.exp_mask[k] && r.copy_data[k*8+:8] != r.exp_data[k*8+:8]) begin
+        fail($sformatf(
+             "slot %0d line %h byte %0d copied %h, expected %h",
+             r.slot,
+             r.line,
+             k,
+             r.copy_data[k*8+:8],
+             r.exp_data[k*8+:8]
+             ));
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void match_writes();
+    while (write_seen.size() != 0 && write_lines_burst.size() != 0) begin
+      Rec   r = write_seen.pop_front();
+      Burst b = write_lines_burst.pop_front();
+      int   k = write_lines_index.pop_front();
+      check(r.line == b.lines[k], $sformatf("write request line %h, expected %h", r.line, b.lines[k]
+            ));
+      check(r.op == ((b.mask[k] == '1) ? REQ_WRITE_UNIQUE_FULL : REQ_WRITE_UNIQUE_PTL), $sformatf(
+            "write request op %s for line %h with mask %h", r.op.name(), r.line, b.mask[k]));
+      r.matched = 1'b1;
+      r.burst = b;
+      r.exp_mask = b.mask[k];
+      r.exp_data = b.data[k];
+      b.recs.push_back(r);
+      if (r.copied) check_copy(r);
+    end
+  endfunction
+
+  // MONITORS AND MODELS
+  // Sampled at the falling edge; a handshake seen here completes at the next
+  // rising edge, and new values are driven just after that edge.
+  task automatic sample ();
+    aw_fire   = awvalid && awready;
+    w_fire    = wvalid && wready;
+    ar_fire   = arvalid && arready;
+    rcmd_fire = rcmd_valid && rcmd_ready;
+    wcmd_fire = wcmd_valid && wcmd_ready;
+    // reset outputs
+    if (!rst_n) begin
+      check(!awready && !wready && !arready, "READY high in reset");
+      check(!bvalid && !rvalid && !req_valid && !buf_wr_valid && !buf_rd_valid && !err_valid,
+            "valid output high in reset");
+      return;
+    end
+    if (!open) check(!awready && !wready && !arready, "READY high before open");
+
+    // error log
+    if (err_valid) begin
+      Burst b;
+      check(err.code == ERR_IO, $sformatf("error code %s", err.code.name()));
+      check(err.info[27:17] == '0 && err.info[7:5] == '0, "unused INFO bits set");
+      check(err.info[1:0] == 2'(PORT), "INFO port");
+      if (err.info[16] ? err_writes.size() == 0 : err_reads.size() == 0) begin
+        fail($sformatf("unexpected I/O error INFO %h", err.info));
+      end else begin
+        b = err.info[16] ? err_writes.pop_front() : err_reads.pop_front();
+        check(err.info[4:2] == 3'(b.reason) && err.info[15:8] == b.id, $sformatf(
+              "INFO %h, expected reason %0d id %h", err.info, b.reason, b.id));
+      end
+    end
+
+    // AW
+    if (awvalid && awready) begin
+      Burst b = aw_queue.pop_front();
+      last_progress = cycle;
+      w_open.push_back(b);
+      writes_out.push_back(b);
+      if (b.reason != 0) err_writes.push_back(b);
+    end
+
+    // W
+    if (wvalid && wready) begin
+      Burst b;
+      last_progress = cycle;
+      if (w_open.size() == 0) begin
+        fail("W beat taken before its AW");
+      end else begin
+        b = w_open[0];
+        if (b.reason == 0) begin
+          int k = b.beat_line[b.beats_done];
+          bit [63:0] strobes = wstrb & b.beat_lanes[b.beats_done];
+          for (int lane = 0; lane < 64; lane++) begin
+            if (strobes[lane]) b.data[k][lane*8+:8] = wdata[lane*8+:8];
+          end
+          b.mask[k] |= strobes;
+        end
+        b.beats_done++;
+        if (b.beats_done == b.len + 1) begin
+          void'(w_open.pop_front());
+          b.requests = 0;
+          if (b.reason == 0) begin
+            foreach (b.lines[k]) begin
+              if (b.mask[k] != '0) begin
+                write_lines_burst.push_back(b);
+                write_lines_index.push_back(k);
+                b.requests++;
+              end
+            end
+          end
+        end
+      end
+    end
+
+    // AR
+    if (arvalid && arready) begin
+      Burst b = ar_queue.pop_front();
+      last_progress = cycle;
+      reads_out.push_back(b);
+      if (b.reason != 0) begin
+        err_reads.push_back(b);
+      end else begin
+        foreach (b.lines[k]) begin
+          read_lines_burst.push_back(b);
+          read_lines_index.push_back(k);
+        end
+      end
+    end
+
+    // internal requests
+    if (req_valid && req_ready) begin
+      Rec r = new();
+      Rec old;
+      last_progress = cycle;
+      requests_seen++;
+      if (requests_seen == 1) first_request_cycle = cycle;
+      last_request_cycle = cycle;
+      r.op = req.op;
+      r.line = req.line;
+      r.slot = int'(req.txn_id);
+      r.read = (req.op == REQ_READ_ONCE);
+      check(req.offset == '0 && req.atomic_op == AOP_ADD && req.atomic_size == '0,
+            "request offset or atomic fields set");
+      check(r.slot < IO_SLOTS, $sformatf("slot %0d out of range", r.slot));
+      check(req.op inside {REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL}, $sformatf(
+            "request op %s", req.op.name()));
+      if (r.slot < IO_SLOTS) begin
+        old = slot_rec[r.slot];
+        if (old != null) begin
+          check(old.read ? old.delivered : old.wdone_sent, $sformatf(
+                "slot %0d reused while its line is still held", r.slot));
+        end
+        slot_rec[r.slot] = r;
+      end
+      if (r.read) begin
+        if (read_lines_burst.size() == 0) begin
+          fail($sformatf("unexpected ReadOnce of line %h", r.line));
+        end else begin
+          Burst b = read_lines_burst.pop_front();
+          int   k = read_lines_index.pop_front();
+          check(r.line == b.lines[k], $sformatf("ReadOnce line %h, expected %h", r.line, b.lines[k]
+                ));
+          b.recs.push_back(r);
+          for (int w = 0; w < 16; w++) r.data[w*32+:32] = $urandom;
+          r.err = ($urandom % 100 < err_pct);
+          read_home.push_back(timed(r, $urandom % home_delay_max));
+        end
+      end else begin
+        write_seen.push_back(r);
+        write_home.push_back(timed(r, $urandom % home_delay_max));
+      end
+    end
+    match_writes();
+
+    // read commands and data buffer reads
+    if (rcmd_valid && rcmd_ready) begin
+      rcmd_rec.cmd_sent = 1'b1;
+      rcmd_rec = null;
+    end
+    if (buf_rd_valid && buf_rd_ready) begin
+      Rec r = htid_rec[buf_rd_htid];
+      last_progress = cycle;
+      if (r == null || !r.read || !r.cmd_sent || r.delivered) begin
+        fail($sformatf("data buffer read of htid %0d, which holds no read line", buf_rd_htid));
+      end else begin
+        r.delivered = 1'b1;
+        htid_rec[buf_rd_htid] = null;
+      end
+      ret_pending = 1'b1;
+      ret_data = buffer[buf_rd_htid];
+    end else begin
+      ret_pending = 1'b0;
+    end
+
+    // write commands and data buffer writes
+    if (wcmd_valid && wcmd_ready) begin
+      wcmd_rec.cmd_sent = 1'b1;
+      wcmd_rec = null;
+    end
+    if (buf_wr_valid && buf_wr_ready) begin
+      Rec r = htid_rec[buf_wr_htid];
+      last_progress = cycle;
+      if (r == null || r.read || !r.cmd_sent || r.copied) begin
+        fail($sformatf("data buffer write of htid %0d, which no copy was asked for", buf_wr_htid));
+      end else begin
+        r.copied = 1'b1;
+        r.copy_strb = buf_wr_strb;
+        r.copy_data = buf_wr_data;
+        htid_rec[buf_wr_htid] = null;
+        if (r.matched) check_copy(r);
+        wdone_home.push_back(timed(r, $urandom % home_delay_max));
+      end
+    end
+
+    // B, checked when it first shows
+    if (bvalid && !b_seen) begin
+      int found = -1;
+      b_seen = 1'b1;
+      foreach (writes_out[i]) begin
+        if (found < 0 && writes_out[i].id == bid) found = i;
+      end
+      if (found < 0) begin
+        fail($sformatf("B for id %h with no write outstanding", bid));
+      end else begin
+        Burst b = writes_out[found];
+        check(bresp == ((b.reason != 0) ? SLVERR : OKAY), $sformatf(
+              "BRESP %0d for id %h, reason %0d", bresp, bid, b.reason));
+        check(b.beats_done == b.len + 1, $sformatf("B for id %h before its last W beat", bid));
+        check(b.recs.size() == b.requests, $sformatf(
+              "B for id %h after %0d of %0d line requests", bid, b.recs.size(), b.requests));
+        foreach (b.recs[i]) begin
+          check(b.recs[i].wdone_sent && b.recs[i].wdone_cycle < cycle, $sformatf(
+                "B for id %h before the write of line %h finished", bid, b.recs[i].line));
+        end
+        writes_out.delete(found);
+      end
+    end
+    if (bvalid && bready) begin
+      last_progress = cycle;
+      b_seen = 1'b0;
+    end
+
+    // R
+    if (rvalid && rready) begin
+      int found = -1;
+      last_progress = cycle;
+      foreach (reads_out[i]) begin
+        if (found < 0 && reads_out[i].id == rid) found = i;
+      end
+      if (found < 0) begin
+        fail($sformatf("R beat for id %h with no read outstanding", rid));
+      end else begin
+        Burst b = reads_out[found];
+        int   n = b.beats_done;
+        check(rlast == (n == b.len), $sformatf("RLAST %0d at beat %0d of %0d", rlast, n, b.len + 1
+              ));
+        if (b.reason != 0) begin
+          check(rresp == SLVERR && rdata == '0, $sformatf("refused read beat RRESP %0d", rresp));
+        end else if (b.beat_line[n] >= b.recs.size()) begin
+          fail($sformatf("R beat of line %h before its ReadOnce", b.lines[b.beat_line[n]]));
+        end else begin
+          Rec r = b.recs[b.beat_line[n]];
+          check(r.delivered, $sformatf("R beat of line %h before its data came", r.line));
+          check(rresp == (r.err ? SLVERR : OKAY), $sformatf(
+                "RRESP %0d, line error %0d", rresp, r.err));
+          for (int lane = 0; lane < 64; lane++) begin
+            if (b.beat_lanes[n][lane] && rdata[lane*8+:8] !== r.data[lane*8+:8]) begin
+              fail($sformatf(
+                   "id %h beat %0d lane %0d: %h, expected %h",
+                   rid,
+                   n,
+                   lane,
+                   rdata[lane*8+:8],
+                   r.data[lane*8+:8]
+                   ));
+              break;
+            end
+          end
+        end
+        b.beats_done++;
+        if (b.beats_done == b.len + 1) reads_out.delete(found);
+      end
+    end
+
+    // wdone pulse sent this cycle
+    if (wdone_valid) begin
+      last_progress = cycle;
+    end
+  endtask
+
+  // DRIVERS
+  task automatic drive();
+    int i;
+    // AW
+    if (!awvalid || aw_fire) begin
+      awvalid <= 1'b0;
+      if (aw_queue.size() != 0 && $urandom % 100 < master_valid_pct) begin
+        Burst b = aw_queue[0];
+        awvalid <= 1'b1;
+        awid    <= b.id;
+        awaddr  <= b.addr;
+        awlen   <= 8'(b.len);
+        awsize  <= 3'(b.size);
+        awburst <= b.kind;
+        awlock  <= b.lock;
+      end
+    end
+    // W, which may run ahead of AW
+    if (!wvalid || w_fire) begin
+      wvalid <= 1'b0;
+      if (w_fire) begin
+        w_beat++;
+        if (w_beat == w_queue[0].len + 1) begin
+          void'(w_queue.pop_front());
+          w_beat = 0;
+        end
+      end
+      if (w_queue.size() != 0 && $urandom % 100 < master_valid_pct) begin
+        Burst b = w_queue[0];
+        wvalid <= 1'b1;
+        wdata  <= b.wdata[w_beat];
+        wstrb  <= b.wstrb[w_beat];
+        wlast  <= (w_beat == b.len);
+      end
+    end
+    // AR
+    if (!arvalid || ar_fire) begin
+      arvalid <= 1'b0;
+      if (ar_queue.size() != 0 && $urandom % 100 < master_valid_pct) begin
+        Burst b = ar_queue[0];
+        arvalid <= 1'b1;
+        arid    <= b.id;
+        araddr  <= b.addr;
+        arlen   <= 8'(b.len);
+        arsize  <= 3'(b.size);
+        arburst <= b.kind;
+        arlock  <= b.lock;
+      end
+    end
+    rready <= ($urandom % 100 < master_ready_pct);
+    bready <= ($urandom % 100 < master_ready_pct);
+    req_ready <= (cycle >= stall_until) && ($urandom % 100 < req_ready_pct);
+
+    // home: read commands
+    if (!rcmd_valid || rcmd_fire) begin
+      rcmd_valid <= 1'b0;
+      i = pick_due(read_home);
+      if (i >= 0) begin
+        int h = free_htid();
+        if (h >= 0) begin
+          Rec r = read_home[i].rec;
+          read_home.delete(i);
+          r.htid = h;
+          htid_rec[h] = r;
+          buffer[h] = r.data;
+          rcmd_rec = r;
+          rcmd_valid <= 1'b1;
+          rcmd_slot  <= TXN_W'(r.slot);
+          rcmd_htid  <= HTID_W'(h);
+          rcmd_err   <= r.err;
+        end
+      end
+    end
+    // home: write commands
+    if (!wcmd_valid || wcmd_fire) begin
+      wcmd_valid <= 1'b0;
+      i = pick_due(write_home);
+      if (i >= 0) begin
+        int h = free_htid();
+        if (h >= 0) begin
+          Rec r = write_home[i].rec;
+          write_home.delete(i);
+          r.htid = h;
+          htid_rec[h] = r;
+          wcmd_rec = r;
+          wcmd_valid <= 1'b1;
+          wcmd_slot  <= TXN_W'(r.slot);
+          wcmd_htid  <= HTID_W'(h);
+        end
+      end
+    end
+    // home: finished line writes
+    wdone_valid <= 1'b0;
+    i = pick_due(wdone_home);
+    if (i >= 0) begin
+      Rec r = wdone_home[i].rec;
+      wdone_home.delete(i);
+      r.wdone_sent  = 1'b1;
+      r.wdone_cycle = cycle + 1;
+      wdone_valid <= 1'b1;
+      wdone_slot  <= TXN_W'(r.slot);
+    end
+    // data buffer
+    buf_rd_data  <= ret_pending ? ret_data : 'x;
+    buf_rd_ready <= ($urandom % 100 < buf_ready_pct);
+    buf_wr_ready <= ($urandom % 100 < buf_ready_pct);
+  endtask
+
+  task automatic drop_master();
+    awvalid <= 1'b0;
+    wvalid <= 1'b0;
+    arvalid <= 1'b0;
+    rcmd_valid <= 1'b0;
+    wcmd_valid <= 1'b0;
+    wdone_valid <= 1'b0;
+    req_ready <= 1'b0;
+  endtask
+
+  bit running = 1'b0;
+
+  always begin
+    @(negedge clk);
+    cycle++;
+    sample ();
+    @(posedge clk);
+    #1;
+    if (running && rst_n) drive();
+    else drop_master();
+    if (running && !idle() && cycle - last_progress > WATCHDOG) begin
+      fail("no progress");
+      $display("FAIL watchdog");
+      $finish;
+    end
+  end
+
+  // PHASES
+  task automatic run_until_idle(longint limit);
+    longint start = cycle;
+    while (!idle() || u_dut.rvalid_o || u_dut.bvalid_o) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail("phase did not finish");
+        return;
+      end
+    end
+    repeat (10) @(posedge clk);
+    check(!req_valid && !rvalid && !bvalid && !buf_wr_valid && !buf_rd_valid && !err_valid,
+          "port not idle after all traffic completed");
+  endtask
+
+  task automatic reset_and_open(int sweep);
+    rst_n = 1'b0;
+    open  = 1'b0;
+    repeat (4) @(posedge clk);
+    #2 rst_n = 1'b1;
+    repeat (sweep) @(posedge clk);
+    #1 open = 1'b1;
+  endtask
+
+  // An AW and an AR wait on the bus before open, so the first cycle with
+  // READY high must take them.
+  task automatic first_access();
+    longint opened;
+    running = 1'b0;
+    forget_all();
+    rst_n = 1'b0;
+    open  = 1'b0;
+    repeat (4) @(posedge clk);
+    #2 rst_n = 1'b1;
+    running = 1'b1;
+    queue_burst(good_burst(1'b1));
+    queue_burst(good_burst(1'b0));
+    master_valid_pct = 100;
+    repeat (20) @(posedge clk);
+    check(awvalid && arvalid && !awready && !arready, "bursts not waiting before open");
+    #1 open = 1'b1;
+    opened = cycle;
+    while (!(awready && arready) && cycle - opened < 4) @(negedge clk);
+    check(awready && arready && awvalid && arvalid, "READY not raised within two cycles of open");
+    run_until_idle(20000);
+    master_valid_pct = 70;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("err_pct=%d", err_pct)) err_pct = 10;
+
+    // FIRST ACCESS AFTER RESET
+    first_access();
+
+    // REFUSALS
+    for (int reason = REASON_TYPE; reason <= REASON_SLICE; reason++) begin
+      queue_burst(refused_burst(1'b1, reason));
+      queue_burst(refused_burst(1'b0, reason));
+    end
+    run_until_idle(20000);
+
+    // WRAPS THAT VISIT THEIR FIRST LINE TWICE
+    for (int offset = 8; offset < 128; offset += 40) begin
+      queue_burst(wrap_burst(1'b1, offset));
+      queue_burst(wrap_burst(1'b0, offset));
+    end
+    run_until_idle(20000);
+
+    // STREAMING, one request per cycle with nothing held back
+    req_ready_pct = 100;
+    master_ready_pct = 100;
+    master_valid_pct = 100;
+    buf_ready_pct = 100;
+    home_delay_max = 4;
+    for (int write = 0; write < 2; write++) begin
+      requests_seen = 0;
+      queue_burst(stream_burst(write[0]));
+      run_until_idle(20000);
+      check(requests_seen == 64, $sformatf("stream made %0d requests", requests_seen));
+      check(last_request_cycle - first_request_cycle <= 66, $sformatf(
+            "64 line requests took %0d cycles", last_request_cycle - first_request_cycle + 1));
+    end
+
+    // REQUESTS HELD BACK, then released
+    stall_until = cycle + 400;
+    queue_random(40, 0);
+    run_until_idle(40000);
+    check(cycle > stall_until, "stalled phase ended before the stall");
+
+    // RANDOM TRAFFIC
+    req_ready_pct = 70;
+    master_ready_pct = 70;
+    master_valid_pct = 70;
+    buf_ready_pct = 70;
+    home_delay_max = 150;
+    queue_random(1500, 5);
+    run_until_idle(2000000);
+
+    // RESET IN MID-TRAFFIC
+    queue_random(300, 5);
+    repeat (700) @(posedge clk);
+    #3;
+    running = 1'b0;
+    rst_n = 1'b0;
+    open = 1'b0;
+    forget_all();
+    repeat (3) @(posedge clk);
+    first_access();
+    queue_random(300, 5);
+    run_until_idle(400000);
+
+    $display("%0d checks, %0d errors, %0d cycles", checks, errors, cycle);
+    if (errors == 0) $display("PASS io_port");
+    else $display("FAIL io_port");
+    $finish;
+  end
+
+endmodule
