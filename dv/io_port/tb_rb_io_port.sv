@@ -248,11 +248,24 @@ module tb_rb_io_port;
   int master_ready_pct = 70;
   int master_valid_pct = 70;
   int buf_ready_pct = 70;
+  int home_delay_min = 0;
   int home_delay_max = 60;
   int err_pct = 10;
   longint stall_until = 0;
   int requests_seen = 0;
   longint first_request_cycle = 0;
+
+  // cover points, each of which must be reached
+  int cover_refused[2][6];  // read, write by reason
+  int cover_revisit[2];
+  int cover_empty_line = 0;
+  int cover_bad_line = 0;
+  int cover_full = 0;
+  int cover_partial = 0;
+  int cover_narrow = 0;
+  int cover_slots_out = 0;
+  int cover_request_wait = 0;
+  int cover_lock = 0;
   longint last_request_cycle = 0;
 
   function automatic void fail(string text);
@@ -595,10 +608,23 @@ module tb_rb_io_port;
       end
     end
 
+    // cover points
+    if (u_dut.pick_valid_q == 1'b0) cover_slots_out++;
+    if (req_valid && !req_ready) cover_request_wait++;
+    if (aw_fire || ar_fire) begin
+      Burst b = aw_fire ? aw_queue[0] : ar_queue[0];
+      cover_refused[aw_fire][b.reason]++;
+      if (ar_fire && aw_fire) cover_refused[0][ar_queue[0].reason]++;
+      if (b.lock) cover_lock++;
+    end
+
     // AW
     if (awvalid && awready) begin
       Burst b = aw_queue.pop_front();
       last_progress = cycle;
+      if (b.reason == 0 && b.kind == WRAP && (b.len + 1) << b.size > 64 && b.addr % 64 != 0) begin
+        cover_revisit[1]++;
+      end
       w_open.push_back(b);
       writes_out.push_back(b);
       if (b.reason != 0) err_writes.push_back(b);
@@ -625,7 +651,11 @@ module tb_rb_io_port;
           void'(w_open.pop_front());
           b.requests = 0;
           if (b.reason == 0) begin
+            if (b.size < 6) cover_narrow++;
             foreach (b.lines[k]) begin
+              if (b.mask[k] == '0) cover_empty_line++;
+              else if (b.mask[k] == '1) cover_full++;
+              else cover_partial++;
               if (b.mask[k] != '0) begin
                 write_lines_burst.push_back(b);
                 write_lines_index.push_back(k);
@@ -641,6 +671,9 @@ module tb_rb_io_port;
     if (arvalid && arready) begin
       Burst b = ar_queue.pop_front();
       last_progress = cycle;
+      if (b.reason == 0 && b.kind == WRAP && (b.len + 1) << b.size > 64 && b.addr % 64 != 0) begin
+        cover_revisit[0]++;
+      end
       reads_out.push_back(b);
       if (b.reason != 0) begin
         err_reads.push_back(b);
@@ -688,11 +721,11 @@ module tb_rb_io_port;
           b.recs.push_back(r);
           for (int w = 0; w < 16; w++) r.data[w*32+:32] = $urandom;
           r.err = ($urandom % 100 < err_pct);
-          read_home.push_back(timed(r, $urandom % home_delay_max));
+          read_home.push_back(timed(r, home_delay_min + $urandom % home_delay_max));
         end
       end else begin
         write_seen.push_back(r);
-        write_home.push_back(timed(r, $urandom % home_delay_max));
+        write_home.push_back(timed(r, home_delay_min + $urandom % home_delay_max));
       end
     end
     match_writes();
@@ -733,7 +766,7 @@ module tb_rb_io_port;
         r.copy_data = buf_wr_data;
         htid_rec[buf_wr_htid] = null;
         if (r.matched) check_copy(r);
-        wdone_home.push_back(timed(r, $urandom % home_delay_max));
+        wdone_home.push_back(timed(r, home_delay_min + $urandom % home_delay_max));
       end
     end
 
@@ -786,6 +819,7 @@ module tb_rb_io_port;
         end else begin
           Rec r = b.recs[b.beat_line[n]];
           check(r.delivered, $sformatf("R beat of line %h before its data came", r.line));
+          if (r.err) cover_bad_line++;
           check(rresp == (r.err ? SLVERR : OKAY), $sformatf(
                 "RRESP %0d, line error %0d", rresp, r.err));
           for (int lane = 0; lane < 64; lane++) begin
@@ -1031,6 +1065,19 @@ module tb_rb_io_port;
             "64 line requests took %0d cycles", last_request_cycle - first_request_cycle + 1));
     end
 
+    // LATENCY, reads answered 130 cycles after their request, four bursts of 64 lines
+    home_delay_min = 130;
+    home_delay_max = 1;
+    requests_seen  = 0;
+    for (int i = 0; i < 4; i++) queue_burst(stream_burst(1'b0));
+    run_until_idle(20000);
+    check(requests_seen == 256, $sformatf("latency stream made %0d requests", requests_seen));
+    $display("256 reads against 130 cycles of home latency: %0d cycles from first to last request",
+             last_request_cycle - first_request_cycle + 1);
+    check(last_request_cycle - first_request_cycle + 1 <= 301,
+          "reads against 130 cycles of latency below 0.85 lines per cycle");
+    home_delay_min = 0;
+
     // REQUESTS HELD BACK, then released
     stall_until = cycle + 400;
     queue_random(40, 0);
@@ -1059,6 +1106,26 @@ module tb_rb_io_port;
     queue_random(300, 5);
     run_until_idle(400000);
 
+    // COVER POINTS
+    for (int dir = 0; dir < 2; dir++) begin
+      for (int reason = 0; reason <= REASON_SLICE; reason++) begin
+        check(cover_refused[dir][reason] != 0, $sformatf(
+              "no %s burst with reason %0d", dir ? "write" : "read", reason));
+      end
+      check(cover_revisit[dir] != 0, "no wrap that visits its first line twice");
+    end
+    check(cover_empty_line != 0 && cover_full != 0 && cover_partial != 0,
+          "write lines not all of empty, full and partial");
+    check(cover_bad_line != 0 && cover_narrow != 0 && cover_lock != 0,
+          "no read error line, narrow write or exclusive access");
+    check(cover_slots_out != 0 && cover_request_wait != 0,
+          "slots never ran out or requests never waited");
+    $display("cover: refused reads %p writes %p, wraps %p, lines empty %0d full %0d partial %0d",
+             cover_refused[0], cover_refused[1], cover_revisit, cover_empty_line, cover_full,
+             cover_partial);
+    $display(
+        "cover: error lines %0d, narrow writes %0d, exclusive %0d, no-slot cycles %0d, request waits %0d",
+        cover_bad_line, cover_narrow, cover_lock, cover_slots_out, cover_request_wait);
     $display("%0d checks, %0d errors, %0d cycles", checks, errors, cycle);
     if (errors == 0) $display("PASS io_port");
     else $display("FAIL io_port");
