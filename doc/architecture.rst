@@ -469,6 +469,167 @@ Data, memory, I/O, atomics and registers
   cycle.
 
 
+I/O port
+^^^^^^^^
+
+Each I/O port is one ``rb_io_port``. Its read and write sides each queue two
+addresses, check the burst at the queue head and then walk it. The read side
+emits one line visit per cycle, and the write side takes one W beat per cycle
+and gathers the beats of a line under their strobes, limited to the lanes
+AXI gives the beat. Every line that makes a request holds a slot, and the
+slot number is the request's ``txn_id``. Slots are line buffers in a
+``IO_SLOTS`` x 512 store on the 1R1W RAM wrapper, with a second
+``IO_SLOTS`` x 64 store for write byte masks. At ``IO_SLOTS`` = 128 these are
+eight and one 128 x 64 register files.
+
+* Reads. A line visit takes the free slot picked a cycle earlier and queues a
+  ReadOnce. When a tracker names the slot on ``rdata_cmd``, the port reads
+  the data-buffer line through ``buf_rd`` and writes it into the slot, with
+  the error flag. R lines leave the store in the order their bursts were
+  accepted, each into a two-line output queue that presents every beat of the
+  line with the whole line on the bus. The slot frees when its line leaves
+  the store.
+* Writes. A finished line moves to a segment register, takes a slot, is
+  written into the store and queues WriteUniqueFull or WriteUniquePtl. A
+  line with no strobed byte takes no slot and makes no request. On
+  ``wdata_cmd`` the slot's line and mask are read and offered on ``buf_wr``.
+  The slot is held until its ``wdone``, because ``wdone`` names only the
+  slot.
+* B. Write lines retire in the order they were requested, one per cycle, as
+  their ``wdone`` has arrived. The last line of a burst, or a slotless entry
+  for a burst that ended with no request, sends its B.
+* Refusals. A refused burst takes no slot. Its write beats are accepted and
+  dropped, and a refused read sends ``len`` + 1 zero beats with SLVERR. The
+  ERR_IO report is registered, and the write side's goes first when both
+  sides refuse in one cycle.
+
+We made these choices where the interface leaves the order free:
+
+* Bursts are split one at a time in the order their addresses were
+  accepted, reads and writes separately. R and B return in that order across
+  all IDs, which keeps AXI order per ID.
+* A WRAP burst that starts inside a line and spans more than one line visits
+  its first line again at its end. The read keeps the slot of the first
+  visit. The write line is complete only at the last beat, so its request
+  follows those of the other lines. Write requests are therefore in the order
+  of each line's last beat and read requests in the order of each line's
+  first beat.
+* A burst that fails several checks is logged with the first reason in the
+  order the interface lists them: type, size, WRAP, 4 KiB, slice.
+* Exclusive accesses are not tracked, so ``awlock`` and ``arlock`` are not
+  read.
+
+The read and write sides share the slot pick and the request queue, and a
+turn bit alternates them when both are ready. Data returned by ``buf_rd``
+always takes the store's write port in the cycle it arrives, so ``buf_rd``
+is held back while a write line waits only for that port. R lines and copies
+to the data buffer share the read port under a second turn bit. Frees reach
+the slot pool a cycle late, which keeps the 128-entry pick out of the
+retire paths.
+
+``IO_SLOTS`` is 128. A read holds its slot from its request to its R line,
+about 140 cycles of memory and internal latency, so one line per cycle would
+need about 140 slots. The slice's 128 trackers sustain at most 0.88 lines per
+cycle on misses, so a port with more than 128 lines in flight cannot go
+faster, and 128 matches the register-file depth. Writes need no memory
+read, so they hold their slots for less time.
+
+For wiring, note the following:
+
+* A data-buffer line read for an I/O read may be reused once the
+  ``buf_rd`` handshake has happened.
+* A copied write line is in the data buffer the cycle after the ``buf_wr``
+  handshake. The top has to tell the tracker from that handshake.
+* ``req_o.io`` and ``req_o.src`` are set to the port but the ingress sets
+  them again.
+
+.. list-table:: I/O port parameters
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``PORT``
+     - 0
+     - Port number, logged in ERR_IO ``INFO[1:0]``.
+   * - ``IO_SLOTS``
+     - 128
+     - Line slots, at most 2\ :sup:`TXN_W`.
+
+.. list-table:: I/O port signals
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Slice clock and reset.
+   * - ``slice_id_i``
+     - in
+     - Compared with PA[15:12].
+   * - ``open_i``
+     - in
+     - Sweep done. READY rises the cycle after it.
+   * - ``aw*``, ``w*``, ``b*``, ``ar*``, ``r*``
+     - in, out
+     - One port's AXI4 slave signals as in the slice's ``io_*`` ports.
+   * - ``req_valid_o``, ``req_o``, ``req_ready_i``
+     - out, in
+     - Internal request (``rb_req_t``) to the ingress, from a two-entry
+       queue.
+   * - ``wdata_cmd_valid_i``, ``wdata_cmd_ready_o``
+     - in, out
+     - A tracker asks for a write line to be copied.
+   * - ``wdata_cmd_slot_i``, ``wdata_cmd_htid_i``
+     - in
+     - The line's slot (``TXN_W`` bits) and the data-buffer line to write.
+   * - ``buf_wr_valid_o``, ``buf_wr_ready_i``
+     - out, in
+     - Data-buffer write, to ``io_wr`` through the top's arbiter.
+   * - ``buf_wr_htid_o``, ``buf_wr_strb_o``, ``buf_wr_data_o``
+     - out
+     - Line, byte mask and data.
+   * - ``rdata_cmd_valid_i``, ``rdata_cmd_ready_o``
+     - in, out
+     - A tracker has a slot's read data in the data buffer.
+   * - ``rdata_cmd_slot_i``, ``rdata_cmd_htid_i``, ``rdata_cmd_err_i``
+     - in
+     - Slot, data-buffer line, and SLVERR for that line's beats.
+   * - ``buf_rd_valid_o``, ``buf_rd_ready_i``, ``buf_rd_htid_o``
+     - out, in, out
+     - Data-buffer read, to ``io_rd``.
+   * - ``buf_rd_data_i``
+     - in
+     - Line data, the cycle after the read is granted.
+   * - ``wdone_valid_i``, ``wdone_slot_i``
+     - in
+     - The slot's line write has finished at the home.
+   * - ``err_valid_o``, ``err_o``
+     - out
+     - ERR_IO report of a refused burst, at most one per cycle.
+
+The unit test (``io_port``) drives random INCR and WRAP bursts of every size
+and refused bursts of every reason against a home model that answers in any
+order, and resets the port in mid-traffic. We measured these results.
+
+.. list-table:: I/O port results
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Measure
+     - Result
+   * - 64-line INCR burst, no backpressure
+     - 64 requests in 64 cycles, reads and writes (required)
+   * - 256 reads against 130 cycles of home latency
+     - 265 cycles from first to last request (the test requires at most 301)
+   * - Synthesis at 1.876 ns, default build
+     - 40,280 cells, 10,566 registers, 8,404 um\ :sup:`2` without macros,
+       netlist wns +20.5 ps
+
+
 Unit interfaces
 ---------------
 

@@ -1061,8 +1061,10 @@ module tb_rb_io_port;
       queue_burst(stream_burst(write[0]));
       run_until_idle(20000);
       check(requests_seen == 64, $sformatf("stream made %0d requests", requests_seen));
-      check(last_request_cycle - first_request_cycle <= 66, $sformatf(
-            "64 line requests took %0d cycles", last_request_cycle - first_request_cycle + 1));
+      $display("64-line %s burst: %0d cycles from first to last request", write ? "write" : "read",
+               last_request_cycle - first_request_cycle + 1);
+      check(last_request_cycle - first_request_cycle + 1 <= 64,
+            "a 64-line burst below one request per cycle");
     end
 
     // LATENCY, reads answered 130 cycles after their request, four bursts of 64 lines
