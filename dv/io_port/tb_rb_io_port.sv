@@ -1031,6 +1031,7 @@ module tb_rb_io_port;
   endtask
 
   initial begin
+    Burst stream;
     if (!$value$plusargs("err_pct=%d", err_pct)) err_pct = 10;
 
     // FIRST ACCESS AFTER RESET
@@ -1058,7 +1059,9 @@ module tb_rb_io_port;
     home_delay_max = 4;
     for (int write = 0; write < 2; write++) begin
       requests_seen = 0;
-      queue_burst(stream_burst(write[0]));
+      stream = stream_burst(write[0]);
+      queue_burst(stream);
+      foreach (stream.wstrb[n]) stream.wstrb[n] = '1;  // every line a request
       run_until_idle(20000);
       check(requests_seen == 64, $sformatf("stream made %0d requests", requests_seen));
       $display("64-line %s burst: %0d cycles from first to last request", write ? "write" : "read",
