@@ -1,4 +1,4 @@
-// AXI4 I/O-coherent slave port that turns bursts into per-line internal requests through line slots.
+// AXI4 I/O-coherent slave port that splits bursts into per-line internal requests.
 `include "rb_assert.svh"
 
 module rb_io_port
@@ -96,7 +96,7 @@ module rb_io_port
 
   localparam int SLOT_W = (IO_SLOTS > 1) ? $clog2(IO_SLOTS) : 1;
   localparam int BYTE_W = 8;
-  localparam int CNT2_W = 2;  // count of a two-entry queue
+  localparam int QUEUE2_COUNT_W = 2;  // count of a two-entry queue
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -107,7 +107,7 @@ module rb_io_port
     logic               last;
     logic               zero;   // refused burst, no slot
     logic               free;   // last visit of the slot
-  } rseg_t;
+  } read_entry_t;
 
   typedef struct packed {
     logic               has_slot;
@@ -115,7 +115,7 @@ module rb_io_port
     logic               last;
     logic [IO_ID_W-1:0] id;
     logic               err;
-  } bline_t;
+  } write_entry_t;
 
   typedef struct packed {
     logic [LINE_BITS-1:0] data;
@@ -123,7 +123,7 @@ module rb_io_port
     logic [1:0]           resp;
     logic [7:0]           beats;
     logic                 last;
-  } rline_t;
+  } r_line_t;
 
   typedef struct packed {
     logic [LINE_BITS-1:0]  data;
@@ -153,6 +153,12 @@ module rb_io_port
     return IO_SLOTS'(1) << slot;
   endfunction
 
+  // A line read from the store lands in its two-entry queue a cycle later, so
+  // the read needs room after this cycle's pop.
+  function automatic logic has_room(logic [QUEUE2_COUNT_W-1:0] count, logic flight, logic pop);
+    return (3'(count) + 3'(flight)) < (3'd2 + 3'(pop));
+  endfunction
+
   // OPEN
   // Registered so that READY stays low in reset whatever open_i does.
   logic open_q;
@@ -166,15 +172,15 @@ module rb_io_port
   end
 
   // READ SIDE
-  logic                  rs_valid;
-  logic                  rs_ready;
-  logic    [ LINE_W-1:0] rs_line;
-  logic    [IO_ID_W-1:0] rs_id;
-  logic    [        7:0] rs_beats;
-  logic                  rs_last;
-  logic                  rs_refused;
-  logic                  rs_keep;
-  logic                  rs_again;
+  logic                  rd_valid;
+  logic                  rd_ready;
+  logic    [ LINE_W-1:0] rd_line;
+  logic    [IO_ID_W-1:0] rd_id;
+  logic    [        7:0] rd_beats;
+  logic                  rd_last;
+  logic                  rd_refused;
+  logic                  rd_keep;
+  logic                  rd_again;
   logic                  read_err_valid;
   rb_err_t               read_err;
   logic                  read_err_taken;
@@ -182,42 +188,42 @@ module rb_io_port
   rb_io_read #(
       .PORT(PORT)
   ) u_read (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .slice_id_i   (slice_id_i),
-      .open_i       (open_q),
-      .arvalid_i    (arvalid_i),
-      .arready_o    (arready_o),
-      .arid_i       (arid_i),
-      .araddr_i     (araddr_i),
-      .arlen_i      (arlen_i),
-      .arsize_i     (arsize_i),
-      .arburst_i    (arburst_i),
-      .seg_valid_o  (rs_valid),
-      .seg_ready_i  (rs_ready),
-      .seg_line_o   (rs_line),
-      .seg_id_o     (rs_id),
-      .seg_beats_o  (rs_beats),
-      .seg_last_o   (rs_last),
-      .seg_refused_o(rs_refused),
-      .seg_keep_o   (rs_keep),
-      .seg_again_o  (rs_again),
-      .err_valid_o  (read_err_valid),
-      .err_o        (read_err),
-      .err_taken_i  (read_err_taken)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .slice_id_i       (slice_id_i),
+      .open_i           (open_q),
+      .arvalid_i        (arvalid_i),
+      .arready_o        (arready_o),
+      .arid_i           (arid_i),
+      .araddr_i         (araddr_i),
+      .arlen_i          (arlen_i),
+      .arsize_i         (arsize_i),
+      .arburst_i        (arburst_i),
+      .segment_valid_o  (rd_valid),
+      .segment_ready_i  (rd_ready),
+      .segment_line_o   (rd_line),
+      .segment_id_o     (rd_id),
+      .segment_beats_o  (rd_beats),
+      .segment_last_o   (rd_last),
+      .segment_refused_o(rd_refused),
+      .segment_keep_o   (rd_keep),
+      .segment_again_o  (rd_again),
+      .err_valid_o      (read_err_valid),
+      .err_o            (read_err),
+      .err_taken_i      (read_err_taken)
   );
 
   // WRITE SIDE
-  logic                     ws_valid;
-  logic                     ws_ready;
-  logic    [    LINE_W-1:0] ws_line;
-  logic    [   IO_ID_W-1:0] ws_id;
-  logic    [ LINE_BITS-1:0] ws_data;
-  logic    [LINE_BYTES-1:0] ws_strb;
-  logic                     ws_last;
-  logic                     ws_refused;
-  logic                     ws_keep;
-  logic                     ws_again;
+  logic                     wr_valid;
+  logic                     wr_ready;
+  logic    [    LINE_W-1:0] wr_line;
+  logic    [   IO_ID_W-1:0] wr_id;
+  logic    [ LINE_BITS-1:0] wr_data;
+  logic    [LINE_BYTES-1:0] wr_strb;
+  logic                     wr_last;
+  logic                     wr_refused;
+  logic                     wr_keep;
+  logic                     wr_again;
   logic                     write_err_valid;
   rb_err_t                  write_err;
   logic                     write_err_taken;
@@ -225,35 +231,35 @@ module rb_io_port
   rb_io_write #(
       .PORT(PORT)
   ) u_write (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .slice_id_i   (slice_id_i),
-      .open_i       (open_q),
-      .awvalid_i    (awvalid_i),
-      .awready_o    (awready_o),
-      .awid_i       (awid_i),
-      .awaddr_i     (awaddr_i),
-      .awlen_i      (awlen_i),
-      .awsize_i     (awsize_i),
-      .awburst_i    (awburst_i),
-      .wvalid_i     (wvalid_i),
-      .wready_o     (wready_o),
-      .wdata_i      (wdata_i),
-      .wstrb_i      (wstrb_i),
-      .wlast_i      (wlast_i),
-      .seg_valid_o  (ws_valid),
-      .seg_ready_i  (ws_ready),
-      .seg_line_o   (ws_line),
-      .seg_id_o     (ws_id),
-      .seg_data_o   (ws_data),
-      .seg_strb_o   (ws_strb),
-      .seg_last_o   (ws_last),
-      .seg_refused_o(ws_refused),
-      .seg_keep_o   (ws_keep),
-      .seg_again_o  (ws_again),
-      .err_valid_o  (write_err_valid),
-      .err_o        (write_err),
-      .err_taken_i  (write_err_taken)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .slice_id_i       (slice_id_i),
+      .open_i           (open_q),
+      .awvalid_i        (awvalid_i),
+      .awready_o        (awready_o),
+      .awid_i           (awid_i),
+      .awaddr_i         (awaddr_i),
+      .awlen_i          (awlen_i),
+      .awsize_i         (awsize_i),
+      .awburst_i        (awburst_i),
+      .wvalid_i         (wvalid_i),
+      .wready_o         (wready_o),
+      .wdata_i          (wdata_i),
+      .wstrb_i          (wstrb_i),
+      .wlast_i          (wlast_i),
+      .segment_valid_o  (wr_valid),
+      .segment_ready_i  (wr_ready),
+      .segment_line_o   (wr_line),
+      .segment_id_o     (wr_id),
+      .segment_data_o   (wr_data),
+      .segment_strb_o   (wr_strb),
+      .segment_last_o   (wr_last),
+      .segment_refused_o(wr_refused),
+      .segment_keep_o   (wr_keep),
+      .segment_again_o  (wr_again),
+      .err_valid_o      (write_err_valid),
+      .err_o            (write_err),
+      .err_taken_i      (write_err_taken)
   );
 
   // ERROR MERGE
@@ -297,71 +303,71 @@ module rb_io_port
   end
 
   // SEGMENT ARBITRATION
-  // Both sides compete for the slot pick and the request queue; a turn bit
-  // alternates them when both are ready in one cycle.
+  // Both sides compete for the slot pick and the request queue, and a turn
+  // bit alternates them when both are ready in one cycle.
   logic                  req_full;
-  logic                  rseg_full;
-  logic                  bline_full;
-  logic                  ret_valid_q;
-  logic [    SLOT_W-1:0] rkeep_slot_q;
-  logic [    SLOT_W-1:0] wkeep_slot_q;
-  logic [LINE_BYTES-1:0] wkeep_strb_q;
+  logic                  read_order_full;
+  logic                  write_order_full;
+  logic                  return_valid_q;
+  logic [    SLOT_W-1:0] read_keep_slot_q;
+  logic [    SLOT_W-1:0] write_keep_slot_q;
+  logic [LINE_BYTES-1:0] write_keep_strb_q;
   logic                  turn_q;  // 1 favours the write side
 
-  logic                  rs_new;
-  logic                  rs_want;
-  logic                  rs_go;
-  logic [    SLOT_W-1:0] rs_slot;
-  logic [LINE_BYTES-1:0] ws_mask;
-  logic                  ws_any;
-  logic                  ws_alloc;
-  logic                  ws_req;
-  logic                  ws_entry;
-  logic                  ws_ram;
-  logic                  ws_set;
-  logic                  ws_want;
-  logic                  ws_go;
-  logic [    SLOT_W-1:0] ws_slot;
+  logic                  rd_new;
+  logic                  rd_want;
+  logic                  rd_go;
+  logic [    SLOT_W-1:0] rd_slot;
+  logic [LINE_BYTES-1:0] wr_mask;
+  logic                  wr_any;
+  logic                  wr_alloc;
+  logic                  wr_req;
+  logic                  wr_entry;
+  logic                  wr_store;
+  logic                  wr_all_but_store;
+  logic                  wr_want;
+  logic                  wr_go;
+  logic [    SLOT_W-1:0] wr_slot;
   logic                  conflict;
 
-  assign rs_new = !rs_refused && !rs_again;
-  assign rs_want = rs_valid && !rseg_full && (!rs_new || (pick_valid_q && !req_full));
-  assign rs_slot = rs_again ? rkeep_slot_q : pick_q;
+  assign rd_new = !rd_refused && !rd_again;
+  assign rd_want = rd_valid && !read_order_full && (!rd_new || (pick_valid_q && !req_full));
+  assign rd_slot = rd_again ? read_keep_slot_q : pick_q;
 
-  assign ws_mask = ws_again ? (wkeep_strb_q | ws_strb) : ws_strb;
-  assign ws_any = (ws_mask != '0);
-  assign ws_alloc = !ws_refused && (ws_keep || (!ws_again && ws_any));
-  assign ws_req = !ws_refused && !ws_keep && ws_any;
-  assign ws_entry = !ws_keep && (ws_req || ws_last);
-  assign ws_ram = ws_alloc || (ws_again && ws_any);
-  assign ws_set   = ws_valid && (!ws_alloc || pick_valid_q) && (!ws_req || !req_full) &&
-                    (!ws_entry || !bline_full);
-  assign ws_want = ws_set && (!ws_ram || !ret_valid_q);
-  assign ws_slot = ws_again ? wkeep_slot_q : pick_q;
+  assign wr_mask = wr_again ? (write_keep_strb_q | wr_strb) : wr_strb;
+  assign wr_any = (wr_mask != '0);
+  assign wr_alloc = !wr_refused && (wr_keep || (!wr_again && wr_any));
+  assign wr_req = !wr_refused && !wr_keep && wr_any;
+  assign wr_entry = !wr_keep && (wr_req || wr_last);
+  assign wr_store = wr_alloc || (wr_again && wr_any);
+  assign wr_all_but_store   = wr_valid && (!wr_alloc || pick_valid_q) && (!wr_req || !req_full) &&
+                    (!wr_entry || !write_order_full);
+  assign wr_want = wr_all_but_store && (!wr_store || !return_valid_q);
+  assign wr_slot = wr_again ? write_keep_slot_q : pick_q;
 
-  assign conflict = rs_want && rs_new && ws_want && (ws_alloc || ws_req);
-  assign rs_go = rs_want && !(conflict && turn_q);
-  assign ws_go = ws_want && !(conflict && !turn_q);
-  assign rs_ready = rs_go;
-  assign ws_ready = ws_go;
-  assign alloc = (rs_go && rs_new) || (ws_go && ws_alloc);
+  assign conflict = rd_want && rd_new && wr_want && (wr_alloc || wr_req);
+  assign rd_go = rd_want && !(conflict && turn_q);
+  assign wr_go = wr_want && !(conflict && !turn_q);
+  assign rd_ready = rd_go;
+  assign wr_ready = wr_go;
+  assign alloc = (rd_go && rd_new) || (wr_go && wr_alloc);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_q       <= 1'b0;
-      rkeep_slot_q <= '0;
-      wkeep_slot_q <= '0;
-      wkeep_strb_q <= '0;
+      turn_q            <= 1'b0;
+      read_keep_slot_q  <= '0;
+      write_keep_slot_q <= '0;
+      write_keep_strb_q <= '0;
     end else begin
       if (conflict) begin
         turn_q <= !turn_q;
       end
-      if (rs_go && rs_keep) begin
-        rkeep_slot_q <= pick_q;
+      if (rd_go && rd_keep) begin
+        read_keep_slot_q <= pick_q;
       end
-      if (ws_go && ws_keep) begin
-        wkeep_slot_q <= pick_q;
-        wkeep_strb_q <= ws_strb;
+      if (wr_go && wr_keep) begin
+        write_keep_slot_q <= pick_q;
+        write_keep_strb_q <= wr_strb;
       end
     end
   end
@@ -371,7 +377,7 @@ module rb_io_port
   rb_req_t req_in;
   logic    req_empty;
 
-  assign req_push = (rs_go && rs_new) || (ws_go && ws_req);
+  assign req_push = (rd_go && rd_new) || (wr_go && wr_req);
 
   always_comb begin
     req_in        = '0;
@@ -379,11 +385,11 @@ module rb_io_port
     req_in.src    = AGENT_W'(PORT);
     req_in.op     = REQ_READ_ONCE;
     req_in.txn_id = TXN_W'(pick_q);
-    req_in.line   = rs_line;
-    if (!(rs_go && rs_new)) begin
-      req_in.op     = (ws_mask == '1) ? REQ_WRITE_UNIQUE_FULL : REQ_WRITE_UNIQUE_PTL;
-      req_in.txn_id = TXN_W'(ws_slot);
-      req_in.line   = ws_line;
+    req_in.line   = rd_line;
+    if (!(rd_go && rd_new)) begin
+      req_in.op     = (wr_mask == '1) ? REQ_WRITE_UNIQUE_FULL : REQ_WRITE_UNIQUE_PTL;
+      req_in.txn_id = TXN_W'(wr_slot);
+      req_in.line   = wr_line;
     end
   end
 
@@ -407,96 +413,96 @@ module rb_io_port
   // READ ORDER
   // The queue head is copied into a register so that the 128-way read mux
   // stays out of the store address path.
-  rseg_t rseg_in;
-  rseg_t rseg_queue_head;
-  logic  rseg_queue_empty;
-  logic  rseg_load;
-  rseg_t rseg_head;
-  logic  rseg_empty;
-  logic  rseg_pop;
+  read_entry_t read_order_in;
+  read_entry_t read_order_queue_head;
+  logic read_order_queue_empty;
+  logic read_order_load;
+  read_entry_t read_order_head;
+  logic read_order_empty;
+  logic read_order_pop;
 
   always_comb begin
-    rseg_in       = '0;
-    rseg_in.slot  = rs_slot;
-    rseg_in.beats = rs_beats;
-    rseg_in.id    = rs_id;
-    rseg_in.last  = rs_last;
-    rseg_in.zero  = rs_refused;
-    rseg_in.free  = !rs_refused && !rs_keep;
+    read_order_in       = '0;
+    read_order_in.slot  = rd_slot;
+    read_order_in.beats = rd_beats;
+    read_order_in.id    = rd_id;
+    read_order_in.last  = rd_last;
+    read_order_in.zero  = rd_refused;
+    read_order_in.free  = !rd_refused && !rd_keep;
   end
 
   rb_fifo #(
       .DEPTH(IO_SLOTS),
-      .WIDTH($bits(rseg_t))
+      .WIDTH($bits(read_entry_t))
   ) u_read_order (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .push_i     (rs_go),
-      .push_data_i(rseg_in),
-      .full_o     (rseg_full),
-      .pop_i      (rseg_load),
-      .pop_data_o (rseg_queue_head),
-      .empty_o    (rseg_queue_empty),
+      .push_i     (rd_go),
+      .push_data_i(read_order_in),
+      .full_o     (read_order_full),
+      .pop_i      (read_order_load),
+      .pop_data_o (read_order_queue_head),
+      .empty_o    (read_order_queue_empty),
       .count_o    ()
   );
 
-  assign rseg_load = !rseg_queue_empty && (rseg_empty || rseg_pop);
+  assign read_order_load = !read_order_queue_empty && (read_order_empty || read_order_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rseg_empty <= 1'b1;
-      rseg_head  <= '0;
+      read_order_empty <= 1'b1;
+      read_order_head  <= '0;
     end else begin
-      if (rseg_load) begin
-        rseg_empty <= 1'b0;
-        rseg_head  <= rseg_queue_head;
-      end else if (rseg_pop) begin
-        rseg_empty <= 1'b1;
+      if (read_order_load) begin
+        read_order_empty <= 1'b0;
+        read_order_head  <= read_order_queue_head;
+      end else if (read_order_pop) begin
+        read_order_empty <= 1'b1;
       end
     end
   end
 
   // WRITE ORDER
-  bline_t bline_in;
-  bline_t bline_head;
-  logic   bline_empty;
-  logic   bline_pop;
+  write_entry_t write_order_in;
+  write_entry_t write_order_head;
+  logic write_order_empty;
+  logic write_order_pop;
 
   always_comb begin
-    bline_in          = '0;
-    bline_in.has_slot = ws_req;
-    bline_in.slot     = ws_slot;
-    bline_in.last     = ws_last;
-    bline_in.id       = ws_id;
-    bline_in.err      = ws_refused;
+    write_order_in          = '0;
+    write_order_in.has_slot = wr_req;
+    write_order_in.slot     = wr_slot;
+    write_order_in.last     = wr_last;
+    write_order_in.id       = wr_id;
+    write_order_in.err      = wr_refused;
   end
 
   rb_fifo #(
       .DEPTH(IO_SLOTS),
-      .WIDTH($bits(bline_t))
+      .WIDTH($bits(write_entry_t))
   ) u_write_order (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .push_i     (ws_go && ws_entry),
-      .push_data_i(bline_in),
-      .full_o     (bline_full),
-      .pop_i      (bline_pop),
-      .pop_data_o (bline_head),
-      .empty_o    (bline_empty),
+      .push_i     (wr_go && wr_entry),
+      .push_data_i(write_order_in),
+      .full_o     (write_order_full),
+      .pop_i      (write_order_pop),
+      .pop_data_o (write_order_head),
+      .empty_o    (write_order_empty),
       .count_o    ()
   );
 
   // READ DATA FROM THE DATA BUFFER
-  logic              rcmd_full;
-  logic              rcmd_empty;
-  logic [SLOT_W-1:0] rcmd_slot;
-  logic [HTID_W-1:0] rcmd_htid;
-  logic              rcmd_err;
-  logic              rcmd_pop;
-  logic [SLOT_W-1:0] ret_slot_q;
-  logic              ret_err_q;
+  logic              read_cmd_full;
+  logic              read_cmd_empty;
+  logic [SLOT_W-1:0] read_cmd_slot;
+  logic [HTID_W-1:0] read_cmd_htid;
+  logic              read_cmd_err;
+  logic              read_cmd_pop;
+  logic [SLOT_W-1:0] return_slot_q;
+  logic              return_err_q;
 
-  assign rdata_cmd_ready_o = !rcmd_full;
+  assign rdata_cmd_ready_o = !read_cmd_full;
 
   rb_fifo #(
       .DEPTH(2),
@@ -506,29 +512,29 @@ module rb_io_port
       .rst_ni     (rst_ni),
       .push_i     (rdata_cmd_valid_i && rdata_cmd_ready_o),
       .push_data_i({SLOT_W'(rdata_cmd_slot_i), rdata_cmd_htid_i, rdata_cmd_err_i}),
-      .full_o     (rcmd_full),
-      .pop_i      (rcmd_pop),
-      .pop_data_o ({rcmd_slot, rcmd_htid, rcmd_err}),
-      .empty_o    (rcmd_empty),
+      .full_o     (read_cmd_full),
+      .pop_i      (read_cmd_pop),
+      .pop_data_o ({read_cmd_slot, read_cmd_htid, read_cmd_err}),
+      .empty_o    (read_cmd_empty),
       .count_o    ()
   );
 
   // Returned data takes the line write port in the cycle it arrives, so no
   // read is started while a write segment waits only for that port.
-  assign buf_rd_valid_o = !rcmd_empty && !(ws_set && ws_ram);
-  assign buf_rd_htid_o  = rcmd_htid;
-  assign rcmd_pop       = buf_rd_valid_o && buf_rd_ready_i;
+  assign buf_rd_valid_o = !read_cmd_empty && !(wr_all_but_store && wr_store);
+  assign buf_rd_htid_o  = read_cmd_htid;
+  assign read_cmd_pop   = buf_rd_valid_o && buf_rd_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ret_valid_q <= 1'b0;
-      ret_slot_q  <= '0;
-      ret_err_q   <= 1'b0;
+      return_valid_q <= 1'b0;
+      return_slot_q  <= '0;
+      return_err_q   <= 1'b0;
     end else begin
-      ret_valid_q <= rcmd_pop;
-      if (rcmd_pop) begin
-        ret_slot_q <= rcmd_slot;
-        ret_err_q  <= rcmd_err;
+      return_valid_q <= read_cmd_pop;
+      if (read_cmd_pop) begin
+        return_slot_q <= read_cmd_slot;
+        return_err_q  <= read_cmd_err;
       end
     end
   end
@@ -547,9 +553,9 @@ module rb_io_port
       loaded_q <= loaded_q & ~taken;
       bad_q    <= bad_q & ~taken;
       done_q   <= done_q & ~taken;
-      if (ret_valid_q) begin
-        loaded_q[ret_slot_q] <= 1'b1;
-        bad_q[ret_slot_q]    <= ret_err_q;
+      if (return_valid_q) begin
+        loaded_q[return_slot_q] <= 1'b1;
+        bad_q[return_slot_q]    <= return_err_q;
       end
       if (wdone_valid_i) begin
         done_q[SLOT_W'(wdone_slot_i)] <= 1'b1;
@@ -558,31 +564,31 @@ module rb_io_port
   end
 
   // STORE READ PORT USERS
-  logic rline_empty;
-  logic [CNT2_W-1:0] rline_count;
-  logic rline_pop;
+  logic r_line_empty;
+  logic [QUEUE2_COUNT_W-1:0] r_line_count;
+  logic r_line_pop;
   logic copy_empty;
-  logic [CNT2_W-1:0] copy_count;
+  logic [QUEUE2_COUNT_W-1:0] copy_count;
   logic copy_pop;
-  logic wcmd_full;
-  logic wcmd_empty;
-  logic [SLOT_W-1:0] wcmd_slot;
-  logic [HTID_W-1:0] wcmd_htid;
+  logic write_cmd_full;
+  logic write_cmd_empty;
+  logic [SLOT_W-1:0] write_cmd_slot;
+  logic [HTID_W-1:0] write_cmd_htid;
   logic r_flight_q;
   logic [IO_ID_W-1:0] r_flight_id_q;
   logic [1:0] r_flight_resp_q;
   logic [7:0] r_flight_beats_q;
   logic r_flight_last_q;
   logic r_flight_zero_q;  // refused reads carry zero data and never touch the store
-  logic c_flight_q;
-  logic [HTID_W-1:0] c_flight_htid_q;
+  logic copy_flight_q;
+  logic [HTID_W-1:0] copy_flight_htid_q;
   logic read_turn_q;  // 1 favours copies
-  logic r_want;
-  logic r_store;
-  logic c_want;
+  logic r_line_want;
+  logic r_line_store;
+  logic copy_want;
   logic both;
-  logic r_go;
-  logic c_go;
+  logic r_line_go;
+  logic copy_go;
 
   // LINE STORE
   logic store_we;
@@ -596,11 +602,11 @@ module rb_io_port
   logic [LINE_BYTES-1:0] mask_rdata;
 
   always_comb begin
-    store_we    = ret_valid_q || (ws_go && ws_ram);
-    store_waddr = ret_valid_q ? ret_slot_q : ws_slot;
-    store_wdata = ret_valid_q ? buf_rd_data_i : ws_data;
+    store_we    = return_valid_q || (wr_go && wr_store);
+    store_waddr = return_valid_q ? return_slot_q : wr_slot;
+    store_wdata = return_valid_q ? buf_rd_data_i : wr_data;
     for (int b = 0; b < LINE_BYTES; b++) begin
-      store_wmask[b*BYTE_W+:BYTE_W] = {BYTE_W{ret_valid_q || ws_strb[b]}};
+      store_wmask[b*BYTE_W+:BYTE_W] = {BYTE_W{return_valid_q || wr_strb[b]}};
     end
   end
 
@@ -626,18 +632,17 @@ module rb_io_port
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .re_i   (mask_re),
-      .raddr_i(wcmd_slot),
+      .raddr_i(write_cmd_slot),
       .rdata_o(mask_rdata),
-      .we_i   (ws_go && ws_req),
-      .waddr_i(ws_slot),
-      .wdata_i(ws_mask),
+      .we_i   (wr_go && wr_req),
+      .waddr_i(wr_slot),
+      .wdata_i(wr_mask),
       .wmask_i('1)
   );
 
   // STORE READ ARBITRATION
-  // R lines and copies to the data buffer share the read port. Each has a
-  // two-entry output queue, and a read starts only when its line will find room.
-  assign wdata_cmd_ready_o = !wcmd_full;
+  // R lines and copies to the data buffer share the read port under a turn bit.
+  assign wdata_cmd_ready_o = !write_cmd_full;
 
   rb_fifo #(
       .DEPTH(2),
@@ -647,64 +652,65 @@ module rb_io_port
       .rst_ni     (rst_ni),
       .push_i     (wdata_cmd_valid_i && wdata_cmd_ready_o),
       .push_data_i({SLOT_W'(wdata_cmd_slot_i), wdata_cmd_htid_i}),
-      .full_o     (wcmd_full),
-      .pop_i      (c_go),
-      .pop_data_o ({wcmd_slot, wcmd_htid}),
-      .empty_o    (wcmd_empty),
+      .full_o     (write_cmd_full),
+      .pop_i      (copy_go),
+      .pop_data_o ({write_cmd_slot, write_cmd_htid}),
+      .empty_o    (write_cmd_empty),
       .count_o    ()
   );
 
-  assign r_want = !rseg_empty && (rseg_head.zero || loaded_q[rseg_head.slot]) &&
-                  ((rline_count + CNT2_W'(r_flight_q)) < (CNT2_W'(2) + CNT2_W'(rline_pop)));
-  assign r_store = !rseg_head.zero;
-  assign c_want = !wcmd_empty &&
-                  ((copy_count + CNT2_W'(c_flight_q)) < (CNT2_W'(2) + CNT2_W'(copy_pop)));
-  assign both = r_want && r_store && c_want;
-  assign r_go = r_want && !(both && read_turn_q);
-  assign c_go = c_want && !(both && !read_turn_q);
+  assign r_line_want = !read_order_empty && has_room(
+      r_line_count, r_flight_q, r_line_pop
+  ) && (read_order_head.zero || loaded_q[read_order_head.slot]);
+  assign r_line_store = !read_order_head.zero;
+  assign copy_want = !write_cmd_empty && has_room(copy_count, copy_flight_q, copy_pop);
+  assign both = r_line_want && r_line_store && copy_want;
+  assign r_line_go = r_line_want && !(both && read_turn_q);
+  assign copy_go = copy_want && !(both && !read_turn_q);
 
-  assign rseg_pop = r_go;
-  assign store_re = (r_go && r_store) || c_go;
-  assign store_raddr = c_go ? wcmd_slot : rseg_head.slot;
-  assign mask_re = c_go;
+  assign read_order_pop = r_line_go;
+  assign store_re = (r_line_go && r_line_store) || copy_go;
+  assign store_raddr = copy_go ? write_cmd_slot : read_order_head.slot;
+  assign mask_re = copy_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_turn_q      <= 1'b0;
-      r_flight_q       <= 1'b0;
-      r_flight_id_q    <= '0;
-      r_flight_resp_q  <= RESP_OKAY;
-      r_flight_beats_q <= '0;
-      r_flight_last_q  <= 1'b0;
-      r_flight_zero_q  <= 1'b0;
-      c_flight_q       <= 1'b0;
-      c_flight_htid_q  <= '0;
+      read_turn_q        <= 1'b0;
+      r_flight_q         <= 1'b0;
+      r_flight_id_q      <= '0;
+      r_flight_resp_q    <= RESP_OKAY;
+      r_flight_beats_q   <= '0;
+      r_flight_last_q    <= 1'b0;
+      r_flight_zero_q    <= 1'b0;
+      copy_flight_q      <= 1'b0;
+      copy_flight_htid_q <= '0;
     end else begin
       if (both) begin
         read_turn_q <= !read_turn_q;
       end
-      r_flight_q <= r_go;
-      c_flight_q <= c_go;
-      if (r_go) begin
-        r_flight_id_q    <= rseg_head.id;
-        r_flight_resp_q  <= (rseg_head.zero || bad_q[rseg_head.slot]) ? RESP_SLVERR : RESP_OKAY;
-        r_flight_beats_q <= rseg_head.beats;
-        r_flight_last_q  <= rseg_head.last;
-        r_flight_zero_q  <= rseg_head.zero;
+      r_flight_q <= r_line_go;
+      copy_flight_q <= copy_go;
+      if (r_line_go) begin
+        r_flight_id_q <= read_order_head.id;
+        r_flight_resp_q  <= (read_order_head.zero || bad_q[read_order_head.slot]) ?
+                            RESP_SLVERR : RESP_OKAY;
+        r_flight_beats_q <= read_order_head.beats;
+        r_flight_last_q <= read_order_head.last;
+        r_flight_zero_q <= read_order_head.zero;
       end
-      if (c_go) begin
-        c_flight_htid_q <= wcmd_htid;
+      if (copy_go) begin
+        copy_flight_htid_q <= write_cmd_htid;
       end
     end
   end
 
   // R CHANNEL
-  rline_t       rline_in;
-  rline_t       rline_head;
-  logic   [7:0] beat_q;
-  logic         seg_done;
+  r_line_t       r_line_in;
+  r_line_t       r_line_head;
+  logic    [7:0] beat_q;
+  logic          line_done;
 
-  assign rline_in = '{
+  assign r_line_in = '{
           data: r_flight_zero_q ? '0 : store_rdata,
           id: r_flight_id_q,
           resp: r_flight_resp_q,
@@ -714,32 +720,32 @@ module rb_io_port
 
   rb_fifo #(
       .DEPTH(2),
-      .WIDTH($bits(rline_t))
+      .WIDTH($bits(r_line_t))
   ) u_read_lines (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .push_i     (r_flight_q),
-      .push_data_i(rline_in),
+      .push_data_i(r_line_in),
       .full_o     (),
-      .pop_i      (rline_pop),
-      .pop_data_o (rline_head),
-      .empty_o    (rline_empty),
-      .count_o    (rline_count)
+      .pop_i      (r_line_pop),
+      .pop_data_o (r_line_head),
+      .empty_o    (r_line_empty),
+      .count_o    (r_line_count)
   );
 
-  assign seg_done  = (beat_q == rline_head.beats);
-  assign rvalid_o  = !rline_empty;
-  assign rid_o     = rline_head.id;
-  assign rdata_o   = rline_head.data;
-  assign rresp_o   = rline_head.resp;
-  assign rlast_o   = rline_head.last && seg_done;
-  assign rline_pop = rvalid_o && rready_i && seg_done;
+  assign line_done  = (beat_q == r_line_head.beats);
+  assign rvalid_o   = !r_line_empty;
+  assign rid_o      = r_line_head.id;
+  assign rdata_o    = r_line_head.data;
+  assign rresp_o    = r_line_head.resp;
+  assign rlast_o    = r_line_head.last && line_done;
+  assign r_line_pop = rvalid_o && rready_i && line_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
     end else if (rvalid_o && rready_i) begin
-      beat_q <= seg_done ? '0 : beat_q + 8'd1;
+      beat_q <= line_done ? '0 : beat_q + 8'd1;
     end
   end
 
@@ -747,7 +753,7 @@ module rb_io_port
   copy_t copy_in;
   copy_t copy_head;
 
-  assign copy_in = '{data: store_rdata, strb: mask_rdata, htid: c_flight_htid_q};
+  assign copy_in = '{data: store_rdata, strb: mask_rdata, htid: copy_flight_htid_q};
 
   rb_fifo #(
       .DEPTH(2),
@@ -755,7 +761,7 @@ module rb_io_port
   ) u_copies (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .push_i     (c_flight_q),
+      .push_i     (copy_flight_q),
       .push_data_i(copy_in),
       .full_o     (),
       .pop_i      (copy_pop),
@@ -776,20 +782,21 @@ module rb_io_port
   logic               bvalid_q;
   logic [IO_ID_W-1:0] bid_q;
   logic               berr_q;
-  logic               bline_ok;
+  logic               write_order_ok;
 
-  assign bline_ok  = !bline_empty && (!bline_head.has_slot || done_q[bline_head.slot]);
-  assign bline_pop = bline_ok && (!bline_head.last || !bvalid_q || bready_i);
+  assign write_order_ok = !write_order_empty &&
+                          (!write_order_head.has_slot || done_q[write_order_head.slot]);
+  assign write_order_pop = write_order_ok && (!write_order_head.last || !bvalid_q || bready_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bvalid_q <= 1'b0;
       bid_q    <= '0;
       berr_q   <= 1'b0;
-    end else if (bline_pop && bline_head.last) begin
+    end else if (write_order_pop && write_order_head.last) begin
       bvalid_q <= 1'b1;
-      bid_q    <= bline_head.id;
-      berr_q   <= bline_head.err;
+      bid_q    <= write_order_head.id;
+      berr_q   <= write_order_head.err;
     end else if (bready_i) begin
       bvalid_q <= 1'b0;
     end
@@ -802,14 +809,14 @@ module rb_io_port
   // SLOT FREES
   always_comb begin
     freed = '0;
-    if (r_go && rseg_head.free) begin
-      freed = freed | decode(rseg_head.slot);
+    if (r_line_go && read_order_head.free) begin
+      freed = freed | decode(read_order_head.slot);
     end
-    if (bline_pop && bline_head.has_slot) begin
-      freed = freed | decode(bline_head.slot);
+    if (write_order_pop && write_order_head.has_slot) begin
+      freed = freed | decode(write_order_head.slot);
     end
-    if (ws_go && ws_again && !ws_any) begin
-      freed = freed | decode(wkeep_slot_q);
+    if (wr_go && wr_again && !wr_any) begin
+      freed = freed | decode(write_keep_slot_q);
     end
   end
 
@@ -817,7 +824,7 @@ module rb_io_port
   `RB_ASSERT(SlotsFitTxnId, IO_SLOTS <= (1 << TXN_W))
   `RB_ASSERT_IMPL(AllocHasPick, alloc, pick_valid_q && free_q[pick_q])
   `RB_ASSERT(FreesAreBusy, (freed & free_q) == '0)
-  `RB_ASSERT_IMPL(OneStoreWriter, ret_valid_q, !(ws_go && ws_ram))
+  `RB_ASSERT_IMPL(OneStoreWriter, return_valid_q, !(wr_go && wr_store))
   `RB_ASSERT_IMPL(WriteDoneSlotBusy, wdone_valid_i,
                   32'(wdone_slot_i) < IO_SLOTS && !free_q[SLOT_W'(wdone_slot_i)])
   `RB_ASSERT_IMPL(ReadCommandSlotBusy, rdata_cmd_valid_i,

@@ -1,4 +1,4 @@
-// AXI4 read address side of an I/O port: checks each burst and splits it into line segments.
+// Read side of an I/O port, which checks each burst and splits it into line visits.
 `include "rb_assert.svh"
 
 module rb_io_read
@@ -21,15 +21,15 @@ module rb_io_read
     input  logic [           1:0] arburst_i,
 
     // one segment per line visit, in beat order
-    output logic               seg_valid_o,
-    input  logic               seg_ready_i,
-    output logic [ LINE_W-1:0] seg_line_o,
-    output logic [IO_ID_W-1:0] seg_id_o,
-    output logic [        7:0] seg_beats_o,    // beats minus one
-    output logic               seg_last_o,     // last segment of the burst
-    output logic               seg_refused_o,
-    output logic               seg_keep_o,     // start line of a wrap, visited again at the end
-    output logic               seg_again_o,    // that second visit, which reuses its slot
+    output logic               segment_valid_o,
+    input  logic               segment_ready_i,
+    output logic [ LINE_W-1:0] segment_line_o,
+    output logic [IO_ID_W-1:0] segment_id_o,
+    output logic [        7:0] segment_beats_o,    // beats minus one
+    output logic               segment_last_o,     // last segment of the burst
+    output logic               segment_refused_o,
+    output logic               segment_keep_o,     // start line of a wrap, visited again at the end
+    output logic               segment_again_o,    // that second visit, which reuses its slot
 
     // refusal log
     output logic    err_valid_o,
@@ -108,32 +108,32 @@ module rb_io_read
   logic    [OFFSET_W-1:0] start_offset;
   logic    [         6:0] line_rest;  // bytes from the beat's lanes to the line end
   logic    [         8:0] per_line;
-  logic                   seg_last;
-  logic    [         8:0] seg_beats;
-  logic                   seg_fire;
+  logic                   segment_last;
+  logic    [         8:0] segment_beats;
+  logic                   segment_fire;
   logic    [        11:0] line_base;
   logic    [        11:0] next_addr;
 
-  assign size_mask     = OFFSET_W'((7'd1 << size_q) - 7'd1);
-  assign start_offset  = addr_q[OFFSET_W-1:0] & ~size_mask;
-  assign line_rest     = 7'd64 - {1'b0, start_offset};
-  assign per_line      = 9'(line_rest >> size_q);
-  assign seg_last      = refused_q || single_q || (remaining_q <= per_line);
-  assign seg_beats     = seg_last ? remaining_q : per_line;
-  assign seg_fire      = seg_valid_o && seg_ready_i;
+  assign size_mask = OFFSET_W'((7'd1 << size_q) - 7'd1);
+  assign start_offset = addr_q[OFFSET_W-1:0] & ~size_mask;
+  assign line_rest = 7'd64 - {1'b0, start_offset};
+  assign per_line = 9'(line_rest >> size_q);
+  assign segment_last = refused_q || single_q || (remaining_q <= per_line);
+  assign segment_beats = segment_last ? remaining_q : per_line;
+  assign segment_fire = segment_valid_o && segment_ready_i;
 
   // The next line wraps inside the container; INCR never reaches 4 KiB here.
-  assign line_base     = {addr_q[11:OFFSET_W], {OFFSET_W{1'b0}}};
-  assign next_addr     = ((line_base + 12'(LINE_BYTES)) & wrap_mask_q) | (addr_q & ~wrap_mask_q);
+  assign line_base = {addr_q[11:OFFSET_W], {OFFSET_W{1'b0}}};
+  assign next_addr = ((line_base + 12'(LINE_BYTES)) & wrap_mask_q) | (addr_q & ~wrap_mask_q);
 
-  assign seg_valid_o   = busy_q;
-  assign seg_line_o    = {upper_q, addr_q[11:OFFSET_W]};
-  assign seg_id_o      = id_q;
-  assign seg_beats_o   = 8'(seg_beats - 9'd1);
-  assign seg_last_o    = seg_last;
-  assign seg_refused_o = refused_q;
-  assign seg_keep_o    = revisit_q && first_q;
-  assign seg_again_o   = revisit_q && seg_last;
+  assign segment_valid_o = busy_q;
+  assign segment_line_o = {upper_q, addr_q[11:OFFSET_W]};
+  assign segment_id_o = id_q;
+  assign segment_beats_o = 8'(segment_beats - 9'd1);
+  assign segment_last_o = segment_last;
+  assign segment_refused_o = refused_q;
+  assign segment_keep_o = revisit_q && first_q;
+  assign segment_again_o = revisit_q && segment_last;
 
   // LOAD
   // A refused burst loads only while its log entry can be held.
@@ -142,7 +142,7 @@ module rb_io_read
   logic head_refused;
 
   assign head_refused = (head_reason != '0);
-  assign load_room    = !busy_q || (seg_fire && seg_last);
+  assign load_room    = !busy_q || (segment_fire && segment_last);
   assign load         = load_room && !ar_empty && !(head_refused && err_q && !err_taken_i);
   assign ar_pop       = load;
 
@@ -171,12 +171,12 @@ module rb_io_read
       single_q    <= head_single;
       revisit_q   <= !head_refused && head_wrap && !head_single && (head_addr[OFFSET_W-1:0] != '0);
       first_q     <= 1'b1;
-    end else if (seg_fire) begin
-      if (seg_last) begin
+    end else if (segment_fire) begin
+      if (segment_last) begin
         busy_q <= 1'b0;
       end
       addr_q      <= next_addr;
-      remaining_q <= remaining_q - seg_beats;
+      remaining_q <= remaining_q - segment_beats;
       first_q     <= 1'b0;
     end
   end
@@ -199,9 +199,11 @@ module rb_io_read
   assign err_o       = err_info_q;
 
   // CHECKS
-  `RB_ASSERT_HANDSHAKE(SegmentHeld, seg_valid_o, seg_ready_i, {seg_line_o, seg_id_o, seg_beats_o,
-                                                               seg_last_o, seg_refused_o})
-  `RB_ASSERT_IMPL(SegmentBeatsInLine, seg_valid_o && !refused_q && !single_q, seg_beats <= 9'd64)
+  `RB_ASSERT_HANDSHAKE(SegmentHeld, segment_valid_o, segment_ready_i, {
+                       segment_line_o, segment_id_o, segment_beats_o, segment_last_o,
+                       segment_refused_o})
+  `RB_ASSERT_IMPL(SegmentBeatsInLine, segment_valid_o && !refused_q && !single_q,
+                  segment_beats <= 9'd64)
   `RB_ASSERT_IMPL(TakenOnlyWhenValid, err_taken_i, err_q)
   `RB_ASSERT_IMPL(NoReadyBeforeOpen, !open_i, !arready_o)
 

@@ -1,4 +1,4 @@
-// AXI4 write address and data side of an I/O port: checks each burst and gathers its beats into line segments.
+// Write side of an I/O port, which checks each burst and gathers its beats into lines.
 `include "rb_assert.svh"
 
 module rb_io_write
@@ -26,16 +26,16 @@ module rb_io_write
     input  logic                  wlast_i,
 
     // one segment per line visit, registered
-    output logic                  seg_valid_o,
-    input  logic                  seg_ready_i,
-    output logic [    LINE_W-1:0] seg_line_o,
-    output logic [   IO_ID_W-1:0] seg_id_o,
-    output logic [ LINE_BITS-1:0] seg_data_o,
-    output logic [LINE_BYTES-1:0] seg_strb_o,
-    output logic                  seg_last_o,     // last segment of the burst
-    output logic                  seg_refused_o,  // a refused burst has only its last segment
-    output logic                  seg_keep_o,     // start line of a wrap, visited again at the end
-    output logic                  seg_again_o,    // that second visit
+    output logic segment_valid_o,
+    input logic segment_ready_i,
+    output logic [LINE_W-1:0] segment_line_o,
+    output logic [IO_ID_W-1:0] segment_id_o,
+    output logic [LINE_BITS-1:0] segment_data_o,
+    output logic [LINE_BYTES-1:0] segment_strb_o,
+    output logic segment_last_o,  // last segment of the burst
+    output logic segment_refused_o,  // a refused burst has only its last segment
+    output logic segment_keep_o,  // start line of a wrap, visited again at the end
+    output logic segment_again_o,  // that second visit
 
     // refusal log
     output logic    err_valid_o,
@@ -117,7 +117,7 @@ module rb_io_write
   logic    [LINE_BYTES-1:0] lanes;
   logic    [LINE_BYTES-1:0] beat_strb;
   logic                     beat_last;
-  logic                     seg_end;
+  logic                     segment_end;
   logic    [          11:0] next_addr;
 
   assign size_mask = OFFSET_W'((7'd1 << size_q) - 7'd1);
@@ -133,19 +133,20 @@ module rb_io_write
   // Strobes outside the beat's lanes are dropped, as AXI requires of the master anyway.
   assign beat_strb = wstrb_i & lanes;
   assign beat_last = (left_q == '0);
-  assign seg_end = beat_last || ((lane_high == '1) && !single_q);
+  assign segment_end = beat_last || ((lane_high == '1) && !single_q);
   assign next_addr = ((({addr_q[11:OFFSET_W], lane_high}) + 12'd1) & wrap_mask_q) |
                      (addr_q & ~wrap_mask_q);
 
   // BEAT ACCEPT
-  logic seg_room;
+  logic segment_room;
   logic beat_fire;
-  logic seg_load;
+  logic segment_load;
 
-  assign seg_room  = !seg_valid_o || seg_ready_i;
-  assign wready_o  = busy_q && (seg_room || (!seg_end && !refused_q) || (refused_q && !beat_last));
+  assign segment_room = !segment_valid_o || segment_ready_i;
+  // A beat that closes no segment needs no room. A refused burst closes only its last.
+  assign wready_o = busy_q && (segment_room || (refused_q ? !beat_last : !segment_end));
   assign beat_fire = wvalid_i && wready_o;
-  assign seg_load  = beat_fire && seg_end && (!refused_q || beat_last);
+  assign segment_load = beat_fire && segment_end && (!refused_q || beat_last);
 
   // LOAD
   logic load_room;
@@ -188,7 +189,7 @@ module rb_io_write
       end
       addr_q <= next_addr;
       left_q <= left_q - 8'd1;
-      if (seg_end) begin
+      if (segment_end) begin
         first_q <= 1'b0;
       end
     end
@@ -212,66 +213,66 @@ module rb_io_write
     if (!rst_ni) begin
       gather_strb_q <= '0;
     end else if (beat_fire && !refused_q) begin
-      gather_strb_q <= seg_end ? '0 : merged_strb;
+      gather_strb_q <= segment_end ? '0 : merged_strb;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_fire && !refused_q && !seg_end) begin
+    if (beat_fire && !refused_q && !segment_end) begin
       gather_data_q <= merged_data;
     end
   end
 
   // SEGMENT REGISTER
-  logic                  seg_valid_q;
-  logic [    LINE_W-1:0] seg_line_q;
-  logic [   IO_ID_W-1:0] seg_id_q;
-  logic                  seg_last_q;
-  logic                  seg_refused_q;
-  logic                  seg_keep_q;
-  logic                  seg_again_q;
-  logic [ LINE_BITS-1:0] seg_data_q;
-  logic [LINE_BYTES-1:0] seg_strb_q;
+  logic                  segment_valid_q;
+  logic [    LINE_W-1:0] segment_line_q;
+  logic [   IO_ID_W-1:0] segment_id_q;
+  logic                  segment_last_q;
+  logic                  segment_refused_q;
+  logic                  segment_keep_q;
+  logic                  segment_again_q;
+  logic [ LINE_BITS-1:0] segment_data_q;
+  logic [LINE_BYTES-1:0] segment_strb_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      seg_valid_q   <= 1'b0;
-      seg_line_q    <= '0;
-      seg_id_q      <= '0;
-      seg_last_q    <= 1'b0;
-      seg_refused_q <= 1'b0;
-      seg_keep_q    <= 1'b0;
-      seg_again_q   <= 1'b0;
-      seg_strb_q    <= '0;
-    end else if (seg_load) begin
-      seg_valid_q   <= 1'b1;
-      seg_line_q    <= {upper_q, addr_q[11:OFFSET_W]};
-      seg_id_q      <= id_q;
-      seg_last_q    <= beat_last;
-      seg_refused_q <= refused_q;
-      seg_keep_q    <= revisit_q && first_q;
-      seg_again_q   <= revisit_q && beat_last;
-      seg_strb_q    <= refused_q ? '0 : merged_strb;
-    end else if (seg_ready_i) begin
-      seg_valid_q <= 1'b0;
+      segment_valid_q   <= 1'b0;
+      segment_line_q    <= '0;
+      segment_id_q      <= '0;
+      segment_last_q    <= 1'b0;
+      segment_refused_q <= 1'b0;
+      segment_keep_q    <= 1'b0;
+      segment_again_q   <= 1'b0;
+      segment_strb_q    <= '0;
+    end else if (segment_load) begin
+      segment_valid_q   <= 1'b1;
+      segment_line_q    <= {upper_q, addr_q[11:OFFSET_W]};
+      segment_id_q      <= id_q;
+      segment_last_q    <= beat_last;
+      segment_refused_q <= refused_q;
+      segment_keep_q    <= revisit_q && first_q;
+      segment_again_q   <= revisit_q && beat_last;
+      segment_strb_q    <= refused_q ? '0 : merged_strb;
+    end else if (segment_ready_i) begin
+      segment_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (seg_load) begin
-      seg_data_q <= merged_data;
+    if (segment_load) begin
+      segment_data_q <= merged_data;
     end
   end
 
-  assign seg_valid_o   = seg_valid_q;
-  assign seg_line_o    = seg_line_q;
-  assign seg_id_o      = seg_id_q;
-  assign seg_data_o    = seg_data_q;
-  assign seg_strb_o    = seg_strb_q;
-  assign seg_last_o    = seg_last_q;
-  assign seg_refused_o = seg_refused_q;
-  assign seg_keep_o    = seg_keep_q;
-  assign seg_again_o   = seg_again_q;
+  assign segment_valid_o   = segment_valid_q;
+  assign segment_line_o    = segment_line_q;
+  assign segment_id_o      = segment_id_q;
+  assign segment_data_o    = segment_data_q;
+  assign segment_strb_o    = segment_strb_q;
+  assign segment_last_o    = segment_last_q;
+  assign segment_refused_o = segment_refused_q;
+  assign segment_keep_o    = segment_keep_q;
+  assign segment_again_o   = segment_again_q;
 
   // REFUSAL LOG
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -291,8 +292,9 @@ module rb_io_write
   assign err_o       = err_info_q;
 
   // CHECKS
-  `RB_ASSERT_HANDSHAKE(SegmentHeld, seg_valid_o, seg_ready_i, {seg_line_o, seg_id_o, seg_strb_o,
-                                                               seg_last_o, seg_refused_o})
+  `RB_ASSERT_HANDSHAKE(SegmentHeld, segment_valid_o, segment_ready_i, {
+                       segment_line_o, segment_id_o, segment_strb_o, segment_last_o,
+                       segment_refused_o})
   `RB_ASSERT_IMPL(TakenOnlyWhenValid, err_taken_i, err_q)
   `RB_ASSERT_IMPL(NoReadyBeforeOpen, !open_i, !awready_o && !wready_o)
   `RB_ASSERT_IMPL(LastMatchesLength, beat_fire, wlast_i == beat_last)
