@@ -1,4 +1,4 @@
-// I/O port test against the I/O ports, Errors and Reset sections of the slice interface specification.
+// I/O port test against the I/O ports, Errors and Reset sections of the interface specification.
 `timescale 1ns / 1ps
 
 module tb_rb_io_port;
@@ -66,20 +66,20 @@ module tb_rb_io_port;
   logic                     req_valid;
   rb_req_t                  req;
   logic                     req_ready = 1'b0;
-  logic                     wcmd_valid = 1'b0;
-  logic                     wcmd_ready;
-  logic    [     TXN_W-1:0] wcmd_slot = '0;
-  logic    [    HTID_W-1:0] wcmd_htid = '0;
+  logic                     write_cmd_valid = 1'b0;
+  logic                     write_cmd_ready;
+  logic    [     TXN_W-1:0] write_cmd_slot = '0;
+  logic    [    HTID_W-1:0] write_cmd_htid = '0;
   logic                     buf_wr_valid;
   logic                     buf_wr_ready = 1'b0;
   logic    [    HTID_W-1:0] buf_wr_htid;
   logic    [LINE_BYTES-1:0] buf_wr_strb;
   logic    [ LINE_BITS-1:0] buf_wr_data;
-  logic                     rcmd_valid = 1'b0;
-  logic                     rcmd_ready;
-  logic    [     TXN_W-1:0] rcmd_slot = '0;
-  logic    [    HTID_W-1:0] rcmd_htid = '0;
-  logic                     rcmd_err = 1'b0;
+  logic                     read_cmd_valid = 1'b0;
+  logic                     read_cmd_ready;
+  logic    [     TXN_W-1:0] read_cmd_slot = '0;
+  logic    [    HTID_W-1:0] read_cmd_htid = '0;
+  logic                     read_cmd_err = 1'b0;
   logic                     buf_rd_valid;
   logic                     buf_rd_ready = 1'b0;
   logic    [    HTID_W-1:0] buf_rd_htid;
@@ -131,20 +131,20 @@ module tb_rb_io_port;
       .req_valid_o      (req_valid),
       .req_o            (req),
       .req_ready_i      (req_ready),
-      .wdata_cmd_valid_i(wcmd_valid),
-      .wdata_cmd_ready_o(wcmd_ready),
-      .wdata_cmd_slot_i (wcmd_slot),
-      .wdata_cmd_htid_i (wcmd_htid),
+      .wdata_cmd_valid_i(write_cmd_valid),
+      .wdata_cmd_ready_o(write_cmd_ready),
+      .wdata_cmd_slot_i (write_cmd_slot),
+      .wdata_cmd_htid_i (write_cmd_htid),
       .buf_wr_valid_o   (buf_wr_valid),
       .buf_wr_ready_i   (buf_wr_ready),
       .buf_wr_htid_o    (buf_wr_htid),
       .buf_wr_strb_o    (buf_wr_strb),
       .buf_wr_data_o    (buf_wr_data),
-      .rdata_cmd_valid_i(rcmd_valid),
-      .rdata_cmd_ready_o(rcmd_ready),
-      .rdata_cmd_slot_i (rcmd_slot),
-      .rdata_cmd_htid_i (rcmd_htid),
-      .rdata_cmd_err_i  (rcmd_err),
+      .rdata_cmd_valid_i(read_cmd_valid),
+      .rdata_cmd_ready_o(read_cmd_ready),
+      .rdata_cmd_slot_i (read_cmd_slot),
+      .rdata_cmd_htid_i (read_cmd_htid),
+      .rdata_cmd_err_i  (read_cmd_err),
       .buf_rd_valid_o   (buf_rd_valid),
       .buf_rd_ready_i   (buf_rd_ready),
       .buf_rd_htid_o    (buf_rd_htid),
@@ -156,7 +156,7 @@ module tb_rb_io_port;
   );
 
   // REFERENCE RECORDS
-  typedef class Rec;
+  typedef class Record;
 
   class Burst;
     bit write;
@@ -177,10 +177,10 @@ module tb_rb_io_port;
     bit [63:0] mask[];  // write lines, per index of lines
     bit [511:0] data[];
     int requests;  // expected write requests
-    Rec recs[$];  // requests seen, in order
+    Record records[$];  // requests seen, in order
   endclass
 
-  class Rec;
+  class Record;
     bit                      read;
     bit         [LINE_W-1:0] line;
     int                      slot;
@@ -202,7 +202,7 @@ module tb_rb_io_port;
   endclass
 
   class Timed;
-    Rec     rec;
+    Record  record;
     longint due;
   endclass
 
@@ -223,25 +223,25 @@ module tb_rb_io_port;
   int read_lines_index[$];
   Burst write_lines_burst[$];
   int write_lines_index[$];
-  Rec write_seen[$];  // write requests not yet matched
+  Record write_seen[$];  // write requests not yet matched
   Burst err_writes[$];
   Burst err_reads[$];
-  Rec slot_rec[IO_SLOTS];
-  Rec htid_rec[HTIDS];
+  Record slot_record[IO_SLOTS];
+  Record htid_record[HTIDS];
   bit [511:0] buffer[HTIDS];
   Timed read_home[$];
   Timed write_home[$];
   Timed wdone_home[$];
-  Rec rcmd_rec;
-  Rec wcmd_rec;
-  bit ret_pending = 1'b0;
-  bit [511:0] ret_data;
+  Record read_cmd_record;
+  Record write_cmd_record;
+  bit return_pending = 1'b0;
+  bit [511:0] return_data;
   bit b_seen = 1'b0;
   bit aw_fire = 1'b0;  // handshakes seen at the last falling edge
   bit w_fire = 1'b0;
   bit ar_fire = 1'b0;
-  bit rcmd_fire = 1'b0;
-  bit wcmd_fire = 1'b0;
+  bit read_cmd_fire = 1'b0;
+  bit write_cmd_fire = 1'b0;
 
   // knobs
   int req_ready_pct = 70;
@@ -485,7 +485,8 @@ module tb_rb_io_port;
            writes_out.size() == 0 && reads_out.size() == 0 && write_seen.size() == 0 &&
            read_lines_burst.size() == 0 && write_lines_burst.size() == 0 &&
            read_home.size() == 0 && write_home.size() == 0 && wdone_home.size() == 0 &&
-           err_writes.size() == 0 && err_reads.size() == 0 && rcmd_rec == null && wcmd_rec == null;
+           err_writes.size() == 0 && err_reads.size() == 0 && read_cmd_record == null &&
+           write_cmd_record == null;
   endfunction
 
   function automatic void forget_all();
@@ -503,14 +504,14 @@ module tb_rb_io_port;
     write_seen = {};
     err_writes = {};
     err_reads = {};
-    foreach (slot_rec[s]) slot_rec[s] = null;
-    foreach (htid_rec[h]) htid_rec[h] = null;
+    foreach (slot_record[s]) slot_record[s] = null;
+    foreach (htid_record[h]) htid_record[h] = null;
     read_home = {};
     write_home = {};
     wdone_home = {};
-    rcmd_rec = null;
-    wcmd_rec = null;
-    ret_pending = 1'b0;
+    read_cmd_record = null;
+    write_cmd_record = null;
+    return_pending = 1'b0;
     b_seen = 1'b0;
   endfunction
 
@@ -518,7 +519,7 @@ module tb_rb_io_port;
     int start = $urandom % HTIDS;
     for (int i = 0; i < HTIDS; i++) begin
       int h = (start + i) % HTIDS;
-      if (htid_rec[h] == null) return h;
+      if (htid_record[h] == null) return h;
     end
     return -1;
   endfunction
@@ -530,15 +531,15 @@ module tb_rb_io_port;
     return ready[$urandom%ready.size()];
   endfunction
 
-  function automatic Timed timed(Rec rec, int delay);
+  function automatic Timed timed(Record record, int delay);
     Timed t = new();
-    t.rec = rec;
+    t.record = record;
     t.due = cycle + delay;
     return t;
   endfunction
 
   // WRITE REQUEST MATCHING
-  function automatic void check_copy(Rec r);
+  function automatic void check_copy(Record r);
     check(r.copy_strb == r.exp_mask, $sformatf(
           "slot %0d line %h copied strobes %h, expected %h", r.slot, r.line, r.copy_strb, r.exp_mask
           ));
@@ -559,9 +560,9 @@ module tb_rb_io_port;
 
   function automatic void match_writes();
     while (write_seen.size() != 0 && write_lines_burst.size() != 0) begin
-      Rec   r = write_seen.pop_front();
+      Record r = write_seen.pop_front();
       Burst b = write_lines_burst.pop_front();
-      int   k = write_lines_index.pop_front();
+      int k = write_lines_index.pop_front();
       check(r.line == b.lines[k], $sformatf("write request line %h, expected %h", r.line, b.lines[k]
             ));
       check(r.op == ((b.mask[k] == '1) ? REQ_WRITE_UNIQUE_FULL : REQ_WRITE_UNIQUE_PTL), $sformatf(
@@ -570,7 +571,7 @@ module tb_rb_io_port;
       r.burst = b;
       r.exp_mask = b.mask[k];
       r.exp_data = b.data[k];
-      b.recs.push_back(r);
+      b.records.push_back(r);
       if (r.copied) check_copy(r);
     end
   endfunction
@@ -582,8 +583,8 @@ module tb_rb_io_port;
     aw_fire   = awvalid && awready;
     w_fire    = wvalid && wready;
     ar_fire   = arvalid && arready;
-    rcmd_fire = rcmd_valid && rcmd_ready;
-    wcmd_fire = wcmd_valid && wcmd_ready;
+    read_cmd_fire = read_cmd_valid && read_cmd_ready;
+    write_cmd_fire = write_cmd_valid && write_cmd_ready;
     // reset outputs
     if (!rst_n) begin
       check(!awready && !wready && !arready, "READY high in reset");
@@ -687,8 +688,8 @@ module tb_rb_io_port;
 
     // internal requests
     if (req_valid && req_ready) begin
-      Rec r = new();
-      Rec old;
+      Record r = new();
+      Record old;
       last_progress = cycle;
       requests_seen++;
       if (requests_seen == 1) first_request_cycle = cycle;
@@ -703,12 +704,12 @@ module tb_rb_io_port;
       check(req.op inside {REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL}, $sformatf(
             "request op %s", req.op.name()));
       if (r.slot < IO_SLOTS) begin
-        old = slot_rec[r.slot];
+        old = slot_record[r.slot];
         if (old != null) begin
           check(old.read ? old.delivered : old.wdone_sent, $sformatf(
                 "slot %0d reused while its line is still held", r.slot));
         end
-        slot_rec[r.slot] = r;
+        slot_record[r.slot] = r;
       end
       if (r.read) begin
         if (read_lines_burst.size() == 0) begin
@@ -718,7 +719,7 @@ module tb_rb_io_port;
           int   k = read_lines_index.pop_front();
           check(r.line == b.lines[k], $sformatf("ReadOnce line %h, expected %h", r.line, b.lines[k]
                 ));
-          b.recs.push_back(r);
+          b.records.push_back(r);
           for (int w = 0; w < 16; w++) r.data[w*32+:32] = $urandom;
           r.err = ($urandom % 100 < err_pct);
           read_home.push_back(timed(r, home_delay_min + $urandom % home_delay_max));
@@ -731,32 +732,32 @@ module tb_rb_io_port;
     match_writes();
 
     // read commands and data buffer reads
-    if (rcmd_valid && rcmd_ready) begin
-      rcmd_rec.cmd_sent = 1'b1;
-      rcmd_rec = null;
+    if (read_cmd_valid && read_cmd_ready) begin
+      read_cmd_record.cmd_sent = 1'b1;
+      read_cmd_record = null;
     end
     if (buf_rd_valid && buf_rd_ready) begin
-      Rec r = htid_rec[buf_rd_htid];
+      Record r = htid_record[buf_rd_htid];
       last_progress = cycle;
       if (r == null || !r.read || !r.cmd_sent || r.delivered) begin
         fail($sformatf("data buffer read of htid %0d, which holds no read line", buf_rd_htid));
       end else begin
         r.delivered = 1'b1;
-        htid_rec[buf_rd_htid] = null;
+        htid_record[buf_rd_htid] = null;
       end
-      ret_pending = 1'b1;
-      ret_data = buffer[buf_rd_htid];
+      return_pending = 1'b1;
+      return_data = buffer[buf_rd_htid];
     end else begin
-      ret_pending = 1'b0;
+      return_pending = 1'b0;
     end
 
     // write commands and data buffer writes
-    if (wcmd_valid && wcmd_ready) begin
-      wcmd_rec.cmd_sent = 1'b1;
-      wcmd_rec = null;
+    if (write_cmd_valid && write_cmd_ready) begin
+      write_cmd_record.cmd_sent = 1'b1;
+      write_cmd_record = null;
     end
     if (buf_wr_valid && buf_wr_ready) begin
-      Rec r = htid_rec[buf_wr_htid];
+      Record r = htid_record[buf_wr_htid];
       last_progress = cycle;
       if (r == null || r.read || !r.cmd_sent || r.copied) begin
         fail($sformatf("data buffer write of htid %0d, which no copy was asked for", buf_wr_htid));
@@ -764,7 +765,7 @@ module tb_rb_io_port;
         r.copied = 1'b1;
         r.copy_strb = buf_wr_strb;
         r.copy_data = buf_wr_data;
-        htid_rec[buf_wr_htid] = null;
+        htid_record[buf_wr_htid] = null;
         if (r.matched) check_copy(r);
         wdone_home.push_back(timed(r, home_delay_min + $urandom % home_delay_max));
       end
@@ -784,11 +785,11 @@ module tb_rb_io_port;
         check(bresp == ((b.reason != 0) ? SLVERR : OKAY), $sformatf(
               "BRESP %0d for id %h, reason %0d", bresp, bid, b.reason));
         check(b.beats_done == b.len + 1, $sformatf("B for id %h before its last W beat", bid));
-        check(b.recs.size() == b.requests, $sformatf(
-              "B for id %h after %0d of %0d line requests", bid, b.recs.size(), b.requests));
-        foreach (b.recs[i]) begin
-          check(b.recs[i].wdone_sent && b.recs[i].wdone_cycle < cycle, $sformatf(
-                "B for id %h before the write of line %h finished", bid, b.recs[i].line));
+        check(b.records.size() == b.requests, $sformatf(
+              "B for id %h after %0d of %0d line requests", bid, b.records.size(), b.requests));
+        foreach (b.records[i]) begin
+          check(b.records[i].wdone_sent && b.records[i].wdone_cycle < cycle, $sformatf(
+                "B for id %h before the write of line %h finished", bid, b.records[i].line));
         end
         writes_out.delete(found);
       end
@@ -814,10 +815,10 @@ module tb_rb_io_port;
               ));
         if (b.reason != 0) begin
           check(rresp == SLVERR && rdata == '0, $sformatf("refused read beat RRESP %0d", rresp));
-        end else if (b.beat_line[n] >= b.recs.size()) begin
+        end else if (b.beat_line[n] >= b.records.size()) begin
           fail($sformatf("R beat of line %h before its ReadOnce", b.lines[b.beat_line[n]]));
         end else begin
-          Rec r = b.recs[b.beat_line[n]];
+          Record r = b.records[b.beat_line[n]];
           check(r.delivered, $sformatf("R beat of line %h before its data came", r.line));
           if (r.err) cover_bad_line++;
           check(rresp == (r.err ? SLVERR : OKAY), $sformatf(
@@ -901,40 +902,40 @@ module tb_rb_io_port;
     req_ready <= (cycle >= stall_until) && ($urandom % 100 < req_ready_pct);
 
     // home: read commands
-    if (!rcmd_valid || rcmd_fire) begin
-      rcmd_valid <= 1'b0;
+    if (!read_cmd_valid || read_cmd_fire) begin
+      read_cmd_valid <= 1'b0;
       i = pick_due(read_home);
       if (i >= 0) begin
         int h = free_htid();
         if (h >= 0) begin
-          Rec r = read_home[i].rec;
+          Record r = read_home[i].record;
           read_home.delete(i);
           r.htid = h;
-          htid_rec[h] = r;
+          htid_record[h] = r;
           buffer[h] = r.data;
-          rcmd_rec = r;
-          rcmd_valid <= 1'b1;
-          rcmd_slot  <= TXN_W'(r.slot);
-          rcmd_htid  <= HTID_W'(h);
-          rcmd_err   <= r.err;
+          read_cmd_record = r;
+          read_cmd_valid <= 1'b1;
+          read_cmd_slot  <= TXN_W'(r.slot);
+          read_cmd_htid  <= HTID_W'(h);
+          read_cmd_err   <= r.err;
         end
       end
     end
     // home: write commands
-    if (!wcmd_valid || wcmd_fire) begin
-      wcmd_valid <= 1'b0;
+    if (!write_cmd_valid || write_cmd_fire) begin
+      write_cmd_valid <= 1'b0;
       i = pick_due(write_home);
       if (i >= 0) begin
         int h = free_htid();
         if (h >= 0) begin
-          Rec r = write_home[i].rec;
+          Record r = write_home[i].record;
           write_home.delete(i);
           r.htid = h;
-          htid_rec[h] = r;
-          wcmd_rec = r;
-          wcmd_valid <= 1'b1;
-          wcmd_slot  <= TXN_W'(r.slot);
-          wcmd_htid  <= HTID_W'(h);
+          htid_record[h] = r;
+          write_cmd_record = r;
+          write_cmd_valid <= 1'b1;
+          write_cmd_slot  <= TXN_W'(r.slot);
+          write_cmd_htid  <= HTID_W'(h);
         end
       end
     end
@@ -942,7 +943,7 @@ module tb_rb_io_port;
     wdone_valid <= 1'b0;
     i = pick_due(wdone_home);
     if (i >= 0) begin
-      Rec r = wdone_home[i].rec;
+      Record r = wdone_home[i].record;
       wdone_home.delete(i);
       r.wdone_sent  = 1'b1;
       r.wdone_cycle = cycle + 1;
@@ -950,7 +951,7 @@ module tb_rb_io_port;
       wdone_slot  <= TXN_W'(r.slot);
     end
     // data buffer
-    buf_rd_data  <= ret_pending ? ret_data : 'x;
+    buf_rd_data  <= return_pending ? return_data : 'x;
     buf_rd_ready <= ($urandom % 100 < buf_ready_pct);
     buf_wr_ready <= ($urandom % 100 < buf_ready_pct);
   endtask
@@ -959,8 +960,8 @@ module tb_rb_io_port;
     awvalid <= 1'b0;
     wvalid <= 1'b0;
     arvalid <= 1'b0;
-    rcmd_valid <= 1'b0;
-    wcmd_valid <= 1'b0;
+    read_cmd_valid <= 1'b0;
+    write_cmd_valid <= 1'b0;
     wdone_valid <= 1'b0;
     req_ready <= 1'b0;
   endtask
@@ -1129,7 +1130,7 @@ module tb_rb_io_port;
              cover_refused[0], cover_refused[1], cover_revisit, cover_empty_line, cover_full,
              cover_partial);
     $display(
-        "cover: error lines %0d, narrow writes %0d, exclusive %0d, no-slot cycles %0d, request waits %0d",
+        "cover: error lines %0d, narrow writes %0d, exclusive %0d, no-slot cycles %0d, waits %0d",
         cover_bad_line, cover_narrow, cover_lock, cover_slots_out, cover_request_wait);
     $display("%0d checks, %0d errors, %0d cycles", checks, errors, cycle);
     if (errors == 0) $display("PASS io_port");
