@@ -463,10 +463,14 @@ module rb_io_port
   end
 
   // WRITE ORDER
+  // Also with a head register, which keeps the queue mux out of the retire path.
   write_entry_t write_order_in;
+  write_entry_t write_order_queue_head;
+  logic         write_order_queue_empty;
+  logic         write_order_load;
   write_entry_t write_order_head;
-  logic write_order_empty;
-  logic write_order_pop;
+  logic         write_order_empty;
+  logic         write_order_pop;
 
   always_comb begin
     write_order_in          = '0;
@@ -486,11 +490,27 @@ module rb_io_port
       .push_i     (wr_go && wr_entry),
       .push_data_i(write_order_in),
       .full_o     (write_order_full),
-      .pop_i      (write_order_pop),
-      .pop_data_o (write_order_head),
-      .empty_o    (write_order_empty),
+      .pop_i      (write_order_load),
+      .pop_data_o (write_order_queue_head),
+      .empty_o    (write_order_queue_empty),
       .count_o    ()
   );
+
+  assign write_order_load = !write_order_queue_empty && (write_order_empty || write_order_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_order_empty <= 1'b1;
+      write_order_head  <= '0;
+    end else begin
+      if (write_order_load) begin
+        write_order_empty <= 1'b0;
+        write_order_head  <= write_order_queue_head;
+      end else if (write_order_pop) begin
+        write_order_empty <= 1'b1;
+      end
+    end
+  end
 
   // READ DATA FROM THE DATA BUFFER
   logic              read_cmd_full;
