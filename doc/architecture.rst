@@ -472,8 +472,9 @@ Data, memory, I/O, atomics and registers
 I/O port
 ^^^^^^^^
 
-Each I/O port is one ``rb_io_port``. Its read and write sides each queue two
-addresses, check the burst at the queue head and then walk it. The read side
+Each I/O port is one ``rb_io_port``. Its read and write sides each check a
+burst as its address arrives, queue two addresses and walk the burst at the
+queue head. The read side
 emits one line visit per cycle, and the write side takes one W beat per cycle
 and gathers the beats of a line under their strobes, limited to the lanes
 AXI gives the beat. Every line that makes a request holds a slot, and the
@@ -626,8 +627,8 @@ order, and resets the port in mid-traffic. We measured these results.
    * - 256 reads against 130 cycles of home latency
      - 265 cycles from first to last request (the test requires at most 301)
    * - Synthesis at 1.876 ns, default build
-     - 40,280 cells, 10,566 registers, 8,404 um\ :sup:`2` without macros,
-       netlist wns +20.5 ps
+     - 40,186 cells, 10,622 registers, 8,431 um\ :sup:`2` without macros,
+       netlist wns +51.1 ps
 
 
 Unit interfaces

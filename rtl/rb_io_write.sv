@@ -152,7 +152,7 @@ module rb_io_write
     end
   end
 
-  // Strobes outside the beat's lanes are dropped, as AXI requires of the master anyway.
+  // A master must keep strobes outside the beat's lanes low. Any that are set are dropped.
   assign beat_strb = wstrb_i & lanes;
   assign beat_last = (left_q == '0);
   assign segment_end = beat_last || ((lane_high == '1) && !single_q);
