@@ -1100,8 +1100,18 @@ module tb_rb_io_port;
     run_until_idle(2000000);
 
     // RESET IN MID-TRAFFIC
+    // The reset lands while a write burst has some of its beats in and a
+    // read burst has some of its beats out.
     queue_random(300, 5);
-    repeat (700) @(posedge clk);
+    repeat (500) @(posedge clk);
+    while (!(w_open.size() != 0 && w_open[0].beats_done != 0 && reads_out.size() != 0 &&
+             reads_out[0].beats_done != 0)) begin
+      @(posedge clk);
+      if (idle()) begin
+        fail("traffic ended before a reset in mid-burst");
+        break;
+      end
+    end
     #3;
     running = 1'b0;
     rst_n = 1'b0;
