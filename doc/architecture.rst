@@ -474,10 +474,9 @@ I/O port
 
 Each I/O port is one ``rb_io_port``. Its read and write sides each check a
 burst as its address arrives, queue two addresses and walk the burst at the
-queue head. The read side
-emits one line visit per cycle, and the write side takes one W beat per cycle
-and gathers the beats of a line under their strobes, limited to the lanes
-AXI gives the beat. Every line that makes a request holds a slot, and the
+queue head. The read side emits one line visit per cycle, and the write side
+takes one W beat per cycle and gathers the beats of a line under their
+strobes, limited to the lanes AXI gives the beat. Every line that makes a request holds a slot, and the
 slot number is the request's ``txn_id``. Slots are line buffers in a
 ``IO_SLOTS`` x 512 store on the 1R1W RAM wrapper, with a second
 ``IO_SLOTS`` x 64 store for write byte masks. At ``IO_SLOTS`` = 128 these are
@@ -510,11 +509,11 @@ We made these choices where the interface leaves the order free:
   accepted, reads and writes separately. R and B return in that order across
   all IDs, which keeps AXI order per ID.
 * A WRAP burst that starts inside a line and spans more than one line visits
-  its first line again at its end. The read keeps the slot of the first
-  visit. The write line is complete only at the last beat, so its request
-  follows those of the other lines. Write requests are therefore in the order
-  of each line's last beat and read requests in the order of each line's
-  first beat.
+  its first line again at its end. A read requests that line once and serves
+  both visits from its slot. A write line is complete only at the last beat,
+  so its request follows those of the other lines. Write requests are
+  therefore in the order of each line's last beat and read requests in the
+  order of each line's first beat.
 * A burst that fails several checks is logged with the first reason in the
   order the interface lists them: type, size, WRAP, 4 KiB, slice.
 * Exclusive accesses are not tracked, so ``awlock`` and ``arlock`` are not
