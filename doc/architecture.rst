@@ -555,7 +555,8 @@ For wiring, note the following:
      - Port number, logged in ERR_IO ``INFO[1:0]``.
    * - ``IO_SLOTS``
      - 128
-     - Line slots, at most 2\ :sup:`TXN_W`.
+     - Line slots, 3 to 2\ :sup:`TXN_W`. A WRAP burst that visits its first
+       line twice holds that slot, and a read and a write can do so at once.
 
 .. list-table:: I/O port signals
    :header-rows: 1

@@ -841,7 +841,10 @@ module rb_io_port
   end
 
   // CHECKS
-  `RB_ASSERT(SlotsFitTxnId, IO_SLOTS <= (1 << TXN_W))
+  // A wrap that visits its first line twice holds that line's slot while its
+  // other lines pass through. Reads and writes can each hold one, so fewer
+  // than three slots can deadlock.
+  `RB_ASSERT(SlotCountInRange, IO_SLOTS >= 3 && IO_SLOTS <= (1 << TXN_W))
   `RB_ASSERT_IMPL(AllocHasPick, alloc, pick_valid_q && free_q[pick_q])
   `RB_ASSERT(FreesAreBusy, (freed & free_q) == '0)
   `RB_ASSERT_IMPL(OneStoreWriter, return_valid_q, !(wr_go && wr_store))
