@@ -185,10 +185,8 @@ module tb_rb_io_port;
     bit         [LINE_W-1:0] line;
     int                      slot;
     rb_req_op_e              op;
-    Burst                    burst;
     bit         [     511:0] data;  // read data the home supplies
     bit                      err;
-    int                      htid;
     bit                      cmd_sent;
     bit                      delivered;
     bit                      matched;  // write checked against its burst
@@ -243,17 +241,18 @@ module tb_rb_io_port;
   bit read_cmd_fire = 1'b0;
   bit write_cmd_fire = 1'b0;
 
-  // knobs
-  int req_ready_pct = 70;
-  int master_ready_pct = 70;
-  int master_valid_pct = 70;
-  int buf_ready_pct = 70;
+  // traffic settings
+  int req_ready_percent = 70;
+  int master_ready_percent = 70;
+  int master_valid_percent = 70;
+  int buf_ready_percent = 70;
   int home_delay_min = 0;
   int home_delay_max = 60;
-  int err_pct = 10;
+  int err_percent = 10;
   longint stall_until = 0;
   int requests_seen = 0;
   longint first_request_cycle = 0;
+  longint last_request_cycle = 0;
 
   // cover points, each of which must be reached
   int cover_refused[2][6];  // read, write by reason
@@ -266,7 +265,6 @@ module tb_rb_io_port;
   int cover_slots_out = 0;
   int cover_request_wait = 0;
   int cover_lock = 0;
-  longint last_request_cycle = 0;
 
   function automatic void fail(string text);
     errors++;
@@ -446,10 +444,10 @@ module tb_rb_io_port;
     end
   endfunction
 
-  function automatic void queue_random(int count, int refused_pct);
+  function automatic void queue_random(int count, int refused_percent);
     for (int i = 0; i < count; i++) begin
       bit write = $urandom % 2;
-      if ($urandom % 100 < refused_pct) queue_burst(refused_burst(write, 1 + $urandom % 5));
+      if ($urandom % 100 < refused_percent) queue_burst(refused_burst(write, 1 + $urandom % 5));
       else queue_burst(good_burst(write));
     end
   endfunction
@@ -567,8 +565,7 @@ module tb_rb_io_port;
             ));
       check(r.op == ((b.mask[k] == '1) ? REQ_WRITE_UNIQUE_FULL : REQ_WRITE_UNIQUE_PTL), $sformatf(
             "write request op %s for line %h with mask %h", r.op.name(), r.line, b.mask[k]));
-      r.matched = 1'b1;
-      r.burst = b;
+      r.matched  = 1'b1;
       r.exp_mask = b.mask[k];
       r.exp_data = b.data[k];
       b.records.push_back(r);
@@ -721,7 +718,7 @@ module tb_rb_io_port;
                 ));
           b.records.push_back(r);
           for (int w = 0; w < 16; w++) r.data[w*32+:32] = $urandom;
-          r.err = ($urandom % 100 < err_pct);
+          r.err = ($urandom % 100 < err_percent);
           read_home.push_back(timed(r, home_delay_min + $urandom % home_delay_max));
         end
       end else begin
@@ -854,7 +851,7 @@ module tb_rb_io_port;
     // AW
     if (!awvalid || aw_fire) begin
       awvalid <= 1'b0;
-      if (aw_queue.size() != 0 && $urandom % 100 < master_valid_pct) begin
+      if (aw_queue.size() != 0 && $urandom % 100 < master_valid_percent) begin
         Burst b = aw_queue[0];
         awvalid <= 1'b1;
         awid    <= b.id;
@@ -875,7 +872,7 @@ module tb_rb_io_port;
           w_beat = 0;
         end
       end
-      if (w_queue.size() != 0 && $urandom % 100 < master_valid_pct) begin
+      if (w_queue.size() != 0 && $urandom % 100 < master_valid_percent) begin
         Burst b = w_queue[0];
         wvalid <= 1'b1;
         wdata  <= b.wdata[w_beat];
@@ -886,7 +883,7 @@ module tb_rb_io_port;
     // AR
     if (!arvalid || ar_fire) begin
       arvalid <= 1'b0;
-      if (ar_queue.size() != 0 && $urandom % 100 < master_valid_pct) begin
+      if (ar_queue.size() != 0 && $urandom % 100 < master_valid_percent) begin
         Burst b = ar_queue[0];
         arvalid <= 1'b1;
         arid    <= b.id;
@@ -897,9 +894,9 @@ module tb_rb_io_port;
         arlock  <= b.lock;
       end
     end
-    rready <= ($urandom % 100 < master_ready_pct);
-    bready <= ($urandom % 100 < master_ready_pct);
-    req_ready <= (cycle >= stall_until) && ($urandom % 100 < req_ready_pct);
+    rready <= ($urandom % 100 < master_ready_percent);
+    bready <= ($urandom % 100 < master_ready_percent);
+    req_ready <= (cycle >= stall_until) && ($urandom % 100 < req_ready_percent);
 
     // home: read commands
     if (!read_cmd_valid || read_cmd_fire) begin
@@ -910,7 +907,6 @@ module tb_rb_io_port;
         if (h >= 0) begin
           Record r = read_home[i].record;
           read_home.delete(i);
-          r.htid = h;
           htid_record[h] = r;
           buffer[h] = r.data;
           read_cmd_record = r;
@@ -930,8 +926,7 @@ module tb_rb_io_port;
         if (h >= 0) begin
           Record r = write_home[i].record;
           write_home.delete(i);
-          r.htid = h;
-          htid_record[h] = r;
+          htid_record[h]   = r;
           write_cmd_record = r;
           write_cmd_valid <= 1'b1;
           write_cmd_slot  <= TXN_W'(r.slot);
@@ -952,8 +947,8 @@ module tb_rb_io_port;
     end
     // data buffer
     buf_rd_data  <= return_pending ? return_data : 'x;
-    buf_rd_ready <= ($urandom % 100 < buf_ready_pct);
-    buf_wr_ready <= ($urandom % 100 < buf_ready_pct);
+    buf_rd_ready <= ($urandom % 100 < buf_ready_percent);
+    buf_wr_ready <= ($urandom % 100 < buf_ready_percent);
   endtask
 
   task automatic drop_master();
@@ -1020,7 +1015,7 @@ module tb_rb_io_port;
     running = 1'b1;
     queue_burst(good_burst(1'b1));
     queue_burst(good_burst(1'b0));
-    master_valid_pct = 100;
+    master_valid_percent = 100;
     repeat (20) @(posedge clk);
     check(awvalid && arvalid && !awready && !arready, "bursts not waiting before open");
     #1 open = 1'b1;
@@ -1028,12 +1023,12 @@ module tb_rb_io_port;
     while (!(awready && arready) && cycle - opened < 4) @(negedge clk);
     check(awready && arready && awvalid && arvalid, "READY not raised within two cycles of open");
     run_until_idle(20000);
-    master_valid_pct = 70;
+    master_valid_percent = 70;
   endtask
 
   initial begin
     Burst stream;
-    if (!$value$plusargs("err_pct=%d", err_pct)) err_pct = 10;
+    if (!$value$plusargs("err_percent=%d", err_percent)) err_percent = 10;
 
     // FIRST ACCESS AFTER RESET
     first_access();
@@ -1053,10 +1048,10 @@ module tb_rb_io_port;
     run_until_idle(20000);
 
     // STREAMING, one request per cycle with nothing held back
-    req_ready_pct = 100;
-    master_ready_pct = 100;
-    master_valid_pct = 100;
-    buf_ready_pct = 100;
+    req_ready_percent = 100;
+    master_ready_percent = 100;
+    master_valid_percent = 100;
+    buf_ready_percent = 100;
     home_delay_max = 4;
     for (int write = 0; write < 2; write++) begin
       requests_seen = 0;
@@ -1091,10 +1086,10 @@ module tb_rb_io_port;
     check(cycle > stall_until, "stalled phase ended before the stall");
 
     // RANDOM TRAFFIC
-    req_ready_pct = 70;
-    master_ready_pct = 70;
-    master_valid_pct = 70;
-    buf_ready_pct = 70;
+    req_ready_percent = 70;
+    master_ready_percent = 70;
+    master_valid_percent = 70;
+    buf_ready_percent = 70;
     home_delay_max = 150;
     queue_random(1500, 5);
     run_until_idle(2000000);
