@@ -321,13 +321,17 @@ these steps.
 #. Write: if the snoop engine reports dirty data, the entry writes the line
    from its own data-buffer line to memory and waits until the memory port
    has taken the write.
-#. Hand over: with a non-empty list, the list anchors move from the entry to
-   the handover tracker and the handover tracker's head is pushed on the
-   replay queue. The head takes over the reserved tracker, is served from
-   state I and inherits the rest of the list. With an empty list the entry
-   leaves the owner view and drains for ``DRAIN_CYCLES``, still taking a
-   LINK, which sends it to hand-over. After the drain it frees, and the
-   reserved handover tracker goes back to the pool.
+#. Hand over: with a non-empty list (or a LINK that has just arrived), the
+   entry pushes the head of its own list on the replay queue and stays the
+   visible owner, taking LINKs, until the head's replay commits. That replay
+   carries the entry's HTID. The filter sees the line as owned by the
+   handover tracker from F4 on, the commit starts the handover tracker, and
+   in the same cycle the list anchors move from the entry to that tracker,
+   so the commit's pop and every later LINK land on the tracker's list. The
+   entry frees with that commit. With an empty list the entry leaves the
+   owner view and drains for ``DRAIN_CYCLES``, still taking a LINK, which
+   sends it to hand-over. After the drain it frees, and the reserved
+   handover tracker goes back to the pool.
 
 A BI entry sends no completion message. Up to ``BI_ENTRIES`` entries run at
 once, so a sustained miss stream into a full filter keeps them all busy.
@@ -360,11 +364,11 @@ answered with Comp(I) and no DataPull.
      - Memory write of dirty victim data, ready when the memory port
        accepts the address; taken once the data has left the buffer.
    * - ``list_move_valid``, ``list_move_from``, ``list_move_to``
-     - Move of list anchors: tracker to entry in the commit cycle of a way
-       gift, entry to handover tracker at hand-over. The commit's move goes
-       first.
+     - Entry to handover tracker, in the cycle of the replay commit that
+       takes the line over. The request buffer moves a way gift's list from
+       the commit itself.
    * - ``handoff_valid``, ``handoff_htid``, ``handoff_ready``
-     - Push the head of the handover tracker's list on the replay queue.
+     - Push the head of the entry's own list on the replay queue.
    * - ``free_valid``, ``free_htid``
      - The reserved handover tracker of a drained entry goes back to the
        pool.
