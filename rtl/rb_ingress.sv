@@ -442,9 +442,12 @@ module rb_ingress
         grant_shared_d[a] = grant_shared_q[a];
       end
 
+      // A CreditReturn that is ignored as a whole leaves the demand flag alone
       demand_d[a] = demand_q[a];
-      if (is_mesh) begin
-        demand_d[a] = !mesh_return && link_head.demand;
+      if (is_mesh && !mesh_return) begin
+        demand_d[a] = link_head.demand;
+      end else if (is_mesh && mesh_return_take) begin
+        demand_d[a] = 1'b0;
       end
     end
   end
