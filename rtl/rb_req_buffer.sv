@@ -75,21 +75,38 @@ module rb_req_buffer
   // ENTRY STATE
   // Links, lines and tails are written before they are read, so only the
   // valid bits and counts are reset.
-  logic [REQ_ENTRIES-1:0][LINE_W-1:0] line_q;
-  logic [REQ_ENTRIES-1:0] cam_valid_q;  // queued chain head, not yet committed
+  logic [REQ_ENTRIES-1:0][ LINE_W-1:0] line_q;
+  logic [REQ_ENTRIES-1:0]              cam_valid_q;  // queued chain head, not yet committed
   logic [REQ_ENTRIES-1:0][ENTRY_W-1:0] next_q;  // chain and pending-list link
   logic [REQ_ENTRIES-1:0][ENTRY_W-1:0] queue_next_q;  // arrival-queue link
   logic [REQ_ENTRIES-1:0][ENTRY_W-1:0] chain_tail_q;  // youngest follower, on chain heads
-  logic [REQ_ENTRIES-1:0] chained_q;  // chain head has a follower
-  logic [REQ_ENTRIES-1:0][PART_W-1:0] entry_part_q;  // partition the entry is charged to
-  logic [REQ_ENTRIES-1:0] entry_shared_q;
+  logic [REQ_ENTRIES-1:0]              chained_q;  // chain head has a follower
+  logic [REQ_ENTRIES-1:0][ PART_W-1:0] entry_part_q;  // partition the entry is charged to
+  logic [REQ_ENTRIES-1:0]              entry_shared_q;
 
   // PENDING LIST ANCHORS
   // Indexed by HTID, these are the anchors of the list owned by that tracker
   // or BI entry.
-  logic [HTIDS-1:0] list_valid_q;
-  logic [HTIDS-1:0][ENTRY_W-1:0] list_head_q;
-  logic [HTIDS-1:0][ENTRY_W-1:0] list_tail_q;
+  logic [      HTIDS-1:0]              list_valid_q;
+  logic [      HTIDS-1:0][ENTRY_W-1:0] list_head_q;
+  logic [      HTIDS-1:0][ENTRY_W-1:0] list_tail_q;
+
+  // A commit's new head and tail reach the anchors a cycle late, because the
+  // entries come out of next_q and chain_tail_q reads too late to fan out to
+  // every list in the same cycle. Until then these registers overlay them.
+  logic [      HTIDS-1:0]              head_write_q;
+  logic [      HTIDS-1:0]              tail_write_q;
+  logic [    ENTRY_W-1:0]              head_entry_q;
+  logic [    ENTRY_W-1:0]              tail_entry_q;
+  logic [      HTIDS-1:0][ENTRY_W-1:0] list_head_now;
+  logic [      HTIDS-1:0][ENTRY_W-1:0] list_tail_now;
+
+  always_comb begin
+    for (int h = 0; h < HTIDS; h++) begin
+      list_head_now[h] = head_write_q[h] ? head_entry_q : list_head_q[h];
+      list_tail_now[h] = tail_write_q[h] ? tail_entry_q : list_tail_q[h];
+    end
+  end
 
   // ARRIVAL QUEUES
   logic [PARTITIONS-1:0][ENTRY_W-1:0] queue_head_q;
@@ -227,9 +244,22 @@ module rb_req_buffer
 
   always_comb begin
     for (int h = 0; h < HTIDS; h++) begin
-      tail_is_entry[h] = (list_tail_q[h] == commit_entry);
+      tail_is_entry[h] = (list_tail_now[h] == commit_entry);
     end
   end
+
+  // Anchors padded with zeros to every HTID value, so no read passes the end.
+  localparam int HTID_SPAN = 2 ** HTID_W;
+
+  logic [HTID_SPAN-1:0]              list_valid_padded;
+  logic [HTID_SPAN-1:0][ENTRY_W-1:0] list_head_padded;
+  logic [HTID_SPAN-1:0][ENTRY_W-1:0] list_tail_padded;
+  logic [HTID_SPAN-1:0]              tail_is_entry_padded;
+
+  assign list_valid_padded    = HTID_SPAN'(list_valid_q);
+  assign list_head_padded     = (HTID_SPAN * ENTRY_W)'(list_head_now);
+  assign list_tail_padded     = (HTID_SPAN * ENTRY_W)'(list_tail_now);
+  assign tail_is_entry_padded = HTID_SPAN'(tail_is_entry);
 
   always_comb begin
     logic [BI_ENTRIES-1:0]              bi_valid;
@@ -241,12 +271,12 @@ module rb_req_buffer
     logic [  TRACKERS-1:0][ENTRY_W-1:0] tracker_tail;
     logic [  TRACKERS-1:0]              tracker_single;
     bi_valid       = list_valid_q[HTIDS-1:TRACKERS];
-    bi_head        = list_head_q[HTIDS-1:TRACKERS];
-    bi_tail        = list_tail_q[HTIDS-1:TRACKERS];
+    bi_head        = list_head_now[HTIDS-1:TRACKERS];
+    bi_tail        = list_tail_now[HTIDS-1:TRACKERS];
     bi_single      = tail_is_entry[HTIDS-1:TRACKERS];
     tracker_valid  = list_valid_q[TRACKERS-1:0];
-    tracker_head   = list_head_q[TRACKERS-1:0];
-    tracker_tail   = list_tail_q[TRACKERS-1:0];
+    tracker_head   = list_head_now[TRACKERS-1:0];
+    tracker_tail   = list_tail_now[TRACKERS-1:0];
     tracker_single = tail_is_entry[TRACKERS-1:0];
     move_listed    = bi_valid[move_from_bi];
     move_head      = bi_head[move_from_bi];
@@ -264,6 +294,8 @@ module rb_req_buffer
   logic [HTIDS-1:0]              list_valid_d;
   logic [HTIDS-1:0][ENTRY_W-1:0] list_head_d;
   logic [HTIDS-1:0][ENTRY_W-1:0] list_tail_d;
+  logic [HTIDS-1:0]              head_write_d;
+  logic [HTIDS-1:0]              tail_write_d;
 
   always_comb begin
     for (int h = 0; h < HTIDS; h++) begin
@@ -282,8 +314,8 @@ module rb_req_buffer
       owner_sel[h] = ((commit_i.htid == HTID_W'(h)) && !emptied) || (move_in && move_hit) ||
           (victim_in && victim_hit);
       moved_valid[h] = list_valid_q[h] && !emptied;
-      moved_head[h] = list_head_q[h];
-      moved_tail[h] = list_tail_q[h];
+      moved_head[h] = list_head_now[h];
+      moved_tail[h] = list_tail_now[h];
       if (move_in) begin
         moved_valid[h] = move_listed;
         moved_head[h]  = move_head;
@@ -307,10 +339,10 @@ module rb_req_buffer
   logic [ENTRY_W-1:0] link_write_addr;
 
   always_comb begin
-    owner_listed = list_valid_q[commit_i.htid];
-    owner_head   = list_head_q[commit_i.htid];
-    owner_tail   = list_tail_q[commit_i.htid];
-    owner_single = tail_is_entry[commit_i.htid];
+    owner_listed = list_valid_padded[commit_i.htid];
+    owner_head   = list_head_padded[commit_i.htid];
+    owner_tail   = list_tail_padded[commit_i.htid];
+    owner_single = tail_is_entry_padded[commit_i.htid];
     if (victim_move && (commit_i.htid == victim_to)) begin
       owner_listed = victim_listed;
       owner_head   = victim_head;
@@ -327,6 +359,18 @@ module rb_req_buffer
 
   assign link_write = commit_link && owner_listed;
   assign link_write_addr = owner_tail;
+
+  // LINK WRITE
+  // The old tail's next pointer is written a cycle after the commit, because
+  // its address comes out of the anchor read too late to decode into next_q in
+  // the same cycle. A replay of that tail in the next cycle takes the pointer
+  // from these registers.
+  logic               link_write_q;
+  logic [ENTRY_W-1:0] link_addr_q;
+  logic [ENTRY_W-1:0] link_entry_q;
+  logic               link_forward;
+
+  assign link_forward = link_write_q && (link_addr_q == commit_entry);
 
   // ANCHOR UPDATE
   // A head that takes a tracker hands it its chain, a linking head appends
@@ -345,7 +389,7 @@ module rb_req_buffer
   assign list_clear = commit_replay && owner_single;
 
   always_comb begin
-    head_update = next_q[commit_entry];
+    head_update = link_forward ? link_entry_q : next_q[commit_entry];
     if (commit_own) begin
       head_update = commit_chain_first;
     end else if (commit_link) begin
@@ -356,16 +400,15 @@ module rb_req_buffer
   always_comb begin
     for (int h = 0; h < HTIDS; h++) begin
       logic set_list;
-      logic set_head;
-      logic set_tail;
       logic clear_list;
       set_list = owner_sel[h] && list_set;
-      set_head = owner_sel[h] && (commit_own || commit_replay || (commit_link && !moved_valid[h]));
-      set_tail = owner_sel[h] && anchor_write;
       clear_list = owner_sel[h] && list_clear;
       list_valid_d[h] = set_list || (moved_valid[h] && !clear_list);
-      list_head_d[h] = set_head ? head_update : moved_head[h];
-      list_tail_d[h] = set_tail ? commit_chain_tail : moved_tail[h];
+      head_write_d[h] = owner_sel[h] &&
+          (commit_own || commit_replay || (commit_link && !moved_valid[h]));
+      tail_write_d[h] = owner_sel[h] && anchor_write;
+      list_head_d[h] = moved_head[h];
+      list_tail_d[h] = moved_tail[h];
     end
   end
 
@@ -421,7 +464,7 @@ module rb_req_buffer
   always_comb begin
     replay_push_data = '{
         kind: PK_REPLAY,
-        entry: list_head_q[handoff_htid_i],
+        entry: list_head_padded[handoff_htid_i],
         htid: handoff_htid_i
     };
     if (pick_retry) begin
@@ -493,8 +536,14 @@ module rb_req_buffer
       i2_valid_q      <= 1'b0;
       prefer_retry_q  <= 1'b0;
       release_valid_o <= 1'b0;
+      link_write_q    <= 1'b0;
+      head_write_q    <= '0;
+      tail_write_q    <= '0;
     end else begin
-      i2_valid_q <= alloc_valid_i;
+      i2_valid_q   <= alloc_valid_i;
+      link_write_q <= link_write;
+      head_write_q <= head_write_d;
+      tail_write_q <= tail_write_d;
       if (i2_valid_q && fresh_left) begin
         fresh_q <= fresh_q + 1'b1;
       end
@@ -547,13 +596,19 @@ module rb_req_buffer
       chained_q[alloc_entry]    <= 1'b0;
     end
     if (link_write) begin
-      next_q[link_write_addr] <= commit_entry;
+      link_addr_q  <= link_write_addr;
+      link_entry_q <= commit_entry;
+    end
+    if (link_write_q) begin
+      next_q[link_addr_q] <= link_entry_q;
     end
     if (queue_link) begin
       queue_next_q[queue_link_addr] <= alloc_entry;
     end
     list_head_q  <= list_head_d;
     list_tail_q  <= list_tail_d;
+    head_entry_q <= head_update;
+    tail_entry_q <= commit_chain_tail;
     queue_head_q <= queue_head_d;
     queue_tail_q <= queue_tail_d;
     if (commit_own || commit_replay) begin
@@ -596,7 +651,8 @@ module rb_req_buffer
   `RB_ASSERT_IMPL(
       MovesDisjoint, move_valid && victim_move,
       (move_from != victim_from) && (move_to != victim_to) && (move_from != victim_to) && (move_to != victim_from))
-  `RB_ASSERT_IMPL(NextWritesDisjoint, chain && link_write, chain_end != link_write_addr)
+  `RB_ASSERT_IMPL(NextWritesDisjoint, chain && link_write_q, chain_end != link_addr_q)
+  `RB_ASSERT_IMPL(LinkWriteNotChained, link_write_q && commit_new, link_addr_q != commit_entry)
   `RB_ASSERT_IMPL(QueuePopNonEmpty, queue_pop_i, queue_count_q[queue_pop_part_i] != '0)
   `RB_ASSERT_IMPL(ReplayPopValid, replay_pop_i, replay_head_valid)
   `RB_ASSERT_HANDSHAKE(HandoffHeld, handoff_valid_i, handoff_ready_o, handoff_htid_i)
@@ -673,7 +729,7 @@ module rb_req_buffer
         replay_delta--;
       end
       if (replay_push && !pick_retry) begin
-        where_q[list_head_q[handoff_htid_i]] <= W_REPLAY;
+        where_q[list_head_now[handoff_htid_i]] <= W_REPLAY;
         replay_delta++;
       end
 
@@ -733,7 +789,7 @@ module rb_req_buffer
                   where_q[replay_head.entry] == W_REPLAY)
   `RB_ASSERT_IMPL(CommitIsInFlight, commit_new || commit_replay, where_q[commit_entry] == W_FLIGHT)
   `RB_ASSERT_IMPL(HandoffHeadListed, replay_push && !pick_retry,
-                  where_q[list_head_q[handoff_htid_i]] == W_LISTED)
+                  where_q[list_head_now[handoff_htid_i]] == W_LISTED)
 `endif
 
 endmodule

@@ -263,6 +263,7 @@ module tb_rb_req_side;
   int bypass_hits = 0;
   int masked_hits = 0;
   int prev_hits = 0;
+  int link_forwards = 0;  // replay of a tail whose link is still being written
 
   function automatic int arrival_count_since_reset();
     return arrival_count - arrivals_at_start;
@@ -482,6 +483,13 @@ module tb_rb_req_side;
     visited++;
   endfunction
 
+  // A link commit writes the old tail's pointer a cycle later, so the walk
+  // takes a pending write into account.
+  function automatic int next_of(int e);
+    if (u_buffer.link_write_q && int'(u_buffer.link_addr_q) == e) return u_buffer.link_entry_q;
+    return u_buffer.next_q[e];
+  endfunction
+
   function automatic void walk_chain(int head);
     int cursor;
     int steps;
@@ -526,12 +534,12 @@ module tb_rb_req_side;
     walk_in_flight(commit_stage);
     for (int h = 0; h < HTIDS; h++) begin
       if (u_buffer.list_valid_q[h]) begin
-        int cursor = u_buffer.list_head_q[h];
+        int cursor = u_buffer.list_head_now[h];
         int steps = 0;
         forever begin
           visit(cursor, $sformatf("list %0d", h));
-          if (cursor == u_buffer.list_tail_q[h] || steps > REQ_ENTRIES) break;
-          cursor = u_buffer.next_q[cursor];
+          if (cursor == u_buffer.list_tail_now[h] || steps > REQ_ENTRIES) break;
+          cursor = next_of(cursor);
           steps++;
         end
       end
@@ -809,6 +817,7 @@ module tb_rb_req_side;
       end
 
       if (u_buffer.commit_bypass) bypass_hits++;
+      if (u_buffer.link_forward && u_buffer.commit_replay) link_forwards++;
       if (u_buffer.i2_valid_q && ((u_buffer.prev_match_q ? u_buffer.prev_head_vec_q :
                                    u_buffer.match_q) & ~u_buffer.cam_valid_q) != '0) begin
         masked_hits++;
@@ -1453,9 +1462,22 @@ module tb_rb_req_side;
       end
     end
     drain_and_check("commit race", 20000);
+    // short lists, so that a replayed head is often its list's tail
+    life_min = 1;
+    life_max = 4;
+    hold_pct = 0;
+    for (int c = 0; c < 6000; c++) begin
+      @(negedge clk);
+      if ($urandom_range(99) < 8) begin
+        int a = $urandom_range(AGENTS - 1);
+        if (backlog[a].size() < 2) add_agent_job(a, LINE_W'(7), REQ_READ_UNIQUE);
+      end
+    end
+    drain_and_check("commit race, short lists", 20000);
     $display("commit race: %0d same-cycle commits, %0d stale matches, %0d back-to-back arrivals",
              bypass_hits, masked_hits, prev_hits);
-    if (bypass_hits == 0 || masked_hits == 0 || prev_hits == 0)
+    $display("commit race: %0d replays of a tail linked a cycle before", link_forwards);
+    if (bypass_hits == 0 || masked_hits == 0 || prev_hits == 0 || link_forwards == 0)
       fail("commit race cases not reached");
   endtask
 
