@@ -154,6 +154,7 @@ module rb_filter
   rb_frow_t                  f5_row_q;
   fwd_t                      f5_info_q;
   fwd_t                      f5_fwd_q;
+  rb_fentry_t                f5_pin_entry_q;  // entry in the pinned way, f5_row_q[f5_info_q.way]
   logic                      f5_ecc_valid_q;
   logic                      f5_ecc_fatal_q;
   logic         [ WAY_W-1:0] f5_ecc_way_q;
@@ -203,9 +204,8 @@ module rb_filter
   // set, so the error sits in the RAM and is found by the next read of it.
   always_comb begin
     for (int b = 0; b < FILTER_BANKS; b++) begin
-      inject_bank[b] = inject_armed_q && sweep_done_q && drain_valid[b]
-                       && bank_of(inject_set_q) == BANK_W'(b)
-                       && drain_row[b] == row_of(inject_set_q);
+      inject_bank[b] = inject_armed_q && sweep_done_q && drain_valid[b] &&
+          bank_of(inject_set_q) == BANK_W'(b) && drain_row[b] == row_of(inject_set_q);
     end
   end
 
@@ -221,14 +221,14 @@ module rb_filter
       inject_armed_q <= 1'b0;
       inject_spent_q <= 1'b0;
       ecc_inject_done_o <= 1'b0;
-      inject_set_q   <= '0;
-      inject_mask_q  <= '0;
+      inject_set_q <= '0;
+      inject_mask_q <= '0;
     end else begin
       inject_armed_q <= ecc_inject_valid_i && !inject_now && !inject_spent_q;
       inject_spent_q <= ecc_inject_valid_i && (inject_now || inject_spent_q);
       ecc_inject_done_o <= inject_now;
-      inject_set_q   <= ecc_inject_set_i;
-      inject_mask_q  <= FROW_W'(ecc_inject_mask_i) << (FCODE_W * int'(ecc_inject_way_i));
+      inject_set_q <= ecc_inject_set_i;
+      inject_mask_q <= FROW_W'(ecc_inject_mask_i) << (FCODE_W * int'(ecc_inject_way_i));
     end
   end
 
@@ -447,6 +447,13 @@ module rb_filter
 
   assign f3_tracker = f3_tag_q.htid[TRACKER_W-1:0];
 
+  // Owner lines padded with zeros to every HTID value, so no read passes the end.
+  localparam int HTID_SPAN = 2 ** HTID_W;
+
+  logic [HTID_SPAN-1:0][LINE_W-1:0] owner_line_padded;
+
+  assign owner_line_padded = (HTID_SPAN * LINE_W)'(owner_line_i);
+
   always_comb begin
     f3_gift_valid = 1'b0;
     f3_gift_way   = '0;
@@ -457,8 +464,8 @@ module rb_filter
       f3_gift_way   = gift_way_i[f3_tracker];
       f3_gift_from  = gift_from_htid_i[f3_tracker];
     end
-    if (f3_gift_valid && (32'(f3_gift_from) < HTIDS)) begin
-      f3_gift_line = owner_line_i[f3_gift_from];
+    if (f3_gift_valid) begin
+      f3_gift_line = owner_line_padded[f3_gift_from];
     end
   end
 
@@ -522,14 +529,16 @@ module rb_filter
       (f5_fwd_q.way == f4_hit_way_q);
 
   // A request for the same line one ahead may have just placed or dropped it.
+  // Its entry comes from a register of its own rather than from a way select
+  // of f5_row_q, which was too slow in front of the snoop target pick.
   always_comb begin
     f4_hit = f4_hit_q && !f4_evicted;
     f4_hit_way = f4_hit_way_q;
     f4_hit_entry = f4_hit_entry_q;
     if (f4_line_f5_q) begin
-      f4_hit = f5_fwd_q.pin && (f5_row_q[f5_fwd_q.way].state != FS_I);
+      f4_hit = f5_fwd_q.pin && (f5_pin_entry_q.state != FS_I);
       f4_hit_way = f5_fwd_q.way;
-      f4_hit_entry = f5_row_q[f5_fwd_q.way];
+      f4_hit_entry = f5_pin_entry_q;
     end
   end
   assign f4_eligible = ~(f4_busy_q | way_mask(f4_same_f5_q && f5_fwd_q.pin, f5_fwd_q.way));
@@ -557,6 +566,7 @@ module rb_filter
   rb_park_e                decide_park;
   logic       [HTID_W-1:0] decide_htid;
   logic                    decide_pin;
+  rb_fentry_t              decide_pin_entry;
   logic       [ WAY_W-1:0] decide_way;
   rb_plan_t                decide_plan;
   rb_frow_t                decide_row;
@@ -608,6 +618,7 @@ module rb_filter
       .park_o             (decide_park),
       .htid_o             (decide_htid),
       .pin_o              (decide_pin),
+      .pin_entry_o        (decide_pin_entry),
       .way_o              (decide_way),
       .plan_o             (decide_plan),
       .row_o              (decide_row),
@@ -677,6 +688,7 @@ module rb_filter
     f5_commit_q.victim_from_valid <= decide_victim_from_valid;
     f5_commit_q.victim_from_htid <= decide_victim_from;
     f5_row_q <= decide_row;
+    f5_pin_entry_q <= decide_pin_entry;
     f5_info_q <= '{
         valid: 1'b1,
         owned: '{

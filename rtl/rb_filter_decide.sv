@@ -45,6 +45,7 @@ module rb_filter_decide
     output logic          [     HTID_W-1:0] htid_o,
     output logic                            pin_o,
     output logic          [      WAY_W-1:0] way_o,
+    output rb_fentry_t                      pin_entry_o,          // row_o[way_o] when pin_o
     output rb_plan_t                        plan_o,
     output rb_frow_t                        row_o,
     output logic                            victim_valid_o,
@@ -256,6 +257,9 @@ module rb_filter_decide
       .victim_way_o  (victim_way)
   );
 
+  // A pinned way holds the new entry, except on a LINK, which pins the hit way unchanged.
+  assign pin_entry_o = (kind_i == PK_NEW && owner_valid_i) ? entry : next_entry;
+
   // OWNER, LINK OR PARK
   always_comb begin
     action_o = ACT_START;
@@ -347,5 +351,6 @@ module rb_filter_decide
   `RB_ASSERT_IMPL(IoOpsOnly, valid_i && io_i,
                   op_i inside {REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL})
   `RB_ASSERT_IMPL(OneResourceAction, valid_i, $onehot0({take_alloc_o, drop_reservation_o}))
+  `RB_ASSERT_IMPL(PinEntryInRow, valid_i && pin_o, pin_entry_o == row_o[way_o])
 
 endmodule
