@@ -117,8 +117,7 @@ module tb_rb_filter;
     O_PARKED,
     O_HANDOFF,
     O_GIFTING,
-    O_LINGER,
-    O_DRAIN,
+    O_DRAIN,     // finished with an empty list, out of the view, still pinned
     O_HANDOVER
   } owner_state_e;
 
@@ -191,6 +190,7 @@ module tb_rb_filter;
 
   // statistics of one test
   int n_commit, n_link, n_park_way, n_park_bi, n_victim, n_gift, n_replay, n_retry;
+  int n_drain_link;  // LINKs taken by an owner that had left the view
   int n_hold, n_err_corrected, n_err_fatal, n_inject;
 
   // MODEL STATE
@@ -575,7 +575,7 @@ module tb_rb_filter;
   endfunction
 
   function automatic bit is_owner_state(owner_state_e state);
-    return state inside {O_LIVE, O_PARKED, O_HANDOFF, O_GIFTING, O_LINGER};
+    return state inside {O_LIVE, O_PARKED, O_HANDOFF, O_GIFTING};
   endfunction
 
   function automatic void push_replay(int htid);
@@ -844,7 +844,10 @@ module tb_rb_filter;
         opin[h] = 1;
         oway[h] = int'(ex.commit.way);
       end
-      if (ost[h] inside {O_LINGER, O_DRAIN}) push_replay(h);
+      if (ost[h] == O_DRAIN) begin
+        n_drain_link++;
+        push_replay(h);
+      end
       else if (ost[h] == O_FREE || ost[h] == O_HANDOVER)
         fail($sformatf("link to idle owner %0d", h));
       return;
@@ -908,14 +911,14 @@ module tb_rb_filter;
     end
     if (olist[h].size() > 0) push_replay(h);
     else begin
-      ost[h] = O_LINGER;
-      otimer[h] = COMMIT_WINDOW;
+      ost[h] = O_DRAIN;
+      otimer[h] = DRAIN_CYCLES;
     end
   endfunction
 
   function automatic void step_owners();
     for (int h = 0; h < HTIDS; h++) begin
-      if (ost[h] inside {O_LIVE, O_PARKED, O_LINGER, O_DRAIN}) begin
+      if (ost[h] inside {O_LIVE, O_PARKED, O_DRAIN}) begin
         if (otimer[h] > 0) otimer[h]--;
         if (otimer[h] == 0) begin
           case (ost[h])
@@ -923,10 +926,6 @@ module tb_rb_filter;
             O_PARKED: begin
               if (!oqueued[h]) push_retry(h);
               otimer[h] = random_range(retry_min, retry_max);
-            end
-            O_LINGER: begin
-              ost[h] = O_DRAIN;
-              otimer[h] = DRAIN_CYCLES;
             end
             O_DRAIN: begin
               ost[h]  = O_FREE;
@@ -982,7 +981,7 @@ module tb_rb_filter;
       ol[h] = oline[h];
     end
     for (int t = 0; t < TRACKERS; t++) begin
-      pv[t] = opin[t] && (ost[t] inside {O_LIVE, O_HANDOFF, O_GIFTING, O_LINGER});
+      pv[t] = opin[t] && (ost[t] inside {O_LIVE, O_HANDOFF, O_GIFTING, O_DRAIN});
       pw[t] = WAY_W'(oway[t]);
       gv[t] = gift_v[t];
       gw[t] = WAY_W'(gift_w[t]);
@@ -1165,6 +1164,7 @@ module tb_rb_filter;
   task automatic clear_stats();
     n_commit = 0;
     n_link = 0;
+    n_drain_link = 0;
     n_park_way = 0;
     n_park_bi = 0;
     n_victim = 0;
@@ -1279,6 +1279,7 @@ module tb_rb_filter;
     quiesce();
     check_rows();
     expect_count("links", n_link, 1);
+    expect_count("links in a drain", n_drain_link, 1);
     expect_count("victims", n_victim, 1);
     expect_count("replays", n_replay, 1);
     expect_count("BI-wait parks", n_park_bi, 1);
@@ -1461,9 +1462,9 @@ module tb_rb_filter;
       default: fail("unknown test");
     endcase
     $display(
-        "[%0s] commits %0d links %0d victims %0d gifts %0d parks way %0d bi %0d replays %0d retries %0d holds %0d ecc %0d/%0d",
-        name, n_commit, n_link, n_victim, n_gift, n_park_way, n_park_bi, n_replay, n_retry, n_hold,
-        n_err_corrected, n_err_fatal);
+        "[%0s] commits %0d links %0d (%0d in a drain) victims %0d gifts %0d parks way %0d bi %0d replays %0d retries %0d holds %0d ecc %0d/%0d",
+        name, n_commit, n_link, n_drain_link, n_victim, n_gift, n_park_way, n_park_bi, n_replay,
+        n_retry, n_hold, n_err_corrected, n_err_fatal);
     if (errors == errors_before) begin
       passed++;
       $display("PASS %0s", name);
