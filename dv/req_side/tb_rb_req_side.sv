@@ -364,6 +364,46 @@ module tb_rb_req_side;
   logic [LINE_W-1:0] watch_line = '0;
   int watch_served[$];  // arrival numbers of the watched line, in service order
 
+  // DEMAND AND SHARED GRANTS
+  // An agent's demand flag is the demand bit of the latest request the home
+  // took from it, and a CreditReturn clears it. The flits are followed through
+  // the link in the order they were sent, and the flags move when the ingress
+  // takes them. An I/O port has demand while it offers a request.
+  rb_req_flit_t link_flits[$];
+  bit demand_flag[AGENTS];
+  int demand_grant_checks = 0;
+  int demand_clears = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_flits.delete();
+      for (int a = 0; a < AGENTS; a++) demand_flag[a] = 0;
+    end else begin
+      if (u_ingress.grant_valid) begin
+        automatic int r = int'(u_ingress.grant_idx);
+        if (!$onehot(u_ingress.grant_onehot) || !u_ingress.grant_onehot[r]) begin
+          fail("shared grant is not one requester");
+        end else if (r < AGENTS && !demand_flag[r]) begin
+          fail($sformatf("shared credit granted to agent %0d, whose demand flag is clear", r));
+        end else if (r >= AGENTS && !io_valid[r-AGENTS]) begin
+          fail($sformatf("shared credit granted to I/O port %0d, which has no request", r - AGENTS));
+        end
+        demand_grant_checks++;
+      end
+      if (req_valid) link_flits.push_back(req_flit);
+      if (u_ingress.link_pop) begin
+        if (link_flits.size() == 0) begin
+          fail("the ingress took a flit that was never sent");
+        end else begin
+          automatic rb_req_flit_t flit = link_flits.pop_front();
+          if (flit.src != u_ingress.link_head.src) fail("link flits taken out of order");
+          demand_flag[flit.src] = (flit.opcode != REQ_CREDIT_RETURN) && flit.demand;
+          if (!demand_flag[flit.src]) demand_clears++;
+        end
+      end
+    end
+  end
+
   // MODEL RESET
   task automatic reset_models();
     for (int a = 0; a < AGENTS; a++) begin
@@ -1855,6 +1895,9 @@ module tb_rb_req_side;
     test_reset_mid_traffic();
 
     if (source_rr_checks == 0) fail("no cycle had two request sources to arbitrate");
+    if (demand_grant_checks == 0 || demand_clears == 0) fail("demand flags were not exercised");
+    $display("demand flag checked on %0d shared grants, cleared %0d times", demand_grant_checks,
+             demand_clears);
     $display("source round robin checked on %0d contended picks", source_rr_checks);
     if (failures == 0) begin
       $display("PASS tb_req_side");
