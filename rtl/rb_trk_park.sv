@@ -287,10 +287,11 @@ module rb_trk_park
     end
   end
 
-  // The oldest candidate is picked in groups of eight slots and then across
-  // the groups, because one pick over every slot misses the clock behind the
+  // The oldest candidate is picked in groups of four slots and then across the
+  // groups, both as log-depth prefixes, and the HTID is selected by one-hot
+  // AND-OR trees. A priority chain over the groups missed the clock behind the
   // set compare.
-  localparam int GROUP_SIZE = 8;
+  localparam int GROUP_SIZE = 4;
   localparam int GROUPS = SLOTS / GROUP_SIZE;
 
   logic [   GROUPS-1:0]                gift_group_any;
@@ -304,22 +305,15 @@ module rb_trk_park
       logic [GROUP_SIZE-1:0] cand;
       logic [GROUP_SIZE-1:0] first;
       cand = gift_cand[g*GROUP_SIZE+:GROUP_SIZE];
-      first = cand & ~(cand << 1 | cand << 2 | cand << 3 | cand << 4 | cand << 5 | cand << 6 |
-          cand << 7);
+      first = cand & ~GROUP_SIZE'(above_any(SLOTS'(cand)));
       gift_group_any[g] = |cand;
       gift_group_htid[g] = '0;
       for (int i = 0; i < GROUP_SIZE; i++) begin
         gift_group_htid[g] |= first[i] ? slot_q[g*GROUP_SIZE+i].htid : '0;
       end
     end
-    gift_group_first = '0;
-    for (int g = GROUPS - 1; g >= 0; g--) begin
-      if (gift_group_any[g]) begin
-        gift_group_first    = '0;
-        gift_group_first[g] = 1'b1;
-      end
-    end
-    gift_any  = |gift_group_any;
+    gift_group_first = gift_group_any & ~GROUPS'(above_any(SLOTS'(gift_group_any)));
+    gift_any = |gift_group_any;
     gift_pick = '0;
     for (int g = 0; g < GROUPS; g++) begin
       gift_pick |= gift_group_first[g] ? gift_group_htid[g] : '0;
