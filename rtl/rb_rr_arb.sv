@@ -22,20 +22,20 @@ module rb_rr_arb #(
     return prefix;
   endfunction
 
-  function automatic logic [N-1:0] first_one(logic [N-1:0] bits);
-    return bits & ~above_any(bits);
-  endfunction
-
   logic [N-1:0] above_q;  // requesters after the last grant
   logic [N-1:0] masked;
-  logic [N-1:0] first_masked;
-  logic [N-1:0] first_all;
+  logic [N-1:0] above_masked;
+  logic [N-1:0] above_all;
+  logic         wrap;
+  logic [N-1:0] above_next;
 
   // PICK
   assign masked       = req_i & above_q;
-  assign first_masked = first_one(masked);
-  assign first_all    = first_one(req_i);
-  assign grant_o      = (|masked) ? first_masked : first_all;
+  assign above_masked = above_any(masked);
+  assign above_all    = above_any(req_i);
+  assign wrap         = !(|masked);
+  assign grant_o      = wrap ? req_i & ~above_all : masked & ~above_masked;
+  assign above_next   = wrap ? above_all : above_masked;
   assign valid_o      = |req_i;
 
   always_comb begin
@@ -46,11 +46,13 @@ module rb_rr_arb #(
   end
 
   // POINTER
+  // The bits above a vector's lowest one are the bits above its grant, so the
+  // pointer loads the prefix of the winning vector instead of waiting for the grant.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       above_q <= '1;
     end else if (advance_i && valid_o) begin
-      above_q <= above_any(grant_o);
+      above_q <= above_next;
     end
   end
 
@@ -58,5 +60,6 @@ module rb_rr_arb #(
   `RB_ASSERT(a_grant_onehot, $onehot0(grant_o))
   `RB_ASSERT(a_grant_requested, (grant_o & ~req_i) == '0)
   `RB_ASSERT_IMPL(a_grant_when_request, |req_i, |grant_o)
+  `RB_ASSERT_IMPL(a_pointer_above_grant, valid_o, above_next == above_any(grant_o))
 
 endmodule

@@ -5,6 +5,7 @@ module rb_trk_sched #(
     parameter int DEPTH = 3,
     parameter bit BYPASS = 1'b0,  // an empty queue passes the pick out in its grant cycle
     localparam int PTR_W = $clog2(DEPTH),
+    localparam int SPAN = 2 ** PTR_W,
     localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic                clk_i,
@@ -27,6 +28,7 @@ module rb_trk_sched #(
   logic                    pick;
 
   logic [DEPTH-1:0][W-1:0] queue_q;
+  logic [ SPAN-1:0][W-1:0] queue_padded;  // queue_q padded to every pointer value
   logic [PTR_W-1:0]        head_q;
   logic [PTR_W-1:0]        tail_q;
   logic [CNT_W-1:0]        count_q;
@@ -70,8 +72,9 @@ module rb_trk_sched #(
   end
 
   // OUTPUT QUEUE
-  assign empty  = count_q == '0;
-  assign queued = queue_q[head_q];
+  assign empty = count_q == '0;
+  assign queue_padded = (SPAN * W)'(queue_q);
+  assign queued = queue_padded[head_q];
 
   if (BYPASS) begin : g_bypass
     assign valid_o = !empty || pick_valid_q;
