@@ -12,8 +12,35 @@ module rb_rr_arb #(
     output logic [IDX_W-1:0] idx_o
 );
 
-  // Bits strictly above each set bit, built as a log-depth prefix.
-  function automatic logic [N-1:0] above_any(logic [N-1:0] bits);
+  // The pick is the lowest requester above the pointer, else the lowest of
+  // all. It is found in groups of GROUP requesters and across the groups, so
+  // the choice between the two vectors reaches each group once and fans out
+  // from there, rather than driving every grant and pointer bit itself.
+  localparam int GROUP = 16;
+  localparam int GROUPS = (N + GROUP - 1) / GROUP;
+  localparam int PADDED = GROUPS * GROUP;
+
+  // Bits strictly above each set bit, built as log-depth prefixes.
+  function automatic logic [GROUP-1:0] above_in_group(logic [GROUP-1:0] bits);
+    logic [GROUP-1:0] prefix;
+    prefix = bits << 1;
+    for (int shift = 1; shift < GROUP; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return prefix;
+  endfunction
+
+  function automatic logic [GROUPS-1:0] above_group(logic [GROUPS-1:0] bits);
+    logic [GROUPS-1:0] prefix;
+    prefix = bits << 1;
+    for (int shift = 1; shift < GROUPS; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return prefix;
+  endfunction
+
+  // Flat forms, which the assertions compare the pick with.
+  function automatic logic [N-1:0] above_bits(logic [N-1:0] bits);
     logic [N-1:0] prefix;
     prefix = bits << 1;
     for (int shift = 1; shift < N; shift = shift * 2) begin
@@ -22,21 +49,61 @@ module rb_rr_arb #(
     return prefix;
   endfunction
 
-  logic [N-1:0] above_q;  // requesters after the last grant
-  logic [N-1:0] masked;
-  logic [N-1:0] above_masked;
-  logic [N-1:0] above_all;
-  logic         wrap;
-  logic [N-1:0] above_next;
+  function automatic logic [N-1:0] lowest(logic [N-1:0] bits);
+    return bits & ~above_bits(bits);
+  endfunction
+
+  logic [     N-1:0]            above_q;  // requesters after the last grant
+  logic [GROUPS-1:0][GROUP-1:0] masked;
+  logic [GROUPS-1:0][GROUP-1:0] all;
+  logic [GROUPS-1:0][GROUP-1:0] above_masked;  // within each group
+  logic [GROUPS-1:0][GROUP-1:0] above_all;
+  logic [GROUPS-1:0]            any_masked;
+  logic [GROUPS-1:0]            any_all;
+  logic [GROUPS-1:0]            groups_above_masked;
+  logic [GROUPS-1:0]            groups_above_all;
+  logic                         wrap;
+  logic [GROUPS-1:0]            win_masked;  // group holds the grant, from the masked vector
+  logic [GROUPS-1:0]            win_all;  // group holds the grant, after a wrap
+  logic [GROUPS-1:0]            groups_above_win;
+  // Bits past N in the last group are zero and dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [GROUPS-1:0][GROUP-1:0] grant;
+  logic [GROUPS-1:0][GROUP-1:0] above_next;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // PICK
-  assign masked       = req_i & above_q;
-  assign above_masked = above_any(masked);
-  assign above_all    = above_any(req_i);
-  assign wrap         = !(|masked);
-  assign grant_o      = wrap ? req_i & ~above_all : masked & ~above_masked;
-  assign above_next   = wrap ? above_all : above_masked;
-  assign valid_o      = |req_i;
+  assign masked = PADDED'(req_i & above_q);
+  assign all    = PADDED'(req_i);
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      above_masked[g] = above_in_group(masked[g]);
+      above_all[g]    = above_in_group(all[g]);
+      any_masked[g]   = |masked[g];
+      any_all[g]      = |all[g];
+    end
+  end
+
+  assign groups_above_masked = above_group(any_masked);
+  assign groups_above_all    = above_group(any_all);
+  assign wrap                = !(|any_masked);
+  assign win_masked          = wrap ? '0 : any_masked & ~groups_above_masked;
+  assign win_all             = wrap ? any_all & ~groups_above_all : '0;
+  assign groups_above_win    = wrap ? groups_above_all : groups_above_masked;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      grant[g] = ({GROUP{win_masked[g]}} & masked[g] & ~above_masked[g])
+               | ({GROUP{win_all[g]}} & all[g] & ~above_all[g]);
+      above_next[g] = {GROUP{groups_above_win[g]}}
+                    | ({GROUP{win_masked[g]}} & above_masked[g])
+                    | ({GROUP{win_all[g]}} & above_all[g]);
+    end
+  end
+
+  assign grant_o = N'(grant);
+  assign valid_o = |req_i;
 
   always_comb begin
     idx_o = '0;
@@ -47,12 +114,12 @@ module rb_rr_arb #(
 
   // POINTER
   // The bits above a vector's lowest one are the bits above its grant, so the
-  // pointer loads the prefix of the winning vector instead of waiting for the grant.
+  // pointer loads the prefixes of the winning vector instead of waiting for the grant.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       above_q <= '1;
     end else if (advance_i && valid_o) begin
-      above_q <= above_next;
+      above_q <= N'(above_next);
     end
   end
 
@@ -60,6 +127,8 @@ module rb_rr_arb #(
   `RB_ASSERT(a_grant_onehot, $onehot0(grant_o))
   `RB_ASSERT(a_grant_requested, (grant_o & ~req_i) == '0)
   `RB_ASSERT_IMPL(a_grant_when_request, |req_i, |grant_o)
-  `RB_ASSERT_IMPL(a_pointer_above_grant, valid_o, above_next == above_any(grant_o))
+  `RB_ASSERT_IMPL(a_pointer_above_grant, valid_o, N'(above_next) == above_bits(grant_o))
+  `RB_ASSERT_IMPL(a_grant_round_robin, valid_o, grant_o == ((|(req_i & above_q)) ? lowest(
+                  req_i & above_q) : lowest(req_i)))
 
 endmodule
