@@ -40,27 +40,34 @@ Targets not yet measured
 Timing
 ------
 
-Two passes of RTL fixes were made after the first synthesis. The synthesis
-estimate, which counts the buffering that layout adds, meets the 1.876 ns
-clock on every unit and on the slice (+61 ps, ``make synth``). Timed as a
-bare netlist before buffering, the clock is still missed:
+The synthesis estimate, which counts the buffering that layout adds, meets
+the 1.876 ns clock on every unit and on the slice. Timed as a bare netlist
+before buffering, the clock is still missed. Each figure below is the netlist
+``wns`` of ``make synth UNIT=<unit>`` at the default build.
 
-* the slice by 236 ps, on a tracker's copy-back state into the memory-write
-  scheduler's round-robin pick (depth 36);
-* ``rb_req_buffer`` by 108 ps, commit into the pending-list next pointers;
-* ``rb_tracker`` by 69 ps, an entry's state into the way hand-over pick;
-* ``rb_filter`` by 35 ps, the F5 snoop-data agent into the commit register;
-* ``rb_trk_park`` by 26 ps, the gift query into the oldest-slot pick.
+* The slice misses by 211 ps, from the filter's F5 registers into the tracker
+  pool's hand-over pick (depth 39). The memory schedulers' picks are no
+  longer among its five worst paths.
+* ``rb_tracker`` misses by 28 ps, a tracker's state into the pointer of the
+  RSP scheduler's round robin, where the pick's enable fans out to all 128
+  pointer bits. Its way hand-over pick is no longer its worst path.
+* ``rb_trk_park`` misses by 6 ps, the gift query set into the oldest-slot
+  pick. The query set drives a compare in every slot.
+* ``rb_ingress`` misses by 3 ps, the partition charges through the shared
+  credit pick into the held partition.
 
-Layout has not been run, so neither figure is a sign-off. Synthesis also
-warns of reads past the end of arrays of 144 entries in the request buffer,
-the filter and the schedulers; simulation asserts that no such index is used.
+``rb_req_buffer`` (+73.7 ps) and ``rb_filter`` (+92.5 ps) meet the clock on
+the netlist. Note that the netlist figures move by tens of picoseconds with
+changes elsewhere in a unit, because synthesis trades any estimated slack for
+area. Across versions of the round-robin arbiter, for example,
+``rb_tracker`` measured between -118 ps and -28 ps.
+
+Layout has not been run, so neither figure is a sign-off. Synthesis still
+warns of two reads past the end of the ingress's 36-entry partition map.
 
 Test gaps
 ---------
 
-* The request-side test does not check that a shared credit is granted only
-  to a requester with demand.
 * The cases found by the pipeline model have no directed tests of their own
   yet; the filter's same-set case and the tracker's drain race cover them in
   part. The pipeline model has not been rerun since the trackers replaced
