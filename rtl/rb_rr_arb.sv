@@ -20,7 +20,9 @@ module rb_rr_arb #(
   localparam int GROUPS = (N + GROUP - 1) / GROUP;
   localparam int PADDED = GROUPS * GROUP;
 
-  // Bits strictly above each set bit, built as log-depth prefixes.
+  // Bits strictly above each set bit, built as log-depth prefixes. The group
+  // prefix runs at the full width, which holds GROUPS bits even when there is
+  // a single group.
   function automatic logic [GROUP-1:0] above_in_group(logic [GROUP-1:0] bits);
     logic [GROUP-1:0] prefix;
     prefix = bits << 1;
@@ -30,16 +32,6 @@ module rb_rr_arb #(
     return prefix;
   endfunction
 
-  function automatic logic [GROUPS-1:0] above_group(logic [GROUPS-1:0] bits);
-    logic [GROUPS-1:0] prefix;
-    prefix = bits << 1;
-    for (int shift = 1; shift < GROUPS; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
-    end
-    return prefix;
-  endfunction
-
-  // Flat forms, which the assertions compare the pick with.
   function automatic logic [N-1:0] above_bits(logic [N-1:0] bits);
     logic [N-1:0] prefix;
     prefix = bits << 1;
@@ -49,6 +41,11 @@ module rb_rr_arb #(
     return prefix;
   endfunction
 
+  function automatic logic [GROUPS-1:0] above_group(logic [GROUPS-1:0] bits);
+    return GROUPS'(above_bits(N'(bits)));
+  endfunction
+
+  // flat pick, for the assertions
   function automatic logic [N-1:0] lowest(logic [N-1:0] bits);
     return bits & ~above_bits(bits);
   endfunction
@@ -66,6 +63,7 @@ module rb_rr_arb #(
   logic [GROUPS-1:0]            win_masked;  // group holds the grant, from the masked vector
   logic [GROUPS-1:0]            win_all;  // group holds the grant, after a wrap
   logic [GROUPS-1:0]            groups_above_win;
+
   // Bits past N in the last group are zero and dropped.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [GROUPS-1:0][GROUP-1:0] grant;
