@@ -7,8 +7,9 @@ module rb_data_buffer
   input  logic                   clk_i,
   input  logic                   rst_ni,
 
-  // mesh DAT in, never refused
+  // mesh DAT in, never refused; a flit that nobody takes keeps the port and writes nothing
   input  logic                   dat_wr_valid_i,
+  input  logic                   dat_wr_accept_i,
   input  logic [HTID_W-1:0]      dat_wr_htid_i,
   input  logic [LINE_BITS-1:0]   dat_wr_data_i,
 
@@ -69,6 +70,7 @@ module rb_data_buffer
       select_htid = dat_wr_htid_i;
       select_strb = '1;
       select_data = dat_wr_data_i;
+      select      = dat_wr_accept_i;
     end else if (mem_wr_valid_i) begin
       select_htid = mem_wr_htid_i;
       select_strb = '1;
@@ -131,6 +133,7 @@ module rb_data_buffer
 
   // CHECKS
   `RB_ASSERT_IMPL(WriteHtidInRange, write_q, write_htid_q < HTID_W'(HTIDS))
+  `RB_ASSERT_IMPL(AcceptWithWrite, dat_wr_accept_i, dat_wr_valid_i)
   `RB_ASSERT_IMPL(ReadHtidInRange, read, read_htid < HTID_W'(HTIDS))
 
 endmodule

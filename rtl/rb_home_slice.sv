@@ -361,11 +361,23 @@ module rb_home_slice
   logic                 trk_dat_ready;
   logic                 dat_sent_valid;
   logic [HTID_W-1:0]    dat_sent_htid;
+  logic                 snp_job_valid;
+  rb_snp_job_t          snp_job;
+  logic [HTIDS-1:0]     snp_done;
+  logic [HTIDS-1:0]     snp_data;
+  logic [HTIDS-1:0]     snp_dirty;
+  logic [HTIDS-1:0]     snp_fwd_failed;
   logic                 snp_req_valid;
   rb_snp_flit_t         snp_req;
   logic                 snp_req_ready;
   logic                 rsp_ev_valid;
   rb_rsp_flit_t         rsp_ev;
+  logic                 rsp_take;
+  logic                 dat_hdr_valid;
+  rb_dat_hdr_t          dat_hdr;
+  logic                 dat_accept;
+  logic                 trk_dat_accept;
+  logic                 snp_dat_take;
   logic                 dat_ev_valid;
   rb_dat_hdr_t          dat_ev;
 
@@ -423,13 +435,20 @@ module rb_home_slice
     .trk_dat_ready_i   (trk_dat_ready),
     .dat_sent_valid_i  (dat_sent_valid),
     .dat_sent_htid_i   (dat_sent_htid),
-    .snp_req_valid_o   (snp_req_valid),
-    .snp_req_o         (snp_req),
-    .snp_req_ready_i   (snp_req_ready),
+    .snp_job_valid_o   (snp_job_valid),
+    .snp_job_o         (snp_job),
+    .snp_done_i        (snp_done),
+    .snp_data_i        (snp_data),
+    .snp_dirty_i       (snp_dirty),
+    .snp_fwd_failed_i  (snp_fwd_failed),
+    .rsp_take_i        (rsp_take),
     .rsp_ev_valid_i    (rsp_ev_valid),
     .rsp_ev_i          (rsp_ev),
+    .dat_hdr_valid_i   (dat_hdr_valid),
+    .dat_hdr_i         (dat_hdr),
     .dat_ev_valid_i    (dat_ev_valid),
     .dat_ev_i          (dat_ev),
+    .dat_accept_o      (trk_dat_accept),
     .done_valid_o      (done_valid),
     .done_partition_o  (done_partition),
     .err_valid_o       (err_valid[2]),
@@ -438,8 +457,22 @@ module rb_home_slice
     .bad_atomic_o      (err[6])
   );
 
+  // SNOOP ENGINE
+  // Tied off until the snoop engine lands, so a plan that snoops waits forever.
+  assign snp_req_valid  = 1'b0;
+  assign snp_req        = '0;
+  assign rsp_take       = 1'b0;
+  assign snp_dat_take   = 1'b0;
+  assign snp_done       = '0;
+  assign snp_data       = '0;
+  assign snp_dirty      = '0;
+  assign snp_fwd_failed = '0;
+
+  assign dat_accept = trk_dat_accept || snp_dat_take;
+
   // DATA BUFFER
   logic                 buf_dat_wr_valid;
+  logic                 buf_dat_wr_accept;
   logic [HTID_W-1:0]    buf_dat_wr_htid;
   logic [LINE_BITS-1:0] buf_dat_wr_data;
   logic                 buf_mem_wr_valid;
@@ -454,30 +487,31 @@ module rb_home_slice
   logic [LINE_BITS-1:0] buf_rd_data;
 
   rb_data_buffer u_data_buffer (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .dat_wr_valid_i(buf_dat_wr_valid),
-    .dat_wr_htid_i (buf_dat_wr_htid),
-    .dat_wr_data_i (buf_dat_wr_data),
-    .mem_wr_valid_i(buf_mem_wr_valid),
-    .mem_wr_ready_o(buf_mem_wr_ready),
-    .mem_wr_htid_i (buf_mem_wr_htid),
-    .mem_wr_data_i (buf_mem_wr_data),
-    .io_wr_valid_i (1'b0),
-    .io_wr_ready_o (),
-    .io_wr_htid_i  ('0),
-    .io_wr_strb_i  ('0),
-    .io_wr_data_i  ('0),
-    .egr_rd_valid_i(buf_egr_rd_valid),
-    .egr_rd_ready_o(),
-    .egr_rd_htid_i (buf_egr_rd_htid),
-    .mem_rd_valid_i(buf_mem_rd_valid),
-    .mem_rd_ready_o(buf_mem_rd_ready),
-    .mem_rd_htid_i (buf_mem_rd_htid),
-    .io_rd_valid_i (1'b0),
-    .io_rd_ready_o (),
-    .io_rd_htid_i  ('0),
-    .rd_data_o     (buf_rd_data)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .dat_wr_valid_i (buf_dat_wr_valid),
+    .dat_wr_accept_i(buf_dat_wr_accept),
+    .dat_wr_htid_i  (buf_dat_wr_htid),
+    .dat_wr_data_i  (buf_dat_wr_data),
+    .mem_wr_valid_i (buf_mem_wr_valid),
+    .mem_wr_ready_o (buf_mem_wr_ready),
+    .mem_wr_htid_i  (buf_mem_wr_htid),
+    .mem_wr_data_i  (buf_mem_wr_data),
+    .io_wr_valid_i  (1'b0),
+    .io_wr_ready_o  (),
+    .io_wr_htid_i   ('0),
+    .io_wr_strb_i   ('0),
+    .io_wr_data_i   ('0),
+    .egr_rd_valid_i (buf_egr_rd_valid),
+    .egr_rd_ready_o (),
+    .egr_rd_htid_i  (buf_egr_rd_htid),
+    .mem_rd_valid_i (buf_mem_rd_valid),
+    .mem_rd_ready_o (buf_mem_rd_ready),
+    .mem_rd_htid_i  (buf_mem_rd_htid),
+    .io_rd_valid_i  (1'b0),
+    .io_rd_ready_o  (),
+    .io_rd_htid_i   ('0),
+    .rd_data_o      (buf_rd_data)
   );
 
   // MEMORY PORT
@@ -539,24 +573,30 @@ module rb_home_slice
 
   // MESH
   rb_mesh_in u_mesh_in (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .open_i        (sweep_done),
-    .rsp_valid_i   (rsp_in_valid_i),
-    .rsp_flit_i    (rsp_in_flit_i),
-    .rsp_lcrd_o    (rsp_in_lcrd_o),
-    .dat_valid_i   (dat_in_valid_i),
-    .dat_flit_i    (dat_in_flit_i),
-    .dat_lcrd_o    (dat_in_lcrd_o),
-    .rsp_ev_valid_o(rsp_ev_valid),
-    .rsp_ev_o      (rsp_ev),
-    .dat_ev_valid_o(dat_ev_valid),
-    .dat_ev_o      (dat_ev),
-    .buf_wr_valid_o(buf_dat_wr_valid),
-    .buf_wr_htid_o (buf_dat_wr_htid),
-    .buf_wr_data_o (buf_dat_wr_data),
-    .err_valid_o   (err_valid[4]),
-    .err_o         (err[4])
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .open_i         (sweep_done),
+    .rsp_valid_i    (rsp_in_valid_i),
+    .rsp_flit_i     (rsp_in_flit_i),
+    .rsp_lcrd_o     (rsp_in_lcrd_o),
+    .dat_valid_i    (dat_in_valid_i),
+    .dat_flit_i     (dat_in_flit_i),
+    .dat_lcrd_o     (dat_in_lcrd_o),
+    .rsp_ev_valid_o (rsp_ev_valid),
+    .rsp_ev_o       (rsp_ev),
+    .dat_hdr_valid_o(dat_hdr_valid),
+    .dat_hdr_o      (dat_hdr),
+    .dat_accept_i   (dat_accept),
+    .dat_ev_valid_o (dat_ev_valid),
+    .dat_ev_o       (dat_ev),
+    .buf_wr_valid_o (buf_dat_wr_valid),
+    .buf_wr_accept_o(buf_dat_wr_accept),
+    .buf_wr_htid_o  (buf_dat_wr_htid),
+    .buf_wr_data_o  (buf_dat_wr_data),
+    .err_valid_o    (err_valid[4]),
+    .err_o          (err[4]),
+    .unexp_valid_o  (err_valid[7]),
+    .unexp_o        (err[7])
   );
 
   rb_egress u_egress (
@@ -605,9 +645,6 @@ module rb_home_slice
   assign io_rdata_o   = '0;
   assign io_rresp_o   = '0;
   assign io_rlast_o   = '0;
-
-  assign err_valid[ERR_SOURCES-1] = 1'b0;
-  assign err[ERR_SOURCES-1]       = '0;
 
   // ENTRIES IN USE PER PARTITION
   // The wait-cycle counters add these every cycle: an entry is counted from its

@@ -65,17 +65,28 @@ module rb_tracker
     input  logic                                      trk_dat_ready_i,
     input  logic                                      dat_sent_valid_i,
     input  logic         [    HTID_W-1:0]             dat_sent_htid_i,
-    output logic                                      snp_req_valid_o,
-    output rb_snp_flit_t                              snp_req_o,
-    input  logic                                      snp_req_ready_i,
+    // snoop engine
+    output logic                                      snp_job_valid_o,
+    output rb_snp_job_t                               snp_job_o,
+    // BI entries take the HTIDs above the trackers, so their bits are not read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [     HTIDS-1:0]             snp_done_i,
+    input  logic         [     HTIDS-1:0]             snp_data_i,
+    input  logic         [     HTIDS-1:0]             snp_dirty_i,
+    input  logic         [     HTIDS-1:0]             snp_fwd_failed_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                      rsp_take_i,  // the engine takes rsp_ev_i
     // inbound mesh events
     input  logic                                      rsp_ev_valid_i,
-    // Only opcode, agent, htid and dirty matter until snoop responses reach the trackers.
+    // Trackers read the opcode, agent and HTID of a response, and the dirty bit of a CopyBack.
     /* verilator lint_off UNUSEDSIGNAL */
     input  rb_rsp_flit_t                              rsp_ev_i,
+    input  logic                                      dat_hdr_valid_i,
+    input  rb_dat_hdr_t                               dat_hdr_i,
     input  logic                                      dat_ev_valid_i,
     input  rb_dat_hdr_t                               dat_ev_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                      dat_accept_o,  // a tracker waits for dat_hdr_i
     // completions and errors
     output logic                                      done_valid_o,
     output logic         [    PART_W-1:0]             done_partition_o,
@@ -89,7 +100,6 @@ module rb_tracker
   localparam int MWR_W = $bits(rb_mem_wr_t);
   localparam int RSP_W = $bits(rb_rsp_flit_t);
   localparam int DAT_W = $bits(rb_dat_hdr_t);
-  localparam int SNP_W = $bits(rb_snp_flit_t);
   localparam int FREE_W = HTID_W + SET_W;
 
   function automatic logic in_trackers(logic [HTID_W-1:0] htid);
@@ -187,7 +197,8 @@ module rb_tracker
   // INBOUND EVENT DECODE
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      ack[t] = rsp_ev_valid_i && rsp_ev_i.opcode == RSP_COMP_ACK && rsp_ev_i.htid == HTID_W'(t);
+      ack[t] = rsp_ev_valid_i && !rsp_take_i && rsp_ev_i.opcode == RSP_COMP_ACK
+            && rsp_ev_i.htid == HTID_W'(t);
       copy_back[t] = dat_ev_valid_i && dat_ev_i.opcode == DAT_COPY_BACK
                   && dat_ev_i.htid == HTID_W'(t);
       mrd_done[t] = mrd_done_valid_i && mrd_done_htid_i == HTID_W'(t);
@@ -210,6 +221,10 @@ module rb_tracker
         .commit_i         (commit_i),
         .set_parked_i     (set_parked_q[t]),
         .list_nonempty_i  (list_nonempty_i[t]),
+        .snp_done_i       (snp_done_i[t]),
+        .snp_data_i       (snp_data_i[t]),
+        .snp_dirty_i      (snp_dirty_i[t]),
+        .snp_fwd_failed_i (snp_fwd_failed_i[t]),
         .ack_i            (ack[t]),
         .copy_back_i      (copy_back[t]),
         .copy_back_dirty_i(dat_ev_i.dirty),
@@ -274,7 +289,6 @@ module rb_tracker
   // RESOURCE SCHEDULERS
   logic [FREE_W-1:0] free_out;
   logic              free_valid;
-  logic [ SNP_W-1:0] snp_out;
 
   rb_trk_sched #(
       .N     (TRACKERS),
@@ -333,35 +347,6 @@ module rb_tracker
       .data_o (trk_dat_o),
       .ready_i(trk_dat_ready_i)
   );
-
-  // No state machine asks for snoop issue until the snoop engine is connected.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [TRACKERS-1:0] snp_grant_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [TRACKERS-1:0] snp_req;
-  logic [TRACKERS-1:0][SNP_W-1:0] snp_data;
-
-  always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
-      snp_req[t]  = 1'b0;
-      snp_data[t] = '0;
-    end
-  end
-
-  rb_trk_sched #(
-      .N(TRACKERS),
-      .W(SNP_W)
-  ) u_snp_sched (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (snp_req),
-      .data_i (snp_data),
-      .grant_o(snp_grant_unused),
-      .valid_o(snp_req_valid_o),
-      .data_o (snp_out),
-      .ready_i(snp_req_ready_i)
-  );
-  assign snp_req_o = rb_snp_flit_t'(snp_out);
 
   rb_trk_sched #(
       .N(TRACKERS),
@@ -589,86 +574,59 @@ module rb_tracker
   end
 
   // UNEXPECTED MESSAGES
+  // A DAT flit is judged on its header, a cycle before its event, so a CopyBack whose event is
+  // in this cycle no longer counts as awaited.
   logic    rsp_expected;
-  logic    dat_expected;
+  logic    copy_back_now;
   rb_err_t rsp_err;
-  rb_err_t dat_err;
-  logic    err_valid_q;
-  rb_err_t err_q;
-  logic    err_pend_valid_q;
-  rb_err_t err_pend_q;
-  logic    err_valid_d;
-  rb_err_t err_d;
-  logic    err_pend_valid_d;
-  rb_err_t err_pend_d;
 
-  assign rsp_expected = rsp_ev_i.opcode == RSP_COMP_ACK && in_trackers(
+  assign rsp_expected = rsp_take_i || (rsp_ev_i.opcode == RSP_COMP_ACK && in_trackers(
       rsp_ev_i.htid
   ) && wait_ack[slot_of(
       rsp_ev_i.htid
-  )];
-  assign dat_expected = dat_ev_i.opcode == DAT_COPY_BACK && in_trackers(
-      dat_ev_i.htid
+  )]);
+
+  assign copy_back_now = dat_ev_valid_i && dat_ev_i.opcode == DAT_COPY_BACK
+                      && dat_ev_i.htid == dat_hdr_i.htid;
+  assign dat_accept_o = dat_hdr_valid_i && dat_hdr_i.opcode == DAT_COPY_BACK && in_trackers(
+      dat_hdr_i.htid
   ) && wait_copy_back[slot_of(
-      dat_ev_i.htid
-  )];
+      dat_hdr_i.htid
+  )] && !copy_back_now;
 
   always_comb begin
     rsp_err      = '0;
     rsp_err.code = ERR_UNEXPECTED;
     rsp_err.info = {8'd0, 1'b0, rsp_ev_i.opcode, 8'(rsp_ev_i.agent), 8'(rsp_ev_i.htid)};
-    dat_err      = '0;
-    dat_err.code = ERR_UNEXPECTED;
-    dat_err.info = {8'd0, 1'b1, 1'b0, dat_ev_i.opcode, 8'(dat_ev_i.agent), 8'(dat_ev_i.htid)};
-  end
-
-  // One error leaves per cycle and one waits, so a third in the same cycle is not logged.
-  always_comb begin
-    err_valid_d      = 1'b0;
-    err_d            = '0;
-    err_pend_valid_d = err_pend_valid_q;
-    err_pend_d       = err_pend_q;
-    if (err_pend_valid_q) begin
-      err_valid_d      = 1'b1;
-      err_d            = err_pend_q;
-      err_pend_valid_d = 1'b0;
-    end
-    if (rsp_ev_valid_i && !rsp_expected) begin
-      if (!err_valid_d) begin
-        err_valid_d = 1'b1;
-        err_d       = rsp_err;
-      end else begin
-        err_pend_valid_d = 1'b1;
-        err_pend_d       = rsp_err;
-      end
-    end
-    if (dat_ev_valid_i && !dat_expected) begin
-      if (!err_valid_d) begin
-        err_valid_d = 1'b1;
-        err_d       = dat_err;
-      end else if (!err_pend_valid_d) begin
-        err_pend_valid_d = 1'b1;
-        err_pend_d       = dat_err;
-      end
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_valid_q      <= 1'b0;
-      err_q            <= '0;
-      err_pend_valid_q <= 1'b0;
-      err_pend_q       <= '0;
+      err_valid_o <= 1'b0;
+      err_o       <= '0;
     end else begin
-      err_valid_q      <= err_valid_d;
-      err_q            <= err_d;
-      err_pend_valid_q <= err_pend_valid_d;
-      err_pend_q       <= err_pend_d;
+      err_valid_o <= rsp_ev_valid_i && !rsp_expected;
+      err_o       <= rsp_err;
     end
   end
 
-  assign err_valid_o = err_valid_q;
-  assign err_o       = err_q;
+  // SNOOP JOBS
+  // A job leaves with the START commit whose plan snoops, so no tracker keeps a target vector.
+  assign snp_job_valid_o = commit_start && commit_i.plan.snp_op != SNP_NONE;
+
+  always_comb begin
+    snp_job_o            = '0;
+    snp_job_o.htid       = commit_i.htid;
+    snp_job_o.op         = commit_i.plan.snp_op;
+    snp_job_o.targets    = commit_i.plan.snp_targets;
+    snp_job_o.data_valid = commit_i.plan.snp_data_valid;
+    snp_job_o.data_agent = commit_i.plan.snp_data_agent;
+    snp_job_o.line       = commit_i.req.line;
+    if (commit_i.plan.snp_op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD}) begin
+      snp_job_o.fwd_agent  = commit_i.req.src;
+      snp_job_o.fwd_txn_id = commit_i.req.txn_id;
+    end
+  end
 
   // BAD ATOMIC
   // The filter answers a bad size, alignment or opcode with an error plan, and
@@ -727,9 +685,19 @@ module rb_tracker
   `RB_ASSERT_IMPL(
       a_txn_supported, commit_start,
       commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_COPY_BACK, TXN_EVICT, TXN_ERROR})
-  // Snoop plans are accepted into a waiting state and sit there until the snoop engine exists.
-  `RB_ASSERT_IMPL(a_no_snoop_plan, commit_start, commit_i.plan.snp_op == SNP_NONE)
-  `RB_ASSERT(a_no_snoop_wait, snoop_wait == '0)
+
+  // SNOOPS
+  `RB_ASSERT_IMPL(a_snoop_plan_txn, snp_job_valid_o,
+                  commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE})
+  `RB_ASSERT_IMPL(a_snoop_has_targets, snp_job_valid_o, commit_i.plan.snp_targets != '0)
+  `RB_ASSERT_IMPL(a_forward_one_target, snp_job_valid_o && snp_job_o.op inside {SNP_SHARED_FWD,
+                  SNP_UNIQUE_FWD}, $onehot(commit_i.plan.snp_targets) && !commit_i.plan.snp_data_valid)
+  `RB_ASSERT_IMPL(a_snoop_not_requester, snp_job_valid_o, !commit_i.plan.snp_targets[commit_i.req.src])
+  `RB_ASSERT_IMPL(a_snoop_done_waited, |snp_done_i[TRACKERS-1:0],
+                  (snp_done_i[TRACKERS-1:0] & ~snoop_wait) == '0)
+  `RB_ASSERT_IMPL(a_snoop_job_idle_htid, snp_job_valid_o, !snoop_wait[slot_of(commit_i.htid)])
+  `RB_ASSERT_IMPL(a_ack_one_owner, rsp_take_i && rsp_ev_valid_i && rsp_ev_i.opcode == RSP_COMP_ACK
+                  && in_trackers(rsp_ev_i.htid), !wait_ack[slot_of(rsp_ev_i.htid)])
 
   // DATA AND MEMORY SIDE
   `RB_ASSERT_IMPL(a_mrd_done_expected, mrd_done_valid_i, in_trackers(mrd_done_htid_i
@@ -740,7 +708,7 @@ module rb_tracker
                   ) && wait_sent[slot_of(dat_sent_htid_i)])
   
   `RB_ASSERT_KNOWN(a_outputs_known, {mrd_valid_o, mwr_valid_o, trk_rsp_valid_o, trk_dat_valid_o,
-                                     snp_req_valid_o, handoff_valid_o, retry_valid_o, done_valid_o,
+                                     snp_job_valid_o, dat_accept_o, handoff_valid_o, retry_valid_o, done_valid_o,
                                      err_valid_o, can_reserve_o, handover_ok_o, bi_free_ok_o})
   `RB_ASSERT_KNOWN(a_owner_known, {owner_valid_o, pin_valid_o, gift_valid_o})
 

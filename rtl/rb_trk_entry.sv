@@ -16,6 +16,11 @@ module rb_trk_entry
     /* verilator lint_on UNUSEDSIGNAL */
     input logic set_parked_i,  // a way-wait tracker is parked on this set
     input logic list_nonempty_i,
+    // snoop engine, per HTID
+    input logic snp_done_i,
+    input logic snp_data_i,
+    input logic snp_dirty_i,
+    input logic snp_fwd_failed_i,
     // events
     input logic ack_i,
     input logic copy_back_i,
@@ -168,7 +173,11 @@ module rb_trk_entry
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (read_start),
-      .plan_i      (commit_i.plan),
+      .plan_i          (commit_i.plan),
+      .snp_done_i      (snp_done_i),
+      .snp_data_i      (snp_data_i),
+      .snp_dirty_i     (snp_dirty_i),
+      .snp_fwd_failed_i(snp_fwd_failed_i),
       .mrd_grant_i (mrd_grant_i),
       .mrd_done_i  (mrd_done_i),
       .mrd_err_i   (mrd_err_i),
@@ -193,6 +202,7 @@ module rb_trk_entry
       .rst_ni      (rst_ni),
       .start_i     (upgrade_start),
       .plan_i      (commit_i.plan),
+      .snp_done_i  (snp_done_i),
       .rsp_grant_i (rsp_grant_i && up_rsp_req),
       .ack_i       (ack_i),
       .done_ready_i(done_ready),
@@ -386,5 +396,8 @@ module rb_trk_entry
   `RB_ASSERT_IMPL(a_gift_result_waited, gift_given_i || gift_none_i, life_q == L_GIFT_WAIT)
   `RB_ASSERT_IMPL(a_release_only_gift, gift_release_i, life_q == L_GIFT)
   `RB_ASSERT_IMPL(a_done_grant_pending, done_grant_i, done_pending_q)
+  `RB_ASSERT_IMPL(a_snoop_done_waited, snp_done_i, snoop_wait_o)
+  `RB_ASSERT_IMPL(a_snoop_plan_type, start && commit_i.plan.snp_op != SNP_NONE,
+                  read_start || upgrade_start)
 
 endmodule

@@ -8,6 +8,7 @@ module rb_trk_upgrade
     /* verilator lint_off UNUSEDSIGNAL */
     input  rb_plan_t  plan_i,        // snoop targets are read by the snoop engine
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      snp_done_i,
     input  logic      rsp_grant_i,
     input  logic      ack_i,
     input  logic      done_ready_i,
@@ -21,7 +22,7 @@ module rb_trk_upgrade
 
   typedef enum logic [2:0] {
     UP_IDLE     = 3'd0,
-    UP_SNOOP    = 3'd1,  // held until the snoop engine has invalidated the others
+    UP_SNOOP    = 3'd1,  // until every other holder is invalidated
     UP_COMP_REQ = 3'd2,
     UP_ACK_WAIT = 3'd3,
     UP_DONE     = 3'd4
@@ -35,13 +36,14 @@ module rb_trk_upgrade
   assign finish = (state_q == UP_ACK_WAIT) && ack_i;
 
   // NEXT STATE
+  // Snoop data is left in the buffer line unread, because the requester's copy is current.
   always_comb begin
     state_d = state_q;
     case (state_q)
       UP_IDLE: begin
         if (start_i) state_d = (plan_i.snp_op != SNP_NONE) ? UP_SNOOP : UP_COMP_REQ;
       end
-      UP_SNOOP: ;
+      UP_SNOOP: if (snp_done_i) state_d = UP_COMP_REQ;
       UP_COMP_REQ: if (rsp_grant_i) state_d = UP_ACK_WAIT;
       UP_ACK_WAIT: if (finish) state_d = done_ready_i ? UP_IDLE : UP_DONE;
       UP_DONE: if (done_ready_i) state_d = UP_IDLE;
@@ -69,6 +71,8 @@ module rb_trk_upgrade
 
   `include "rb_assert.svh"
   `RB_ASSERT_IMPL(a_start_idle, start_i, state_q == UP_IDLE)
+  `RB_ASSERT_IMPL(a_snoop_only_unique, start_i && plan_i.snp_op != SNP_NONE,
+                  plan_i.snp_op == SNP_UNIQUE && !plan_i.snp_data_valid)
   `RB_ASSERT_IMPL(a_grant_requested, rsp_grant_i, state_q == UP_COMP_REQ)
 
 endmodule

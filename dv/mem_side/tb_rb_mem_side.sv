@@ -39,7 +39,11 @@ module tb_rb_mem_side;
   logic                  rsp_ev_valid, dat_ev_valid;
   rb_rsp_flit_t          rsp_ev;
   rb_dat_hdr_t           dat_ev;
-  logic                  mi_buf_wr_valid;
+  logic                  mi_buf_wr_valid, mi_buf_wr_accept;
+  logic                  mi_dat_hdr_valid, mi_unexp_valid;
+  rb_dat_hdr_t           mi_dat_hdr;
+  rb_err_t               mi_unexp;
+  logic                  mi_refuse;  // the trackers and the engine take no DAT flit
   logic [HTID_W-1:0]     mi_buf_wr_htid;
   logic [LINE_BITS-1:0]  mi_buf_wr_data;
 
@@ -125,51 +129,58 @@ module tb_rb_mem_side;
   );
 
   rb_mesh_in u_mesh_in (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .open_i        (link_open),
-    .rsp_valid_i   (rsp_in_valid),
-    .rsp_flit_i    (rsp_in_flit),
-    .rsp_lcrd_o    (rsp_in_lcrd),
-    .dat_valid_i   (dat_in_valid),
-    .dat_flit_i    (dat_in_flit),
-    .dat_lcrd_o    (dat_in_lcrd),
-    .rsp_ev_valid_o(rsp_ev_valid),
-    .rsp_ev_o      (rsp_ev),
-    .dat_ev_valid_o(dat_ev_valid),
-    .dat_ev_o      (dat_ev),
-    .buf_wr_valid_o(mi_buf_wr_valid),
-    .buf_wr_htid_o (mi_buf_wr_htid),
-    .buf_wr_data_o (mi_buf_wr_data),
-    .err_valid_o   (mi_err_valid),
-    .err_o         (mi_err)
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .open_i         (link_open),
+    .rsp_valid_i    (rsp_in_valid),
+    .rsp_flit_i     (rsp_in_flit),
+    .rsp_lcrd_o     (rsp_in_lcrd),
+    .dat_valid_i    (dat_in_valid),
+    .dat_flit_i     (dat_in_flit),
+    .dat_lcrd_o     (dat_in_lcrd),
+    .rsp_ev_valid_o (rsp_ev_valid),
+    .rsp_ev_o       (rsp_ev),
+    .dat_hdr_valid_o(mi_dat_hdr_valid),
+    .dat_hdr_o      (mi_dat_hdr),
+    .dat_accept_i   (mi_dat_hdr_valid && !mi_refuse),
+    .dat_ev_valid_o (dat_ev_valid),
+    .dat_ev_o       (dat_ev),
+    .buf_wr_valid_o (mi_buf_wr_valid),
+    .buf_wr_accept_o(mi_buf_wr_accept),
+    .buf_wr_htid_o  (mi_buf_wr_htid),
+    .buf_wr_data_o  (mi_buf_wr_data),
+    .err_valid_o    (mi_err_valid),
+    .err_o          (mi_err),
+    .unexp_valid_o  (mi_unexp_valid),
+    .unexp_o        (mi_unexp)
   );
 
   rb_data_buffer u_data_buffer (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .dat_wr_valid_i(mi_buf_wr_valid),
-    .dat_wr_htid_i (mi_buf_wr_htid),
-    .dat_wr_data_i (mi_buf_wr_data),
-    .mem_wr_valid_i(mp_buf_wr_valid),
-    .mem_wr_ready_o(mp_buf_wr_ready),
-    .mem_wr_htid_i (mp_buf_wr_htid),
-    .mem_wr_data_i (mp_buf_wr_data),
-    .io_wr_valid_i (io_wr_valid),
-    .io_wr_ready_o (io_wr_ready),
-    .io_wr_htid_i  (io_wr_htid),
-    .io_wr_strb_i  (io_wr_strb),
-    .io_wr_data_i  (io_wr_data),
-    .egr_rd_valid_i(eg_buf_rd_valid),
-    .egr_rd_ready_o(),
-    .egr_rd_htid_i (eg_buf_rd_htid),
-    .mem_rd_valid_i(mp_buf_rd_valid),
-    .mem_rd_ready_o(mp_buf_rd_ready),
-    .mem_rd_htid_i (mp_buf_rd_htid),
-    .io_rd_valid_i (1'b0),
-    .io_rd_ready_o (),
-    .io_rd_htid_i  ('0),
-    .rd_data_o     (buf_rd_data)
+    .clk_i          (clk),
+    .rst_ni         (rst_n),
+    .dat_wr_valid_i (mi_buf_wr_valid),
+    .dat_wr_accept_i(mi_buf_wr_accept),
+    .dat_wr_htid_i  (mi_buf_wr_htid),
+    .dat_wr_data_i  (mi_buf_wr_data),
+    .mem_wr_valid_i (mp_buf_wr_valid),
+    .mem_wr_ready_o (mp_buf_wr_ready),
+    .mem_wr_htid_i  (mp_buf_wr_htid),
+    .mem_wr_data_i  (mp_buf_wr_data),
+    .io_wr_valid_i  (io_wr_valid),
+    .io_wr_ready_o  (io_wr_ready),
+    .io_wr_htid_i   (io_wr_htid),
+    .io_wr_strb_i   (io_wr_strb),
+    .io_wr_data_i   (io_wr_data),
+    .egr_rd_valid_i (eg_buf_rd_valid),
+    .egr_rd_ready_o (),
+    .egr_rd_htid_i  (eg_buf_rd_htid),
+    .mem_rd_valid_i (mp_buf_rd_valid),
+    .mem_rd_ready_o (mp_buf_rd_ready),
+    .mem_rd_htid_i  (mp_buf_rd_htid),
+    .io_rd_valid_i  (1'b0),
+    .io_rd_ready_o  (),
+    .io_rd_htid_i   ('0),
+    .rd_data_o      (buf_rd_data)
   );
 
   rb_egress u_egress (
@@ -428,6 +439,7 @@ module tb_rb_mem_side;
   bit sent_seen[HTIDS];
   bit err_seen[HTIDS];
   int read_errors_logged = 0;
+  rb_err_t unexpected_log[$];
   int write_errors_logged = 0;
 
   always @(posedge clk) begin
@@ -443,6 +455,7 @@ module tb_rb_mem_side;
       $error("unexpected link error %p %p", mi_err, eg_err);
       errors++;
     end
+    if (mi_unexp_valid) unexpected_log.push_back(mi_unexp);
   end
 
   logic [LINE_BITS-1:0] last_dat_out;
@@ -616,6 +629,7 @@ module tb_rb_mem_side;
     trk_rsp_valid = 1'b0;
     ing_rsp_valid = 1'b0;
     rsp_in_valid  = 1'b0;
+    mi_refuse     = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -693,6 +707,49 @@ module tb_rb_mem_side;
       $error("clean read reported poisoned");
       errors++;
     end
+  endtask
+
+  // A DAT flit that nothing takes, or whose HTID is out of range, is logged and writes nothing.
+  function automatic rb_err_t unexpected_dat(logic [HTID_W-1:0] htid);
+    rb_err_t e;
+    e.code = ERR_UNEXPECTED;
+    e.info = {7'd0, 1'b0, 1'b1, 3'(DAT_COPY_BACK), 8'd0, 8'(htid)};
+    return e;
+  endfunction
+
+  task automatic test_refused_dat();
+    logic [LINE_BITS-1:0] kept = random_line();
+    logic [LINE_BITS-1:0] seen;
+    int events = 0;
+    unexpected_log.delete();
+    fill_from_mesh(8'd12, kept);
+    mi_refuse = 1'b1;
+    fork
+      begin
+        fill_from_mesh(8'd12, random_line());
+        mi_refuse = 1'b0;
+        fill_from_mesh(HTID_W'(HTIDS), random_line());
+      end
+      repeat (40) begin
+        @(posedge clk);
+        if (dat_ev_valid) events++;
+      end
+    join
+    send_dat_out(8'd12, seen);
+    if (seen !== kept) begin
+      $error("a refused DAT flit overwrote its line");
+      errors++;
+    end
+    if (events != 0) begin
+      $error("%0d events from refused DAT flits", events);
+      errors++;
+    end
+    if (unexpected_log.size() != 2 || unexpected_log[0] != unexpected_dat(8'd12)
+        || unexpected_log[1] != unexpected_dat(HTID_W'(HTIDS))) begin
+      $error("refused DAT flits logged %p", unexpected_log);
+      errors++;
+    end
+    unexpected_log.delete();
   endtask
 
   // More reads than the port may have outstanding, against a slow memory.
@@ -885,6 +942,7 @@ module tb_rb_mem_side;
         ready_pct = 90;
         test_write_then_read_held();
         test_errors();
+        test_refused_dat();
         test_read_limit();
         test_egress_channels();
         reset_dut();
@@ -900,6 +958,10 @@ module tb_rb_mem_side;
         $fatal(1, "FAIL: mem_side cycle watchdog");
       end
     join_any
+    if (unexpected_log.size() != 0) begin
+      $error("DAT flits refused outside the refusal test: %p", unexpected_log);
+      errors++;
+    end
     if (errors != 0) $fatal(1, "FAIL: mem_side with %0d errors", errors);
     if (reads_checked < 1000 || writes_done < 1000 || merges_checked < 100) begin
       $fatal(1, "FAIL: mem_side ran only %0d reads and %0d writes", reads_checked, writes_done);

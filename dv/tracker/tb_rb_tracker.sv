@@ -11,8 +11,14 @@ module tb_rb_tracker;
     T_WB_PULL,
     T_WB_NOPULL,
     T_EVICT,
-    T_ERR
+    T_ERR,
+    T_RS_FWD,    // SnpSharedFwd to one holder
+    T_RU_FWD,    // SnpUniqueFwd to one holder
+    T_RU_SNOOP,  // SnpUnique to several holders, the home sends CompData
+    T_CU_SNOOP   // upgrade that invalidates the other holders
   } ttype_e;
+
+  localparam int TTYPES = 12;
 
   typedef struct {
     ttype_e            ttype;
@@ -22,7 +28,16 @@ module tb_rb_tracker;
     int                partition;
     bit                dirty;
     bit                mem_err;
-    rb_moesi_e         grant;
+    rb_moesi_e         grant;       // state the requester is given
+    rb_moesi_e         plan_grant;
+    logic [AGENTS-1:0] targets;
+    bit                data_one;    // one target gets SnpUniqueData
+    bit                m_if_dirty;
+    bit                snp_fail;    // the forward fails
+    bit                snp_data;    // snoop data arrives
+    bit                snp_dirty;
+    bit                job_seen;
+    bit                snp_done;
     int                arrival;
     int                htid;
     bit                hold_ack;
@@ -72,7 +87,16 @@ module tb_rb_tracker;
   typedef struct {
     int           due;
     rb_rsp_flit_t flit;
+    bit           take;  // answer that the snoop engine takes
   } rsp_item_t;
+
+  typedef struct {
+    int due;
+    int htid;
+    bit data;
+    bit dirty;
+    bit failed;
+  } snp_item_t;
 
   typedef struct {
     int          due;
@@ -143,11 +167,18 @@ module tb_rb_tracker;
   logic                                      dat_ready;
   logic                                      dat_sent_valid;
   logic         [    HTID_W-1:0]             dat_sent_htid;
-  logic                                      snp_valid;
-  rb_snp_flit_t                              snp;
-  logic                                      snp_ready;
+  logic                                      snp_job_valid;
+  rb_snp_job_t                               snp_job;
+  logic         [     HTIDS-1:0]             snp_done;
+  logic         [     HTIDS-1:0]             snp_data;
+  logic         [     HTIDS-1:0]             snp_dirty;
+  logic         [     HTIDS-1:0]             snp_fwd_failed;
+  logic                                      rsp_take;
   logic                                      rsp_ev_valid;
   rb_rsp_flit_t                              rsp_ev;
+  logic                                      dat_hdr_valid;
+  rb_dat_hdr_t                               dat_hdr;
+  logic                                      dat_accept;
   logic                                      dat_ev_valid;
   rb_dat_hdr_t                               dat_ev;
   logic                                      done_valid;
@@ -209,13 +240,20 @@ module tb_rb_tracker;
       .trk_dat_ready_i   (dat_ready),
       .dat_sent_valid_i  (dat_sent_valid),
       .dat_sent_htid_i   (dat_sent_htid),
-      .snp_req_valid_o   (snp_valid),
-      .snp_req_o         (snp),
-      .snp_req_ready_i   (snp_ready),
+      .snp_job_valid_o   (snp_job_valid),
+      .snp_job_o         (snp_job),
+      .snp_done_i        (snp_done),
+      .snp_data_i        (snp_data),
+      .snp_dirty_i       (snp_dirty),
+      .snp_fwd_failed_i  (snp_fwd_failed),
+      .rsp_take_i        (rsp_take),
       .rsp_ev_valid_i    (rsp_ev_valid),
       .rsp_ev_i          (rsp_ev),
+      .dat_hdr_valid_i   (dat_hdr_valid),
+      .dat_hdr_i         (dat_hdr),
       .dat_ev_valid_i    (dat_ev_valid),
       .dat_ev_i          (dat_ev),
+      .dat_accept_o      (dat_accept),
       .done_valid_o      (done_valid),
       .done_partition_o  (done_partition),
       .err_valid_o       (err_valid),
@@ -249,6 +287,14 @@ module tb_rb_tracker;
   dat_item_t agent_dat_q      [         $];
   rsp_item_t inject_rsp_q     [         $];
   dat_item_t inject_dat_q     [         $];
+  snp_item_t snp_q            [         $];
+  bit        hdr_pending;  // a DAT header was presented last cycle
+  bit        hdr_injected;  // and nothing waits for it
+  bit        hdr_accepted;  // dat_accept as sampled before the edge
+  rb_dat_hdr_t hdr_last;
+  bit        dup_copy_back;  // repeat the next CopyBack header at once
+  int        refused;
+  int        snoop_jobs;
   rb_err_t   expect_err_q     [         $];
   int        retry_seen       [         $];
   int        completed        [PARTITIONS];
@@ -305,8 +351,27 @@ module tb_rb_tracker;
       end
       T_WB_NOPULL: plan.txn = TXN_COPY_BACK;
       T_EVICT: plan.txn = TXN_EVICT;
+      T_RS_FWD, T_RU_FWD, T_RU_SNOOP: begin
+        plan.txn         = (r.ttype == T_RS_FWD) ? TXN_READ : TXN_READ_UNIQUE;
+        plan.snp_op      = (r.ttype == T_RS_FWD) ? SNP_SHARED_FWD :
+                           (r.ttype == T_RU_FWD) ? SNP_UNIQUE_FWD : SNP_UNIQUE;
+        plan.snp_targets = r.targets;
+        plan.comp_data   = 1'b1;
+        plan.grant_m_if_dirty = r.m_if_dirty;
+        if (r.data_one) begin
+          plan.snp_data_valid = 1'b1;
+          for (int a = AGENTS - 1; a >= 0; a--) if (r.targets[a]) plan.snp_data_agent = AGENT_W'(a);
+        end
+      end
+      T_CU_SNOOP: begin
+        plan.txn         = TXN_UPGRADE;
+        plan.req_bit     = 1'b1;
+        plan.snp_op      = SNP_UNIQUE;
+        plan.snp_targets = r.targets;
+      end
       default: plan.txn = TXN_ERROR;
     endcase
+    plan.grant = r.plan_grant;
     return plan;
   endfunction
 
@@ -314,11 +379,33 @@ module tb_rb_tracker;
     unique case (ttype)
       T_RS: return REQ_READ_SHARED;
       T_RU: return REQ_READ_UNIQUE;
-      T_CU, T_CU_NOBIT: return REQ_CLEAN_UNIQUE;
+      T_CU, T_CU_NOBIT, T_CU_SNOOP: return REQ_CLEAN_UNIQUE;
+      T_RS_FWD: return REQ_READ_SHARED;
+      T_RU_FWD, T_RU_SNOOP: return REQ_READ_UNIQUE;
       T_WB_PULL, T_WB_NOPULL: return REQ_WRITE_BACK;
       T_EVICT: return REQ_EVICT;
       default: return REQ_ATOMIC;
     endcase
+  endfunction
+
+  function automatic bit is_read(ttype_e ttype);
+    return ttype inside {T_RS, T_RU, T_CU_NOBIT, T_RS_FWD, T_RU_FWD, T_RU_SNOOP};
+  endfunction
+
+  function automatic bit snoops(ttype_e ttype);
+    return ttype inside {T_RS_FWD, T_RU_FWD, T_RU_SNOOP, T_CU_SNOOP};
+  endfunction
+
+  function automatic bit forwards(ttype_e ttype);
+    return ttype inside {T_RS_FWD, T_RU_FWD};
+  endfunction
+
+  // A read goes to memory when nothing snoops, a forward fails, or no snoop data came.
+  function automatic bit reads_memory(rec_t r);
+    if (!is_read(r.ttype)) return 1'b0;
+    if (forwards(r.ttype)) return r.snp_fail;
+    if (r.ttype == T_RU_SNOOP) return !r.snp_data;
+    return 1'b1;
   endfunction
 
   function automatic int add_request(ttype_e ttype, logic [LINE_W-1:0] line, int agent,
@@ -337,9 +424,35 @@ module tb_rb_tracker;
     unique case (ttype)
       T_RS: r.grant = chance(50) ? ST_E : ST_S;
       T_RU, T_CU_NOBIT: r.grant = ST_E;
-      T_CU: r.grant = chance(50) ? ST_E : ST_M;
+      T_CU, T_CU_SNOOP: r.grant = chance(50) ? ST_E : ST_M;
+      T_RS_FWD: r.grant = ST_S;
+      T_RU_FWD, T_RU_SNOOP: r.grant = ST_E;
       default: r.grant = ST_I;
     endcase
+    r.plan_grant = r.grant;
+
+    // snoop targets never include the requester, and a forward has exactly one
+    if (ttype inside {T_RS_FWD, T_RU_FWD, T_RU_SNOOP, T_CU_SNOOP}) begin
+      int first;
+      first = (agent + 1 + $urandom_range(AGENTS - 2)) % AGENTS;
+      r.targets = AGENTS'(1) << first;
+      if (ttype inside {T_RU_SNOOP, T_CU_SNOOP}) begin
+        int second;
+        second = (first + 1 + $urandom_range(AGENTS - 2)) % AGENTS;
+        if (second == agent) second = (second + 1) % AGENTS;
+        if (second == first) second = (second + 1) % AGENTS;
+        if (second == agent) second = (second + 1) % AGENTS;
+        r.targets |= AGENTS'(1) << second;
+        for (int a = 0; a < AGENTS; a++) if (a != agent && chance(10)) r.targets[a] = 1'b1;
+      end
+      r.snp_fail   = ttype inside {T_RS_FWD, T_RU_FWD} && chance(40);
+      r.snp_data   = ttype inside {T_RU_SNOOP, T_CU_SNOOP} && chance(60);
+      r.snp_dirty  = r.snp_data && chance(50);
+      r.data_one   = ttype == T_RU_SNOOP && chance(50);
+      r.m_if_dirty = ttype == T_RU_SNOOP && chance(70);
+      if (ttype == T_RU_SNOOP && r.snp_dirty && r.m_if_dirty) r.grant = ST_M;
+    end
+    if (!reads_memory(r)) r.mem_err = 1'b0;
     if (!arrivals.exists(line)) arrivals[line] = 0;
     r.arrival = arrivals[line];
     arrivals[line]++;
@@ -411,11 +524,8 @@ module tb_rb_tracker;
   task automatic egress_step();
     rsp_ready = chance(rsp_pct);
     dat_ready = chance(dat_pct);
-    snp_ready = 1'b1;
     mrd_ready = chance(mrd_pct);
     mwr_ready = chance(mwr_pct);
-
-    if (snp_valid) fail("snoop issued with no snoop engine connected");
 
     if (rsp_valid && rsp_ready) begin
       int id;
@@ -437,8 +547,11 @@ module tb_rb_tracker;
         if (rsp.opcode == RSP_COMP) begin
           if (r.comp_seen) fail($sformatf("second Comp for request %0d", id));
           recs[id].comp_seen = 1'b1;
+          if (snoops(r.ttype) && !r.snp_done) fail($sformatf("Comp before the snoops of %0d", id));
           unique case (r.ttype)
-            T_CU: if (rsp.state != r.grant || rsp.err) fail($sformatf("bad upgrade Comp %0d", id));
+            T_CU, T_CU_SNOOP: begin
+              if (rsp.state != r.grant || rsp.err) fail($sformatf("bad upgrade Comp %0d", id));
+            end
             T_WB_NOPULL, T_EVICT: begin
               if (rsp.state != ST_I || rsp.err) fail($sformatf("bad Comp for request %0d", id));
             end
@@ -488,7 +601,8 @@ module tb_rb_tracker;
         rsp_item_t ack;
         ev_t sent;
         r = recs[id];
-        if (!(r.ttype inside {T_RS, T_RU, T_CU_NOBIT}) || !r.mrd_done || r.data_seen) begin
+        if (!is_read(r.ttype) || (reads_memory(r) ? !r.mrd_done : !r.snp_done) || r.data_seen
+            || (forwards(r.ttype) && !r.snp_fail)) begin
           fail($sformatf("unexpected CompData for request %0d", id));
         end
         if (dat.opcode != DAT_COMP_DATA || dat.state != r.grant || dat.poison != r.mem_err
@@ -513,8 +627,8 @@ module tb_rb_tracker;
     if (mrd_valid && mrd_ready) begin
       int id;
       id = (mrd.htid < TRACKERS) ? trk_req[mrd.htid] : -1;
-      if (id < 0 || !(recs[id].ttype inside {T_RS, T_RU, T_CU_NOBIT}) || recs[id].mrd_seen
-          || recs[id].line != mrd.line) begin
+      if (id < 0 || !reads_memory(recs[id]) || recs[id].mrd_seen || recs[id].line != mrd.line
+          || (snoops(recs[id].ttype) && !recs[id].snp_done)) begin
         fail($sformatf("unexpected memory read for tracker %0d", mrd.htid));
       end else begin
         ev_t ev;
@@ -557,8 +671,27 @@ module tb_rb_tracker;
     dat_sent_htid   = '0;
     rsp_ev_valid    = 1'b0;
     rsp_ev          = '0;
+    rsp_take        = 1'b0;
+    dat_hdr_valid   = 1'b0;
+    dat_hdr         = '0;
     dat_ev_valid    = 1'b0;
     dat_ev          = '0;
+    snp_done        = '0;
+
+    // snoop engine: a done pulse, with the flags held until the next job of the HTID
+    for (int i = snp_q.size() - 1; i >= 0; i--) begin
+      if (snp_q[i].due <= cycle) begin
+        int id;
+        id = trk_req[snp_q[i].htid];
+        snp_done[snp_q[i].htid]       = 1'b1;
+        snp_data[snp_q[i].htid]       = snp_q[i].data;
+        snp_dirty[snp_q[i].htid]      = snp_q[i].dirty;
+        snp_fwd_failed[snp_q[i].htid] = snp_q[i].failed;
+        recs[id].snp_done = 1'b1;
+        if (forwards(recs[id].ttype) && !recs[id].snp_fail) complete(id);
+        snp_q.delete(i);
+      end
+    end
 
     dues            = {};
     foreach (mrd_q[i]) dues.push_back(mrd_q[i].due);
@@ -608,32 +741,123 @@ module tb_rb_tracker;
       index = first_due(dues);
       if (index >= 0) begin
         int id;
-        id             = trk_req[agent_rsp_q[index].flit.htid];
-        rsp_ev_valid   = 1'b1;
-        rsp_ev         = agent_rsp_q[index].flit;
-        recs[id].acked = 1'b1;
-        if (recs[id].ttype inside {T_RS, T_RU, T_CU_NOBIT}) check_acked_read(id);
-        else complete(id);
+        id           = trk_req[agent_rsp_q[index].flit.htid];
+        rsp_ev_valid = 1'b1;
+        rsp_ev       = agent_rsp_q[index].flit;
+        rsp_take     = agent_rsp_q[index].take;
+        if (rsp_take) begin
+          // the engine's done follows the answer that retires its last target
+          snp_q.push_back('{due: cycle + 1, htid: int'(rsp_ev.htid), data: 1'b0, dirty: 1'b0,
+                            failed: rsp_ev.fwd_failed});
+          if (rsp_ev.opcode == RSP_COMP_ACK) recs[id].acked = 1'b1;
+        end else begin
+          recs[id].acked = 1'b1;
+          if (is_read(recs[id].ttype)) check_acked_read(id);
+          else complete(id);
+        end
         agent_rsp_q.delete(index);
       end
     end
 
+    // DAT: the header a cycle ahead of the event, which only a taken flit gets
+    if (hdr_pending) begin
+      if (hdr_injected) begin
+        if (hdr_accepted) fail($sformatf("a tracker took stray DAT for HTID %0d", hdr_last.htid));
+        else refused++;
+      end else if (!hdr_accepted) begin
+        fail($sformatf("CopyBack for HTID %0d was refused", hdr_last.htid));
+      end else begin
+        int id;
+        id               = trk_req[hdr_last.htid];
+        recs[id].cb_done = 1'b1;
+        if (!recs[id].dirty) complete(id);
+      end
+      if (hdr_accepted) begin
+        dat_ev_valid = 1'b1;
+        dat_ev       = hdr_last;
+      end
+    end
+    hdr_pending = 1'b0;
     if (inject_dat_q.size() != 0) begin
-      dat_ev_valid = 1'b1;
-      dat_ev       = inject_dat_q.pop_front().hdr;
+      dat_hdr_valid = 1'b1;
+      dat_hdr       = inject_dat_q.pop_front().hdr;
+      hdr_pending   = 1'b1;
+      hdr_injected  = 1'b1;
     end else begin
       dues = {};
       foreach (agent_dat_q[i]) dues.push_back(agent_dat_q[i].due);
       index = first_due(dues);
       if (index >= 0) begin
-        int id;
-        id               = trk_req[agent_dat_q[index].hdr.htid];
-        dat_ev_valid     = 1'b1;
-        dat_ev           = agent_dat_q[index].hdr;
-        recs[id].cb_done = 1'b1;
-        if (!recs[id].dirty) complete(id);
+        dat_hdr_valid = 1'b1;
+        dat_hdr       = agent_dat_q[index].hdr;
+        hdr_pending   = 1'b1;
+        hdr_injected  = 1'b0;
+        if (dup_copy_back) begin
+          inject_dat_q.push_back('{due: cycle, hdr: dat_hdr});
+          dup_copy_back = 1'b0;
+        end
         agent_dat_q.delete(index);
       end
+    end
+    hdr_last = dat_hdr;
+  endtask
+
+  always @(negedge clk) hdr_accepted <= dat_accept;
+
+  // SNOOP ENGINE MODEL
+  // A forward is retired by the requester's CompAck, or by a failed SnpResp from its target.
+  task automatic check_job();
+    int id;
+    rec_t r;
+    rb_snp_job_t want;
+    rb_plan_t plan;
+    id = (snp_job.htid < TRACKERS) ? trk_req[snp_job.htid] : -1;
+    if (id < 0) begin
+      fail($sformatf("snoop job for tracker %0d with no request", snp_job.htid));
+      return;
+    end
+    r = recs[id];
+    if (!snoops(r.ttype) || r.job_seen) begin
+      fail($sformatf("unexpected snoop job for request %0d", id));
+      return;
+    end
+    recs[id].job_seen = 1'b1;
+    snoop_jobs++;
+    plan            = plan_of(r);
+    want            = '0;
+    want.htid       = HTID_W'(r.htid);
+    want.op         = plan.snp_op;
+    want.targets    = r.targets;
+    want.data_valid = plan.snp_data_valid;
+    want.data_agent = plan.snp_data_agent;
+    want.line       = r.line;
+    if (forwards(r.ttype)) begin
+      want.fwd_agent  = AGENT_W'(r.agent);
+      want.fwd_txn_id = TXN_W'(r.txn);
+    end
+    if (snp_job != want) fail($sformatf("snoop job %p, expected %p", snp_job, want));
+    snp_data[r.htid]       = 1'b0;
+    snp_dirty[r.htid]      = 1'b0;
+    snp_fwd_failed[r.htid] = 1'b0;
+    if (forwards(r.ttype)) begin
+      rsp_item_t answer;
+      answer.due         = cycle + $urandom_range(6, 24);
+      answer.take        = 1'b1;
+      answer.flit        = '0;
+      answer.flit.htid   = HTID_W'(r.htid);
+      if (r.snp_fail) begin
+        answer.flit.opcode     = RSP_SNP_RESP;
+        answer.flit.fwd_failed = 1'b1;
+        for (int a = 0; a < AGENTS; a++) if (r.targets[a]) answer.flit.agent = AGENT_W'(a);
+      end else begin
+        answer.flit.opcode = RSP_COMP_ACK;
+        answer.flit.agent  = AGENT_W'(r.agent);
+        answer.flit.txn_id = TXN_W'(r.txn);
+      end
+      agent_rsp_q.push_back(answer);
+    end else begin
+      snp_q.push_back('{due: cycle + $urandom_range(6, 30), htid: r.htid, data: r.snp_data,
+                        dirty: r.snp_dirty, failed: 1'b0});
     end
   endtask
 
@@ -832,6 +1056,7 @@ module tb_rb_tracker;
 
   // MONITORS
   task automatic monitor_step();
+    if (snp_job_valid) check_job();
     for (int t = 0; t < TRACKERS; t++) begin
       if (owner_seen[t] && !owner_valid[t]) owner_fall[t] = cycle;
       owner_seen[t] = owner_valid[t];
@@ -872,7 +1097,7 @@ module tb_rb_tracker;
   function automatic bit quiet();
     return pipe.size() == 0 && new_q.size() == 0 && replay_q.size() == 0 && mrd_q.size() == 0
         && taken_q.size() == 0 && sent_q.size() == 0 && agent_rsp_q.size() == 0
-        && agent_dat_q.size() == 0;
+        && agent_dat_q.size() == 0 && snp_q.size() == 0 && !hdr_pending;
   endfunction
 
   task automatic wait_quiet(int limit, string phase);
@@ -891,8 +1116,12 @@ module tb_rb_tracker;
   endtask
 
   task automatic check_all_done(string phase);
-    foreach (recs[i])
+    foreach (recs[i]) begin
       if (!recs[i].complete) fail($sformatf("%s: request %0d never completed", phase, i));
+      if (snoops(recs[i].ttype) && recs[i].started && !recs[i].job_seen) begin
+        fail($sformatf("%s: request %0d never sent its snoop job", phase, i));
+      end
+    end
     for (int p = 0; p < PARTITIONS; p++) begin
       if (done_count[p] != completed[p]) begin
         fail($sformatf(
@@ -924,6 +1153,9 @@ module tb_rb_tracker;
     agent_dat_q.delete();
     inject_rsp_q.delete();
     inject_dat_q.delete();
+    snp_q.delete();
+    hdr_pending   = 1'b0;
+    dup_copy_back = 1'b0;
     expect_err_q.delete();
     retry_seen.delete();
     for (int p = 0; p < PARTITIONS; p++) begin
@@ -957,9 +1189,15 @@ module tb_rb_tracker;
     dat_ready = 1'b0;
     dat_sent_valid = 1'b0;
     dat_sent_htid = '0;
-    snp_ready = 1'b0;
+    snp_done = '0;
+    snp_data = '0;
+    snp_dirty = '0;
+    snp_fwd_failed = '0;
+    rsp_take = 1'b0;
     rsp_ev_valid = 1'b0;
     rsp_ev = '0;
+    dat_hdr_valid = 1'b0;
+    dat_hdr = '0;
     dat_ev_valid = 1'b0;
     dat_ev = '0;
     repeat (3) @(posedge clk);
@@ -1061,7 +1299,7 @@ module tb_rb_tracker;
     for (int i = 0; i < count; i++) begin
       ttype_e ttype;
       int id;
-      ttype = ttype_e'($urandom_range(0, 7));
+      ttype = ttype_e'($urandom_range(0, TTYPES - 1));
       id = add_request(
           ttype,
           line_pool[$urandom_range(
@@ -1076,7 +1314,7 @@ module tb_rb_tracker;
           chance(
               60
           ),
-          ttype inside {T_RS, T_RU, T_CU_NOBIT} && chance(
+          is_read(ttype) && chance(
               10)
       );
       issue(id);
@@ -1164,7 +1402,7 @@ module tb_rb_tracker;
       int id;
       id = add_request(
           ttype_e'($urandom_range(
-              0, 7
+              0, TTYPES - 1
           )),
           line_in_set(
               $urandom_range(1, 30), 7
@@ -1412,13 +1650,6 @@ module tb_rb_tracker;
     return e;
   endfunction
 
-  function automatic rb_err_t dat_error(rb_dat_hdr_t hdr);
-    rb_err_t e;
-    e.code = ERR_UNEXPECTED;
-    e.info = {8'd0, 1'b1, 1'b0, hdr.opcode, 8'(hdr.agent), 8'(hdr.htid)};
-    return e;
-  endfunction
-
   task automatic inject_rsp(rb_rsp_op_e opcode, int htid, int agent);
     rsp_item_t item;
     item.due         = cycle;
@@ -1439,12 +1670,15 @@ module tb_rb_tracker;
     item.hdr.agent  = AGENT_W'(agent);
     item.hdr.dirty  = 1'b1;
     inject_dat_q.push_back(item);
-    expect_err_q.push_back(dat_error(item.hdr));
   endtask
 
+  // The mesh inbound unit logs stray DAT, so here a stray header must only be refused.
   task automatic test_unexpected();
     int rs;
+    int wb;
+    int refused_before;
     set_backpressure(100);
+    refused_before = refused;
     inject_rsp(RSP_COMP_ACK, 5, 3);
     tick();
     inject_rsp(RSP_SNP_RESP, 7, 1);
@@ -1468,10 +1702,17 @@ module tb_rb_tracker;
     inject_rsp(RSP_COMP_ACK, recs[rs].htid, 7);
     inject_dat(DAT_COPY_BACK, recs[rs].htid, 7);
     tick();
+
+    // a second CopyBack right behind the awaited one finds the tracker already served
+    wb = add_request(T_WB_PULL, line_in_set(6, 5), 8, 1, 1'b1, 1'b0);
+    dup_copy_back = 1'b1;
+    issue(wb);
     wait_quiet(2000, "unexpected messages");
     check_all_done("unexpected messages");
     if (expect_err_q.size() != 0)
       fail($sformatf("%0d expected errors never logged", expect_err_q.size()));
+    if (refused - refused_before != 4)
+      fail($sformatf("%0d stray DAT headers refused, expected 4", refused - refused_before));
     mem_latency_max = 30;
   endtask
 
@@ -1489,6 +1730,8 @@ module tb_rb_tracker;
       owner_seen[t] = 1'b0;
     end
     handoffs         = 0;
+    refused          = 0;
+    snoop_jobs       = 0;
     for (int a = 0; a < AGENTS; a++) txn_counter[a] = 0;
     set_backpressure(100);
     apply_reset();
@@ -1506,8 +1749,9 @@ module tb_rb_tracker;
     apply_reset();
     test_unexpected();
 
+    if (snoop_jobs < 100) fail($sformatf("only %0d snoop jobs ran", snoop_jobs));
     if (errors == 0) begin
-      $display("PASS tb_tracker (%0d cycles)", cycle);
+      $display("PASS tb_tracker (%0d cycles, %0d snoop jobs)", cycle, snoop_jobs);
     end else begin
       $display("FAIL tb_tracker: %0d errors", errors);
       $fatal(1, "tb_tracker failed");
