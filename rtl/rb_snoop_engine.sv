@@ -1,0 +1,446 @@
+// Snoop engine: expands snoop jobs into unicast flits and counts the answers per HTID.
+`include "rb_assert.svh"
+
+module rb_snoop_engine
+  import rb_pkg::*;
+(
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic [SLICE_W-1:0] slice_id_i,
+
+    // jobs
+    input  logic        job_valid_i,
+    input  rb_snp_job_t job_i,
+    input  logic        bi_job_valid_i,
+    output logic        bi_job_ready_o,
+    input  rb_snp_job_t bi_job_i,
+
+    // snoop flits to the egress
+    output logic         snp_valid_o,
+    input  logic         snp_ready_i,
+    output rb_snp_flit_t snp_o,
+
+    // answers, of which only the fields that decide a take are read
+    input  logic         rsp_ev_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rb_rsp_flit_t rsp_ev_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         rsp_take_o,
+    input  logic         dat_hdr_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rb_dat_hdr_t  dat_hdr_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic         dat_take_o,
+    input  logic         dat_ev_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rb_dat_hdr_t  dat_ev_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // per HTID
+    output logic [HTIDS-1:0] busy_o,
+    output logic [HTIDS-1:0] done_o,
+    output logic [HTIDS-1:0] data_o,
+    output logic [HTIDS-1:0] dirty_o,
+    output logic [HTIDS-1:0] fwd_failed_o
+);
+
+  localparam int JOB_W = $bits(rb_snp_job_t);
+
+  // Bits strictly above each set bit, built as a log-depth prefix.
+  function automatic logic [AGENTS-1:0] above_any(logic [AGENTS-1:0] bits);
+    logic [AGENTS-1:0] prefix;
+    prefix = bits << 1;
+    for (int shift = 1; shift < AGENTS; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return prefix;
+  endfunction
+
+  function automatic logic [AGENTS-1:0] first_one(logic [AGENTS-1:0] bits);
+    return bits & ~above_any(bits);
+  endfunction
+
+  // Number of set bits, saturated at three, as an adder tree.
+  function automatic logic [1:0] count_to_three(logic [AGENTS-1:0] bits);
+    logic [1:0] level[AGENTS];
+    logic [2:0] sum;
+    for (int i = 0; i < AGENTS; i++) begin
+      level[i] = {1'b0, bits[i]};
+    end
+    for (int width = AGENTS; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        sum = {1'b0, level[2*i]} + {1'b0, level[2*i+1]};
+        level[i] = sum[2] ? 2'd3 : sum[1:0];
+      end
+    end
+    return level[0];
+  endfunction
+
+  // Exactly one bit set. Written apart from count_to_three so that synthesis
+  // does not share one tree behind the late load select.
+  function automatic logic single_one(logic [AGENTS-1:0] bits);
+    return (bits != '0) && ((bits & above_any(bits)) == '0);
+  endfunction
+
+  function automatic logic [AGENT_W-1:0] index_of(logic [AGENTS-1:0] onehot);
+    logic [AGENT_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < AGENTS; i++) begin
+      if (onehot[i]) index = index | AGENT_W'(i);
+    end
+    return index;
+  endfunction
+
+  function automatic logic is_forward(rb_snp_op_e op);
+    return (op == SNP_SHARED_FWD) || (op == SNP_UNIQUE_FWD);
+  endfunction
+
+  // JOB INTAKE
+  // BI jobs wait for a cycle without a tracker job, and for the first cycle
+  // after reset, so that the port never accepts while the engine is in reset.
+  logic        running_q;
+  logic        bi_take;
+  logic        take_job;
+  rb_snp_job_t new_job;
+
+  assign bi_job_ready_o = running_q && !job_valid_i;
+  assign bi_take = bi_job_valid_i && bi_job_ready_o;
+  assign take_job = job_valid_i || bi_take;
+  assign new_job = job_valid_i ? job_i : bi_job_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // JOB QUEUE
+  // A job goes straight to the expansion register when nothing is queued
+  // ahead of it, so an idle engine sends its first flit a cycle after the job.
+  logic                     queue_push;
+  logic                     queue_pop;
+  logic                     queue_full;
+  logic                     queue_valid;
+  logic        [ JOB_W-1:0] queue_head;
+  logic                     advance;
+  logic                     load;
+  rb_snp_job_t              load_job;
+
+  logic                     current_valid_q;
+  // The target vector is copied into remaining_q, so its own copy is never read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  rb_snp_job_t              current_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [AGENTS-1:0] remaining_q;
+  logic                     one_left_q;
+  logic        [AGENTS-1:0] start_mask_q;  // agents at or above the start agent
+  logic                     send;
+  logic                     finish;
+
+  assign send = current_valid_q && snp_ready_i;
+  assign finish = send && one_left_q;
+  assign advance = !current_valid_q || finish;
+  // The pop is formed with snp_ready_i as the last input, because the queue
+  // counters behind it leave little of the cycle.
+  assign queue_pop = (queue_valid && !current_valid_q) ||
+      (queue_valid && current_valid_q && one_left_q && snp_ready_i);
+  assign load = advance && (queue_valid || take_job);
+  assign queue_push = take_job && !(advance && !queue_valid);
+  assign load_job = queue_valid ? rb_snp_job_t'(queue_head) : new_job;
+
+  rb_ram_fifo #(
+      .DEPTH(HTIDS),
+      .WIDTH(JOB_W)
+  ) u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_i      (queue_push),
+      .push_data_i (new_job),
+      .full_o      (queue_full),
+      .pop_i       (queue_pop),
+      .head_valid_o(queue_valid),
+      .head_o      (queue_head),
+      .count_o     ()
+  );
+
+  // EXPANSION
+  logic [ AGENTS-1:0] start_masked;
+  logic [ AGENTS-1:0] grant;
+  logic [ AGENTS-1:0] remaining_d;
+  logic [        1:0] left_count;
+  logic               load_single;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [   PA_W-1:0] line_pa;  // offset bits stay zero
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [AGENT_W-1:0] target;
+
+  assign start_masked = remaining_q & start_mask_q;
+  assign grant = (|start_masked) ? first_one(start_masked) : first_one(remaining_q);
+  assign target = index_of(grant);
+  assign left_count = count_to_three(remaining_q);
+  assign load_single = single_one(load_job.targets);
+  assign remaining_d = load ? load_job.targets : remaining_q & ~grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_valid_q <= 1'b0;
+      remaining_q     <= '0;
+      one_left_q      <= 1'b0;
+      start_mask_q    <= '1;
+    end else begin
+      if (advance) begin
+        current_valid_q <= load;
+      end
+      if (load || send) begin
+        remaining_q <= remaining_d;
+      end
+      if (load) begin
+        one_left_q <= load_single;
+      end else if (send) begin
+        one_left_q <= (left_count == 2'd2);
+      end
+      if (finish) begin
+        start_mask_q <= (start_mask_q[AGENTS-2:0] == '0) ? '1 : start_mask_q << 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      current_q <= load_job;
+    end
+  end
+
+  // SNOOP FLIT
+  assign line_pa = pa_of(current_q.line, slice_id_i);
+  assign snp_valid_o = current_valid_q;
+
+  always_comb begin
+    snp_o = '0;
+    snp_o.opcode = current_q.op;
+    if (current_q.data_valid && (target == current_q.data_agent)) begin
+      snp_o.opcode = SNP_UNIQUE_DATA;
+    end
+    snp_o.tgt  = target;
+    snp_o.htid = current_q.htid;
+    snp_o.addr = line_pa[PA_W-1:OFFSET_W];
+    if (is_forward(current_q.op)) begin
+      snp_o.fwd_agent  = current_q.fwd_agent;
+      snp_o.fwd_txn_id = current_q.fwd_txn_id;
+    end
+  end
+
+  // PER-HTID RECORDS
+  logic [  HTIDS-1:0][ AGENTS-1:0] pending_q;
+  logic [  HTIDS-1:0]              busy_q;
+  logic [  HTIDS-1:0]              forward_q;
+  logic [  HTIDS-1:0][AGENT_W-1:0] requester_q;  // CompAck sender of a forward
+  logic [  HTIDS-1:0]              done_q;
+  logic [  HTIDS-1:0]              data_q;
+  logic [  HTIDS-1:0]              dirty_q;
+  logic [  HTIDS-1:0]              failed_q;
+
+  // DAT VERDICT OF THE PREVIOUS CYCLE
+  logic                            dat_take_q;
+  logic [ HTID_W-1:0]              dat_htid_q;
+  logic [AGENT_W-1:0]              dat_agent_q;
+  logic                            dat_apply;
+
+  assign dat_apply = dat_take_q && dat_ev_valid_i;
+
+  // JUDGEMENT
+  // Each HTID judges both answers against its own record, so an HTID beyond
+  // the last one matches nothing. The opcode checks are applied after the
+  // reduction to keep them off the long path to the take outputs.
+  //
+  // A data answer taken last cycle keeps its pending bit until its event, so a
+  // second answer from that agent is refused. A SnpResp and a data header from
+  // one agent for one HTID in the same cycle are one answer too many, and the
+  // SnpResp is taken. For that HTID and agent a SnpResp without fwd_failed is
+  // taken exactly when the header would be, so comparing the two flits stands
+  // in for the SnpResp verdict.
+  logic              rsp_in_flight;
+  logic              dat_in_flight;
+  logic              rsp_is_snoop;
+  logic              rsp_is_ack;
+  logic              dat_is_snoop;
+  logic              dat_beaten;
+  logic [ HTIDS-1:0] snoop_match;
+  logic [ HTIDS-1:0] ack_match;
+  logic [ HTIDS-1:0] dat_match;
+  logic [ HTIDS-1:0] rsp_hit;
+  logic [AGENTS-1:0] rsp_agent_bit;
+  logic [AGENTS-1:0] hdr_agent_bit;
+
+  assign rsp_agent_bit = AGENTS'(1) << rsp_ev_i.agent;
+  assign hdr_agent_bit = AGENTS'(1) << dat_hdr_i.agent;
+  assign rsp_in_flight = dat_take_q && (dat_htid_q == rsp_ev_i.htid) &&
+      (dat_agent_q == rsp_ev_i.agent);
+  assign dat_in_flight = dat_take_q && (dat_htid_q == dat_hdr_i.htid) &&
+      (dat_agent_q == dat_hdr_i.agent);
+  assign rsp_is_snoop = rsp_ev_valid_i && (rsp_ev_i.opcode == RSP_SNP_RESP) && !rsp_in_flight;
+  assign rsp_is_ack = rsp_ev_valid_i && (rsp_ev_i.opcode == RSP_COMP_ACK);
+  assign dat_is_snoop = dat_hdr_valid_i && (dat_hdr_i.opcode == DAT_SNP_RESP_DATA) &&
+      !dat_in_flight;
+  assign dat_beaten = rsp_ev_valid_i && (rsp_ev_i.opcode == RSP_SNP_RESP) &&
+      !rsp_ev_i.fwd_failed && (rsp_ev_i.htid == dat_hdr_i.htid) &&
+      (rsp_ev_i.agent == dat_hdr_i.agent);
+
+  always_comb begin
+    for (int h = 0; h < HTIDS; h++) begin
+      logic rsp_here;
+      logic dat_here;
+      rsp_here = (rsp_ev_i.htid == HTID_W'(h)) && busy_q[h];
+      dat_here = (dat_hdr_i.htid == HTID_W'(h)) && busy_q[h];
+      snoop_match[h] = rsp_here && (|(pending_q[h] & rsp_agent_bit)) &&
+          (rsp_ev_i.fwd_failed == forward_q[h]);
+      ack_match[h] = rsp_here && forward_q[h] && (rsp_ev_i.agent == requester_q[h]);
+      dat_match[h] = dat_here && !forward_q[h] && (|(pending_q[h] & hdr_agent_bit));
+      rsp_hit[h] = (rsp_is_snoop && snoop_match[h]) || (rsp_is_ack && ack_match[h]);
+    end
+  end
+
+  assign rsp_take_o = (rsp_is_snoop && (|snoop_match)) || (rsp_is_ack && (|ack_match));
+  assign dat_take_o = dat_is_snoop && !dat_beaten && (|dat_match);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dat_take_q <= 1'b0;
+    end else begin
+      dat_take_q <= dat_take_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dat_take_o) begin
+      dat_htid_q  <= dat_hdr_i.htid;
+      dat_agent_q <= dat_hdr_i.agent;
+    end
+  end
+
+  // ANSWER ACCOUNTING
+  // The empty test is split around the RSP verdict, which arrives late: each
+  // HTID checks its vector without the answering agent's bit beforehand, and
+  // the verdict only picks the result. Tracker and BI jobs are decoded apart
+  // to keep the port select off the path into the vectors.
+  logic [AGENTS-1:0]             dat_agent_bit;
+  logic                          rsp_sets_failed;
+  logic [ HTIDS-1:0]             dat_hit;
+  logic [ HTIDS-1:0]             tracker_hit;
+  logic [ HTIDS-1:0]             bi_hit;
+  logic [ HTIDS-1:0]             job_hit;
+  logic [ HTIDS-1:0]             done_d;
+  logic [ HTIDS-1:0][AGENTS-1:0] pending_d;
+  logic [ HTIDS-1:0][AGENTS-1:0] after_dat;
+
+  assign dat_agent_bit   = AGENTS'(1) << dat_agent_q;
+  assign rsp_sets_failed = (rsp_ev_i.opcode == RSP_SNP_RESP) && rsp_ev_i.fwd_failed;
+
+  always_comb begin
+    for (int h = 0; h < HTIDS; h++) begin
+      logic rest_empty;
+      logic rsp_empties;
+      dat_hit[h] = dat_apply && (dat_htid_q == HTID_W'(h));
+      tracker_hit[h] = job_valid_i && (job_i.htid == HTID_W'(h));
+      bi_hit[h] = bi_take && (bi_job_i.htid == HTID_W'(h));
+      job_hit[h] = tracker_hit[h] || bi_hit[h];
+      after_dat[h] = dat_hit[h] ? pending_q[h] & ~dat_agent_bit : pending_q[h];
+      rest_empty = (after_dat[h] & ~rsp_agent_bit) == '0;
+      rsp_empties = rsp_is_ack || rest_empty;
+      done_d[h] = busy_q[h] && (rsp_hit[h] ? rsp_empties : dat_hit[h] && (after_dat[h] == '0));
+      if (tracker_hit[h]) begin
+        pending_d[h] = job_i.targets;
+      end else if (bi_hit[h]) begin
+        pending_d[h] = bi_job_i.targets;
+      end else if (rsp_hit[h]) begin
+        pending_d[h] = rsp_is_ack ? '0 : after_dat[h] & ~rsp_agent_bit;
+      end else begin
+        pending_d[h] = after_dat[h];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      busy_q    <= '0;
+      forward_q <= '0;
+      done_q    <= '0;
+      data_q    <= '0;
+      dirty_q   <= '0;
+      failed_q  <= '0;
+    end else begin
+      pending_q <= pending_d;
+      done_q    <= done_d;
+      for (int h = 0; h < HTIDS; h++) begin
+        if (job_hit[h]) begin
+          busy_q[h]    <= 1'b1;
+          forward_q[h] <= tracker_hit[h] ? is_forward(job_i.op) : is_forward(bi_job_i.op);
+          data_q[h]    <= 1'b0;
+          dirty_q[h]   <= 1'b0;
+          failed_q[h]  <= 1'b0;
+        end else begin
+          if (done_d[h]) begin
+            busy_q[h] <= 1'b0;
+          end
+          if (dat_hit[h]) begin
+            data_q[h]  <= 1'b1;
+            dirty_q[h] <= dirty_q[h] || dat_ev_i.dirty;
+          end
+          if (rsp_hit[h] && rsp_sets_failed) begin
+            failed_q[h] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int h = 0; h < HTIDS; h++) begin
+      if (job_hit[h]) begin
+        requester_q[h] <= tracker_hit[h] ? job_i.fwd_agent : bi_job_i.fwd_agent;
+      end
+    end
+  end
+
+  assign busy_o       = busy_q;
+  assign done_o       = done_q;
+  assign data_o       = data_q;
+  assign dirty_o      = dirty_q;
+  assign fwd_failed_o = failed_q;
+
+  // CHECKS
+  logic [HTIDS-1:0] pending_any;
+
+  always_comb begin
+    for (int h = 0; h < HTIDS; h++) begin
+      pending_any[h] = |pending_q[h];
+    end
+  end
+
+  `RB_ASSERT_HANDSHAKE(SnpStable, snp_valid_o, snp_ready_i, snp_o)
+  `RB_ASSERT_KNOWN(SnpValidKnown, snp_valid_o)
+  `RB_ASSERT_KNOWN(JobValidKnown, job_valid_i)
+  `RB_ASSERT_IMPL(JobHtidInRange, take_job, 32'(new_job.htid) < HTIDS)
+  `RB_ASSERT_IMPL(JobToIdleHtid, take_job, !busy_q[new_job.htid])
+  `RB_ASSERT_IMPL(JobHasOpcode, take_job, new_job.op != SNP_NONE)
+  `RB_ASSERT_IMPL(JobHasTargets, take_job, new_job.targets != '0)
+  `RB_ASSERT_IMPL(ForwardHasOneTarget, take_job && is_forward(new_job.op), $onehot(new_job.targets)
+                  && !new_job.data_valid)
+  `RB_ASSERT_IMPL(DataAgentIsTarget, take_job && new_job.data_valid,
+                  new_job.targets[new_job.data_agent])
+  `RB_ASSERT(QueueNoOverflow, !(queue_push && queue_full))
+  `RB_ASSERT(PendingOnlyWhenBusy, pending_any == busy_q)
+  `RB_ASSERT(DoneOnlyAfterBusy, (done_q & ~$past(busy_q)) == '0)
+  `RB_ASSERT(DoneEndsBusy, (done_q & busy_q) == '0)
+  `RB_ASSERT(NoAnswerForNewJob, (job_hit & (rsp_hit | dat_hit)) == '0)
+  `RB_ASSERT_IMPL(OneLeftMatches, current_valid_q, one_left_q == (left_count == 2'd1))
+  `RB_ASSERT_IMPL(ExpansionHasTargets, current_valid_q, remaining_q != '0)
+  `RB_ASSERT_IMPL(
+      DataEventFollowsTake, dat_take_q,
+      dat_ev_valid_i && (dat_ev_i.htid == dat_htid_q) && (dat_ev_i.agent == dat_agent_q) && (dat_ev_i.opcode == DAT_SNP_RESP_DATA))
+  `RB_ASSERT(StartMaskNotEmpty, start_mask_q != '0)
+
+endmodule
