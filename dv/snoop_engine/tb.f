@@ -1,0 +1,1 @@
+dv/snoop_engine/tb_rb_snoop_engine.sv
