@@ -1,4 +1,4 @@
-// Snoop engine: expands snoop jobs into unicast flits and counts the answers per HTID.
+// Snoop engine that expands snoop jobs into unicast flits and counts the answers per HTID.
 `include "rb_assert.svh"
 
 module rb_snoop_engine
@@ -364,7 +364,11 @@ module rb_snoop_engine
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q <= '0;
+      // Cleared row by row, because at 64 agents the array is wider than lint
+      // accepts for one fill.
+      for (int h = 0; h < HTIDS; h++) begin
+        pending_q[h] <= '0;
+      end
       busy_q    <= '0;
       forward_q <= '0;
       done_q    <= '0;
