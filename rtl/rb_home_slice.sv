@@ -458,15 +458,33 @@ module rb_home_slice
   );
 
   // SNOOP ENGINE
-  // Tied off until the snoop engine lands, so a plan that snoops waits forever.
-  assign snp_req_valid  = 1'b0;
-  assign snp_req        = '0;
-  assign rsp_take       = 1'b0;
-  assign snp_dat_take   = 1'b0;
-  assign snp_done       = '0;
-  assign snp_data       = '0;
-  assign snp_dirty      = '0;
-  assign snp_fwd_failed = '0;
+  // Back-invalidation jobs join when the back-invalidation engine is built.
+  rb_snoop_engine u_snoop_engine (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .slice_id_i     (slice_id_i),
+    .job_valid_i    (snp_job_valid),
+    .job_i          (snp_job),
+    .bi_job_valid_i (1'b0),
+    .bi_job_ready_o (),
+    .bi_job_i       ('0),
+    .snp_valid_o    (snp_req_valid),
+    .snp_ready_i    (snp_req_ready),
+    .snp_o          (snp_req),
+    .rsp_ev_valid_i (rsp_ev_valid),
+    .rsp_ev_i       (rsp_ev),
+    .rsp_take_o     (rsp_take),
+    .dat_hdr_valid_i(dat_hdr_valid),
+    .dat_hdr_i      (dat_hdr),
+    .dat_take_o     (snp_dat_take),
+    .dat_ev_valid_i (dat_ev_valid),
+    .dat_ev_i       (dat_ev),
+    .busy_o         (),
+    .done_o         (snp_done),
+    .data_o         (snp_data),
+    .dirty_o        (snp_dirty),
+    .fwd_failed_o   (snp_fwd_failed)
+  );
 
   assign dat_accept = trk_dat_accept || snp_dat_take;
 
