@@ -355,6 +355,7 @@ module rb_trk_entry
     dat_o.htid   = HTID_W'(IDX);
     dat_o.txn_id = req_q.txn_id;
     dat_o.state  = rd_dat_state;
+    dat_o.dirty  = rd_dat_state == ST_M;
     dat_o.poison = rd_dat_poison;
   end
 

@@ -605,8 +605,9 @@ module tb_rb_tracker;
             || (forwards(r.ttype) && !r.snp_fail)) begin
           fail($sformatf("unexpected CompData for request %0d", id));
         end
-        if (dat.opcode != DAT_COMP_DATA || dat.state != r.grant || dat.poison != r.mem_err
-            || dat.agent != AGENT_W'(r.agent) || dat.txn_id != TXN_W'(r.txn)) begin
+        if (dat.opcode != DAT_COMP_DATA || dat.state != r.grant || dat.dirty != (r.grant == ST_M)
+            || dat.poison != r.mem_err || dat.agent != AGENT_W'(r.agent)
+            || dat.txn_id != TXN_W'(r.txn)) begin
           fail($sformatf("CompData fields wrong for request %0d", id));
         end
         recs[id].data_seen = 1'b1;
