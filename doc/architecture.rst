@@ -322,9 +322,21 @@ A tracker holds its line, its pinned way, a copy of the request, the
 transaction type and a state machine per type (read, read-unique and
 upgrade, copy-back and evict, atomic, I/O read, I/O write). Its HTID indexes
 its data-buffer line, its snoop counter and its memory read ID. BI entries
-take the HTIDs above the trackers. Trackers ask for shared resources (snoop
-issue, memory read, memory write, RSP out, DAT out, I/O data) through
-round-robin schedulers, one grant per resource per cycle.
+take the HTIDs above the trackers. Trackers ask for shared resources (memory
+read, memory write, RSP out, DAT out, I/O data) through round-robin
+schedulers, one grant per resource per cycle. Snoops need no scheduler,
+because the job goes to the snoop engine with the START commit.
+
+A tracker that snoops waits for the engine's ``done`` and then reads its
+flags.
+
+* A forward that succeeds ends the transaction at ``done``, because the
+  requester's CompAck went to the engine.
+* A failed forward, or several holders that sent no data, reads memory and
+  sends CompData with the plan's grant.
+* Snoop data is sent from the tracker's own buffer line, granted M when it
+  is dirty and the plan allows M, else with the plan's grant.
+* An upgrade sends its Comp after ``done`` and leaves any snoop data unread.
 
 A tracker finishes on CompAck (or the CopyBack), on its last snoop answer
 where it snooped, and only once the memory port has taken every write it
@@ -353,6 +365,13 @@ on it. Later requests see the new owner, because the pipeline is in order,
 so the draining tracker takes no further LINK.
 
 A BI entry whose list is empty is to drain the same way before it frees.
+
+An inbound DAT flit is judged on its header while its data is presented to
+the buffer. A tracker takes a CopyBack while it waits for one, unless the
+event of an earlier CopyBack for the same HTID is in that cycle, and the
+engine takes snoop data. Only a taken flit is written. Inbound RSP is judged
+at its event, and one that neither the engine nor a waiting tracker takes is
+logged by the trackers.
 
 
 Snoop engine

@@ -44,8 +44,8 @@ Ordinary operation
        and its list move into a BI entry, with the finished tracker as its
        handover tracker.
      - ``way_wait`` in the filter test and the parking case of the tracker
-       test; ``hot_set`` at the top level (known failure until snoops and
-       back-invalidation are built)
+       test; ``hot_set`` at the top level (known failure until
+       back-invalidation is built)
    * - Agent a (partition 1, backlog of 40) sends ReadUnique L, and agent b
        (partition 2, idle) sends ReadUnique L a cycle later. Weighted round
        robin issues b first, so b completes first.
@@ -53,8 +53,7 @@ Ordinary operation
      - The ingress CAM over queued chain heads chains a same-line arrival
        behind the older queued request, whatever its partition.
      - The same-line order case of the request-side test;
-       ``partition_order`` at the top level (known failure until snoops are
-       built)
+       ``partition_order`` at the top level
    * - Q's request matches a BI entry in the CAM. The holder's no-data answer
        arrives, the entry's list is empty and it frees. Q then links to a
        freed or reused entry and is lost.
@@ -125,7 +124,7 @@ Budgets
        F1 is not reading. When full, the oldest row takes its bank and F1
        and earlier stages hold a cycle.
      - ``queue_full`` and ``same_set`` of the filter test, ``same_bank`` at
-       the top level; the target test ``filter_hit`` waits for snoops
+       the top level; ``filter_hit``, 1.000 accepted per cycle
    * - Once caches or the filter are full, each miss also costs an Evict,
        WriteBack or back-invalidation. That doubles REQ or inbound RSP
        traffic and caps the stream at 0.5 lines per cycle.
@@ -140,7 +139,8 @@ Budgets
      - The home share H is budgeted at 11 cycles, and the target tests fix
        L = 4 and t = 1. If the test still misses, the head is replayed while
        its tracker waits only for CompAck.
-     - ``hot_line`` (known failure until snoops are built)
+     - ``hot_line``: 714 completions in 20,000 cycles, per-agent counts 22
+       to 23, H = 14 cycles
    * - F4 held the CAM correction, the forward mux, the decision and a
        66-bit SECDED encode, about two add delays. F2 was marginal.
      - serious

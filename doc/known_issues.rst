@@ -8,9 +8,6 @@ not fail the run.
 Features not built
 ------------------
 
-* Snoop engine and direct transfer: a plan that needs snoops stops at the
-  trackers' assertion ``a_no_snoop_plan``, so only traffic on lines that no
-  other agent holds is served.
 * Back-invalidation engine: a valid victim moves into a BI entry that never
   frees, and its reserved handover tracker stays reserved.
 * Atomics and their ALU: an Atomic with a good size and alignment has no state
@@ -21,19 +18,14 @@ Features not built
 Failing tests
 -------------
 
-* ``random_shared``, ``hot_line``, ``upgrade_race``, ``writeback_snoop``,
-  ``filter_hit``, ``partition_order``: need the snoop engine.
-* ``full_sets``, ``hot_set``: need back-invalidation and snoops.
+* ``full_sets``, ``hot_set``: need back-invalidation, because a valid
+  victim never leaves its BI entry.
 * ``atomics``, ``atomic_hot``: need atomics.
 * ``io_coherent``: needs the I/O ports.
 
-Targets not yet measured
-------------------------
+Targets with little margin
+--------------------------
 
-* Filter-hit reads (0.9 accepted per cycle) and the hot line (spread within
-  5 % of the mean) need the snoop engine. ``stale_hit``, which re-reads the
-  requester's own stale entries without snoops, holds the 0.9 bar as a check
-  of the pipeline only (it measures 1.000).
 * The miss stream meets its target with little margin: 0.818 lines per cycle
   against 0.80 (``miss_stream``).
 

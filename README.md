@@ -27,6 +27,9 @@ ASAP7.
 - Snoop filter with the stable states I, S, O and U, a single decision point
   per request, SECDED per entry, an eight-row write queue and forwarding
   instead of stalls for same-set and same-line hazards.
+- Snoops multicast as unicast flits from the sharer vector, with answers
+  counted per transaction and owner data forwarded straight to the
+  requester.
 - Victims chosen among ways with no live tracker, with parking and a
   back-invalidation handover.
 - AXI4 memory master with one beat per line, reads ordered behind older
@@ -36,11 +39,10 @@ ASAP7.
 
 The main path is built at full size: ingress and credits, request buffer with
 pending lists and replay, arbiter, filter pipeline, trackers for reads,
-upgrades, copy-backs and evicts that need no snoop, data buffer, memory port,
-completion and registers. The snoop engine with direct transfer,
-back-invalidation, atomics and the I/O ports are specified but not built yet:
-the I/O ports keep their final widths and accept nothing, and a transaction
-that needs a snoop stops at an assertion in the trackers.
+upgrades, copy-backs and evicts, the snoop engine with direct transfer from
+the owner, data buffer, memory port, completion and registers.
+Back-invalidation, atomics and the I/O ports are specified but not built yet.
+The I/O ports keep their final widths and accept nothing.
 
 The interface, the decision table and every error case are specified in
 `doc/interface.rst`. The microarchitecture notes are in
@@ -82,8 +84,8 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | --- | --- | --- | --- |
 | Miss stream, 120-cycle memory | ≥ 0.8 lines per cycle | 0.818 | `make test` (`miss_stream`) |
 | Partition B against partition A | ≥ 90 % of its weighted share | 99.9 % (1927 of 1928 lines) | `make test` (`partitions`) |
-| Filter-hit reads | ≥ 0.9 accepted per cycle | not measured: needs the snoop engine | `make test` (`filter_hit`) |
-| Hot line, 32 agents | spread ≤ 5 % of the mean | not measured: needs the snoop engine | `make test` (`hot_line`) |
+| Filter-hit reads | ≥ 0.9 accepted per cycle | 1.000 | `make test` (`filter_hit`) |
+| Hot line, 32 agents | spread ≤ 5 % of the mean, ≥ 640 completions | 22 to 23 per agent (mean 22.3), 714 completions, home share 14 cycles | `make test` (`hot_line`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
 | Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +61 ps; netlist before buffering -236 ps (missed) | `make synth` |
 
