@@ -185,8 +185,9 @@ module rb_filter_decide
             plan.snp_op = SNP_UNIQUE;
             plan.snp_targets = others;
             plan.grant_m_if_dirty = 1'b1;
-            // A dirty owner other than the requester returns the data itself.
-            if (!(entry.state == FS_O && !owner_is_requester)) begin
+            // Under O every other holder gets SnpUnique, even when the requester is the
+            // owner, because such an owner can only have dropped a clean copy.
+            if (entry.state == FS_S) begin
               plan.snp_data_valid = 1'b1;
               plan.snp_data_agent = sharer_pick;
             end

@@ -692,12 +692,16 @@ module rb_tracker
   `RB_ASSERT_IMPL(a_snoop_has_targets, snp_job_valid_o, commit_i.plan.snp_targets != '0)
   `RB_ASSERT_IMPL(a_forward_one_target, snp_job_valid_o && snp_job_o.op inside {SNP_SHARED_FWD,
                   SNP_UNIQUE_FWD}, $onehot(commit_i.plan.snp_targets) && !commit_i.plan.snp_data_valid)
-  `RB_ASSERT_IMPL(a_snoop_not_requester, snp_job_valid_o, !commit_i.plan.snp_targets[commit_i.req.src])
+  `RB_ASSERT_IMPL(a_snoop_not_requester, snp_job_valid_o && !commit_i.req.io,
+                  !commit_i.plan.snp_targets[commit_i.req.src])
   `RB_ASSERT_IMPL(a_snoop_done_waited, |snp_done_i[TRACKERS-1:0],
                   (snp_done_i[TRACKERS-1:0] & ~snoop_wait) == '0)
   `RB_ASSERT_IMPL(a_snoop_job_idle_htid, snp_job_valid_o, !snoop_wait[slot_of(commit_i.htid)])
   `RB_ASSERT_IMPL(a_ack_one_owner, rsp_take_i && rsp_ev_valid_i && rsp_ev_i.opcode == RSP_COMP_ACK
                   && in_trackers(rsp_ev_i.htid), !wait_ack[slot_of(rsp_ev_i.htid)])
+
+  `RB_ASSERT_IMPL(a_copy_back_waited, dat_ev_valid_i && dat_ev_i.opcode == DAT_COPY_BACK,
+                  in_trackers(dat_ev_i.htid) && wait_copy_back[slot_of(dat_ev_i.htid)])
 
   // DATA AND MEMORY SIDE
   `RB_ASSERT_IMPL(a_mrd_done_expected, mrd_done_valid_i, in_trackers(mrd_done_htid_i

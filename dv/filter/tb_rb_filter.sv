@@ -370,7 +370,7 @@ module tb_rb_filter;
               p.snp_op = SNP_UNIQUE;
               p.snp_targets = rest;
               p.grant_m_if_dirty = 1;
-              if (e.state == FS_S || i_own) begin
+              if (e.state == FS_S) begin
                 p.snp_data_valid = 1;
                 p.snp_data_agent = AGENT_W'(first_sharer_after(rest, q.src));
               end
