@@ -676,6 +676,96 @@ bool filter_hit(Testbench& bench, const Options& options) {
   return bench.drain();
 }
 
+// Answers that no transaction waits for, first on an idle slice and then mixed into shared traffic with HTIDs past
+// the last one. Each is dropped and logged once, and the traffic around them completes with the right data.
+uint32_t unexpected_info(unsigned opcode, unsigned agent, unsigned htid, bool dat) {
+  return (7u << 28) | (dat ? 1u << 19 : 0u) | (opcode << 16) | ((agent & 0xff) << 8) | (htid & 0xff);
+}
+
+bool stray_answers(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::congested(4));
+  random_memory(bench);
+  bench.reset();
+  if (!bench.run(SWEEP_CYCLES + 50)) return false;
+  long logged = 0;
+  auto check_latest = [&](uint32_t expected, const char* what) {
+    if (!bench.run(40)) return false;
+    logged++;
+    uint32_t info = bench.apb_read(REG_ERR_INFO);
+    uint32_t count = (bench.apb_read(REG_ERR_COUNT) >> 16) & 0xfff;
+    if (info != expected) checker().error("%s: ERR_INFO reads %08x, expected %08x", what, info, expected);
+    if (count != uint32_t(logged)) checker().error("%s: %u errors logged, expected %ld", what, count, logged);
+    return !checker().failed();
+  };
+
+  // Idle slice: no tracker and no snoop job for any HTID
+  Meta meta;
+  RspFlit snoop_answer;
+  snoop_answer.opcode = RspOp::SNP_RESP;
+  snoop_answer.agent = 3;
+  snoop_answer.htid = 5;
+  bench.send_rsp(3, snoop_answer, meta);
+  if (!check_latest(unexpected_info(1, 3, 5, false), "SnpResp with no job")) return false;
+  snoop_answer.agent = 6;
+  snoop_answer.htid = 9;
+  snoop_answer.fwd_failed = true;
+  bench.send_rsp(6, snoop_answer, meta);
+  if (!check_latest(unexpected_info(1, 6, 9, false), "failed forward with no job")) return false;
+  RspFlit ack;
+  ack.agent = 2;
+  ack.htid = 4;
+  bench.send_rsp(2, ack, meta);
+  if (!check_latest(unexpected_info(0, 2, 4, false), "CompAck with no transaction")) return false;
+  DatFlit data;
+  data.opcode = DatOp::SNP_RESP_DATA;
+  data.agent = 4;
+  data.htid = 6;
+  data.dirty = true;
+  bench.send_dat(4, data, meta);
+  if (!check_latest(unexpected_info(2, 4, 6, true), "SnpRespData with no job")) return false;
+  data.opcode = DatOp::COPY_BACK;
+  data.agent = 1;
+  data.htid = 7;
+  data.dirty = false;
+  bench.send_dat(1, data, meta);
+  if (!check_latest(unexpected_info(1, 1, 7, true), "CopyBack with no WriteBack")) return false;
+
+  // Shared traffic with strays to HTIDs that no transaction can hold
+  const unsigned first_free = TRACKERS + BI_ENTRIES;
+  const unsigned last = (1u << HTID_W) - 1;
+  if (first_free <= last) {
+    shared_traffic(bench, source, 64);
+    uint64_t end = bench.now() + length(options, 8000);
+    while (bench.now() < end) {
+      if (!bench.run(uint64_t(bench.random().range(20, 200)))) return false;
+      unsigned agent = unsigned(bench.random().range(0, AGENTS - 1));
+      unsigned htid = unsigned(bench.random().range(first_free, last));
+      if (bench.random().chance(0.5)) {
+        RspFlit stray;
+        stray.opcode = bench.random().chance(0.5) ? RspOp::SNP_RESP : RspOp::COMP_ACK;
+        stray.agent = agent;
+        stray.htid = htid;
+        bench.send_rsp(int(agent), stray, meta);
+      } else {
+        DatFlit stray;
+        stray.opcode = DatOp::SNP_RESP_DATA;
+        stray.agent = agent;
+        stray.htid = htid;
+        bench.send_dat(int(agent), stray, meta);
+      }
+      logged++;
+    }
+    if (!bench.drain()) return false;
+    uint32_t count = (bench.apb_read(REG_ERR_COUNT) >> 16) & 0xfff;
+    if (count != uint32_t(logged)) checker().error("%u errors logged for %ld stray answers", count, logged);
+    if ((bench.apb_read(REG_ERR_FIRST) >> 28) != 7) checker().error("ERR_FIRST is not the first stray answer");
+    if (checker().failed()) return false;
+    return enough(bench, 300);
+  }
+  return bench.drain();
+}
+
 bool atomics(Testbench& bench, const Options& options) {
   LineSource source(bench.random());
   bench.configure(MeshConfig::congested(4));
@@ -1436,6 +1526,7 @@ const Test tests[] = {
     {"full_sets", full_sets, true},
     {"hot_set", hot_set, true},
     {"partition_order", partition_order, true},
+    {"stray_answers", stray_answers, true},
     {"remap", remap, true},
     {"atomic_hot", atomic_hot, true},
 };
