@@ -195,10 +195,11 @@ module rb_tracker
   end
 
   // INBOUND EVENT DECODE
+  // A CompAck that retires a forward also reaches its tracker, which is still snooping and ignores
+  // it, so the engine's late take is kept off this path.
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      ack[t] = rsp_ev_valid_i && !rsp_take_i && rsp_ev_i.opcode == RSP_COMP_ACK
-            && rsp_ev_i.htid == HTID_W'(t);
+      ack[t] = rsp_ev_valid_i && rsp_ev_i.opcode == RSP_COMP_ACK && rsp_ev_i.htid == HTID_W'(t);
       copy_back[t] = dat_ev_valid_i && dat_ev_i.opcode == DAT_COPY_BACK
                   && dat_ev_i.htid == HTID_W'(t);
       mrd_done[t] = mrd_done_valid_i && mrd_done_htid_i == HTID_W'(t);
