@@ -34,13 +34,16 @@ Timing
 
 Two passes of RTL fixes were made after the first synthesis. The synthesis
 estimate, which counts the buffering that layout adds, meets the 1.876 ns
-clock on every unit and on the slice (+61 ps, ``make synth``). Timed as a
-bare netlist before buffering, the clock is still missed:
+clock on every unit and on the slice (+4 ps with the snoop engine in,
+``make synth``). Timed as a bare netlist before buffering, the clock is
+still missed:
 
-* the slice by 236 ps, on a tracker's copy-back state into the memory-write
-  scheduler's round-robin pick (depth 36);
+* the slice by 244 ps, on a tracker's life state into the way hand-over
+  pick (depth 28);
 * ``rb_req_buffer`` by 108 ps, commit into the pending-list next pointers;
-* ``rb_tracker`` by 69 ps, an entry's state into the way hand-over pick;
+* ``rb_tracker`` by 112 ps, a tracker's copy-back state into the
+  memory-write scheduler's round-robin pick (depth 36), with the snoop
+  ports in;
 * ``rb_filter`` by 35 ps, the F5 snoop-data agent into the commit register;
 * ``rb_trk_park`` by 26 ps, the gift query into the oldest-slot pick.
 
