@@ -432,16 +432,13 @@ module tb_rb_tracker;
     r.plan_grant = r.grant;
 
     // snoop targets never include the requester, and a forward has exactly one
-    if (ttype inside {T_RS_FWD, T_RU_FWD, T_RU_SNOOP, T_CU_SNOOP}) begin
+    if (snoops(ttype)) begin
       int first;
       first = (agent + 1 + $urandom_range(AGENTS - 2)) % AGENTS;
       r.targets = AGENTS'(1) << first;
       if (ttype inside {T_RU_SNOOP, T_CU_SNOOP}) begin
         int second;
-        second = (first + 1 + $urandom_range(AGENTS - 2)) % AGENTS;
-        if (second == agent) second = (second + 1) % AGENTS;
-        if (second == first) second = (second + 1) % AGENTS;
-        if (second == agent) second = (second + 1) % AGENTS;
+        do second = $urandom_range(AGENTS - 1); while (second == agent || second == first);
         r.targets |= AGENTS'(1) << second;
         for (int a = 0; a < AGENTS; a++) if (a != agent && chance(10)) r.targets[a] = 1'b1;
       end
