@@ -101,12 +101,12 @@ module rb_snoop_engine
   logic        running_q;
   logic        bi_take;
   logic        take_job;
-  rb_snp_job_t new_job;
+  rb_snp_job_t in_job;
 
   assign bi_job_ready_o = running_q && !job_valid_i;
   assign bi_take = bi_job_valid_i && bi_job_ready_o;
   assign take_job = job_valid_i || bi_take;
-  assign new_job = job_valid_i ? job_i : bi_job_i;
+  assign in_job = job_valid_i ? job_i : bi_job_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -148,7 +148,7 @@ module rb_snoop_engine
       (queue_valid && current_valid_q && one_left_q && snp_ready_i);
   assign load = advance && (queue_valid || take_job);
   assign queue_push = take_job && !(advance && !queue_valid);
-  assign load_job = queue_valid ? rb_snp_job_t'(queue_head) : new_job;
+  assign load_job = queue_valid ? rb_snp_job_t'(queue_head) : in_job;
 
   rb_ram_fifo #(
       .DEPTH(HTIDS),
@@ -157,7 +157,7 @@ module rb_snoop_engine
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_i      (queue_push),
-      .push_data_i (new_job),
+      .push_data_i (in_job),
       .full_o      (queue_full),
       .pop_i       (queue_pop),
       .head_valid_o(queue_valid),
@@ -427,14 +427,13 @@ module rb_snoop_engine
   `RB_ASSERT_HANDSHAKE(SnpStable, snp_valid_o, snp_ready_i, snp_o)
   `RB_ASSERT_KNOWN(SnpValidKnown, snp_valid_o)
   `RB_ASSERT_KNOWN(JobValidKnown, job_valid_i)
-  `RB_ASSERT_IMPL(JobHtidInRange, take_job, 32'(new_job.htid) < HTIDS)
-  `RB_ASSERT_IMPL(JobToIdleHtid, take_job, !busy_q[new_job.htid])
-  `RB_ASSERT_IMPL(JobHasOpcode, take_job, new_job.op != SNP_NONE)
-  `RB_ASSERT_IMPL(JobHasTargets, take_job, new_job.targets != '0)
-  `RB_ASSERT_IMPL(ForwardHasOneTarget, take_job && is_forward(new_job.op), $onehot(new_job.targets)
-                  && !new_job.data_valid)
-  `RB_ASSERT_IMPL(DataAgentIsTarget, take_job && new_job.data_valid,
-                  new_job.targets[new_job.data_agent])
+  `RB_ASSERT_IMPL(JobHtidInRange, take_job, 32'(in_job.htid) < HTIDS)
+  `RB_ASSERT_IMPL(JobToIdleHtid, take_job, !busy_q[in_job.htid])
+  `RB_ASSERT_IMPL(JobHasOpcode, take_job, in_job.op != SNP_NONE)
+  `RB_ASSERT_IMPL(JobHasTargets, take_job, in_job.targets != '0)
+  `RB_ASSERT_IMPL(ForwardHasOneTarget, take_job && is_forward(in_job.op), $onehot(in_job.targets))
+  `RB_ASSERT_IMPL(ForwardHasNoDataAgent, take_job && is_forward(in_job.op), !in_job.data_valid)
+  `RB_ASSERT_IMPL(DataInTargets, take_job && in_job.data_valid, in_job.targets[in_job.data_agent])
   `RB_ASSERT(QueueNoOverflow, !(queue_push && queue_full))
   `RB_ASSERT(PendingOnlyWhenBusy, pending_any == busy_q)
   `RB_ASSERT(DoneOnlyAfterBusy, (done_q & ~$past(busy_q)) == '0)
@@ -442,9 +441,10 @@ module rb_snoop_engine
   `RB_ASSERT(NoAnswerForNewJob, (job_hit & (rsp_hit | dat_hit)) == '0)
   `RB_ASSERT_IMPL(OneLeftMatches, current_valid_q, one_left_q == (left_count == 2'd1))
   `RB_ASSERT_IMPL(ExpansionHasTargets, current_valid_q, remaining_q != '0)
-  `RB_ASSERT_IMPL(
-      DataEventFollowsTake, dat_take_q,
-      dat_ev_valid_i && (dat_ev_i.htid == dat_htid_q) && (dat_ev_i.agent == dat_agent_q) && (dat_ev_i.opcode == DAT_SNP_RESP_DATA))
+  `RB_ASSERT_IMPL(DataEventFollowsTake, dat_take_q, dat_ev_valid_i)
+  `RB_ASSERT_IMPL(DataEventHtid, dat_take_q, dat_ev_i.htid == dat_htid_q)
+  `RB_ASSERT_IMPL(DataEventAgent, dat_take_q, dat_ev_i.agent == dat_agent_q)
+  `RB_ASSERT_IMPL(DataEventOpcode, dat_take_q, dat_ev_i.opcode == DAT_SNP_RESP_DATA)
   `RB_ASSERT(StartMaskNotEmpty, start_mask_q != '0)
 
 endmodule
