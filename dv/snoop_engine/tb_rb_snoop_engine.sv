@@ -140,6 +140,8 @@ module tb_rb_snoop_engine;
   int                        bi_wait = 0;
   int                        first_jobs = 0;  // jobs in the first cycle after a reset
   bit                        bi_accepted = 1'b0;
+  bit                        held_valid = 1'b0;
+  rb_snp_flit_t              held_flit;
   int                        abandoned = 0;  // jobs open at a reset
 
   // Which kind of unexpected answer the current cycle carries, or -1
@@ -679,7 +681,10 @@ module tb_rb_snoop_engine;
       end
     end
 
-    // snoop flit
+    // snoop flit, which holds while it waits for ready
+    if (held_valid && snp !== held_flit) fail("snoop flit changed while it waited");
+    held_valid = snp_valid && !snp_ready;
+    held_flit  = snp;
     if (snp_valid !== (job_queue.size() != 0)) begin
       fail($sformatf("snp_valid %b with %0d jobs queued", snp_valid, job_queue.size()));
     end
@@ -801,6 +806,7 @@ module tb_rb_snoop_engine;
     dat_hdr_valid = 1'b0;
     dat_ev_valid  = 1'b0;
     clear_model();
+    held_valid = 1'b0;
     repeat (cycles) begin
       #0.5;
       evaluate();
@@ -1027,6 +1033,10 @@ module tb_rb_snoop_engine;
     if (errors != 0) $fatal(1, "FAIL: snoop_engine with %0d errors", errors);
     $display("PASS: snoop_engine (%0d jobs, %0d flits, %0d unexpected answers refused, %0d cycles)",
              jobs_taken, flits, bad_refused.sum(), cycle);
+    $display("%0d BI jobs, %0d forwards served and %0d failed, %0d data answers (%0d dirty)",
+             bi_taken, fwd_successes, fwd_failures, dat_taken, dirty_answers);
+    $display("%0d cycles with two completions, %0d double answers, %0d resets", double_dones,
+             collisions, resets);
     $display(
         "throughput %.3f flits per cycle on single-target jobs, first flit %0d cycle after an idle job",
         throughput, latency_max);
