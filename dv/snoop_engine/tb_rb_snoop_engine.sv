@@ -65,8 +65,7 @@ module tb_rb_snoop_engine;
   // MODEL STATE
   typedef struct {
     rb_snp_job_t       job;
-    logic [AGENTS-1:0] left;   // targets still to be snooped
-    int                taken;  // cycle the job was taken
+    logic [AGENTS-1:0] left;  // targets still to be snooped
   } queued_t;
 
   typedef struct {
@@ -76,78 +75,80 @@ module tb_rb_snoop_engine;
     rb_dat_hdr_t  hdr;
   } answer_t;
 
-  queued_t                   job_queue                                                [    $];
-  answer_t                   answers                                                  [    $];
-  logic         [AGENTS-1:0] owed                                                     [HTIDS];
-  logic         [ HTIDS-1:0] live;
-  logic         [ HTIDS-1:0] forward;
-  logic         [ HTIDS-1:0] flag_data;
-  logic         [ HTIDS-1:0] flag_dirty;
-  logic         [ HTIDS-1:0] flag_failed;
-  logic         [ HTIDS-1:0] done_due;
-  int                        requester                                                [HTIDS];
-  int                        start_agent;
+  queued_t job_queue[$];
+  answer_t answers[$];
+  logic [AGENTS-1:0] owed[HTIDS];
+  int requester[HTIDS];
+
+  logic [HTIDS-1:0] live;
+  logic [HTIDS-1:0] forward;
+  logic [HTIDS-1:0] flag_data;
+  logic [HTIDS-1:0] flag_dirty;
+  logic [HTIDS-1:0] flag_failed;
+  logic [HTIDS-1:0] done_due;
+  int start_agent;
 
   // A data header taken in the previous cycle, whose event is due now
-  bit                        claim_valid;
-  int                        claim_htid;
-  int                        claim_agent;
+  bit claim_valid;
+  int claim_htid;
+  int claim_agent;
+
   // A header that a tracker takes, whose event the engine must ignore
-  bit                        other_event;
-  rb_dat_hdr_t               event_hdr;
+  bit other_event;
+  rb_dat_hdr_t event_hdr;
 
   // KNOBS
-  bit                        in_reset = 1'b1;
-  int                        job_pct = 40;
-  int                        bi_pct = 10;
-  int                        ready_pct = 100;
-  int                        bad_pct = 8;
-  int                        max_latency = 20;
-  int                        fwd_success_pct = 60;
-  int                        max_targets = AGENTS;
-  bit                        single_only = 1'b0;
-  bit                        answers_on = 1'b1;
-  bit                        jobs_on = 1'b1;
-  bit                        first_job = 1'b0;  // force a job in the next cycle
+  bit in_reset = 1'b1;
+  int job_pct = 40;
+  int bi_pct = 10;
+  int ready_pct = 100;
+  int bad_pct = 8;
+  int max_latency = 20;
+  int fwd_success_pct = 60;
+  int max_targets = AGENTS;
+  bit single_only = 1'b0;
+  bit answers_on = 1'b1;
+  bit jobs_on = 1'b1;
+  bit first_job = 1'b0;  // force a job in the next cycle
 
-  // Answers that a directed test places in the next cycle
-  bit                        forced_rsp_valid = 1'b0;
-  rb_rsp_flit_t              forced_rsp;
-  bit                        forced_dat_valid = 1'b0;
-  rb_dat_hdr_t               forced_dat;
-  bit                        forced_job_valid = 1'b0;
-  rb_snp_job_t               forced_job;
+  // Answers and jobs that a directed test places in the next cycle
+  bit forced_rsp_valid = 1'b0;
+  rb_rsp_flit_t forced_rsp;
+  bit forced_dat_valid = 1'b0;
+  rb_dat_hdr_t forced_dat;
+  bit forced_job_valid = 1'b0;
+  rb_snp_job_t forced_job;
+
+  // Per-cycle test state
+  int rsp_bad_kind;  // kind of unexpected answer on each lane, or -1
+  int dat_bad_kind;
+  bit rsp_collision;
+  bit bi_accepted = 1'b0;
+  int bi_wait = 0;
+  bit held_valid = 1'b0;
+  rb_snp_flit_t held_flit;
 
   // COUNTS
-  int                        cycle = 0;
-  int                        errors = 0;
-  int                        flits = 0;
-  int                        jobs_taken = 0;
-  int                        bi_taken = 0;
-  int                        dones = 0;
-  int                        double_dones = 0;
-  int                        rsp_taken = 0;
-  int                        dat_taken = 0;
-  int                        dirty_answers = 0;
-  int                        fwd_successes = 0;
-  int                        fwd_failures = 0;
-  int                        bad_sent                                                 [   16];
-  int                        bad_refused                                              [   16];
-  int                        collisions = 0;
-  int                        other_events = 0;
-  int                        idle_starts = 0;
-  int                        resets = 0;
-  int                        bi_wait = 0;
-  int                        first_jobs = 0;  // jobs in the first cycle after a reset
-  bit                        bi_accepted = 1'b0;
-  bit                        held_valid = 1'b0;
-  rb_snp_flit_t              held_flit;
-  int                        abandoned = 0;  // jobs open at a reset
-
-  // Which kind of unexpected answer the current cycle carries, or -1
-  int                        rsp_bad_kind;
-  int                        dat_bad_kind;
-  bit                        rsp_collision;
+  int cycle = 0;
+  int errors = 0;
+  int flits = 0;
+  int jobs_taken = 0;
+  int bi_taken = 0;
+  int dones = 0;
+  int double_dones = 0;
+  int rsp_taken = 0;
+  int dat_taken = 0;
+  int dirty_answers = 0;
+  int fwd_successes = 0;
+  int fwd_failures = 0;
+  int bad_sent[16];
+  int bad_refused[16];
+  int collisions = 0;
+  int other_events = 0;
+  int idle_starts = 0;
+  int resets = 0;
+  int first_jobs = 0;  // jobs in the first cycle after a reset
+  int abandoned = 0;  // jobs open at a reset
 
   task automatic fail(string text);
     errors++;
@@ -738,7 +739,7 @@ module tb_rb_snoop_engine;
       flag_data[htid]   = 1'b0;
       flag_dirty[htid]  = 1'b0;
       flag_failed[htid] = 1'b0;
-      job_queue.push_back('{job: taken_job, left: taken_job.targets, taken: cycle});
+      job_queue.push_back('{job: taken_job, left: taken_job.targets});
       jobs_taken++;
     end
   endtask
@@ -1035,8 +1036,9 @@ module tb_rb_snoop_engine;
              jobs_taken, flits, bad_refused.sum(), cycle);
     $display("%0d BI jobs, %0d forwards served and %0d failed, %0d data answers (%0d dirty)",
              bi_taken, fwd_successes, fwd_failures, dat_taken, dirty_answers);
-    $display("%0d cycles with two completions, %0d double answers, %0d resets", double_dones,
-             collisions, resets);
+    $display("%0d SnpResp or CompAck taken, %0d cycles with two completions, %0d double answers",
+             rsp_taken, double_dones, collisions);
+    $display("%0d jobs found the engine idle, %0d resets", idle_starts, resets);
     $display(
         "throughput %.3f flits per cycle on single-target jobs, first flit %0d cycle after an idle job",
         throughput, latency_max);
