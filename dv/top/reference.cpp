@@ -29,6 +29,15 @@ static int count(uint64_t set) { return __builtin_popcountll(set); }
 static int lowest(uint64_t set) { return __builtin_ctzll(set); }
 static uint64_t bit(int agent) { return 1ULL << agent; }
 
+// The sharer a single snoop goes to: the first agent of the set above the requester, wrapping to agent 0
+static int first_above(uint64_t set, int agent) {
+  for (int step = 1; step <= AGENTS; step++) {
+    int candidate = (agent + step) % AGENTS;
+    if (set & bit(candidate)) return candidate;
+  }
+  return -1;
+}
+
 // Drops one holder. An owner that leaves O turns the rest into clean sharers
 static FilterEntry remove_holder(FilterEntry entry, int agent) {
   if (!(entry.sharers & bit(agent))) return entry;
@@ -237,6 +246,7 @@ void Reference::check_snoop_plan(RefLine& state, const RefRequest& request, cons
     seen |= target;
     if (record.flit.opcode == SnpOp::UNIQUE_DATA && plan.one_unique_data) {
       unique_data++;
+      if (int(record.flit.tgt) != first_above(plan.targets, request.agent)) good = false;
     } else if (record.flit.opcode != plan.snoop) {
       good = false;
     }
@@ -246,7 +256,7 @@ void Reference::check_snoop_plan(RefLine& state, const RefRequest& request, cons
     if (record.flit.htid != answer.htid) good = false;
   }
   if (plan.one_of) {
-    if (count(seen) != 1 || (seen & ~plan.targets)) good = false;
+    if (seen != bit(first_above(plan.targets, request.agent))) good = false;
   } else if (seen != plan.targets) {
     good = false;
   }
@@ -257,7 +267,7 @@ void Reference::check_snoop_plan(RefLine& state, const RefRequest& request, cons
     checker().error("line %010llx: %s from agent %d (answered with htid %u) expected %s%s to %016llx (filter %s), "
                     "home sent:%s",
                     (unsigned long long)request.line, name(request.flit.opcode), request.agent, answer.htid,
-                    name(plan.snoop), plan.one_of ? " (one of)" : "", (unsigned long long)plan.targets,
+                    name(plan.snoop), plan.one_of ? " (first above the requester)" : "", (unsigned long long)plan.targets,
                     describe(state.filter).c_str(), list.empty() ? " none" : list.c_str());
   }
 }
@@ -458,6 +468,7 @@ void Reference::close_sent(long id) {
   request.closed = true;
   auto live = live_.find({request.agent, request.line});
   if (live != live_.end() && live->second == id) live_.erase(live);
+  if (!request.refused) check_holders(request.line, line(request.line));
 }
 
 void Reference::close_arrived(long id, uint64_t now) {
@@ -546,7 +557,11 @@ void Reference::holder_changed(int agent, uint64_t address, Moesi state) {
   } else {
     entry.holders[agent] = state;
   }
+  check_holders(address, entry);
+}
 
+// One writer or many readers, and every holder has its filter bit or a live transaction
+void Reference::check_holders(uint64_t address, const RefLine& entry) {
   int writers = 0, owners = 0;
   for (auto& [holder, held] : entry.holders) {
     if (held == Moesi::E || held == Moesi::M) writers++;
@@ -559,10 +574,35 @@ void Reference::holder_changed(int agent, uint64_t address, Moesi state) {
                     list.c_str());
   }
 
-  if (state != Moesi::I && !(entry.filter.sharers & bit(agent)) && !live(agent, address) &&
-      !(entry.invalidating & bit(agent)))
-    checker().error("line %010llx: agent %d holds %s but the home records neither its bit nor a transaction",
-                    (unsigned long long)address, agent, name(state));
+  for (auto& [holder, held] : entry.holders) {
+    if (!(entry.filter.sharers & bit(holder)) && !live(holder, address) && !(entry.invalidating & bit(holder)))
+      checker().error("line %010llx: agent %d holds %s but the home records neither its bit nor a transaction",
+                      (unsigned long long)address, holder, name(held));
+  }
+}
+
+void Reference::sweep(uint64_t now) {
+  for (auto& [address, entry] : lines_)
+    if (!entry.holders.empty()) check_holders(address, entry);
+
+  int reported = 0;
+  for (auto& [id, request] : requests_) {
+    if (!request.credited || request.completed || now - request.sent <= age_limit) continue;
+    if (reported++ < 3)
+      checker().error("%s txn %u of agent %d (line %010llx, sent %llu) has waited %llu cycles for its completion",
+                      name(request.flit.opcode), request.flit.txn_id, request.agent,
+                      (unsigned long long)request.line, (unsigned long long)request.sent,
+                      (unsigned long long)(now - request.sent));
+  }
+}
+
+long Reference::waiting(int agent, bool shared_credit) const {
+  long count = 0;
+  for (auto& [id, request] : requests_)
+    if (request.agent == agent && request.credited && !request.refused && request.arrived && !request.completed &&
+        request.flit.shared_credit == shared_credit)
+      count++;
+  return count;
 }
 
 void Reference::check_filter_removal(uint64_t address, const FilterEntry& before, const FilterEntry& after) {

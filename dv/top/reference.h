@@ -49,7 +49,7 @@ struct Plan {
   bool check_grant = false;
   SnpOp snoop = SnpOp::NONE;
   uint64_t targets = 0;         // agents snooped
-  bool one_of = false;          // exactly one of targets is snooped (forward)
+  bool one_of = false;          // one target, the first of targets above the requester
   bool one_unique_data = false; // one of targets gets SnpUniqueData instead
   bool memory_source = false;   // data, if any, comes from memory unless a snoop supplies it
   FilterEntry next;
@@ -130,12 +130,17 @@ class Reference {
   std::vector<int> filter_load() const;
   bool known(uint64_t line) const { return lines_.count(line) > 0; }
 
+  // The three invariants over every line, and the age of every open request
+  void sweep(uint64_t now);
   void final_checks();
+  // Credited requests that reached the home and have no completion yet, by credit type
+  long waiting(int agent, bool shared_credit) const;
   long outstanding() const { return outstanding_; }
   long completions() const { return completions_; }
   long write_error_responses() const { return write_error_responses_; }
   const RefRequest* request(long id) const;
   bool check_snoops = true;
+  uint64_t age_limit = 20000;  // cycles a credited request may wait for its completion
   // Mean cycles from a close reaching the home to the next snoop for the line
   double handoff_mean() const { return handoffs_ ? double(handoff_cycles_) / double(handoffs_) : 0.0; }
 
@@ -148,6 +153,7 @@ class Reference {
   void check_data(RefLine& state, RefRequest& request, const Plan& plan, const Answer& answer);
   void check_filter_removal(uint64_t line, const FilterEntry& before, const FilterEntry& after);
   bool live(int agent, uint64_t line) const;
+  void check_holders(uint64_t address, const RefLine& entry);
   RefLine& line(uint64_t line) { return lines_[line]; }
 
   AxiMemory& memory_;

@@ -493,6 +493,7 @@ void Testbench::cycle() {
   if (context_->gotError()) checker().error("design assertion failed, see the message above");
   if (!in_reset_) {
     check_credits();
+    if ((now_ & 1023) == 0) reference_->sweep(now_);
 
     // Watchdog
     long waiting = 0;
@@ -576,6 +577,7 @@ bool Testbench::drain(uint64_t limit) {
     checker().error("link credits held by the mesh after the drain: REQ %d, RSP %d, DAT %d, expected %d each",
                     req_.credits(), rsp_in_.credits(), dat_in_.credits(), LINK_CREDITS);
   if (check_pool && !checker().failed() && !collect_pool()) return false;
+  reference_->sweep(now_);
   reference_->final_checks();
   return !checker().failed();
 }
