@@ -67,9 +67,7 @@ Test gaps
   their linger by the drain.
 * The two-partition case on conflicting sets (parked-tracker limit) needs
   back-invalidation and is not written.
-* Bad CreditReturn counts are not exercised at the top level, and the
-  end-of-test check that the shared pool is whole is skipped on the 8-agent
-  build, whose agents cannot hold the whole pool.
+* Bad CreditReturn counts are not exercised at the top level.
 
 Limits
 ------

@@ -49,7 +49,10 @@ class InboundChannel {
 
   InboundChannel() : queues_(AGENTS), last_ready_(AGENTS, 0) {}
 
+  bool held = false;  // the mesh offers nothing
+
   void reset() {
+    held = false;
     for (auto& queue : queues_) queue.clear();
     std::fill(last_ready_.begin(), last_ready_.end(), 0);
     credits_ = 0;
@@ -71,7 +74,7 @@ class InboundChannel {
   // Chooses the flit offered this cycle, oldest ready first
   const Packet<F>* drive(uint64_t now, Random& random) {
     offered_ = -1;
-    if (credits_ == 0 || pending_ == 0 || random.chance(config.stall_chance)) return nullptr;
+    if (held || credits_ == 0 || pending_ == 0 || random.chance(config.stall_chance)) return nullptr;
     uint64_t best = UINT64_MAX;
     for (int i = 0; i < AGENTS; i++) {
       int src = (start_ + i) % AGENTS;

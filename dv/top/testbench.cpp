@@ -576,31 +576,40 @@ bool Testbench::drain(uint64_t limit) {
   if (req_.credits() != LINK_CREDITS || rsp_in_.credits() != LINK_CREDITS || dat_in_.credits() != LINK_CREDITS)
     checker().error("link credits held by the mesh after the drain: REQ %d, RSP %d, DAT %d, expected %d each",
                     req_.credits(), rsp_in_.credits(), dat_in_.credits(), LINK_CREDITS);
-  if (check_pool && !checker().failed() && !collect_pool()) return false;
+  if (check_pool && !checker().failed()) {
+    bool whole = AGENTS * SHARED_HELD_MAX >= SHARED_POOL ? collect_pool() : fill_pool();
+    if (!whole) return false;
+  }
   reference_->sweep(now_);
   reference_->final_checks();
   return !checker().failed();
 }
 
 // POOL CHECK
+// A new line in a set with free ways, so a read of it needs no victim
+uint64_t Testbench::fresh_line(std::vector<int>& load, std::set<uint64_t>& taken) {
+  uint64_t line = 0;
+  for (long tries = 0;; tries++) {
+    line = random_.next() & ((1ULL << LINE_W) - 1);
+    if (load[set_of(line)] >= FILTER_WAYS / 2 && tries < 10000) continue;
+    if (reference_->known(line) || taken.count(line)) continue;
+    bool held = false;
+    for (Agent* other : agents) held |= other->busy(line);
+    if (!held) break;
+  }
+  load[set_of(line)]++;
+  taken.insert(line);
+  return line;
+}
+
 // After a drain every agent sends one read with demand set and keeps the shared credits it is granted. The home
 // grants while the pool has room, so the agents must end up holding the whole pool. Caps must be at least the pool.
 bool Testbench::collect_pool() {
   std::vector<int> load = reference_->filter_load();
+  std::set<uint64_t> taken;
   for (Agent* agent : agents) {
-    // A new line in a set with free ways, so the read needs no victim
-    uint64_t line = 0;
-    for (long tries = 0;; tries++) {
-      line = random_.next() & ((1ULL << LINE_W) - 1);
-      if (load[set_of(line)] >= FILTER_WAYS / 2 && tries < 10000) continue;
-      if (reference_->known(line)) continue;
-      bool held = false;
-      for (Agent* other : agents) held |= other->busy(line);
-      if (!held) break;
-    }
-    load[set_of(line)]++;
     agent->hold_shared = true;
-    agent->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
+    agent->enqueue(QueuedRequest{fresh_line(load, taken), false, ReqOp::READ_SHARED});
   }
   auto held = [this] {
     int total = 0;
@@ -618,6 +627,76 @@ bool Testbench::collect_pool() {
 
   for (Agent* agent : agents) agent->hold_shared = false;
   if (!run_until([this] { return quiet(); }, 20000, "returning the shared pool")) return false;
+  return run(100);
+}
+
+// Where the agents cannot hold the pool, at most 15 unused credits each, the rest must be seen as shared entries in
+// use. CompAcks are held in the mesh, so completed reads keep their trackers, while the agents spend every credit
+// on new reads that then wait in request-buffer entries. Once nothing moves and every agent still has reads
+// queued, the pool has no free credit left. Unused shared credits plus waiting shared reads must then make up the
+// pool, and each agent's reserved credits plus its waiting reserved reads must make up four.
+bool Testbench::fill_pool() {
+  std::vector<int> load = reference_->filter_load();
+  std::set<uint64_t> taken;
+  const int per_agent = (TRACKERS + REQ_ENTRIES) / AGENTS + 16;
+  for (Agent* agent : agents) {
+    agent->hold_shared = true;
+    for (int i = 0; i < per_agent; i++)
+      agent->backlog.push_back(QueuedRequest{fresh_line(load, taken), false, ReqOp::READ_SHARED});
+  }
+  hold_rsp_in(true);
+
+  // Settled once completions, issues and held credits stay the same for a while
+  auto signature = [this] {
+    std::vector<long> values = {reference_->completions(), long(req_.pending())};
+    for (Agent* agent : agents) {
+      values.push_back(agent->issued);
+      values.push_back(agent->shared_credits());
+      values.push_back(agent->reserved_credits());
+    }
+    return values;
+  };
+  const uint64_t still = 1000;
+  std::vector<long> last = signature();
+  uint64_t since = now_;
+  if (!run_until(
+          [&] {
+            std::vector<long> current = signature();
+            if (current != last) {
+              last = current;
+              since = now_;
+            }
+            return now_ - since >= still;
+          },
+          40000, "the request buffer filling up"))
+    return false;
+
+  long unused = 0, waiting_shared = 0;
+  for (int a = 0; a < AGENTS; a++) {
+    Agent* agent = agents[a];
+    if (agent->queued() == 0)
+      checker().error("agent %d ran out of reads before the request buffer filled, so the pool check is void", a);
+    unused += agent->shared_credits() + shared_grants_in_mesh_[a] + shared_returns_in_mesh_[a] +
+              shared_requests_in_mesh_[a];
+    waiting_shared += reference_->waiting(a, true);
+    long reserved = agent->reserved_credits() + reserved_grants_in_mesh_[a] + reserved_requests_in_mesh_[a] +
+                    reference_->waiting(a, false);
+    if (reserved != RESERVED_CREDITS)
+      checker().error("agent %d: %ld reserved credits held, in flight or in waiting reads with the buffer full, "
+                      "expected %d", a, reserved, RESERVED_CREDITS);
+  }
+  if (waiting_shared == 0) checker().error("no shared read waited for a tracker, so the pool check is void");
+  if (unused + waiting_shared != SHARED_POOL)
+    checker().error("with the request buffer full, %ld unused shared credits and %ld waiting shared reads make %ld, "
+                    "not the pool of %d", unused, waiting_shared, unused + waiting_shared, SHARED_POOL);
+  if (checker().failed()) return false;
+  printf("shared pool whole with the request buffer full: %ld unused credits and %ld waiting reads\n", unused,
+         waiting_shared);
+
+  hold_rsp_in(false);
+  stop_traffic();
+  for (Agent* agent : agents) agent->hold_shared = false;
+  if (!run_until([this] { return quiet(); }, 40000, "releasing the full request buffer")) return false;
   return run(100);
 }
 

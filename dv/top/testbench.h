@@ -2,6 +2,7 @@
 
 #include <functional>
 #include <memory>
+#include <set>
 #include <vector>
 
 #include "Vrb_home_slice.h"
@@ -41,6 +42,7 @@ class Testbench : public AgentHost {
   bool drain(uint64_t limit = 200000);
   void stop_traffic();
   void hold_rsp_out(bool hold) { rsp_out_.held = hold; }
+  void hold_rsp_in(bool hold) { rsp_in_.held = hold; }
   int rsp_out_home_credits() const { return rsp_out_.home_credits(); }
 
   // Registers
@@ -65,7 +67,7 @@ class Testbench : public AgentHost {
   uint64_t reset_done = 0;    // first cycle out of reset
   uint64_t reset_start = 0;
   bool irq = false;
-  bool check_pool = AGENTS * SHARED_HELD_MAX >= SHARED_POOL;  // drain ends by collecting the whole pool
+  bool check_pool = true;    // drain ends by showing that the shared pool is whole
 
   // Counters for the measured targets
   long requests_accepted = 0;  // request flits taken by the home, credit returns excluded
@@ -76,6 +78,8 @@ class Testbench : public AgentHost {
   void sample_and_step();
   void check_credits();
   bool collect_pool();
+  bool fill_pool();
+  uint64_t fresh_line(std::vector<int>& load, std::set<uint64_t>& taken);
   void check_unused_fields(bool snp_valid, const SnpFlit& snp, bool rsp_valid, const RspFlit& rsp, bool dat_valid,
                            const DatFlit& dat);
   void deliver_rsp(const RspFlit& flit, const Meta& meta);
