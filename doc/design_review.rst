@@ -103,8 +103,8 @@ Limits, errors and mode changes
        No credits and no READY are given until it ends, and a status bit
        shows it.
      - ``sweep_first_cycle`` and ``reset_mid_traffic`` of the filter test;
-       ``random_init``, ``first_access`` and ``reset_traffic`` at the top
-       level
+       ``random_init``, ``first_access``, ``reset_traffic`` and
+       ``reset_snoop`` at the top level
 
 Budgets
 -------

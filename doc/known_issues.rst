@@ -26,6 +26,7 @@ Failing tests
 * ``full_sets``, ``hot_set``: need back-invalidation and snoops.
 * ``atomics``, ``atomic_hot``: need atomics.
 * ``io_coherent``: needs the I/O ports.
+* ``reset_snoop``: needs the snoop engine to share lines before the reset.
 
 Targets not yet measured
 ------------------------

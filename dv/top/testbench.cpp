@@ -160,6 +160,7 @@ void Testbench::reset(int cycles) {
   std::fill(shared_returns_in_mesh_.begin(), shared_returns_in_mesh_.end(), 0);
   std::fill(shared_grants_in_mesh_.begin(), shared_grants_in_mesh_.end(), 0);
   apb_ = ApbState();
+  reset_edge_ = now_ > 0 && dut_->rst_ni != 0;
   dut_->rst_ni = 0;
   dut_->eval();
   for (int i = 0; i < cycles; i++) cycle();
@@ -297,6 +298,45 @@ void Testbench::drive() {
   dut.apb_pwrite_i = apb_.write;
   dut.apb_paddr_i = apb_.address;
   dut.apb_pwdata_i = apb_.data;
+  if (in_reset_ && probe_reset) drive_reset_probe();
+}
+
+// Transfers offered on every input while the slice is in reset, none of which it may take
+void Testbench::drive_reset_probe() {
+  Vrb_home_slice& dut = *dut_;
+  ReqFlit request;
+  request.opcode = ReqOp::READ_SHARED;
+  request.src = unsigned(random_.range(0, AGENTS - 1));
+  request.addr = pa_of(random_.next() & ((1ULL << LINE_W) - 1), slice_);
+  request.shared_credit = true;
+  RspFlit ack;
+  ack.opcode = RspOp::COMP_ACK;
+  ack.htid = unsigned(random_.range(0, TRACKERS - 1));
+  DatFlit data;
+  data.opcode = DatOp::COPY_BACK;
+  data.htid = ack.htid;
+  dut.req_valid_i = 1;
+  to_port(dut.req_flit_i, request.pack(), ReqFlit::WIDTH);
+  dut.rsp_in_valid_i = 1;
+  to_port(dut.rsp_in_flit_i, ack.pack(), RspFlit::WIDTH);
+  dut.dat_in_valid_i = 1;
+  to_port(dut.dat_in_flit_i, data.pack(), DatFlit::WIDTH);
+  dut.snp_lcrd_i = 1;
+  dut.rsp_out_lcrd_i = 1;
+  dut.dat_out_lcrd_i = 1;
+  dut.mem_arready_i = dut.mem_awready_i = dut.mem_wready_i = 1;
+  dut.mem_rvalid_i = dut.mem_bvalid_i = 1;
+  dut.mem_rlast_i = 1;
+  dut.mem_rresp_i = dut.mem_bresp_i = AXI_SLVERR;
+  const unsigned all_ports = (1u << IO_PORTS) - 1;
+  dut.io_awvalid_i = dut.io_wvalid_i = dut.io_arvalid_i = all_ports;
+  dut.io_bready_i = dut.io_rready_i = all_ports;
+  dut.io_wlast_i = all_ports;
+  dut.apb_psel_i = 1;
+  dut.apb_penable_i = 1;
+  dut.apb_pwrite_i = 1;
+  dut.apb_paddr_i = 0x004;
+  dut.apb_pwdata_i = 0;
 }
 
 void Testbench::sample_and_step() {
@@ -358,22 +398,25 @@ void Testbench::sample_and_step() {
   dut.clk_i = 1;
   dut.eval();
 
-  if (in_reset_) {
-    if (now_ > reset_start) {
-      std::string active;
-      const std::pair<bool, const char*> outputs[] = {
-          {req_credit, "req_lcrd"},          {rsp_credit, "rsp_in_lcrd"},       {dat_credit, "dat_in_lcrd"},
-          {snp_valid, "snp_valid"},          {rsp_valid, "rsp_out_valid"},      {dat_valid, "dat_out_valid"},
-          {memory_sample.arvalid, "mem_arvalid"}, {memory_sample.awvalid, "mem_awvalid"},
-          {memory_sample.wvalid, "mem_wvalid"},   {memory_sample.rready, "mem_rready"},
-          {memory_sample.bready, "mem_bready"},   {io_ready, "an I/O READY"},   {io_valid, "an I/O VALID"},
-          {apb_ready, "apb_pready"},         {irq, "irq"}};
-      for (auto& [high, name] : outputs)
-        if (high) active += std::string(" ") + name;
-      if (!active.empty()) checker().error("outputs active during reset:%s", active.c_str());
-    }
-    return;
+  // Every valid, credit and READY output, apb_pready_o and irq_o are low from the first cycle of reset. At
+  // power-up the simulator sees no falling edge of rst_ni before its first evaluation, so the flops reset only at
+  // the first clock edge and the check starts a cycle later.
+  if (in_reset_ && (reset_edge_ || now_ > reset_start)) {
+    std::string active;
+    const std::pair<bool, const char*> outputs[] = {
+        {req_credit, "req_lcrd"},          {rsp_credit, "rsp_in_lcrd"},       {dat_credit, "dat_in_lcrd"},
+        {snp_valid, "snp_valid"},          {rsp_valid, "rsp_out_valid"},      {dat_valid, "dat_out_valid"},
+        {memory_sample.arvalid, "mem_arvalid"}, {memory_sample.awvalid, "mem_awvalid"},
+        {memory_sample.wvalid, "mem_wvalid"},   {memory_sample.rready, "mem_rready"},
+        {memory_sample.bready, "mem_bready"},   {io_ready, "an I/O READY"},   {io_valid, "an I/O VALID"},
+        {apb_ready, "apb_pready"},         {irq, "irq"}};
+    for (auto& [high, name] : outputs)
+      if (high) active += std::string(" ") + name;
+    if (!active.empty())
+      checker().error("outputs active in cycle %llu of reset:%s", (unsigned long long)(now_ - reset_start),
+                      active.c_str());
   }
+  if (in_reset_) return;
 
   // Nothing opens before the filter sweep can have ended
   if (now_ + 2 < reset_done + SWEEP_CYCLES) {

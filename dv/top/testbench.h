@@ -43,6 +43,8 @@ class Testbench : public AgentHost {
   void stop_traffic();
   void hold_rsp_out(bool hold) { rsp_out_.held = hold; }
   void hold_rsp_in(bool hold) { rsp_in_.held = hold; }
+  // Snoops on their way to agents and forwarded CompData on their way to requesters
+  long snoops_in_flight() const { return snp_.pending() + direct_.pending(); }
   int rsp_out_home_credits() const { return rsp_out_.home_credits(); }
 
   // Registers
@@ -68,6 +70,7 @@ class Testbench : public AgentHost {
   uint64_t reset_start = 0;
   bool irq = false;
   bool check_pool = true;    // drain ends by showing that the shared pool is whole
+  bool probe_reset = false;  // drive every input active while rst_ni is low
 
   // Counters for the measured targets
   long requests_accepted = 0;  // request flits taken by the home, credit returns excluded
@@ -80,6 +83,7 @@ class Testbench : public AgentHost {
   bool collect_pool();
   bool fill_pool();
   uint64_t fresh_line(std::vector<int>& load, std::set<uint64_t>& taken);
+  void drive_reset_probe();
   void check_unused_fields(bool snp_valid, const SnpFlit& snp, bool rsp_valid, const RspFlit& rsp, bool dat_valid,
                            const DatFlit& dat);
   void deliver_rsp(const RspFlit& flit, const Meta& meta);
@@ -92,6 +96,7 @@ class Testbench : public AgentHost {
   uint64_t last_progress_ = 0;
   long io_done_ = 0;
   bool in_reset_ = false;
+  bool reset_edge_ = false;  // rst_ni fell from high at the last reset, never at power-up
   std::unique_ptr<Reference> reference_;
   MeshConfig mesh_;
 

@@ -88,7 +88,8 @@ bool enough(Testbench& bench, long minimum) {
 
 // REGISTERS
 constexpr uint32_t REG_STATUS = 0x000, REG_IRQ_ENABLE = 0x004, REG_ERR_FIRST = 0x008, REG_ERR_INFO = 0x00C,
-                   REG_ERR_COUNT = 0x010, REG_ECC_INJECT = 0x014, REG_COUNTERS = 0x100;
+                   REG_ERR_COUNT = 0x010, REG_ECC_INJECT = 0x014, REG_PART_WEIGHT = 0x040, REG_PART_CAP = 0x060,
+                   REG_AGENT_MAP = 0x080, REG_COUNTERS = 0x100;
 constexpr unsigned ERR_ECC_CORRECTED = 1, ERR_ECC_FATAL = 2, ERR_MEM_READ = 3, ERR_MEM_WRITE = 4, ERR_CREDIT = 5,
                    ERR_WRONG_SLICE = 8;
 constexpr uint32_t IRQ_ENABLE_RESET = 0x14;
@@ -1400,6 +1401,120 @@ bool counters(Testbench& bench, const Options& options) {
   return !checker().failed() && enough(bench, 1000);
 }
 
+// RESET UNDER SNOOPS
+// Lines set up so that the reset meets snoops of every kind: a multi-target SnpUnique on a line with several
+// sharers, a forward from a dirty owner, and a WriteBack crossing a SnpUniqueFwd
+bool start_snoops(Testbench& bench, LineSource& source, int round) {
+  const int first = (5 * round) % AGENTS;
+  auto agent = [&](int offset) { return bench.agents[(first + offset) % AGENTS]; };
+  for (int i = 0; i < 9; i++) {
+    agent(i)->config.request_rate = 0;
+    agent(i)->lines.clear();
+  }
+  auto settled = [&] {
+    for (int i = 0; i < 9; i++)
+      if (agent(i)->queued() || agent(i)->outstanding()) return false;
+    return true;
+  };
+  uint64_t shared = source.next(), owned = source.next(), written = source.next();
+
+  for (int i = 0; i < 4; i++) {
+    agent(i)->enqueue(QueuedRequest{shared, false, ReqOp::READ_SHARED});
+    if (!bench.run_until(settled, SWEEP_CYCLES + 3000, "sharing a line")) return false;
+  }
+  agent(4)->enqueue(QueuedRequest{owned, false, ReqOp::READ_UNIQUE});
+  agent(5)->enqueue(QueuedRequest{written, false, ReqOp::READ_UNIQUE});
+  if (!bench.run_until(settled, 3000, "owners of two lines")) return false;
+  for (int i : {4, 5}) {
+    uint64_t line = i == 4 ? owned : written;
+    agent(i)->lines = {line};
+    agent(i)->config.store_rate = 1.0;
+    if (!bench.run_until([&] { return agent(i)->state(line) == Moesi::M; }, 100, "store")) return false;
+    agent(i)->config.store_rate = 0;
+    agent(i)->lines.clear();
+  }
+
+  agent(6)->enqueue(QueuedRequest{shared, false, ReqOp::READ_UNIQUE});
+  agent(7)->enqueue(QueuedRequest{owned, false, ReqOp::READ_SHARED});
+  agent(8)->enqueue(QueuedRequest{written, false, ReqOp::READ_UNIQUE});
+  agent(5)->enqueue(QueuedRequest{written, false, ReqOp::WRITE_BACK});
+  return bench.run_until([&] { return bench.snoops_in_flight() > 0; }, 2000, "snoops in flight");
+}
+
+// Registers read right after reset, in the first cycle the APB port takes an access
+void expect_reset_registers(Testbench& bench) {
+  uint32_t status = bench.apb_read(REG_STATUS);
+  uint32_t expected = bench.slice() << 4;
+  if (status != expected) checker().error("STATUS reads %08x right after reset, expected %08x", status, expected);
+  uint32_t enable = bench.apb_read(REG_IRQ_ENABLE);
+  if (enable != IRQ_ENABLE_RESET)
+    checker().error("IRQ_ENABLE reads %08x after reset, expected %08x", enable, IRQ_ENABLE_RESET);
+  uint32_t weight = bench.apb_read(REG_PART_WEIGHT + 4);
+  if (weight != 1) checker().error("PART_WEIGHT[1] reads %08x after reset, expected 00000001", weight);
+  uint32_t cap = bench.apb_read(REG_PART_CAP + 8);
+  if (cap != uint32_t(SHARED_POOL))
+    checker().error("PART_CAP[2] reads %08x after reset, expected %08x", cap, uint32_t(SHARED_POOL));
+  expect_log(bench, 0, 0, 0, 0, "right after reset");
+}
+
+// The neighbour's line needs a forward, and a third reader then needs a SnpUnique to both holders
+bool share_again(Testbench& bench, LineSource& source) {
+  std::vector<uint64_t> lines(AGENTS);
+  for (Agent* agent : bench.agents) {
+    lines[agent->id()] = source.next();
+    agent->enqueue(QueuedRequest{lines[agent->id()], false, ReqOp::READ_SHARED});
+  }
+  if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 3000, "first reads after reset")) return false;
+  for (Agent* agent : bench.agents)
+    agent->enqueue(QueuedRequest{lines[(agent->id() + 1) % AGENTS], false, ReqOp::READ_SHARED});
+  if (!bench.run_until([&] { return all_done(bench); }, 5000, "reads of the neighbour's line")) return false;
+  for (Agent* agent : bench.agents)
+    agent->enqueue(QueuedRequest{lines[(agent->id() + 2) % AGENTS], false, ReqOp::READ_UNIQUE});
+  return bench.run_until([&] { return all_done(bench); }, 10000, "ReadUnique of lines with two holders");
+}
+
+bool reset_snoop(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  random_memory(bench);
+  bench.configure(MeshConfig::congested(4));
+  bench.probe_reset = true;
+  bench.reset();
+  for (int round = 0; round < 3; round++) {
+    // Registers away from their reset values, which the reset must restore
+    bench.apb_write(REG_PART_WEIGHT + 4, 5);
+    bench.apb_write(REG_PART_CAP + 8, 7);
+    bench.apb_write(REG_IRQ_ENABLE, 0x7fe);
+
+    shared_traffic(bench, source, 32);
+    for (Agent* agent : bench.agents) agent->config.request_rate = 0.01;
+    if (!bench.run(length(options, 2000))) return false;
+    if (!start_snoops(bench, source, round)) return false;
+    if (!bench.run(uint64_t(bench.random().range(0, 12)))) return false;
+    printf("reset with %ld snoops or forwards in flight at cycle %llu, %ld requests completed\n",
+           bench.snoops_in_flight(), (unsigned long long)bench.now(), bench.reference().completions());
+
+    // Reset, then the first APB access and the first requests as soon as the ports take them
+    MeshConfig mesh = MeshConfig::plain(4);
+    mesh.req.latency = 0;
+    mesh.rsp_out.latency = 0;
+    bench.configure(mesh);
+    bench.stop_traffic();
+    for (Agent* agent : bench.agents) agent->config = AgentConfig();
+    bench.reset(int(bench.random().range(1, 12)));
+    expect_reset_registers(bench);
+    if (checker().failed()) return false;
+    if (!queue_first_reads(bench, source)) return false;
+    if (!share_again(bench, source)) return false;
+    expect_log(bench, 0, 0, 0, 0, "after the first snoops following reset");
+    if (checker().failed()) return false;
+    bench.configure(MeshConfig::congested(4));
+  }
+
+  shared_traffic(bench, source, 48);
+  if (!bench.run(length(options, 4000))) return false;
+  return bench.drain() && enough(bench, 400);
+}
+
 struct Test {
   const char* name;
   bool (*run)(Testbench&, const Options&);
@@ -1438,6 +1553,7 @@ const Test tests[] = {
     {"partition_order", partition_order, true},
     {"remap", remap, true},
     {"atomic_hot", atomic_hot, true},
+    {"reset_snoop", reset_snoop, true},
 };
 
 }  // namespace
