@@ -27,6 +27,10 @@ Failing tests
 * ``atomics``, ``atomic_hot``: need atomics.
 * ``io_coherent``: needs the I/O ports.
 * ``reset_snoop``: needs the snoop engine to share lines before the reset.
+* ``bad_credit_return``: a CreditReturn of 0, or of more than the agent's
+  unused shared credits, is logged and ignored but still clears the agent's
+  demand flag. No shared credit follows when its partition's cap is raised,
+  although the interface asks for the return to be ignored as a whole.
 
 Targets not yet measured
 ------------------------
@@ -68,7 +72,6 @@ Test gaps
   their linger by the drain.
 * The two-partition case on conflicting sets (parked-tracker limit) needs
   back-invalidation and is not written.
-* Bad CreditReturn counts are not exercised at the top level.
 
 Limits
 ------

@@ -21,6 +21,7 @@ struct Meta {
   uint64_t line = 0;
   bool shared_credit = false;
   bool credited = true;
+  bool ignored = false;   // a CreditReturn that the home must log and ignore
 };
 
 template <class F>

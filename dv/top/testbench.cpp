@@ -72,7 +72,7 @@ Testbench::Testbench(VerilatedContext* context, uint64_t seed, unsigned slice)
   req_.on_deliver = [this](const Packet<ReqFlit>& packet, uint64_t now) {
     if (packet.flit.opcode == ReqOp::CREDIT_RETURN) {
       checker().note("REQ in: %s", packet.flit.str().c_str());
-      shared_returns_in_mesh_[packet.meta.src] -= packet.flit.count;
+      if (!packet.meta.ignored) shared_returns_in_mesh_[packet.meta.src] -= packet.flit.count;
       return;
     }
     if (packet.meta.credited) {
@@ -180,6 +180,18 @@ void Testbench::send_req(int agent, const ReqFlit& flit, const Meta& meta) {
       reserved_requests_in_mesh_[agent]++;
     }
   }
+  req_.send(agent, flit, meta, now_, random_);
+}
+
+void Testbench::send_bad_credit_return(int agent, unsigned count) {
+  ReqFlit flit;
+  flit.opcode = ReqOp::CREDIT_RETURN;
+  flit.src = unsigned(agent);
+  flit.count = count;
+  Meta meta;
+  meta.shared_credit = true;
+  meta.credited = false;
+  meta.ignored = true;
   req_.send(agent, flit, meta, now_, random_);
 }
 

@@ -45,6 +45,8 @@ class Testbench : public AgentHost {
   void hold_rsp_in(bool hold) { rsp_in_.held = hold; }
   // Snoops on their way to agents and forwarded CompData on their way to requesters
   long snoops_in_flight() const { return snp_.pending() + direct_.pending(); }
+  // A CreditReturn that the agent's own count does not follow, for the home to reject
+  void send_bad_credit_return(int agent, unsigned count);
   int rsp_out_home_credits() const { return rsp_out_.home_credits(); }
 
   // Registers

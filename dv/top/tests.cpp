@@ -1515,6 +1515,78 @@ bool reset_snoop(Testbench& bench, const Options& options) {
   return bench.drain() && enough(bench, 400);
 }
 
+// BAD CREDIT RETURNS
+// A CreditReturn of zero, or of more than the agent's sent and unused shared credits, is logged and ignored as a
+// whole. The offender sits alone in a partition whose cap stops it at five credits, so a return taken even in part
+// would let the home grant again, and a demand flag cleared by it would stop the grants when the cap rises.
+bool bad_credit_return(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.reset();
+  const int offender = 2, bystander = AGENTS - 3, partition = 1, first_cap = 5, second_cap = 8;
+  Agent* agent = bench.agents[offender];
+  if (!bench.run_until([&] { return (bench.apb_read(REG_STATUS) & 1) != 0; }, SWEEP_CYCLES + 100, "sweep end"))
+    return false;
+  std::vector<int> map(AGENTS, 0);
+  map[offender] = partition;
+  set_map(bench, map);
+  bench.apb_write(REG_PART_CAP + 4 * partition, first_cap);
+  if (!bench.run(AGENTS + IO_PORTS + 10)) return false;
+
+  agent->hold_shared = true;
+  agent->enqueue(QueuedRequest{source.next(), false, ReqOp::READ_SHARED});
+  if (!bench.run_until([&] { return all_done(bench) && agent->shared_credits() == first_cap; }, 2000,
+                       "shared credits up to the cap"))
+    return false;
+  auto expect_held = [&](int credits, uint64_t cycles, const char* when) {
+    for (uint64_t i = 0; i < cycles && !checker().failed(); i++) {
+      bench.cycle();
+      if (agent->shared_credits() != credits)
+        checker().error("agent %d holds %d shared credits %s, expected %d", offender, agent->shared_credits(), when,
+                        credits);
+    }
+    return !checker().failed();
+  };
+  if (!expect_held(first_cap, 200, "under its partition's cap")) return false;
+
+  const uint32_t offender_error = ERR_CREDIT << 28 | unsigned(offender);
+  const uint32_t bystander_error = ERR_CREDIT << 28 | unsigned(bystander);
+  bench.send_bad_credit_return(offender, 0);
+  if (!expect_held(first_cap, 100, "after a CreditReturn of zero")) return false;
+  expect_log(bench, 1u << ERR_CREDIT, 1, offender_error, offender_error, "after a CreditReturn of zero");
+  bench.send_bad_credit_return(offender, first_cap + 1);
+  if (!expect_held(first_cap, 100, "after a CreditReturn of one more than it holds")) return false;
+  expect_log(bench, 1u << ERR_CREDIT, 2, offender_error, offender_error,
+             "after a CreditReturn of one more than the agent holds");
+  bench.send_bad_credit_return(bystander, 1);
+  if (!bench.run(100)) return false;
+  expect_log(bench, 1u << ERR_CREDIT, 3, offender_error, bystander_error,
+             "after a CreditReturn from an agent with no shared credit");
+  bench.send_bad_credit_return(offender, 15);
+  if (!expect_held(first_cap, 100, "after a CreditReturn of 15")) return false;
+  expect_log(bench, 1u << ERR_CREDIT, 4, offender_error, offender_error, "after a CreditReturn of 15");
+  if (!expect_irq(bench, false, 10, "credit errors with their interrupt disabled")) return false;
+
+  // The demand flag survived the ignored returns, so a higher cap brings exactly the difference
+  bench.apb_write(REG_PART_CAP + 4 * partition, second_cap);
+  if (!bench.run_until([&] { return agent->shared_credits() == second_cap; }, 500, "grants up to the raised cap"))
+    return false;
+  if (!expect_held(second_cap, 200, "under the raised cap")) return false;
+
+  // A return of everything it holds is good and logs nothing
+  agent->hold_shared = false;
+  if (!bench.run_until([&] { return bench.quiet(); }, 2000, "good CreditReturn")) return false;
+  if (!bench.run(100)) return false;
+  expect_log(bench, 1u << ERR_CREDIT, 4, offender_error, offender_error, "after a good CreditReturn");
+  bench.apb_write(REG_PART_CAP + 4 * partition, SHARED_POOL);
+  if (checker().failed()) return false;
+
+  // Traffic goes on, and the drain finds the pool whole
+  private_traffic(bench, source, 8);
+  if (!bench.run(length(options, 3000))) return false;
+  return bench.drain() && enough(bench, 100);
+}
+
 struct Test {
   const char* name;
   bool (*run)(Testbench&, const Options&);
@@ -1539,6 +1611,7 @@ const Test tests[] = {
     {"ecc_inject", ecc_inject, false},
     {"reserved_overflow", reserved_overflow, false},
     {"counters", counters, false},
+    {"bad_credit_return", bad_credit_return, false},
     {"random_shared", random_shared, true},
     {"hot_line", hot_line, true},
     {"upgrade_race", upgrade_race, true},
