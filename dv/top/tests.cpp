@@ -593,8 +593,12 @@ bool hot_line(Testbench& bench, const Options& options) {
     high = std::max(high, done);
   }
   double mean = double(total) / AGENTS;
-  printf("hot line: %ld completions in %llu cycles, per agent %ld to %ld, mean %.1f, home share H %.1f cycles\n",
-         total, (unsigned long long)window, low, high, mean, bench.reference().handoff_mean());
+  double below = mean > 0 ? 100.0 * (mean - double(low)) / mean : 0.0;
+  double above = mean > 0 ? 100.0 * (double(high) - mean) / mean : 0.0;
+  printf("hot line: %d agents, %llu cycles, %ld completions, per agent min %ld, max %ld, mean %.1f, "
+         "spread -%.1f %% to +%.1f %% of the mean (limit 5 %%), home share H %.1f cycles\n",
+         AGENTS, (unsigned long long)window, total, low, high, mean, below, above,
+         bench.reference().handoff_mean());
   if (total < 640) checker().error("hot line: %ld completions, target at least 640", total);
   if (low < 0.95 * mean || high > 1.05 * mean)
     checker().error("hot line: per-agent completions %ld to %ld are not within 5%% of the mean %.1f", low, high, mean);
@@ -672,7 +676,9 @@ bool filter_hit(Testbench& bench, const Options& options) {
   if (!open_window(bench)) return false;
   long start = bench.requests_accepted;
   if (!bench.run(window) || starved(bench)) return false;
-  double rate = double(bench.requests_accepted - start) / double(window);
+  long accepted = bench.requests_accepted - start;
+  double rate = double(accepted) / double(window);
+  printf("filter-hit reads: %ld requests accepted in %llu cycles\n", accepted, (unsigned long long)window);
   if (!report("filter-hit reads", rate, 0.9, "accepted requests per cycle")) return false;
   return bench.drain();
 }
