@@ -22,6 +22,10 @@ Failing tests
   victim never leaves its BI entry.
 * ``atomics``, ``atomic_hot``: need atomics.
 * ``io_coherent``: needs the I/O ports.
+* ``bad_credit_return``: a CreditReturn of 0, or of more than the agent's
+  unused shared credits, is logged and ignored but still clears the agent's
+  demand flag. No shared credit follows when its partition's cap is raised,
+  although the interface asks for the return to be ignored as a whole.
 
 Targets with little margin
 --------------------------
@@ -66,9 +70,6 @@ Test gaps
   their linger by the drain.
 * The two-partition case on conflicting sets (parked-tracker limit) needs
   back-invalidation and is not written.
-* Bad CreditReturn counts are not exercised at the top level, and the
-  end-of-test check that the shared pool is whole is skipped on the 8-agent
-  build, whose agents cannot hold the whole pool.
 
 Limits
 ------

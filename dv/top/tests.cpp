@@ -88,7 +88,8 @@ bool enough(Testbench& bench, long minimum) {
 
 // REGISTERS
 constexpr uint32_t REG_STATUS = 0x000, REG_IRQ_ENABLE = 0x004, REG_ERR_FIRST = 0x008, REG_ERR_INFO = 0x00C,
-                   REG_ERR_COUNT = 0x010, REG_ECC_INJECT = 0x014, REG_COUNTERS = 0x100;
+                   REG_ERR_COUNT = 0x010, REG_ECC_INJECT = 0x014, REG_PART_WEIGHT = 0x040, REG_PART_CAP = 0x060,
+                   REG_AGENT_MAP = 0x080, REG_COUNTERS = 0x100;
 constexpr unsigned ERR_ECC_CORRECTED = 1, ERR_ECC_FATAL = 2, ERR_MEM_READ = 3, ERR_MEM_WRITE = 4, ERR_CREDIT = 5,
                    ERR_WRONG_SLICE = 8;
 constexpr uint32_t IRQ_ENABLE_RESET = 0x14;
@@ -592,8 +593,12 @@ bool hot_line(Testbench& bench, const Options& options) {
     high = std::max(high, done);
   }
   double mean = double(total) / AGENTS;
-  printf("hot line: %ld completions in %llu cycles, per agent %ld to %ld, mean %.1f, home share H %.1f cycles\n",
-         total, (unsigned long long)window, low, high, mean, bench.reference().handoff_mean());
+  double below = mean > 0 ? 100.0 * (mean - double(low)) / mean : 0.0;
+  double above = mean > 0 ? 100.0 * (double(high) - mean) / mean : 0.0;
+  printf("hot line: %d agents, %llu cycles, %ld completions, per agent min %ld, max %ld, mean %.1f, "
+         "spread -%.1f %% to +%.1f %% of the mean (limit 5 %%), home share H %.1f cycles\n",
+         AGENTS, (unsigned long long)window, total, low, high, mean, below, above,
+         bench.reference().handoff_mean());
   if (total < 640) checker().error("hot line: %ld completions, target at least 640", total);
   if (low < 0.95 * mean || high > 1.05 * mean)
     checker().error("hot line: per-agent completions %ld to %ld are not within 5%% of the mean %.1f", low, high, mean);
@@ -671,7 +676,9 @@ bool filter_hit(Testbench& bench, const Options& options) {
   if (!open_window(bench)) return false;
   long start = bench.requests_accepted;
   if (!bench.run(window) || starved(bench)) return false;
-  double rate = double(bench.requests_accepted - start) / double(window);
+  long accepted = bench.requests_accepted - start;
+  double rate = double(accepted) / double(window);
+  printf("filter-hit reads: %ld requests accepted in %llu cycles\n", accepted, (unsigned long long)window);
   if (!report("filter-hit reads", rate, 0.9, "accepted requests per cycle")) return false;
   return bench.drain();
 }
@@ -1490,6 +1497,192 @@ bool counters(Testbench& bench, const Options& options) {
   return !checker().failed() && enough(bench, 1000);
 }
 
+// RESET UNDER SNOOPS
+// Lines set up so that the reset meets snoops of every kind: a multi-target SnpUnique on a line with several
+// sharers, a forward from a dirty owner, and a WriteBack crossing a SnpUniqueFwd
+bool start_snoops(Testbench& bench, LineSource& source, int round) {
+  const int first = (5 * round) % AGENTS;
+  auto agent = [&](int offset) { return bench.agents[(first + offset) % AGENTS]; };
+  for (int i = 0; i < 9; i++) {
+    agent(i)->config.request_rate = 0;
+    agent(i)->lines.clear();
+  }
+  auto settled = [&] {
+    for (int i = 0; i < 9; i++)
+      if (agent(i)->queued() || agent(i)->outstanding()) return false;
+    return true;
+  };
+  uint64_t shared = source.next(), owned = source.next(), written = source.next();
+
+  for (int i = 0; i < 4; i++) {
+    agent(i)->enqueue(QueuedRequest{shared, false, ReqOp::READ_SHARED});
+    if (!bench.run_until(settled, SWEEP_CYCLES + 3000, "sharing a line")) return false;
+  }
+  agent(4)->enqueue(QueuedRequest{owned, false, ReqOp::READ_UNIQUE});
+  agent(5)->enqueue(QueuedRequest{written, false, ReqOp::READ_UNIQUE});
+  if (!bench.run_until(settled, 3000, "owners of two lines")) return false;
+  for (int i : {4, 5}) {
+    uint64_t line = i == 4 ? owned : written;
+    agent(i)->lines = {line};
+    agent(i)->config.store_rate = 1.0;
+    if (!bench.run_until([&] { return agent(i)->state(line) == Moesi::M; }, 100, "store")) return false;
+    agent(i)->config.store_rate = 0;
+    agent(i)->lines.clear();
+  }
+
+  agent(6)->enqueue(QueuedRequest{shared, false, ReqOp::READ_UNIQUE});
+  agent(7)->enqueue(QueuedRequest{owned, false, ReqOp::READ_SHARED});
+  agent(8)->enqueue(QueuedRequest{written, false, ReqOp::READ_UNIQUE});
+  agent(5)->enqueue(QueuedRequest{written, false, ReqOp::WRITE_BACK});
+  return bench.run_until([&] { return bench.snoops_in_flight() > 0; }, 2000, "snoops in flight");
+}
+
+// Registers read right after reset, in the first cycle the APB port takes an access
+void expect_reset_registers(Testbench& bench) {
+  uint32_t status = bench.apb_read(REG_STATUS);
+  uint32_t expected = bench.slice() << 4;
+  if (status != expected) checker().error("STATUS reads %08x right after reset, expected %08x", status, expected);
+  uint32_t enable = bench.apb_read(REG_IRQ_ENABLE);
+  if (enable != IRQ_ENABLE_RESET)
+    checker().error("IRQ_ENABLE reads %08x after reset, expected %08x", enable, IRQ_ENABLE_RESET);
+  uint32_t weight = bench.apb_read(REG_PART_WEIGHT + 4);
+  if (weight != 1) checker().error("PART_WEIGHT[1] reads %08x after reset, expected 00000001", weight);
+  uint32_t cap = bench.apb_read(REG_PART_CAP + 8);
+  if (cap != uint32_t(SHARED_POOL))
+    checker().error("PART_CAP[2] reads %08x after reset, expected %08x", cap, uint32_t(SHARED_POOL));
+  expect_log(bench, 0, 0, 0, 0, "right after reset");
+}
+
+// The neighbour's line needs a forward, and a third reader then needs a SnpUnique to both holders
+bool share_again(Testbench& bench, LineSource& source) {
+  std::vector<uint64_t> lines(AGENTS);
+  for (Agent* agent : bench.agents) {
+    lines[agent->id()] = source.next();
+    agent->enqueue(QueuedRequest{lines[agent->id()], false, ReqOp::READ_SHARED});
+  }
+  if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 3000, "first reads after reset")) return false;
+  for (Agent* agent : bench.agents)
+    agent->enqueue(QueuedRequest{lines[(agent->id() + 1) % AGENTS], false, ReqOp::READ_SHARED});
+  if (!bench.run_until([&] { return all_done(bench); }, 5000, "reads of the neighbour's line")) return false;
+  for (Agent* agent : bench.agents)
+    agent->enqueue(QueuedRequest{lines[(agent->id() + 2) % AGENTS], false, ReqOp::READ_UNIQUE});
+  return bench.run_until([&] { return all_done(bench); }, 10000, "ReadUnique of lines with two holders");
+}
+
+bool reset_snoop(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  random_memory(bench);
+  bench.configure(MeshConfig::congested(4));
+  bench.probe_reset = true;
+  bench.reset();
+  for (int round = 0; round < 3; round++) {
+    // Registers away from their reset values, which the reset must restore
+    bench.apb_write(REG_PART_WEIGHT + 4, 5);
+    bench.apb_write(REG_PART_CAP + 8, 7);
+    bench.apb_write(REG_IRQ_ENABLE, 0x7fe);
+
+    shared_traffic(bench, source, 32);
+    for (Agent* agent : bench.agents) agent->config.request_rate = 0.01;
+    if (!bench.run(length(options, 2000))) return false;
+    if (!start_snoops(bench, source, round)) return false;
+    if (!bench.run(uint64_t(bench.random().range(0, 12)))) return false;
+    printf("reset with %ld snoops or forwards in flight at cycle %llu, %ld requests completed\n",
+           bench.snoops_in_flight(), (unsigned long long)bench.now(), bench.reference().completions());
+
+    // Reset, then the first APB access and the first requests as soon as the ports take them
+    MeshConfig mesh = MeshConfig::plain(4);
+    mesh.req.latency = 0;
+    mesh.rsp_out.latency = 0;
+    bench.configure(mesh);
+    bench.stop_traffic();
+    for (Agent* agent : bench.agents) agent->config = AgentConfig();
+    bench.reset(int(bench.random().range(1, 12)));
+    expect_reset_registers(bench);
+    if (checker().failed()) return false;
+    if (!queue_first_reads(bench, source)) return false;
+    if (!share_again(bench, source)) return false;
+    expect_log(bench, 0, 0, 0, 0, "after the first snoops following reset");
+    if (checker().failed()) return false;
+    bench.configure(MeshConfig::congested(4));
+  }
+
+  shared_traffic(bench, source, 48);
+  if (!bench.run(length(options, 4000))) return false;
+  return bench.drain() && enough(bench, 400);
+}
+
+// BAD CREDIT RETURNS
+// A CreditReturn of zero, or of more than the agent's sent and unused shared credits, is logged and ignored as a
+// whole. The offender sits alone in a partition whose cap stops it at five credits, so a return taken even in part
+// would let the home grant again, and a demand flag cleared by it would stop the grants when the cap rises.
+bool bad_credit_return(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.reset();
+  const int offender = 2, bystander = AGENTS - 3, partition = 1, first_cap = 5, second_cap = 8;
+  Agent* agent = bench.agents[offender];
+  if (!bench.run_until([&] { return (bench.apb_read(REG_STATUS) & 1) != 0; }, SWEEP_CYCLES + 100, "sweep end"))
+    return false;
+  std::vector<int> map(AGENTS, 0);
+  map[offender] = partition;
+  set_map(bench, map);
+  bench.apb_write(REG_PART_CAP + 4 * partition, first_cap);
+  if (!bench.run(AGENTS + IO_PORTS + 10)) return false;
+
+  agent->hold_shared = true;
+  agent->enqueue(QueuedRequest{source.next(), false, ReqOp::READ_SHARED});
+  if (!bench.run_until([&] { return all_done(bench) && agent->shared_credits() == first_cap; }, 2000,
+                       "shared credits up to the cap"))
+    return false;
+  auto expect_held = [&](int credits, uint64_t cycles, const char* when) {
+    for (uint64_t i = 0; i < cycles && !checker().failed(); i++) {
+      bench.cycle();
+      if (agent->shared_credits() != credits)
+        checker().error("agent %d holds %d shared credits %s, expected %d", offender, agent->shared_credits(), when,
+                        credits);
+    }
+    return !checker().failed();
+  };
+  if (!expect_held(first_cap, 200, "under its partition's cap")) return false;
+
+  const uint32_t offender_error = ERR_CREDIT << 28 | unsigned(offender);
+  const uint32_t bystander_error = ERR_CREDIT << 28 | unsigned(bystander);
+  bench.send_bad_credit_return(offender, 0);
+  if (!expect_held(first_cap, 100, "after a CreditReturn of zero")) return false;
+  expect_log(bench, 1u << ERR_CREDIT, 1, offender_error, offender_error, "after a CreditReturn of zero");
+  bench.send_bad_credit_return(offender, first_cap + 1);
+  if (!expect_held(first_cap, 100, "after a CreditReturn of one more than it holds")) return false;
+  expect_log(bench, 1u << ERR_CREDIT, 2, offender_error, offender_error,
+             "after a CreditReturn of one more than the agent holds");
+  bench.send_bad_credit_return(bystander, 1);
+  if (!bench.run(100)) return false;
+  expect_log(bench, 1u << ERR_CREDIT, 3, offender_error, bystander_error,
+             "after a CreditReturn from an agent with no shared credit");
+  bench.send_bad_credit_return(offender, 15);
+  if (!expect_held(first_cap, 100, "after a CreditReturn of 15")) return false;
+  expect_log(bench, 1u << ERR_CREDIT, 4, offender_error, offender_error, "after a CreditReturn of 15");
+  if (!expect_irq(bench, false, 10, "credit errors with their interrupt disabled")) return false;
+
+  // The demand flag survived the ignored returns, so a higher cap brings exactly the difference
+  bench.apb_write(REG_PART_CAP + 4 * partition, second_cap);
+  if (!bench.run_until([&] { return agent->shared_credits() == second_cap; }, 500, "grants up to the raised cap"))
+    return false;
+  if (!expect_held(second_cap, 200, "under the raised cap")) return false;
+
+  // A return of everything it holds is good and logs nothing
+  agent->hold_shared = false;
+  if (!bench.run_until([&] { return bench.quiet(); }, 2000, "good CreditReturn")) return false;
+  if (!bench.run(100)) return false;
+  expect_log(bench, 1u << ERR_CREDIT, 4, offender_error, offender_error, "after a good CreditReturn");
+  bench.apb_write(REG_PART_CAP + 4 * partition, SHARED_POOL);
+  if (checker().failed()) return false;
+
+  // Traffic goes on, and the drain finds the pool whole
+  private_traffic(bench, source, 8);
+  if (!bench.run(length(options, 3000))) return false;
+  return bench.drain() && enough(bench, 100);
+}
+
 struct Test {
   const char* name;
   bool (*run)(Testbench&, const Options&);
@@ -1514,6 +1707,7 @@ const Test tests[] = {
     {"ecc_inject", ecc_inject, false},
     {"reserved_overflow", reserved_overflow, false},
     {"counters", counters, false},
+    {"bad_credit_return", bad_credit_return, false},
     {"random_shared", random_shared, true},
     {"hot_line", hot_line, true},
     {"upgrade_race", upgrade_race, true},
@@ -1529,6 +1723,7 @@ const Test tests[] = {
     {"stray_answers", stray_answers, true},
     {"remap", remap, true},
     {"atomic_hot", atomic_hot, true},
+    {"reset_snoop", reset_snoop, true},
 };
 
 }  // namespace
