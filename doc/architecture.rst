@@ -471,6 +471,22 @@ its flits can leave.
   ``fwd_failed`` to a forward) is not taken. It is logged as
   ``ERR_UNEXPECTED`` and dropped.
 
+A few finer points of the accounting:
+
+* A CompAck retires a forward only when it comes from the forward's
+  requester.
+* When a SnpResp and a SnpRespData header from one agent for one HTID arrive
+  in the same cycle, the SnpResp is taken and the data is refused. A second
+  answer from an agent whose data header was taken in the previous cycle is
+  refused too, although its pending bit clears only at the data's event.
+* Tracker jobs win over BI jobs. ``bi_job_ready`` is low while a tracker job
+  is presented and in the first cycle after reset. Jobs from both ports are
+  expanded in the order they were taken, and the start agent is 0 after
+  reset.
+* The pending vectors are flops although they hold more than 4,096 bits
+  (``HTIDS`` x ``AGENTS``), because they need a reset and take up to three
+  updates per cycle. The job queue is a RAM.
+
 The engine judges a DAT flit on its header a cycle before the flit's event,
 in the cycle its data is presented to the data buffer. The mesh inbound unit
 writes the data only when the engine or a tracker takes the flit, so an
