@@ -339,6 +339,15 @@ package rb_pkg;
     logic [LINE_BYTES-1:0] strb;
   } rb_mem_wr_t;
 
+  // I/O DATA COMMAND (trackers to the I/O ports)
+  typedef struct packed {
+    logic              write;  // copy the write line in, else take the read line out
+    logic [IO_W-1:0]   port;
+    logic [TXN_W-1:0]  slot;
+    logic [HTID_W-1:0] htid;
+    logic              err;    // SLVERR on the read line
+  } rb_io_cmd_t;
+
   // APB REGISTER MAP (byte addresses)
   localparam logic [APB_ADDR_W-1:0] REG_STATUS      = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE  = 12'h004;

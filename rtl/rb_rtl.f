@@ -29,6 +29,7 @@ rtl/rb_trk_read.sv
 rtl/rb_trk_upgrade.sv
 rtl/rb_trk_copy_back.sv
 rtl/rb_trk_error.sv
+rtl/rb_trk_io.sv
 rtl/rb_trk_entry.sv
 rtl/rb_trk_park.sv
 rtl/rb_bi_table.sv
@@ -38,5 +39,6 @@ rtl/rb_io_check.sv
 rtl/rb_io_read.sv
 rtl/rb_io_write.sv
 rtl/rb_io_port.sv
+rtl/rb_io_mask.sv
 rtl/rb_tracker.sv
 rtl/rb_home_slice.sv

@@ -65,6 +65,18 @@ module rb_tracker
     input  logic                                      trk_dat_ready_i,
     input  logic                                      dat_sent_valid_i,
     input  logic         [    HTID_W-1:0]             dat_sent_htid_i,
+    // I/O ports
+    output logic                                      io_cmd_valid_o,
+    output rb_io_cmd_t                                io_cmd_o,
+    input  logic                                      io_cmd_ready_i,
+    input  logic                                      io_landed_valid_i,
+    input  logic         [    HTID_W-1:0]             io_landed_htid_i,
+    input  logic         [LINE_BYTES-1:0]             io_landed_strb_i,
+    input  logic                                      io_read_out_valid_i,
+    input  logic         [    HTID_W-1:0]             io_read_out_htid_i,
+    output logic                                      io_wdone_valid_o,
+    output logic         [      IO_W-1:0]             io_wdone_port_o,
+    output logic         [     TXN_W-1:0]             io_wdone_slot_o,
     // snoop engine
     output logic                                      snp_job_valid_o,
     output rb_snp_job_t                               snp_job_o,
@@ -100,6 +112,7 @@ module rb_tracker
   localparam int MWR_W = $bits(rb_mem_wr_t);
   localparam int RSP_W = $bits(rb_rsp_flit_t);
   localparam int DAT_W = $bits(rb_dat_hdr_t);
+  localparam int IO_CMD_W = $bits(rb_io_cmd_t);
   localparam int FREE_W = HTID_W + SET_W;
 
   function automatic logic in_trackers(logic [HTID_W-1:0] htid);
@@ -122,6 +135,12 @@ module rb_tracker
   logic    [TRACKERS-1:0]             mrd_done;
   logic    [TRACKERS-1:0]             mwr_taken;
   logic    [TRACKERS-1:0]             dat_sent;
+  logic    [TRACKERS-1:0]             io_read_out;
+  logic    [TRACKERS-1:0]             io_landed;
+  logic    [TRACKERS-1:0]             io_cmd_grant;
+  logic    [TRACKERS-1:0]             io_cmd_req;
+  logic    [TRACKERS-1:0][IO_CMD_W-1:0] io_cmd_data;
+  logic    [TRACKERS-1:0]             io_write;
   logic    [TRACKERS-1:0]             mrd_grant;
   logic    [TRACKERS-1:0]             mwr_grant;
   logic    [TRACKERS-1:0]             rsp_grant;
@@ -139,7 +158,9 @@ module rb_tracker
   logic    [TRACKERS-1:0]             mrd_req;
   logic    [TRACKERS-1:0][ MRD_W-1:0] mrd_data;
   logic    [TRACKERS-1:0]             mwr_req;
-  logic    [TRACKERS-1:0][ MWR_W-1:0] mwr_data;
+  logic    [TRACKERS-1:0][ MWR_W:0] mwr_data;  // masked flag above the request
+  rb_mem_wr_t [TRACKERS-1:0]          mwr_entry;
+  logic    [TRACKERS-1:0]             mwr_masked;
   logic    [TRACKERS-1:0]             rsp_req;
   logic    [TRACKERS-1:0][ RSP_W-1:0] rsp_data;
   logic    [TRACKERS-1:0]             dat_req;
@@ -205,6 +226,8 @@ module rb_tracker
       mrd_done[t] = mrd_done_valid_i && mrd_done_htid_i == HTID_W'(t);
       mwr_taken[t] = mwr_taken_valid_i && mwr_taken_htid_i == HTID_W'(t);
       dat_sent[t] = dat_sent_valid_i && dat_sent_htid_i == HTID_W'(t);
+      io_read_out[t] = io_read_out_valid_i && io_read_out_htid_i == HTID_W'(t);
+      io_landed[t] = io_landed_valid_i && io_landed_htid_i == HTID_W'(t);
     end
   end
 
@@ -233,10 +256,13 @@ module rb_tracker
         .mrd_err_i        (mrd_done_err_i),
         .mwr_taken_i      (mwr_taken[t]),
         .dat_sent_i       (dat_sent[t]),
+        .io_read_out_i    (io_read_out[t]),
+        .io_landed_i      (io_landed[t]),
         .mrd_grant_i      (mrd_grant[t]),
         .mwr_grant_i      (mwr_grant[t]),
         .rsp_grant_i      (rsp_grant[t]),
         .dat_grant_i      (dat_grant[t]),
+        .io_cmd_grant_i   (io_cmd_grant[t]),
         .handoff_grant_i  (handoff_grant[t]),
         .free_grant_i     (free_grant[t]),
         .done_grant_i     (done_grant[t]),
@@ -250,11 +276,15 @@ module rb_tracker
         .mrd_req_o        (mrd_req[t]),
         .mrd_o            (mrd_data[t]),
         .mwr_req_o        (mwr_req[t]),
-        .mwr_o            (mwr_data[t]),
+        .mwr_o            (mwr_entry[t]),
         .rsp_req_o        (rsp_req[t]),
         .rsp_o            (rsp_data[t]),
         .dat_req_o        (dat_req[t]),
         .dat_o            (dat_data[t]),
+        .mwr_masked_o     (mwr_masked[t]),
+        .io_cmd_req_o     (io_cmd_req[t]),
+        .io_cmd_o         (io_cmd_data[t]),
+        .io_write_o       (io_write[t]),
         .handoff_req_o    (handoff_req[t]),
         .free_req_o       (free_req[t]),
         .done_req_o       (done_req[t]),
@@ -282,6 +312,7 @@ module rb_tracker
         .snoop_wait_o     (snoop_wait[t])
     );
 
+    assign mwr_data[t]     = {mwr_masked[t], mwr_entry[t]};
     assign handoff_data[t] = HTID_W'(t);
     assign free_data[t]    = {HTID_W'(t), set[t]};
     assign done_data[t]    = partition[t];
@@ -306,18 +337,52 @@ module rb_tracker
       .ready_i(mrd_ready_i)
   );
 
+  logic             mwr_sched_valid;
+  logic             mwr_sched_ready;
+  rb_mem_wr_t       mwr_sched;
+  logic             mwr_sched_masked;
+
   rb_trk_sched #(
       .N(TRACKERS),
-      .W(MWR_W)
+      .W(MWR_W + 1)
   ) u_mwr_sched (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (mwr_req),
       .data_i (mwr_data),
       .grant_o(mwr_grant),
-      .valid_o(mwr_valid_o),
-      .data_o (mwr_o),
-      .ready_i(mwr_ready_i)
+      .valid_o(mwr_sched_valid),
+      .data_o ({mwr_sched_masked, mwr_sched}),
+      .ready_i(mwr_sched_ready)
+  );
+
+  rb_io_mask u_io_mask (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .landed_valid_i(io_landed_valid_i),
+      .landed_htid_i (io_landed_htid_i),
+      .landed_strb_i (io_landed_strb_i),
+      .in_valid_i    (mwr_sched_valid),
+      .in_ready_o    (mwr_sched_ready),
+      .in_i          (mwr_sched),
+      .in_masked_i   (mwr_sched_masked),
+      .out_valid_o   (mwr_valid_o),
+      .out_ready_i   (mwr_ready_i),
+      .out_o         (mwr_o)
+  );
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(IO_CMD_W)
+  ) u_io_cmd_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (io_cmd_req),
+      .data_i (io_cmd_data),
+      .grant_o(io_cmd_grant),
+      .valid_o(io_cmd_valid_o),
+      .data_o (io_cmd_o),
+      .ready_i(io_cmd_ready_i)
   );
 
   rb_trk_sched #(
@@ -629,6 +694,21 @@ module rb_tracker
     end
   end
 
+  // I/O WRITE DONE
+  // The port learns that a line write has finished once the memory port has taken it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_wdone_valid_o <= 1'b0;
+      io_wdone_port_o  <= '0;
+      io_wdone_slot_o  <= '0;
+    end else begin
+      io_wdone_valid_o <= mwr_taken_valid_i && in_trackers(mwr_taken_htid_i)
+                          && io_write[slot_of(mwr_taken_htid_i)];
+      io_wdone_port_o  <= req[slot_of(mwr_taken_htid_i)].src[IO_W-1:0];
+      io_wdone_slot_o  <= req[slot_of(mwr_taken_htid_i)].txn_id;
+    end
+  end
+
   // BAD ATOMIC
   // The filter answers a bad size, alignment or opcode with an error plan, and
   // the log learns of it as that plan starts.
@@ -685,11 +765,13 @@ module rb_tracker
                   commit_i.victim_valid && commit_i.victim_from_htid == commit_i.handover_htid)
   `RB_ASSERT_IMPL(
       a_txn_supported, commit_start,
-      commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_COPY_BACK, TXN_EVICT, TXN_ERROR})
+      commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_COPY_BACK, TXN_EVICT, TXN_ERROR,
+                                TXN_IO_READ, TXN_IO_WRITE})
 
   // SNOOPS
   `RB_ASSERT_IMPL(a_snoop_plan_txn, snp_job_valid_o,
-                  commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE})
+                  commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_IO_READ,
+                                            TXN_IO_WRITE})
   `RB_ASSERT_IMPL(a_snoop_has_targets, snp_job_valid_o, commit_i.plan.snp_targets != '0)
   `RB_ASSERT_IMPL(a_forward_one_target, snp_job_valid_o && snp_job_o.op inside {SNP_SHARED_FWD,
                   SNP_UNIQUE_FWD}, $onehot(commit_i.plan.snp_targets) && !commit_i.plan.snp_data_valid)
@@ -709,6 +791,8 @@ module rb_tracker
                   ) && wait_mrd[slot_of(mrd_done_htid_i)])
   `RB_ASSERT_IMPL(a_mwr_taken_expected, mwr_taken_valid_i, in_trackers(mwr_taken_htid_i
                   ) && wait_taken[slot_of(mwr_taken_htid_i)])
+  `RB_ASSERT_IMPL(a_io_cmd_from_io, commit_start && commit_i.plan.txn inside {TXN_IO_READ,
+                  TXN_IO_WRITE}, commit_i.req.io)
   `RB_ASSERT_IMPL(a_dat_sent_expected, dat_sent_valid_i, in_trackers(dat_sent_htid_i
                   ) && wait_sent[slot_of(dat_sent_htid_i)])
   

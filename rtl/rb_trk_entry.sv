@@ -29,11 +29,14 @@ module rb_trk_entry
     input logic mrd_err_i,
     input logic mwr_taken_i,
     input logic dat_sent_i,
+    input logic io_read_out_i,
+    input logic io_landed_i,
     // grants
     input logic mrd_grant_i,
     input logic mwr_grant_i,
     input logic rsp_grant_i,
     input logic dat_grant_i,
+    input logic io_cmd_grant_i,
     input logic handoff_grant_i,
     input logic free_grant_i,
     input logic done_grant_i,
@@ -54,6 +57,10 @@ module rb_trk_entry
     output rb_rsp_flit_t rsp_o,
     output logic dat_req_o,
     output rb_dat_hdr_t dat_o,
+    output logic mwr_masked_o,
+    output logic io_cmd_req_o,
+    output rb_io_cmd_t io_cmd_o,
+    output logic io_write_o,
     output logic handoff_req_o,
     output logic free_req_o,
     output logic done_req_o,
@@ -125,6 +132,7 @@ module rb_trk_entry
   logic                    upgrade_start;
   logic                    copy_back_start;
   logic                    error_start;
+  logic                    io_start;
 
   logic                    rd_mrd_req;
   logic                    rd_dat_req;
@@ -148,6 +156,20 @@ module rb_trk_entry
   logic                    er_rsp_req;
   logic                    er_busy;
   logic                    er_done;
+  logic                    rd_wait_mrd;
+  logic                    cb_mwr_req;
+  logic                    cb_wait_taken;
+  logic                    io_mrd_req;
+  logic                    io_cmd_write;
+  logic                    io_cmd_err;
+  logic                    io_mwr_req;
+  logic                    io_wait_mrd;
+  logic                    io_wait_taken;
+  logic                    io_wait_read_out;
+  logic                    io_wait_landed;
+  logic                    io_snoop_wait;
+  logic                    io_busy;
+  logic                    io_done;
 
   function automatic logic owns_line(life_e life);
     return life inside {L_ACTIVE, L_PARKED, L_GIFT_REQ, L_GIFT_WAIT, L_GIFT, L_HANDOFF_REQ,
@@ -166,8 +188,9 @@ module rb_trk_entry
   assign upgrade_start   = start && (commit_i.plan.txn == TXN_UPGRADE);
   assign copy_back_start = start && (commit_i.plan.txn inside {TXN_COPY_BACK, TXN_EVICT});
   assign error_start     = start && (commit_i.plan.txn == TXN_ERROR);
+  assign io_start        = start && (commit_i.plan.txn inside {TXN_IO_READ, TXN_IO_WRITE});
   assign done_ready      = (life_q == L_ACTIVE) && !done_pending_q;
-  assign txn_done        = rd_done || up_done || cb_done || er_done;
+  assign txn_done        = rd_done || up_done || cb_done || er_done || io_done;
 
   rb_trk_read u_read (
       .clk_i           (clk_i),
@@ -178,7 +201,7 @@ module rb_trk_entry
       .snp_data_i      (snp_data_i),
       .snp_dirty_i     (snp_dirty_i),
       .snp_fwd_failed_i(snp_fwd_failed_i),
-      .mrd_grant_i     (mrd_grant_i),
+      .mrd_grant_i     (mrd_grant_i && rd_mrd_req),
       .mrd_done_i      (mrd_done_i),
       .mrd_err_i       (mrd_err_i),
       .dat_grant_i     (dat_grant_i),
@@ -190,7 +213,7 @@ module rb_trk_entry
       .dat_state_o     (rd_dat_state),
       .dat_poison_o    (rd_dat_poison),
       .wait_ack_o      (rd_wait_ack),
-      .wait_mrd_o      (wait_mrd_o),
+      .wait_mrd_o      (rd_wait_mrd),
       .wait_sent_o     (wait_sent_o),
       .snoop_wait_o    (rd_snoop_wait),
       .busy_o          (rd_busy),
@@ -222,16 +245,16 @@ module rb_trk_entry
       .rsp_grant_i      (rsp_grant_i && cb_rsp_req),
       .copy_back_i      (copy_back_i),
       .copy_back_dirty_i(copy_back_dirty_i),
-      .mwr_grant_i      (mwr_grant_i),
+      .mwr_grant_i      (mwr_grant_i && cb_mwr_req),
       .mwr_taken_i      (mwr_taken_i),
       .ack_i            (ack_i),
       .done_ready_i     (done_ready),
       .rsp_req_o        (cb_rsp_req),
       .rsp_pull_o       (cb_rsp_pull),
-      .mwr_req_o        (mwr_req_o),
+      .mwr_req_o        (cb_mwr_req),
       .wait_ack_o       (cb_wait_ack),
       .wait_copy_back_o (wait_copy_back_o),
-      .wait_taken_o     (wait_taken_o),
+      .wait_taken_o     (cb_wait_taken),
       .busy_o           (cb_busy),
       .done_o           (cb_done)
   );
@@ -245,6 +268,39 @@ module rb_trk_entry
       .rsp_req_o   (er_rsp_req),
       .busy_o      (er_busy),
       .done_o      (er_done)
+  );
+
+  rb_trk_io u_io (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (io_start),
+      .plan_i         (commit_i.plan),
+      .partial_i      (commit_i.req.op == REQ_WRITE_UNIQUE_PTL),
+      .snp_done_i     (snp_done_i),
+      .snp_data_i     (snp_data_i),
+      .mrd_grant_i    (mrd_grant_i && io_mrd_req),
+      .mrd_done_i     (mrd_done_i),
+      .mrd_err_i      (mrd_err_i),
+      .cmd_grant_i    (io_cmd_grant_i),
+      .read_out_i     (io_read_out_i),
+      .landed_i       (io_landed_i),
+      .mwr_grant_i    (mwr_grant_i && io_mwr_req),
+      .mwr_taken_i    (mwr_taken_i),
+      .done_ready_i   (done_ready),
+      .mrd_req_o      (io_mrd_req),
+      .cmd_req_o      (io_cmd_req_o),
+      .cmd_write_o    (io_cmd_write),
+      .cmd_err_o      (io_cmd_err),
+      .mwr_req_o      (io_mwr_req),
+      .mwr_masked_o   (mwr_masked_o),
+      .write_o        (io_write_o),
+      .wait_mrd_o     (io_wait_mrd),
+      .wait_taken_o   (io_wait_taken),
+      .wait_read_out_o(io_wait_read_out),
+      .wait_landed_o  (io_wait_landed),
+      .snoop_wait_o   (io_snoop_wait),
+      .busy_o         (io_busy),
+      .done_o         (io_done)
   );
 
   // LIFE
@@ -331,7 +387,8 @@ module rb_trk_entry
   end
 
   // REQUESTS
-  assign mrd_req_o = rd_mrd_req;
+  assign mrd_req_o = rd_mrd_req || io_mrd_req;
+  assign mwr_req_o = cb_mwr_req || io_mwr_req;
   assign mrd_o = '{htid: HTID_W'(IDX), line: req_q.line};
   assign mwr_o = '{htid: HTID_W'(IDX), line: req_q.line, strb: '1};
 
@@ -345,6 +402,16 @@ module rb_trk_entry
     rsp_o.txn_id = req_q.txn_id;
     rsp_o.state  = up_rsp_req ? up_rsp_state : ST_I;
     rsp_o.err    = er_rsp_req;
+  end
+
+  // An I/O port slot is the request's txn_id, and the port is in the low bits of src.
+  always_comb begin
+    io_cmd_o       = '0;
+    io_cmd_o.write = io_cmd_write;
+    io_cmd_o.port  = req_q.src[IO_W-1:0];
+    io_cmd_o.slot  = req_q.txn_id;
+    io_cmd_o.htid  = HTID_W'(IDX);
+    io_cmd_o.err   = io_cmd_err;
   end
 
   assign dat_req_o = rd_dat_req;
@@ -381,15 +448,17 @@ module rb_trk_entry
   assign takes_replay_o   = (life_q == L_HANDOFF) || (life_q == L_RESERVED);
   assign takes_handover_o = (life_q == L_IDLE) || (life_q == L_GIFT);
   assign wait_ack_o       = rd_wait_ack || up_wait_ack || cb_wait_ack;
-  assign snoop_wait_o     = rd_snoop_wait || up_snoop_wait;
+  assign wait_mrd_o       = rd_wait_mrd || io_wait_mrd;
+  assign wait_taken_o     = cb_wait_taken || io_wait_taken;
+  assign snoop_wait_o     = rd_snoop_wait || up_snoop_wait || io_snoop_wait;
 
   `include "rb_assert.svh"
-  `RB_ASSERT_IMPL(a_one_type_busy, life_q == L_ACTIVE, $onehot0({rd_busy, up_busy, cb_busy, er_busy
-                                                                  }))
+  `RB_ASSERT_IMPL(a_one_type_busy, life_q == L_ACTIVE, $onehot0({rd_busy, up_busy, cb_busy,
+                                                                 er_busy, io_busy}))
   `RB_ASSERT_IMPL(a_busy_only_active, life_q != L_ACTIVE,
-                  !(rd_busy || up_busy || cb_busy || er_busy))
+                  !(rd_busy || up_busy || cb_busy || er_busy || io_busy))
   `RB_ASSERT_IMPL(a_start_runs_one_type, start, $onehot({read_start, upgrade_start,
-                                                         copy_back_start, error_start}))
+                                                         copy_back_start, error_start, io_start}))
   `RB_ASSERT_IMPL(a_commit_expected, cmt_i, life_q inside {L_IDLE, L_RESERVED, L_PARKED, L_HANDOFF})
   `RB_ASSERT_IMPL(a_handover_expected, handover_i, life_q inside {L_IDLE, L_GIFT, L_GIFT_WAIT})
   `RB_ASSERT_IMPL(a_link_expected, link_i, owns_line(life_q) || life_q == L_DRAIN)
@@ -399,6 +468,9 @@ module rb_trk_entry
   `RB_ASSERT_IMPL(a_done_grant_pending, done_grant_i, done_pending_q)
   `RB_ASSERT_IMPL(a_snoop_done_waited, snp_done_i, snoop_wait_o)
   `RB_ASSERT_IMPL(a_snoop_plan_type, start && commit_i.plan.snp_op != SNP_NONE,
-                  read_start || upgrade_start)
+                  read_start || upgrade_start || io_start)
+  `RB_ASSERT_IMPL(a_read_out_waited, io_read_out_i, io_wait_read_out)
+  `RB_ASSERT_IMPL(a_landed_waited, io_landed_i, io_wait_landed)
+  `RB_ASSERT_IMPL(a_masked_only_io_write, mwr_masked_o, io_mwr_req)
 
 endmodule

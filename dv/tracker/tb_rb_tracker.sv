@@ -158,6 +158,9 @@ module tb_rb_tracker;
   rb_mem_wr_t                                mwr;
   logic                                      mwr_ready;
   logic                                      mwr_taken_valid;
+  logic                                      io_cmd_valid;
+  rb_io_cmd_t                                io_cmd;
+  logic                                      io_wdone_valid;
   logic         [    HTID_W-1:0]             mwr_taken_htid;
   logic                                      rsp_valid;
   rb_rsp_flit_t                              rsp;
@@ -240,6 +243,17 @@ module tb_rb_tracker;
       .trk_dat_ready_i   (dat_ready),
       .dat_sent_valid_i  (dat_sent_valid),
       .dat_sent_htid_i   (dat_sent_htid),
+      .io_cmd_valid_o    (io_cmd_valid),
+      .io_cmd_o          (io_cmd),
+      .io_cmd_ready_i    (1'b1),
+      .io_landed_valid_i (1'b0),
+      .io_landed_htid_i  ('0),
+      .io_landed_strb_i  ('0),
+      .io_read_out_valid_i(1'b0),
+      .io_read_out_htid_i('0),
+      .io_wdone_valid_o  (io_wdone_valid),
+      .io_wdone_port_o   (),
+      .io_wdone_slot_o   (),
       .snp_job_valid_o   (snp_job_valid),
       .snp_job_o         (snp_job),
       .snp_done_i        (snp_done),
@@ -636,6 +650,11 @@ module tb_rb_tracker;
         ev.err = recs[id].mem_err;
         mrd_q.push_back(ev);
       end
+    end
+
+    // This test sends no I/O requests
+    if (io_cmd_valid || io_wdone_valid) begin
+      fail($sformatf("I/O command for tracker %0d without an I/O request", io_cmd.htid));
     end
 
     if (mwr_valid && mwr_ready) begin

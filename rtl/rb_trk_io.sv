@@ -1,0 +1,140 @@
+// I/O state machine for ReadOnce, WriteUniqueFull and WriteUniquePtl.
+module rb_trk_io
+  import rb_pkg::*;
+(
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  logic     start_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rb_plan_t plan_i,           // snoop targets are read by the snoop engine
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     partial_i,        // WriteUniquePtl
+    input  logic     snp_done_i,
+    input  logic     snp_data_i,
+    input  logic     mrd_grant_i,
+    input  logic     mrd_done_i,
+    input  logic     mrd_err_i,
+    input  logic     cmd_grant_i,
+    input  logic     read_out_i,       // the port has read the line out of the buffer
+    input  logic     landed_i,         // the port's write line is in the buffer
+    input  logic     mwr_grant_i,
+    input  logic     mwr_taken_i,
+    input  logic     done_ready_i,
+    output logic     mrd_req_o,
+    output logic     cmd_req_o,
+    output logic     cmd_write_o,      // wdata_cmd, else rdata_cmd
+    output logic     cmd_err_o,        // SLVERR on the read line
+    output logic     mwr_req_o,
+    output logic     mwr_masked_o,     // memory write under the port's byte mask
+    output logic     write_o,          // an I/O write is running
+    output logic     wait_mrd_o,
+    output logic     wait_taken_o,
+    output logic     wait_read_out_o,
+    output logic     wait_landed_o,
+    output logic     snoop_wait_o,
+    output logic     busy_o,
+    output logic     done_o
+);
+
+  typedef enum logic [3:0] {
+    IO_IDLE       = 4'd0,
+    IO_SNOOP      = 4'd1,  // until the snoop engine reports every answer
+    IO_MEM_REQ    = 4'd2,
+    IO_MEM_WAIT   = 4'd3,
+    IO_CMD_REQ    = 4'd4,
+    IO_READ_OUT   = 4'd5,
+    IO_WRITE_IN   = 4'd6,
+    IO_WRITE_REQ  = 4'd7,
+    IO_TAKEN_WAIT = 4'd8,
+    IO_DONE       = 4'd9
+  } io_state_e;
+
+  io_state_e state_q;
+  io_state_e state_d;
+  logic      write_q;
+  logic      partial_q;
+  logic      merged_q;  // snoop data sits under the I/O bytes
+  logic      poison_q;
+  logic      snoop_end;
+  logic      finish;
+
+  assign snoop_end = (state_q == IO_SNOOP) && snp_done_i;
+  assign finish    = ((state_q == IO_READ_OUT) && read_out_i)
+                  || ((state_q == IO_TAKEN_WAIT) && mwr_taken_i);
+
+  // NEXT STATE
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      IO_IDLE: begin
+        if (start_i) begin
+          if (plan_i.snp_op != SNP_NONE) state_d = IO_SNOOP;
+          else if (plan_i.txn == TXN_IO_WRITE) state_d = IO_CMD_REQ;
+          else state_d = IO_MEM_REQ;
+        end
+      end
+      IO_SNOOP: begin
+        if (snoop_end) state_d = (write_q || snp_data_i) ? IO_CMD_REQ : IO_MEM_REQ;
+      end
+      IO_MEM_REQ:    if (mrd_grant_i) state_d = IO_MEM_WAIT;
+      IO_MEM_WAIT:   if (mrd_done_i) state_d = IO_CMD_REQ;
+      IO_CMD_REQ:    if (cmd_grant_i) state_d = write_q ? IO_WRITE_IN : IO_READ_OUT;
+      IO_READ_OUT:   if (finish) state_d = done_ready_i ? IO_IDLE : IO_DONE;
+      IO_WRITE_IN:   if (landed_i) state_d = IO_WRITE_REQ;
+      IO_WRITE_REQ:  if (mwr_grant_i) state_d = IO_TAKEN_WAIT;
+      IO_TAKEN_WAIT: if (finish) state_d = done_ready_i ? IO_IDLE : IO_DONE;
+      IO_DONE:       if (done_ready_i) state_d = IO_IDLE;
+      default:       state_d = IO_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q   <= IO_IDLE;
+      write_q   <= 1'b0;
+      partial_q <= 1'b0;
+      merged_q  <= 1'b0;
+      poison_q  <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      if (start_i) begin
+        write_q   <= plan_i.txn == TXN_IO_WRITE;
+        partial_q <= partial_i;
+        merged_q  <= 1'b0;
+        poison_q  <= 1'b0;
+      end
+      if (snoop_end) merged_q <= snp_data_i;
+      if (state_q == IO_MEM_WAIT && mrd_done_i) poison_q <= mrd_err_i;
+    end
+  end
+
+  // OUTPUTS
+  // Once owner data is in the line the I/O bytes only patch it, so the whole line goes to memory.
+  assign mrd_req_o       = state_q == IO_MEM_REQ;
+  assign cmd_req_o       = state_q == IO_CMD_REQ;
+  assign cmd_write_o     = write_q;
+  assign cmd_err_o       = poison_q;
+  assign mwr_req_o       = state_q == IO_WRITE_REQ;
+  assign mwr_masked_o    = (state_q == IO_WRITE_REQ) && partial_q && !merged_q;
+  assign write_o         = write_q && (state_q != IO_IDLE);
+  assign wait_mrd_o      = state_q == IO_MEM_WAIT;
+  assign wait_taken_o    = state_q == IO_TAKEN_WAIT;
+  assign wait_read_out_o = state_q == IO_READ_OUT;
+  assign wait_landed_o   = state_q == IO_WRITE_IN;
+  assign snoop_wait_o    = state_q == IO_SNOOP;
+  assign busy_o          = state_q != IO_IDLE;
+  assign done_o          = finish || (state_q == IO_DONE);
+
+  `include "rb_assert.svh"
+  `RB_ASSERT_IMPL(a_start_idle, start_i, state_q == IO_IDLE)
+  `RB_ASSERT_IMPL(a_start_io, start_i, plan_i.txn inside {TXN_IO_READ, TXN_IO_WRITE})
+  `RB_ASSERT_IMPL(
+      a_read_snoops_once, start_i && plan_i.txn == TXN_IO_READ,
+      plan_i.snp_op inside {SNP_NONE, SNP_ONCE} && (plan_i.snp_op == SNP_NONE) == plan_i.mem_read)
+  `RB_ASSERT_IMPL(a_write_snoops_unique, start_i && plan_i.txn == TXN_IO_WRITE,
+                  plan_i.snp_op inside {SNP_NONE, SNP_UNIQUE} && !plan_i.mem_read)
+  `RB_ASSERT_IMPL(a_mrd_requested, mrd_grant_i, mrd_req_o)
+  `RB_ASSERT_IMPL(a_cmd_requested, cmd_grant_i, cmd_req_o)
+  `RB_ASSERT_IMPL(a_mwr_requested, mwr_grant_i, mwr_req_o)
+
+endmodule
