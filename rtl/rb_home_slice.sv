@@ -107,7 +107,7 @@ module rb_home_slice
   output logic                                  irq_o
 );
 
-  localparam int ERR_SOURCES = 8;
+  localparam int ERR_SOURCES = 8 + IO_PORTS;  // the I/O ports log from the top sources
   localparam int WEIGHT_W = 8;
   localparam int REG_CAP_W = 9;
   localparam int CAP_W = $clog2(SHARED_POOL + 1);
@@ -177,6 +177,9 @@ module rb_home_slice
   logic                              reserve;
   logic                              can_reserve;
   logic [PARTITIONS-1:0]             park_full;
+  logic    [IO_PORTS-1:0]            io_req_valid;
+  rb_req_t [IO_PORTS-1:0]            io_req;
+  logic    [IO_PORTS-1:0]            io_req_ready;
 
   rb_ingress u_ingress (
     .clk_i           (clk_i),
@@ -186,9 +189,9 @@ module rb_home_slice
     .req_valid_i     (req_valid_i),
     .req_flit_i      (req_flit_i),
     .req_lcrd_o      (req_lcrd_o),
-    .io_req_valid_i  ('0),
-    .io_req_i        ('0),
-    .io_req_ready_o  (),
+    .io_req_valid_i  (io_req_valid),
+    .io_req_i        (io_req),
+    .io_req_ready_o  (io_req_ready),
     .agent_part_i    (agent_part),
     .io_part_i       (io_part),
     .part_cap_i      (part_cap),
@@ -380,6 +383,17 @@ module rb_home_slice
   logic                 snp_dat_take;
   logic                 dat_ev_valid;
   rb_dat_hdr_t          dat_ev;
+  logic                 io_cmd_valid;
+  rb_io_cmd_t           io_cmd;
+  logic                 io_cmd_ready;
+  logic                 io_landed_valid;
+  logic [HTID_W-1:0]    io_landed_htid;
+  logic [LINE_BYTES-1:0] io_landed_strb;
+  logic                 io_read_out_valid;
+  logic [HTID_W-1:0]    io_read_out_htid;
+  logic                 io_wdone_valid;
+  logic [IO_W-1:0]      io_wdone_port;
+  logic [TXN_W-1:0]     io_wdone_slot;
 
   rb_tracker u_tracker (
     .clk_i             (clk_i),
@@ -435,6 +449,17 @@ module rb_home_slice
     .trk_dat_ready_i   (trk_dat_ready),
     .dat_sent_valid_i  (dat_sent_valid),
     .dat_sent_htid_i   (dat_sent_htid),
+    .io_cmd_valid_o    (io_cmd_valid),
+    .io_cmd_o          (io_cmd),
+    .io_cmd_ready_i    (io_cmd_ready),
+    .io_landed_valid_i (io_landed_valid),
+    .io_landed_htid_i  (io_landed_htid),
+    .io_landed_strb_i  (io_landed_strb),
+    .io_read_out_valid_i(io_read_out_valid),
+    .io_read_out_htid_i(io_read_out_htid),
+    .io_wdone_valid_o  (io_wdone_valid),
+    .io_wdone_port_o   (io_wdone_port),
+    .io_wdone_slot_o   (io_wdone_slot),
     .snp_job_valid_o   (snp_job_valid),
     .snp_job_o         (snp_job),
     .snp_done_i        (snp_done),
@@ -503,6 +528,14 @@ module rb_home_slice
   logic                 buf_mem_rd_ready;
   logic [HTID_W-1:0]    buf_mem_rd_htid;
   logic [LINE_BITS-1:0] buf_rd_data;
+  logic                 buf_io_wr_valid;
+  logic                 buf_io_wr_ready;
+  logic [HTID_W-1:0]    buf_io_wr_htid;
+  logic [LINE_BYTES-1:0] buf_io_wr_strb;
+  logic [LINE_BITS-1:0] buf_io_wr_data;
+  logic                 buf_io_rd_valid;
+  logic                 buf_io_rd_ready;
+  logic [HTID_W-1:0]    buf_io_rd_htid;
 
   rb_data_buffer u_data_buffer (
     .clk_i          (clk_i),
@@ -515,20 +548,20 @@ module rb_home_slice
     .mem_wr_ready_o (buf_mem_wr_ready),
     .mem_wr_htid_i  (buf_mem_wr_htid),
     .mem_wr_data_i  (buf_mem_wr_data),
-    .io_wr_valid_i  (1'b0),
-    .io_wr_ready_o  (),
-    .io_wr_htid_i   ('0),
-    .io_wr_strb_i   ('0),
-    .io_wr_data_i   ('0),
+    .io_wr_valid_i  (buf_io_wr_valid),
+    .io_wr_ready_o  (buf_io_wr_ready),
+    .io_wr_htid_i   (buf_io_wr_htid),
+    .io_wr_strb_i   (buf_io_wr_strb),
+    .io_wr_data_i   (buf_io_wr_data),
     .egr_rd_valid_i (buf_egr_rd_valid),
     .egr_rd_ready_o (),
     .egr_rd_htid_i  (buf_egr_rd_htid),
     .mem_rd_valid_i (buf_mem_rd_valid),
     .mem_rd_ready_o (buf_mem_rd_ready),
     .mem_rd_htid_i  (buf_mem_rd_htid),
-    .io_rd_valid_i  (1'b0),
-    .io_rd_ready_o  (),
-    .io_rd_htid_i   ('0),
+    .io_rd_valid_i  (buf_io_rd_valid),
+    .io_rd_ready_o  (buf_io_rd_ready),
+    .io_rd_htid_i   (buf_io_rd_htid),
     .rd_data_o      (buf_rd_data)
   );
 
@@ -651,18 +684,68 @@ module rb_home_slice
   );
 
   // I/O SLAVES
-  // The I/O ports are not built yet: they accept nothing and answer nothing.
-  assign io_awready_o = '0;
-  assign io_wready_o  = '0;
-  assign io_bvalid_o  = '0;
-  assign io_bid_o     = '0;
-  assign io_bresp_o   = '0;
-  assign io_arready_o = '0;
-  assign io_rvalid_o  = '0;
-  assign io_rid_o     = '0;
-  assign io_rdata_o   = '0;
-  assign io_rresp_o   = '0;
-  assign io_rlast_o   = '0;
+  rb_io_ports u_io_ports (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .slice_id_i      (slice_id_i),
+    .open_i          (sweep_done),
+    .awvalid_i       (io_awvalid_i),
+    .awready_o       (io_awready_o),
+    .awid_i          (io_awid_i),
+    .awaddr_i        (io_awaddr_i),
+    .awlen_i         (io_awlen_i),
+    .awsize_i        (io_awsize_i),
+    .awburst_i       (io_awburst_i),
+    .awlock_i        (io_awlock_i),
+    .wvalid_i        (io_wvalid_i),
+    .wready_o        (io_wready_o),
+    .wdata_i         (io_wdata_i),
+    .wstrb_i         (io_wstrb_i),
+    .wlast_i         (io_wlast_i),
+    .bvalid_o        (io_bvalid_o),
+    .bready_i        (io_bready_i),
+    .bid_o           (io_bid_o),
+    .bresp_o         (io_bresp_o),
+    .arvalid_i       (io_arvalid_i),
+    .arready_o       (io_arready_o),
+    .arid_i          (io_arid_i),
+    .araddr_i        (io_araddr_i),
+    .arlen_i         (io_arlen_i),
+    .arsize_i        (io_arsize_i),
+    .arburst_i       (io_arburst_i),
+    .arlock_i        (io_arlock_i),
+    .rvalid_o        (io_rvalid_o),
+    .rready_i        (io_rready_i),
+    .rid_o           (io_rid_o),
+    .rdata_o         (io_rdata_o),
+    .rresp_o         (io_rresp_o),
+    .rlast_o         (io_rlast_o),
+    .req_valid_o     (io_req_valid),
+    .req_o           (io_req),
+    .req_ready_i     (io_req_ready),
+    .cmd_valid_i     (io_cmd_valid),
+    .cmd_ready_o     (io_cmd_ready),
+    .cmd_i           (io_cmd),
+    .wdone_valid_i   (io_wdone_valid),
+    .wdone_port_i    (io_wdone_port),
+    .wdone_slot_i    (io_wdone_slot),
+    .buf_wr_valid_o  (buf_io_wr_valid),
+    .buf_wr_ready_i  (buf_io_wr_ready),
+    .buf_wr_htid_o   (buf_io_wr_htid),
+    .buf_wr_strb_o   (buf_io_wr_strb),
+    .buf_wr_data_o   (buf_io_wr_data),
+    .buf_rd_valid_o  (buf_io_rd_valid),
+    .buf_rd_ready_i  (buf_io_rd_ready),
+    .buf_rd_htid_o   (buf_io_rd_htid),
+    .buf_rd_data_i   (buf_rd_data),
+    .landed_valid_o  (io_landed_valid),
+    .landed_htid_o   (io_landed_htid),
+    .landed_strb_o   (io_landed_strb),
+    .read_out_valid_o(io_read_out_valid),
+    .read_out_htid_o (io_read_out_htid),
+    .err_valid_o     (err_valid[8+:IO_PORTS]),
+    .err_o           (err[8+:IO_PORTS])
+  );
 
   // ENTRIES IN USE PER PARTITION
   // The wait-cycle counters add these every cycle: an entry is counted from its

@@ -39,6 +39,7 @@ rtl/rb_io_check.sv
 rtl/rb_io_read.sv
 rtl/rb_io_write.sv
 rtl/rb_io_port.sv
+rtl/rb_io_ports.sv
 rtl/rb_io_mask.sv
 rtl/rb_tracker.sv
 rtl/rb_home_slice.sv
