@@ -432,6 +432,49 @@ engine takes snoop data. Only a taken flit is written. Inbound RSP is judged
 at its event, and one that neither the engine nor a waiting tracker takes is
 logged by the trackers.
 
+I/O transactions
+^^^^^^^^^^^^^^^^
+
+An I/O request names its port in the low bits of ``src`` and its port slot
+in ``txn_id``. The tracker talks to the port through one command scheduler
+shared by the four ports (``rb_io_cmd_t``, a write or read command with the
+port, slot, HTID and error flag). I/O requests get no CompAck.
+
+A ReadOnce works as follows:
+
+* Under O or U the plan sends SnpOnce to the owner with the START commit. If
+  the answer carries data, that line is already in the tracker's buffer
+  line. If the owner answers without data, or the entry is I or S, the
+  tracker reads memory into the line.
+* The tracker then sends ``rdata_cmd`` to the port, with ``err`` set when
+  the memory read returned an error.
+* It finishes when the port has read the line out of the buffer, which the
+  top reports from the port's ``buf_rd`` handshake a cycle later.
+
+A WriteUniqueFull or WriteUniquePtl works as follows:
+
+* The plan sends SnpUnique to every holder with the START commit. After
+  ``done`` the tracker sends ``wdata_cmd``, and the port writes its bytes
+  under the byte mask into the buffer line.
+* The top reports the ``buf_wr`` handshake a cycle later with its mask, and
+  the tracker then asks for the memory write.
+* If snoop data arrived, the I/O bytes landed over the owner's line and the
+  full line is written. Otherwise a WriteUniquePtl writes with its byte mask
+  as WSTRB, and a WriteUniqueFull with every strobe set.
+* The tracker finishes when the memory port has taken the write. The top
+  sends ``wdone`` for the slot a cycle later, so the port's B follows only
+  when every line of the burst has been taken.
+
+Masks are not held per tracker. The landed mask is written into a
+``TRACKERS`` x 64 RAM at the tracker's HTID, and a register stage between
+the write scheduler and the memory port reads it as a masked write enters,
+which adds one cycle to every memory write. The mask RAM is not read again
+while the write waits in the stage, so its output stays valid.
+
+Note that the snoop data of a write must be in the line before the port's
+bytes. This holds because ``wdata_cmd`` is sent only after ``done``, and
+``done`` follows the event of the last snoop data.
+
 
 Snoop engine
 ------------
@@ -691,14 +734,25 @@ cycle on misses, so a port with more than 128 lines in flight cannot go
 faster, and 128 matches the register-file depth. Writes need no memory
 read, so they hold their slots for less time.
 
-For wiring, note the following:
+The four ports sit in ``rb_io_ports``, which connects them to the rest of
+the slice as follows:
 
-* A data-buffer line read for an I/O read may be reused once the
-  ``buf_rd`` handshake has happened.
-* A copied write line is in the data buffer the cycle after the ``buf_wr``
-  handshake. The top has to tell the tracker from that handshake.
-* ``req_o.io`` and ``req_o.src`` are set to the port but the ingress sets
-  them again.
+* Each port's ``req`` goes to its own input of the ingress, which sets
+  ``req.io`` and ``req.src`` again.
+* ``buf_wr`` requests share the data buffer's ``io_wr`` port under a round
+  robin, and ``buf_rd`` requests share ``io_rd`` the same way. Read data
+  returns on the shared read bus the cycle after the grant, and only the
+  granted port takes it.
+* Commands from the trackers are steered to the named port's ``wdata_cmd``
+  or ``rdata_cmd``. A port whose command queue is full holds back the
+  commands behind it until its queue drains.
+* The ``buf_wr`` and ``buf_rd`` handshakes are registered and reported to
+  the trackers. A data-buffer line read for an I/O read may be reused once
+  its ``buf_rd`` handshake has happened, and a copied write line is in the
+  buffer the cycle after its ``buf_wr`` handshake.
+* Each port logs its refusals through its own error source.
+* ``open_i`` is the filter's ``sweep_done``, so READY stays low until the
+  sweep ends.
 
 .. list-table:: I/O port parameters
    :header-rows: 1
