@@ -1431,6 +1431,7 @@ module tb_rb_tracker;
     int set_a;
     int set_b;
     int set_c;
+    int h0;
     int h1;
     int h2;
     int h3;
@@ -1450,6 +1451,14 @@ module tb_rb_tracker;
     set_c = 12;
     manual_retry = 1'b1;
     set_backpressure(100);
+
+    // A holder in set B takes the lowest tracker first, so a hand-over that
+    // reads another tracker's set than the giver's offers set B's way-wait tracker.
+    h0 = add_request(T_RS, line_in_set(10, set_b), 1, 0, 1'b0, 1'b0);
+    recs[h0].hold_ack = 1'b1;
+    issue_forced(h0, PK_NEW, ACT_START, PARK_NONE, 0, 0, 1'b1);
+    wait_pipe_empty();
+    wait_until_data(h0, 300);
 
     // holders pin ways 0 and 1 of set A and stay live until their CompAck
     h1 = add_request(T_RS, line_in_set(11, set_a), 1, 0, 1'b0, 1'b0);
