@@ -523,6 +523,16 @@ void Reference::snoop_answered(int agent, uint64_t address, unsigned htid, Moesi
 }
 
 void Reference::data_arrived(const DatFlit& flit, uint64_t address) {
+  // A ReadOnce returns the line as the holder answered, whatever it stores later
+  if (flit.opcode == DatOp::SNP_RESP_DATA && flit.htid < unsigned(TRACKERS)) {
+    RefLine& state = line(address);
+    for (const SnoopRecord& record : state.snoops) {
+      if (record.flit.opcode == SnpOp::ONCE && record.flit.htid == flit.htid && record.flit.tgt == flit.agent) {
+        state.once_answered = true;
+        state.once_data = flit.data;
+      }
+    }
+  }
   bool to_memory = (flit.opcode == DatOp::COPY_BACK) ||
                    (flit.opcode == DatOp::SNP_RESP_DATA && flit.htid >= unsigned(TRACKERS));
   if (!to_memory || !flit.dirty) return;
@@ -601,10 +611,12 @@ void Reference::io_read_beat(uint64_t pa, int bytes, const LineData& data, bool 
       checker().error("line %010llx: ReadOnce expected %s (filter %s), home sent:%s", (unsigned long long)address,
                       snoop ? "one SnpOnce to the owner" : "no snoop", describe(state.filter).c_str(),
                       snoop_list(state.snoops).c_str());
+    state.io_expected = snoop && state.once_answered ? state.once_data : coherent(address);
+    state.once_answered = false;
     state.snoops.clear();
     state.snooped_dirty = false;
   }
-  LineData expected = coherent(address);
+  const LineData& expected = state.io_expected;
   int offset = int(pa & (LINE_BYTES - 1));
   for (int byte = offset; byte < offset + bytes; byte++) {
     int word = byte / 8, shift = 8 * (byte % 8);

@@ -89,6 +89,9 @@ struct RefLine {
   bool snooped_dirty = false;   // a holder snooped for the current transaction held M or O
   bool unknown = false;         // data lost to a memory write error
   bool read_error = false;      // last memory read of the line returned an error
+  bool once_answered = false;   // a SnpOnce of the current I/O read was answered with data
+  LineData once_data{};         // the line as the holder answered it
+  LineData io_expected{};       // what the current I/O read returns
   std::map<int, Moesi> holders; // agents' own states, cache and writeback buffer
 };
 
