@@ -26,6 +26,10 @@ Failing tests
 * ``full_sets``, ``hot_set``: need back-invalidation and snoops.
 * ``atomics``, ``atomic_hot``: need atomics.
 * ``io_coherent``: needs the I/O ports.
+* ``upgrade_lost_copy``: needs the snoop engine (stops at
+  ``a_no_snoop_plan`` when the first upgrade snoops the other sharer).
+* ``atomic_self_snoop``: needs atomics and the snoop engine.
+* ``read_once_store``: needs the I/O ports and the snoop engine.
 
 Targets not yet measured
 ------------------------
@@ -61,10 +65,6 @@ Test gaps
 
 * The request-side test does not check that a shared credit is granted only
   to a requester with demand.
-* The cases found by the pipeline model have no directed tests of their own
-  yet; the filter's same-set case and the tracker's drain race cover them in
-  part. The pipeline model has not been rerun since the trackers replaced
-  their linger by the drain.
 * The two-partition case on conflicting sets (parked-tracker limit) needs
   back-invalidation and is not written.
 * Bad CreditReturn counts are not exercised at the top level, and the

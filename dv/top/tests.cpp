@@ -6,17 +6,13 @@
 #include <set>
 #include <string>
 
+#include "model_cases.h"
+#include "options.h"
 #include "testbench.h"
 
 using namespace rb;
 
 namespace {
-
-struct Options {
-  uint64_t seed = 1;
-  uint64_t cycles = 0;  // 0: the test's own length
-  unsigned slice = 5;
-};
 
 uint64_t length(const Options& options, uint64_t fallback) { return options.cycles ? options.cycles : fallback; }
 
@@ -1438,6 +1434,13 @@ const Test tests[] = {
     {"partition_order", partition_order, true},
     {"remap", remap, true},
     {"atomic_hot", atomic_hot, true},
+    {"upgrade_lost_copy", upgrade_lost_copy, true},
+    {"atomic_self_snoop", atomic_self_snoop, true},
+    {"read_once_store", read_once_store, true},
+    {"same_set_commit", same_set_commit, false},
+    {"drain_link", drain_link, false},
+    {"drain_writeback", drain_writeback, false},
+    {"way_wait_wake", way_wait_wake, false},
 };
 
 }  // namespace
