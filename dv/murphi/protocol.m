@@ -529,6 +529,7 @@ begin
       tracker[l].replied := true;
 
     else
+      cover "ReadUnique snoops several holders under S" e.state = FILTER_S;
       for a: Agent do
         if a != r & e.sharers[a] then
           if e.state = FILTER_S & a = pick then
@@ -748,6 +749,7 @@ begin
     case DATA_PULL:
       switch agent.opcode
       case WRITE_BACK:
+        cover "WriteBack pulled after a snoop downgraded its copy" agent.bufferState = CACHE_S;
         switch agent.bufferState
         case CACHE_M, CACHE_O:
           SendCopyBack(a, l, COPY_BACK_DIRTY, agent.bufferData);
@@ -903,6 +905,7 @@ begin
     t.waitAck := false;
 
     -- A successful forward sends nothing to the home, so the CompAck retires it.
+    cover "forward retired by the requester's CompAck" !isundefined(t.forwarder);
     undefine t.forwarder;
   endalias;
   TryFinish(l);
