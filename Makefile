@@ -37,6 +37,7 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   partitions remap ecc_inject reserved_overflow counters random_shared hot_line upgrade_race writeback_snoop filter_hit atomics \
   bad_atomic io_coherent full_sets hot_set partition_order atomic_hot \
   upgrade_lost_copy atomic_self_snoop read_once_store same_set_commit drain_link drain_writeback way_wait_wake \
+  drain_free_way \
   $(addprefix layout@,$(BUILDS))
 
 TEST_BUILD   ?= default

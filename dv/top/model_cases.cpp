@@ -34,10 +34,9 @@ bool directed(Testbench& bench, Agent* agent, uint64_t line, ReqOp op, const cha
 }
 
 // Requests get ids in the order agents send them
-long next_request(const Testbench& bench) {
-  Testbench& host = const_cast<Testbench&>(bench);
+long next_request(Testbench& bench) {
   long id = 0;
-  while (host.reference().request(id)) id++;
+  while (bench.reference().request(id)) id++;
   return id;
 }
 
@@ -353,6 +352,10 @@ bool way_wait_wake(Testbench& bench, const Options& options) {
   // Offsets in cycles of the late miss from the release of the Comps. Each round that hands a way keeps one BI entry
   // while back-invalidation is not built, so the rounds stay below BI_ENTRIES.
   const int offsets[] = {-40, -6, 0, 2, 3, 4, 5, 6, 7, 8, 9, 10, 12};
+  if (int(sizeof(offsets) / sizeof(offsets[0])) > BI_ENTRIES) {
+    checker().error("way_wait_wake needs more BI entries than the build's %d", BI_ENTRIES);
+    return false;
+  }
   int round = 0;
   for (int offset : offsets) {
     unsigned set = unsigned(300 + 5 * round++);
@@ -393,6 +396,55 @@ bool way_wait_wake(Testbench& bench, const Options& options) {
     if (!expect_state(late, line, Moesi::E, "after the late miss")) return false;
     for (int way = 0; way < FILTER_WAYS; way++)
       if (!expect_state(bench.agents[way], lines[way], Moesi::I, "after the Evicts")) return false;
+  }
+  return bench.drain();
+}
+
+// A full set in which one holder evicts its line, and a miss to a new line of the set that arrives after the Evict's
+// CompAck. The Evict's transaction has finished and its way holds no entry, so the miss takes that way and no line
+// of the set is back-invalidated. Every other line then stays in the filter and its Evict completes.
+bool drain_free_way(Testbench& bench, const Options& options) {
+  (void)options;
+  if (AGENTS < FILTER_WAYS + 1) {
+    checker().error("drain_free_way needs %d agents, the build has %d", FILTER_WAYS + 1, AGENTS);
+    return false;
+  }
+  bench.configure(MeshConfig::plain(4));
+  fixed_memory(bench);
+  bench.reset();
+  if (!open_ports(bench)) return false;
+
+  for (int delay = 1; delay <= 12; delay++) {
+    unsigned set = unsigned(500 + 7 * delay);
+    std::vector<uint64_t> lines;
+    for (int way = 0; way < FILTER_WAYS; way++) {
+      lines.push_back(fresh_line(bench, set));
+      bench.agents[way]->enqueue(QueuedRequest{lines[way], false, ReqOp::READ_SHARED});
+    }
+    if (!settle(bench, "filling the set")) return false;
+
+    // The CompAck reaches the home 1 + 4 cycles after the Comp reaches the agent, and the miss 1 + 4 after it is
+    // queued, so the miss arrives delay cycles after the CompAck
+    Agent* evicting = bench.agents[0];
+    evicting->enqueue(QueuedRequest{lines[0], false, ReqOp::EVICT});
+    if (!bench.run_until([&] { return evicting->queued() == 0 && evicting->outstanding() == 0; }, 1000, "Evict"))
+      return false;
+    if (!bench.run(uint64_t(delay))) return false;
+    Agent* late = bench.agents[FILTER_WAYS];
+    uint64_t line = fresh_line(bench, set);
+    if (!directed(bench, late, line, ReqOp::READ_SHARED, "miss after the Evict")) return false;
+    if (!expect_state(late, line, Moesi::E, "after the miss")) return false;
+
+    // A line taken as victim would wait behind its back-invalidation instead
+    for (int way = 1; way < FILTER_WAYS; way++) {
+      if (!expect_state(bench.agents[way], lines[way], Moesi::E, "after the miss")) return false;
+      bench.agents[way]->enqueue(QueuedRequest{lines[way], false, ReqOp::EVICT});
+    }
+    late->enqueue(QueuedRequest{line, false, ReqOp::EVICT});
+    if (!settle(bench, "Evicts of the other lines of the set", 1000)) {
+      printf("delay %d: a line of the set did not complete its Evict\n", delay);
+      return false;
+    }
   }
   return bench.drain();
 }

@@ -15,5 +15,6 @@ bool same_set_commit(Testbench& bench, const Options& options);
 bool drain_link(Testbench& bench, const Options& options);
 bool drain_writeback(Testbench& bench, const Options& options);
 bool way_wait_wake(Testbench& bench, const Options& options);
+bool drain_free_way(Testbench& bench, const Options& options);
 
 }  // namespace rb

@@ -1441,6 +1441,7 @@ const Test tests[] = {
     {"drain_link", drain_link, false},
     {"drain_writeback", drain_writeback, false},
     {"way_wait_wake", way_wait_wake, false},
+    {"drain_free_way", drain_free_way, false},
 };
 
 }  // namespace
