@@ -15,10 +15,9 @@ const
 
 -- DESIGN CHOICES
   HANDOVER_RESERVE: 1;
-  LINGER_CYCLES: 5;           -- F1 to F5
+  DRAIN_CYCLES: 4;            -- a finished tracker still takes a LINK, 6 in the RTL
+  COMMIT_WINDOW: 3;           -- a way-wait park this soon after a free of its set wakes, 6 in the RTL
   SNOOP_ALL_STAGES: true;     -- F1 to F4 take the F5 commit, not only F3 and F4
-  LINGER_RELOAD: true;        -- a CAM hit restarts the linger count
-  LINGER_HANDS_WAY: true;     -- a lingering tracker hands its way to a parked tracker
 
 -- COVERAGE AND RUN TIME
   DROPS: false;               -- a hit or takeover may leave the line invalid
@@ -39,7 +38,8 @@ type
   WayId: 0..WAYS-1;
   Ticket: 0..ENTRIES+TRACKERS-1;      -- older live requests of the same line
   LiveCount: 0..ENTRIES+TRACKERS;
-  LingerCount: 1..LINGER_CYCLES;
+  DrainCount: 1..DRAIN_CYCLES;
+  WindowCount: 0..COMMIT_WINDOW;
 
   FilterEntry: record
     valid: boolean;
@@ -60,7 +60,7 @@ type
 
   TrackerState: enum {
     T_FREE, T_RESERVED, T_HANDOVER,
-    T_RUN, T_LINGER, T_HANDOFF, T_YIELD,
+    T_RUN, T_DRAIN, T_HANDOFF, T_YIELD,
     T_WAY_WAIT, T_BI_WAIT, T_HANDED, T_WOKEN
   };
 
@@ -70,23 +70,24 @@ type
     way: WayId;
     ticket: Ticket;
     pending: EntryList;
-    linger: LingerCount;
+    drain: DrainCount;
     handed: boolean;          -- parked with a way given by a finishing tracker
     hand_way: WayId;
     hand_from: TrackerId;
+    wake_has_bi: boolean;     -- woken for a BI entry, not by a freed way
     wake_bi: BiId;
     wake_has_handover: boolean;
     wake_handover: TrackerId;
   end;
 
-  BiState: enum { B_FREE, B_RESERVED, B_RUN, B_LINGER, B_HANDOFF };
+  BiState: enum { B_FREE, B_RESERVED, B_RUN, B_DRAIN, B_HANDOFF };
 
   BiEntry: record
     state: BiState;
     line: LineId;
     pending: EntryList;
     handover: TrackerId;
-    linger: LingerCount;
+    drain: DrainCount;
   end;
 
   BufferEntry: record
@@ -107,6 +108,7 @@ type
     owned: boolean;           -- line CAM view
     owner: HtId;
     row: Row;                 -- set row view
+    busy: array[WayId] of boolean;  -- pins as sampled in F2, plus later commits
     action: Action;           -- decision, held in F5
     way: WayId;
     taker: TrackerId;
@@ -135,6 +137,8 @@ type
     updates: 0..2;
     line: array[0..1] of LineId;
     owner: array[0..1] of HtId;
+    pin: boolean;
+    pin_way: WayId;
   end;
 
 var
@@ -162,6 +166,7 @@ var
   stage_f4: Request;
   stage_f5: Request;
   outstanding: array[LineId] of LiveCount;
+  freed: array[SetId] of WindowCount;         -- cycles left in the wake window of a free
   draining: boolean;                           -- no arrivals, every transaction ends at once
   stalled: 0..DRAIN_PATIENCE;                  -- draining cycles since the last progress
 
@@ -243,15 +248,16 @@ begin
 end;
 
 -- OWNERS AND WAYS
+-- A draining tracker has left the owner view but still pins its way.
 function TrackerOwns(t: TrackerId): boolean;
 begin
   return tracker[t].state != T_FREE & tracker[t].state != T_RESERVED
-       & tracker[t].state != T_HANDOVER;
+       & tracker[t].state != T_HANDOVER & tracker[t].state != T_DRAIN;
 end;
 
 function TrackerPins(t: TrackerId): boolean;
 begin
-  return tracker[t].state = T_RUN | tracker[t].state = T_LINGER
+  return tracker[t].state = T_RUN | tracker[t].state = T_DRAIN
        | tracker[t].state = T_HANDOFF | tracker[t].state = T_YIELD;
 end;
 
@@ -268,7 +274,15 @@ end;
 
 function BiOwns(b: BiId): boolean;
 begin
-  return bi[b].state = B_RUN | bi[b].state = B_LINGER | bi[b].state = B_HANDOFF;
+  return bi[b].state = B_RUN | bi[b].state = B_HANDOFF;
+end;
+
+function Draining(o: HtId; l: LineId): boolean;
+begin
+  if o < TRACKERS then
+    return tracker[o].state = T_DRAIN & tracker[o].line = l;
+  endif;
+  return bi[o - TRACKERS].state = B_DRAIN & bi[o - TRACKERS].line = l;
 end;
 
 function OwnerCount(l: LineId): 0..TRACKERS+BI_ENTRIES;
@@ -313,6 +327,15 @@ function WayPinned(s: SetId; w: WayId): boolean;
 begin
   return exists t: TrackerId do
     TrackerPins(t) & SetOf(tracker[t].line) = s & tracker[t].way = w
+  end;
+end;
+
+-- A new request may hit a way that only drainers of its own line pin.
+function WayPinnedByOthers(s: SetId; w: WayId; l: LineId): boolean;
+begin
+  return exists t: TrackerId do
+    TrackerPins(t) & SetOf(tracker[t].line) = s & tracker[t].way = w
+    & !(tracker[t].state = T_DRAIN & tracker[t].line = l)
   end;
 end;
 
@@ -510,18 +533,7 @@ begin
   wq.count := kept;
 end;
 
--- FINISH, LINGER AND HANDOFF
--- A CAM hit on a lingering owner restarts its count. A request can match the
--- owner in the last linger cycle and still needs it until its own commit.
-procedure ReloadLinger(o: HtId);
-begin
-  if o < TRACKERS then
-    if tracker[o].state = T_LINGER then tracker[o].linger := LINGER_CYCLES; endif;
-  else
-    if bi[o - TRACKERS].state = B_LINGER then bi[o - TRACKERS].linger := LINGER_CYCLES; endif;
-  endif;
-end;
-
+-- FINISH, DRAIN AND HANDOFF
 procedure HandWay(t: TrackerId; p: TrackerId);
 begin
   tracker[p].state := T_HANDED;
@@ -529,26 +541,56 @@ begin
   tracker[p].hand_way := tracker[t].way;
   tracker[p].hand_from := t;
   tracker[t].state := T_YIELD;
-  undefine tracker[t].linger;
 end;
 
+-- Every way-wait tracker of the set retries, oldest first.
+procedure WakeWayWaiters(s: SetId);
+var p: TrackerId;
+begin
+  for i := 0 to TRACKERS-1 do
+    if i < parked.count then
+      p := parked.item[i];
+      if tracker[p].state = T_WAY_WAIT & SetOf(tracker[p].line) = s then
+        tracker[p].state := T_WOKEN;
+        tracker[p].wake_has_bi := false;
+        tracker[p].wake_has_handover := false;
+        ReplayPushTracker(p);
+      endif;
+    endif;
+  end;
+end;
+
+procedure FreeDrained(t: TrackerId);
+var s: SetId;
+begin
+  s := SetOf(tracker[t].line);
+  FreeTracker(t);
+  freed[s] := COMMIT_WINDOW;
+  WakeWayWaiters(s);
+end;
+
+-- A way is handed only at the finish, never while the tracker drains.
 procedure SettleTracker(t: TrackerId; just_done: boolean);
 var target: TrackerOpt;
 begin
-  target := HandTarget(SetOf(tracker[t].line));
-  if target < TRACKERS & (just_done | LINGER_HANDS_WAY) then
-    HandWay(t, target);
-  elsif tracker[t].pending.count > 0 then
+  if just_done then
+    target := HandTarget(SetOf(tracker[t].line));
+    if target < TRACKERS then
+      HandWay(t, target);
+      return;
+    endif;
+  endif;
+  if tracker[t].pending.count > 0 then
     tracker[t].state := T_HANDOFF;
-    undefine tracker[t].linger;
+    undefine tracker[t].drain;
     ReplayPushHead(tracker[t].pending.item[0]);
   elsif just_done then
-    tracker[t].state := T_LINGER;
-    tracker[t].linger := LINGER_CYCLES;
-  elsif tracker[t].linger > 1 then
-    tracker[t].linger := tracker[t].linger - 1;
-  elsif !(LINGER_HANDS_WAY & target = TRACKERS + 1) then
-    FreeTracker(t);
+    tracker[t].state := T_DRAIN;
+    tracker[t].drain := DRAIN_CYCLES;
+  elsif tracker[t].drain > 1 then
+    tracker[t].drain := tracker[t].drain - 1;
+  else
+    FreeDrained(t);
   endif;
 end;
 
@@ -556,13 +598,13 @@ procedure SettleBi(b: BiId; just_done: boolean);
 begin
   if bi[b].pending.count > 0 then
     bi[b].state := B_HANDOFF;
-    undefine bi[b].linger;
+    undefine bi[b].drain;
     ReplayPushHead(bi[b].pending.item[0]);
   elsif just_done then
-    bi[b].state := B_LINGER;
-    bi[b].linger := LINGER_CYCLES;
-  elsif bi[b].linger > 1 then
-    bi[b].linger := bi[b].linger - 1;
+    bi[b].state := B_DRAIN;
+    bi[b].drain := DRAIN_CYCLES;
+  elsif bi[b].drain > 1 then
+    bi[b].drain := bi[b].drain - 1;
   else
     FreeTracker(bi[b].handover);
     FreeBi(b);
@@ -604,6 +646,7 @@ begin
         if tracker[p].state = T_BI_WAIT & FreeTrackers() = 0 then return; endif;
         b := FirstFreeBi();
         bi[b].state := B_RESERVED;
+        tracker[p].wake_has_bi := true;
         tracker[p].wake_bi := b;
         if tracker[p].state = T_BI_WAIT then
           h := FirstFreeTracker();
@@ -643,6 +686,7 @@ begin
   undefine info;
   info.row_written := false;
   info.updates := 0;
+  info.pin := false;
   if !r.valid then return; endif;
 
   s := SetOf(r.line);
@@ -659,8 +703,11 @@ begin
     assert r.source = S_NEW "only new requests link";
     e := r.entry;
     o := r.owner;
-    assert LineOwned(r.line) "link to a line without owner";
-    assert LineOwner(r.line) = o "link to a stale owner";
+    if LineOwned(r.line) then
+      assert LineOwner(r.line) = o "link to a stale owner";
+    else
+      assert Draining(o, r.line) "link to an owner that has freed";
+    endif;
     if o < TRACKERS then
       ListPush(tracker[o].pending, e);
       ListAppend(tracker[o].pending, chain[e]);
@@ -669,6 +716,21 @@ begin
       ListAppend(bi[o - TRACKERS].pending, chain[e]);
     endif;
     ListClear(chain[e]);
+
+    -- a LINK sends a draining owner to handoff, visible again
+    if Draining(o, r.line) then
+      cover "LINK to a draining owner" true;
+      if o < TRACKERS then
+        tracker[o].state := T_HANDOFF;
+        undefine tracker[o].drain;
+        ReplayPushHead(tracker[o].pending.item[0]);
+      else
+        bi[o - TRACKERS].state := B_HANDOFF;
+        undefine bi[o - TRACKERS].drain;
+        ReplayPushHead(bi[o - TRACKERS].pending.item[0]);
+      endif;
+      AddUpdate(info, r.line, o);
+    endif;
     assert tracker[r.tracker].state = T_RESERVED "reservation lost";
     FreeTracker(r.tracker);
     return;
@@ -740,10 +802,12 @@ begin
 
   -- parked replay gives back what it did not use
   if r.source = S_PARKED then
-    if !tracker[t].handed then
+    if tracker[t].wake_has_bi then
       if !(r.victim & r.bi = tracker[t].wake_bi) then
         bi[tracker[t].wake_bi].state := B_FREE;
       endif;
+    endif;
+    if tracker[t].wake_has_handover then
       if !(r.victim & r.handover = tracker[t].wake_handover) then
         FreeTracker(tracker[t].wake_handover);
       endif;
@@ -769,6 +833,8 @@ begin
     tracker[t].way := r.way;
     tracker[t].ticket := ticket;
     tracker[t].pending := list;
+    info.pin := true;
+    info.pin_way := r.way;
   else
     if r.source = S_PARKED then
       assert !tracker[t].handed "handed replay parked again";
@@ -781,16 +847,25 @@ begin
     tracker[t].ticket := ticket;
     tracker[t].pending := list;
     tracker[t].handed := false;
+
+    -- its pins were read before a recent free of the set
+    if r.park_state = T_WAY_WAIT & freed[s] > 0 then
+      tracker[t].state := T_WOKEN;
+      tracker[t].wake_has_bi := false;
+      tracker[t].wake_has_handover := false;
+      ReplayPushTracker(t);
+    endif;
   endif;
 end;
 
 -- COMMIT SNOOP
-procedure Snoop(var r: Request; info: CommitInfo);
+procedure Snoop(var r: Request; info: CommitInfo; pins: boolean);
 begin
   if !r.valid then return; endif;
   if info.row_written then
     if SetOf(r.line) = info.set then
       r.row := info.row;
+      if pins & info.pin then r.busy[info.pin_way] := true; endif;
     endif;
   endif;
   for i := 0 to 1 do
@@ -860,7 +935,7 @@ begin
   free_way := false;
   victims := 0;
   for w: WayId do
-    if !WayPinned(s, w) then
+    if !d.busy[w] then
       if !d.row[w].valid then
         if !free_way then fw := w; endif;
         free_way := true;
@@ -875,7 +950,7 @@ begin
     InstallWay(d, fw);
   elsif victims = 0 then
     Park(d, T_WAY_WAIT, false);
-  elsif woken then
+  elsif woken & tracker[d.tracker].wake_has_bi then
     InstallWay(d, vw);
     d.victim := true;
     d.victim_line := d.row[vw].line;
@@ -907,11 +982,14 @@ begin
   if !r.valid then return; endif;
   s := SetOf(r.line);
 
-  -- the forwarded view must equal the committed tables
+  -- the forwarded view must equal the committed tables, where an owner seen
+  -- before it finished may still be draining
   assert RowEqual(r.row, golden[s]) "decision row is not the newest row";
-  assert r.owned = LineOwned(r.line) "line CAM view disagrees on ownership";
-  if r.owned then
+  if LineOwned(r.line) then
+    assert r.owned "line CAM view misses the owner";
     assert r.owner = LineOwner(r.line) "line CAM view names the wrong owner";
+  elsif r.owned then
+    assert r.source = S_NEW & Draining(r.owner, r.line) "line CAM view names an owner that has freed";
   endif;
 
   d.install := false;
@@ -975,7 +1053,10 @@ begin
     endif;
   end;
   if hit then
-    assert !WayPinned(s, hw) "unowned line sits in a pinned way";
+    assert !WayPinnedByOthers(s, hw, r.line) "unowned line sits in a pinned way";
+    if WayPinned(s, hw) then
+      cover "new tracker on the way of a draining one" true;
+    endif;
     d.action := D_ALLOC;
     d.way := hw;
     d.write_row := true;
@@ -1079,6 +1160,9 @@ begin
   for l: LineId do
     outstanding[l] := 0;
   end;
+  for s: SetId do
+    freed[s] := 0;
+  end;
   draining := false;
   stalled := 0;
 end;
@@ -1175,6 +1259,13 @@ begin
   released := Released();
   ClearRequest(grant);
 
+  -- F2 samples the pins of its set
+  if stage_f2.valid then
+    for w: WayId do
+      stage_f2.busy[w] := WayPinned(SetOf(stage_f2.line), w);
+    end;
+  endif;
+
   -- A0 grant, replay first
   if !hold then
     if replay.count > 0 then
@@ -1225,7 +1316,6 @@ begin
     view.owned := LineOwned(view.line);
     if view.owned then
       view.owner := LineOwner(view.line);
-      if LINGER_RELOAD then ReloadLinger(view.owner); endif;
     endif;
   else
     read_set := 0;
@@ -1242,11 +1332,11 @@ begin
 
   -- stages from F1 to F4 take the commit for their set and line
   if SNOOP_ALL_STAGES then
-    Snoop(view, info);
-    Snoop(stage_f2, info);
+    Snoop(view, info, false);
+    Snoop(stage_f2, info, true);
   endif;
-  Snoop(stage_f3, info);
-  Snoop(stage_f4, info);
+  Snoop(stage_f3, info, true);
+  Snoop(stage_f4, info, true);
 
   -- F4 decision
   Decide(stage_f4, decision, kind, pick);
@@ -1259,23 +1349,18 @@ begin
     SettleBi(finish - TRACKERS - 1, true);
   endif;
 
-  -- linger, handoff and wake
+  -- drain and wake
+  for s: SetId do
+    if freed[s] > 0 then freed[s] := freed[s] - 1; endif;
+  end;
   for u: TrackerId do
-    if tracker[u].state = T_LINGER then
-      if finish != u + 1 then
-        SettleTracker(u, false);
-      elsif tracker[u].pending.count > 0 then
-        SettleTracker(u, false);
-      endif;
+    if tracker[u].state = T_DRAIN & finish != u + 1 then
+      SettleTracker(u, false);
     endif;
   end;
   for b: BiId do
-    if bi[b].state = B_LINGER then
-      if finish != TRACKERS + b + 1 then
-        SettleBi(b, false);
-      elsif bi[b].pending.count > 0 then
-        SettleBi(b, false);
-      endif;
+    if bi[b].state = B_DRAIN & finish != TRACKERS + b + 1 then
+      SettleBi(b, false);
     endif;
   end;
   Wake();
@@ -1414,15 +1499,18 @@ invariant "write queue holds one row per set"
 
 invariant "pinned way holds its own line"
   forall t: TrackerId do
-    TrackerPins(t) ->
+    (TrackerPins(t) & tracker[t].state != T_DRAIN) ->
       (!golden[SetOf(tracker[t].line)][tracker[t].way].valid
        | golden[SetOf(tracker[t].line)][tracker[t].way].line = tracker[t].line)
   end;
 
-invariant "one tracker per way"
+-- A new tracker may start on the way of a draining tracker of its line, and
+-- may hand that way on before the drain ends.
+invariant "one live tracker per way"
   forall t: TrackerId do forall u: TrackerId do
-    (t < u & TrackerPins(t) & TrackerPins(u)) ->
-      !(SetOf(tracker[t].line) = SetOf(tracker[u].line) & tracker[t].way = tracker[u].way)
+    (t < u & TrackerPins(t) & TrackerPins(u)
+     & SetOf(tracker[t].line) = SetOf(tracker[u].line) & tracker[t].way = tracker[u].way) ->
+      (tracker[t].state = T_DRAIN | tracker[u].state = T_DRAIN)
   end end;
 
 invariant "an owned line in the filter sits in its owner's way"
