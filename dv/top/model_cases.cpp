@@ -100,7 +100,8 @@ void fixed_memory(Testbench& bench) {
 
 // PROTOCOL MODEL CASES
 // Two sharers upgrade a few cycles apart. The later CleanUnique loses its copy to the earlier one's SnpUnique while
-// it waits, so it must be served as a ReadUnique with CompData.
+// it waits, so it must be served as a ReadUnique with CompData. The second read leaves O(first), so the earlier
+// upgrade is granted M and the later one gets M by a forward from it.
 bool upgrade_lost_copy(Testbench& bench, const Options& options) {
   (void)options;
   bench.configure(MeshConfig::plain(4));
@@ -125,15 +126,20 @@ bool upgrade_lost_copy(Testbench& bench, const Options& options) {
     second->enqueue(QueuedRequest{line, false, ReqOp::CLEAN_UNIQUE});
     if (!settle(bench, "both upgrades")) return false;
 
-    // The loser's CompData came from the winner by a forward, so the winner ends with nothing
-    const RefRequest* loser = find_request(bench, mark, second->id(), line);
-    if (!loser || !loser->completed) {
-      checker().error("gap %d: the second upgrade never completed", gap);
+    // Arrival order picks the winner. The loser's CompData came from the winner by a forward, so the winner ends
+    // with nothing
+    const RefRequest* one = find_request(bench, mark, first->id(), line);
+    const RefRequest* other = find_request(bench, mark, second->id(), line);
+    if (!one || !other || !one->completed || !other->completed) {
+      checker().error("gap %d: an upgrade never completed", gap);
       return false;
     }
-    raced += loser->flit.opcode == ReqOp::CLEAN_UNIQUE;
-    if (!expect_state(first, line, Moesi::I, "after both upgrades") ||
-        !expect_state(second, line, Moesi::E, "after both upgrades"))
+    bool first_wins = one->arrival < other->arrival;
+    Agent* winner = first_wins ? first : second;
+    Agent* loser = first_wins ? second : first;
+    raced += (first_wins ? other : one)->flit.opcode == ReqOp::CLEAN_UNIQUE;
+    if (!expect_state(winner, line, Moesi::I, "after both upgrades") ||
+        !expect_state(loser, line, Moesi::M, "after both upgrades"))
       return false;
   }
   printf("upgrades that lost their copy in flight: %d of 9\n", raced);
