@@ -44,8 +44,8 @@ Ordinary operation
        and its list move into a BI entry, with the finished tracker as its
        handover tracker.
      - ``way_wait`` in the filter test and the parking case of the tracker
-       test; ``hot_set`` at the top level (known failure until
-       back-invalidation is built)
+       test; ``way_wait_wake`` at the top level, and ``hot_set`` (known
+       failure until back-invalidation is built)
    * - Agent a (partition 1, backlog of 40) sends ReadUnique L, and agent b
        (partition 2, idle) sends ReadUnique L a cycle later. Weighted round
        robin issues b first, so b completes first.
@@ -61,9 +61,9 @@ Ordinary operation
      - Every line owner with an empty list, tracker or BI entry, keeps
        taking LINKs for the pipeline depth after it leaves the owner view,
        and only then frees.
-     - The drain race of the tracker test and ``line_reuse`` at the top
-       level for trackers; pipeline model. The BI case waits for the
-       back-invalidation engine
+     - The drain race of the tracker test, and ``line_reuse``,
+       ``drain_link`` and ``drain_writeback`` at the top level for trackers;
+       pipeline model. The BI case waits for the back-invalidation engine
 
 Limits, errors and mode changes
 -------------------------------
@@ -192,5 +192,6 @@ Second review
      - serious
      - An agent with an Atomic outstanding must answer snoops to that line
        until it receives the result.
-     - Protocol model with atomics; ``atomic_hot`` at the top level (known
-       failure until atomics are built)
+     - Protocol model with atomics; ``atomic_hot`` and
+       ``atomic_self_snoop`` at the top level (known failures until atomics
+       are built)

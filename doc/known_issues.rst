@@ -9,7 +9,9 @@ Features not built
 ------------------
 
 * Back-invalidation engine: a valid victim moves into a BI entry that never
-  frees, and its reserved handover tracker stays reserved.
+  frees, and its reserved handover tracker stays reserved. So does the line
+  of a tracker that hands its way to a parked tracker, even when its entry
+  is invalid, so ``way_wait_wake`` keeps its rounds below ``BI_ENTRIES``.
 * Atomics and their ALU: an Atomic with a good size and alignment has no state
   machine; a bad one gets its error Comp.
 * I/O ports: the four AXI slaves hold every READY low and answer nothing.
@@ -22,10 +24,8 @@ Failing tests
   victim never leaves its BI entry.
 * ``atomics``, ``atomic_hot``: need atomics.
 * ``io_coherent``: needs the I/O ports.
-* ``upgrade_lost_copy``: needs the snoop engine (stops at
-  ``a_no_snoop_plan`` when the first upgrade snoops the other sharer).
-* ``atomic_self_snoop``: needs atomics and the snoop engine.
-* ``read_once_store``: needs the I/O ports and the snoop engine.
+* ``atomic_self_snoop``: needs atomics.
+* ``read_once_store``: needs the I/O ports.
 
 Targets with little margin
 --------------------------
@@ -70,3 +70,8 @@ Limits
   not detected by SECDED.
 * The protocol model checks one line; a two-line run did not finish within
   five minutes.
+* ``make model`` runs the pipeline model with a drain of 4 cycles and a
+  commit window of 3, the shortest its pipeline allows, not the RTL's 6 and
+  6; a run with 6 and 6 was stopped after 15 minutes with no error. At its
+  size the model never wakes a way-wait tracker by a free, which only
+  ``way_wait_wake`` checks.

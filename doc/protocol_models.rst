@@ -44,9 +44,26 @@ Normal operation runs as follows.
 Every transaction type of the specification is modeled: ReadShared,
 ReadUnique, CleanUnique, WriteBack with its data pull, Evict, Atomic,
 ReadOnce, WriteUniqueFull and WriteUniquePtl, with the snoops SnpSharedFwd,
-SnpUniqueFwd, SnpOnce, SnpUnique and SnpUniqueData. The sharer picked for a
-forward or for SnpUniqueData is free, so the model tries every sharer that
-the table allows.
+SnpUniqueFwd, SnpOnce, SnpUnique and SnpUniqueData. The snoop paths follow
+the interface specification as it now stands:
+
+* a successful forward sends nothing to the home and is retired by the
+  requester's CompAck;
+* a forward to a holder that dropped the line is answered with SnpResp and
+  ``fwd_failed``, after which the home reads memory;
+* a ReadUnique under S with several other holders sends SnpUniqueData to one
+  sharer and SnpUnique to the rest;
+* a CleanUnique whose bit is gone (r = 0) is served as a ReadUnique;
+* a WriteBack that crosses a snoop is closed by Comp when the snoop took its
+  bit, and is pulled with the downgraded state when the snoop left the bit;
+* agents answer snoops from the writeback buffer while their WriteBack waits,
+  and from the cache while any other request of theirs waits.
+
+The specification picks the first sharer in *others* above the requester for
+a forward under S and for SnpUniqueData. Agents are a scalarset in the model,
+so they have no order, and the model tries every sharer that the table
+allows. Every pick the design can make is therefore checked, the specified
+one included.
 
 Data is a value of two bits. Agent stores and atomics flip the low bit. The
 I/O byte mask is taken to cover exactly the high bit, and an I/O write
@@ -136,7 +153,10 @@ hit fails the run:
   dirty data, and a ReadOnce served with dirty data by SnpOnce;
 * an atomic whose requester holds the line dirty and gives it up to the
   home's SnpUnique while its Atomic is outstanding;
-* a back-invalidation that writes dirty data to memory.
+* a back-invalidation that writes dirty data to memory;
+* a forward retired by the requester's CompAck, a ReadUnique that snoops
+  several holders under S, and a WriteBack pulled after a snoop downgraded
+  its copy.
 
 What the model leaves out
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -155,14 +175,15 @@ What the model leaves out
 * Error responses, misaddressed requests and resets are not modeled.
 * The I/O requester has at most one request per line, and ordering per AXI
   ID is not modeled.
+* The sharer pick is not the specified one but every allowed one (see above).
 
 Results
 ^^^^^^^
 
 As measured by ``dv/murphi/run_model.sh protocol`` on the 8-core build
-machine, while other jobs shared it (load average about 24). The time is
-the verifier's own run time. Translation and compilation take about 40 s
-more, and the whole script took 122 s.
+machine while other jobs shared it (load average about 40). The time is the
+verifier's own run time. Translation and compilation take about 40 s more
+on an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -175,7 +196,12 @@ more, and the whole script took 122 s.
    * - 3 agents, I/O requester, 1 line
      - 4,883,940
      - 15,091,380
-     - 83 s
+     - 278 s
+
+Checked against the specification as it now stands, the model needed no
+change in its rules. We added the last three cover points above, so the
+state count is that of the earlier run, which took 73 s on the same machine
+with little other load.
 
 Every invariant held and every cover point was hit. We also checked, once and
 outside ``make model``, that from every reachable state a state with no open
@@ -186,29 +212,38 @@ minutes, too long for ``make model``.
 Cases found
 ^^^^^^^^^^^
 
-The decision tables held. Each case below is a directed test.
+The decision tables held. Each case below has a directed top-level test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 42 38 20
 
    * - Trace
      - Rule
+     - Test
    * - Agent A holds S and sends CleanUnique, then drops the line silently.
        The home decides with A's bit set (r = 1) and sends Comp(E). A has
        no copy to upgrade.
      - An agent keeps its copy while its CleanUnique waits. It may still
        lose it to a snoop, and the home then serves the request as a
        ReadUnique.
+     - ``upgrade_lost_copy``
    * - Agent A holds E and sends Atomic. The home snoops every holder but A,
        executes on memory and leaves A's copy stale. Found with the
        requester left out of the snoops on purpose.
      - The Atomic snoops the requester when its bit is set, and the
        requester answers that snoop while its Atomic is outstanding.
+     - ``atomic_self_snoop``
    * - The I/O requester sends ReadOnce to U(A). A answers SnpOnce with data
        and keeps E, then stores before the home completes the read.
      - A ReadOnce returns the line as it was when the holder answered. Later
        stores by the holder are not seen, and a test must not expect them.
+     - ``read_once_store``
+
+The reference model of the top-level testbench compared an I/O read with the
+line as it stood when the read beat arrived, which is the expectation the
+third rule forbids. It now takes the data of the SnpOnce answer when the
+holder answered with data.
 
 Pipeline model
 --------------
@@ -242,20 +277,26 @@ Normal operation in the model runs as follows.
   back. The chain behind the request moves into the pending list with it.
 * A tracker finishes at any cycle after its commit. With a pending list it
   pushes the head onto the replay queue, and the head takes the same tracker
-  over at F4. With an empty list it lingers. A BI entry finishes the same
-  way, and its head replays as a miss on the handover tracker.
+  over at F4. With an empty list it leaves the owner view in the next cycle
+  and drains for ``DRAIN_CYCLES``, keeping its way pinned. A LINK from a
+  request that saw it as owner sends it to handoff, visible again. At the
+  end of the drain it frees and releases its pin. A BI entry finishes the
+  same way, and its head replays as a miss on the handover tracker.
 * Each row written by a decision is kept in a golden copy. The write queue
   merges rows of one set and drains every row whose bank F1 is not reading.
 
 Parking works as the architecture describes. A miss parks with its tracker
 when every way is pinned (way-wait), or when a victim needs a BI entry and
 none is free or a tracker already waits for one (BI-wait). A tracker of a set
-with a parked tracker that finishes, or that is lingering, hands its way to
-the oldest parked tracker of the set. That tracker wakes when a BI entry is
-free, its replay installs into the handed way, and the finished line and its
-pending list move into the BI entry, with the finished tracker as the
-handover tracker. The oldest BI-wait tracker wakes when a BI entry and a
-free tracker are both there, and gives back what its replay does not use.
+with a parked tracker that finishes hands its way to the oldest parked
+tracker of the set. That tracker wakes when a BI entry is free, its replay
+installs into the handed way, and the finished line and its pending list
+move into the BI entry, with the finished tracker as the handover tracker. A
+draining tracker hands nothing. A tracker that frees wakes every way-wait
+tracker of its set, oldest first, and a way-wait park that commits within
+``COMMIT_WINDOW`` cycles after a free of its set wakes at once. The oldest
+BI-wait tracker wakes when a BI entry and a free tracker are both there, and
+gives back what its replay does not use.
 
 Sizes
 ^^^^^
@@ -291,9 +332,12 @@ Sizes
    * - Write-queue rows
      - 2
      -
-   * - Linger
-     - 5 cycles
-     -
+   * - ``DRAIN_CYCLES``
+     - 4 cycles
+     - 6 in the RTL
+   * - ``COMMIT_WINDOW``
+     - 3 cycles
+     - 6 in the RTL
 
 Abstractions
 ^^^^^^^^^^^^
@@ -309,6 +353,17 @@ Abstractions
   ``VICTIM_CHOICE`` tries both, which stands for the rotating pick.
 * At most one transaction finishes per cycle. Credits, partition weights and
   caps, and the parked limit per partition are not modeled.
+* Pins are sampled in F2, as in the RTL, and F2 to F4 add the way of every
+  commit that pins one. The owner view is read in F1. The model's window
+  from the F1 read to the commit is therefore 4 cycles and from the pin
+  sample 3, so ``make model`` runs a drain of 4 and a window of 3, the
+  shortest that the model's pipeline allows. The RTL's 6 and 6 cover its
+  longer paths. A longer drain only accepts LINKs longer and delays frees,
+  and a longer window only adds wake-ups whose retries park again. The run
+  with 6 and 6 is listed under Results.
+* A gift goes only to a parked tracker whose retry is not in flight, so a
+  receiver never starts without the handed way. The RTL case in which a
+  receiver starts elsewhere and releases the giver is not modeled.
 
 Checks
 ^^^^^^
@@ -317,13 +372,17 @@ Idle fields are undefined. The checks are the following.
 
 * The F4 view equals the committed tables after the F5 commit of the same
   cycle: the row equals the golden row and the line CAM result names the
-  live owner.
+  live owner. A new request may instead name an owner that is still draining
+  its line, and its LINK must find that owner still draining.
 * A line has at most one live owner (tracker or BI entry), and a filter row
   never holds one tag twice.
 * RAM and write queue together hold the golden rows, with one queued row per
   set.
-* A pinned way holds its own line or is invalid, each way has at most one
-  pinning tracker, and an owned line in the filter sits in its owner's way.
+* A way pinned by a tracker that is not draining holds its line or is
+  invalid, each way has at most one such tracker, and an owned line in the
+  filter sits in its owner's way. A new request may hit the way of a
+  draining tracker of its own line and start on it, so a draining tracker
+  may share its way.
 * Every buffer entry in use is in exactly one place: a partition queue, a
   chain, a pending list or in flight as a new request. Each live request
   holds a ticket equal to the number of older live requests of its line,
@@ -341,19 +400,72 @@ Idle fields are undefined. The checks are the following.
 We planted three faults to see the checks fire: no wake-up for BI-wait
 trackers (caught by the drain check), no chaining for the second partition
 (out of order), and a victim line left out of the commit snoop (line CAM
-view).
+view). For the drain we planted three more, listed under Results.
 
 Results
 ^^^^^^^
 
-``make model`` runs the default sizes. Run times were taken on the 8-core
-build machine while other jobs were running.
+``make model`` runs the default sizes with the drain. Run times were taken
+on the 8-core build machine while other jobs shared it (load average 20 to
+50), which made every run three to four times slower than on an idle
+machine. The protocol model's 4,883,940 states took 73 s idle and 278 s at
+this load. The default pipeline run went past five minutes only for that
+reason. It has fewer states than the protocol run, and we have not timed
+it on an idle machine.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 15 25
 
    * - Run
+     - States
+     - Time
+     - Result
+   * - Default, drain 4, window 3
+     - 4,000,667
+     - 398 s
+     - no error, every cover point hit
+   * - Drain 6, window 6, as in the RTL
+     - over 10,200,000
+     - stopped after 15 min
+     - no error up to there
+   * - Planted: drain 3
+     - 20,935
+     - 7 s
+     - link to an owner that has freed
+   * - Planted: no wake-up on a free, drain 4, window 3
+     - over 820,000
+     - stopped after 7 min
+     - no error up to there
+   * - Planted: window 0, drain 4
+     - over 820,000
+     - stopped after 7 min
+     - no error up to there
+
+The cover points of the drain are a LINK to a draining owner and a new
+tracker on the way of a draining one. A way-wait tracker woken by a free,
+and a park woken by the window, have no cover point, because we expect
+neither at this size. A new request issues only while two of the three
+trackers are free, one being kept for handovers, so it cannot find both
+ways of its set pinned by others. A way-wait park then needs a parked
+tracker already in the set, which the next tracker of the set to finish
+hands its way. The two planted faults on these rules found nothing up to
+where they were stopped. ``way_wait_wake`` checks both rules at the top
+level, with 16 ways and 17 trackers.
+
+The drain 3 run fails on the second case below: a request sees the owner
+at F1 in the cycle it finishes, and the owner frees before the LINK
+commits.
+
+The runs below were made with the linger, before the drain, and have not
+been repeated. The default run does not check a hit that drops its line,
+nor a shared entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 15 25
+
+   * - Run, with the linger
      - States
      - Time
      - Result
@@ -373,10 +485,6 @@ build machine while other jobs were running.
      - over 3,600,000
      - stopped after 5 min
      - no error up to there
-
-The two longer runs and the stopped run were made once, by hand, and are
-not part of ``make model``. The default run does not check a hit that drops
-its line, nor a shared entry.
 
 Decisions
 ^^^^^^^^^
@@ -398,13 +506,23 @@ The model fixes the following points, which the RTL must follow.
   commit carries it into the pending list.
 * The F4 decision claims the BI entry and the handover tracker in its own
   cycle, and the wake logic of that cycle sees the claim.
-* A lingering owner is freed 5 cycles after its done cycle, and every F1 hit
-  on a lingering owner restarts the count at 5. A link committed in the
-  cycle the count expires wins, and the owner hands off instead.
+* A tracker that finishes with an empty list is out of the owner view from
+  the next cycle and frees ``DRAIN_CYCLES`` cycles after its done cycle. A
+  LINK committed in the last drain cycle wins, and the owner hands off
+  instead. A LINK to a draining owner is also a commit-snoop owner change,
+  so younger stages see the owner again.
+* A new request that finds no owner may hit the way of a draining tracker
+  of its line. It starts its own tracker on that way, and both pin it until
+  the drain ends.
 * A finishing tracker hands its way to the oldest parked tracker of its set
   that has no way yet. When that tracker is already woken and replaying,
-  nothing is handed and the finishing tracker hands off or lingers, and a
-  lingering tracker hands its way as soon as such a parked tracker appears.
+  nothing is handed and the finishing tracker hands off or drains. A
+  draining tracker never hands its way.
+* A tracker that frees at the end of its drain wakes every way-wait tracker
+  of its set. A way-wait park that commits up to ``COMMIT_WINDOW`` cycles
+  after a free of its set wakes at once, because its pins were sampled
+  before that free. A woken way-wait tracker that needs a victim claims a
+  BI entry like a new miss, or parks BI-wait.
 * A miss parks way-wait when its set has any parked tracker, and BI-wait
   when any tracker waits for a BI entry, so parked trackers are never
   overtaken. A handed replay always needs a BI entry, even when the handed
@@ -415,38 +533,61 @@ The model fixes the following points, which the RTL must follow.
 Cases found
 ^^^^^^^^^^^
 
-Cycles count from the first one shown. Directed tests written from these
-traces are planned. The filter test's same-set case exercises the first one,
-and the tracker test's drain race the other two.
+Cycles count from the first one shown. The first three cases were found
+with the linger. The second and third are about the window that the drain
+now covers, and the drain 3 run shows the LINK check still catching the
+second. The last row is the rule of the drain that the model does not
+reach at its size (see Results), so its test was written from the
+architecture notes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 55 45
+   :widths: 44 36 20
 
    * - Trace
      - Rule
+     - Test
    * - A new request A for line 0 decides at F4 in cycle 1 to install into
        way 0, and B for line 1 reads the empty row at F1 in the same cycle.
        A commits in cycle 2 while B is in F2. With the commit taken only at
        F3 and F4, B decides in cycle 4 on a row without line 0.
      - Every stage from F1 to F4 takes the F5 commit of its set and line.
+     - ``same_set_commit``
    * - Line 3's tracker finishes with an empty list in cycle 1, in which a
        new request for line 3 matches it at F1. With a linger of 4 cycles the
        tracker frees at the end of cycle 5 and the request links to no owner
        in cycle 6.
-     - The linger covers F1 to F5, so 5 cycles.
+     - A finished owner takes a LINK for as long as a request that saw it
+       can take to commit, 4 cycles in the model and ``DRAIN_CYCLES`` in
+       the RTL.
+     - ``drain_link``
    * - Line 0's tracker finishes in cycle 1 and lingers. A new request for
        line 0 matches it at F1 in cycle 4. The tracker frees at the end of
        cycle 6, and the request reaches F4 in cycle 7 with an owner that is
        gone.
-     - An F1 hit on a lingering owner restarts its count.
+     - With the linger an F1 hit restarted the count. With the drain the
+       owner is out of view from cycle 2, and the request starts a new
+       tracker on the way the draining owner still pins.
+     - ``drain_writeback``
+   * - Every way of a set is pinned and a miss to the set parks way-wait. The
+       trackers finish with empty lists while the miss is still in the
+       pipeline, so none hands it a way, and they drain and free.
+     - A freed tracker wakes every way-wait tracker of its set, and a park
+       that commits within the window after such a free wakes at once.
+     - ``way_wait_wake``
 
-A lingering tracker that frees while a way-wait tracker of its set is parked
-leaves that tracker with no one to hand it a way. With the hand-over from
-linger turned off (``LINGER_HANDS_WAY``), a run with three lines and two
-entries found no such trace in 4,106,990 states. We keep the rule, because
-the architecture names only a tracker that finishes, and the directed test
-for it should use more trackers than the model.
+The directed tests reach these windows through the slice's ports. Each one
+sweeps the cycle at which the second request is sent over about 20 cycles
+around the end of the first transaction, with fixed mesh and memory
+latencies, so that every alignment between the two is hit. ``drain_link``
+ends the first transaction with an Evict and ``drain_writeback`` with a
+dirty WriteBack whose memory write is still outstanding. ``way_wait_wake``
+pins the 16 ways of a set with Evicts whose Comps are held back, and sends
+the miss from 40 cycles before to 12 cycles after their release.
+``drain_free_way`` checks that the pin a draining tracker keeps does not
+show at the ports: a miss that arrives 1 to 12 cycles after the CompAck of
+an Evict in a full set takes the Evict's empty way, and no other line of
+the set becomes a victim.
 
 How the RTL takes these rules
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -456,6 +597,6 @@ list leaves the owner view in the next cycle and drains for
 ``DRAIN_CYCLES`` (6), accepting a LINK from any request that saw it as owner.
 Since a request can match only while the owner is visible, the drain counts
 from the last cycle a request could have matched, which is what the restart
-rule of the model gives. A draining tracker hands no way over, so the model's
-hand-over from linger is not built; a freed tracker wakes every way-wait
-tracker of its set instead. The model has not been rerun with these rules.
+rule of the linger gave. A draining tracker hands no way over, and a freed
+tracker wakes every way-wait tracker of its set instead. The model now
+follows these rules.
