@@ -45,19 +45,19 @@ Every transaction type of the specification is modeled: ReadShared,
 ReadUnique, CleanUnique, WriteBack with its data pull, Evict, Atomic,
 ReadOnce, WriteUniqueFull and WriteUniquePtl, with the snoops SnpSharedFwd,
 SnpUniqueFwd, SnpOnce, SnpUnique and SnpUniqueData. The snoop paths follow
-the interface specification as it now stands:
+the interface specification as it now stands.
 
-* a successful forward sends nothing to the home and is retired by the
-  requester's CompAck;
-* a forward to a holder that dropped the line is answered with SnpResp and
-  ``fwd_failed``, after which the home reads memory;
-* a ReadUnique under S with several other holders sends SnpUniqueData to one
-  sharer and SnpUnique to the rest;
-* a CleanUnique whose bit is gone (r = 0) is served as a ReadUnique;
-* a WriteBack that crosses a snoop is closed by Comp when the snoop took its
-  bit, and is pulled with the downgraded state when the snoop left the bit;
-* agents answer snoops from the writeback buffer while their WriteBack waits,
-  and from the cache while any other request of theirs waits.
+* A successful forward sends nothing to the home and is retired by the
+  requester's CompAck.
+* A forward to a holder that dropped the line is answered with SnpResp and
+  ``fwd_failed``, after which the home reads memory.
+* A ReadUnique under S with several other holders sends SnpUniqueData to one
+  sharer and SnpUnique to the rest.
+* A CleanUnique whose bit is gone (r = 0) is served as a ReadUnique.
+* A WriteBack that crosses a snoop is closed by Comp when the snoop took its
+  bit, and is pulled with the downgraded state when the snoop left the bit.
+* Agents answer snoops from the writeback buffer while their WriteBack
+  waits, and from the cache while any other request of theirs waits.
 
 The specification picks the first sharer in *others* above the requester for
 a forward under S and for SnpUniqueData. Agents are a scalarset in the model,
