@@ -240,6 +240,10 @@ The decision tables held. Each case below has a directed top-level test.
        stores by the holder are not seen, and a test must not expect them.
      - ``read_once_store``
 
+``upgrade_lost_copy`` passes with the snoop engine. ``atomic_self_snoop``
+and ``read_once_store`` are known failures until atomics and the I/O ports
+are built.
+
 The reference model of the top-level testbench compared an I/O read with the
 line as it stood when the read beat arrived, which is the expectation the
 third rule forbids. It now takes the data of the SnpOnce answer when the
