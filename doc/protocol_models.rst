@@ -180,10 +180,9 @@ What the model leaves out
 Results
 ^^^^^^^
 
-As measured by ``dv/murphi/run_model.sh protocol`` on the 8-core build
-machine while other jobs shared it (load average about 40). The time is the
-verifier's own run time. Translation and compilation take about 40 s more
-on an idle machine.
+As measured by ``make model`` on the 8-core build machine while other jobs
+shared it (load average about 12). The time is the verifier's own run time.
+Translation and compilation of both models took about 80 s more.
 
 .. list-table::
    :header-rows: 1
@@ -196,12 +195,12 @@ on an idle machine.
    * - 3 agents, I/O requester, 1 line
      - 4,883,940
      - 15,091,380
-     - 278 s
+     - 89 s
 
 Checked against the specification as it now stands, the model needed no
 change in its rules. We added the last three cover points above, so the
-state count is that of the earlier run, which took 73 s on the same machine
-with little other load.
+state count is that of the earlier run. The same run took 73 s with little
+other load and 278 s at a load average of about 40.
 
 Every invariant held and every cover point was hit. We also checked, once and
 outside ``make model``, that from every reachable state a state with no open
@@ -409,13 +408,11 @@ view). For the drain we planted three more, listed under Results.
 Results
 ^^^^^^^
 
-``make model`` runs the default sizes with the drain. Run times were taken
-on the 8-core build machine while other jobs shared it (load average 20 to
-50), which made every run three to four times slower than on an idle
-machine. The protocol model's 4,883,940 states took 73 s idle and 278 s at
-this load. The default pipeline run went past five minutes only for that
-reason. It has fewer states than the protocol run, and we have not timed
-it on an idle machine.
+``make model`` runs the default sizes with the drain. The default run was
+timed by ``make model`` at a load average of about 12. The other runs were
+made by hand while other jobs loaded the machine far more (load average 20
+to 50), which made them three to four times slower, and the same default
+run then took 398 s.
 
 .. list-table::
    :header-rows: 1
@@ -427,7 +424,7 @@ it on an idle machine.
      - Result
    * - Default, drain 4, window 3
      - 4,000,667
-     - 398 s
+     - 184 s
      - no error, every cover point hit
    * - Drain 6, window 6, as in the RTL
      - over 10,200,000
