@@ -72,6 +72,6 @@ Limits
   five minutes.
 * ``make model`` runs the pipeline model with a drain of 4 cycles and a
   commit window of 3, the shortest its pipeline allows, not the RTL's 6 and
-  6; a run with 6 and 6 was stopped after 15 minutes with no error. At its
+  6; a run by hand with 6 and 6 found no error in 568 s. At its
   size the model is not expected to reach a way-wait tracker woken by a
   free, which only ``way_wait_wake`` checks.

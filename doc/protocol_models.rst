@@ -363,7 +363,7 @@ Abstractions
   shortest that the model's pipeline allows. The RTL's 6 and 6 cover its
   longer paths. A longer drain only accepts LINKs longer and delays frees,
   and a longer window only adds wake-ups whose retries park again. The run
-  with 6 and 6 is listed under Results.
+  with 6 and 6, made by hand, is listed under Results.
 * A gift goes only to a parked tracker whose retry is not in flight, so a
   receiver never starts without the handed way. The RTL case in which a
   receiver starts elsewhere and releases the giver is not modeled.
@@ -409,10 +409,11 @@ Results
 ^^^^^^^
 
 ``make model`` runs the default sizes with the drain. The default run was
-timed by ``make model`` at a load average of about 12. The other runs were
-made by hand while other jobs loaded the machine far more (load average 20
-to 50), which made them three to four times slower, and the same default
-run then took 398 s.
+timed by ``make model`` and the run with the RTL's values by hand, both at
+a load average of about 12. The planted runs were made while other jobs
+loaded the machine far more (load average 20 to 50), which made them three
+to four times slower. The run with the RTL's values is not part of ``make
+model`` because it takes longer than five minutes.
 
 .. list-table::
    :header-rows: 1
@@ -427,9 +428,9 @@ run then took 398 s.
      - 184 s
      - no error, every cover point hit
    * - Drain 6, window 6, as in the RTL
-     - over 10,200,000
-     - stopped after 15 min
-     - no error up to there
+     - 12,528,165
+     - 568 s
+     - no error, every cover point hit
    * - Planted: drain 3
      - 20,935
      - 7 s
