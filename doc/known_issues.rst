@@ -9,7 +9,9 @@ Features not built
 ------------------
 
 * Back-invalidation engine: a valid victim moves into a BI entry that never
-  frees, and its reserved handover tracker stays reserved.
+  frees, and its reserved handover tracker stays reserved. So does the line
+  of a tracker that hands its way to a parked tracker, even when its entry
+  is invalid, so ``way_wait_wake`` keeps its rounds below ``BI_ENTRIES``.
 * Atomics and their ALU: an Atomic with a good size and alignment has no state
   machine; a bad one gets its error Comp.
 * I/O ports: the four AXI slaves hold every READY low and answer nothing.
@@ -22,6 +24,8 @@ Failing tests
   victim never leaves its BI entry.
 * ``atomics``, ``atomic_hot``: need atomics.
 * ``io_coherent``: needs the I/O ports.
+* ``atomic_self_snoop``: needs atomics.
+* ``read_once_store``: needs the I/O ports.
 
 Targets with little margin
 --------------------------
@@ -60,10 +64,6 @@ warns of two reads past the end of the ingress's 36-entry partition map.
 Test gaps
 ---------
 
-* The cases found by the pipeline model have no directed tests of their own
-  yet; the filter's same-set case and the tracker's drain race cover them in
-  part. The pipeline model has not been rerun since the trackers replaced
-  their linger by the drain.
 * The two-partition case on conflicting sets (parked-tracker limit) needs
   back-invalidation and is not written.
 
@@ -74,3 +74,8 @@ Limits
   not detected by SECDED.
 * The protocol model checks one line; a two-line run did not finish within
   five minutes.
+* ``make model`` runs the pipeline model with a drain of 4 cycles and a
+  commit window of 3, the shortest its pipeline allows, not the RTL's 6 and
+  6; a run by hand with 6 and 6 found no error in 568 s. At its
+  size the model is not expected to reach a way-wait tracker woken by a
+  free, which only ``way_wait_wake`` checks.
