@@ -1682,7 +1682,7 @@ bool bad_credit_return(Testbench& bench, const Options& options) {
 struct Test {
   const char* name;
   bool (*run)(Testbench&, const Options&);
-  bool later;  // needs snoops, atomics or another unit the home does not have yet
+  bool later;  // needs a unit the home does not have yet
 };
 
 const Test tests[] = {
@@ -1704,23 +1704,23 @@ const Test tests[] = {
     {"reserved_overflow", reserved_overflow, false},
     {"counters", counters, false},
     {"bad_credit_return", bad_credit_return, false},
-    {"random_shared", random_shared, true},
-    {"hot_line", hot_line, true},
-    {"upgrade_race", upgrade_race, true},
-    {"writeback_snoop", writeback_snoop, true},
-    {"filter_hit", filter_hit, true},
+    {"random_shared", random_shared, false},
+    {"hot_line", hot_line, false},
+    {"upgrade_race", upgrade_race, false},
+    {"writeback_snoop", writeback_snoop, false},
+    {"filter_hit", filter_hit, false},
     {"atomics", atomics, true},
-    {"bad_atomic", bad_atomic, true},
-    {"partitions", partitions, true},
+    {"bad_atomic", bad_atomic, false},
+    {"partitions", partitions, false},
     {"io_coherent", io_coherent, true},
     {"full_sets", full_sets, true},
     {"hot_set", hot_set, true},
-    {"partition_order", partition_order, true},
-    {"stray_answers", stray_answers, true},
-    {"remap", remap, true},
+    {"partition_order", partition_order, false},
+    {"stray_answers", stray_answers, false},
+    {"remap", remap, false},
     {"atomic_hot", atomic_hot, true},
-    {"reset_snoop", reset_snoop, true},
-    {"upgrade_lost_copy", upgrade_lost_copy, true},
+    {"reset_snoop", reset_snoop, false},
+    {"upgrade_lost_copy", upgrade_lost_copy, false},
     {"atomic_self_snoop", atomic_self_snoop, true},
     {"read_once_store", read_once_store, true},
     {"same_set_commit", same_set_commit, false},
