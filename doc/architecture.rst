@@ -522,8 +522,9 @@ data of one transaction are never in flight together.
        hold until the HTID's next job.
 
 A forward that succeeds sends nothing to the home. The requester's CompAck
-retires the forward, which keeps inbound RSP to at most one flit per
-transaction. Forwards go to a single target only. With several holders the
+retires the forward, so a read served by a forward costs one inbound RSP
+flit, the CompAck. A failed forward adds its SnpResp, and a transaction that
+snoops k holders adds k answers. Forwards go to a single target only. With several holders the
 tracker invalidates them all and sends CompData itself.
 
 
@@ -983,8 +984,10 @@ the target tests.
        per 7 cycles (0.57 per cycle). Merging and out-of-order drain remove
        that limit.
    * - inbound RSP
-     - at most 1 flit per transaction
-     - A successful forward sends no response to the home.
+     - 1 flit per forwarded read
+     - A successful forward sends no response to the home, only the
+       requester's CompAck comes back. A failed forward or a snoop of k
+       holders adds one flit per answer.
    * - miss stream
      - at least 0.8 lines per cycle
      - 96 reads over a 120-cycle memory give 96 / 121 = 0.79 at best, since
