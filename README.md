@@ -60,7 +60,8 @@ The interface, the decision table and every error case are specified in
 | `make synth` | Synthesis and timing of one unit or of the slice |
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`,
-`make test`, `make elab` and `make mutants`. The tools behind each step,
+then `make harness` and `make test` with one job per core, then `make elab`
+and `make mutants`. The tools behind each step,
 their versions and their make variables are described in `tools/README.rst`.
 
 ## Builds
@@ -85,7 +86,7 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Miss stream, 120-cycle memory | ≥ 0.8 lines per cycle | 0.818 | `make test` (`miss_stream`) |
 | Partition B against partition A | ≥ 90 % of its weighted share | 99.9 % (1927 of 1928 lines) | `make test` (`partitions`) |
 | Filter-hit reads | ≥ 0.9 accepted per cycle | 1.000 | `make test` (`filter_hit`) |
-| Hot line, 32 agents | spread ≤ 5 % of the mean, ≥ 640 completions | 22 to 23 per agent (mean 22.3), 714 completions, home share 14 cycles | `make test` (`hot_line`) |
+| Hot line, 32 agents | each agent within 5 % of the mean, completions in arrival order | 22 to 23 per agent (mean 22.3), 714 completions, home share 14 cycles | `make test` (`hot_line`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
 | Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +61 ps; netlist before buffering -236 ps (missed) | `make synth` |
 
