@@ -14,7 +14,6 @@ Features not built
   is invalid, so ``way_wait_wake`` keeps its rounds below ``BI_ENTRIES``.
 * Atomics and their ALU: an Atomic with a good size and alignment has no state
   machine; a bad one gets its error Comp.
-* I/O ports: the four AXI slaves hold every READY low and answer nothing.
 * Coverage, formal proofs and ``make pnr`` are not set up.
 
 Failing tests
@@ -23,9 +22,7 @@ Failing tests
 * ``full_sets``, ``hot_set``: need back-invalidation, because a valid
   victim never leaves its BI entry.
 * ``atomics``, ``atomic_hot``: need atomics.
-* ``io_coherent``: needs the I/O ports.
 * ``atomic_self_snoop``: needs atomics.
-* ``read_once_store``: needs the I/O ports.
 
 Targets with little margin
 --------------------------

@@ -239,8 +239,8 @@ The decision tables held. Each case below has a directed top-level test.
        stores by the holder are not seen, and a test must not expect them.
      - ``read_once_store``
 
-``upgrade_lost_copy`` passes with the snoop engine. ``atomic_self_snoop``
-and ``read_once_store`` are known failures until atomics and the I/O ports
+``upgrade_lost_copy`` passes with the snoop engine and ``read_once_store``
+with the I/O ports. ``atomic_self_snoop`` is a known failure until atomics
 are built.
 
 The reference model of the top-level testbench compared an I/O read with the
