@@ -55,12 +55,19 @@ changes elsewhere in a unit, because synthesis trades any estimated slack for
 area. Across versions of the round-robin arbiter, for example,
 ``rb_tracker`` measured between -118 ps and -28 ps.
 
+The figures for the slice and ``rb_tracker`` were taken before the I/O
+wiring went in. ``rb_tracker`` with its I/O command scheduler and mask stage,
+``rb_io_ports`` and the slice have not been synthesized since.
+
 Layout has not been run, so neither figure is a sign-off. Synthesis still
 warns of two reads past the end of the ingress's 36-entry partition map.
 
 Test gaps
 ---------
 
+* The trackers' I/O transactions and the four-port wiring are tested only at
+  the top level (``io_coherent``, ``read_once_store``). The tracker unit test
+  sends no I/O request, so no mutant row covers them yet.
 * The two-partition case on conflicting sets (parked-tracker limit) needs
   back-invalidation and is not written.
 
