@@ -32,5 +32,6 @@ rtl/rb_trk_error.sv
 rtl/rb_trk_entry.sv
 rtl/rb_trk_park.sv
 rtl/rb_bi_table.sv
+rtl/rb_bi_engine.sv
 rtl/rb_tracker.sv
 rtl/rb_home_slice.sv

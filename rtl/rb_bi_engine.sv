@@ -1,0 +1,418 @@
+// Back-invalidation engine: snoops victim lines out, writes dirty data back and hands their lists over.
+module rb_bi_engine
+  import rb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    // F4 take and F5 commit
+    input logic take_bi_i,
+    output logic bi_free_ok_o,
+    output logic [HTID_W-1:0] bi_free_id_o,
+    input logic commit_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rb_commit_t commit_i,  // shared bus, victim and LINK fields read
+    /* verilator lint_on UNUSEDSIGNAL */
+    // owner view and request side
+    output logic [BI_ENTRIES-1:0] owner_valid_o,
+    output logic [BI_ENTRIES-1:0][LINE_W-1:0] owner_line_o,
+    input logic [BI_ENTRIES-1:0] list_nonempty_i,
+    output logic list_move_valid_o,
+    output logic [HTID_W-1:0] list_move_from_o,
+    output logic [HTID_W-1:0] list_move_to_o,
+    output logic handoff_valid_o,
+    output logic [HTID_W-1:0] handoff_htid_o,
+    input logic handoff_ready_i,
+    // snoop engine
+    output logic bi_job_valid_o,
+    input logic bi_job_ready_i,
+    output rb_snp_job_t bi_job_o,
+    input logic [BI_ENTRIES-1:0] snp_done_i,
+    input logic [BI_ENTRIES-1:0] snp_dirty_i,
+    // memory port
+    output logic mwr_valid_o,
+    input logic mwr_ready_i,
+    output rb_mem_wr_t mwr_o,
+    input logic mwr_taken_valid_i,
+    input logic [HTID_W-1:0] mwr_taken_htid_i,
+    // tracker pool
+    output logic free_valid_o,
+    output logic [HTID_W-1:0] free_htid_o
+);
+
+  localparam int JOB_W = $bits(rb_snp_job_t);
+  localparam int MWR_W = $bits(rb_mem_wr_t);
+  localparam int DRAIN_W = $clog2(DRAIN_CYCLES);
+  localparam logic [DRAIN_W-1:0] DRAIN_LAST = DRAIN_W'(DRAIN_CYCLES - 1);
+  localparam int LIST_DELAY = 2;  // cycles from a LINK commit to list_nonempty
+
+  typedef enum logic [3:0] {
+    BI_FREE        = 4'd0,
+    BI_TAKEN       = 4'd1,  // claimed at F4, record arrives with the commit
+    BI_SNOOP_REQ   = 4'd2,
+    BI_SNOOP_WAIT  = 4'd3,
+    BI_WRITE_REQ   = 4'd4,
+    BI_WRITE_WAIT  = 4'd5,
+    BI_DRAIN       = 4'd6,  // out of the owner view, still takes a LINK
+    BI_MOVE_REQ    = 4'd7,
+    BI_MOVE        = 4'd8,  // move picked, waits for a cycle without a gift
+    BI_HANDOFF_REQ = 4'd9,
+    BI_FREE_REQ    = 4'd10
+  } bi_state_e;
+
+  typedef struct packed {
+    logic [LINE_W-1:0] line;
+    logic [AGENTS-1:0] sharers;
+    logic [HTID_W-1:0] handover_htid;
+  } bi_record_t;
+
+  function automatic logic [BI_ENTRIES-1:0] above_any(logic [BI_ENTRIES-1:0] bits);
+    logic [BI_ENTRIES-1:0] prefix;
+    prefix = bits << 1;
+    for (int shift = 1; shift < BI_ENTRIES; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return prefix;
+  endfunction
+
+  function automatic logic owns_line(bi_state_e state);
+    return state inside {BI_SNOOP_REQ, BI_SNOOP_WAIT, BI_WRITE_REQ, BI_WRITE_WAIT};
+  endfunction
+
+  function automatic logic takes_link(bi_state_e state);
+    return owns_line(state) || (state == BI_DRAIN);
+  endfunction
+
+  function automatic logic in_entries(logic [HTID_W-1:0] htid);
+    return htid >= HTID_W'(TRACKERS) && htid < HTID_W'(HTIDS);
+  endfunction
+
+  function automatic logic [BI_W-1:0] entry_of(logic [HTID_W-1:0] htid);
+    return BI_W'(htid - HTID_W'(TRACKERS));
+  endfunction
+
+  function automatic logic [HTID_W-1:0] htid_of(int entry);
+    return HTID_W'(TRACKERS + entry);
+  endfunction
+
+  bi_state_e  [BI_ENTRIES-1:0]              state_q;
+  bi_state_e  [BI_ENTRIES-1:0]              state_d;
+  logic       [BI_ENTRIES-1:0][DRAIN_W-1:0] drain_q;
+  logic       [BI_ENTRIES-1:0][DRAIN_W-1:0] drain_d;
+  logic       [BI_ENTRIES-1:0]              owner_q;
+  bi_record_t [BI_ENTRIES-1:0]              record_q;
+
+  // COMMIT DECODE
+  logic                                     victim;
+  logic       [      BI_W-1:0]              victim_idx;
+  logic                                     gift;
+  logic                                     link_any;
+  logic       [      BI_W-1:0]              link_idx;
+
+  assign victim     = commit_valid_i && commit_i.victim_valid;
+  assign victim_idx = entry_of(commit_i.victim_bi);
+  assign gift       = victim && commit_i.victim_from_valid;
+  assign link_any   = commit_valid_i && commit_i.action == ACT_LINK && in_entries(commit_i.htid);
+  assign link_idx   = entry_of(commit_i.htid);
+
+  logic [BI_ENTRIES-1:0] take;
+  logic [BI_ENTRIES-1:0] fill;
+  logic [BI_ENTRIES-1:0] link;
+  logic [BI_ENTRIES-1:0] mwr_taken;
+  logic [      BI_W-1:0] free_idx_q;
+  logic                  free_ok_q;
+
+  always_comb begin
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      take[b]      = take_bi_i && free_idx_q == BI_W'(b);
+      fill[b]      = victim && victim_idx == BI_W'(b);
+      link[b]      = link_any && link_idx == BI_W'(b);
+      mwr_taken[b] = mwr_taken_valid_i && mwr_taken_htid_i == htid_of(b);
+    end
+  end
+
+  // SCHEDULERS
+  logic [BI_ENTRIES-1:0]             job_req;
+  logic [BI_ENTRIES-1:0][ JOB_W-1:0] job_data;
+  logic [BI_ENTRIES-1:0]             job_grant;
+  logic [BI_ENTRIES-1:0]             mwr_req;
+  logic [BI_ENTRIES-1:0][ MWR_W-1:0] mwr_data;
+  logic [BI_ENTRIES-1:0]             mwr_grant;
+  logic [BI_ENTRIES-1:0]             handoff_req;
+  logic [BI_ENTRIES-1:0][HTID_W-1:0] handover_data;
+  logic [BI_ENTRIES-1:0]             handoff_grant;
+  logic [BI_ENTRIES-1:0]             free_req;
+  logic [BI_ENTRIES-1:0]             free_grant;
+  logic [     JOB_W-1:0]             job_out;
+  logic [     MWR_W-1:0]             mwr_out;
+
+  always_comb begin
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      rb_snp_job_t job;
+      rb_mem_wr_t  write;
+      job              = '0;
+      job.htid         = htid_of(b);
+      job.op           = SNP_UNIQUE;
+      job.targets      = record_q[b].sharers;
+      job.line         = record_q[b].line;
+      job_req[b]       = state_q[b] == BI_SNOOP_REQ;
+      job_data[b]      = job;
+      mwr_req[b]       = state_q[b] == BI_WRITE_REQ;
+      write            = '{htid: htid_of(b), line: record_q[b].line, strb: '1};
+      mwr_data[b]      = write;
+      handoff_req[b]   = state_q[b] == BI_HANDOFF_REQ;
+      handover_data[b] = record_q[b].handover_htid;
+      free_req[b]      = state_q[b] == BI_FREE_REQ;
+    end
+  end
+
+  rb_trk_sched #(
+      .N(BI_ENTRIES),
+      .W(JOB_W)
+  ) u_job_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (job_req),
+      .data_i (job_data),
+      .grant_o(job_grant),
+      .valid_o(bi_job_valid_o),
+      .data_o (job_out),
+      .ready_i(bi_job_ready_i)
+  );
+  assign bi_job_o = rb_snp_job_t'(job_out);
+
+  rb_trk_sched #(
+      .N(BI_ENTRIES),
+      .W(MWR_W)
+  ) u_mwr_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (mwr_req),
+      .data_i (mwr_data),
+      .grant_o(mwr_grant),
+      .valid_o(mwr_valid_o),
+      .data_o (mwr_out),
+      .ready_i(mwr_ready_i)
+  );
+  assign mwr_o = rb_mem_wr_t'(mwr_out);
+
+  rb_trk_sched #(
+      .N(BI_ENTRIES),
+      .W(HTID_W)
+  ) u_handoff_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (handoff_req),
+      .data_i (handover_data),
+      .grant_o(handoff_grant),
+      .valid_o(handoff_valid_o),
+      .data_o (handoff_htid_o),
+      .ready_i(handoff_ready_i)
+  );
+
+  rb_trk_sched #(
+      .N     (BI_ENTRIES),
+      .W     (HTID_W),
+      .BYPASS(1'b1)
+  ) u_free_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (free_req),
+      .data_i (handover_data),
+      .grant_o(free_grant),
+      .valid_o(free_valid_o),
+      .data_o (free_htid_o),
+      .ready_i(1'b1)
+  );
+
+  // LIST MOVES
+  // A hand-over move waits in a register for a cycle without a gift, because the commit's
+  // own move comes straight from the commit and goes first.
+  logic [BI_ENTRIES-1:0] move_req;
+  logic                  move_arb_valid;
+  logic [BI_ENTRIES-1:0] move_arb_grant;
+  logic [      BI_W-1:0] move_arb_idx;
+  logic                  move_load;
+  logic                  move_fire;
+  logic                  move_valid_q;
+  logic [      BI_W-1:0] move_idx_q;
+  logic [    HTID_W-1:0] move_to_q;
+
+  always_comb begin
+    for (int b = 0; b < BI_ENTRIES; b++) move_req[b] = state_q[b] == BI_MOVE_REQ;
+  end
+
+  assign move_fire = move_valid_q && !gift;
+  assign move_load = !move_valid_q || move_fire;
+
+  rb_rr_arb #(
+      .N(BI_ENTRIES)
+  ) u_move_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (move_req),
+      .advance_i(move_load),
+      .valid_o  (move_arb_valid),
+      .grant_o  (move_arb_grant),
+      .idx_o    (move_arb_idx)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      move_valid_q <= 1'b0;
+      move_idx_q   <= '0;
+      move_to_q    <= '0;
+    end else if (move_load) begin
+      move_valid_q <= move_arb_valid;
+      move_idx_q   <= move_arb_idx;
+      move_to_q    <= record_q[move_arb_idx].handover_htid;
+    end
+  end
+
+  assign list_move_valid_o = gift || move_valid_q;
+  assign list_move_from_o  = gift ? commit_i.victim_from_htid : htid_of(int'(move_idx_q));
+  assign list_move_to_o    = gift ? commit_i.victim_bi : move_to_q;
+
+  // ENTRY STATE
+  // Every entry leaves the owner view and drains before it moves its list. A request that saw
+  // the entry as owner can still link during the drain, and a LINK after the move would start
+  // a list that nobody hands over. The last LINK shows in list_nonempty before the drain ends,
+  // so the list is read from there alone.
+  always_comb begin
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      state_d[b] = state_q[b];
+      drain_d[b] = drain_q[b];
+      case (state_q[b])
+        BI_FREE: if (take[b]) state_d[b] = BI_TAKEN;
+        BI_TAKEN: begin
+          if (fill[b]) state_d[b] = (commit_i.victim_entry.sharers != '0) ? BI_SNOOP_REQ : BI_DRAIN;
+        end
+        BI_SNOOP_REQ: if (job_grant[b]) state_d[b] = BI_SNOOP_WAIT;
+        BI_SNOOP_WAIT: begin
+          if (snp_done_i[b]) state_d[b] = snp_dirty_i[b] ? BI_WRITE_REQ : BI_DRAIN;
+        end
+        BI_WRITE_REQ: if (mwr_grant[b]) state_d[b] = BI_WRITE_WAIT;
+        BI_WRITE_WAIT: if (mwr_taken[b]) state_d[b] = BI_DRAIN;
+        BI_DRAIN: if (drain_q[b] == '0) state_d[b] = list_nonempty_i[b] ? BI_MOVE_REQ : BI_FREE_REQ;
+        BI_MOVE_REQ: if (move_load && move_arb_grant[b]) state_d[b] = BI_MOVE;
+        BI_MOVE: if (move_fire && move_idx_q == BI_W'(b)) state_d[b] = BI_HANDOFF_REQ;
+        BI_HANDOFF_REQ: if (handoff_grant[b]) state_d[b] = BI_FREE;
+        BI_FREE_REQ: if (free_grant[b]) state_d[b] = BI_FREE;
+        default: state_d[b] = BI_FREE;
+      endcase
+
+      if (state_d[b] == BI_DRAIN && state_q[b] != BI_DRAIN) drain_d[b] = DRAIN_LAST;
+      else if (drain_q[b] != '0) drain_d[b] = drain_q[b] - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= {BI_ENTRIES{BI_FREE}};
+      drain_q <= '0;
+      owner_q <= '0;
+    end else begin
+      state_q <= state_d;
+      drain_q <= drain_d;
+      for (int b = 0; b < BI_ENTRIES; b++) owner_q[b] <= owns_line(state_d[b]);
+    end
+  end
+
+  // RECORDS
+  always_ff @(posedge clk_i) begin
+    if (victim) begin
+      record_q[victim_idx] <= '{
+          line: commit_i.victim_line,
+          sharers: commit_i.victim_entry.sharers,
+          handover_htid: commit_i.handover_htid
+      };
+    end
+  end
+
+  // FREE ENTRY OFFER
+  // Picked from the next state, so an entry taken this cycle is never offered again.
+  logic [BI_ENTRIES-1:0] free_d;
+  logic [BI_ENTRIES-1:0] lowest;
+  logic [      BI_W-1:0] free_idx_d;
+
+  always_comb begin
+    for (int b = 0; b < BI_ENTRIES; b++) free_d[b] = state_d[b] == BI_FREE;
+  end
+
+  assign lowest = free_d & ~above_any(free_d);
+
+  always_comb begin
+    free_idx_d = '0;
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      if (lowest[b]) free_idx_d = free_idx_d | BI_W'(b);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_idx_q <= '0;
+      free_ok_q  <= 1'b1;
+    end else begin
+      free_idx_q <= free_idx_d;
+      free_ok_q  <= |free_d;
+    end
+  end
+
+  // OUTPUTS
+  assign bi_free_ok_o = free_ok_q;
+  assign bi_free_id_o = htid_of(int'(free_idx_q));
+
+  always_comb begin
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      owner_valid_o[b] = owner_q[b];
+      owner_line_o[b]  = record_q[b].line;
+    end
+  end
+
+  // ASSERTIONS
+  `include "rb_assert.svh"
+  logic [BI_ENTRIES-1:0] owned_line_match;
+
+  always_comb begin
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      owned_line_match[b] = owner_q[b] && record_q[b].line == commit_i.victim_line;
+    end
+  end
+
+  `RB_ASSERT_IMPL(a_take_when_free, take_bi_i, free_ok_q && state_q[free_idx_q] == BI_FREE)
+  `RB_ASSERT_NEXT(a_victim_follows_take, take_bi_i, victim && victim_idx == $past(free_idx_q))
+  `RB_ASSERT_IMPL(a_victim_in_range, victim, in_entries(commit_i.victim_bi))
+  `RB_ASSERT_IMPL(a_victim_when_taken, victim, state_q[victim_idx] == BI_TAKEN)
+  `RB_ASSERT_IMPL(a_victim_line_unowned, victim, owned_line_match == '0)
+  `RB_ASSERT_IMPL(a_gift_from_handover, gift, commit_i.victim_from_htid == commit_i.handover_htid)
+  `RB_ASSERT_IMPL(a_gift_from_tracker, gift, is_tracker(commit_i.victim_from_htid))
+  `RB_ASSERT_IMPL(a_handover_tracker, victim, is_tracker(commit_i.handover_htid))
+  `RB_ASSERT_IMPL(a_link_while_owner, link_any, takes_link(state_q[link_idx]))
+  `RB_ASSERT_IMPL(a_taken_in_range, mwr_taken_valid_i && !is_tracker(mwr_taken_htid_i), in_entries(
+                  mwr_taken_htid_i))
+
+  for (genvar b = 0; b < BI_ENTRIES; b++) begin : g_entry_checks
+    `RB_ASSERT_IMPL(a_done_while_waiting, snp_done_i[b], state_q[b] == BI_SNOOP_WAIT)
+    `RB_ASSERT_IMPL(a_dirty_known_at_done, snp_done_i[b], !$isunknown(snp_dirty_i[b]))
+    `RB_ASSERT_IMPL(a_taken_while_waiting, mwr_taken[b], state_q[b] == BI_WRITE_WAIT)
+    `RB_ASSERT_IMPL(a_owner_while_owning, owner_q[b], owns_line(state_q[b]))
+    `RB_ASSERT_IMPL(a_link_seen_before_drain_end, link[b] && state_q[b] == BI_DRAIN,
+                    32'(drain_q[b]) >= LIST_DELAY)
+    `RB_ASSERT_IMPL(a_drain_bounded, state_q[b] == BI_DRAIN, drain_q[b] <= DRAIN_LAST)
+    `RB_ASSERT_IMPL(a_move_after_drain, move_fire && move_idx_q == BI_W'(b), state_q[b] == BI_MOVE)
+  end
+
+  `RB_ASSERT_HANDSHAKE(a_job_held, bi_job_valid_o, bi_job_ready_i, bi_job_o)
+  `RB_ASSERT_HANDSHAKE(a_mwr_held, mwr_valid_o, mwr_ready_i, mwr_o)
+  `RB_ASSERT_HANDSHAKE(a_handoff_held, handoff_valid_o, handoff_ready_i, handoff_htid_o)
+  `RB_ASSERT_IMPL(a_job_snoops, bi_job_valid_o, bi_job_o.op == SNP_UNIQUE && bi_job_o.targets != '0)
+  `RB_ASSERT_IMPL(a_handoff_tracker, handoff_valid_o, is_tracker(handoff_htid_o))
+  `RB_ASSERT_IMPL(a_free_tracker, free_valid_o, is_tracker(free_htid_o))
+  `RB_ASSERT_IMPL(a_move_tracker_to_entry, gift, in_entries(list_move_to_o))
+  `RB_ASSERT_IMPL(a_move_entry_to_tracker, list_move_valid_o && !gift, in_entries(list_move_from_o
+                  ) && is_tracker(list_move_to_o))
+  `RB_ASSERT_KNOWN(a_outputs_known, {bi_free_ok_o, bi_job_valid_o, mwr_valid_o, list_move_valid_o,
+                                     handoff_valid_o, free_valid_o, owner_valid_o})
+  `RB_COVER(c_all_busy, free_ok_q == 1'b0)
+  `RB_COVER(c_move_behind_gift, gift && move_valid_q)
+
+endmodule
