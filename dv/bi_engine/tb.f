@@ -1,0 +1,1 @@
+dv/bi_engine/tb_rb_bi_engine.sv
