@@ -321,13 +321,17 @@ these steps.
 #. Write: if the snoop engine reports dirty data, the entry writes the line
    from its own data-buffer line to memory and waits until the memory port
    has taken the write.
-#. Hand over: with a non-empty list, the list anchors move from the entry to
-   the handover tracker and the handover tracker's head is pushed on the
-   replay queue. The head takes over the reserved tracker, is served from
-   state I and inherits the rest of the list. With an empty list the entry
-   leaves the owner view and drains for ``DRAIN_CYCLES``, still taking a
-   LINK, which sends it to hand-over. After the drain it frees, and the
-   reserved handover tracker goes back to the pool.
+#. Hand over: with a non-empty list (or a LINK that has just arrived), the
+   entry pushes the head of its own list on the replay queue and stays the
+   visible owner, taking LINKs, until the head's replay commits. That replay
+   carries the entry's HTID. The filter sees the line as owned by the
+   handover tracker from F4 on, the commit starts the handover tracker, and
+   in the same cycle the list anchors move from the entry to that tracker,
+   so the commit's pop and every later LINK land on the tracker's list. The
+   entry frees with that commit. With an empty list the entry leaves the
+   owner view and drains for ``DRAIN_CYCLES``, still taking a LINK, which
+   sends it to hand-over. After the drain it frees, and the reserved
+   handover tracker goes back to the pool.
 
 A BI entry sends no completion message. Up to ``BI_ENTRIES`` entries run at
 once, so a sustained miss stream into a full filter keeps them all busy.
@@ -360,11 +364,11 @@ answered with Comp(I) and no DataPull.
      - Memory write of dirty victim data, ready when the memory port
        accepts the address; taken once the data has left the buffer.
    * - ``list_move_valid``, ``list_move_from``, ``list_move_to``
-     - Move of list anchors: tracker to entry in the commit cycle of a way
-       gift, entry to handover tracker at hand-over. The commit's move goes
-       first.
+     - Entry to handover tracker, in the cycle of the replay commit that
+       takes the line over. The request buffer moves a way gift's list from
+       the commit itself.
    * - ``handoff_valid``, ``handoff_htid``, ``handoff_ready``
-     - Push the head of the handover tracker's list on the replay queue.
+     - Push the head of the entry's own list on the replay queue.
    * - ``free_valid``, ``free_htid``
      - The reserved handover tracker of a drained entry goes back to the
        pool.
@@ -522,6 +526,231 @@ Data, memory, I/O, atomics and registers
   grant. Error reports from every unit (``err_valid_o``, ``err_o``) are
   merged into one log. Up to two unexpected-message errors can be logged per
   cycle.
+
+Atomic ALU
+^^^^^^^^^^
+
+``rb_atomic_alu`` takes one operation per cycle and never stalls. Its
+results appear exactly three cycles after ``valid_i``, in issue order, with
+the tag given at the input. The operands follow the layout of the Atomic
+transaction in the interface specification.
+
+* Stage 1 picks the old value out of the line by the offset and shifts it to
+  bit 0. The old value and the operand (for CAS, the compare value) are
+  sign-extended to 64 bits for SMIN and SMAX, and zero-extended otherwise.
+* Stage 2 adds and compares the low and high 32-bit halves apart. The carry
+  out of the low half and the less and equal flags of both halves are
+  registered.
+* Stage 3 adds the carry into the high half, picks the result and merges it
+  into the line under a byte mask. A signed order is taken from the sign
+  bits where they differ.
+
+Bytes outside the operand leave the unit unchanged, and a CAS that fails
+writes back the old value. Opcode 7 and a misaligned offset never reach the
+unit, since the filter turns them into ``TXN_ERROR``, and assertions check
+this. Synthesis of the unit alone meets the 1.876 ns clock on the netlist
+with 50 ps to spare, on the high-half adder of stage 2.
+
+.. list-table:: Atomic ALU ports
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``valid_i``
+     - 1
+     - An operation is presented.
+   * - ``op_i``
+     - 3
+     - ``rb_atomic_op_e``.
+   * - ``size_i``
+     - 2
+     - Log2 of the operand bytes n.
+   * - ``offset_i``
+     - 6
+     - Byte offset o in the line, a multiple of n.
+   * - ``tag_i``, ``tag_o``
+     - ``HTID_W``
+     - HTID, carried alongside the operation.
+   * - ``line_i``
+     - 512
+     - The line before the operation.
+   * - ``data_i``
+     - 512
+     - The AtomicData line. Only bytes 0 to 15 are read.
+   * - ``valid_o``
+     - 1
+     - The result is valid, three cycles after ``valid_i``.
+   * - ``line_o``
+     - 512
+     - The line after the operation.
+   * - ``old_o``
+     - 512
+     - The old value in bytes 0 to n - 1, every other bit zero, as
+       CompData carries it.
+
+
+I/O port
+^^^^^^^^
+
+Each I/O port is one ``rb_io_port``. Its read and write sides each check a
+burst as its address arrives, queue two addresses and walk the burst at the
+queue head. The read side emits one line visit per cycle, and the write side
+takes one W beat per cycle and gathers the beats of a line under their
+strobes, limited to the lanes AXI gives the beat. Every line that makes a request holds a slot, and the
+slot number is the request's ``txn_id``. Slots are line buffers in a
+``IO_SLOTS`` x 512 store on the 1R1W RAM wrapper, with a second
+``IO_SLOTS`` x 64 store for write byte masks. At ``IO_SLOTS`` = 128 these are
+eight and one 128 x 64 register files.
+
+* Reads. A line visit takes the free slot picked a cycle earlier and queues a
+  ReadOnce. When a tracker names the slot on ``rdata_cmd``, the port reads
+  the data-buffer line through ``buf_rd`` and writes it into the slot, with
+  the error flag. R lines leave the store in the order their bursts were
+  accepted, each into a two-line output queue that presents every beat of the
+  line with the whole line on the bus. The slot frees when its line leaves
+  the store.
+* Writes. A finished line moves to a segment register, takes a slot, is
+  written into the store and queues WriteUniqueFull or WriteUniquePtl. A
+  line with no strobed byte takes no slot and makes no request. On
+  ``wdata_cmd`` the slot's line and mask are read and offered on ``buf_wr``.
+  The slot is held until its ``wdone``, because ``wdone`` names only the
+  slot.
+* B. Write lines retire in the order they were requested, one per cycle, as
+  their ``wdone`` has arrived. The last line of a burst, or a slotless entry
+  for a burst that ended with no request, sends its B.
+* Refusals. A refused burst takes no slot. Its write beats are accepted and
+  dropped, and a refused read sends ``len`` + 1 zero beats with SLVERR. The
+  ERR_IO report is registered, and the write side's goes first when both
+  sides refuse in one cycle.
+
+We made these choices where the interface leaves the order free:
+
+* Bursts are split one at a time in the order their addresses were
+  accepted, reads and writes separately. R and B return in that order across
+  all IDs, which keeps AXI order per ID.
+* A WRAP burst that starts inside a line and spans more than one line visits
+  its first line again at its end. A read requests that line once and serves
+  both visits from its slot. A write line is complete only at the last beat,
+  so its request follows those of the other lines. Write requests are
+  therefore in the order of each line's last beat and read requests in the
+  order of each line's first beat.
+* A burst that fails several checks is logged with the first reason in the
+  order the interface lists them: type, size, WRAP, 4 KiB, slice.
+* Exclusive accesses are not tracked, so ``awlock`` and ``arlock`` are not
+  read.
+
+The read and write sides share the slot pick and the request queue, and a
+turn bit alternates them when both are ready. Data returned by ``buf_rd``
+always takes the store's write port in the cycle it arrives, so ``buf_rd``
+is held back while a write line waits only for that port. R lines and copies
+to the data buffer share the read port under a second turn bit. Frees reach
+the slot pool a cycle late, which keeps the 128-entry pick out of the
+retire paths.
+
+``IO_SLOTS`` is 128. A read holds its slot from its request to its R line,
+about 140 cycles of memory and internal latency, so one line per cycle would
+need about 140 slots. The slice's 128 trackers sustain at most 0.88 lines per
+cycle on misses, so a port with more than 128 lines in flight cannot go
+faster, and 128 matches the register-file depth. Writes need no memory
+read, so they hold their slots for less time.
+
+For wiring, note the following:
+
+* A data-buffer line read for an I/O read may be reused once the
+  ``buf_rd`` handshake has happened.
+* A copied write line is in the data buffer the cycle after the ``buf_wr``
+  handshake. The top has to tell the tracker from that handshake.
+* ``req_o.io`` and ``req_o.src`` are set to the port but the ingress sets
+  them again.
+
+.. list-table:: I/O port parameters
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``PORT``
+     - 0
+     - Port number, logged in ERR_IO ``INFO[1:0]``.
+   * - ``IO_SLOTS``
+     - 128
+     - Line slots, 3 to 2\ :sup:`TXN_W`. A WRAP burst that visits its first
+       line twice holds that slot, and a read and a write can do so at once.
+
+.. list-table:: I/O port signals
+   :header-rows: 1
+   :widths: 34 8 58
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``clk_i``, ``rst_ni``
+     - in
+     - Slice clock and reset.
+   * - ``slice_id_i``
+     - in
+     - Compared with PA[15:12].
+   * - ``open_i``
+     - in
+     - Sweep done. READY rises the cycle after it.
+   * - ``aw*``, ``w*``, ``b*``, ``ar*``, ``r*``
+     - in, out
+     - One port's AXI4 slave signals as in the slice's ``io_*`` ports.
+   * - ``req_valid_o``, ``req_o``, ``req_ready_i``
+     - out, in
+     - Internal request (``rb_req_t``) to the ingress, from a two-entry
+       queue.
+   * - ``wdata_cmd_valid_i``, ``wdata_cmd_ready_o``
+     - in, out
+     - A tracker asks for a write line to be copied.
+   * - ``wdata_cmd_slot_i``, ``wdata_cmd_htid_i``
+     - in
+     - The line's slot (``TXN_W`` bits) and the data-buffer line to write.
+   * - ``buf_wr_valid_o``, ``buf_wr_ready_i``
+     - out, in
+     - Data-buffer write, to ``io_wr`` through the top's arbiter.
+   * - ``buf_wr_htid_o``, ``buf_wr_strb_o``, ``buf_wr_data_o``
+     - out
+     - Line, byte mask and data.
+   * - ``rdata_cmd_valid_i``, ``rdata_cmd_ready_o``
+     - in, out
+     - A tracker has a slot's read data in the data buffer.
+   * - ``rdata_cmd_slot_i``, ``rdata_cmd_htid_i``, ``rdata_cmd_err_i``
+     - in
+     - Slot, data-buffer line, and SLVERR for that line's beats.
+   * - ``buf_rd_valid_o``, ``buf_rd_ready_i``, ``buf_rd_htid_o``
+     - out, in, out
+     - Data-buffer read, to ``io_rd``.
+   * - ``buf_rd_data_i``
+     - in
+     - Line data, the cycle after the read is granted.
+   * - ``wdone_valid_i``, ``wdone_slot_i``
+     - in
+     - The slot's line write has finished at the home.
+   * - ``err_valid_o``, ``err_o``
+     - out
+     - ERR_IO report of a refused burst, at most one per cycle.
+
+The unit test (``io_port``) drives random INCR and WRAP bursts of every size
+and refused bursts of every reason against a home model that answers in any
+order, and resets the port in mid-traffic. We measured these results.
+
+.. list-table:: I/O port results
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Measure
+     - Result
+   * - 64-line INCR burst, no backpressure
+     - 64 requests in 64 cycles, reads and writes (required)
+   * - 256 reads against 130 cycles of home latency
+     - 265 cycles from first to last request (the test requires at most 301)
+   * - Synthesis at 1.876 ns, default build
+     - 40,186 cells, 10,622 registers, 8,431 um\ :sup:`2` without macros,
+       netlist wns +51.1 ps
 
 
 Unit interfaces
