@@ -835,7 +835,8 @@ compare and its own F4.
    * - ``pin_valid``, ``pin_way``
      - Per tracker, the way its line holds. Way-wait trackers pin nothing.
    * - ``list_nonempty``
-     - Per HTID, from the request side.
+     - Per HTID, from the request side. Registered, so a LINK or a list move
+       shows in the cycle after its commit.
    * - ``handoff_valid``, ``handoff_htid``
      - Push the head of ``htid``'s list onto the replay queue.
    * - ``retry_valid``, ``retry_htid``

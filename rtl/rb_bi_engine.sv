@@ -10,7 +10,7 @@ module rb_bi_engine
     output logic [HTID_W-1:0] bi_free_id_o,
     input logic commit_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input rb_commit_t commit_i,  // shared bus, victim and LINK fields read
+    input rb_commit_t commit_i,  // shared bus, victim, LINK and replay fields read
     /* verilator lint_on UNUSEDSIGNAL */
     // owner view and request side
     output logic [BI_ENTRIES-1:0] owner_valid_o,
@@ -43,19 +43,18 @@ module rb_bi_engine
   localparam int MWR_W = $bits(rb_mem_wr_t);
   localparam int DRAIN_W = $clog2(DRAIN_CYCLES);
   localparam logic [DRAIN_W-1:0] DRAIN_LAST = DRAIN_W'(DRAIN_CYCLES - 1);
-  localparam int LIST_DELAY = 2;  // cycles from a LINK commit to list_nonempty
 
   typedef enum logic [3:0] {
     BI_FREE        = 4'd0,
     BI_TAKEN       = 4'd1,  // claimed at F4, record arrives with the commit
-    BI_SNOOP_REQ   = 4'd2,
-    BI_SNOOP_WAIT  = 4'd3,
-    BI_WRITE_REQ   = 4'd4,
-    BI_WRITE_WAIT  = 4'd5,
-    BI_DRAIN       = 4'd6,  // out of the owner view, still takes a LINK
-    BI_MOVE_REQ    = 4'd7,
-    BI_MOVE        = 4'd8,  // move picked, waits for a cycle without a gift
-    BI_HANDOFF_REQ = 4'd9,
+    BI_SETTLE      = 4'd2,  // no snoop, a gifted list shows a cycle after the commit
+    BI_SNOOP_REQ   = 4'd3,
+    BI_SNOOP_WAIT  = 4'd4,
+    BI_WRITE_REQ   = 4'd5,
+    BI_WRITE_WAIT  = 4'd6,
+    BI_HANDOFF_REQ = 4'd7,
+    BI_HANDOFF     = 4'd8,  // head pushed, owner until its replay commits
+    BI_DRAIN       = 4'd9,  // out of the owner view, still takes a LINK
     BI_FREE_REQ    = 4'd10
   } bi_state_e;
 
@@ -75,7 +74,8 @@ module rb_bi_engine
   endfunction
 
   function automatic logic owns_line(bi_state_e state);
-    return state inside {BI_SNOOP_REQ, BI_SNOOP_WAIT, BI_WRITE_REQ, BI_WRITE_WAIT};
+    return state inside {BI_SETTLE, BI_SNOOP_REQ, BI_SNOOP_WAIT, BI_WRITE_REQ, BI_WRITE_WAIT,
+                         BI_HANDOFF_REQ, BI_HANDOFF};
   endfunction
 
   function automatic logic takes_link(bi_state_e state);
@@ -106,18 +106,22 @@ module rb_bi_engine
   logic       [      BI_W-1:0]              victim_idx;
   logic                                     gift;
   logic                                     link_any;
-  logic       [      BI_W-1:0]              link_idx;
+  logic                                     replay_any;
+  logic       [      BI_W-1:0]              commit_idx;
 
   assign victim     = commit_valid_i && commit_i.victim_valid;
   assign victim_idx = entry_of(commit_i.victim_bi);
   assign gift       = victim && commit_i.victim_from_valid;
   assign link_any   = commit_valid_i && commit_i.action == ACT_LINK && in_entries(commit_i.htid);
-  assign link_idx   = entry_of(commit_i.htid);
+  assign replay_any = commit_valid_i && commit_i.kind == PK_REPLAY && in_entries(commit_i.htid);
+  assign commit_idx = entry_of(commit_i.htid);
 
   logic [BI_ENTRIES-1:0] take;
   logic [BI_ENTRIES-1:0] fill;
   logic [BI_ENTRIES-1:0] link;
+  logic [BI_ENTRIES-1:0] replay;
   logic [BI_ENTRIES-1:0] mwr_taken;
+  logic [BI_ENTRIES-1:0] has_list;
   logic [      BI_W-1:0] free_idx_q;
   logic                  free_ok_q;
 
@@ -125,8 +129,10 @@ module rb_bi_engine
     for (int b = 0; b < BI_ENTRIES; b++) begin
       take[b]      = take_bi_i && free_idx_q == BI_W'(b);
       fill[b]      = victim && victim_idx == BI_W'(b);
-      link[b]      = link_any && link_idx == BI_W'(b);
+      link[b]      = link_any && commit_idx == BI_W'(b);
+      replay[b]    = replay_any && commit_idx == BI_W'(b);
       mwr_taken[b] = mwr_taken_valid_i && mwr_taken_htid_i == htid_of(b);
+      has_list[b]  = list_nonempty_i[b] || link[b];
     end
   end
 
@@ -138,9 +144,10 @@ module rb_bi_engine
   logic [BI_ENTRIES-1:0][ MWR_W-1:0] mwr_data;
   logic [BI_ENTRIES-1:0]             mwr_grant;
   logic [BI_ENTRIES-1:0]             handoff_req;
-  logic [BI_ENTRIES-1:0][HTID_W-1:0] handover_data;
+  logic [BI_ENTRIES-1:0][HTID_W-1:0] entry_htid;
   logic [BI_ENTRIES-1:0]             handoff_grant;
   logic [BI_ENTRIES-1:0]             free_req;
+  logic [BI_ENTRIES-1:0][HTID_W-1:0] handover_data;
   logic [BI_ENTRIES-1:0]             free_grant;
   logic [     JOB_W-1:0]             job_out;
   logic [     MWR_W-1:0]             mwr_out;
@@ -160,8 +167,9 @@ module rb_bi_engine
       write            = '{htid: htid_of(b), line: record_q[b].line, strb: '1};
       mwr_data[b]      = write;
       handoff_req[b]   = state_q[b] == BI_HANDOFF_REQ;
-      handover_data[b] = record_q[b].handover_htid;
+      entry_htid[b]    = htid_of(b);
       free_req[b]      = state_q[b] == BI_FREE_REQ;
+      handover_data[b] = record_q[b].handover_htid;
     end
   end
 
@@ -202,7 +210,7 @@ module rb_bi_engine
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (handoff_req),
-      .data_i (handover_data),
+      .data_i (entry_htid),
       .grant_o(handoff_grant),
       .valid_o(handoff_valid_o),
       .data_o (handoff_htid_o),
@@ -224,78 +232,43 @@ module rb_bi_engine
       .ready_i(1'b1)
   );
 
-  // LIST MOVES
-  // A hand-over move waits in a register for a cycle without a gift, because the commit's
-  // own move comes straight from the commit and goes first.
-  logic [BI_ENTRIES-1:0] move_req;
-  logic                  move_arb_valid;
-  logic [BI_ENTRIES-1:0] move_arb_grant;
-  logic [      BI_W-1:0] move_arb_idx;
-  logic                  move_load;
-  logic                  move_fire;
-  logic                  move_valid_q;
-  logic [      BI_W-1:0] move_idx_q;
-  logic [    HTID_W-1:0] move_to_q;
-
-  always_comb begin
-    for (int b = 0; b < BI_ENTRIES; b++) move_req[b] = state_q[b] == BI_MOVE_REQ;
-  end
-
-  assign move_fire = move_valid_q && !gift;
-  assign move_load = !move_valid_q || move_fire;
-
-  rb_rr_arb #(
-      .N(BI_ENTRIES)
-  ) u_move_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (move_req),
-      .advance_i(move_load),
-      .valid_o  (move_arb_valid),
-      .grant_o  (move_arb_grant),
-      .idx_o    (move_arb_idx)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      move_valid_q <= 1'b0;
-      move_idx_q   <= '0;
-      move_to_q    <= '0;
-    end else if (move_load) begin
-      move_valid_q <= move_arb_valid;
-      move_idx_q   <= move_arb_idx;
-      move_to_q    <= record_q[move_arb_idx].handover_htid;
-    end
-  end
-
-  assign list_move_valid_o = gift || move_valid_q;
-  assign list_move_from_o  = gift ? commit_i.victim_from_htid : htid_of(int'(move_idx_q));
-  assign list_move_to_o    = gift ? commit_i.victim_bi : move_to_q;
+  // LIST MOVE
+  // The replay of an entry's head moves the list to the handover tracker in the commit cycle,
+  // so the pop and any later LINK find it there. A way gift's move is taken by the request
+  // side from the commit itself.
+  assign list_move_valid_o = replay_any;
+  assign list_move_from_o  = commit_i.htid;
+  assign list_move_to_o    = record_q[commit_idx].handover_htid;
 
   // ENTRY STATE
-  // Every entry leaves the owner view and drains before it moves its list. A request that saw
-  // the entry as owner can still link during the drain, and a LINK after the move would start
-  // a list that nobody hands over. The last LINK shows in list_nonempty before the drain ends,
-  // so the list is read from there alone.
+  // An entry with a list stays owner until its head's replay takes the line over. An entry with
+  // an empty list leaves the owner view and drains, and a LINK from a request that saw it as
+  // owner sends it back to hand-over.
   always_comb begin
     for (int b = 0; b < BI_ENTRIES; b++) begin
+      bi_state_e finish;
+      finish     = has_list[b] ? BI_HANDOFF_REQ : BI_DRAIN;
       state_d[b] = state_q[b];
       drain_d[b] = drain_q[b];
       case (state_q[b])
         BI_FREE: if (take[b]) state_d[b] = BI_TAKEN;
         BI_TAKEN: begin
-          if (fill[b]) state_d[b] = (commit_i.victim_entry.sharers != '0) ? BI_SNOOP_REQ : BI_DRAIN;
+          if (fill[b])
+            state_d[b] = (commit_i.victim_entry.sharers != '0) ? BI_SNOOP_REQ : BI_SETTLE;
         end
+        BI_SETTLE: state_d[b] = finish;
         BI_SNOOP_REQ: if (job_grant[b]) state_d[b] = BI_SNOOP_WAIT;
         BI_SNOOP_WAIT: begin
-          if (snp_done_i[b]) state_d[b] = snp_dirty_i[b] ? BI_WRITE_REQ : BI_DRAIN;
+          if (snp_done_i[b]) state_d[b] = snp_dirty_i[b] ? BI_WRITE_REQ : finish;
         end
         BI_WRITE_REQ: if (mwr_grant[b]) state_d[b] = BI_WRITE_WAIT;
-        BI_WRITE_WAIT: if (mwr_taken[b]) state_d[b] = BI_DRAIN;
-        BI_DRAIN: if (drain_q[b] == '0) state_d[b] = list_nonempty_i[b] ? BI_MOVE_REQ : BI_FREE_REQ;
-        BI_MOVE_REQ: if (move_load && move_arb_grant[b]) state_d[b] = BI_MOVE;
-        BI_MOVE: if (move_fire && move_idx_q == BI_W'(b)) state_d[b] = BI_HANDOFF_REQ;
-        BI_HANDOFF_REQ: if (handoff_grant[b]) state_d[b] = BI_FREE;
+        BI_WRITE_WAIT: if (mwr_taken[b]) state_d[b] = finish;
+        BI_HANDOFF_REQ: if (handoff_grant[b]) state_d[b] = BI_HANDOFF;
+        BI_HANDOFF: if (replay[b]) state_d[b] = BI_FREE;
+        BI_DRAIN: begin
+          if (link[b]) state_d[b] = BI_HANDOFF_REQ;
+          else if (drain_q[b] == '0) state_d[b] = BI_FREE_REQ;
+        end
         BI_FREE_REQ: if (free_grant[b]) state_d[b] = BI_FREE;
         default: state_d[b] = BI_FREE;
       endcase
@@ -386,7 +359,9 @@ module rb_bi_engine
   `RB_ASSERT_IMPL(a_gift_from_handover, gift, commit_i.victim_from_htid == commit_i.handover_htid)
   `RB_ASSERT_IMPL(a_gift_from_tracker, gift, is_tracker(commit_i.victim_from_htid))
   `RB_ASSERT_IMPL(a_handover_tracker, victim, is_tracker(commit_i.handover_htid))
-  `RB_ASSERT_IMPL(a_link_while_owner, link_any, takes_link(state_q[link_idx]))
+  `RB_ASSERT_IMPL(a_link_while_owner, link_any, takes_link(state_q[commit_idx]))
+  `RB_ASSERT_IMPL(a_replay_in_handoff, replay_any, state_q[commit_idx] == BI_HANDOFF)
+  `RB_ASSERT_IMPL(a_replay_takes_over, replay_any, commit_i.action inside {ACT_START, ACT_PARK})
   `RB_ASSERT_IMPL(a_taken_in_range, mwr_taken_valid_i && !is_tracker(mwr_taken_htid_i), in_entries(
                   mwr_taken_htid_i))
 
@@ -395,24 +370,24 @@ module rb_bi_engine
     `RB_ASSERT_IMPL(a_dirty_known_at_done, snp_done_i[b], !$isunknown(snp_dirty_i[b]))
     `RB_ASSERT_IMPL(a_taken_while_waiting, mwr_taken[b], state_q[b] == BI_WRITE_WAIT)
     `RB_ASSERT_IMPL(a_owner_while_owning, owner_q[b], owns_line(state_q[b]))
-    `RB_ASSERT_IMPL(a_link_seen_before_drain_end, link[b] && state_q[b] == BI_DRAIN,
-                    32'(drain_q[b]) >= LIST_DELAY)
     `RB_ASSERT_IMPL(a_drain_bounded, state_q[b] == BI_DRAIN, drain_q[b] <= DRAIN_LAST)
-    `RB_ASSERT_IMPL(a_move_after_drain, move_fire && move_idx_q == BI_W'(b), state_q[b] == BI_MOVE)
+    `RB_ASSERT_IMPL(a_list_kept_in_handoff, state_q[b] == BI_HANDOFF, list_nonempty_i[b])
   end
 
   `RB_ASSERT_HANDSHAKE(a_job_held, bi_job_valid_o, bi_job_ready_i, bi_job_o)
   `RB_ASSERT_HANDSHAKE(a_mwr_held, mwr_valid_o, mwr_ready_i, mwr_o)
   `RB_ASSERT_HANDSHAKE(a_handoff_held, handoff_valid_o, handoff_ready_i, handoff_htid_o)
   `RB_ASSERT_IMPL(a_job_snoops, bi_job_valid_o, bi_job_o.op == SNP_UNIQUE && bi_job_o.targets != '0)
-  `RB_ASSERT_IMPL(a_handoff_tracker, handoff_valid_o, is_tracker(handoff_htid_o))
+  `RB_ASSERT_IMPL(a_handoff_own_entry, handoff_valid_o, in_entries(handoff_htid_o))
   `RB_ASSERT_IMPL(a_free_tracker, free_valid_o, is_tracker(free_htid_o))
-  `RB_ASSERT_IMPL(a_move_tracker_to_entry, gift, in_entries(list_move_to_o))
-  `RB_ASSERT_IMPL(a_move_entry_to_tracker, list_move_valid_o && !gift, in_entries(list_move_from_o
-                  ) && is_tracker(list_move_to_o))
+  `RB_ASSERT_IMPL(a_move_entry_to_tracker, list_move_valid_o, is_tracker(list_move_to_o))
   `RB_ASSERT_KNOWN(a_outputs_known, {bi_free_ok_o, bi_job_valid_o, mwr_valid_o, list_move_valid_o,
                                      handoff_valid_o, free_valid_o, owner_valid_o})
   `RB_COVER(c_all_busy, free_ok_q == 1'b0)
-  `RB_COVER(c_move_behind_gift, gift && move_valid_q)
+  `RB_COVER(
+      c_list_from_link,
+      state_q[0] == BI_SNOOP_WAIT && snp_done_i[0] && !snp_dirty_i[0] && link[0] && !list_nonempty_i[0])
+  `RB_COVER(c_drain_link, state_q[0] == BI_DRAIN && link[0])
+  `RB_COVER(c_replay_with_victim, replay_any && victim)
 
 endmodule
