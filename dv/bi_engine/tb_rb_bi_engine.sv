@@ -4,12 +4,13 @@ module tb_rb_bi_engine;
 
   localparam int LINK_REACH = 4;  // cycles from an owner-view read in F1 to its LINK commit
   localparam int NEVER = 32'h3fff_ffff;
+  localparam int FINISH_SLACK = 2;  // cycles from the last step to leaving the owner view
+  localparam int REPLAY_MIN = 5;  // cycles from a handoff push to its replay commit
 
   typedef enum int {
     E_FREE,
     E_TAKEN,
-    E_LIVE,
-    E_MOVED
+    E_LIVE
   } estate_e;
 
   typedef struct {
@@ -19,6 +20,7 @@ module tb_rb_bi_engine;
     logic [AGENTS-1:0] sharers;
     int                handover;
     bit                has_list;
+    int                list_since;
     bit                job_seen;
     bit                done_sent;
     int                done_cycle;
@@ -30,6 +32,10 @@ module tb_rb_bi_engine;
     bit                fell;
     int                fall_cycle;
     int                free_since;
+    bit                relinked;
+    bit                pushed;
+    int                replay_at;
+    bit                replayed;
   } entry_t;
 
   typedef struct {
@@ -116,16 +122,13 @@ module tb_rb_bi_engine;
   entry_t      ent                   [BI_ENTRIES];
   bit          tracker_free          [  TRACKERS];
   int          tracker_back_at       [  TRACKERS];  // a handed-over tracker returns to the pool
-  int          expect_handoff        [int];  // handover tracker -> entry
-  int          handoff_earliest      [int];
   list_event_t list_events           [         $];
   taken_t      taken_q               [         $];
   int          done_at               [BI_ENTRIES];
   bit          victim_due;
   int          victim_bi_due;
-  bit          last_gift;
-  int          last_gift_from;
-  int          last_gift_to;
+  bit          last_replay;
+  int          last_replay_entry;
 
   // knobs
   int          take_percent;
@@ -139,18 +142,20 @@ module tb_rb_bi_engine;
   int          taken_delay_max;
   int          zero_sharer_percent;
   int          gift_percent;
+  int          replay_delay_max;
   bit          takes_on;
 
   // results
   int          lives;
   int          jobs;
   int          writes;
-  int          moves;
   int          handoffs;
   int          frees;
   int          gifts;
   int          links;
   int          late_links;
+  int          relinks;
+  int          replays;
   int          early_links;
   int          max_busy;
   int          max_snooping;
@@ -221,19 +226,20 @@ module tb_rb_bi_engine;
   endfunction
 
   // A LINK is legal from the cycle after the commit until LINK_REACH cycles after the last
-  // cycle the owner view showed the entry.
+  // cycle the owner view showed the entry, and never after its head's replay, which sends
+  // later requests to the handover tracker.
   function automatic int link_deadline(int b);
     return (ent[b].fell ? ent[b].last_high : NEVER) + LINK_REACH;
   endfunction
 
-  // The window stays open whatever the engine did, so a list moved or an entry freed too
-  // early meets a LINK that would be lost.
+  // The window stays open whatever the engine did, so an entry freed too early meets a LINK
+  // that would be lost.
   function automatic bit linkable(int b);
-    return ent[b].state != E_TAKEN && ent[b].commit_cycle != NEVER && cycle > ent[b].commit_cycle
-        && cycle <= link_deadline(b);
+    return ent[b].state != E_TAKEN && ent[b].commit_cycle != NEVER && !ent[b].replayed &&
+        cycle > ent[b].commit_cycle && cycle <= link_deadline(b);
   endfunction
 
-  // Cycle of the step after which the entry is to leave the owner view, NEVER before it
+  // Cycle of the step after which the entry hands over or drains, NEVER before it
   function automatic int last_step(int b);
     if (ent[b].sharers == '0) return ent[b].commit_cycle;
     if (!ent[b].done_sent) return NEVER;
@@ -241,24 +247,55 @@ module tb_rb_bi_engine;
     return ent[b].taken_sent ? ent[b].taken_cycle : NEVER;
   endfunction
 
-  // The entry has done every step that must come before its list moves or it frees.
+  // The entry has done every step that must come before it hands over or frees.
   function automatic bit steps_done(int b);
     if (ent[b].sharers != '0 && !ent[b].done_sent) return 1'b0;
     if (ent[b].dirty && !ent[b].taken_sent) return 1'b0;
     return 1'b1;
   endfunction
 
+  // The request side shows a list change a cycle after its commit.
   task automatic schedule_list(int b, bit value);
     list_event_t item;
     item.b     = b;
     item.value = value;
-    item.at    = cycle + 1 + $urandom_range(1);
+    item.at    = cycle + 1;
     list_events.push_back(item);
+  endtask
+
+  task automatic add_to_list(int b);
+    if (!ent[b].has_list) begin
+      schedule_list(b, 1'b1);
+      ent[b].list_since = cycle;
+    end
+    ent[b].has_list = 1'b1;
   endtask
 
   task automatic end_life(int b);
     ent[b].state      = E_FREE;
     ent[b].free_since = cycle + 1;
+  endtask
+
+  function automatic int due_replay();
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      if (ent[b].state == E_LIVE && ent[b].pushed && !ent[b].replayed && ent[b].replay_at <= cycle)
+        return b;
+    end
+    return -1;
+  endfunction
+
+  // The head's replay takes the line over: the entry frees, its list goes to the handover
+  // tracker, and that tracker runs the request and comes back to the pool later.
+  task automatic replay_commit(ref rb_commit_t c, input int b);
+    commit_valid      = 1'b1;
+    c.kind            = PK_REPLAY;
+    c.action          = chance(80) ? ACT_START : ACT_PARK;
+    c.htid            = HTID_W'(TRACKERS + b);
+    c.req.line        = ent[b].line;
+    last_replay       = 1'b1;
+    last_replay_entry = b;
+    ent[b].replayed   = 1'b1;
+    replays++;
   endtask
 
   // INPUT DRIVE
@@ -267,6 +304,7 @@ module tb_rb_bi_engine;
   task automatic drive();
     rb_commit_t c;
     int         link_target;
+    int         replay_target;
 
     // list_nonempty follows the request side
     for (int i = 0; i < list_events.size(); i++) begin
@@ -317,21 +355,29 @@ module tb_rb_bi_engine;
       mwr_taken_htid  = HTID_W'($urandom_range(TRACKERS - 1));
     end
 
-    // F5 commit: a due victim, else a LINK or some other traffic
-    c            = '0;
-    c.kind       = rb_pipe_kind_e'($urandom_range(2));
-    c.action     = ACT_START;
-    c.htid       = HTID_W'($urandom_range(TRACKERS - 1));
-    c.req.line   = {$urandom(), $urandom()};
-    commit_valid = chance(50);
-    last_gift    = 1'b0;
+    // F5 commit: a due victim, a due replay (both may share the commit), else a LINK or some
+    // other traffic
+    c             = '0;
+    c.kind        = rb_pipe_kind_e'($urandom_range(2));
+    c.action      = ACT_START;
+    c.htid        = HTID_W'($urandom_range(TRACKERS - 1));
+    c.req.line    = {$urandom(), $urandom()};
+    commit_valid  = chance(50);
+    last_replay   = 1'b0;
+    replay_target = due_replay();
     if (victim_due) begin
       int b;
       int t;
+      bit gift;
       b = victim_bi_due;
       t = free_tracker();
+      gift = chance(gift_percent);
       commit_valid = 1'b1;
       c.action = chance(80) ? ACT_START : ACT_PARK;
+      if (replay_target >= 0 && !gift) begin
+        replay_commit(c, replay_target);
+        c.action = ACT_START;
+      end
       c.victim_valid = 1'b1;
       c.victim_bi = HTID_W'(TRACKERS + b);
       c.victim_line = random_line();
@@ -348,6 +394,7 @@ module tb_rb_bi_engine;
           sharers: c.victim_entry.sharers,
           handover: t,
           has_list: 1'b0,
+          list_since: NEVER,
           job_seen: 1'b0,
           done_sent: 1'b0,
           done_cycle: NEVER,
@@ -358,22 +405,23 @@ module tb_rb_bi_engine;
           last_high: cycle,
           fell: 1'b0,
           fall_cycle: NEVER,
-          free_since: NEVER
+          free_since: NEVER,
+          relinked: 1'b0,
+          pushed: 1'b0,
+          replay_at: NEVER,
+          replayed: 1'b0
       };
       lives++;
-      if (chance(gift_percent)) begin
+      if (gift) begin
+        c.kind              = PK_RETRY;
         c.victim_from_valid = 1'b1;
         c.victim_from_htid  = HTID_W'(t);
-        last_gift           = 1'b1;
-        last_gift_from      = t;
-        last_gift_to        = TRACKERS + b;
         gifts++;
-        if (chance(70)) begin
-          ent[b].has_list = 1'b1;
-          schedule_list(b, 1'b1);
-        end
+        if (chance(70)) add_to_list(b);
       end
       victim_due = 1'b0;
+    end else if (replay_target >= 0) begin
+      replay_commit(c, replay_target);
     end else begin
       link_target = -1;
       for (int b = 0; b < BI_ENTRIES; b++) begin
@@ -400,10 +448,12 @@ module tb_rb_bi_engine;
         c.req.line   = ent[b].line;
         if (ent[b].fell && cycle == link_deadline(b)) late_links++;
         if (cycle == ent[b].commit_cycle + 1) early_links++;
-        if (ent[b].state != E_LIVE)
-          fail($sformatf("LINK for entry %0d is lost, its list has moved or it is free", b));
-        if (!ent[b].has_list) schedule_list(b, 1'b1);
-        ent[b].has_list = 1'b1;
+        if (ent[b].state != E_LIVE) fail($sformatf("LINK for entry %0d is lost, it is free", b));
+        if (ent[b].fell && !ent[b].has_list && ent[b].state == E_LIVE) begin
+          ent[b].relinked = 1'b1;
+          relinks++;
+        end
+        add_to_list(b);
         links++;
       end else if (commit_valid && chance(30)) begin
         c.action = ACT_LINK;
@@ -416,7 +466,7 @@ module tb_rb_bi_engine;
     if (takes_on && bi_free_ok && chance(take_percent) && free_tracker() >= 0) begin
       int b;
       b = entry_of(int'(bi_free_id));
-      if (b < 0 || b >= BI_ENTRIES || !(ent[b].state inside {E_FREE, E_MOVED}))
+      if (b < 0 || b >= BI_ENTRIES || ent[b].state != E_FREE)
         fail($sformatf("HTID %0d offered, which is no free entry", bi_free_id));
       take_bi = 1'b1;
       victim_due = 1'b1;
@@ -442,7 +492,7 @@ module tb_rb_bi_engine;
       if (offered < 0 || offered >= BI_ENTRIES) begin
         fail($sformatf("offered HTID %0d is not a BI entry", bi_free_id));
       end else begin
-        if (!take_bi && !(ent[offered].state inside {E_FREE, E_MOVED}))
+        if (!take_bi && ent[offered].state != E_FREE)
           fail($sformatf("entry %0d offered while busy", offered));
         for (int b = 0; b < offered; b++) begin
           if (ent[b].state == E_FREE && ent[b].free_since < cycle)
@@ -459,28 +509,39 @@ module tb_rb_bi_engine;
     // owner view
     for (int b = 0; b < BI_ENTRIES; b++) begin
       if (owner_valid[b]) begin
-        if (ent[b].state != E_LIVE)
+        if (ent[b].state != E_LIVE) begin
           fail($sformatf("entry %0d in the owner view while not live", b));
-        else if (ent[b].fell) fail($sformatf("entry %0d came back into the owner view", b));
-        else if (owner_line[b] != ent[b].line) fail($sformatf("entry %0d shows a wrong line", b));
+        end else if (ent[b].fell && !ent[b].relinked) begin
+          fail($sformatf("entry %0d came back into the owner view with no LINK", b));
+        end else if (owner_line[b] != ent[b].line) begin
+          fail($sformatf("entry %0d shows a wrong line", b));
+        end
+        if (ent[b].state == E_LIVE && ent[b].relinked) ent[b].fell = 1'b0;
         ent[b].last_high = cycle;
       end else if (ent[b].state == E_LIVE && cycle > ent[b].commit_cycle) begin
-        if (!ent[b].fell) begin
+        if (ent[b].pushed) fail($sformatf("entry %0d left the owner view before its replay", b));
+        if (!ent[b].fell && !ent[b].relinked) begin
           if (!steps_done(
                   b
               ) || (ent[b].dirty && ent[b].taken_cycle == cycle) ||
                   (!ent[b].dirty && ent[b].done_cycle == cycle))
             fail($sformatf("entry %0d left the owner view before its last step", b));
+          if (ent[b].has_list && ent[b].list_since < cycle) begin
+            fail($sformatf("entry %0d left the owner view with a non-empty list", b));
+          end else if (ent[b].has_list) begin
+            ent[b].relinked = 1'b1;
+            relinks++;
+          end
           ent[b].fell       = 1'b1;
           ent[b].fall_cycle = cycle;
         end
       end
-      if (ent[b].state == E_LIVE && !ent[b].fell && last_step(
+      if (ent[b].state == E_LIVE && !ent[b].fell && !ent[b].has_list && last_step(
               b
           ) != NEVER && cycle > last_step(
               b
-          ) + 1)
-        fail($sformatf("entry %0d stayed in the owner view after its last step", b));
+          ) + FINISH_SLACK)
+        fail($sformatf("entry %0d with an empty list stayed in the owner view", b));
     end
 
     // snoop jobs
@@ -523,49 +584,35 @@ module tb_rb_bi_engine;
       end
     end
 
-    // list moves
-    if (last_gift) begin
-      if (!list_move_valid || int'(list_move_from) != last_gift_from
-          || int'(list_move_to) != last_gift_to)
-        fail("the gift move is missing or wrong in its commit cycle");
-    end else if (list_move_valid) begin
+    // handoffs of the entry's own head
+    if (handoff_valid && handoff_ready) begin
       int b;
-      b = entry_of(int'(list_move_from));
+      b = entry_of(int'(handoff_htid));
       if (b < 0 || b >= BI_ENTRIES || ent[b].state != E_LIVE) begin
-        fail($sformatf("move from HTID %0d, which is no live entry", list_move_from));
+        fail($sformatf("handoff of HTID %0d, which is no live entry", handoff_htid));
       end else begin
-        if (!ent[b].has_list) fail($sformatf("entry %0d moves an empty list", b));
-        if (!steps_done(b))
-          fail($sformatf("entry %0d moves its list before its write is taken", b));
-        if (!ent[b].fell || cycle < ent[b].fall_cycle + DRAIN_CYCLES)
-          fail($sformatf("entry %0d moves its list while a LINK can still reach it", b));
-        if (int'(list_move_to) != ent[b].handover)
-          fail($sformatf(
-               "entry %0d moves its list to %0d, not %0d", b, list_move_to, ent[b].handover));
-        ent[b].state = E_MOVED;
-        expect_handoff[ent[b].handover] = b;
-        handoff_earliest[ent[b].handover] = cycle + 1;
-        schedule_list(b, 1'b0);
-        moves++;
+        if (ent[b].pushed) fail($sformatf("second handoff of entry %0d", b));
+        if (!ent[b].has_list) fail($sformatf("entry %0d hands over an empty list", b));
+        if (!steps_done(b)) fail($sformatf("entry %0d hands over before its last step", b));
+        if (!owner_valid[b]) fail($sformatf("entry %0d hands over out of the owner view", b));
+        ent[b].pushed    = 1'b1;
+        ent[b].replay_at = cycle + REPLAY_MIN + $urandom_range(replay_delay_max);
+        handoffs++;
       end
     end
 
-    // handoffs
-    if (handoff_valid && handoff_ready) begin
-      int t;
-      t = int'(handoff_htid);
-      if (!expect_handoff.exists(t)) begin
-        fail($sformatf("handoff of tracker %0d, which holds no moved list", t));
-      end else begin
-        int b;
-        b = expect_handoff[t];
-        if (cycle < handoff_earliest[t]) fail($sformatf("handoff of tracker %0d with its move", t));
-        expect_handoff.delete(t);
-        handoff_earliest.delete(t);
-        tracker_back_at[t] = cycle + 1 + $urandom_range(20);
-        if (ent[b].state == E_MOVED && ent[b].handover == t) end_life(b);
-        handoffs++;
-      end
+    // list move in the replay's own cycle, and nowhere else
+    if (last_replay) begin
+      int b;
+      b = last_replay_entry;
+      if (!list_move_valid || int'(list_move_from) != TRACKERS + b ||
+          int'(list_move_to) != ent[b].handover)
+        fail($sformatf("the move of entry %0d is missing or wrong in its replay cycle", b));
+      schedule_list(b, 1'b0);
+      tracker_back_at[ent[b].handover] = cycle + 1 + $urandom_range(20);
+      end_life(b);
+    end else if (list_move_valid) begin
+      fail($sformatf("list move from HTID %0d with no replay commit", list_move_from));
     end
 
     // frees of drained entries
@@ -622,7 +669,7 @@ module tb_rb_bi_engine;
     int waited;
     takes_on = 1'b0;
     waited   = 0;
-    while (count_busy() != 0 || expect_handoff.size() != 0 || victim_due) begin
+    while (count_busy() != 0 || victim_due) begin
       tick();
       waited++;
       if (waited > limit) begin
@@ -652,12 +699,10 @@ module tb_rb_bi_engine;
       tracker_free[t]    = 1'b1;
       tracker_back_at[t] = NEVER;
     end
-    expect_handoff.delete();
-    handoff_earliest.delete();
     list_events.delete();
     taken_q.delete();
-    victim_due = 1'b0;
-    last_gift  = 1'b0;
+    victim_due  = 1'b0;
+    last_replay = 1'b0;
   endtask
 
   task automatic quiet_inputs();
@@ -701,6 +746,7 @@ module tb_rb_bi_engine;
     taken_delay_max       = 12;
     zero_sharer_percent   = zero_sharers;
     gift_percent          = gift;
+    replay_delay_max      = 12;
   endtask
 
   // TESTS
@@ -764,7 +810,8 @@ module tb_rb_bi_engine;
     lives       = 0;
     jobs        = 0;
     writes      = 0;
-    moves       = 0;
+    replays     = 0;
+    relinks     = 0;
     handoffs    = 0;
     frees       = 0;
     gifts       = 0;
@@ -792,9 +839,11 @@ module tb_rb_bi_engine;
     test_reset_mid_traffic();
 
     $display(
-        "%0d lives: %0d jobs, %0d writes, %0d gifts, %0d LINKs (%0d in the cycle after the commit, %0d at the end of the window), %0d moves, %0d handoffs, %0d frees",
-        lives, jobs, writes, gifts, links, early_links, late_links, moves, handoffs, frees);
-    if (jobs == 0 || writes == 0 || gifts == 0 || moves == 0 || frees == 0 || early_links == 0)
+        "%0d lives: %0d jobs, %0d writes, %0d gifts, %0d LINKs (%0d in the cycle after the commit, %0d at the end of the window, %0d after leaving the owner view), %0d handoffs, %0d replays, %0d frees",
+        lives, jobs, writes, gifts, links, early_links, late_links, relinks, handoffs, replays,
+        frees);
+    if (jobs == 0 || writes == 0 || gifts == 0 || handoffs == 0 || replays == 0 || frees == 0 ||
+        early_links == 0 || relinks == 0)
       fail("a step of the engine was never exercised");
     if (errors == 0) begin
       $display("PASS tb_bi_engine (%0d cycles)", cycle);
