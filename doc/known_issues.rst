@@ -8,9 +8,6 @@ not fail the run.
 Features not built
 ------------------
 
-* Snoop engine and direct transfer: a plan that needs snoops stops at the
-  trackers' assertion ``a_no_snoop_plan``, so only traffic on lines that no
-  other agent holds is served.
 * Back-invalidation engine: a valid victim moves into a BI entry that never
   frees, and its reserved handover tracker stays reserved.
 * Atomics and their ALU: an Atomic with a good size and alignment has no state
@@ -21,55 +18,58 @@ Features not built
 Failing tests
 -------------
 
-* ``random_shared``, ``hot_line``, ``upgrade_race``, ``writeback_snoop``,
-  ``filter_hit``, ``partition_order``: need the snoop engine.
-* ``full_sets``, ``hot_set``: need back-invalidation and snoops.
+* ``full_sets``, ``hot_set``: need back-invalidation, because a valid
+  victim never leaves its BI entry.
 * ``atomics``, ``atomic_hot``: need atomics.
 * ``io_coherent``: needs the I/O ports.
+* ``bad_credit_return``: a CreditReturn of 0, or of more than the agent's
+  unused shared credits, is logged and ignored but still clears the agent's
+  demand flag. No shared credit follows when its partition's cap is raised,
+  although the interface asks for the return to be ignored as a whole.
 
-Targets not yet measured
-------------------------
+Targets with little margin
+--------------------------
 
-* Filter-hit reads (0.9 accepted per cycle) and the hot line (spread within
-  5 % of the mean) need the snoop engine. ``stale_hit``, which re-reads the
-  requester's own stale entries without snoops, holds the 0.9 bar as a check
-  of the pipeline only (it measures 1.000).
 * The miss stream meets its target with little margin: 0.818 lines per cycle
   against 0.80 (``miss_stream``).
 
 Timing
 ------
 
-Two passes of RTL fixes were made after the first synthesis. The synthesis
-estimate, which counts the buffering that layout adds, meets the 1.876 ns
-clock on every unit and on the slice (+61 ps, ``make synth``). Timed as a
-bare netlist before buffering, the clock is still missed:
+The synthesis estimate, which counts the buffering that layout adds, meets
+the 1.876 ns clock on every unit and on the slice. Timed as a bare netlist
+before buffering, the clock is still missed. Each figure below is the netlist
+``wns`` of ``make synth UNIT=<unit>`` at the default build.
 
-* the slice by 236 ps, on a tracker's copy-back state into the memory-write
-  scheduler's round-robin pick (depth 36);
-* ``rb_req_buffer`` by 108 ps, commit into the pending-list next pointers;
-* ``rb_tracker`` by 69 ps, an entry's state into the way hand-over pick;
-* ``rb_filter`` by 35 ps, the F5 snoop-data agent into the commit register;
-* ``rb_trk_park`` by 26 ps, the gift query into the oldest-slot pick.
+* The slice misses by 211 ps, from the filter's F5 registers into the tracker
+  pool's hand-over pick (depth 39). The memory schedulers' picks are no
+  longer among its five worst paths.
+* ``rb_tracker`` misses by 28 ps, a tracker's state into the pointer of the
+  RSP scheduler's round robin, where the pick's enable fans out to all 128
+  pointer bits. Its way hand-over pick is no longer its worst path.
+* ``rb_trk_park`` misses by 6 ps, the gift query set into the oldest-slot
+  pick. The query set drives a compare in every slot.
+* ``rb_ingress`` misses by 3 ps, the partition charges through the shared
+  credit pick into the held partition.
 
-Layout has not been run, so neither figure is a sign-off. Synthesis also
-warns of reads past the end of arrays of 144 entries in the request buffer,
-the filter and the schedulers; simulation asserts that no such index is used.
+``rb_req_buffer`` (+73.7 ps) and ``rb_filter`` (+92.5 ps) meet the clock on
+the netlist. Note that the netlist figures move by tens of picoseconds with
+changes elsewhere in a unit, because synthesis trades any estimated slack for
+area. Across versions of the round-robin arbiter, for example,
+``rb_tracker`` measured between -118 ps and -28 ps.
+
+Layout has not been run, so neither figure is a sign-off. Synthesis still
+warns of two reads past the end of the ingress's 36-entry partition map.
 
 Test gaps
 ---------
 
-* The request-side test does not check that a shared credit is granted only
-  to a requester with demand.
 * The cases found by the pipeline model have no directed tests of their own
   yet; the filter's same-set case and the tracker's drain race cover them in
   part. The pipeline model has not been rerun since the trackers replaced
   their linger by the drain.
 * The two-partition case on conflicting sets (parked-tracker limit) needs
   back-invalidation and is not written.
-* Bad CreditReturn counts are not exercised at the top level, and the
-  end-of-test check that the shared pool is whole is skipped on the 8-agent
-  build, whose agents cannot hold the whole pool.
 
 Limits
 ------

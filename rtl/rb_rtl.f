@@ -33,6 +33,7 @@ rtl/rb_trk_entry.sv
 rtl/rb_trk_park.sv
 rtl/rb_bi_table.sv
 rtl/rb_bi_engine.sv
+rtl/rb_snoop_engine.sv
 rtl/rb_atomic_alu.sv
 rtl/rb_io_check.sv
 rtl/rb_io_read.sv

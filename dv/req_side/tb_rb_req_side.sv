@@ -263,6 +263,7 @@ module tb_rb_req_side;
   int bypass_hits = 0;
   int masked_hits = 0;
   int prev_hits = 0;
+  int link_forwards = 0;  // replay of a tail whose link is still being written
 
   function automatic int arrival_count_since_reset();
     return arrival_count - arrivals_at_start;
@@ -362,6 +363,46 @@ module tb_rb_req_side;
   bit watch_enable = 0;
   logic [LINE_W-1:0] watch_line = '0;
   int watch_served[$];  // arrival numbers of the watched line, in service order
+
+  // DEMAND AND SHARED GRANTS
+  // An agent's demand flag is the demand bit of the latest request the home
+  // took from it, and a CreditReturn clears it. The flits are followed through
+  // the link in the order they were sent, and the flags move when the ingress
+  // takes them. An I/O port has demand while it offers a request.
+  rb_req_flit_t link_flits[$];
+  bit demand_flag[AGENTS];
+  int demand_grant_checks = 0;
+  int demand_clears = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      link_flits.delete();
+      for (int a = 0; a < AGENTS; a++) demand_flag[a] = 0;
+    end else begin
+      if (u_ingress.grant_valid) begin
+        automatic int r = int'(u_ingress.grant_idx);
+        if (!$onehot(u_ingress.grant_onehot) || !u_ingress.grant_onehot[r]) begin
+          fail("shared grant is not one requester");
+        end else if (r < AGENTS && !demand_flag[r]) begin
+          fail($sformatf("shared credit granted to agent %0d, whose demand flag is clear", r));
+        end else if (r >= AGENTS && !io_valid[r-AGENTS]) begin
+          fail($sformatf("shared credit granted to I/O port %0d, which has no request", r - AGENTS));
+        end
+        demand_grant_checks++;
+      end
+      if (req_valid) link_flits.push_back(req_flit);
+      if (u_ingress.link_pop) begin
+        if (link_flits.size() == 0) begin
+          fail("the ingress took a flit that was never sent");
+        end else begin
+          automatic rb_req_flit_t flit = link_flits.pop_front();
+          if (flit.src != u_ingress.link_head.src) fail("link flits taken out of order");
+          demand_flag[flit.src] = (flit.opcode != REQ_CREDIT_RETURN) && flit.demand;
+          if (!demand_flag[flit.src]) demand_clears++;
+        end
+      end
+    end
+  end
 
   // MODEL RESET
   task automatic reset_models();
@@ -482,6 +523,13 @@ module tb_rb_req_side;
     visited++;
   endfunction
 
+  // A link commit writes the old tail's pointer a cycle later, so the walk
+  // takes a pending write into account.
+  function automatic int next_of(int e);
+    if (u_buffer.link_write_q && int'(u_buffer.link_addr_q) == e) return u_buffer.link_entry_q;
+    return u_buffer.next_q[e];
+  endfunction
+
   function automatic void walk_chain(int head);
     int cursor;
     int steps;
@@ -526,12 +574,12 @@ module tb_rb_req_side;
     walk_in_flight(commit_stage);
     for (int h = 0; h < HTIDS; h++) begin
       if (u_buffer.list_valid_q[h]) begin
-        int cursor = u_buffer.list_head_q[h];
+        int cursor = u_buffer.list_head_now[h];
         int steps = 0;
         forever begin
           visit(cursor, $sformatf("list %0d", h));
-          if (cursor == u_buffer.list_tail_q[h] || steps > REQ_ENTRIES) break;
-          cursor = u_buffer.next_q[cursor];
+          if (cursor == u_buffer.list_tail_now[h] || steps > REQ_ENTRIES) break;
+          cursor = next_of(cursor);
           steps++;
         end
       end
@@ -809,6 +857,7 @@ module tb_rb_req_side;
       end
 
       if (u_buffer.commit_bypass) bypass_hits++;
+      if (u_buffer.link_forward && u_buffer.commit_replay) link_forwards++;
       if (u_buffer.i2_valid_q && ((u_buffer.prev_match_q ? u_buffer.prev_head_vec_q :
                                    u_buffer.match_q) & ~u_buffer.cam_valid_q) != '0) begin
         masked_hits++;
@@ -1453,9 +1502,22 @@ module tb_rb_req_side;
       end
     end
     drain_and_check("commit race", 20000);
+    // short lists, so that a replayed head is often its list's tail
+    life_min = 1;
+    life_max = 4;
+    hold_pct = 0;
+    for (int c = 0; c < 6000; c++) begin
+      @(negedge clk);
+      if ($urandom_range(99) < 8) begin
+        int a = $urandom_range(AGENTS - 1);
+        if (backlog[a].size() < 2) add_agent_job(a, LINE_W'(7), REQ_READ_UNIQUE);
+      end
+    end
+    drain_and_check("commit race, short lists", 20000);
     $display("commit race: %0d same-cycle commits, %0d stale matches, %0d back-to-back arrivals",
              bypass_hits, masked_hits, prev_hits);
-    if (bypass_hits == 0 || masked_hits == 0 || prev_hits == 0)
+    $display("commit race: %0d replays of a tail linked a cycle before", link_forwards);
+    if (bypass_hits == 0 || masked_hits == 0 || prev_hits == 0 || link_forwards == 0)
       fail("commit race cases not reached");
   endtask
 
@@ -1833,6 +1895,9 @@ module tb_rb_req_side;
     test_reset_mid_traffic();
 
     if (source_rr_checks == 0) fail("no cycle had two request sources to arbitrate");
+    if (demand_grant_checks == 0 || demand_clears == 0) fail("demand flags were not exercised");
+    $display("demand flag checked on %0d shared grants, cleared %0d times", demand_grant_checks,
+             demand_clears);
     $display("source round robin checked on %0d contended picks", source_rr_checks);
     if (failures == 0) begin
       $display("PASS tb_req_side");

@@ -72,7 +72,7 @@ Testbench::Testbench(VerilatedContext* context, uint64_t seed, unsigned slice)
   req_.on_deliver = [this](const Packet<ReqFlit>& packet, uint64_t now) {
     if (packet.flit.opcode == ReqOp::CREDIT_RETURN) {
       checker().note("REQ in: %s", packet.flit.str().c_str());
-      shared_returns_in_mesh_[packet.meta.src] -= packet.flit.count;
+      if (!packet.meta.ignored) shared_returns_in_mesh_[packet.meta.src] -= packet.flit.count;
       return;
     }
     if (packet.meta.credited) {
@@ -160,6 +160,7 @@ void Testbench::reset(int cycles) {
   std::fill(shared_returns_in_mesh_.begin(), shared_returns_in_mesh_.end(), 0);
   std::fill(shared_grants_in_mesh_.begin(), shared_grants_in_mesh_.end(), 0);
   apb_ = ApbState();
+  reset_edge_ = now_ > 0 && dut_->rst_ni != 0;
   dut_->rst_ni = 0;
   dut_->eval();
   for (int i = 0; i < cycles; i++) cycle();
@@ -179,6 +180,18 @@ void Testbench::send_req(int agent, const ReqFlit& flit, const Meta& meta) {
       reserved_requests_in_mesh_[agent]++;
     }
   }
+  req_.send(agent, flit, meta, now_, random_);
+}
+
+void Testbench::send_bad_credit_return(int agent, unsigned count) {
+  ReqFlit flit;
+  flit.opcode = ReqOp::CREDIT_RETURN;
+  flit.src = unsigned(agent);
+  flit.count = count;
+  Meta meta;
+  meta.shared_credit = true;
+  meta.credited = false;
+  meta.ignored = true;
   req_.send(agent, flit, meta, now_, random_);
 }
 
@@ -297,6 +310,45 @@ void Testbench::drive() {
   dut.apb_pwrite_i = apb_.write;
   dut.apb_paddr_i = apb_.address;
   dut.apb_pwdata_i = apb_.data;
+  if (in_reset_ && probe_reset) drive_reset_probe();
+}
+
+// Transfers offered on every input while the slice is in reset, none of which it may take
+void Testbench::drive_reset_probe() {
+  Vrb_home_slice& dut = *dut_;
+  ReqFlit request;
+  request.opcode = ReqOp::READ_SHARED;
+  request.src = unsigned(random_.range(0, AGENTS - 1));
+  request.addr = pa_of(random_.next() & ((1ULL << LINE_W) - 1), slice_);
+  request.shared_credit = true;
+  RspFlit ack;
+  ack.opcode = RspOp::COMP_ACK;
+  ack.htid = unsigned(random_.range(0, TRACKERS - 1));
+  DatFlit data;
+  data.opcode = DatOp::COPY_BACK;
+  data.htid = ack.htid;
+  dut.req_valid_i = 1;
+  to_port(dut.req_flit_i, request.pack(), ReqFlit::WIDTH);
+  dut.rsp_in_valid_i = 1;
+  to_port(dut.rsp_in_flit_i, ack.pack(), RspFlit::WIDTH);
+  dut.dat_in_valid_i = 1;
+  to_port(dut.dat_in_flit_i, data.pack(), DatFlit::WIDTH);
+  dut.snp_lcrd_i = 1;
+  dut.rsp_out_lcrd_i = 1;
+  dut.dat_out_lcrd_i = 1;
+  dut.mem_arready_i = dut.mem_awready_i = dut.mem_wready_i = 1;
+  dut.mem_rvalid_i = dut.mem_bvalid_i = 1;
+  dut.mem_rlast_i = 1;
+  dut.mem_rresp_i = dut.mem_bresp_i = AXI_SLVERR;
+  const unsigned all_ports = (1u << IO_PORTS) - 1;
+  dut.io_awvalid_i = dut.io_wvalid_i = dut.io_arvalid_i = all_ports;
+  dut.io_bready_i = dut.io_rready_i = all_ports;
+  dut.io_wlast_i = all_ports;
+  dut.apb_psel_i = 1;
+  dut.apb_penable_i = 1;
+  dut.apb_pwrite_i = 1;
+  dut.apb_paddr_i = 0x004;
+  dut.apb_pwdata_i = 0;
 }
 
 void Testbench::sample_and_step() {
@@ -358,22 +410,25 @@ void Testbench::sample_and_step() {
   dut.clk_i = 1;
   dut.eval();
 
-  if (in_reset_) {
-    if (now_ > reset_start) {
-      std::string active;
-      const std::pair<bool, const char*> outputs[] = {
-          {req_credit, "req_lcrd"},          {rsp_credit, "rsp_in_lcrd"},       {dat_credit, "dat_in_lcrd"},
-          {snp_valid, "snp_valid"},          {rsp_valid, "rsp_out_valid"},      {dat_valid, "dat_out_valid"},
-          {memory_sample.arvalid, "mem_arvalid"}, {memory_sample.awvalid, "mem_awvalid"},
-          {memory_sample.wvalid, "mem_wvalid"},   {memory_sample.rready, "mem_rready"},
-          {memory_sample.bready, "mem_bready"},   {io_ready, "an I/O READY"},   {io_valid, "an I/O VALID"},
-          {apb_ready, "apb_pready"},         {irq, "irq"}};
-      for (auto& [high, name] : outputs)
-        if (high) active += std::string(" ") + name;
-      if (!active.empty()) checker().error("outputs active during reset:%s", active.c_str());
-    }
-    return;
+  // Every valid, credit and READY output, apb_pready_o and irq_o are low from the first cycle of reset. At
+  // power-up the simulator sees no falling edge of rst_ni before its first evaluation, so the flops reset only at
+  // the first clock edge and the check starts a cycle later.
+  if (in_reset_ && (reset_edge_ || now_ > reset_start)) {
+    std::string active;
+    const std::pair<bool, const char*> outputs[] = {
+        {req_credit, "req_lcrd"},          {rsp_credit, "rsp_in_lcrd"},       {dat_credit, "dat_in_lcrd"},
+        {snp_valid, "snp_valid"},          {rsp_valid, "rsp_out_valid"},      {dat_valid, "dat_out_valid"},
+        {memory_sample.arvalid, "mem_arvalid"}, {memory_sample.awvalid, "mem_awvalid"},
+        {memory_sample.wvalid, "mem_wvalid"},   {memory_sample.rready, "mem_rready"},
+        {memory_sample.bready, "mem_bready"},   {io_ready, "an I/O READY"},   {io_valid, "an I/O VALID"},
+        {apb_ready, "apb_pready"},         {irq, "irq"}};
+    for (auto& [high, name] : outputs)
+      if (high) active += std::string(" ") + name;
+    if (!active.empty())
+      checker().error("outputs active in cycle %llu of reset:%s", (unsigned long long)(now_ - reset_start),
+                      active.c_str());
   }
+  if (in_reset_) return;
 
   // Nothing opens before the filter sweep can have ended
   if (now_ + 2 < reset_done + SWEEP_CYCLES) {
@@ -493,6 +548,7 @@ void Testbench::cycle() {
   if (context_->gotError()) checker().error("design assertion failed, see the message above");
   if (!in_reset_) {
     check_credits();
+    if ((now_ & 1023) == 0) reference_->sweep(now_);
 
     // Watchdog
     long waiting = 0;
@@ -575,30 +631,40 @@ bool Testbench::drain(uint64_t limit) {
   if (req_.credits() != LINK_CREDITS || rsp_in_.credits() != LINK_CREDITS || dat_in_.credits() != LINK_CREDITS)
     checker().error("link credits held by the mesh after the drain: REQ %d, RSP %d, DAT %d, expected %d each",
                     req_.credits(), rsp_in_.credits(), dat_in_.credits(), LINK_CREDITS);
-  if (check_pool && !checker().failed() && !collect_pool()) return false;
+  if (check_pool && !checker().failed()) {
+    bool whole = AGENTS * SHARED_HELD_MAX >= SHARED_POOL ? collect_pool() : fill_pool();
+    if (!whole) return false;
+  }
+  reference_->sweep(now_);
   reference_->final_checks();
   return !checker().failed();
 }
 
 // POOL CHECK
+// A new line in a set with free ways, so a read of it needs no victim
+uint64_t Testbench::fresh_line(std::vector<int>& load, std::set<uint64_t>& taken) {
+  uint64_t line = 0;
+  for (long tries = 0;; tries++) {
+    line = random_.next() & ((1ULL << LINE_W) - 1);
+    if (load[set_of(line)] >= FILTER_WAYS / 2 && tries < 10000) continue;
+    if (reference_->known(line) || taken.count(line)) continue;
+    bool held = false;
+    for (Agent* other : agents) held |= other->busy(line);
+    if (!held) break;
+  }
+  load[set_of(line)]++;
+  taken.insert(line);
+  return line;
+}
+
 // After a drain every agent sends one read with demand set and keeps the shared credits it is granted. The home
 // grants while the pool has room, so the agents must end up holding the whole pool. Caps must be at least the pool.
 bool Testbench::collect_pool() {
   std::vector<int> load = reference_->filter_load();
+  std::set<uint64_t> taken;
   for (Agent* agent : agents) {
-    // A new line in a set with free ways, so the read needs no victim
-    uint64_t line = 0;
-    for (long tries = 0;; tries++) {
-      line = random_.next() & ((1ULL << LINE_W) - 1);
-      if (load[set_of(line)] >= FILTER_WAYS / 2 && tries < 10000) continue;
-      if (reference_->known(line)) continue;
-      bool held = false;
-      for (Agent* other : agents) held |= other->busy(line);
-      if (!held) break;
-    }
-    load[set_of(line)]++;
     agent->hold_shared = true;
-    agent->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
+    agent->enqueue(QueuedRequest{fresh_line(load, taken), false, ReqOp::READ_SHARED});
   }
   auto held = [this] {
     int total = 0;
@@ -616,6 +682,76 @@ bool Testbench::collect_pool() {
 
   for (Agent* agent : agents) agent->hold_shared = false;
   if (!run_until([this] { return quiet(); }, 20000, "returning the shared pool")) return false;
+  return run(100);
+}
+
+// Where the agents cannot hold the pool, at most 15 unused credits each, the rest must be seen as shared entries in
+// use. CompAcks are held in the mesh, so completed reads keep their trackers, while the agents spend every credit
+// on new reads that then wait in request-buffer entries. Once nothing moves and every agent still has reads
+// queued, the pool has no free credit left. Unused shared credits plus waiting shared reads must then make up the
+// pool, and each agent's reserved credits plus its waiting reserved reads must make up four.
+bool Testbench::fill_pool() {
+  std::vector<int> load = reference_->filter_load();
+  std::set<uint64_t> taken;
+  const int per_agent = (TRACKERS + REQ_ENTRIES) / AGENTS + 16;
+  for (Agent* agent : agents) {
+    agent->hold_shared = true;
+    for (int i = 0; i < per_agent; i++)
+      agent->backlog.push_back(QueuedRequest{fresh_line(load, taken), false, ReqOp::READ_SHARED});
+  }
+  hold_rsp_in(true);
+
+  // Settled once completions, issues and held credits stay the same for a while
+  auto signature = [this] {
+    std::vector<long> values = {reference_->completions(), long(req_.pending())};
+    for (Agent* agent : agents) {
+      values.push_back(agent->issued);
+      values.push_back(agent->shared_credits());
+      values.push_back(agent->reserved_credits());
+    }
+    return values;
+  };
+  const uint64_t still = 1000;
+  std::vector<long> last = signature();
+  uint64_t since = now_;
+  if (!run_until(
+          [&] {
+            std::vector<long> current = signature();
+            if (current != last) {
+              last = current;
+              since = now_;
+            }
+            return now_ - since >= still;
+          },
+          40000, "the request buffer filling up"))
+    return false;
+
+  long unused = 0, waiting_shared = 0;
+  for (int a = 0; a < AGENTS; a++) {
+    Agent* agent = agents[a];
+    if (agent->queued() == 0)
+      checker().error("agent %d ran out of reads before the request buffer filled, so the pool check is void", a);
+    unused += agent->shared_credits() + shared_grants_in_mesh_[a] + shared_returns_in_mesh_[a] +
+              shared_requests_in_mesh_[a];
+    waiting_shared += reference_->waiting(a, true);
+    long reserved = agent->reserved_credits() + reserved_grants_in_mesh_[a] + reserved_requests_in_mesh_[a] +
+                    reference_->waiting(a, false);
+    if (reserved != RESERVED_CREDITS)
+      checker().error("agent %d: %ld reserved credits held, in flight or in waiting reads with the buffer full, "
+                      "expected %d", a, reserved, RESERVED_CREDITS);
+  }
+  if (waiting_shared == 0) checker().error("no shared read waited for a tracker, so the pool check is void");
+  if (unused + waiting_shared != SHARED_POOL)
+    checker().error("with the request buffer full, %ld unused shared credits and %ld waiting shared reads make %ld, "
+                    "not the pool of %d", unused, waiting_shared, unused + waiting_shared, SHARED_POOL);
+  if (checker().failed()) return false;
+  printf("shared pool whole with the request buffer full: %ld unused credits and %ld waiting reads\n", unused,
+         waiting_shared);
+
+  hold_rsp_in(false);
+  stop_traffic();
+  for (Agent* agent : agents) agent->hold_shared = false;
+  if (!run_until([this] { return quiet(); }, 40000, "releasing the full request buffer")) return false;
   return run(100);
 }
 
