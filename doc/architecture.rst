@@ -338,6 +338,12 @@ once, so a sustained miss stream into a full filter keeps them all busy.
 The entry is matchable as a line owner from its commit to the end of its
 drain, exactly as a tracker is.
 
+The engine sits in the tracker unit. Its memory writes and handoffs share
+the trackers' ports to the memory port and the request buffer, and the two
+sides take turns when both wait. The handover trackers it gives back reach
+the pool through a port of their own, because a tracker may free in the
+same cycle.
+
 A holder's WriteBack or Evict that crosses the SnpUnique links behind the
 entry. It is replayed after the hand-over, finds the line in state I and is
 answered with Comp(I) and no DataPull.
@@ -423,7 +429,9 @@ A new request may hit the way of a draining tracker and start a new tracker
 on it. Later requests see the new owner, because the pipeline is in order,
 so the draining tracker takes no further LINK.
 
-A BI entry whose list is empty is to drain the same way before it frees.
+A BI entry whose list is empty drains the same way before it frees. The
+handover tracker that it gives back goes from reserved to idle in the same
+cycle as it returns to the pool.
 
 An inbound DAT flit is judged on its header while its data is presented to
 the buffer. A tracker takes a CopyBack while it waits for one, unless the
@@ -818,6 +826,10 @@ valid/ready unless the table says otherwise.
        register. ``commit_pin`` is set only when the line sits in the
        commit's way (a hit or a new allocation), so a WriteBack, Evict, I/O
        or atomic request that misses pins nothing.
+   * - ``commit_owner``
+     - From a register, the tracker that takes the line on a START or PARK.
+       It is the commit's ``htid``, except on the replay of a BI entry's
+       head, where it is that entry's handover tracker.
 
 .. list-table:: Commit kinds
    :header-rows: 1

@@ -36,6 +36,7 @@ module rb_filter
     output logic                                    commit_valid_o,
     output rb_commit_t                              commit_o,
     output logic                                    commit_pin_o,        // htid pins commit_o.way
+    output logic                  [  HTID_W-1:0]    commit_owner_o,      // tracker taking the line
     // error injection
     input  logic                                    ecc_inject_valid_i,
     input  logic         [   SET_W-1:0]             ecc_inject_set_i,
@@ -737,6 +738,7 @@ module rb_filter
   assign commit_valid_o = f5_valid_q;
   assign commit_o = f5_commit_q;
   assign commit_pin_o = f5_fwd_q.pin;
+  assign commit_owner_o = f5_fwd_q.owned.line_owner;
   assign err_valid_o = f5_ecc_valid_q;
   assign err_o = '{
           code: f5_ecc_fatal_q ? ERR_ECC_FATAL : ERR_ECC_CORRECTED,

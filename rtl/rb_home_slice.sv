@@ -169,6 +169,9 @@ module rb_home_slice
   logic                              handoff_valid;
   logic [HTID_W-1:0]                 handoff_htid;
   logic                              handoff_ready;
+  logic                              list_move_valid;
+  logic [HTID_W-1:0]                 list_move_from;
+  logic [HTID_W-1:0]                 list_move_to;
   logic                              retry_valid;
   logic [HTID_W-1:0]                 retry_htid;
   logic                              retry_ready;
@@ -232,6 +235,7 @@ module rb_home_slice
   logic                              commit_valid;
   rb_commit_t                        commit;
   logic                              commit_pin;
+  logic [HTID_W-1:0]                 commit_owner;
 
   rb_req_buffer u_req_buffer (
     .clk_i            (clk_i),
@@ -269,9 +273,9 @@ module rb_home_slice
     .retry_valid_i    (retry_valid),
     .retry_htid_i     (retry_htid),
     .retry_ready_o    (retry_ready),
-    .list_move_valid_i(1'b0),
-    .list_move_from_i ('0),
-    .list_move_to_i   ('0)
+    .list_move_valid_i(list_move_valid),
+    .list_move_from_i (list_move_from),
+    .list_move_to_i   (list_move_to)
   );
 
   rb_arbiter u_arbiter (
@@ -332,6 +336,7 @@ module rb_home_slice
     .commit_valid_o    (commit_valid),
     .commit_o          (commit),
     .commit_pin_o      (commit_pin),
+    .commit_owner_o    (commit_owner),
     .ecc_inject_valid_i(ecc_inject_valid),
     .ecc_inject_set_i  (ecc_inject_set),
     .ecc_inject_way_i  (ecc_inject_way),
@@ -363,6 +368,9 @@ module rb_home_slice
   logic [HTID_W-1:0]    dat_sent_htid;
   logic                 snp_job_valid;
   rb_snp_job_t          snp_job;
+  logic                 bi_job_valid;
+  logic                 bi_job_ready;
+  rb_snp_job_t          bi_job;
   logic [HTIDS-1:0]     snp_done;
   logic [HTIDS-1:0]     snp_data;
   logic [HTIDS-1:0]     snp_dirty;
@@ -398,6 +406,7 @@ module rb_home_slice
     .commit_valid_i    (commit_valid),
     .commit_i          (commit),
     .commit_pin_i      (commit_pin),
+    .commit_owner_i    (commit_owner),
     .owner_valid_o     (owner_valid),
     .owner_line_o      (owner_line),
     .pin_valid_o       (pin_valid),
@@ -415,6 +424,9 @@ module rb_home_slice
     .retry_valid_o     (retry_valid),
     .retry_htid_o      (retry_htid),
     .retry_ready_i     (retry_ready),
+    .list_move_valid_o (list_move_valid),
+    .list_move_from_o  (list_move_from),
+    .list_move_to_o    (list_move_to),
     .park_full_o       (park_full),
     .mrd_valid_o       (mrd_valid),
     .mrd_o             (mrd),
@@ -437,6 +449,9 @@ module rb_home_slice
     .dat_sent_htid_i   (dat_sent_htid),
     .snp_job_valid_o   (snp_job_valid),
     .snp_job_o         (snp_job),
+    .bi_job_valid_o    (bi_job_valid),
+    .bi_job_ready_i    (bi_job_ready),
+    .bi_job_o          (bi_job),
     .snp_done_i        (snp_done),
     .snp_data_i        (snp_data),
     .snp_dirty_i       (snp_dirty),
@@ -465,9 +480,9 @@ module rb_home_slice
     .slice_id_i     (slice_id_i),
     .job_valid_i    (snp_job_valid),
     .job_i          (snp_job),
-    .bi_job_valid_i (1'b0),
-    .bi_job_ready_o (),
-    .bi_job_i       ('0),
+    .bi_job_valid_i (bi_job_valid),
+    .bi_job_ready_o (bi_job_ready),
+    .bi_job_i       (bi_job),
     .snp_valid_o    (snp_req_valid),
     .snp_ready_i    (snp_req_ready),
     .snp_o          (snp_req),

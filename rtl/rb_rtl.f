@@ -24,6 +24,7 @@ rtl/rb_filter.sv
 rtl/rb_regs.sv
 rtl/rb_rr_arb.sv
 rtl/rb_trk_sched.sv
+rtl/rb_stream_merge.sv
 rtl/rb_tracker_pool.sv
 rtl/rb_trk_read.sv
 rtl/rb_trk_upgrade.sv
@@ -31,7 +32,6 @@ rtl/rb_trk_copy_back.sv
 rtl/rb_trk_error.sv
 rtl/rb_trk_entry.sv
 rtl/rb_trk_park.sv
-rtl/rb_bi_table.sv
 rtl/rb_bi_engine.sv
 rtl/rb_snoop_engine.sv
 rtl/rb_atomic_alu.sv

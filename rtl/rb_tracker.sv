@@ -1,4 +1,4 @@
-// Tracker unit: the tracker table, its pool, the BI records and the resource schedulers.
+// Tracker unit: the tracker table, its pool, the back-invalidation engine and the resource schedulers.
 module rb_tracker
   import rb_pkg::*;
 (
@@ -20,6 +20,7 @@ module rb_tracker
     input  logic                                      commit_valid_i,
     input  rb_commit_t                                commit_i,
     input  logic                                      commit_pin_i,  // commit_i.htid pins commit_i.way
+    input  logic         [    HTID_W-1:0]             commit_owner_i,  // tracker taking the line
     // owner view
     output logic         [     HTIDS-1:0]             owner_valid_o,
     output logic         [     HTIDS-1:0][LINE_W-1:0] owner_line_o,
@@ -33,10 +34,7 @@ module rb_tracker
     input  logic         [    HTID_W-1:0]             retry_rd_htid_i,
     output rb_req_t                                   retry_rd_req_o,
     // request side
-    // BI entries hand their lists over through the back-invalidation engine.
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic         [     HTIDS-1:0]             list_nonempty_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                                      handoff_valid_o,
     output logic         [    HTID_W-1:0]             handoff_htid_o,
     input  logic                                      handoff_ready_i,
@@ -44,6 +42,9 @@ module rb_tracker
     output logic         [    HTID_W-1:0]             retry_htid_o,
     input  logic                                      retry_ready_i,
     output logic         [PARTITIONS-1:0]             park_full_o,
+    output logic                                      list_move_valid_o,
+    output logic         [    HTID_W-1:0]             list_move_from_o,
+    output logic         [    HTID_W-1:0]             list_move_to_o,
     // memory port
     output logic                                      mrd_valid_o,
     output rb_mem_rd_t                                mrd_o,
@@ -68,11 +69,14 @@ module rb_tracker
     // snoop engine
     output logic                                      snp_job_valid_o,
     output rb_snp_job_t                               snp_job_o,
-    // BI entries take the HTIDs above the trackers, so their bits are not read here.
-    /* verilator lint_off UNUSEDSIGNAL */
+    output logic                                      bi_job_valid_o,
+    input  logic                                      bi_job_ready_i,
+    output rb_snp_job_t                               bi_job_o,
     input  logic         [     HTIDS-1:0]             snp_done_i,
-    input  logic         [     HTIDS-1:0]             snp_data_i,
     input  logic         [     HTIDS-1:0]             snp_dirty_i,
+    // BI entries never ask for data or a forward, so these bits are read for trackers only.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic         [     HTIDS-1:0]             snp_data_i,
     input  logic         [     HTIDS-1:0]             snp_fwd_failed_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                      rsp_take_i,  // the engine takes rsp_ev_i
@@ -117,6 +121,7 @@ module rb_tracker
   logic    [TRACKERS-1:0]             cmt;
   logic    [TRACKERS-1:0]             link;
   logic    [TRACKERS-1:0]             handover;
+  logic    [TRACKERS-1:0]             unreserve;
   logic    [TRACKERS-1:0]             ack;
   logic    [TRACKERS-1:0]             copy_back;
   logic    [TRACKERS-1:0]             mrd_done;
@@ -181,6 +186,20 @@ module rb_tracker
   logic                               victim_handover;
 
   // COMMIT DECODE
+  // The replay of a BI entry's head names the entry and starts or parks its handover tracker,
+  // so the trackers see that tracker's HTID in its place. The filter registers that HTID with
+  // the commit, which keeps the engine's record lookup off the commit decode.
+  rb_commit_t                            owner_commit;
+  logic                                  bi_move_valid;
+  logic       [  HTID_W-1:0]             bi_move_to;
+  logic                                  bi_free_valid;
+  logic       [  HTID_W-1:0]             bi_free_htid;
+
+  always_comb begin
+    owner_commit      = commit_i;
+    owner_commit.htid = commit_owner_i;
+  end
+
   assign commit_start    = commit_valid_i && commit_i.action == ACT_START;
   assign commit_park     = commit_valid_i && commit_i.action == ACT_PARK;
   assign commit_link     = commit_valid_i && commit_i.action == ACT_LINK;
@@ -188,9 +207,10 @@ module rb_tracker
 
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      cmt[t]      = (commit_start || commit_park) && commit_i.htid == HTID_W'(t);
-      link[t]     = commit_link && commit_i.htid == HTID_W'(t);
-      handover[t] = victim_handover && commit_i.handover_htid == HTID_W'(t);
+      cmt[t]       = (commit_start || commit_park) && owner_commit.htid == HTID_W'(t);
+      link[t]      = commit_link && commit_i.htid == HTID_W'(t);
+      handover[t]  = victim_handover && commit_i.handover_htid == HTID_W'(t);
+      unreserve[t] = bi_free_valid && bi_free_htid == HTID_W'(t);
     end
   end
 
@@ -219,7 +239,8 @@ module rb_tracker
         .cmt_pin_i        (commit_pin_i),
         .link_i           (link[t]),
         .handover_i       (handover[t]),
-        .commit_i         (commit_i),
+        .unreserve_i      (unreserve[t]),
+        .commit_i         (owner_commit),
         .set_parked_i     (set_parked_q[t]),
         .list_nonempty_i  (list_nonempty_i[t]),
         .snp_done_i       (snp_done_i[t]),
@@ -290,6 +311,12 @@ module rb_tracker
   // RESOURCE SCHEDULERS
   logic [FREE_W-1:0] free_out;
   logic              free_valid;
+  logic              trk_mwr_valid;
+  logic [ MWR_W-1:0] trk_mwr;
+  logic              trk_mwr_ready;
+  logic              trk_handoff_valid;
+  logic [HTID_W-1:0] trk_handoff_htid;
+  logic              trk_handoff_ready;
 
   rb_trk_sched #(
       .N     (TRACKERS),
@@ -315,9 +342,9 @@ module rb_tracker
       .req_i  (mwr_req),
       .data_i (mwr_data),
       .grant_o(mwr_grant),
-      .valid_o(mwr_valid_o),
-      .data_o (mwr_o),
-      .ready_i(mwr_ready_i)
+      .valid_o(trk_mwr_valid),
+      .data_o (trk_mwr),
+      .ready_i(trk_mwr_ready)
   );
 
   rb_trk_sched #(
@@ -358,9 +385,9 @@ module rb_tracker
       .req_i  (handoff_req),
       .data_i (handoff_data),
       .grant_o(handoff_grant),
-      .valid_o(handoff_valid_o),
-      .data_o (handoff_htid_o),
-      .ready_i(handoff_ready_i)
+      .valid_o(trk_handoff_valid),
+      .data_o (trk_handoff_htid),
+      .ready_i(trk_handoff_ready)
   );
 
   rb_trk_sched #(
@@ -392,10 +419,16 @@ module rb_tracker
       .ready_i(1'b1)
   );
 
-  // POOL AND BI RECORDS
-  logic [TRACKERS-1:0] free_map;
-  logic [BI_ENTRIES-1:0] bi_owner;
-  logic [BI_ENTRIES-1:0][LINE_W-1:0] bi_line;
+  // POOL AND BACK-INVALIDATION
+  logic       [  TRACKERS-1:0]             free_map;
+  logic       [BI_ENTRIES-1:0]             bi_owner;
+  logic       [BI_ENTRIES-1:0][LINE_W-1:0] bi_line;
+  logic                                    bi_handoff_valid;
+  logic       [    HTID_W-1:0]             bi_handoff_htid;
+  logic                                    bi_handoff_ready;
+  logic                                    bi_mwr_valid;
+  rb_mem_wr_t                              bi_mwr;
+  logic                                    bi_mwr_ready;
 
   rb_tracker_pool u_pool (
       .clk_i             (clk_i),
@@ -410,19 +443,76 @@ module rb_tracker
       .handover_ok_o     (handover_ok_o),
       .free_valid_i      (free_valid),
       .free_htid_i       (free_out[FREE_W-1:SET_W]),
+      .bi_free_valid_i   (bi_free_valid),
+      .bi_free_htid_i    (bi_free_htid),
       .free_map_o        (free_map)
   );
 
-  rb_bi_table u_bi (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .take_bi_i     (take_bi_i),
-      .bi_free_ok_o  (bi_free_ok_o),
-      .bi_free_id_o  (bi_free_id_o),
-      .commit_valid_i(commit_valid_i),
-      .commit_i      (commit_i),
-      .owner_valid_o (bi_owner),
-      .owner_line_o  (bi_line)
+  rb_bi_engine u_bi (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .take_bi_i        (take_bi_i),
+      .bi_free_ok_o     (bi_free_ok_o),
+      .bi_free_id_o     (bi_free_id_o),
+      .commit_valid_i   (commit_valid_i),
+      .commit_i         (commit_i),
+      .owner_valid_o    (bi_owner),
+      .owner_line_o     (bi_line),
+      .list_nonempty_i  (list_nonempty_i[HTIDS-1:TRACKERS]),
+      .list_move_valid_o(bi_move_valid),
+      .list_move_from_o (list_move_from_o),
+      .list_move_to_o   (bi_move_to),
+      .handoff_valid_o  (bi_handoff_valid),
+      .handoff_htid_o   (bi_handoff_htid),
+      .handoff_ready_i  (bi_handoff_ready),
+      .bi_job_valid_o   (bi_job_valid_o),
+      .bi_job_ready_i   (bi_job_ready_i),
+      .bi_job_o         (bi_job_o),
+      .snp_done_i       (snp_done_i[HTIDS-1:TRACKERS]),
+      .snp_dirty_i      (snp_dirty_i[HTIDS-1:TRACKERS]),
+      .mwr_valid_o      (bi_mwr_valid),
+      .mwr_ready_i      (bi_mwr_ready),
+      .mwr_o            (bi_mwr),
+      .mwr_taken_valid_i(mwr_taken_valid_i),
+      .mwr_taken_htid_i (mwr_taken_htid_i),
+      .free_valid_o     (bi_free_valid),
+      .free_htid_o      (bi_free_htid)
+  );
+
+  assign list_move_valid_o = bi_move_valid;
+  assign list_move_to_o    = bi_move_to;
+
+  // MERGES
+  rb_stream_merge #(
+      .W(MWR_W)
+  ) u_mwr_merge (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .a_valid_i(trk_mwr_valid),
+      .a_ready_o(trk_mwr_ready),
+      .a_data_i (trk_mwr),
+      .b_valid_i(bi_mwr_valid),
+      .b_ready_o(bi_mwr_ready),
+      .b_data_i (bi_mwr),
+      .valid_o  (mwr_valid_o),
+      .ready_i  (mwr_ready_i),
+      .data_o   (mwr_o)
+  );
+
+  rb_stream_merge #(
+      .W(HTID_W)
+  ) u_handoff_merge (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .a_valid_i(trk_handoff_valid),
+      .a_ready_o(trk_handoff_ready),
+      .a_data_i (trk_handoff_htid),
+      .b_valid_i(bi_handoff_valid),
+      .b_ready_o(bi_handoff_ready),
+      .b_data_i (bi_handoff_htid),
+      .valid_o  (handoff_valid_o),
+      .ready_i  (handoff_ready_i),
+      .data_o   (handoff_htid_o)
   );
 
   // PARKED TRACKERS
@@ -436,7 +526,7 @@ module rb_tracker
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .commit_valid_i  (commit_valid_i),
-      .commit_i        (commit_i),
+      .commit_i        (owner_commit),
       .free_valid_i    (free_valid),
       .free_set_i      (free_out[SET_W-1:0]),
       .gift_query_i    (gift_query_q),
@@ -528,7 +618,7 @@ module rb_tracker
 
   assign gift_used = commit_i.victim_valid && commit_i.victim_from_valid
                   && commit_i.victim_from_htid == gift_from[slot_of(
-      commit_i.htid
+      owner_commit.htid
   )];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -537,11 +627,11 @@ module rb_tracker
       release_htid_q  <= '0;
     end else begin
       release_valid_q <= commit_start && in_trackers(
-          commit_i.htid
+          owner_commit.htid
       ) && gift_valid[slot_of(
-          commit_i.htid
+          owner_commit.htid
       )] && !gift_used;
-      release_htid_q <= gift_from[slot_of(commit_i.htid)];
+      release_htid_q <= gift_from[slot_of(owner_commit.htid)];
     end
   end
 
@@ -617,7 +707,7 @@ module rb_tracker
 
   always_comb begin
     snp_job_o            = '0;
-    snp_job_o.htid       = commit_i.htid;
+    snp_job_o.htid       = owner_commit.htid;
     snp_job_o.op         = commit_i.plan.snp_op;
     snp_job_o.targets    = commit_i.plan.snp_targets;
     snp_job_o.data_valid = commit_i.plan.snp_data_valid;
@@ -669,16 +759,19 @@ module rb_tracker
   // COMMIT PROTOCOL
   `RB_ASSERT_IMPL(a_commit_known, commit_valid_i, !$isunknown(commit_i.action) && !$isunknown
                   (commit_i.kind) && !$isunknown(commit_i.htid))
-  `RB_ASSERT_IMPL(a_start_park_tracker, commit_start || commit_park, in_trackers(commit_i.htid))
+  `RB_ASSERT_IMPL(a_owner_is_named, commit_valid_i && !bi_move_valid,
+                  commit_owner_i == commit_i.htid)
+  `RB_ASSERT_IMPL(a_owner_is_handover, bi_move_valid, commit_owner_i == bi_move_to)
+  `RB_ASSERT_IMPL(a_start_park_tracker, commit_start || commit_park, in_trackers(owner_commit.htid))
   `RB_ASSERT_IMPL(a_new_owner_allocated, (commit_start || commit_park) && commit_i.kind == PK_NEW,
-                  idle[slot_of(commit_i.htid)] && !free_map[slot_of(commit_i.htid)])
+                  idle[slot_of(owner_commit.htid)] && !free_map[slot_of(owner_commit.htid)])
   `RB_ASSERT_IMPL(a_replay_takes_over, (commit_start || commit_park) && commit_i.kind == PK_REPLAY,
-                  takes_replay[slot_of(commit_i.htid)])
+                  takes_replay[slot_of(owner_commit.htid)])
   `RB_ASSERT_IMPL(a_retry_parked, (commit_start || commit_park) && commit_i.kind == PK_RETRY,
-                  parked[slot_of(commit_i.htid)])
-  `RB_ASSERT_IMPL(
-      a_link_owner, commit_link, in_trackers(commit_i.htid) ? takes_link[slot_of(commit_i.htid
-      )] : (commit_i.htid < HTID_W'(HTIDS) && bi_owner[BI_W'(commit_i.htid-HTID_W'(TRACKERS))]))
+                  parked[slot_of(owner_commit.htid)])
+  // The engine checks that a BI entry named by a LINK still takes one.
+  `RB_ASSERT_IMPL(a_link_owner, commit_link, in_trackers(commit_i.htid) ? takes_link[slot_of(
+                  commit_i.htid)] : commit_i.htid < HTID_W'(HTIDS))
   `RB_ASSERT_IMPL(a_handover_tracker, victim_handover, in_trackers(commit_i.handover_htid
                   ) && takes_handover[slot_of(commit_i.handover_htid)])
   `RB_ASSERT_IMPL(a_victim_from_hands_over, commit_valid_i && commit_i.victim_from_valid,
@@ -697,7 +790,7 @@ module rb_tracker
                   !commit_i.plan.snp_targets[commit_i.req.src])
   `RB_ASSERT_IMPL(a_snoop_done_waited, |snp_done_i[TRACKERS-1:0],
                   (snp_done_i[TRACKERS-1:0] & ~snoop_wait) == '0)
-  `RB_ASSERT_IMPL(a_snoop_job_idle_htid, snp_job_valid_o, !snoop_wait[slot_of(commit_i.htid)])
+  `RB_ASSERT_IMPL(a_snoop_job_idle_htid, snp_job_valid_o, !snoop_wait[slot_of(owner_commit.htid)])
   `RB_ASSERT_IMPL(a_ack_one_owner, rsp_take_i && rsp_ev_valid_i && rsp_ev_i.opcode == RSP_COMP_ACK
                   && in_trackers(rsp_ev_i.htid), !wait_ack[slot_of(rsp_ev_i.htid)])
 
@@ -707,8 +800,9 @@ module rb_tracker
   // DATA AND MEMORY SIDE
   `RB_ASSERT_IMPL(a_mrd_done_expected, mrd_done_valid_i, in_trackers(mrd_done_htid_i
                   ) && wait_mrd[slot_of(mrd_done_htid_i)])
-  `RB_ASSERT_IMPL(a_mwr_taken_expected, mwr_taken_valid_i, in_trackers(mwr_taken_htid_i
-                  ) && wait_taken[slot_of(mwr_taken_htid_i)])
+  `RB_ASSERT_IMPL(a_mwr_taken_expected, mwr_taken_valid_i && in_trackers(mwr_taken_htid_i),
+                  wait_taken[slot_of(mwr_taken_htid_i)])
+  `RB_ASSERT_IMPL(a_mwr_taken_in_range, mwr_taken_valid_i, mwr_taken_htid_i < HTID_W'(HTIDS))
   `RB_ASSERT_IMPL(a_dat_sent_expected, dat_sent_valid_i, in_trackers(dat_sent_htid_i
                   ) && wait_sent[slot_of(dat_sent_htid_i)])
   

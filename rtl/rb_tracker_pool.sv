@@ -17,6 +17,8 @@ module rb_tracker_pool
     // frees
     input  logic                free_valid_i,
     input  logic [  HTID_W-1:0] free_htid_i,
+    input  logic                bi_free_valid_i,     // handover tracker of a drained BI entry
+    input  logic [  HTID_W-1:0] bi_free_htid_i,
     output logic [TRACKERS-1:0] free_map_o
 );
 
@@ -69,11 +71,12 @@ module rb_tracker_pool
     if (take_alloc_i) taken[alloc_htid_q[TRACKER_W-1:0]] = 1'b1;
     if (take_handover_i) taken[handover_htid_q[TRACKER_W-1:0]] = 1'b1;
     if (free_valid_i) freed[free_htid_i[TRACKER_W-1:0]] = 1'b1;
+    if (bi_free_valid_i) freed[bi_free_htid_i[TRACKER_W-1:0]] = 1'b1;
   end
 
   assign free_d = (free_q & ~taken) | freed;
   assign free_count_d = free_count_q - CNT_W'(take_alloc_i) - CNT_W'(take_handover_i)
-                        + CNT_W'(free_valid_i);
+                        + CNT_W'(free_valid_i) + CNT_W'(bi_free_valid_i);
   assign reserved_d = reserved_q + CNT_W'(reserve_i) - CNT_W'(take_alloc_i)
                       - CNT_W'(drop_reservation_i);
   assign spare_d = free_count_d - reserved_d;
@@ -119,6 +122,9 @@ module rb_tracker_pool
   `RB_ASSERT_IMPL(a_drop_reserved, drop_reservation_i, reserved_q != '0 || reserve_i)
   `RB_ASSERT_IMPL(a_free_in_range, free_valid_i, free_htid_i < HTID_W'(TRACKERS))
   `RB_ASSERT_IMPL(a_no_double_free, free_valid_i, !free_q[free_htid_i[TRACKER_W-1:0]])
+  `RB_ASSERT_IMPL(a_bi_free_in_range, bi_free_valid_i, bi_free_htid_i < HTID_W'(TRACKERS))
+  `RB_ASSERT_IMPL(a_bi_no_double_free, bi_free_valid_i, !free_q[bi_free_htid_i[TRACKER_W-1:0]])
+  `RB_ASSERT_IMPL(a_frees_distinct, free_valid_i && bi_free_valid_i, free_htid_i != bi_free_htid_i)
   `RB_ASSERT(a_reservations_bounded, reserved_q <= free_count_q)
   `RB_ASSERT(a_count_matches_map, 32'($countones(free_q)) == 32'(free_count_q))
 

@@ -11,6 +11,7 @@ module rb_trk_entry
     input logic cmt_pin_i,  // the commit pins its way to this tracker
     input logic link_i,  // LINK naming this tracker
     input logic handover_i,  // reserved for a BI entry's handover
+    input logic unreserve_i,  // that BI entry drained with an empty list
     /* verilator lint_off UNUSEDSIGNAL */
     input rb_commit_t commit_i,  // shared bus, victim fields not read here
     /* verilator lint_on UNUSEDSIGNAL */
@@ -266,6 +267,7 @@ module rb_trk_entry
       L_IDLE, L_RESERVED, L_PARKED, L_HANDOFF: begin
         if (cmt_i) life_d = start ? L_ACTIVE : L_PARKED;
         else if (handover_i) life_d = L_RESERVED;
+        else if (unreserve_i) life_d = L_IDLE;
       end
       L_ACTIVE:      if (txn_done && !done_pending_q) life_d = finish_next;
       L_GIFT_REQ:    if (gift_pick_i) life_d = L_GIFT_WAIT;
@@ -392,6 +394,7 @@ module rb_trk_entry
                                                          copy_back_start, error_start}))
   `RB_ASSERT_IMPL(a_commit_expected, cmt_i, life_q inside {L_IDLE, L_RESERVED, L_PARKED, L_HANDOFF})
   `RB_ASSERT_IMPL(a_handover_expected, handover_i, life_q inside {L_IDLE, L_GIFT, L_GIFT_WAIT})
+  `RB_ASSERT_IMPL(a_unreserve_expected, unreserve_i, life_q == L_RESERVED && !cmt_i && !handover_i)
   `RB_ASSERT_IMPL(a_link_expected, link_i, owns_line(life_q) || life_q == L_DRAIN)
   `RB_ASSERT_IMPL(a_gift_only_parked, gift_set_i, parked_way_o && !gift_valid_q)
   `RB_ASSERT_IMPL(a_gift_result_waited, gift_given_i || gift_none_i, life_q == L_GIFT_WAIT)
