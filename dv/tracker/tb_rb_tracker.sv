@@ -148,6 +148,9 @@ module tb_rb_tracker;
   logic         [    HTID_W-1:0]             retry_htid;
   logic                                      retry_ready;
   logic         [PARTITIONS-1:0]             park_full;
+  logic                                      list_move_valid;
+  logic         [    HTID_W-1:0]             list_move_from;
+  logic         [    HTID_W-1:0]             list_move_to;
   logic                                      mrd_valid;
   rb_mem_rd_t                                mrd;
   logic                                      mrd_ready;
@@ -169,6 +172,10 @@ module tb_rb_tracker;
   logic         [    HTID_W-1:0]             dat_sent_htid;
   logic                                      snp_job_valid;
   rb_snp_job_t                               snp_job;
+  logic                                      bi_job_valid;
+  logic                                      bi_job_ready;
+  rb_snp_job_t                               bi_job;
+  logic         [    HTID_W-1:0]             commit_owner;
   logic         [     HTIDS-1:0]             snp_done;
   logic         [     HTIDS-1:0]             snp_data;
   logic         [     HTIDS-1:0]             snp_dirty;
@@ -203,6 +210,7 @@ module tb_rb_tracker;
       .commit_valid_i    (commit_valid),
       .commit_i          (commit),
       .commit_pin_i      (1'b1),
+      .commit_owner_i    (commit_owner),
       .owner_valid_o     (owner_valid),
       .owner_line_o      (owner_line),
       .pin_valid_o       (pin_valid),
@@ -221,6 +229,9 @@ module tb_rb_tracker;
       .retry_htid_o      (retry_htid),
       .retry_ready_i     (retry_ready),
       .park_full_o       (park_full),
+      .list_move_valid_o (list_move_valid),
+      .list_move_from_o  (list_move_from),
+      .list_move_to_o    (list_move_to),
       .mrd_valid_o       (mrd_valid),
       .mrd_o             (mrd),
       .mrd_ready_i       (mrd_ready),
@@ -242,6 +253,9 @@ module tb_rb_tracker;
       .dat_sent_htid_i   (dat_sent_htid),
       .snp_job_valid_o   (snp_job_valid),
       .snp_job_o         (snp_job),
+      .bi_job_valid_o    (bi_job_valid),
+      .bi_job_ready_i    (bi_job_ready),
+      .bi_job_o          (bi_job),
       .snp_done_i        (snp_done),
       .snp_data_i        (snp_data),
       .snp_dirty_i       (snp_dirty),
@@ -314,6 +328,14 @@ module tb_rb_tracker;
   int        owner_fall       [  TRACKERS];  // first cycle with the owner view low
   bit        owner_seen       [  TRACKERS];
   int        handoffs;
+  int        bi_handover      [int];  // BI entry HTID -> its handover tracker
+  int        bi_done_at       [int];  // BI entry HTID -> cycle of its clean snoop answer
+  int        last_victim_bi;
+  bit        expect_move;  // a BI replay committed last cycle
+  int        expect_move_from;
+  int        expect_move_to;
+  int        bi_moves;
+  int        bi_jobs;
 
   // HELPERS
   function automatic bit chance(int percent);
@@ -690,6 +712,12 @@ module tb_rb_tracker;
         snp_q.delete(i);
       end
     end
+    foreach (bi_done_at[h]) begin
+      if (bi_done_at[h] == cycle) begin
+        snp_done[h]  = 1'b1;
+        snp_dirty[h] = 1'b0;
+      end
+    end
 
     dues            = {};
     foreach (mrd_q[i]) dues.push_back(mrd_q[i].due);
@@ -862,6 +890,16 @@ module tb_rb_tracker;
   // REQUEST SIDE MODEL
   task automatic request_side_step();
     for (int h = 0; h < HTIDS; h++) list_nonempty[h] = lists[h].size() != 0;
+    if (expect_move) begin
+      if (!list_move_valid || int'(list_move_from) != expect_move_from
+          || int'(list_move_to) != expect_move_to) begin
+        fail($sformatf("BI list move %0d -> %0d missing or wrong", expect_move_from,
+                       expect_move_to));
+      end
+      expect_move = 1'b0;
+    end else if (list_move_valid) begin
+      fail($sformatf("list move from HTID %0d with no BI replay", list_move_from));
+    end
     handoff_ready = chance(handoff_pct);
     retry_ready   = chance(retry_pct);
 
@@ -890,12 +928,28 @@ module tb_rb_tracker;
 
   // FILTER COMMIT MODEL
   // A0 at a0, owner view sampled at a0+2, decision and pool actions at a0+5, commit at a0+6.
+  // The replay of a BI entry's head starts the entry's handover tracker, which takes the rest
+  // of the list.
   task automatic do_commit(pitem_t item);
     rb_commit_t c;
-    c            = item.commit;
+    rb_commit_t seen;
+    int         owner;
+    c     = item.commit;
+    owner = int'(c.htid);
+    if (c.kind == PK_REPLAY && owner >= TRACKERS) begin
+      if (!bi_handover.exists(owner)) fail($sformatf("replay for BI entry %0d with no victim", owner));
+      else owner = bi_handover[owner];
+    end
+    if (c.victim_valid) begin
+      bi_handover[int'(c.victim_bi)] = int'(c.handover_htid);
+      last_victim_bi = int'(c.victim_bi);
+    end
     commit_valid = 1'b1;
     commit       = c;
-    clog.push_back('{cycle: cycle, commit: c});
+    commit_owner = HTID_W'(owner);
+    seen         = c;
+    seen.htid    = HTID_W'(owner);
+    clog.push_back('{cycle: cycle, commit: seen});
     if (clog.size() > 16) void'(clog.pop_front());
     if (c.action == ACT_LINK) begin
       int ln;
@@ -912,14 +966,23 @@ module tb_rb_tracker;
         end else begin
           void'(lists[c.htid].pop_front());
         end
+        if (owner != int'(c.htid)) begin
+          if (lists[owner].size() != 0) fail($sformatf("handover tracker %0d has a list", owner));
+          lists[owner] = lists[c.htid];
+          lists[c.htid].delete();
+          expect_move      = 1'b1;
+          expect_move_from = int'(c.htid);
+          expect_move_to   = owner;
+          bi_moves++;
+        end
       end
       if (c.kind != PK_RETRY) begin
-        check_reuse(int'(c.htid), "taken again");
+        check_reuse(owner, "taken again");
         by_txn[msg_key(c.req.src, c.req.txn_id)] = item.id;
         if (recs[item.id].ttype == T_ERR && c.action == ACT_START)
           errors_open[recs[item.id].partition]++;
-        trk_req[c.htid]       = item.id;
-        recs[item.id].htid    = int'(c.htid);
+        trk_req[owner]        = item.id;
+        recs[item.id].htid    = owner;
         recs[item.id].started = 1'b1;
       end
     end
@@ -961,7 +1024,10 @@ module tb_rb_tracker;
         c.victim_valid = 1'b1;
         c.victim_bi    = bi_free_id;
         c.victim_line  = item.victim_line;
+        // A victim with a sharer waits for its snoop, so its BI entry keeps the line until the
+        // test answers it.
         c.victim_entry = '0;
+        c.victim_entry.sharers = AGENTS'(1);
         if (item.victim_from) begin
           c.victim_from_valid = 1'b1;
           c.victim_from_htid  = HTID_W'(item.victim_from_htid);
@@ -983,6 +1049,7 @@ module tb_rb_tracker;
     take_bi          = 1'b0;
     commit_valid     = 1'b0;
     commit           = '0;
+    commit_owner     = '0;
 
     // F5
     if (pipe.size() != 0 && pipe[0].a0 + 6 == cycle) do_commit(pipe.pop_front());
@@ -1055,6 +1122,11 @@ module tb_rb_tracker;
   // MONITORS
   task automatic monitor_step();
     if (snp_job_valid) check_job();
+    if (bi_job_valid && bi_job_ready) begin
+      if (!bi_handover.exists(int'(bi_job.htid)) || bi_job.op != SNP_UNIQUE)
+        fail($sformatf("snoop job from HTID %0d, which holds no victim", bi_job.htid));
+      bi_jobs++;
+    end
     for (int t = 0; t < TRACKERS; t++) begin
       if (owner_seen[t] && !owner_valid[t]) owner_fall[t] = cycle;
       owner_seen[t] = owner_valid[t];
@@ -1156,6 +1228,10 @@ module tb_rb_tracker;
     dup_copy_back = 1'b0;
     expect_err_q.delete();
     retry_seen.delete();
+    bi_handover.delete();
+    bi_done_at.delete();
+    last_victim_bi = -1;
+    expect_move    = 1'b0;
     for (int p = 0; p < PARTITIONS; p++) begin
       completed[p]   = 0;
       done_count[p]  = 0;
@@ -1172,6 +1248,8 @@ module tb_rb_tracker;
     take_bi = 1'b0;
     commit_valid = 1'b0;
     commit = '0;
+    commit_owner = '0;
+    bi_job_ready = 1'b0;
     retry_rd_htid = '0;
     list_nonempty = '0;
     handoff_ready = 1'b0;
@@ -1584,6 +1662,68 @@ module tb_rb_tracker;
     manual_retry = 1'b0;
   endtask
 
+  // BACK-INVALIDATION HAND-OVER
+  // Requests for a victim link to its BI entry while the victim is snooped. A clean answer sends
+  // the entry to hand-over, and the head's replay starts the handover tracker with the rest of
+  // the list. A victim with no list drains and gives its handover tracker back instead.
+  task automatic test_bi_handover();
+    int                holder;
+    int                waiters [$];
+    int                bi;
+    int                handover;
+    int                refused_before;
+    logic [LINE_W-1:0] victim;
+    set_backpressure(80);
+    bi_job_ready = 1'b1;
+
+    victim = line_in_set(601, 52);
+    holder = add_request(T_CU, line_in_set(600, 52), 3, 0, 1'b0, 1'b0);
+    issue_forced(holder, PK_NEW, ACT_START, PARK_NONE, 0, 0, 1'b1);
+    new_q[$].victim      = 1'b1;
+    new_q[$].victim_line = victim;
+    wait_pipe_empty();
+    bi       = last_victim_bi;
+    handover = bi_handover[bi];
+    waiters.push_back(add_request(T_RS, victim, 4, 1, 1'b0, 1'b0));
+    waiters.push_back(add_request(T_RU, victim, 5, 1, 1'b0, 1'b0));
+    foreach (waiters[i]) issue(waiters[i]);
+    wait_pipe_empty();
+    if (lists[bi].size() != 2) fail("requests for a victim did not link to its BI entry");
+    if (!owner_valid[bi]) fail("BI entry left the owner view while its snoop was pending");
+    refused_before = refused;
+    inject_rsp(RSP_COMP_ACK, bi, 2);
+    tick();
+    inject_dat(DAT_COPY_BACK, bi, 2);
+    wait_cycles(5);
+    if (refused - refused_before != 1) fail("a CopyBack for a BI entry was taken");
+    if (expect_err_q.size() != 0) fail("a CompAck for a BI entry was not logged");
+    bi_done_at[bi] = cycle + 1;
+    wait_complete(waiters[1], 2000);
+    if (bi_moves != 1) fail($sformatf("%0d BI list moves, expected 1", bi_moves));
+    if (recs[waiters[0]].htid != handover || recs[waiters[1]].htid != handover)
+      fail("the victim's requests did not run on its handover tracker");
+    wait_quiet(3000, "BI hand-over");
+    if (owner_valid[HTIDS-1:TRACKERS] != '0) fail("BI entry still owns its line after hand-over");
+
+    victim = line_in_set(603, 53);
+    holder = add_request(T_CU, line_in_set(602, 53), 6, 2, 1'b0, 1'b0);
+    issue_forced(holder, PK_NEW, ACT_START, PARK_NONE, 0, 1, 1'b1);
+    new_q[$].victim      = 1'b1;
+    new_q[$].victim_line = victim;
+    wait_pipe_empty();
+    bi       = last_victim_bi;
+    handover = bi_handover[bi];
+    if (dut.u_pool.free_map_o[handover]) fail("handover tracker not reserved");
+    bi_done_at[bi] = cycle + 10;
+    wait_quiet(3000, "BI drain");
+    if (probe_life[handover] != 4'd0) fail("handover tracker not idle after the BI drain");
+    if (owner_valid[HTIDS-1:TRACKERS] != '0) fail("BI entry still owns its line after the drain");
+    check_all_done("BI hand-over");
+    if (bi_jobs != 2) fail($sformatf("%0d BI snoop jobs, expected 2", bi_jobs));
+    $display("[%0d] BI hand-over: %0d list moves, %0d snoop jobs", cycle, bi_moves, bi_jobs);
+    bi_job_ready = 1'b0;
+  endtask
+
   // POOL AND ITS HANDOVER RESERVE
   task automatic raw_tick();
     @(posedge clk);
@@ -1728,6 +1868,8 @@ module tb_rb_tracker;
       owner_seen[t] = 1'b0;
     end
     handoffs         = 0;
+    bi_moves         = 0;
+    bi_jobs          = 0;
     refused          = 0;
     snoop_jobs       = 0;
     for (int a = 0; a < AGENTS; a++) txn_counter[a] = 0;
@@ -1746,6 +1888,8 @@ module tb_rb_tracker;
     test_pool();
     apply_reset();
     test_unexpected();
+    apply_reset();
+    test_bi_handover();
 
     if (snoop_jobs < 100) fail($sformatf("only %0d snoop jobs ran", snoop_jobs));
     if (errors == 0) begin
