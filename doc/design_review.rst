@@ -33,8 +33,8 @@ Ordinary operation
      - The evicting commit reserves the handover tracker together with the
        BI entry, or the request parks. A freed BI entry goes to the oldest
        tracker waiting for one.
-     - ``full_sets`` (known failure until back-invalidation is built);
-       pipeline model
+     - ``full_sets@trackers32`` (32 trackers, 4 BI entries) and
+       ``full_sets`` at the top level; pipeline model
    * - Eight hot lines fill an 8-way set and each keeps a non-empty pending
        list. Handoffs keep every way pinned, and a new line in the set waits
        forever.
@@ -44,8 +44,8 @@ Ordinary operation
        and its list move into a BI entry, with the finished tracker as its
        handover tracker.
      - ``way_wait`` in the filter test and the parking case of the tracker
-       test; ``hot_set`` at the top level (known failure until
-       back-invalidation is built)
+       test; ``hot_set@ways8`` (eight hot lines in an 8-way set) and
+       ``hot_set`` at the top level
    * - Agent a (partition 1, backlog of 40) sends ReadUnique L, and agent b
        (partition 2, idle) sends ReadUnique L a cycle later. Weighted round
        robin issues b first, so b completes first.
@@ -62,8 +62,9 @@ Ordinary operation
        taking LINKs for the pipeline depth after it leaves the owner view,
        and only then frees.
      - The drain race of the tracker test and ``line_reuse`` at the top
-       level for trackers; pipeline model. The BI case waits for the
-       back-invalidation engine
+       level for trackers. For BI entries, the LINKs at the end of the
+       window and during the drain in the back-invalidation engine's unit
+       test, and ``full_sets``. Pipeline model
 
 Limits, errors and mode changes
 -------------------------------
@@ -169,8 +170,7 @@ Second review
        is refilled before A0 may reserve again. The oldest BI-wait tracker
        wakes when a BI entry and a handover tracker are both available.
      - The pool case of the tracker test (127 reservations at 128
-       trackers); ``full_sets`` (known failure until back-invalidation is
-       built); pipeline model
+       trackers); ``full_sets`` and ``full_sets@trackers32``; pipeline model
    * - With slices interleaved on PA[9:6], every I/O burst longer than one
        line runs into another slice's addresses.
      - serious

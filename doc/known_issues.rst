@@ -8,8 +8,6 @@ not fail the run.
 Features not built
 ------------------
 
-* Back-invalidation engine: a valid victim moves into a BI entry that never
-  frees, and its reserved handover tracker stays reserved.
 * Atomics and their ALU: an Atomic with a good size and alignment has no state
   machine; a bad one gets its error Comp.
 * I/O ports: the four AXI slaves hold every READY low and answer nothing.
@@ -18,8 +16,6 @@ Features not built
 Failing tests
 -------------
 
-* ``full_sets``, ``hot_set``: need back-invalidation, because a valid
-  victim never leaves its BI entry.
 * ``atomics``, ``atomic_hot``: need atomics.
 * ``io_coherent``: needs the I/O ports.
 * ``bad_credit_return``: a CreditReturn of 0, or of more than the agent's
@@ -68,8 +64,8 @@ Test gaps
   yet; the filter's same-set case and the tracker's drain race cover them in
   part. The pipeline model has not been rerun since the trackers replaced
   their linger by the drain.
-* The two-partition case on conflicting sets (parked-tracker limit) needs
-  back-invalidation and is not written.
+* The two-partition case on conflicting sets (parked-tracker limit) is not
+  written.
 
 Limits
 ------
