@@ -18,10 +18,6 @@ Failing tests
 
 * ``atomics``, ``atomic_hot``: need atomics.
 * ``io_coherent``: needs the I/O ports.
-* ``bad_credit_return``: a CreditReturn of 0, or of more than the agent's
-  unused shared credits, is logged and ignored but still clears the agent's
-  demand flag. No shared credit follows when its partition's cap is raised,
-  although the interface asks for the return to be ignored as a whole.
 
 Targets with little margin
 --------------------------
