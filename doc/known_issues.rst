@@ -18,6 +18,8 @@ Failing tests
 
 * ``atomics``, ``atomic_hot``: need atomics.
 * ``io_coherent``: needs the I/O ports.
+* ``atomic_self_snoop``: needs atomics.
+* ``read_once_store``: needs the I/O ports.
 
 Targets with little margin
 --------------------------
@@ -56,10 +58,6 @@ warns of two reads past the end of the ingress's 36-entry partition map.
 Test gaps
 ---------
 
-* The cases found by the pipeline model have no directed tests of their own
-  yet; the filter's same-set case and the tracker's drain race cover them in
-  part. The pipeline model has not been rerun since the trackers replaced
-  their linger by the drain.
 * The two-partition case on conflicting sets (parked-tracker limit) is not
   written.
 
@@ -70,3 +68,8 @@ Limits
   not detected by SECDED.
 * The protocol model checks one line; a two-line run did not finish within
   five minutes.
+* ``make model`` runs the pipeline model with a drain of 4 cycles and a
+  commit window of 3, the shortest its pipeline allows, not the RTL's 6 and
+  6; a run by hand with 6 and 6 found no error in 568 s. At its
+  size the model is not expected to reach a way-wait tracker woken by a
+  free, which only ``way_wait_wake`` checks.
