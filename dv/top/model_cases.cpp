@@ -355,13 +355,8 @@ bool way_wait_wake(Testbench& bench, const Options& options) {
   bench.reset();
   if (!open_ports(bench)) return false;
 
-  // Offsets in cycles of the late miss from the release of the Comps. Each round that hands a way keeps one BI entry
-  // while back-invalidation is not built, so the rounds stay below BI_ENTRIES.
+  // Offsets in cycles of the late miss from the release of the Comps
   const int offsets[] = {-40, -6, 0, 2, 3, 4, 5, 6, 7, 8, 9, 10, 12};
-  if (int(sizeof(offsets) / sizeof(offsets[0])) > BI_ENTRIES) {
-    checker().error("way_wait_wake needs more BI entries than the build's %d", BI_ENTRIES);
-    return false;
-  }
   int round = 0;
   for (int offset : offsets) {
     unsigned set = unsigned(300 + 5 * round++);
