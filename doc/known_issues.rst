@@ -35,19 +35,21 @@ the 1.876 ns clock on every unit and on the slice. Timed as a bare netlist
 before buffering, the clock is still missed. Each figure below is the netlist
 ``wns`` of ``make synth UNIT=<unit>`` at the default build.
 
-* The slice misses by 211 ps, from the filter's F5 registers into the tracker
-  pool's hand-over pick (depth 39). The memory schedulers' picks are no
-  longer among its five worst paths.
-* ``rb_tracker`` misses by 28 ps, a tracker's state into the pointer of the
-  RSP scheduler's round robin, where the pick's enable fans out to all 128
-  pointer bits. Its way hand-over pick is no longer its worst path.
+* The slice misses by 226 ps with the back-invalidation engine in, from the
+  ingress's partition charges into the held partition of its grant (depth
+  35). Its five worst paths are all in the ingress, and its estimate is
+  +21.7 ps.
+* ``rb_tracker`` misses by 50 ps with the engine in, a parked slot into the
+  BI-wait pick of its park unit (depth 32).
 * ``rb_trk_park`` misses by 6 ps, the gift query set into the oldest-slot
   pick. The query set drives a compare in every slot.
 * ``rb_ingress`` misses by 3 ps, the partition charges through the shared
   credit pick into the held partition.
 
-``rb_req_buffer`` (+73.7 ps) and ``rb_filter`` (+92.5 ps) meet the clock on
-the netlist. Note that the netlist figures move by tens of picoseconds with
+``rb_req_buffer`` (+73.7 ps) meets the clock on the netlist. ``rb_filter``
+measured +92.5 ps before the engine was wired in, but -67.2 ps (from its F4
+same-line flag into the F5 row) with the engine's owner output added, and
+-59.4 ps without it in a rerun of the earlier version. Note that the netlist figures move by tens of picoseconds with
 changes elsewhere in a unit, because synthesis trades any estimated slack for
 area. Across versions of the round-robin arbiter, for example,
 ``rb_tracker`` measured between -118 ps and -28 ps.
