@@ -104,6 +104,7 @@ module tb_rb_tracker;
   } dat_item_t;
 
   localparam int NEVER = 32'h7fff_ffff;
+  localparam int LIFE_IDLE = 0;
   localparam int LIFE_DRAIN = 9;
 
   // CLOCK AND DUT
@@ -937,7 +938,7 @@ module tb_rb_tracker;
     c     = item.commit;
     owner = int'(c.htid);
     if (c.kind == PK_REPLAY && owner >= TRACKERS) begin
-      if (!bi_handover.exists(owner)) fail($sformatf("replay for BI entry %0d with no victim", owner));
+      if (!bi_handover.exists(owner)) fail($sformatf("replay of BI entry %0d, no victim", owner));
       else owner = bi_handover[owner];
     end
     if (c.victim_valid) begin
@@ -1725,7 +1726,7 @@ module tb_rb_tracker;
     if (dut.u_pool.free_map_o[handover]) fail("handover tracker not reserved");
     bi_done_at[bi] = cycle + 10;
     wait_quiet(3000, "BI drain");
-    if (probe_life[handover] != 4'd0) fail("handover tracker not idle after the BI drain");
+    if (probe_life[handover] != LIFE_IDLE) fail("handover tracker not idle after the BI drain");
     if (owner_valid[HTIDS-1:TRACKERS] != '0) fail("BI entry still owns its line after the drain");
     check_all_done("BI hand-over");
     if (bi_jobs != 2) fail($sformatf("%0d BI snoop jobs, expected 2", bi_jobs));
