@@ -474,9 +474,10 @@ A WriteUniqueFull or WriteUniquePtl works as follows:
   when every line of the burst has been taken.
 
 Masks are not held per tracker. The landed mask is written into a
-``TRACKERS`` x 64 RAM at the tracker's HTID, and a register stage between
-the write scheduler and the memory port reads it as a masked write enters,
-which adds one cycle to every memory write. The mask RAM is not read again
+``TRACKERS`` x 64 RAM at the tracker's HTID. A register stage after the
+trackers' write scheduler, ahead of the turn with the back-invalidation
+engine, reads it as a masked write enters, which adds one cycle to every
+tracker's memory write. The mask RAM is not read again
 while the write waits in the stage, so its output stays valid.
 
 Note that the snoop data of a write must be in the line before the port's
