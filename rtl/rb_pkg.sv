@@ -339,6 +339,14 @@ package rb_pkg;
     logic [LINE_BYTES-1:0] strb;
   } rb_mem_wr_t;
 
+  // ATOMIC UNIT REQUEST (trackers to the operand slots and ALU)
+  typedef struct packed {
+    logic [HTID_W-1:0]   htid;
+    rb_atomic_op_e       op;
+    logic [1:0]          size;    // log2 of bytes
+    logic [OFFSET_W-1:0] offset;
+  } rb_atomic_run_t;
+
   // APB REGISTER MAP (byte addresses)
   localparam logic [APB_ADDR_W-1:0] REG_STATUS      = 12'h000;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE  = 12'h004;
