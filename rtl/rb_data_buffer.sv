@@ -19,14 +19,19 @@ module rb_data_buffer
   input  logic [HTID_W-1:0]      mem_wr_htid_i,
   input  logic [LINE_BITS-1:0]   mem_wr_data_i,
 
-  // I/O write data and atomic results, under a byte mask
+  // I/O write data, then atomic results, under a byte mask
   input  logic                   io_wr_valid_i,
   output logic                   io_wr_ready_o,
   input  logic [HTID_W-1:0]      io_wr_htid_i,
   input  logic [LINE_BYTES-1:0]  io_wr_strb_i,
   input  logic [LINE_BITS-1:0]   io_wr_data_i,
+  input  logic                   atm_wr_valid_i,
+  output logic                   atm_wr_ready_o,
+  input  logic [HTID_W-1:0]      atm_wr_htid_i,
+  input  logic [LINE_BYTES-1:0]  atm_wr_strb_i,
+  input  logic [LINE_BITS-1:0]   atm_wr_data_i,
 
-  // readers: egress first, then memory W, then I/O
+  // readers: egress first, then memory W, then I/O, then the atomic unit
   input  logic                   egr_rd_valid_i,
   output logic                   egr_rd_ready_o,
   input  logic [HTID_W-1:0]      egr_rd_htid_i,
@@ -36,6 +41,9 @@ module rb_data_buffer
   input  logic                   io_rd_valid_i,
   output logic                   io_rd_ready_o,
   input  logic [HTID_W-1:0]      io_rd_htid_i,
+  input  logic                   atm_rd_valid_i,
+  output logic                   atm_rd_ready_o,
+  input  logic [HTID_W-1:0]      atm_rd_htid_i,
 
   // data of the read granted in the previous cycle; a write lands in the RAM
   // the cycle after it is presented
@@ -60,12 +68,13 @@ module rb_data_buffer
 
   assign mem_wr_ready_o = !dat_wr_valid_i;
   assign io_wr_ready_o  = !dat_wr_valid_i && !mem_wr_valid_i;
+  assign atm_wr_ready_o = !dat_wr_valid_i && !mem_wr_valid_i && !io_wr_valid_i;
 
   always_comb begin
     select      = 1'b1;
-    select_htid = io_wr_htid_i;
-    select_strb = io_wr_strb_i;
-    select_data = io_wr_data_i;
+    select_htid = atm_wr_htid_i;
+    select_strb = atm_wr_strb_i;
+    select_data = atm_wr_data_i;
     if (dat_wr_valid_i) begin
       select_htid = dat_wr_htid_i;
       select_strb = '1;
@@ -75,7 +84,11 @@ module rb_data_buffer
       select_htid = mem_wr_htid_i;
       select_strb = '1;
       select_data = mem_wr_data_i;
-    end else if (!io_wr_valid_i) begin
+    end else if (io_wr_valid_i) begin
+      select_htid = io_wr_htid_i;
+      select_strb = io_wr_strb_i;
+      select_data = io_wr_data_i;
+    end else if (!atm_wr_valid_i) begin
       select = 1'b0;
     end
   end
@@ -109,10 +122,12 @@ module rb_data_buffer
   assign egr_rd_ready_o = 1'b1;
   assign mem_rd_ready_o = !egr_rd_valid_i;
   assign io_rd_ready_o  = !egr_rd_valid_i && !mem_rd_valid_i;
+  assign atm_rd_ready_o = !egr_rd_valid_i && !mem_rd_valid_i && !io_rd_valid_i;
 
   always_comb begin
-    read      = egr_rd_valid_i || mem_rd_valid_i || io_rd_valid_i;
-    read_htid = egr_rd_valid_i ? egr_rd_htid_i : mem_rd_valid_i ? mem_rd_htid_i : io_rd_htid_i;
+    read      = egr_rd_valid_i || mem_rd_valid_i || io_rd_valid_i || atm_rd_valid_i;
+    read_htid = egr_rd_valid_i ? egr_rd_htid_i : mem_rd_valid_i ? mem_rd_htid_i :
+                io_rd_valid_i ? io_rd_htid_i : atm_rd_htid_i;
   end
 
   // LINE ARRAY

@@ -380,6 +380,22 @@ module rb_home_slice
   logic                 snp_dat_take;
   logic                 dat_ev_valid;
   rb_dat_hdr_t          dat_ev;
+  logic                 atm_slot_valid;
+  logic [HTID_W-1:0]    atm_slot_htid;
+  logic                 atm_slot_ready;
+  logic                 atm_slot_done_valid;
+  logic [HTID_W-1:0]    atm_slot_done_htid;
+  logic                 atm_run_valid;
+  rb_atomic_run_t       atm_run;
+  logic                 atm_run_ready;
+  logic                 atm_line_done_valid;
+  logic [HTID_W-1:0]    atm_line_done_htid;
+  logic                 atm_old_valid;
+  logic [HTID_W-1:0]    atm_old_htid;
+  logic                 atm_old_write;
+  logic                 atm_old_ready;
+  logic                 atm_old_done_valid;
+  logic [HTID_W-1:0]    atm_old_done_htid;
 
   rb_tracker u_tracker (
     .clk_i             (clk_i),
@@ -435,6 +451,22 @@ module rb_home_slice
     .trk_dat_ready_i   (trk_dat_ready),
     .dat_sent_valid_i  (dat_sent_valid),
     .dat_sent_htid_i   (dat_sent_htid),
+    .atm_slot_valid_o  (atm_slot_valid),
+    .atm_slot_htid_o   (atm_slot_htid),
+    .atm_slot_ready_i  (atm_slot_ready),
+    .atm_slot_done_valid_i(atm_slot_done_valid),
+    .atm_slot_done_htid_i(atm_slot_done_htid),
+    .atm_run_valid_o   (atm_run_valid),
+    .atm_run_o         (atm_run),
+    .atm_run_ready_i   (atm_run_ready),
+    .atm_line_done_valid_i(atm_line_done_valid),
+    .atm_line_done_htid_i(atm_line_done_htid),
+    .atm_old_valid_o   (atm_old_valid),
+    .atm_old_htid_o    (atm_old_htid),
+    .atm_old_write_o   (atm_old_write),
+    .atm_old_ready_i   (atm_old_ready),
+    .atm_old_done_valid_i(atm_old_done_valid),
+    .atm_old_done_htid_i(atm_old_done_htid),
     .snp_job_valid_o   (snp_job_valid),
     .snp_job_o         (snp_job),
     .snp_done_i        (snp_done),
@@ -503,6 +535,15 @@ module rb_home_slice
   logic                 buf_mem_rd_ready;
   logic [HTID_W-1:0]    buf_mem_rd_htid;
   logic [LINE_BITS-1:0] buf_rd_data;
+  logic                 buf_slot_wr_valid;
+  logic                 buf_atm_wr_valid;
+  logic                 buf_atm_wr_ready;
+  logic [HTID_W-1:0]    buf_atm_wr_htid;
+  logic [LINE_BYTES-1:0] buf_atm_wr_strb;
+  logic [LINE_BITS-1:0] buf_atm_wr_data;
+  logic                 buf_atm_rd_valid;
+  logic                 buf_atm_rd_ready;
+  logic [HTID_W-1:0]    buf_atm_rd_htid;
 
   rb_data_buffer u_data_buffer (
     .clk_i          (clk_i),
@@ -520,6 +561,11 @@ module rb_home_slice
     .io_wr_htid_i   ('0),
     .io_wr_strb_i   ('0),
     .io_wr_data_i   ('0),
+    .atm_wr_valid_i (buf_atm_wr_valid),
+    .atm_wr_ready_o (buf_atm_wr_ready),
+    .atm_wr_htid_i  (buf_atm_wr_htid),
+    .atm_wr_strb_i  (buf_atm_wr_strb),
+    .atm_wr_data_i  (buf_atm_wr_data),
     .egr_rd_valid_i (buf_egr_rd_valid),
     .egr_rd_ready_o (),
     .egr_rd_htid_i  (buf_egr_rd_htid),
@@ -529,7 +575,44 @@ module rb_home_slice
     .io_rd_valid_i  (1'b0),
     .io_rd_ready_o  (),
     .io_rd_htid_i   ('0),
+    .atm_rd_valid_i (buf_atm_rd_valid),
+    .atm_rd_ready_o (buf_atm_rd_ready),
+    .atm_rd_htid_i  (buf_atm_rd_htid),
     .rd_data_o      (buf_rd_data)
+  );
+
+  // ATOMICS
+  rb_atomic u_atomic (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .slot_valid_i     (atm_slot_valid),
+    .slot_ready_o     (atm_slot_ready),
+    .slot_htid_i      (atm_slot_htid),
+    .slot_done_valid_o(atm_slot_done_valid),
+    .slot_done_htid_o (atm_slot_done_htid),
+    .operand_valid_i  (buf_slot_wr_valid),
+    .operand_htid_i   (buf_dat_wr_htid),
+    .operand_data_i   (buf_dat_wr_data),
+    .run_valid_i      (atm_run_valid),
+    .run_ready_o      (atm_run_ready),
+    .run_i            (atm_run),
+    .line_done_valid_o(atm_line_done_valid),
+    .line_done_htid_o (atm_line_done_htid),
+    .old_valid_i      (atm_old_valid),
+    .old_ready_o      (atm_old_ready),
+    .old_htid_i       (atm_old_htid),
+    .old_write_i      (atm_old_write),
+    .old_done_valid_o (atm_old_done_valid),
+    .old_done_htid_o  (atm_old_done_htid),
+    .buf_rd_valid_o   (buf_atm_rd_valid),
+    .buf_rd_ready_i   (buf_atm_rd_ready),
+    .buf_rd_htid_o    (buf_atm_rd_htid),
+    .buf_rd_data_i    (buf_rd_data),
+    .buf_wr_valid_o   (buf_atm_wr_valid),
+    .buf_wr_ready_i   (buf_atm_wr_ready),
+    .buf_wr_htid_o    (buf_atm_wr_htid),
+    .buf_wr_strb_o    (buf_atm_wr_strb),
+    .buf_wr_data_o    (buf_atm_wr_data)
   );
 
   // MEMORY PORT
@@ -611,6 +694,7 @@ module rb_home_slice
     .buf_wr_accept_o(buf_dat_wr_accept),
     .buf_wr_htid_o  (buf_dat_wr_htid),
     .buf_wr_data_o  (buf_dat_wr_data),
+    .slot_wr_valid_o(buf_slot_wr_valid),
     .err_valid_o    (err_valid[4]),
     .err_o          (err[4]),
     .unexp_valid_o  (err_valid[7]),

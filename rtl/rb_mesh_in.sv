@@ -30,6 +30,7 @@ module rb_mesh_in
   output logic                 buf_wr_accept_o,  // and writes the line
   output logic [HTID_W-1:0]    buf_wr_htid_o,
   output logic [LINE_BITS-1:0] buf_wr_data_o,
+  output logic                 slot_wr_valid_o,  // AtomicData goes to its operand slot instead
 
   output logic                 err_valid_o,      // link credits
   output rb_err_t              err_o,
@@ -105,7 +106,8 @@ module rb_mesh_in
   end
 
   assign buf_wr_valid_o  = dat_valid_q;
-  assign buf_wr_accept_o = dat_accepted;
+  assign buf_wr_accept_o = dat_accepted && dat_q.hdr.opcode != DAT_ATOMIC_DATA;
+  assign slot_wr_valid_o = dat_accepted && dat_q.hdr.opcode == DAT_ATOMIC_DATA;
   assign buf_wr_htid_o   = dat_q.hdr.htid;
   assign buf_wr_data_o   = dat_q.data;
 

@@ -29,11 +29,13 @@ rtl/rb_trk_read.sv
 rtl/rb_trk_upgrade.sv
 rtl/rb_trk_copy_back.sv
 rtl/rb_trk_error.sv
+rtl/rb_trk_atomic.sv
 rtl/rb_trk_entry.sv
 rtl/rb_trk_park.sv
 rtl/rb_bi_table.sv
 rtl/rb_snoop_engine.sv
 rtl/rb_atomic_alu.sv
+rtl/rb_atomic.sv
 rtl/rb_io_check.sv
 rtl/rb_io_read.sv
 rtl/rb_io_write.sv

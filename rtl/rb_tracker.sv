@@ -65,6 +65,23 @@ module rb_tracker
     input  logic                                      trk_dat_ready_i,
     input  logic                                      dat_sent_valid_i,
     input  logic         [    HTID_W-1:0]             dat_sent_htid_i,
+    // atomic unit
+    output logic                                      atm_slot_valid_o,
+    output logic         [    HTID_W-1:0]             atm_slot_htid_o,
+    input  logic                                      atm_slot_ready_i,
+    input  logic                                      atm_slot_done_valid_i,
+    input  logic         [    HTID_W-1:0]             atm_slot_done_htid_i,
+    output logic                                      atm_run_valid_o,
+    output rb_atomic_run_t                            atm_run_o,
+    input  logic                                      atm_run_ready_i,
+    input  logic                                      atm_line_done_valid_i,
+    input  logic         [    HTID_W-1:0]             atm_line_done_htid_i,
+    output logic                                      atm_old_valid_o,
+    output logic         [    HTID_W-1:0]             atm_old_htid_o,
+    output logic                                      atm_old_write_o,
+    input  logic                                      atm_old_ready_i,
+    input  logic                                      atm_old_done_valid_i,
+    input  logic         [    HTID_W-1:0]             atm_old_done_htid_i,
     // snoop engine
     output logic                                      snp_job_valid_o,
     output rb_snp_job_t                               snp_job_o,
@@ -101,6 +118,8 @@ module rb_tracker
   localparam int RSP_W = $bits(rb_rsp_flit_t);
   localparam int DAT_W = $bits(rb_dat_hdr_t);
   localparam int FREE_W = HTID_W + SET_W;
+  localparam int RUN_W = $bits(rb_atomic_run_t);
+  localparam int OLD_W = HTID_W + 1;
 
   function automatic logic in_trackers(logic [HTID_W-1:0] htid);
     return htid < HTID_W'(TRACKERS);
@@ -122,6 +141,21 @@ module rb_tracker
   logic    [TRACKERS-1:0]             mrd_done;
   logic    [TRACKERS-1:0]             mwr_taken;
   logic    [TRACKERS-1:0]             dat_sent;
+  logic    [TRACKERS-1:0]             operand;
+  logic    [TRACKERS-1:0]             slot_done;
+  logic    [TRACKERS-1:0]             line_done;
+  logic    [TRACKERS-1:0]             old_done;
+  logic    [TRACKERS-1:0]             slot_grant;
+  logic    [TRACKERS-1:0]             run_grant;
+  logic    [TRACKERS-1:0]             old_grant;
+  logic    [TRACKERS-1:0]             slot_req;
+  logic    [TRACKERS-1:0][HTID_W-1:0] slot_data;
+  logic    [TRACKERS-1:0]             run_req;
+  logic    [TRACKERS-1:0][ RUN_W-1:0] run_data;
+  logic    [TRACKERS-1:0]             old_req;
+  logic    [TRACKERS-1:0]             old_write;
+  logic    [TRACKERS-1:0][ OLD_W-1:0] old_data;
+  logic    [TRACKERS-1:0]             wait_operand;
   logic    [TRACKERS-1:0]             mrd_grant;
   logic    [TRACKERS-1:0]             mwr_grant;
   logic    [TRACKERS-1:0]             rsp_grant;
@@ -205,6 +239,11 @@ module rb_tracker
       mrd_done[t] = mrd_done_valid_i && mrd_done_htid_i == HTID_W'(t);
       mwr_taken[t] = mwr_taken_valid_i && mwr_taken_htid_i == HTID_W'(t);
       dat_sent[t] = dat_sent_valid_i && dat_sent_htid_i == HTID_W'(t);
+      operand[t] = dat_ev_valid_i && dat_ev_i.opcode == DAT_ATOMIC_DATA
+                && dat_ev_i.htid == HTID_W'(t);
+      slot_done[t] = atm_slot_done_valid_i && atm_slot_done_htid_i == HTID_W'(t);
+      line_done[t] = atm_line_done_valid_i && atm_line_done_htid_i == HTID_W'(t);
+      old_done[t] = atm_old_done_valid_i && atm_old_done_htid_i == HTID_W'(t);
     end
   end
 
@@ -233,6 +272,10 @@ module rb_tracker
         .mrd_err_i        (mrd_done_err_i),
         .mwr_taken_i      (mwr_taken[t]),
         .dat_sent_i       (dat_sent[t]),
+        .operand_i        (operand[t]),
+        .slot_done_i      (slot_done[t]),
+        .line_done_i      (line_done[t]),
+        .old_done_i       (old_done[t]),
         .mrd_grant_i      (mrd_grant[t]),
         .mwr_grant_i      (mwr_grant[t]),
         .rsp_grant_i      (rsp_grant[t]),
@@ -241,6 +284,9 @@ module rb_tracker
         .free_grant_i     (free_grant[t]),
         .done_grant_i     (done_grant[t]),
         .gift_pick_i      (gift_pick[t]),
+        .slot_grant_i     (slot_grant[t]),
+        .run_grant_i      (run_grant[t]),
+        .old_grant_i      (old_grant[t]),
         .gift_given_i     (gift_given[t]),
         .gift_none_i      (gift_none[t]),
         .gift_set_i       (gift_set[t]),
@@ -259,6 +305,11 @@ module rb_tracker
         .free_req_o       (free_req[t]),
         .done_req_o       (done_req[t]),
         .gift_req_o       (gift_req[t]),
+        .slot_req_o       (slot_req[t]),
+        .run_req_o        (run_req[t]),
+        .run_o            (run_data[t]),
+        .old_req_o        (old_req[t]),
+        .old_write_o      (old_write[t]),
         .owner_o          (owner[t]),
         .pin_o            (pin[t]),
         .way_o            (way[t]),
@@ -279,12 +330,15 @@ module rb_tracker
         .wait_mrd_o       (wait_mrd[t]),
         .wait_taken_o     (wait_taken[t]),
         .wait_sent_o      (wait_sent[t]),
+        .wait_operand_o   (wait_operand[t]),
         .snoop_wait_o     (snoop_wait[t])
     );
 
     assign handoff_data[t] = HTID_W'(t);
     assign free_data[t]    = {HTID_W'(t), set[t]};
     assign done_data[t]    = partition[t];
+    assign slot_data[t]    = HTID_W'(t);
+    assign old_data[t]     = {HTID_W'(t), old_write[t]};
   end
 
   // RESOURCE SCHEDULERS
@@ -390,6 +444,51 @@ module rb_tracker
       .valid_o(done_valid_o),
       .data_o (done_partition_o),
       .ready_i(1'b1)
+  );
+
+  // ATOMIC SCHEDULERS
+  // A slot grant only queues the reservation. The tracker sends its DataPull after the atomic
+  // unit reports the slot taken.
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(HTID_W)
+  ) u_slot_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (slot_req),
+      .data_i (slot_data),
+      .grant_o(slot_grant),
+      .valid_o(atm_slot_valid_o),
+      .data_o (atm_slot_htid_o),
+      .ready_i(atm_slot_ready_i)
+  );
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(RUN_W)
+  ) u_run_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (run_req),
+      .data_i (run_data),
+      .grant_o(run_grant),
+      .valid_o(atm_run_valid_o),
+      .data_o (atm_run_o),
+      .ready_i(atm_run_ready_i)
+  );
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(OLD_W)
+  ) u_old_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (old_req),
+      .data_i (old_data),
+      .grant_o(old_grant),
+      .valid_o(atm_old_valid_o),
+      .data_o ({atm_old_htid_o, atm_old_write_o}),
+      .ready_i(atm_old_ready_i)
   );
 
   // POOL AND BI RECORDS
@@ -575,10 +674,13 @@ module rb_tracker
   end
 
   // UNEXPECTED MESSAGES
-  // A DAT flit is judged on its header, a cycle before its event, so a CopyBack whose event is
-  // in this cycle no longer counts as awaited.
+  // A DAT flit is judged on its header, a cycle before its event, so a CopyBack or AtomicData
+  // whose event is in this cycle no longer counts as awaited.
   logic    rsp_expected;
   logic    copy_back_now;
+  logic    operand_now;
+  logic    copy_back_accept;
+  logic    operand_accept;
   rb_err_t rsp_err;
 
   assign rsp_expected = rsp_take_i || (rsp_ev_i.opcode == RSP_COMP_ACK && in_trackers(
@@ -589,11 +691,20 @@ module rb_tracker
 
   assign copy_back_now = dat_ev_valid_i && dat_ev_i.opcode == DAT_COPY_BACK
                       && dat_ev_i.htid == dat_hdr_i.htid;
-  assign dat_accept_o = dat_hdr_valid_i && dat_hdr_i.opcode == DAT_COPY_BACK && in_trackers(
-      dat_hdr_i.htid
-  ) && wait_copy_back[slot_of(
+  assign operand_now = dat_ev_valid_i && dat_ev_i.opcode == DAT_ATOMIC_DATA
+                    && dat_ev_i.htid == dat_hdr_i.htid;
+  assign copy_back_accept = dat_hdr_i.opcode == DAT_COPY_BACK && wait_copy_back[slot_of(
       dat_hdr_i.htid
   )] && !copy_back_now;
+  // Only the requester that was pulled may fill the slot.
+  assign operand_accept = dat_hdr_i.opcode == DAT_ATOMIC_DATA && wait_operand[slot_of(
+      dat_hdr_i.htid
+  )] && req[slot_of(
+      dat_hdr_i.htid
+  )].src == dat_hdr_i.agent && !operand_now;
+  assign dat_accept_o = dat_hdr_valid_i && in_trackers(
+      dat_hdr_i.htid
+  ) && (copy_back_accept || operand_accept);
 
   always_comb begin
     rsp_err      = '0;
@@ -685,15 +796,18 @@ module rb_tracker
                   commit_i.victim_valid && commit_i.victim_from_htid == commit_i.handover_htid)
   `RB_ASSERT_IMPL(
       a_txn_supported, commit_start,
-      commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_COPY_BACK, TXN_EVICT, TXN_ERROR})
+      commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_COPY_BACK, TXN_EVICT, TXN_ATOMIC,
+                                TXN_ERROR})
 
   // SNOOPS
   `RB_ASSERT_IMPL(a_snoop_plan_txn, snp_job_valid_o,
-                  commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE})
+                  commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_ATOMIC})
   `RB_ASSERT_IMPL(a_snoop_has_targets, snp_job_valid_o, commit_i.plan.snp_targets != '0)
   `RB_ASSERT_IMPL(a_forward_one_target, snp_job_valid_o && snp_job_o.op inside {SNP_SHARED_FWD,
                   SNP_UNIQUE_FWD}, $onehot(commit_i.plan.snp_targets) && !commit_i.plan.snp_data_valid)
-  `RB_ASSERT_IMPL(a_snoop_not_requester, snp_job_valid_o && !commit_i.req.io,
+  // An Atomic also snoops its own requester, to collect a dirty copy.
+  `RB_ASSERT_IMPL(a_snoop_not_requester, snp_job_valid_o && !commit_i.req.io
+                  && commit_i.plan.txn != TXN_ATOMIC,
                   !commit_i.plan.snp_targets[commit_i.req.src])
   `RB_ASSERT_IMPL(a_snoop_done_waited, |snp_done_i[TRACKERS-1:0],
                   (snp_done_i[TRACKERS-1:0] & ~snoop_wait) == '0)
@@ -703,6 +817,11 @@ module rb_tracker
 
   `RB_ASSERT_IMPL(a_copy_back_waited, dat_ev_valid_i && dat_ev_i.opcode == DAT_COPY_BACK,
                   in_trackers(dat_ev_i.htid) && wait_copy_back[slot_of(dat_ev_i.htid)])
+  `RB_ASSERT_IMPL(a_operand_waited, dat_ev_valid_i && dat_ev_i.opcode == DAT_ATOMIC_DATA,
+                  in_trackers(dat_ev_i.htid) && wait_operand[slot_of(dat_ev_i.htid)])
+  `RB_ASSERT_IMPL(a_slot_done_expected, atm_slot_done_valid_i, in_trackers(atm_slot_done_htid_i))
+  `RB_ASSERT_IMPL(a_line_done_expected, atm_line_done_valid_i, in_trackers(atm_line_done_htid_i))
+  `RB_ASSERT_IMPL(a_old_done_expected, atm_old_done_valid_i, in_trackers(atm_old_done_htid_i))
 
   // DATA AND MEMORY SIDE
   `RB_ASSERT_IMPL(a_mrd_done_expected, mrd_done_valid_i, in_trackers(mrd_done_htid_i
@@ -714,6 +833,7 @@ module rb_tracker
   
   `RB_ASSERT_KNOWN(a_outputs_known, {mrd_valid_o, mwr_valid_o, trk_rsp_valid_o, trk_dat_valid_o,
                                      snp_job_valid_o, dat_accept_o, handoff_valid_o, retry_valid_o, done_valid_o,
+                                     atm_slot_valid_o, atm_run_valid_o, atm_old_valid_o,
                                      err_valid_o, can_reserve_o, handover_ok_o, bi_free_ok_o})
   `RB_ASSERT_KNOWN(a_owner_known, {owner_valid_o, pin_valid_o, gift_valid_o})
 

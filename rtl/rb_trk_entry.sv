@@ -29,6 +29,10 @@ module rb_trk_entry
     input logic mrd_err_i,
     input logic mwr_taken_i,
     input logic dat_sent_i,
+    input logic operand_i,  // AtomicData taken into this tracker's slot
+    input logic slot_done_i,
+    input logic line_done_i,
+    input logic old_done_i,
     // grants
     input logic mrd_grant_i,
     input logic mwr_grant_i,
@@ -38,6 +42,9 @@ module rb_trk_entry
     input logic free_grant_i,
     input logic done_grant_i,
     input logic gift_pick_i,
+    input logic slot_grant_i,
+    input logic run_grant_i,
+    input logic old_grant_i,
     // way hand-over
     input logic gift_given_i,  // this tracker's way went to a parked one
     input logic gift_none_i,  // no parked tracker took it
@@ -58,6 +65,11 @@ module rb_trk_entry
     output logic free_req_o,
     output logic done_req_o,
     output logic gift_req_o,
+    output logic slot_req_o,
+    output logic run_req_o,
+    output rb_atomic_run_t run_o,
+    output logic old_req_o,
+    output logic old_write_o,
     // record
     output logic owner_o,
     output logic pin_o,
@@ -80,6 +92,7 @@ module rb_trk_entry
     output logic wait_mrd_o,
     output logic wait_taken_o,
     output logic wait_sent_o,
+    output logic wait_operand_o,
     output logic snoop_wait_o
 );
 
@@ -125,8 +138,11 @@ module rb_trk_entry
   logic                    upgrade_start;
   logic                    copy_back_start;
   logic                    error_start;
+  logic                    atomic_start;
 
   logic                    rd_mrd_req;
+  logic                    rd_wait_mrd;
+  logic                    rd_wait_sent;
   logic                    rd_dat_req;
   rb_moesi_e               rd_dat_state;
   logic                    rd_dat_poison;
@@ -148,6 +164,20 @@ module rb_trk_entry
   logic                    er_rsp_req;
   logic                    er_busy;
   logic                    er_done;
+  logic                    at_rsp_req;
+  logic                    at_mrd_req;
+  logic                    at_mwr_req;
+  logic                    at_dat_req;
+  logic                    at_dat_poison;
+  logic                    at_wait_mrd;
+  logic                    at_wait_taken;
+  logic                    at_wait_sent;
+  logic                    at_wait_ack;
+  logic                    at_snoop_wait;
+  logic                    at_busy;
+  logic                    at_done;
+  logic                    cb_mwr_req;
+  logic                    cb_wait_taken;
 
   function automatic logic owns_line(life_e life);
     return life inside {L_ACTIVE, L_PARKED, L_GIFT_REQ, L_GIFT_WAIT, L_GIFT, L_HANDOFF_REQ,
@@ -166,8 +196,9 @@ module rb_trk_entry
   assign upgrade_start   = start && (commit_i.plan.txn == TXN_UPGRADE);
   assign copy_back_start = start && (commit_i.plan.txn inside {TXN_COPY_BACK, TXN_EVICT});
   assign error_start     = start && (commit_i.plan.txn == TXN_ERROR);
+  assign atomic_start    = start && (commit_i.plan.txn == TXN_ATOMIC);
   assign done_ready      = (life_q == L_ACTIVE) && !done_pending_q;
-  assign txn_done        = rd_done || up_done || cb_done || er_done;
+  assign txn_done        = rd_done || up_done || cb_done || er_done || at_done;
 
   rb_trk_read u_read (
       .clk_i           (clk_i),
@@ -178,10 +209,10 @@ module rb_trk_entry
       .snp_data_i      (snp_data_i),
       .snp_dirty_i     (snp_dirty_i),
       .snp_fwd_failed_i(snp_fwd_failed_i),
-      .mrd_grant_i     (mrd_grant_i),
+      .mrd_grant_i     (mrd_grant_i && rd_mrd_req),
       .mrd_done_i      (mrd_done_i),
       .mrd_err_i       (mrd_err_i),
-      .dat_grant_i     (dat_grant_i),
+      .dat_grant_i     (dat_grant_i && rd_dat_req),
       .dat_sent_i      (dat_sent_i),
       .ack_i           (ack_i),
       .done_ready_i    (done_ready),
@@ -190,8 +221,8 @@ module rb_trk_entry
       .dat_state_o     (rd_dat_state),
       .dat_poison_o    (rd_dat_poison),
       .wait_ack_o      (rd_wait_ack),
-      .wait_mrd_o      (wait_mrd_o),
-      .wait_sent_o     (wait_sent_o),
+      .wait_mrd_o      (rd_wait_mrd),
+      .wait_sent_o     (rd_wait_sent),
       .snoop_wait_o    (rd_snoop_wait),
       .busy_o          (rd_busy),
       .done_o          (rd_done)
@@ -222,16 +253,16 @@ module rb_trk_entry
       .rsp_grant_i      (rsp_grant_i && cb_rsp_req),
       .copy_back_i      (copy_back_i),
       .copy_back_dirty_i(copy_back_dirty_i),
-      .mwr_grant_i      (mwr_grant_i),
+      .mwr_grant_i      (mwr_grant_i && cb_mwr_req),
       .mwr_taken_i      (mwr_taken_i),
       .ack_i            (ack_i),
       .done_ready_i     (done_ready),
       .rsp_req_o        (cb_rsp_req),
       .rsp_pull_o       (cb_rsp_pull),
-      .mwr_req_o        (mwr_req_o),
+      .mwr_req_o        (cb_mwr_req),
       .wait_ack_o       (cb_wait_ack),
       .wait_copy_back_o (wait_copy_back_o),
-      .wait_taken_o     (wait_taken_o),
+      .wait_taken_o     (cb_wait_taken),
       .busy_o           (cb_busy),
       .done_o           (cb_done)
   );
@@ -245,6 +276,50 @@ module rb_trk_entry
       .rsp_req_o   (er_rsp_req),
       .busy_o      (er_busy),
       .done_o      (er_done)
+  );
+
+  rb_trk_atomic u_atomic (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (atomic_start),
+      .plan_i        (commit_i.plan),
+      .snp_done_i    (snp_done_i),
+      .snp_data_i    (snp_data_i),
+      .snp_dirty_i   (snp_dirty_i),
+      .slot_grant_i  (slot_grant_i),
+      .slot_done_i   (slot_done_i),
+      .rsp_grant_i   (rsp_grant_i && at_rsp_req),
+      .operand_i     (operand_i),
+      .mrd_grant_i   (mrd_grant_i && at_mrd_req),
+      .mrd_done_i    (mrd_done_i),
+      .mrd_err_i     (mrd_err_i),
+      .run_grant_i   (run_grant_i),
+      .line_done_i   (line_done_i),
+      .mwr_grant_i   (mwr_grant_i && at_mwr_req),
+      .mwr_taken_i   (mwr_taken_i),
+      .old_grant_i   (old_grant_i),
+      .old_done_i    (old_done_i),
+      .dat_grant_i   (dat_grant_i && at_dat_req),
+      .dat_sent_i    (dat_sent_i),
+      .ack_i         (ack_i),
+      .done_ready_i  (done_ready),
+      .slot_req_o    (slot_req_o),
+      .rsp_req_o     (at_rsp_req),
+      .mrd_req_o     (at_mrd_req),
+      .run_req_o     (run_req_o),
+      .mwr_req_o     (at_mwr_req),
+      .old_req_o     (old_req_o),
+      .old_write_o   (old_write_o),
+      .dat_req_o     (at_dat_req),
+      .dat_poison_o  (at_dat_poison),
+      .wait_operand_o(wait_operand_o),
+      .wait_mrd_o    (at_wait_mrd),
+      .wait_taken_o  (at_wait_taken),
+      .wait_sent_o   (at_wait_sent),
+      .wait_ack_o    (at_wait_ack),
+      .snoop_wait_o  (at_snoop_wait),
+      .busy_o        (at_busy),
+      .done_o        (at_done)
   );
 
   // LIFE
@@ -331,14 +406,22 @@ module rb_trk_entry
   end
 
   // REQUESTS
-  assign mrd_req_o = rd_mrd_req;
+  assign mrd_req_o = rd_mrd_req || at_mrd_req;
   assign mrd_o = '{htid: HTID_W'(IDX), line: req_q.line};
   assign mwr_o = '{htid: HTID_W'(IDX), line: req_q.line, strb: '1};
+  assign mwr_req_o = cb_mwr_req || at_mwr_req;
 
-  assign rsp_req_o = up_rsp_req || cb_rsp_req || er_rsp_req;
+  assign run_o = '{
+          htid: HTID_W'(IDX),
+          op: req_q.atomic_op,
+          size: req_q.atomic_size,
+          offset: req_q.offset
+      };
+
+  assign rsp_req_o = up_rsp_req || cb_rsp_req || er_rsp_req || at_rsp_req;
   always_comb begin
     rsp_o        = '0;
-    rsp_o.opcode = cb_rsp_pull ? RSP_DATA_PULL : RSP_COMP;
+    rsp_o.opcode = (cb_rsp_pull || at_rsp_req) ? RSP_DATA_PULL : RSP_COMP;
     rsp_o.agent  = req_q.src;
     // no CompAck follows an error Comp, so it names no tracker
     rsp_o.htid   = er_rsp_req ? '0 : HTID_W'(IDX);
@@ -347,16 +430,17 @@ module rb_trk_entry
     rsp_o.err    = er_rsp_req;
   end
 
-  assign dat_req_o = rd_dat_req;
+  assign dat_req_o = rd_dat_req || at_dat_req;
   always_comb begin
     dat_o        = '0;
     dat_o.opcode = DAT_COMP_DATA;
     dat_o.agent  = req_q.src;
     dat_o.htid   = HTID_W'(IDX);
     dat_o.txn_id = req_q.txn_id;
-    dat_o.state  = rd_dat_state;
-    dat_o.dirty  = rd_dat_state == ST_M;
-    dat_o.poison = rd_dat_poison;
+    // an Atomic always leaves the requester in I
+    dat_o.state  = at_busy ? ST_I : rd_dat_state;
+    dat_o.dirty  = !at_busy && rd_dat_state == ST_M;
+    dat_o.poison = at_busy ? at_dat_poison : rd_dat_poison;
   end
 
   assign handoff_req_o    = life_q == L_HANDOFF_REQ;
@@ -380,16 +464,19 @@ module rb_trk_entry
   assign takes_link_o     = owns_line(life_q) || (life_q == L_DRAIN);
   assign takes_replay_o   = (life_q == L_HANDOFF) || (life_q == L_RESERVED);
   assign takes_handover_o = (life_q == L_IDLE) || (life_q == L_GIFT);
-  assign wait_ack_o       = rd_wait_ack || up_wait_ack || cb_wait_ack;
-  assign snoop_wait_o     = rd_snoop_wait || up_snoop_wait;
+  assign wait_ack_o       = rd_wait_ack || up_wait_ack || cb_wait_ack || at_wait_ack;
+  assign wait_mrd_o       = rd_wait_mrd || at_wait_mrd;
+  assign wait_taken_o     = cb_wait_taken || at_wait_taken;
+  assign wait_sent_o      = rd_wait_sent || at_wait_sent;
+  assign snoop_wait_o     = rd_snoop_wait || up_snoop_wait || at_snoop_wait;
 
   `include "rb_assert.svh"
-  `RB_ASSERT_IMPL(a_one_type_busy, life_q == L_ACTIVE, $onehot0({rd_busy, up_busy, cb_busy, er_busy
-                                                                  }))
+  `RB_ASSERT_IMPL(a_one_type_busy, life_q == L_ACTIVE, $onehot0({rd_busy, up_busy, cb_busy,
+                                                                 er_busy, at_busy}))
   `RB_ASSERT_IMPL(a_busy_only_active, life_q != L_ACTIVE,
-                  !(rd_busy || up_busy || cb_busy || er_busy))
-  `RB_ASSERT_IMPL(a_start_runs_one_type, start, $onehot({read_start, upgrade_start,
-                                                         copy_back_start, error_start}))
+                  !(rd_busy || up_busy || cb_busy || er_busy || at_busy))
+  `RB_ASSERT_IMPL(a_start_runs_one_type, start,
+                  $onehot({read_start, upgrade_start, copy_back_start, error_start, atomic_start}))
   `RB_ASSERT_IMPL(a_commit_expected, cmt_i, life_q inside {L_IDLE, L_RESERVED, L_PARKED, L_HANDOFF})
   `RB_ASSERT_IMPL(a_handover_expected, handover_i, life_q inside {L_IDLE, L_GIFT, L_GIFT_WAIT})
   `RB_ASSERT_IMPL(a_link_expected, link_i, owns_line(life_q) || life_q == L_DRAIN)
@@ -399,6 +486,6 @@ module rb_trk_entry
   `RB_ASSERT_IMPL(a_done_grant_pending, done_grant_i, done_pending_q)
   `RB_ASSERT_IMPL(a_snoop_done_waited, snp_done_i, snoop_wait_o)
   `RB_ASSERT_IMPL(a_snoop_plan_type, start && commit_i.plan.snp_op != SNP_NONE,
-                  read_start || upgrade_start)
+                  read_start || upgrade_start || atomic_start)
 
 endmodule

@@ -149,6 +149,7 @@ module tb_rb_mem_side;
     .buf_wr_accept_o(mi_buf_wr_accept),
     .buf_wr_htid_o  (mi_buf_wr_htid),
     .buf_wr_data_o  (mi_buf_wr_data),
+    .slot_wr_valid_o(),
     .err_valid_o    (mi_err_valid),
     .err_o          (mi_err),
     .unexp_valid_o  (mi_unexp_valid),
@@ -171,6 +172,11 @@ module tb_rb_mem_side;
     .io_wr_htid_i   (io_wr_htid),
     .io_wr_strb_i   (io_wr_strb),
     .io_wr_data_i   (io_wr_data),
+    .atm_wr_valid_i (1'b0),
+    .atm_wr_ready_o (),
+    .atm_wr_htid_i  ('0),
+    .atm_wr_strb_i  ('0),
+    .atm_wr_data_i  ('0),
     .egr_rd_valid_i (eg_buf_rd_valid),
     .egr_rd_ready_o (),
     .egr_rd_htid_i  (eg_buf_rd_htid),
@@ -180,6 +186,9 @@ module tb_rb_mem_side;
     .io_rd_valid_i  (1'b0),
     .io_rd_ready_o  (),
     .io_rd_htid_i   ('0),
+    .atm_rd_valid_i (1'b0),
+    .atm_rd_ready_o (),
+    .atm_rd_htid_i  ('0),
     .rd_data_o      (buf_rd_data)
   );
 
