@@ -36,6 +36,7 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   random_main@trackers32 random_main@trackers64 random_main@ways8 random_main@ways16 \
   partitions remap ecc_inject reserved_overflow counters random_shared hot_line upgrade_race writeback_snoop filter_hit atomics \
   bad_atomic io_coherent full_sets hot_set partition_order atomic_hot stray_answers bad_credit_return reset_snoop \
+  atomic_owner atomic_writeback atomic_read_error \
   $(addprefix layout@,$(BUILDS))
 
 TEST_BUILD   ?= default

@@ -1100,6 +1100,121 @@ bool atomic_hot(Testbench& bench, const Options& options) {
   return bench.drain() && enough(bench, 50);
 }
 
+// An Atomic from the line's M owner, and from a sharer of a line another agent owns in O
+bool atomic_owner(Testbench& bench, const Options& options) {
+  (void)options;
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::congested(4));
+  random_memory(bench);
+  bench.reset();
+  std::vector<uint64_t> lines = source.take(AGENTS / 2);
+  for (int round = 0; round < 4; round++) {
+    for (size_t i = 0; i < lines.size(); i++) {
+      Agent* owner = bench.agents[(i + round) % AGENTS];
+      owner->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_UNIQUE});
+      owner->lines = {lines[i]};
+      owner->config.store_rate = 1.0;
+    }
+    if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 20000, "ReadUnique")) return false;
+    if (!bench.run(20)) return false;
+
+    // Odd rounds add a sharer, so the owner goes to O and the sharer sends the Atomic
+    for (size_t i = 0; i < lines.size(); i++) {
+      Agent* owner = bench.agents[(i + round) % AGENTS];
+      owner->config.store_rate = 0;
+      if (round % 2) bench.agents[(i + round + 1) % AGENTS]->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_SHARED});
+    }
+    if (!bench.run_until([&] { return all_done(bench); }, 20000, "ReadShared of a dirty line")) return false;
+    for (size_t i = 0; i < lines.size(); i++) {
+      Agent* owner = bench.agents[(i + round) % AGENTS];
+      if (round % 2 == 0 && owner->state(lines[i]) != Moesi::M)
+        checker().error("agent %d holds line %010llx in %s before its Atomic, expected M", owner->id(),
+                        (unsigned long long)lines[i], name(owner->state(lines[i])));
+      Agent* requester = round % 2 ? bench.agents[(i + round + 1) % AGENTS] : owner;
+      requester->enqueue(QueuedRequest{lines[i], false, ReqOp::ATOMIC});
+    }
+    if (!bench.run_until([&] { return all_done(bench); }, 20000, "Atomics of holders")) return false;
+    for (size_t i = 0; i < lines.size(); i++)
+      for (Agent* agent : bench.agents)
+        if (agent->state(lines[i]) != Moesi::I)
+          checker().error("agent %d still holds line %010llx in %s after an Atomic", agent->id(),
+                          (unsigned long long)lines[i], name(agent->state(lines[i])));
+  }
+
+  // The results reached memory: each line is read back from it
+  for (size_t i = 0; i < lines.size(); i++)
+    bench.agents[(i + 7) % AGENTS]->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_SHARED});
+  return bench.drain() && enough(bench, 5 * long(lines.size()));
+}
+
+// An Atomic racing a WriteBack of the same line from its M owner, in both orders
+bool atomic_writeback(Testbench& bench, const Options& options) {
+  (void)options;
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::congested(4));
+  random_memory(bench);
+  bench.reset();
+  std::vector<uint64_t> lines = source.take(AGENTS / 2);
+  for (int round = 0; round < 8; round++) {
+    for (size_t i = 0; i < lines.size(); i++) {
+      Agent* writer = bench.agents[(i + round) % AGENTS];
+      writer->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_UNIQUE});
+      writer->lines = {lines[i]};
+      writer->config.store_rate = 0.5;
+    }
+    if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 20000, "ReadUnique")) return false;
+    if (!bench.run(20)) return false;
+    for (size_t i = 0; i < lines.size(); i++) {
+      Agent* writer = bench.agents[(i + round) % AGENTS];
+      Agent* requester = bench.agents[(i + round + AGENTS / 2) % AGENTS];
+      writer->config.store_rate = 0;
+      if (round % 2) {
+        requester->enqueue(QueuedRequest{lines[i], false, ReqOp::ATOMIC});
+        writer->enqueue(QueuedRequest{lines[i], false, ReqOp::WRITE_BACK});
+      } else {
+        writer->enqueue(QueuedRequest{lines[i], false, ReqOp::WRITE_BACK});
+        requester->enqueue(QueuedRequest{lines[i], false, ReqOp::ATOMIC});
+      }
+    }
+    if (!bench.run_until([&] { return all_done(bench); }, 20000, "Atomics against WriteBacks")) return false;
+  }
+  for (size_t i = 0; i < lines.size(); i++)
+    bench.agents[(i + 3) % AGENTS]->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_SHARED});
+  return bench.drain() && enough(bench, 24 * long(lines.size()));
+}
+
+// Atomics whose memory read fails, on idle lines and behind a clean owner, get poisoned CompData and write nothing
+bool atomic_read_error(Testbench& bench, const Options& options) {
+  (void)options;
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::plain(4));
+  bench.reset();
+  std::vector<uint64_t> lines = source.take(AGENTS);
+
+  // Odd lines have a clean E owner, which answers the Atomic's SnpUnique without data
+  for (int i = 1; i < AGENTS; i += 2)
+    bench.agents[(i + 1) % AGENTS]->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_UNIQUE});
+  if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 4000, "ReadUnique")) return false;
+
+  int injected = 0;
+  for (int i = 0; i < AGENTS; i++) {
+    if (i % 4 < 2) {
+      bench.memory.inject_read_error(pa_of(lines[i], bench.slice()), i % 2 ? AXI_SLVERR : AXI_DECERR);
+      injected++;
+    }
+    bench.agents[i]->enqueue(QueuedRequest{lines[i], false, ReqOp::ATOMIC});
+  }
+  if (!bench.run_until([&] { return all_done(bench); }, 6000, "Atomics with read errors")) return false;
+  if (bench.memory.read_errors != injected)
+    checker().error("%ld read errors returned, expected %d", bench.memory.read_errors, injected);
+  expect_logged(bench, ERR_MEM_READ, true, injected);
+
+  // A poisoned Atomic left memory unchanged, and a good one wrote its result
+  for (int i = 0; i < AGENTS; i++)
+    bench.agents[(i + 5) % AGENTS]->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_SHARED});
+  return bench.drain() && enough(bench, 2 * AGENTS + AGENTS / 2);
+}
+
 bool bad_atomic(Testbench& bench, const Options& options) {
   (void)options;
   LineSource source(bench.random());
@@ -1723,6 +1838,9 @@ const Test tests[] = {
     {"stray_answers", stray_answers, true},
     {"remap", remap, true},
     {"atomic_hot", atomic_hot, true},
+    {"atomic_owner", atomic_owner, true},
+    {"atomic_writeback", atomic_writeback, true},
+    {"atomic_read_error", atomic_read_error, true},
     {"reset_snoop", reset_snoop, true},
 };
 
