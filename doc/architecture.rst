@@ -428,7 +428,9 @@ A BI entry whose list is empty is to drain the same way before it frees.
 An inbound DAT flit is judged on its header while its data is presented to
 the buffer. A tracker takes a CopyBack while it waits for one, unless the
 event of an earlier CopyBack for the same HTID is in that cycle, and the
-engine takes snoop data. Only a taken flit is written. Inbound RSP is judged
+engine takes snoop data. AtomicData is taken the same way, and only from the
+agent that was pulled. Only a taken flit is written, AtomicData into its
+operand slot and every other flit into the HTID's buffer line. Inbound RSP is judged
 at its event, and one that neither the engine nor a waiting tracker takes is
 logged by the trackers.
 
@@ -556,11 +558,82 @@ Data, memory, I/O, atomics and registers
   waiting for the AXI master, and R and B return in order per ID.
 * Atomics. ``ATOMIC_SLOTS`` (8) operand slots and a three-stage ALU on the
   data-buffer line. The result is written back into the line, which then
-  goes to memory.
+  goes to memory (see Atomic sequence).
 * Registers. APB, 32-bit. A register change applies to the next decision or
   grant. Error reports from every unit (``err_valid_o``, ``err_o``) are
   merged into one log. Up to two unexpected-message errors can be logged per
   cycle.
+
+Atomic sequence
+^^^^^^^^^^^^^^^
+
+An Atomic runs in one tracker (``rb_trk_atomic``), which gathers the operand
+and the line in parallel. The operand goes into an operand slot of the atomic
+unit (``rb_atomic``), and the line into the tracker's own buffer line. The
+unit holds ``ATOMIC_SLOTS`` (8) slots of 128 bits, found by HTID, and runs the
+ALU. Trackers reach it through three schedulers (slot, run and old value),
+one request of each per cycle.
+
+#. The START commit hands the snoop job (SnpUnique to every holder, the
+   requester included when r = 1) to the snoop engine, as for reads. An entry
+   in I or S also asks for its memory read at once, because no holder can
+   return dirty data.
+#. The tracker asks for a slot and waits until the unit reports it taken.
+   Only then does it send the DataPull, so AtomicData always has a place to
+   land. While every slot is in use the request waits in the scheduler's
+   queue.
+#. AtomicData is written into the slot. An entry in O or U waits for the
+   snoop engine's ``done`` and reads memory unless dirty snoop data came.
+#. Once the operand, the line and every snoop answer are in, the tracker
+   asks for a run. The unit reads the buffer line as the lowest-priority
+   reader, registers it and starts the ALU. The old value goes back into the
+   slot. The aligned 64-bit word that holds the new bytes goes into a
+   four-entry result queue and is written into the buffer line under a byte
+   mask over the operand bytes.
+#. The tracker sends a full-line memory write of the buffer line. Once the
+   port has taken it, the unit writes the old-value line over the buffer
+   line and frees the slot.
+#. CompData(I) leaves from the buffer line, and the CompAck ends the
+   transaction.
+
+The unit's events (slot taken, new bytes written, old value written) are
+registered pulses in the cycle the RAM write happens, so a tracker's next read
+of its line is always a cycle later. The unit writes through the masked write
+port after I/O data, results ahead of old-value lines, and accepts a run only
+while fewer than four are in flight between its read and the result queue.
+The queue therefore never overflows, and runs in flight always drain.
+
+* A memory read that returns an error poisons the transaction. The ALU does
+  not run and memory is not written. The tracker still waits for the
+  AtomicData, frees the slot with a release that writes nothing, and sends
+  the buffer line as CompData with ``poison`` set.
+* A CAS whose compare fails writes the line all the same, with its bytes
+  unchanged.
+* Atomics to one line queue on the line's pending list and run one at a
+  time in arrival order, without retries.
+
+.. list-table:: Atomic unit interface
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signal
+     - Meaning
+   * - ``slot_valid``, ``slot_ready``, ``slot_htid``
+     - Slot reservation for an HTID, ready while a slot is free.
+   * - ``slot_done_valid``, ``slot_done_htid``
+     - The slot is taken, a cycle after the handshake.
+   * - ``operand_valid``, ``operand_htid``, ``operand_data``
+     - AtomicData accepted on its header, with the flit's data.
+   * - ``run_valid``, ``run_ready``, ``run``
+     - ALU run (``rb_atomic_run_t``), ready while the buffer read port is
+       free and fewer than four runs are in flight.
+   * - ``line_done_valid``, ``line_done_htid``
+     - The new bytes are in the buffer line.
+   * - ``old_valid``, ``old_ready``, ``old_htid``, ``old_write``
+     - Old-value write and slot release, or release alone when
+       ``old_write`` is 0.
+   * - ``old_done_valid``, ``old_done_htid``
+     - The old-value line is in the buffer and the slot is free.
 
 Atomic ALU
 ^^^^^^^^^^
@@ -902,6 +975,9 @@ retry queued, so it cannot overflow.
        ``htid`` and reports when it has been read.
    * - ``snp_job``
      - Snoop job to the snoop engine, in the cycle of the START commit.
+   * - ``atm_slot``, ``atm_run``, ``atm_old``
+     - Requests to the atomic unit, with their done events (see Atomic
+       sequence).
    * - ``snp_done``, ``snp_data``, ``snp_dirty``, ``snp_fwd_failed``
      - Per HTID, from the snoop engine (see Snoop engine).
    * - ``rsp_ev``, ``dat_ev``

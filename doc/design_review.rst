@@ -192,5 +192,4 @@ Second review
      - serious
      - An agent with an Atomic outstanding must answer snoops to that line
        until it receives the result.
-     - Protocol model with atomics; ``atomic_hot`` at the top level (known
-       failure until atomics are built)
+     - Protocol model with atomics; ``atomic_hot`` at the top level

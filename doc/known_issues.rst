@@ -10,8 +10,6 @@ Features not built
 
 * Back-invalidation engine: a valid victim moves into a BI entry that never
   frees, and its reserved handover tracker stays reserved.
-* Atomics and their ALU: an Atomic with a good size and alignment has no state
-  machine; a bad one gets its error Comp.
 * I/O ports: the four AXI slaves hold every READY low and answer nothing.
 * Coverage, formal proofs and ``make pnr`` are not set up.
 
@@ -20,7 +18,6 @@ Failing tests
 
 * ``full_sets``, ``hot_set``: need back-invalidation, because a valid
   victim never leaves its BI entry.
-* ``atomics``, ``atomic_hot``: need atomics.
 * ``io_coherent``: needs the I/O ports.
 
 Targets with little margin

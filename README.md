@@ -39,9 +39,10 @@ ASAP7.
 
 The main path is built at full size: ingress and credits, request buffer with
 pending lists and replay, arbiter, filter pipeline, trackers for reads,
-upgrades, copy-backs and evicts, the snoop engine with direct transfer from
-the owner, data buffer, memory port, completion and registers.
-Back-invalidation, atomics and the I/O ports are specified but not built yet.
+upgrades, copy-backs, evicts and atomics, the snoop engine with direct
+transfer from the owner, the atomic unit, data buffer, memory port,
+completion and registers. Back-invalidation and the I/O ports are specified
+but not built yet.
 The I/O ports keep their final widths and accept nothing.
 
 The interface, the decision table and every error case are specified in
