@@ -59,6 +59,10 @@ module tb_rb_mem_side;
   logic [HTID_W-1:0]     io_wr_htid;
   logic [LINE_BYTES-1:0] io_wr_strb;
   logic [LINE_BITS-1:0]  io_wr_data;
+  logic                  atm_wr_valid, atm_wr_ready;
+  logic [HTID_W-1:0]     atm_wr_htid;
+  logic [LINE_BYTES-1:0] atm_wr_strb;
+  logic [LINE_BITS-1:0]  atm_wr_data;
 
   logic                  snp_req_valid, snp_req_ready, trk_rsp_valid, trk_rsp_ready;
   logic                  ing_rsp_valid, ing_rsp_ready;
@@ -172,11 +176,11 @@ module tb_rb_mem_side;
     .io_wr_htid_i   (io_wr_htid),
     .io_wr_strb_i   (io_wr_strb),
     .io_wr_data_i   (io_wr_data),
-    .atm_wr_valid_i (1'b0),
-    .atm_wr_ready_o (),
-    .atm_wr_htid_i  ('0),
-    .atm_wr_strb_i  ('0),
-    .atm_wr_data_i  ('0),
+    .atm_wr_valid_i (atm_wr_valid),
+    .atm_wr_ready_o (atm_wr_ready),
+    .atm_wr_htid_i  (atm_wr_htid),
+    .atm_wr_strb_i  (atm_wr_strb),
+    .atm_wr_data_i  (atm_wr_data),
     .egr_rd_valid_i (eg_buf_rd_valid),
     .egr_rd_ready_o (),
     .egr_rd_htid_i  (eg_buf_rd_htid),
@@ -541,7 +545,7 @@ module tb_rb_mem_side;
     while (!taken_seen[htid]) @(posedge clk);
   endtask
 
-  // A line read from memory, then an I/O write on top under its byte mask.
+  // A line read from memory, then an I/O write or an atomic result on top under its byte mask.
   task automatic partial_merge(input logic [HTID_W-1:0] htid, input logic [LINE_W-1:0] line,
                                input logic [LINE_BITS-1:0] memory_data);
     logic [LINE_BITS-1:0] io_data;
@@ -557,13 +561,23 @@ module tb_rb_mem_side;
     memory_read(htid, line, poisoned);
     read_port.get(1);
     @(negedge clk);
-    io_wr_valid = 1'b1;
-    io_wr_htid  = htid;
-    io_wr_strb  = strb;
-    io_wr_data  = io_data;
-    while (!io_wr_ready) @(negedge clk);
-    @(negedge clk);
-    io_wr_valid = 1'b0;
+    if ($urandom_range(1)) begin
+      atm_wr_valid = 1'b1;
+      atm_wr_htid  = htid;
+      atm_wr_strb  = strb;
+      atm_wr_data  = io_data;
+      while (!atm_wr_ready) @(negedge clk);
+      @(negedge clk);
+      atm_wr_valid = 1'b0;
+    end else begin
+      io_wr_valid = 1'b1;
+      io_wr_htid  = htid;
+      io_wr_strb  = strb;
+      io_wr_data  = io_data;
+      while (!io_wr_ready) @(negedge clk);
+      @(negedge clk);
+      io_wr_valid = 1'b0;
+    end
     read_port.put(1);
     repeat (2) @(negedge clk);
     send_dat_out(htid, seen);
@@ -634,6 +648,7 @@ module tb_rb_mem_side;
     trk_dat_valid = 1'b0;
     dat_in_valid  = 1'b0;
     io_wr_valid   = 1'b0;
+    atm_wr_valid  = 1'b0;
     snp_req_valid = 1'b0;
     trk_rsp_valid = 1'b0;
     ing_rsp_valid = 1'b0;
