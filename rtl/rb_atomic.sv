@@ -234,10 +234,15 @@ module rb_atomic
   );
 
   // BUFFER WRITES
-  // Results go first, so the operations in flight always drain.
+  // Results go first, so the operations in flight always drain. An old value is staged in a
+  // register on its way out, which keeps the slot lookup off the buffer's write select.
   logic [LINE_BYTES-1:0] result_strb;
-  logic [    WORD_W-1:0] old_value;
   logic                  old_accept;
+  logic                  old_drain;
+  logic                  stage_valid_q;
+  logic                  stage_write_q;
+  logic [    HTID_W-1:0] stage_htid_q;
+  logic [    WORD_W-1:0] stage_value_q;
 
   always_comb begin
     for (int k = 0; k < LINE_BYTES; k++) begin
@@ -245,30 +250,38 @@ module rb_atomic
     end
   end
 
-  assign old_value      = data_q[encode(old_match)][WORD_W-1:0];
   assign result_pop     = !result_empty && buf_wr_ready_i;
-  assign old_ready_o    = !old_write_i || (result_empty && buf_wr_ready_i);
+  assign old_ready_o    = !stage_valid_q;
   assign old_accept     = old_valid_i && old_ready_o;
   assign release_slot   = old_accept;
+  assign old_drain      = stage_valid_q && (!stage_write_q || (result_empty && buf_wr_ready_i));
 
-  assign buf_wr_valid_o = !result_empty || (old_valid_i && old_write_i);
-  assign buf_wr_htid_o  = result_empty ? old_htid_i : result_head.htid;
+  assign buf_wr_valid_o = !result_empty || (stage_valid_q && stage_write_q);
+  assign buf_wr_htid_o  = result_empty ? stage_htid_q : result_head.htid;
   assign buf_wr_strb_o  = result_empty ? '1 : result_strb;
-  assign buf_wr_data_o  = result_empty ? LINE_BITS'(old_value) : {WORDS{result_head.word}};
+  assign buf_wr_data_o  = result_empty ? LINE_BITS'(stage_value_q) : {WORDS{result_head.word}};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      stage_valid_q     <= 1'b0;
       line_done_valid_o <= 1'b0;
       old_done_valid_o  <= 1'b0;
     end else begin
+      if (old_accept) stage_valid_q <= 1'b1;
+      else if (old_drain) stage_valid_q <= 1'b0;
       line_done_valid_o <= result_pop;
-      old_done_valid_o  <= old_accept;
+      old_done_valid_o  <= old_drain;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (old_accept) begin
+      stage_write_q <= old_write_i;
+      stage_htid_q  <= old_htid_i;
+      stage_value_q <= data_q[encode(old_match)][WORD_W-1:0];
+    end
     if (result_pop) line_done_htid_o <= result_head.htid;
-    if (old_accept) old_done_htid_o <= old_htid_i;
+    if (old_drain) old_done_htid_o <= stage_htid_q;
   end
 
   // CHECKS
