@@ -9,7 +9,9 @@ Features not built
 ------------------
 
 * Back-invalidation engine: a valid victim moves into a BI entry that never
-  frees, and its reserved handover tracker stays reserved.
+  frees, and its reserved handover tracker stays reserved. So does the line
+  of a tracker that hands its way to a parked tracker, even when its entry
+  is invalid, so ``way_wait_wake`` keeps its rounds below ``BI_ENTRIES``.
 * I/O ports: the four AXI slaves hold every READY low and answer nothing.
 * Coverage, formal proofs and ``make pnr`` are not set up.
 
@@ -19,6 +21,7 @@ Failing tests
 * ``full_sets``, ``hot_set``: need back-invalidation, because a valid
   victim never leaves its BI entry.
 * ``io_coherent``: needs the I/O ports.
+* ``read_once_store``: needs the I/O ports.
 
 Targets with little margin
 --------------------------
@@ -57,10 +60,6 @@ warns of two reads past the end of the ingress's 36-entry partition map.
 Test gaps
 ---------
 
-* The cases found by the pipeline model have no directed tests of their own
-  yet; the filter's same-set case and the tracker's drain race cover them in
-  part. The pipeline model has not been rerun since the trackers replaced
-  their linger by the drain.
 * The two-partition case on conflicting sets (parked-tracker limit) needs
   back-invalidation and is not written.
 
@@ -71,3 +70,8 @@ Limits
   not detected by SECDED.
 * The protocol model checks one line; a two-line run did not finish within
   five minutes.
+* ``make model`` runs the pipeline model with a drain of 4 cycles and a
+  commit window of 3, the shortest its pipeline allows, not the RTL's 6 and
+  6; a run by hand with 6 and 6 found no error in 568 s. At its
+  size the model is not expected to reach a way-wait tracker woken by a
+  free, which only ``way_wait_wake`` checks.
