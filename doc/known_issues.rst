@@ -39,17 +39,21 @@ before buffering, the clock is still missed. Each figure below is the netlist
 
 * The slice misses by 211 ps, from the filter's F5 registers into the tracker
   pool's hand-over pick (depth 39). The memory schedulers' picks are no
-  longer among its five worst paths.
-* ``rb_tracker`` misses by 28 ps, a tracker's state into the pointer of the
-  RSP scheduler's round robin, where the pick's enable fans out to all 128
-  pointer bits. Its way hand-over pick is no longer its worst path.
+  longer among its five worst paths. This figure predates the atomic unit,
+  and the slice has not been synthesized since.
+* ``rb_tracker`` misses by 95 ps with the atomic state machines and
+  schedulers in, from the commit into the parked-tracker slots of
+  ``rb_trk_park``. Its estimate meets the clock by 0.4 ps, and the AtomicData
+  accept, which compares the sender with the requester, by 4.2 ps. Before
+  the atomics it missed by 28 ps on the RSP scheduler's round robin.
 * ``rb_trk_park`` misses by 6 ps, the gift query set into the oldest-slot
   pick. The query set drives a compare in every slot.
 * ``rb_ingress`` misses by 3 ps, the partition charges through the shared
   credit pick into the held partition.
 
-``rb_req_buffer`` (+73.7 ps) and ``rb_filter`` (+92.5 ps) meet the clock on
-the netlist. Note that the netlist figures move by tens of picoseconds with
+``rb_req_buffer`` (+73.7 ps), ``rb_filter`` (+92.5 ps) and ``rb_atomic``
+(+0.1 ps, on the low-half adder of the ALU's stage 2) meet the clock on the
+netlist. Note that the netlist figures move by tens of picoseconds with
 changes elsewhere in a unit, because synthesis trades any estimated slack for
 area. Across versions of the round-robin arbiter, for example,
 ``rb_tracker`` measured between -118 ps and -28 ps.
@@ -59,6 +63,10 @@ warns of two reads past the end of the ingress's 36-entry partition map.
 
 Test gaps
 ---------
+
+* The atomic unit has no testbench of its own, so it has no mutant rows. The
+  top-level tests ``atomics``, ``atomic_hot``, ``atomic_self_snoop``,
+  ``atomic_owner``, ``atomic_writeback`` and ``atomic_read_error`` cover it.
 
 * The two-partition case on conflicting sets (parked-tracker limit) needs
   back-invalidation and is not written.
