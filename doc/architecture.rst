@@ -597,9 +597,9 @@ one request of each per cycle.
 #. CompData(I) leaves from the buffer line, and the CompAck ends the
    transaction.
 
-The unit's events (slot taken, new bytes written, old value written) are
-registered pulses in the cycle the RAM write happens, so a tracker's next read
-of its line is always a cycle later. The unit writes through the masked write
+The unit's write events (new bytes written, old value written) are
+registered pulses in the cycle of the RAM write, so a tracker's next read of
+its line is always a cycle later. The unit writes through the masked write
 port after I/O data, results ahead of old-value lines, and accepts a run only
 while fewer than four are in flight between its read and the result queue.
 The queue therefore never overflows, and runs in flight always drain.
