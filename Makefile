@@ -29,13 +29,14 @@ ELAB_BLACKBOXES :=
 
 # TESTS
 # Unit test NAME compiles dv/NAME/tb.f with top module tb_rb_NAME.
-UNIT_TESTS := ram mem_side req_side filter regs tracker snoop_engine atomic_alu io_port
+UNIT_TESTS := ram mem_side req_side filter regs tracker snoop_engine atomic_alu io_port bi_engine
 TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read read_error \
   write_error credit_overflow wrong_slice link_credit_error line_reuse miss_stream stale_hit \
   same_bank random_main@agents8 random_main@agents16 random_main@agents64 \
   random_main@trackers32 random_main@trackers64 random_main@ways8 random_main@ways16 \
   partitions remap ecc_inject reserved_overflow counters random_shared hot_line upgrade_race writeback_snoop filter_hit atomics \
   bad_atomic io_coherent full_sets hot_set partition_order atomic_hot stray_answers bad_credit_return reset_snoop \
+  full_sets@trackers32 hot_set@ways8 \
   upgrade_lost_copy atomic_self_snoop read_once_store same_set_commit drain_link drain_writeback way_wait_wake \
   drain_free_way atomic_owner atomic_writeback atomic_read_error \
   $(addprefix layout@,$(BUILDS))

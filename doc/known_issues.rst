@@ -8,18 +8,12 @@ not fail the run.
 Features not built
 ------------------
 
-* Back-invalidation engine: a valid victim moves into a BI entry that never
-  frees, and its reserved handover tracker stays reserved. So does the line
-  of a tracker that hands its way to a parked tracker, even when its entry
-  is invalid, so ``way_wait_wake`` keeps its rounds below ``BI_ENTRIES``.
 * I/O ports: the four AXI slaves hold every READY low and answer nothing.
 * Coverage, formal proofs and ``make pnr`` are not set up.
 
 Failing tests
 -------------
 
-* ``full_sets``, ``hot_set``: need back-invalidation, because a valid
-  victim never leaves its BI entry.
 * ``io_coherent``: needs the I/O ports.
 * ``read_once_store``: needs the I/O ports.
 
@@ -37,23 +31,22 @@ the 1.876 ns clock on every unit and on the slice. Timed as a bare netlist
 before buffering, the clock is still missed. Each figure below is the netlist
 ``wns`` of ``make synth UNIT=<unit>`` at the default build.
 
-* The slice misses by 211 ps, from the filter's F5 registers into the tracker
-  pool's hand-over pick (depth 39). The memory schedulers' picks are no
-  longer among its five worst paths. This figure predates the atomic unit,
-  and the slice has not been synthesized since.
-* ``rb_tracker`` misses by 95 ps with the atomic state machines and
-  schedulers in, from the commit into the parked-tracker slots of
-  ``rb_trk_park``. Its estimate meets the clock by 0.4 ps, and the AtomicData
-  accept, which compares the sender with the requester, by 4.2 ps. Before
-  the atomics it missed by 28 ps on the RSP scheduler's round robin.
+* The slice misses by 226 ps with the back-invalidation engine in, from the
+  ingress's partition charges into the held partition of its grant (depth
+  35). Its five worst paths are all in the ingress, and its estimate is
+  +21.7 ps. It predates the atomic unit.
+* ``rb_tracker`` misses by 50 ps with the engine in, a parked slot into the
+  BI-wait pick of its park unit (depth 32).
 * ``rb_trk_park`` misses by 6 ps, the gift query set into the oldest-slot
   pick. The query set drives a compare in every slot.
 * ``rb_ingress`` misses by 3 ps, the partition charges through the shared
   credit pick into the held partition.
 
-``rb_req_buffer`` (+73.7 ps), ``rb_filter`` (+92.5 ps) and ``rb_atomic``
-(+0.1 ps, on the low-half adder of the ALU's stage 2) meet the clock on the
-netlist. Note that the netlist figures move by tens of picoseconds with
+``rb_req_buffer`` (+73.7 ps) and ``rb_atomic`` (+0.1 ps, on the low-half adder
+of the ALU's stage 2) meet the clock on the netlist. ``rb_filter``
+measured +92.5 ps before the engine was wired in, but -67.2 ps (from its F4
+same-line flag into the F5 row) with the engine's owner output added, and
+-59.4 ps without it in a rerun of the earlier version. Note that the netlist figures move by tens of picoseconds with
 changes elsewhere in a unit, because synthesis trades any estimated slack for
 area. Across versions of the round-robin arbiter, for example,
 ``rb_tracker`` measured between -118 ps and -28 ps.
@@ -67,9 +60,8 @@ Test gaps
 * The atomic unit has no testbench of its own, so it has no mutant rows. The
   top-level tests ``atomics``, ``atomic_hot``, ``atomic_self_snoop``,
   ``atomic_owner``, ``atomic_writeback`` and ``atomic_read_error`` cover it.
-
-* The two-partition case on conflicting sets (parked-tracker limit) needs
-  back-invalidation and is not written.
+* The two-partition case on conflicting sets (parked-tracker limit) is not
+  written.
 
 Limits
 ------
