@@ -35,8 +35,12 @@ before buffering, the clock is still missed. Each figure below is the netlist
   ingress's partition charges into the held partition of its grant (depth
   35). Its five worst paths are all in the ingress, and its estimate is
   +21.7 ps. It predates the atomic unit.
-* ``rb_tracker`` misses by 50 ps with the engine in, a parked slot into the
-  BI-wait pick of its park unit (depth 32).
+* ``rb_tracker`` misses by 113 ps with the engine and the atomic state
+  machines in, from the commit into the parked-tracker slots of its park
+  unit (depth 15). Its estimate meets the clock by 3.6 ps, on the
+  AtomicData accept, which compares the sender with the requester. With the
+  engine alone it missed by 50 ps, a parked slot into the BI-wait pick of
+  its park unit (depth 32).
 * ``rb_trk_park`` misses by 6 ps, the gift query set into the oldest-slot
   pick. The query set drives a compare in every slot.
 * ``rb_ingress`` misses by 3 ps, the partition charges through the shared
