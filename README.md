@@ -32,6 +32,10 @@ ASAP7.
   requester.
 - Victims chosen among ways with no live tracker, with parking and a
   back-invalidation handover.
+- Far atomics (add, signed and unsigned minimum and maximum, swap and
+  compare-and-swap on 1 to 8 bytes), run at the home once every holder has
+  given up the line, with eight operand slots reserved before the operand is
+  pulled.
 - AXI4 memory master with one beat per line, reads ordered behind older
   writes to their line, and up to 112 outstanding reads.
 - APB registers for partition weights and caps, the error log and
