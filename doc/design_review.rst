@@ -193,5 +193,4 @@ Second review
      - An agent with an Atomic outstanding must answer snoops to that line
        until it receives the result.
      - Protocol model with atomics; ``atomic_hot`` and
-       ``atomic_self_snoop`` at the top level (known failures until atomics
-       are built)
+       ``atomic_self_snoop`` at the top level

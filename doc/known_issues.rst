@@ -8,15 +8,12 @@ not fail the run.
 Features not built
 ------------------
 
-* Atomics and their ALU: an Atomic with a good size and alignment has no state
-  machine; a bad one gets its error Comp.
 * Coverage, formal proofs and ``make pnr`` are not set up.
 
 Failing tests
 -------------
 
-* ``atomics``, ``atomic_hot``: need atomics.
-* ``atomic_self_snoop``: needs atomics.
+No test is expected to fail.
 
 Targets with little margin
 --------------------------
@@ -35,15 +32,20 @@ before buffering, the clock is still missed. Each figure below is the netlist
 * The slice misses by 226 ps with the back-invalidation engine in, from the
   ingress's partition charges into the held partition of its grant (depth
   35). Its five worst paths are all in the ingress, and its estimate is
-  +21.7 ps.
-* ``rb_tracker`` misses by 50 ps with the engine in, a parked slot into the
-  BI-wait pick of its park unit (depth 32).
+  +21.7 ps. It predates the atomic unit.
+* ``rb_tracker`` misses by 113 ps with the engine and the atomic state
+  machines in, from the commit into the parked-tracker slots of its park
+  unit (depth 15). Its estimate meets the clock by 3.6 ps, on the
+  AtomicData accept, which compares the sender with the requester. With the
+  engine alone it missed by 50 ps, a parked slot into the BI-wait pick of
+  its park unit (depth 32).
 * ``rb_trk_park`` misses by 6 ps, the gift query set into the oldest-slot
   pick. The query set drives a compare in every slot.
 * ``rb_ingress`` misses by 3 ps, the partition charges through the shared
   credit pick into the held partition.
 
-``rb_req_buffer`` (+73.7 ps) meets the clock on the netlist. ``rb_filter``
+``rb_req_buffer`` (+73.7 ps) and ``rb_atomic`` (+0.1 ps, on the low-half adder
+of the ALU's stage 2) meet the clock on the netlist. ``rb_filter``
 measured +92.5 ps before the engine was wired in, but -67.2 ps (from its F4
 same-line flag into the F5 row) with the engine's owner output added, and
 -59.4 ps without it in a rerun of the earlier version. Note that the netlist figures move by tens of picoseconds with
@@ -64,6 +66,9 @@ Test gaps
 * The trackers' I/O transactions and the four-port wiring are tested only at
   the top level (``io_coherent``, ``read_once_store``). The tracker unit test
   sends no I/O request, so no mutant row covers them yet.
+* The atomic unit has no testbench of its own, so it has no mutant rows. The
+  top-level tests ``atomics``, ``atomic_hot``, ``atomic_self_snoop``,
+  ``atomic_owner``, ``atomic_writeback`` and ``atomic_read_error`` cover it.
 * The two-partition case on conflicting sets (parked-tracker limit) is not
   written.
 

@@ -239,9 +239,8 @@ The decision tables held. Each case below has a directed top-level test.
        stores by the holder are not seen, and a test must not expect them.
      - ``read_once_store``
 
-``upgrade_lost_copy`` passes with the snoop engine and ``read_once_store``
-with the I/O ports. ``atomic_self_snoop`` is a known failure until atomics
-are built.
+``upgrade_lost_copy`` passes with the snoop engine, ``atomic_self_snoop``
+with atomics and ``read_once_store`` with the I/O ports.
 
 The reference model of the top-level testbench compared an I/O read with the
 line as it stood when the read beat arrived, which is the expectation the

@@ -32,6 +32,10 @@ module rb_trk_entry
     input logic dat_sent_i,
     input logic io_read_out_i,
     input logic io_landed_i,
+    input logic operand_i,  // AtomicData taken into this tracker's slot
+    input logic slot_done_i,
+    input logic line_done_i,
+    input logic old_done_i,
     // grants
     input logic mrd_grant_i,
     input logic mwr_grant_i,
@@ -42,6 +46,9 @@ module rb_trk_entry
     input logic free_grant_i,
     input logic done_grant_i,
     input logic gift_pick_i,
+    input logic slot_grant_i,
+    input logic run_grant_i,
+    input logic old_grant_i,
     // way hand-over
     input logic gift_given_i,  // this tracker's way went to a parked one
     input logic gift_none_i,  // no parked tracker took it
@@ -66,6 +73,11 @@ module rb_trk_entry
     output logic free_req_o,
     output logic done_req_o,
     output logic gift_req_o,
+    output logic slot_req_o,
+    output logic run_req_o,
+    output rb_atomic_run_t run_o,
+    output logic old_req_o,
+    output logic old_write_o,
     // record
     output logic owner_o,
     output logic pin_o,
@@ -88,6 +100,7 @@ module rb_trk_entry
     output logic wait_mrd_o,
     output logic wait_taken_o,
     output logic wait_sent_o,
+    output logic wait_operand_o,
     output logic snoop_wait_o
 );
 
@@ -134,8 +147,11 @@ module rb_trk_entry
   logic                    copy_back_start;
   logic                    error_start;
   logic                    io_start;
+  logic                    atomic_start;
 
   logic                    rd_mrd_req;
+  logic                    rd_wait_mrd;
+  logic                    rd_wait_sent;
   logic                    rd_dat_req;
   rb_moesi_e               rd_dat_state;
   logic                    rd_dat_poison;
@@ -157,9 +173,6 @@ module rb_trk_entry
   logic                    er_rsp_req;
   logic                    er_busy;
   logic                    er_done;
-  logic                    rd_wait_mrd;
-  logic                    cb_mwr_req;
-  logic                    cb_wait_taken;
   logic                    io_mrd_req;
   logic                    io_cmd_write;
   logic                    io_cmd_err;
@@ -171,6 +184,20 @@ module rb_trk_entry
   logic                    io_snoop_wait;
   logic                    io_busy;
   logic                    io_done;
+  logic                    at_rsp_req;
+  logic                    at_mrd_req;
+  logic                    at_mwr_req;
+  logic                    at_dat_req;
+  logic                    at_dat_poison;
+  logic                    at_wait_mrd;
+  logic                    at_wait_taken;
+  logic                    at_wait_sent;
+  logic                    at_wait_ack;
+  logic                    at_snoop_wait;
+  logic                    at_busy;
+  logic                    at_done;
+  logic                    cb_mwr_req;
+  logic                    cb_wait_taken;
 
   function automatic logic owns_line(life_e life);
     return life inside {L_ACTIVE, L_PARKED, L_GIFT_REQ, L_GIFT_WAIT, L_GIFT, L_HANDOFF_REQ,
@@ -190,8 +217,9 @@ module rb_trk_entry
   assign copy_back_start = start && (commit_i.plan.txn inside {TXN_COPY_BACK, TXN_EVICT});
   assign error_start     = start && (commit_i.plan.txn == TXN_ERROR);
   assign io_start        = start && (commit_i.plan.txn inside {TXN_IO_READ, TXN_IO_WRITE});
+  assign atomic_start    = start && (commit_i.plan.txn == TXN_ATOMIC);
   assign done_ready      = (life_q == L_ACTIVE) && !done_pending_q;
-  assign txn_done        = rd_done || up_done || cb_done || er_done || io_done;
+  assign txn_done        = rd_done || up_done || cb_done || er_done || at_done || io_done;
 
   rb_trk_read u_read (
       .clk_i           (clk_i),
@@ -205,7 +233,7 @@ module rb_trk_entry
       .mrd_grant_i     (mrd_grant_i && rd_mrd_req),
       .mrd_done_i      (mrd_done_i),
       .mrd_err_i       (mrd_err_i),
-      .dat_grant_i     (dat_grant_i),
+      .dat_grant_i     (dat_grant_i && rd_dat_req),
       .dat_sent_i      (dat_sent_i),
       .ack_i           (ack_i),
       .done_ready_i    (done_ready),
@@ -215,7 +243,7 @@ module rb_trk_entry
       .dat_poison_o    (rd_dat_poison),
       .wait_ack_o      (rd_wait_ack),
       .wait_mrd_o      (rd_wait_mrd),
-      .wait_sent_o     (wait_sent_o),
+      .wait_sent_o     (rd_wait_sent),
       .snoop_wait_o    (rd_snoop_wait),
       .busy_o          (rd_busy),
       .done_o          (rd_done)
@@ -304,6 +332,50 @@ module rb_trk_entry
       .done_o         (io_done)
   );
 
+  rb_trk_atomic u_atomic (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (atomic_start),
+      .plan_i        (commit_i.plan),
+      .snp_done_i    (snp_done_i),
+      .snp_data_i    (snp_data_i),
+      .snp_dirty_i   (snp_dirty_i),
+      .slot_grant_i  (slot_grant_i),
+      .slot_done_i   (slot_done_i),
+      .rsp_grant_i   (rsp_grant_i && at_rsp_req),
+      .operand_i     (operand_i),
+      .mrd_grant_i   (mrd_grant_i && at_mrd_req),
+      .mrd_done_i    (mrd_done_i),
+      .mrd_err_i     (mrd_err_i),
+      .run_grant_i   (run_grant_i),
+      .line_done_i   (line_done_i),
+      .mwr_grant_i   (mwr_grant_i && at_mwr_req),
+      .mwr_taken_i   (mwr_taken_i),
+      .old_grant_i   (old_grant_i),
+      .old_done_i    (old_done_i),
+      .dat_grant_i   (dat_grant_i && at_dat_req),
+      .dat_sent_i    (dat_sent_i),
+      .ack_i         (ack_i),
+      .done_ready_i  (done_ready),
+      .slot_req_o    (slot_req_o),
+      .rsp_req_o     (at_rsp_req),
+      .mrd_req_o     (at_mrd_req),
+      .run_req_o     (run_req_o),
+      .mwr_req_o     (at_mwr_req),
+      .old_req_o     (old_req_o),
+      .old_write_o   (old_write_o),
+      .dat_req_o     (at_dat_req),
+      .dat_poison_o  (at_dat_poison),
+      .wait_operand_o(wait_operand_o),
+      .wait_mrd_o    (at_wait_mrd),
+      .wait_taken_o  (at_wait_taken),
+      .wait_sent_o   (at_wait_sent),
+      .wait_ack_o    (at_wait_ack),
+      .snoop_wait_o  (at_snoop_wait),
+      .busy_o        (at_busy),
+      .done_o        (at_done)
+  );
+
   // LIFE
   // A finished tracker stops owning its line at once and only drains, because a request can
   // link to it only if its CAM compare saw it as owner. The way hand-over is therefore decided
@@ -389,15 +461,22 @@ module rb_trk_entry
   end
 
   // REQUESTS
-  assign mrd_req_o = rd_mrd_req || io_mrd_req;
-  assign mwr_req_o = cb_mwr_req || io_mwr_req;
+  assign mrd_req_o = rd_mrd_req || at_mrd_req || io_mrd_req;
   assign mrd_o = '{htid: HTID_W'(IDX), line: req_q.line};
   assign mwr_o = '{htid: HTID_W'(IDX), line: req_q.line, strb: '1};
+  assign mwr_req_o = cb_mwr_req || at_mwr_req || io_mwr_req;
 
-  assign rsp_req_o = up_rsp_req || cb_rsp_req || er_rsp_req;
+  assign run_o = '{
+          htid: HTID_W'(IDX),
+          op: req_q.atomic_op,
+          size: req_q.atomic_size,
+          offset: req_q.offset
+      };
+
+  assign rsp_req_o = up_rsp_req || cb_rsp_req || er_rsp_req || at_rsp_req;
   always_comb begin
     rsp_o        = '0;
-    rsp_o.opcode = cb_rsp_pull ? RSP_DATA_PULL : RSP_COMP;
+    rsp_o.opcode = (cb_rsp_pull || at_rsp_req) ? RSP_DATA_PULL : RSP_COMP;
     rsp_o.agent  = req_q.src;
     // no CompAck follows an error Comp, so it names no tracker
     rsp_o.htid   = er_rsp_req ? '0 : HTID_W'(IDX);
@@ -416,16 +495,17 @@ module rb_trk_entry
     io_cmd_o.err   = io_cmd_err;
   end
 
-  assign dat_req_o = rd_dat_req;
+  assign dat_req_o = rd_dat_req || at_dat_req;
   always_comb begin
     dat_o        = '0;
     dat_o.opcode = DAT_COMP_DATA;
     dat_o.agent  = req_q.src;
     dat_o.htid   = HTID_W'(IDX);
     dat_o.txn_id = req_q.txn_id;
-    dat_o.state  = rd_dat_state;
-    dat_o.dirty  = rd_dat_state == ST_M;
-    dat_o.poison = rd_dat_poison;
+    // an Atomic always leaves the requester in I
+    dat_o.state  = at_busy ? ST_I : rd_dat_state;
+    dat_o.dirty  = !at_busy && rd_dat_state == ST_M;
+    dat_o.poison = at_busy ? at_dat_poison : rd_dat_poison;
   end
 
   assign handoff_req_o    = life_q == L_HANDOFF_REQ;
@@ -449,18 +529,19 @@ module rb_trk_entry
   assign takes_link_o     = owns_line(life_q) || (life_q == L_DRAIN);
   assign takes_replay_o   = (life_q == L_HANDOFF) || (life_q == L_RESERVED);
   assign takes_handover_o = (life_q == L_IDLE) || (life_q == L_GIFT);
-  assign wait_ack_o       = rd_wait_ack || up_wait_ack || cb_wait_ack;
-  assign wait_mrd_o       = rd_wait_mrd || io_wait_mrd;
-  assign wait_taken_o     = cb_wait_taken || io_wait_taken;
-  assign snoop_wait_o     = rd_snoop_wait || up_snoop_wait || io_snoop_wait;
+  assign wait_ack_o       = rd_wait_ack || up_wait_ack || cb_wait_ack || at_wait_ack;
+  assign wait_mrd_o       = rd_wait_mrd || at_wait_mrd || io_wait_mrd;
+  assign wait_taken_o     = cb_wait_taken || at_wait_taken || io_wait_taken;
+  assign wait_sent_o      = rd_wait_sent || at_wait_sent;
+  assign snoop_wait_o     = rd_snoop_wait || up_snoop_wait || at_snoop_wait || io_snoop_wait;
 
   `include "rb_assert.svh"
   `RB_ASSERT_IMPL(a_one_type_busy, life_q == L_ACTIVE, $onehot0({rd_busy, up_busy, cb_busy,
-                                                                 er_busy, io_busy}))
+                                                                 er_busy, at_busy, io_busy}))
   `RB_ASSERT_IMPL(a_busy_only_active, life_q != L_ACTIVE,
-                  !(rd_busy || up_busy || cb_busy || er_busy || io_busy))
+                  !(rd_busy || up_busy || cb_busy || er_busy || at_busy || io_busy))
   `RB_ASSERT_IMPL(a_start_runs_one_type, start, $onehot({read_start, upgrade_start,
-                                                         copy_back_start, error_start, io_start}))
+                  copy_back_start, error_start, atomic_start, io_start}))
   `RB_ASSERT_IMPL(a_commit_expected, cmt_i, life_q inside {L_IDLE, L_RESERVED, L_PARKED, L_HANDOFF})
   `RB_ASSERT_IMPL(a_handover_expected, handover_i, life_q inside {L_IDLE, L_GIFT, L_GIFT_WAIT})
   `RB_ASSERT_IMPL(a_unreserve_expected, unreserve_i, life_q == L_RESERVED && !cmt_i && !handover_i)
@@ -471,7 +552,7 @@ module rb_trk_entry
   `RB_ASSERT_IMPL(a_done_grant_pending, done_grant_i, done_pending_q)
   `RB_ASSERT_IMPL(a_snoop_done_waited, snp_done_i, snoop_wait_o)
   `RB_ASSERT_IMPL(a_snoop_plan_type, start && commit_i.plan.snp_op != SNP_NONE,
-                  read_start || upgrade_start || io_start)
+                  read_start || upgrade_start || atomic_start || io_start)
   `RB_ASSERT_IMPL(a_read_out_waited, io_read_out_i, io_wait_read_out)
   `RB_ASSERT_IMPL(a_landed_waited, io_landed_i, io_wait_landed)
   `RB_ASSERT_IMPL(a_masked_only_io_write, mwr_masked_o, io_mwr_req)

@@ -32,6 +32,10 @@ ASAP7.
   requester.
 - Victims chosen among ways with no live tracker, with parking and a
   back-invalidation handover.
+- Far atomics (add, signed and unsigned minimum and maximum, swap and
+  compare-and-swap on 1 to 8 bytes), run at the home once every holder has
+  given up the line, with eight operand slots reserved before the operand is
+  pulled.
 - AXI4 memory master with one beat per line, reads ordered behind older
   writes to their line, and up to 112 outstanding reads.
 - APB registers for partition weights and caps, the error log and
@@ -39,10 +43,10 @@ ASAP7.
 
 The main path is built at full size: ingress and credits, request buffer with
 pending lists and replay, arbiter, filter pipeline, trackers for reads,
-upgrades, copy-backs and evicts, the snoop engine with direct transfer from
-the owner, back-invalidation of filter victims, data buffer, memory port,
-the four I/O ports with ReadOnce and WriteUnique, completion and registers.
-Atomics are specified but not built yet.
+upgrades, copy-backs, evicts and atomics, the snoop engine with direct
+transfer from the owner, back-invalidation of filter victims, the atomic
+unit, data buffer, memory port, the four I/O ports with ReadOnce and
+WriteUnique, completion and registers.
 
 The interface, the decision table and every error case are specified in
 `doc/interface.rst`. The microarchitecture notes are in
