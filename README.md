@@ -38,6 +38,9 @@ ASAP7.
   pulled.
 - AXI4 memory master with one beat per line, reads ordered behind older
   writes to their line, and up to 112 outstanding reads.
+- Four AXI4 I/O-coherent slave ports that split each burst into ReadOnce,
+  WriteUniqueFull and WriteUniquePtl line requests, keep AXI order per ID,
+  and refuse illegal bursts with SLVERR.
 - APB registers for partition weights and caps, the error log and
   per-partition counters.
 
@@ -88,7 +91,7 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Miss stream, 120-cycle memory | ≥ 0.8 lines per cycle | 0.818 | `make test` (`miss_stream`) |
-| Partition B against partition A | ≥ 90 % of its weighted share | 99.9 % (1927 of 1928 lines) | `make test` (`partitions`) |
+| Partition B against partition A | ≥ 90 % of the smaller of its demand and its weighted share | 100 % in both runs (B saturated: 2045 lines for a share of 2045; B below its share: 1011 lines for a demand of 1008) | `make test` (`partitions`) |
 | Filter-hit reads | ≥ 0.9 accepted per cycle | 1.000 | `make test` (`filter_hit`) |
 | Hot line, 32 agents | each agent within 5 % of the mean, completions in arrival order | 22 to 23 per agent (mean 22.3), 714 completions, home share 14 cycles | `make test` (`hot_line`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
