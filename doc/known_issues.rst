@@ -71,9 +71,24 @@ Test gaps
   ``atomic_owner``, ``atomic_writeback`` and ``atomic_read_error`` cover it.
 * The two-partition case on conflicting sets (parked-tracker limit) is not
   written.
+* A sustained miss stream into a full filter, in which every miss evicts,
+  is not measured against the 0.5 lines per cycle limit.
+* A request for a victim line while its back-invalidation runs, and a
+  victim whose holder's WriteBack crosses the BI snoop, have no directed
+  top-level tests. ``full_sets`` reaches both at random.
+* The I/O ports have no directed top-level tests for a partial write to a
+  line held in M, per-ID order with several IDs outstanding, a burst that
+  waits for credits, and a reset in mid-burst. The port's unit test covers
+  the refusals, the order and the reset at the port.
 
 Limits
 ------
+
+* Each I/O port returns R and B in the order it accepted the bursts, across
+  all IDs. This keeps AXI order per ID, but one slow line holds up later
+  bursts of other IDs.
+* ``rb_tracker.sv`` and ``rb_io_port.sv`` have grown past the size at which
+  a module is split, and are to be split.
 
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
