@@ -24,39 +24,31 @@ Targets with little margin
 Timing
 ------
 
-The synthesis estimate, which counts the buffering that layout adds, meets
-the 1.876 ns clock on every unit and on the slice. Timed as a bare netlist
-before buffering, the clock is still missed. Each figure below is the netlist
-``wns`` of ``make synth UNIT=<unit>`` at the default build.
+Every unit and the slice were synthesized with all features in
+(``make synth-units``, default build, slow corner, 1.876 ns). The estimate,
+which counts the buffering that layout adds, meets the clock on every unit
+and on the slice (+25.6 ps) except one port-to-port path of the snoop
+engine. Timed as a bare netlist before buffering, the clock is missed:
 
-* The slice misses by 226 ps with the back-invalidation engine in, from the
-  ingress's partition charges into the held partition of its grant (depth
-  35). Its five worst paths are all in the ingress, and its estimate is
-  +21.7 ps. It predates the atomic unit.
-* ``rb_tracker`` misses by 113 ps with the engine and the atomic state
-  machines in, from the commit into the parked-tracker slots of its park
-  unit (depth 15). Its estimate meets the clock by 3.6 ps, on the
-  AtomicData accept, which compares the sender with the requester. With the
-  engine alone it missed by 50 ps, a parked slot into the BI-wait pick of
-  its park unit (depth 32).
-* ``rb_trk_park`` misses by 6 ps, the gift query set into the oldest-slot
-  pick. The query set drives a compare in every slot.
-* ``rb_ingress`` misses by 3 ps, the partition charges through the shared
-  credit pick into the held partition.
+* The slice by 402 ps, from the filter's F4 same-line flag into the tracker
+  pool's allocation register (depth 36). Into F5 it misses by 206 ps and
+  into A1 by 37 ps. The misses grew as back-invalidation, atomics and the
+  I/O ports added requesters; one pass of RTL fixes was made on the five
+  paths listed before, and the slice's worst paths have moved since.
+* ``rb_tracker`` by 106 ps, the commit into the parked-tracker slots of its
+  park unit (depth 12).
+* ``rb_io_ports`` by 75 ps, an I/O port's AW size into its address queue
+  (depth 32).
+* ``rb_filter`` by 67 ps, its F4 same-line flag into the F5 row (depth 20).
+  It met the clock (+92.5 ps) before the commit carried the new line owner.
+* ``rb_ingress`` by 26 ps, the partition charges into the pool count.
+* ``rb_trk_park`` by 6 ps, the gift query set into the oldest-slot pick.
+* ``rb_snoop_engine`` meets the clock on the netlist (+41.6 ps), but its
+  estimate misses by 0.7 ps on the path from the RSP event input to
+  ``rsp_take_o``, which sees only the port budgets on both sides.
 
-``rb_req_buffer`` (+73.7 ps) and ``rb_atomic`` (+0.1 ps, on the low-half adder
-of the ALU's stage 2) meet the clock on the netlist. ``rb_filter``
-measured +92.5 ps before the engine was wired in, but -67.2 ps (from its F4
-same-line flag into the F5 row) with the engine's owner output added, and
--59.4 ps without it in a rerun of the earlier version. Note that the netlist figures move by tens of picoseconds with
-changes elsewhere in a unit, because synthesis trades any estimated slack for
-area. Across versions of the round-robin arbiter, for example,
-``rb_tracker`` measured between -118 ps and -28 ps.
-
-The figures for the slice and ``rb_tracker`` were taken before the I/O
-wiring went in. ``rb_tracker`` with its I/O command scheduler and mask stage,
-``rb_io_ports`` and the slice have not been synthesized since.
-
+Note that the netlist figures move by tens of picoseconds with changes
+elsewhere in a unit, because synthesis trades any estimated slack for area.
 Layout has not been run, so neither figure is a sign-off. Synthesis still
 warns of two reads past the end of the ingress's 36-entry partition map.
 
