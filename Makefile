@@ -35,7 +35,7 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   same_bank random_main@agents8 random_main@agents16 random_main@agents64 \
   random_main@trackers32 random_main@trackers64 random_main@ways8 random_main@ways16 \
   partitions remap ecc_inject reserved_overflow counters random_shared hot_line upgrade_race writeback_snoop filter_hit atomics \
-  bad_atomic io_coherent full_sets hot_set partition_order atomic_hot stray_answers bad_credit_return reset_snoop \
+  bad_atomic io_coherent full_sets hot_set partition_order atomic_hot stray_answers bad_credit_return reset_snoop atomic_counter \
   full_sets@trackers32 full_sets@ways8 full_sets@ways16 hot_set@ways8 hot_set@ways16 \
   upgrade_lost_copy atomic_self_snoop read_once_store same_set_commit drain_link drain_writeback way_wait_wake \
   drain_free_way atomic_owner atomic_writeback atomic_read_error \

@@ -192,6 +192,13 @@ bool Agent::issue() {
       atomic.offset = int(random.range(0, LINE_BYTES / atomic.size - 1)) * atomic.size;
       atomic.operand = random.next();
       atomic.compare = random.next();
+      if (config.counter_atomics) {
+        atomic.op = AtomicOp::ADD;
+        atomic.size = 8;
+        atomic.offset = 0;
+        atomic.operand = uint64_t(random.range(1, 1000));
+        counter_added += atomic.operand;
+      }
       flit.atomic_op = atomic.op;
       flit.atomic_size = unsigned(__builtin_ctz(unsigned(atomic.size)));
       flit.addr += unsigned(atomic.offset);

@@ -22,6 +22,7 @@ struct AgentConfig {
   int weight_write_back = 3;
   int weight_evict = 1;
   int weight_atomic = 0;    // from any state
+  bool counter_atomics = false;  // every Atomic adds a small operand to the line's first 8 bytes
 };
 
 struct QueuedRequest {
@@ -76,6 +77,7 @@ class Agent {
   int shared_credits() const { return shared_; }
 
   long completed = 0;
+  uint64_t counter_added = 0;  // operands of the counter Atomics sent
   long reserved_granted = 0;
   long issued = 0;
   uint64_t first_grant = 0;

@@ -1096,6 +1096,40 @@ bool atomic_hot(Testbench& bench, const Options& options) {
   return bench.drain() && enough(bench, 50);
 }
 
+// Every agent adds to one counter; the line in memory must end as the start plus every operand
+bool atomic_counter(Testbench& bench, const Options& options) {
+  LineSource source(bench.random());
+  bench.configure(MeshConfig::congested(4));
+  random_memory(bench);
+  bench.reset();
+  const uint64_t line = source.next();
+  const uint64_t pa = pa_of(line, bench.slice());
+  const uint64_t start = bench.memory.read_line(pa)[0];
+  for (Agent* agent : bench.agents) {
+    agent->lines = {line};
+    agent->config = AgentConfig();
+    agent->config.request_rate = 0.2;
+    agent->config.queue_limit = 1;
+    agent->config.weight_atomic = 100;
+    agent->config.counter_atomics = true;
+  }
+  if (!bench.run(length(options, 10000))) return false;
+  if (!bench.drain()) return false;
+  uint64_t added = 0;
+  long atomics = 0;
+  for (Agent* agent : bench.agents) {
+    added += agent->counter_added;
+    atomics += agent->completed;
+  }
+  const uint64_t seen = bench.memory.read_line(pa)[0];
+  printf("atomic counter: %ld Atomics, counter %llu to %llu\n", atomics, (unsigned long long)start,
+         (unsigned long long)seen);
+  if (seen != start + added)
+    checker().error("atomic counter: memory holds %llu, expected %llu plus %llu added", (unsigned long long)seen,
+                    (unsigned long long)start, (unsigned long long)added);
+  return !checker().failed() && enough(bench, 50);
+}
+
 // An Atomic from the line's M owner, and from a sharer of a line another agent owns in O
 bool atomic_owner(Testbench& bench, const Options& options) {
   (void)options;
@@ -1834,6 +1868,7 @@ const Test tests[] = {
     {"stray_answers", stray_answers, false},
     {"remap", remap, false},
     {"atomic_hot", atomic_hot, false},
+    {"atomic_counter", atomic_counter, false},
     {"reset_snoop", reset_snoop, false},
     {"upgrade_lost_copy", upgrade_lost_copy, false},
     {"atomic_self_snoop", atomic_self_snoop, false},
