@@ -623,6 +623,18 @@ bool upgrade_race(Testbench& bench, const Options& options) {
   return bench.drain() && enough(bench, 100);
 }
 
+// Each line is read unique by a rotating owner, who then stores to it at store_rate
+bool own_lines(Testbench& bench, const std::vector<uint64_t>& lines, int round, double store_rate) {
+  for (size_t i = 0; i < lines.size(); i++) {
+    Agent* owner = bench.agents[(i + round) % AGENTS];
+    if (owner->state(lines[i]) == Moesi::I) owner->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_UNIQUE});
+    owner->lines = {lines[i]};
+    owner->config.store_rate = store_rate;
+  }
+  if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 20000, "ReadUnique")) return false;
+  return bench.run(20);
+}
+
 // A WriteBack meets a snoop: the reader's request reaches the home first and the writer answers from its buffer
 bool writeback_snoop(Testbench& bench, const Options& options) {
   (void)options;
@@ -632,14 +644,7 @@ bool writeback_snoop(Testbench& bench, const Options& options) {
   bench.reset();
   std::vector<uint64_t> lines = source.take(AGENTS / 2);
   for (int round = 0; round < 8; round++) {
-    for (size_t i = 0; i < lines.size(); i++) {
-      Agent* writer = bench.agents[(i + round) % AGENTS];
-      if (writer->state(lines[i]) == Moesi::I) writer->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_UNIQUE});
-      writer->lines = {lines[i]};
-      writer->config.store_rate = 0.5;
-    }
-    if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 20000, "ReadUnique")) return false;
-    if (!bench.run(20)) return false;
+    if (!own_lines(bench, lines, round, 0.5)) return false;
     for (size_t i = 0; i < lines.size(); i++) {
       Agent* writer = bench.agents[(i + round) % AGENTS];
       Agent* reader = bench.agents[(i + round + AGENTS / 2) % AGENTS];
@@ -1139,14 +1144,7 @@ bool atomic_owner(Testbench& bench, const Options& options) {
   bench.reset();
   std::vector<uint64_t> lines = source.take(AGENTS / 2);
   for (int round = 0; round < 4; round++) {
-    for (size_t i = 0; i < lines.size(); i++) {
-      Agent* owner = bench.agents[(i + round) % AGENTS];
-      owner->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_UNIQUE});
-      owner->lines = {lines[i]};
-      owner->config.store_rate = 1.0;
-    }
-    if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 20000, "ReadUnique")) return false;
-    if (!bench.run(20)) return false;
+    if (!own_lines(bench, lines, round, 1.0)) return false;
 
     // Odd rounds add a sharer, so the owner goes to O and the sharer sends the Atomic
     for (size_t i = 0; i < lines.size(); i++) {
@@ -1186,14 +1184,7 @@ bool atomic_writeback(Testbench& bench, const Options& options) {
   bench.reset();
   std::vector<uint64_t> lines = source.take(AGENTS / 2);
   for (int round = 0; round < 8; round++) {
-    for (size_t i = 0; i < lines.size(); i++) {
-      Agent* writer = bench.agents[(i + round) % AGENTS];
-      writer->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_UNIQUE});
-      writer->lines = {lines[i]};
-      writer->config.store_rate = 0.5;
-    }
-    if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 20000, "ReadUnique")) return false;
-    if (!bench.run(20)) return false;
+    if (!own_lines(bench, lines, round, 0.5)) return false;
     for (size_t i = 0; i < lines.size(); i++) {
       Agent* writer = bench.agents[(i + round) % AGENTS];
       Agent* requester = bench.agents[(i + round + AGENTS / 2) % AGENTS];
