@@ -4,50 +4,50 @@
 module rb_data_buffer
   import rb_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // mesh DAT in, never refused; a flit that nobody takes keeps the port and writes nothing
-  input  logic                   dat_wr_valid_i,
-  input  logic                   dat_wr_accept_i,
-  input  logic [HTID_W-1:0]      dat_wr_htid_i,
-  input  logic [LINE_BITS-1:0]   dat_wr_data_i,
+    // mesh DAT in, never refused; a flit that nobody takes keeps the port and writes nothing
+    input logic                 dat_wr_valid_i,
+    input logic                 dat_wr_accept_i,
+    input logic [   HTID_W-1:0] dat_wr_htid_i,
+    input logic [LINE_BITS-1:0] dat_wr_data_i,
 
-  // memory read data
-  input  logic                   mem_wr_valid_i,
-  output logic                   mem_wr_ready_o,
-  input  logic [HTID_W-1:0]      mem_wr_htid_i,
-  input  logic [LINE_BITS-1:0]   mem_wr_data_i,
+    // memory read data
+    input  logic                 mem_wr_valid_i,
+    output logic                 mem_wr_ready_o,
+    input  logic [   HTID_W-1:0] mem_wr_htid_i,
+    input  logic [LINE_BITS-1:0] mem_wr_data_i,
 
-  // I/O write data, then atomic results, under a byte mask
-  input  logic                   io_wr_valid_i,
-  output logic                   io_wr_ready_o,
-  input  logic [HTID_W-1:0]      io_wr_htid_i,
-  input  logic [LINE_BYTES-1:0]  io_wr_strb_i,
-  input  logic [LINE_BITS-1:0]   io_wr_data_i,
-  input  logic                   atm_wr_valid_i,
-  output logic                   atm_wr_ready_o,
-  input  logic [HTID_W-1:0]      atm_wr_htid_i,
-  input  logic [LINE_BYTES-1:0]  atm_wr_strb_i,
-  input  logic [LINE_BITS-1:0]   atm_wr_data_i,
+    // I/O write data, then atomic results, under a byte mask
+    input  logic                  io_wr_valid_i,
+    output logic                  io_wr_ready_o,
+    input  logic [    HTID_W-1:0] io_wr_htid_i,
+    input  logic [LINE_BYTES-1:0] io_wr_strb_i,
+    input  logic [ LINE_BITS-1:0] io_wr_data_i,
+    input  logic                  atm_wr_valid_i,
+    output logic                  atm_wr_ready_o,
+    input  logic [    HTID_W-1:0] atm_wr_htid_i,
+    input  logic [LINE_BYTES-1:0] atm_wr_strb_i,
+    input  logic [ LINE_BITS-1:0] atm_wr_data_i,
 
-  // readers: egress first, then memory W, then I/O, then the atomic unit
-  input  logic                   egr_rd_valid_i,
-  output logic                   egr_rd_ready_o,
-  input  logic [HTID_W-1:0]      egr_rd_htid_i,
-  input  logic                   mem_rd_valid_i,
-  output logic                   mem_rd_ready_o,
-  input  logic [HTID_W-1:0]      mem_rd_htid_i,
-  input  logic                   io_rd_valid_i,
-  output logic                   io_rd_ready_o,
-  input  logic [HTID_W-1:0]      io_rd_htid_i,
-  input  logic                   atm_rd_valid_i,
-  output logic                   atm_rd_ready_o,
-  input  logic [HTID_W-1:0]      atm_rd_htid_i,
+    // readers: egress first, then memory W, then I/O, then the atomic unit
+    input  logic              egr_rd_valid_i,
+    output logic              egr_rd_ready_o,
+    input  logic [HTID_W-1:0] egr_rd_htid_i,
+    input  logic              mem_rd_valid_i,
+    output logic              mem_rd_ready_o,
+    input  logic [HTID_W-1:0] mem_rd_htid_i,
+    input  logic              io_rd_valid_i,
+    output logic              io_rd_ready_o,
+    input  logic [HTID_W-1:0] io_rd_htid_i,
+    input  logic              atm_rd_valid_i,
+    output logic              atm_rd_ready_o,
+    input  logic [HTID_W-1:0] atm_rd_htid_i,
 
-  // data of the read granted in the previous cycle; a write lands in the RAM
-  // the cycle after it is presented
-  output logic [LINE_BITS-1:0]   rd_data_o
+    // data of the read granted in the previous cycle; a write lands in the RAM
+    // the cycle after it is presented
+    output logic [LINE_BITS-1:0] rd_data_o
 );
 
   localparam int BYTE_W = 8;
@@ -57,14 +57,14 @@ module rb_data_buffer
   // write sit in separate cycles. A merge under a byte mask is a full-line write
   // followed by the masked one, so the buffer keeps no byte-valid flags.
   logic                  select;
-  logic [HTID_W-1:0]     select_htid;
+  logic [    HTID_W-1:0] select_htid;
   logic [LINE_BYTES-1:0] select_strb;
-  logic [LINE_BITS-1:0]  select_data;
+  logic [ LINE_BITS-1:0] select_data;
   logic                  write_q;
-  logic [HTID_W-1:0]     write_htid_q;
+  logic [    HTID_W-1:0] write_htid_q;
   logic [LINE_BYTES-1:0] write_strb_q;
-  logic [LINE_BITS-1:0]  write_data_q;
-  logic [LINE_BITS-1:0]  write_mask;
+  logic [ LINE_BITS-1:0] write_data_q;
+  logic [ LINE_BITS-1:0] write_mask;
 
   assign mem_wr_ready_o = !dat_wr_valid_i;
   assign io_wr_ready_o  = !dat_wr_valid_i && !mem_wr_valid_i;
@@ -125,25 +125,25 @@ module rb_data_buffer
   assign atm_rd_ready_o = !egr_rd_valid_i && !mem_rd_valid_i && !io_rd_valid_i;
 
   always_comb begin
-    read      = egr_rd_valid_i || mem_rd_valid_i || io_rd_valid_i || atm_rd_valid_i;
+    read = egr_rd_valid_i || mem_rd_valid_i || io_rd_valid_i || atm_rd_valid_i;
     read_htid = egr_rd_valid_i ? egr_rd_htid_i : mem_rd_valid_i ? mem_rd_htid_i :
                 io_rd_valid_i ? io_rd_htid_i : atm_rd_htid_i;
   end
 
   // LINE ARRAY
   rb_ram_1r1w #(
-    .DEPTH(HTIDS),
-    .WIDTH(LINE_BITS)
+      .DEPTH(HTIDS),
+      .WIDTH(LINE_BITS)
   ) u_lines (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .re_i   (read),
-    .raddr_i(read_htid),
-    .rdata_o(rd_data_o),
-    .we_i   (write_q),
-    .waddr_i(write_htid_q),
-    .wdata_i(write_data_q),
-    .wmask_i(write_mask)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (read),
+      .raddr_i(read_htid),
+      .rdata_o(rd_data_o),
+      .we_i   (write_q),
+      .waddr_i(write_htid_q),
+      .wdata_i(write_data_q),
+      .wmask_i(write_mask)
   );
 
   // CHECKS

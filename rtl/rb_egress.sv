@@ -4,43 +4,43 @@
 module rb_egress
   import rb_pkg::*;
 (
-  input  logic                 clk_i,
-  input  logic                 rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // sources
-  input  logic                 snp_req_valid_i,
-  output logic                 snp_req_ready_o,
-  input  rb_snp_flit_t         snp_req_i,
-  input  logic                 trk_rsp_valid_i,
-  output logic                 trk_rsp_ready_o,
-  input  rb_rsp_flit_t         trk_rsp_i,
-  input  logic                 ing_rsp_valid_i,
-  output logic                 ing_rsp_ready_o,
-  input  rb_rsp_flit_t         ing_rsp_i,
-  input  logic                 trk_dat_valid_i,
-  output logic                 trk_dat_ready_o,
-  input  rb_dat_hdr_t          trk_dat_i,
-  output logic                 dat_sent_valid_o,
-  output logic [HTID_W-1:0]    dat_sent_htid_o,
+    // sources
+    input  logic                      snp_req_valid_i,
+    output logic                      snp_req_ready_o,
+    input  rb_snp_flit_t              snp_req_i,
+    input  logic                      trk_rsp_valid_i,
+    output logic                      trk_rsp_ready_o,
+    input  rb_rsp_flit_t              trk_rsp_i,
+    input  logic                      ing_rsp_valid_i,
+    output logic                      ing_rsp_ready_o,
+    input  rb_rsp_flit_t              ing_rsp_i,
+    input  logic                      trk_dat_valid_i,
+    output logic                      trk_dat_ready_o,
+    input  rb_dat_hdr_t               trk_dat_i,
+    output logic                      dat_sent_valid_o,
+    output logic         [HTID_W-1:0] dat_sent_htid_o,
 
-  // data buffer read, granted at once
-  output logic                 buf_rd_valid_o,
-  output logic [HTID_W-1:0]    buf_rd_htid_o,
-  input  logic [LINE_BITS-1:0] buf_rd_data_i,
+    // data buffer read, granted at once
+    output logic                 buf_rd_valid_o,
+    output logic [   HTID_W-1:0] buf_rd_htid_o,
+    input  logic [LINE_BITS-1:0] buf_rd_data_i,
 
-  // mesh
-  output logic                 snp_valid_o,
-  output rb_snp_flit_t         snp_flit_o,
-  input  logic                 snp_lcrd_i,
-  output logic                 rsp_valid_o,
-  output rb_rsp_flit_t         rsp_flit_o,
-  input  logic                 rsp_lcrd_i,
-  output logic                 dat_valid_o,
-  output rb_dat_flit_t         dat_flit_o,
-  input  logic                 dat_lcrd_i,
+    // mesh
+    output logic         snp_valid_o,
+    output rb_snp_flit_t snp_flit_o,
+    input  logic         snp_lcrd_i,
+    output logic         rsp_valid_o,
+    output rb_rsp_flit_t rsp_flit_o,
+    input  logic         rsp_lcrd_i,
+    output logic         dat_valid_o,
+    output rb_dat_flit_t dat_flit_o,
+    input  logic         dat_lcrd_i,
 
-  output logic                 err_valid_o,
-  output rb_err_t              err_o
+    output logic    err_valid_o,
+    output rb_err_t err_o
 );
 
   logic snp_can_send;
@@ -55,30 +55,30 @@ module rb_egress
 
   // LINK CREDITS
   rb_link_tx u_snp_link (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .lcrd_i    (snp_lcrd_i),
-    .send_i    (snp_send),
-    .can_send_o(snp_can_send),
-    .overflow_o(snp_overflow)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .lcrd_i    (snp_lcrd_i),
+      .send_i    (snp_send),
+      .can_send_o(snp_can_send),
+      .overflow_o(snp_overflow)
   );
 
   rb_link_tx u_rsp_link (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .lcrd_i    (rsp_lcrd_i),
-    .send_i    (rsp_send),
-    .can_send_o(rsp_can_send),
-    .overflow_o(rsp_overflow)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .lcrd_i    (rsp_lcrd_i),
+      .send_i    (rsp_send),
+      .can_send_o(rsp_can_send),
+      .overflow_o(rsp_overflow)
   );
 
   rb_link_tx u_dat_link (
-    .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
-    .lcrd_i    (dat_lcrd_i),
-    .send_i    (dat_send),
-    .can_send_o(dat_can_send),
-    .overflow_o(dat_overflow)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .lcrd_i    (dat_lcrd_i),
+      .send_i    (dat_send),
+      .can_send_o(dat_can_send),
+      .overflow_o(dat_overflow)
   );
 
   // SNP

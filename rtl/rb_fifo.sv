@@ -2,32 +2,32 @@
 `include "rb_assert.svh"
 
 module rb_fifo #(
-  parameter int DEPTH = 4,
-  parameter int WIDTH = 8
+    parameter int DEPTH = 4,
+    parameter int WIDTH = 8
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             push_i,
-  input  logic [WIDTH-1:0] push_data_i,
-  output logic             full_o,
-  input  logic             pop_i,
-  output logic [WIDTH-1:0] pop_data_o,
-  output logic             empty_o,
-  output logic [$clog2(DEPTH+1)-1:0] count_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       push_i,
+    input  logic [          WIDTH-1:0] push_data_i,
+    output logic                       full_o,
+    input  logic                       pop_i,
+    output logic [          WIDTH-1:0] pop_data_o,
+    output logic                       empty_o,
+    output logic [$clog2(DEPTH+1)-1:0] count_o
 );
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int CNT_W = $clog2(DEPTH + 1);
 
-  logic [WIDTH-1:0] store_q[DEPTH];
+  logic [WIDTH-1:0] store_q [DEPTH];
   logic [PTR_W-1:0] head_q;
   logic [PTR_W-1:0] tail_q;
   logic [CNT_W-1:0] count_q;
   logic             push;
   logic             pop;
 
-  assign push = push_i && !full_o;
-  assign pop  = pop_i && !empty_o;
+  assign push       = push_i && !full_o;
+  assign pop        = pop_i && !empty_o;
 
   assign full_o     = (count_q == CNT_W'(DEPTH));
   assign empty_o    = (count_q == '0);

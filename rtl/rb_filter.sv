@@ -36,7 +36,7 @@ module rb_filter
     output logic                                    commit_valid_o,
     output rb_commit_t                              commit_o,
     output logic                                    commit_pin_o,        // htid pins commit_o.way
-    output logic                  [  HTID_W-1:0]    commit_owner_o,      // tracker taking the line
+    output logic         [  HTID_W-1:0]             commit_owner_o,      // tracker taking the line
     // error injection
     input  logic                                    ecc_inject_valid_i,
     input  logic         [   SET_W-1:0]             ecc_inject_set_i,

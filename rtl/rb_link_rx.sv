@@ -4,19 +4,19 @@
 module rb_link_rx
   import rb_pkg::*;
 (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic open_i,     // filter sweep done
-  input  logic flit_i,     // one flit arrived and was consumed
-  output logic lcrd_o,
-  output logic overflow_o  // flit sent without a credit
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic open_i,     // filter sweep done
+    input  logic flit_i,     // one flit arrived and was consumed
+    output logic lcrd_o,
+    output logic overflow_o  // flit sent without a credit
 );
 
   localparam int CREDIT_W = $clog2(LINK_CREDITS + 1);
 
   logic                opened_q;
-  logic [CREDIT_W-1:0] owed_q;    // credits still to return
-  logic [CREDIT_W-1:0] granted_q; // credits the sender holds
+  logic [CREDIT_W-1:0] owed_q;  // credits still to return
+  logic [CREDIT_W-1:0] granted_q;  // credits the sender holds
   logic                open_now;
 
   assign open_now   = open_i && !opened_q;

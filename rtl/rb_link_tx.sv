@@ -4,12 +4,12 @@
 module rb_link_tx
   import rb_pkg::*;
 (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic lcrd_i,     // one credit returned by the receiver
-  input  logic send_i,     // one flit committed to the link
-  output logic can_send_o,
-  output logic overflow_o  // credit beyond the receiver's buffer
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic lcrd_i,     // one credit returned by the receiver
+    input  logic send_i,     // one flit committed to the link
+    output logic can_send_o,
+    output logic overflow_o  // credit beyond the receiver's buffer
 );
 
   localparam int CREDIT_W = $clog2(LINK_CREDITS + 1);

@@ -4,68 +4,68 @@
 module rb_mem_port
   import rb_pkg::*;
 #(
-  parameter int WR_SLOTS = 16
+    parameter int WR_SLOTS = 16
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic [SLICE_W-1:0]    slice_id_i,
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic [SLICE_W-1:0] slice_id_i,
 
-  // tracker requests
-  input  logic                  mrd_valid_i,
-  output logic                  mrd_ready_o,
-  input  rb_mem_rd_t            mrd_i,
-  output logic                  mrd_done_valid_o,
-  output logic [HTID_W-1:0]     mrd_done_htid_o,
-  output logic                  mrd_done_err_o,
-  input  logic                  mwr_valid_i,
-  output logic                  mwr_ready_o,
-  input  rb_mem_wr_t            mwr_i,
-  output logic                  mwr_taken_valid_o,
-  output logic [HTID_W-1:0]     mwr_taken_htid_o,
+    // tracker requests
+    input  logic                    mrd_valid_i,
+    output logic                    mrd_ready_o,
+    input  rb_mem_rd_t              mrd_i,
+    output logic                    mrd_done_valid_o,
+    output logic       [HTID_W-1:0] mrd_done_htid_o,
+    output logic                    mrd_done_err_o,
+    input  logic                    mwr_valid_i,
+    output logic                    mwr_ready_o,
+    input  rb_mem_wr_t              mwr_i,
+    output logic                    mwr_taken_valid_o,
+    output logic       [HTID_W-1:0] mwr_taken_htid_o,
 
-  // data buffer
-  output logic                  buf_wr_valid_o,
-  input  logic                  buf_wr_ready_i,
-  output logic [HTID_W-1:0]     buf_wr_htid_o,
-  output logic [LINE_BITS-1:0]  buf_wr_data_o,
-  output logic                  buf_rd_valid_o,
-  input  logic                  buf_rd_ready_i,
-  output logic [HTID_W-1:0]     buf_rd_htid_o,
-  input  logic [LINE_BITS-1:0]  buf_rd_data_i,
+    // data buffer
+    output logic                 buf_wr_valid_o,
+    input  logic                 buf_wr_ready_i,
+    output logic [   HTID_W-1:0] buf_wr_htid_o,
+    output logic [LINE_BITS-1:0] buf_wr_data_o,
+    output logic                 buf_rd_valid_o,
+    input  logic                 buf_rd_ready_i,
+    output logic [   HTID_W-1:0] buf_rd_htid_o,
+    input  logic [LINE_BITS-1:0] buf_rd_data_i,
 
-  // AXI4 master
-  output logic                  awvalid_o,
-  input  logic                  awready_i,
-  output logic [MEM_ID_W-1:0]   awid_o,
-  output logic [AXI_ADDR_W-1:0] awaddr_o,
-  output logic [7:0]            awlen_o,
-  output logic [2:0]            awsize_o,
-  output logic [1:0]            awburst_o,
-  output logic                  wvalid_o,
-  input  logic                  wready_i,
-  output logic [AXI_DATA_W-1:0] wdata_o,
-  output logic [AXI_STRB_W-1:0] wstrb_o,
-  output logic                  wlast_o,
-  input  logic                  bvalid_i,
-  output logic                  bready_o,
-  input  logic [MEM_ID_W-1:0]   bid_i,
-  input  logic [1:0]            bresp_i,
-  output logic                  arvalid_o,
-  input  logic                  arready_i,
-  output logic [MEM_ID_W-1:0]   arid_o,
-  output logic [AXI_ADDR_W-1:0] araddr_o,
-  output logic [7:0]            arlen_o,
-  output logic [2:0]            arsize_o,
-  output logic [1:0]            arburst_o,
-  input  logic                  rvalid_i,
-  output logic                  rready_o,
-  input  logic [MEM_ID_W-1:0]   rid_i,
-  input  logic [AXI_DATA_W-1:0] rdata_i,
-  input  logic [1:0]            rresp_i,
-  input  logic                  rlast_i,
+    // AXI4 master
+    output logic                  awvalid_o,
+    input  logic                  awready_i,
+    output logic [  MEM_ID_W-1:0] awid_o,
+    output logic [AXI_ADDR_W-1:0] awaddr_o,
+    output logic [           7:0] awlen_o,
+    output logic [           2:0] awsize_o,
+    output logic [           1:0] awburst_o,
+    output logic                  wvalid_o,
+    input  logic                  wready_i,
+    output logic [AXI_DATA_W-1:0] wdata_o,
+    output logic [AXI_STRB_W-1:0] wstrb_o,
+    output logic                  wlast_o,
+    input  logic                  bvalid_i,
+    output logic                  bready_o,
+    input  logic [  MEM_ID_W-1:0] bid_i,
+    input  logic [           1:0] bresp_i,
+    output logic                  arvalid_o,
+    input  logic                  arready_i,
+    output logic [  MEM_ID_W-1:0] arid_o,
+    output logic [AXI_ADDR_W-1:0] araddr_o,
+    output logic [           7:0] arlen_o,
+    output logic [           2:0] arsize_o,
+    output logic [           1:0] arburst_o,
+    input  logic                  rvalid_i,
+    output logic                  rready_o,
+    input  logic [  MEM_ID_W-1:0] rid_i,
+    input  logic [AXI_DATA_W-1:0] rdata_i,
+    input  logic [           1:0] rresp_i,
+    input  logic                  rlast_i,
 
-  output logic                  err_valid_o,
-  output rb_err_t               err_o
+    output logic    err_valid_o,
+    output rb_err_t err_o
 );
 
   localparam int SLOT_W = $clog2(WR_SLOTS);
@@ -103,25 +103,25 @@ module rb_mem_port
   endfunction
 
   // WRITE TABLE
-  logic                  slot_valid_q[WR_SLOTS];
-  logic [HTID_W-1:0]     slot_htid_q[WR_SLOTS];
-  logic [LINE_W-1:0]     slot_line_q[WR_SLOTS];
+  logic slot_valid_q[WR_SLOTS];
+  logic [HTID_W-1:0] slot_htid_q[WR_SLOTS];
+  logic [LINE_W-1:0] slot_line_q[WR_SLOTS];
   logic [LINE_BYTES-1:0] slot_strb_q[WR_SLOTS];
-  logic [ORDER_W-1:0]    slot_order_q[WR_SLOTS];  // older writes outstanding on the same ID
-  logic [MEM_ID_W-1:0]   slot_id_q[WR_SLOTS];
-  logic [MEM_ID_W-1:0]   insert_id;
-  logic                  b_valid_q;
-  logic [WR_SLOTS-1:0]   b_match;  // outstanding writes of the answered ID
-  logic [WR_SLOTS-1:0]   b_hit;  // the oldest of them, at most one
-  logic [MEM_ID_W-1:0]   b_id_q;
-  logic [1:0]            b_resp_q;
-  logic                  slot_free_found;
-  logic [SLOT_W-1:0]     slot_free;
-  logic                  write_accept;
-  logic                  b_done;
-  logic [SLOT_W-1:0]     b_slot;
-  logic                  b_slot_found;
-  logic [ORDER_W-1:0]    insert_order;
+  logic [ORDER_W-1:0] slot_order_q[WR_SLOTS];  // older writes outstanding on the same ID
+  logic [MEM_ID_W-1:0] slot_id_q[WR_SLOTS];
+  logic [MEM_ID_W-1:0] insert_id;
+  logic b_valid_q;
+  logic [WR_SLOTS-1:0] b_match;  // outstanding writes of the answered ID
+  logic [WR_SLOTS-1:0] b_hit;  // the oldest of them, at most one
+  logic [MEM_ID_W-1:0] b_id_q;
+  logic [1:0] b_resp_q;
+  logic slot_free_found;
+  logic [SLOT_W-1:0] slot_free;
+  logic write_accept;
+  logic b_done;
+  logic [SLOT_W-1:0] b_slot;
+  logic b_slot_found;
+  logic [ORDER_W-1:0] insert_order;
 
   always_comb begin
     slot_free_found = 1'b0;
@@ -157,8 +157,7 @@ module rb_mem_port
   always_comb begin
     insert_order = '0;
     for (int s = 0; s < WR_SLOTS; s++) begin
-      if (slot_valid_q[s] && slot_id_q[s] == insert_id
-          && !b_hit[s]) begin
+      if (slot_valid_q[s] && slot_id_q[s] == insert_id && !b_hit[s]) begin
         insert_order = insert_order + 1'b1;
       end
     end
@@ -235,18 +234,18 @@ module rb_mem_port
   logic              aw_load;
 
   rb_fifo #(
-    .DEPTH(WR_SLOTS),
-    .WIDTH(SLOT_W)
+      .DEPTH(WR_SLOTS),
+      .WIDTH(SLOT_W)
   ) u_aw_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .push_i     (write_accept),
-    .push_data_i(slot_free),
-    .full_o     (aw_queue_full),
-    .pop_i      (aw_load),
-    .pop_data_o (aw_queue_head),
-    .empty_o    (aw_queue_empty),
-    .count_o    ()
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (write_accept),
+      .push_data_i(slot_free),
+      .full_o     (aw_queue_full),
+      .pop_i      (aw_load),
+      .pop_data_o (aw_queue_head),
+      .empty_o    (aw_queue_empty),
+      .count_o    ()
   );
 
   assign aw_load = !aw_queue_empty && (!awvalid_o || awready_i);
@@ -270,29 +269,29 @@ module rb_mem_port
 
   // W PATH
   // Data is read from the buffer only while the two-beat W stage has room for it.
-  logic              w_queue_empty;
-  logic [SLOT_W-1:0] w_queue_head;
-  logic              w_read;
-  logic              w_read_q;
-  logic [SLOT_W-1:0] w_read_slot_q;
-  logic              w_out_full;
-  logic              w_out_empty;
-  logic [1:0]        w_out_count;
+  logic                  w_queue_empty;
+  logic [    SLOT_W-1:0] w_queue_head;
+  logic                  w_read;
+  logic                  w_read_q;
+  logic [    SLOT_W-1:0] w_read_slot_q;
+  logic                  w_out_full;
+  logic                  w_out_empty;
+  logic [           1:0] w_out_count;
   logic [LINE_BYTES-1:0] w_out_strb;
 
   rb_fifo #(
-    .DEPTH(WR_SLOTS),
-    .WIDTH(SLOT_W)
+      .DEPTH(WR_SLOTS),
+      .WIDTH(SLOT_W)
   ) u_w_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .push_i     (write_accept),
-    .push_data_i(slot_free),
-    .full_o     (w_queue_full),
-    .pop_i      (w_read),
-    .pop_data_o (w_queue_head),
-    .empty_o    (w_queue_empty),
-    .count_o    ()
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (write_accept),
+      .push_data_i(slot_free),
+      .full_o     (w_queue_full),
+      .pop_i      (w_read),
+      .pop_data_o (w_queue_head),
+      .empty_o    (w_queue_empty),
+      .count_o    ()
   );
 
   assign buf_rd_valid_o = !w_queue_empty && (2'(w_out_count) + 2'(w_read_q) < 2'd2);
@@ -312,54 +311,54 @@ module rb_mem_port
   end
 
   rb_fifo #(
-    .DEPTH(2),
-    .WIDTH(LINE_BYTES + LINE_BITS)
+      .DEPTH(2),
+      .WIDTH(LINE_BYTES + LINE_BITS)
   ) u_w_out (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .push_i     (w_read_q),
-    .push_data_i({slot_strb_q[w_read_slot_q], buf_rd_data_i}),
-    .full_o     (w_out_full),
-    .pop_i      (wvalid_o && wready_i),
-    .pop_data_o ({w_out_strb, wdata_o}),
-    .empty_o    (w_out_empty),
-    .count_o    (w_out_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (w_read_q),
+      .push_data_i({slot_strb_q[w_read_slot_q], buf_rd_data_i}),
+      .full_o     (w_out_full),
+      .pop_i      (wvalid_o && wready_i),
+      .pop_data_o ({w_out_strb, wdata_o}),
+      .empty_o    (w_out_empty),
+      .count_o    (w_out_count)
   );
 
   assign wvalid_o = !w_out_empty;
-  assign wstrb_o  = w_out_strb;
+  assign wstrb_o = w_out_strb;
 
   // the line has left the buffer once its data sits in the W stage
   assign mwr_taken_valid_o = w_read_q;
-  assign mwr_taken_htid_o  = slot_htid_q[w_read_slot_q];
+  assign mwr_taken_htid_o = slot_htid_q[w_read_slot_q];
 
   // READ PATH
-  logic              rd_queue_full;
-  logic              rd_queue_empty;
-  rb_mem_rd_t        rd_head;
-  logic              rd_blocked;
-  logic              ar_load;
-  logic [READS_W-1:0] reads_q;
-  logic              r_valid_q;
-  logic [HTID_W-1:0] r_htid_q;
-  logic [LINE_BITS-1:0] r_data_q;
-  logic              r_err_q;
-  logic              r_take;
-  logic              r_write;
+  logic                       rd_queue_full;
+  logic                       rd_queue_empty;
+  rb_mem_rd_t                 rd_head;
+  logic                       rd_blocked;
+  logic                       ar_load;
+  logic       [  READS_W-1:0] reads_q;
+  logic                       r_valid_q;
+  logic       [   HTID_W-1:0] r_htid_q;
+  logic       [LINE_BITS-1:0] r_data_q;
+  logic                       r_err_q;
+  logic                       r_take;
+  logic                       r_write;
 
   rb_fifo #(
-    .DEPTH(4),
-    .WIDTH($bits(rb_mem_rd_t))
+      .DEPTH(4),
+      .WIDTH($bits(rb_mem_rd_t))
   ) u_rd_queue (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .push_i     (mrd_valid_i && mrd_ready_o),
-    .push_data_i(mrd_i),
-    .full_o     (rd_queue_full),
-    .pop_i      (ar_load),
-    .pop_data_o (rd_head),
-    .empty_o    (rd_queue_empty),
-    .count_o    ()
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (mrd_valid_i && mrd_ready_o),
+      .push_data_i(mrd_i),
+      .full_o     (rd_queue_full),
+      .pop_i      (ar_load),
+      .pop_data_o (rd_head),
+      .empty_o    (rd_queue_empty),
+      .count_o    ()
   );
 
   assign mrd_ready_o = !rd_queue_full;
@@ -475,8 +474,8 @@ module rb_mem_port
 
 `ifndef SYNTHESIS
   // Reads outstanding per HTID, for the rule that no write meets an older read of its line.
-  logic              read_open[HTIDS];
-  logic [LINE_W-1:0] read_line[HTIDS];
+  logic              read_open        [HTIDS];
+  logic [LINE_W-1:0] read_line        [HTIDS];
   logic              write_meets_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -176,12 +176,12 @@ package rb_pkg;
   } rb_snp_op_e;
 
   typedef struct packed {
-    rb_snp_op_e                opcode;
-    logic [AGENT_W-1:0]        tgt;
-    logic [HTID_W-1:0]         htid;
-    logic [PA_W-1:OFFSET_W]    addr;
-    logic [AGENT_W-1:0]        fwd_agent;   // requester of a forward
-    logic [TXN_W-1:0]          fwd_txn_id;
+    rb_snp_op_e             opcode;
+    logic [AGENT_W-1:0]     tgt;
+    logic [HTID_W-1:0]      htid;
+    logic [PA_W-1:OFFSET_W] addr;
+    logic [AGENT_W-1:0]     fwd_agent;   // requester of a forward
+    logic [TXN_W-1:0]       fwd_txn_id;
   } rb_snp_flit_t;
 
   // MESH RSP CHANNEL (both directions)
@@ -242,14 +242,14 @@ package rb_pkg;
 
   // INTERNAL REQUEST RECORD
   typedef struct packed {
-    rb_req_op_e         op;
-    logic               io;          // requester is an I/O port
-    logic [AGENT_W-1:0] src;         // agent, or I/O port in the low bits
-    logic [TXN_W-1:0]   txn_id;      // agent's id, or the port's line-buffer slot
-    logic [LINE_W-1:0]  line;
+    rb_req_op_e          op;
+    logic                io;           // requester is an I/O port
+    logic [AGENT_W-1:0]  src;          // agent, or I/O port in the low bits
+    logic [TXN_W-1:0]    txn_id;       // agent's id, or the port's line-buffer slot
+    logic [LINE_W-1:0]   line;
     logic [OFFSET_W-1:0] offset;
-    rb_atomic_op_e      atomic_op;
-    logic [1:0]         atomic_size;
+    rb_atomic_op_e       atomic_op;
+    logic [1:0]          atomic_size;
   } rb_req_t;
 
   // PIPELINE REQUEST (request side to filter)
@@ -260,38 +260,38 @@ package rb_pkg;
   } rb_pipe_kind_e;
 
   typedef struct packed {
-    rb_pipe_kind_e       kind;
-    logic [ENTRY_W-1:0]  entry;      // PK_NEW, PK_REPLAY
-    logic [HTID_W-1:0]   htid;       // PK_REPLAY: owner taken over; PK_RETRY: parked tracker
-    logic [PART_W-1:0]   partition;
-    logic [LINE_W-1:0]   line;
+    rb_pipe_kind_e      kind;
+    logic [ENTRY_W-1:0] entry;      // PK_NEW, PK_REPLAY
+    logic [HTID_W-1:0]  htid;       // PK_REPLAY: owner taken over; PK_RETRY: parked tracker
+    logic [PART_W-1:0]  partition;
+    logic [LINE_W-1:0]  line;
   } rb_pipe_tag_t;
 
   // DECISION
   typedef enum logic [3:0] {
-    TXN_READ         = 4'd0,  // ReadShared
-    TXN_READ_UNIQUE  = 4'd1,  // ReadUnique, CleanUnique without the requester's bit
-    TXN_UPGRADE      = 4'd2,  // CleanUnique
-    TXN_COPY_BACK    = 4'd3,  // WriteBack
-    TXN_EVICT        = 4'd4,
-    TXN_ATOMIC       = 4'd5,
-    TXN_IO_READ      = 4'd6,
-    TXN_IO_WRITE     = 4'd7,
-    TXN_ERROR        = 4'd8   // completed with an error Comp
+    TXN_READ        = 4'd0,  // ReadShared
+    TXN_READ_UNIQUE = 4'd1,  // ReadUnique, CleanUnique without the requester's bit
+    TXN_UPGRADE     = 4'd2,  // CleanUnique
+    TXN_COPY_BACK   = 4'd3,  // WriteBack
+    TXN_EVICT       = 4'd4,
+    TXN_ATOMIC      = 4'd5,
+    TXN_IO_READ     = 4'd6,
+    TXN_IO_WRITE    = 4'd7,
+    TXN_ERROR       = 4'd8   // completed with an error Comp
   } rb_txn_e;
 
   typedef struct packed {
     rb_txn_e            txn;
-    rb_snp_op_e         snp_op;          // to every target, SNP_NONE for none
+    rb_snp_op_e         snp_op;            // to every target, SNP_NONE for none
     logic [AGENTS-1:0]  snp_targets;
-    logic               snp_data_valid;  // this target gets SnpUniqueData instead
+    logic               snp_data_valid;    // this target gets SnpUniqueData instead
     logic [AGENT_W-1:0] snp_data_agent;
-    logic               mem_read;        // read memory at once
-    logic               pull;            // send DataPull first
-    logic               comp_data;       // answer with CompData, else Comp
-    rb_moesi_e          grant;           // S or E; M where dirty data or state O decides
+    logic               mem_read;          // read memory at once
+    logic               pull;              // send DataPull first
+    logic               comp_data;         // answer with CompData, else Comp
+    rb_moesi_e          grant;             // S or E; M where dirty data or state O decides
     logic               grant_m_if_dirty;
-    logic               req_bit;         // requester's sharer bit at decision
+    logic               req_bit;           // requester's sharer bit at decision
   } rb_plan_t;
 
   typedef enum logic [1:0] {
@@ -311,18 +311,18 @@ package rb_pkg;
     rb_pipe_kind_e      kind;
     rb_action_e         action;
     rb_park_e           park;
-    logic [HTID_W-1:0]  htid;            // START and PARK: tracker; LINK: owner
+    logic [HTID_W-1:0]  htid;               // START and PARK: tracker; LINK: owner
     logic [ENTRY_W-1:0] entry;
     logic [PART_W-1:0]  partition;
     rb_req_t            req;
     logic [SET_W-1:0]   set;
     logic [WAY_W-1:0]   way;
     rb_plan_t           plan;
-    logic               victim_valid;    // valid way moves into a BI entry
+    logic               victim_valid;       // valid way moves into a BI entry
     logic [HTID_W-1:0]  victim_bi;
     logic [LINE_W-1:0]  victim_line;
     rb_fentry_t         victim_entry;
-    logic [HTID_W-1:0]  handover_htid;   // tracker reserved for the BI entry
+    logic [HTID_W-1:0]  handover_htid;      // tracker reserved for the BI entry
     logic               victim_from_valid;  // victim line is a finished tracker's
     logic [HTID_W-1:0]  victim_from_htid;
   } rb_commit_t;
@@ -357,31 +357,31 @@ package rb_pkg;
   } rb_atomic_run_t;
 
   // APB REGISTER MAP (byte addresses)
-  localparam logic [APB_ADDR_W-1:0] REG_STATUS      = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE  = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_FIRST   = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_INFO    = 12'h00C;
-  localparam logic [APB_ADDR_W-1:0] REG_ERR_COUNT   = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] REG_ECC_INJECT  = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_FIRST = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_INFO = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] REG_ERR_COUNT = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_ECC_INJECT = 12'h014;
   localparam logic [APB_ADDR_W-1:0] REG_PART_WEIGHT = 12'h040;  // 8 words
-  localparam logic [APB_ADDR_W-1:0] REG_PART_CAP    = 12'h060;  // 8 words
-  localparam logic [APB_ADDR_W-1:0] REG_AGENT_MAP   = 12'h080;  // 4 bits per agent, 8 per word
-  localparam logic [APB_ADDR_W-1:0] REG_IO_MAP      = 12'h0C0;
-  localparam logic [APB_ADDR_W-1:0] REG_COUNTERS    = 12'h100;  // per partition, 4 words each
+  localparam logic [APB_ADDR_W-1:0] REG_PART_CAP = 12'h060;  // 8 words
+  localparam logic [APB_ADDR_W-1:0] REG_AGENT_MAP = 12'h080;  // 4 bits per agent, 8 per word
+  localparam logic [APB_ADDR_W-1:0] REG_IO_MAP = 12'h0C0;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNTERS = 12'h100;  // per partition, 4 words each
 
   // ERROR CODES (error log)
   typedef enum logic [3:0] {
-    ERR_NONE           = 4'd0,
-    ERR_ECC_CORRECTED  = 4'd1,
-    ERR_ECC_FATAL      = 4'd2,
-    ERR_MEM_READ       = 4'd3,
-    ERR_MEM_WRITE      = 4'd4,
-    ERR_CREDIT         = 4'd5,   // request without a credit
-    ERR_LINK_CREDIT    = 4'd6,   // credit beyond the link's count
-    ERR_UNEXPECTED     = 4'd7,   // bad HTID or a message no tracker waits for
-    ERR_WRONG_SLICE    = 4'd8,
-    ERR_BAD_ATOMIC     = 4'd9,
-    ERR_IO             = 4'd10
+    ERR_NONE          = 4'd0,
+    ERR_ECC_CORRECTED = 4'd1,
+    ERR_ECC_FATAL     = 4'd2,
+    ERR_MEM_READ      = 4'd3,
+    ERR_MEM_WRITE     = 4'd4,
+    ERR_CREDIT        = 4'd5,  // request without a credit
+    ERR_LINK_CREDIT   = 4'd6,  // credit beyond the link's count
+    ERR_UNEXPECTED    = 4'd7,  // bad HTID or a message no tracker waits for
+    ERR_WRONG_SLICE   = 4'd8,
+    ERR_BAD_ATOMIC    = 4'd9,
+    ERR_IO            = 4'd10
   } rb_err_e;
 
   typedef struct packed {
@@ -399,8 +399,9 @@ package rb_pkg;
   endfunction
 
   function automatic logic [PA_W-1:0] pa_of(logic [LINE_W-1:0] line, logic [SLICE_W-1:0] slice);
-    return {line[LINE_W-1:SLICE_LSB-OFFSET_W], slice, line[SLICE_LSB-OFFSET_W-1:0],
-            {OFFSET_W{1'b0}}};
+    return {
+      line[LINE_W-1:SLICE_LSB-OFFSET_W], slice, line[SLICE_LSB-OFFSET_W-1:0], {OFFSET_W{1'b0}}
+    };
   endfunction
 
   function automatic logic [SET_W-1:0] set_of(logic [LINE_W-1:0] line);

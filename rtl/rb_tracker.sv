@@ -2,131 +2,131 @@
 module rb_tracker
   import rb_pkg::*;
 (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
     // pool: A0 reservation, F4 takes
-    input  logic                                      reserve_i,
-    output logic                                      can_reserve_o,
-    input  logic                                      take_alloc_i,
-    input  logic                                      take_handover_i,
-    input  logic                                      drop_reservation_i,
-    output logic         [    HTID_W-1:0]             alloc_htid_o,
-    output logic         [    HTID_W-1:0]             handover_htid_o,
-    output logic                                      handover_ok_o,
-    input  logic                                      take_bi_i,
-    output logic                                      bi_free_ok_o,
-    output logic         [    HTID_W-1:0]             bi_free_id_o,
+    input logic reserve_i,
+    output logic can_reserve_o,
+    input logic take_alloc_i,
+    input logic take_handover_i,
+    input logic drop_reservation_i,
+    output logic [HTID_W-1:0] alloc_htid_o,
+    output logic [HTID_W-1:0] handover_htid_o,
+    output logic handover_ok_o,
+    input logic take_bi_i,
+    output logic bi_free_ok_o,
+    output logic [HTID_W-1:0] bi_free_id_o,
     // F5 commit
-    input  logic                                      commit_valid_i,
-    input  rb_commit_t                                commit_i,
-    input  logic                                      commit_pin_i,  // commit_i.htid pins commit_i.way
-    input  logic         [    HTID_W-1:0]             commit_owner_i,  // tracker taking the line
+    input logic commit_valid_i,
+    input rb_commit_t commit_i,
+    input logic commit_pin_i,  // commit_i.htid pins commit_i.way
+    input logic [HTID_W-1:0] commit_owner_i,  // tracker taking the line
     // owner view
-    output logic         [     HTIDS-1:0]             owner_valid_o,
-    output logic         [     HTIDS-1:0][LINE_W-1:0] owner_line_o,
-    output logic         [  TRACKERS-1:0]             pin_valid_o,
-    output logic         [  TRACKERS-1:0][ WAY_W-1:0] pin_way_o,
-    output logic         [  TRACKERS-1:0]             gift_valid_o,
-    output logic         [  TRACKERS-1:0][ WAY_W-1:0] gift_way_o,
-    output logic         [  TRACKERS-1:0][HTID_W-1:0] gift_from_htid_o,
-    output logic                                      bi_wait_o,
+    output logic [HTIDS-1:0] owner_valid_o,
+    output logic [HTIDS-1:0][LINE_W-1:0] owner_line_o,
+    output logic [TRACKERS-1:0] pin_valid_o,
+    output logic [TRACKERS-1:0][WAY_W-1:0] pin_way_o,
+    output logic [TRACKERS-1:0] gift_valid_o,
+    output logic [TRACKERS-1:0][WAY_W-1:0] gift_way_o,
+    output logic [TRACKERS-1:0][HTID_W-1:0] gift_from_htid_o,
+    output logic bi_wait_o,
     // parked request read for retries
-    input  logic         [    HTID_W-1:0]             retry_rd_htid_i,
-    output rb_req_t                                   retry_rd_req_o,
+    input logic [HTID_W-1:0] retry_rd_htid_i,
+    output rb_req_t retry_rd_req_o,
     // request side
-    input  logic         [     HTIDS-1:0]             list_nonempty_i,
-    output logic                                      handoff_valid_o,
-    output logic         [    HTID_W-1:0]             handoff_htid_o,
-    input  logic                                      handoff_ready_i,
-    output logic                                      retry_valid_o,
-    output logic         [    HTID_W-1:0]             retry_htid_o,
-    input  logic                                      retry_ready_i,
-    output logic         [PARTITIONS-1:0]             park_full_o,
-    output logic                                      list_move_valid_o,
-    output logic         [    HTID_W-1:0]             list_move_from_o,
-    output logic         [    HTID_W-1:0]             list_move_to_o,
+    input logic [HTIDS-1:0] list_nonempty_i,
+    output logic handoff_valid_o,
+    output logic [HTID_W-1:0] handoff_htid_o,
+    input logic handoff_ready_i,
+    output logic retry_valid_o,
+    output logic [HTID_W-1:0] retry_htid_o,
+    input logic retry_ready_i,
+    output logic [PARTITIONS-1:0] park_full_o,
+    output logic list_move_valid_o,
+    output logic [HTID_W-1:0] list_move_from_o,
+    output logic [HTID_W-1:0] list_move_to_o,
     // memory port
-    output logic                                      mrd_valid_o,
-    output rb_mem_rd_t                                mrd_o,
-    input  logic                                      mrd_ready_i,
-    input  logic                                      mrd_done_valid_i,
-    input  logic         [    HTID_W-1:0]             mrd_done_htid_i,
-    input  logic                                      mrd_done_err_i,
-    output logic                                      mwr_valid_o,
-    output rb_mem_wr_t                                mwr_o,
-    input  logic                                      mwr_ready_i,
-    input  logic                                      mwr_taken_valid_i,
-    input  logic         [    HTID_W-1:0]             mwr_taken_htid_i,
+    output logic mrd_valid_o,
+    output rb_mem_rd_t mrd_o,
+    input logic mrd_ready_i,
+    input logic mrd_done_valid_i,
+    input logic [HTID_W-1:0] mrd_done_htid_i,
+    input logic mrd_done_err_i,
+    output logic mwr_valid_o,
+    output rb_mem_wr_t mwr_o,
+    input logic mwr_ready_i,
+    input logic mwr_taken_valid_i,
+    input logic [HTID_W-1:0] mwr_taken_htid_i,
     // egress
-    output logic                                      trk_rsp_valid_o,
-    output rb_rsp_flit_t                              trk_rsp_o,
-    input  logic                                      trk_rsp_ready_i,
-    output logic                                      trk_dat_valid_o,
-    output rb_dat_hdr_t                               trk_dat_o,
-    input  logic                                      trk_dat_ready_i,
-    input  logic                                      dat_sent_valid_i,
-    input  logic         [    HTID_W-1:0]             dat_sent_htid_i,
+    output logic trk_rsp_valid_o,
+    output rb_rsp_flit_t trk_rsp_o,
+    input logic trk_rsp_ready_i,
+    output logic trk_dat_valid_o,
+    output rb_dat_hdr_t trk_dat_o,
+    input logic trk_dat_ready_i,
+    input logic dat_sent_valid_i,
+    input logic [HTID_W-1:0] dat_sent_htid_i,
     // I/O ports
-    output logic                                      io_cmd_valid_o,
-    output rb_io_cmd_t                                io_cmd_o,
-    input  logic                                      io_cmd_ready_i,
-    input  logic                                      io_landed_valid_i,
-    input  logic         [    HTID_W-1:0]             io_landed_htid_i,
-    input  logic         [LINE_BYTES-1:0]             io_landed_strb_i,
-    input  logic                                      io_read_out_valid_i,
-    input  logic         [    HTID_W-1:0]             io_read_out_htid_i,
-    output logic                                      io_wdone_valid_o,
-    output logic         [      IO_W-1:0]             io_wdone_port_o,
-    output logic         [     TXN_W-1:0]             io_wdone_slot_o,
+    output logic io_cmd_valid_o,
+    output rb_io_cmd_t io_cmd_o,
+    input logic io_cmd_ready_i,
+    input logic io_landed_valid_i,
+    input logic [HTID_W-1:0] io_landed_htid_i,
+    input logic [LINE_BYTES-1:0] io_landed_strb_i,
+    input logic io_read_out_valid_i,
+    input logic [HTID_W-1:0] io_read_out_htid_i,
+    output logic io_wdone_valid_o,
+    output logic [IO_W-1:0] io_wdone_port_o,
+    output logic [TXN_W-1:0] io_wdone_slot_o,
     // atomic unit
-    output logic                                      atm_slot_valid_o,
-    output logic         [    HTID_W-1:0]             atm_slot_htid_o,
-    input  logic                                      atm_slot_ready_i,
-    input  logic                                      atm_slot_done_valid_i,
-    input  logic         [    HTID_W-1:0]             atm_slot_done_htid_i,
-    output logic                                      atm_run_valid_o,
-    output rb_atomic_run_t                            atm_run_o,
-    input  logic                                      atm_run_ready_i,
-    input  logic                                      atm_line_done_valid_i,
-    input  logic         [    HTID_W-1:0]             atm_line_done_htid_i,
-    output logic                                      atm_old_valid_o,
-    output logic         [    HTID_W-1:0]             atm_old_htid_o,
-    output logic                                      atm_old_write_o,
-    input  logic                                      atm_old_ready_i,
-    input  logic                                      atm_old_done_valid_i,
-    input  logic         [    HTID_W-1:0]             atm_old_done_htid_i,
+    output logic atm_slot_valid_o,
+    output logic [HTID_W-1:0] atm_slot_htid_o,
+    input logic atm_slot_ready_i,
+    input logic atm_slot_done_valid_i,
+    input logic [HTID_W-1:0] atm_slot_done_htid_i,
+    output logic atm_run_valid_o,
+    output rb_atomic_run_t atm_run_o,
+    input logic atm_run_ready_i,
+    input logic atm_line_done_valid_i,
+    input logic [HTID_W-1:0] atm_line_done_htid_i,
+    output logic atm_old_valid_o,
+    output logic [HTID_W-1:0] atm_old_htid_o,
+    output logic atm_old_write_o,
+    input logic atm_old_ready_i,
+    input logic atm_old_done_valid_i,
+    input logic [HTID_W-1:0] atm_old_done_htid_i,
     // snoop engine
-    output logic                                      snp_job_valid_o,
-    output rb_snp_job_t                               snp_job_o,
-    output logic                                      bi_job_valid_o,
-    input  logic                                      bi_job_ready_i,
-    output rb_snp_job_t                               bi_job_o,
-    input  logic         [     HTIDS-1:0]             snp_done_i,
-    input  logic         [     HTIDS-1:0]             snp_dirty_i,
+    output logic snp_job_valid_o,
+    output rb_snp_job_t snp_job_o,
+    output logic bi_job_valid_o,
+    input logic bi_job_ready_i,
+    output rb_snp_job_t bi_job_o,
+    input logic [HTIDS-1:0] snp_done_i,
+    input logic [HTIDS-1:0] snp_dirty_i,
     // BI entries never ask for data or a forward, so these bits are read for trackers only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic         [     HTIDS-1:0]             snp_data_i,
-    input  logic         [     HTIDS-1:0]             snp_fwd_failed_i,
+    input logic [HTIDS-1:0] snp_data_i,
+    input logic [HTIDS-1:0] snp_fwd_failed_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                      rsp_take_i,  // the engine takes rsp_ev_i
+    input logic rsp_take_i,  // the engine takes rsp_ev_i
     // inbound mesh events
-    input  logic                                      rsp_ev_valid_i,
+    input logic rsp_ev_valid_i,
     // Trackers read the opcode, agent and HTID of a response, and the dirty bit of a CopyBack.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rb_rsp_flit_t                              rsp_ev_i,
-    input  logic                                      dat_hdr_valid_i,
-    input  rb_dat_hdr_t                               dat_hdr_i,
-    input  logic                                      dat_ev_valid_i,
-    input  rb_dat_hdr_t                               dat_ev_i,
+    input rb_rsp_flit_t rsp_ev_i,
+    input logic dat_hdr_valid_i,
+    input rb_dat_hdr_t dat_hdr_i,
+    input logic dat_ev_valid_i,
+    input rb_dat_hdr_t dat_ev_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                      dat_accept_o,  // a tracker waits for dat_hdr_i
+    output logic dat_accept_o,  // a tracker waits for dat_hdr_i
     // completions and errors
-    output logic                                      done_valid_o,
-    output logic         [    PART_W-1:0]             done_partition_o,
-    output logic                                      err_valid_o,
-    output rb_err_t                                   err_o,
-    output logic                                      bad_atomic_valid_o,
-    output rb_err_t                                   bad_atomic_o
+    output logic done_valid_o,
+    output logic [PART_W-1:0] done_partition_o,
+    output logic err_valid_o,
+    output rb_err_t err_o,
+    output logic bad_atomic_valid_o,
+    output rb_err_t bad_atomic_o
 );
 
   localparam int MRD_W = $bits(rb_mem_rd_t);
@@ -150,105 +150,105 @@ module rb_tracker
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PER-TRACKER SIGNALS
-  logic    [TRACKERS-1:0]             cmt;
-  logic    [TRACKERS-1:0]             link;
-  logic    [TRACKERS-1:0]             handover;
-  logic    [TRACKERS-1:0]             unreserve;
-  logic    [TRACKERS-1:0]             ack;
-  logic    [TRACKERS-1:0]             copy_back;
-  logic    [TRACKERS-1:0]             mrd_done;
-  logic    [TRACKERS-1:0]             mwr_taken;
-  logic    [TRACKERS-1:0]             dat_sent;
-  logic    [TRACKERS-1:0]             io_read_out;
-  logic    [TRACKERS-1:0]             io_landed;
-  logic    [TRACKERS-1:0]             io_cmd_grant;
-  logic    [TRACKERS-1:0]             io_cmd_req;
-  logic    [TRACKERS-1:0][IO_CMD_W-1:0] io_cmd_data;
-  logic    [TRACKERS-1:0]             io_write;
-  logic    [TRACKERS-1:0]             operand;
-  logic    [TRACKERS-1:0]             slot_done;
-  logic    [TRACKERS-1:0]             line_done;
-  logic    [TRACKERS-1:0]             old_done;
-  logic    [TRACKERS-1:0]             slot_grant;
-  logic    [TRACKERS-1:0]             run_grant;
-  logic    [TRACKERS-1:0]             old_grant;
-  logic    [TRACKERS-1:0]             slot_req;
-  logic    [TRACKERS-1:0][HTID_W-1:0] slot_data;
-  logic    [TRACKERS-1:0]             run_req;
-  logic    [TRACKERS-1:0][ RUN_W-1:0] run_data;
-  logic    [TRACKERS-1:0]             old_req;
-  logic    [TRACKERS-1:0]             old_write;
-  logic    [TRACKERS-1:0][ OLD_W-1:0] old_data;
-  logic    [TRACKERS-1:0]             wait_operand;
-  logic    [TRACKERS-1:0]             mrd_grant;
-  logic    [TRACKERS-1:0]             mwr_grant;
-  logic    [TRACKERS-1:0]             rsp_grant;
-  logic    [TRACKERS-1:0]             dat_grant;
-  logic    [TRACKERS-1:0]             handoff_grant;
-  logic    [TRACKERS-1:0]             free_grant;
-  logic    [TRACKERS-1:0]             done_grant;
-  logic    [TRACKERS-1:0]             gift_pick;
-  logic    [TRACKERS-1:0]             gift_given;
-  logic    [TRACKERS-1:0]             gift_none;
-  logic    [TRACKERS-1:0]             gift_set;
-  logic    [TRACKERS-1:0]             gift_release;
-  logic    [TRACKERS-1:0]             set_parked_q;
+  logic       [TRACKERS-1:0]               cmt;
+  logic       [TRACKERS-1:0]               link;
+  logic       [TRACKERS-1:0]               handover;
+  logic       [TRACKERS-1:0]               unreserve;
+  logic       [TRACKERS-1:0]               ack;
+  logic       [TRACKERS-1:0]               copy_back;
+  logic       [TRACKERS-1:0]               mrd_done;
+  logic       [TRACKERS-1:0]               mwr_taken;
+  logic       [TRACKERS-1:0]               dat_sent;
+  logic       [TRACKERS-1:0]               io_read_out;
+  logic       [TRACKERS-1:0]               io_landed;
+  logic       [TRACKERS-1:0]               io_cmd_grant;
+  logic       [TRACKERS-1:0]               io_cmd_req;
+  logic       [TRACKERS-1:0][IO_CMD_W-1:0] io_cmd_data;
+  logic       [TRACKERS-1:0]               io_write;
+  logic       [TRACKERS-1:0]               operand;
+  logic       [TRACKERS-1:0]               slot_done;
+  logic       [TRACKERS-1:0]               line_done;
+  logic       [TRACKERS-1:0]               old_done;
+  logic       [TRACKERS-1:0]               slot_grant;
+  logic       [TRACKERS-1:0]               run_grant;
+  logic       [TRACKERS-1:0]               old_grant;
+  logic       [TRACKERS-1:0]               slot_req;
+  logic       [TRACKERS-1:0][  HTID_W-1:0] slot_data;
+  logic       [TRACKERS-1:0]               run_req;
+  logic       [TRACKERS-1:0][   RUN_W-1:0] run_data;
+  logic       [TRACKERS-1:0]               old_req;
+  logic       [TRACKERS-1:0]               old_write;
+  logic       [TRACKERS-1:0][   OLD_W-1:0] old_data;
+  logic       [TRACKERS-1:0]               wait_operand;
+  logic       [TRACKERS-1:0]               mrd_grant;
+  logic       [TRACKERS-1:0]               mwr_grant;
+  logic       [TRACKERS-1:0]               rsp_grant;
+  logic       [TRACKERS-1:0]               dat_grant;
+  logic       [TRACKERS-1:0]               handoff_grant;
+  logic       [TRACKERS-1:0]               free_grant;
+  logic       [TRACKERS-1:0]               done_grant;
+  logic       [TRACKERS-1:0]               gift_pick;
+  logic       [TRACKERS-1:0]               gift_given;
+  logic       [TRACKERS-1:0]               gift_none;
+  logic       [TRACKERS-1:0]               gift_set;
+  logic       [TRACKERS-1:0]               gift_release;
+  logic       [TRACKERS-1:0]               set_parked_q;
 
-  logic    [TRACKERS-1:0]             mrd_req;
-  logic    [TRACKERS-1:0][ MRD_W-1:0] mrd_data;
-  logic    [TRACKERS-1:0]             mwr_req;
-  logic    [TRACKERS-1:0][ MWR_W:0] mwr_data;  // masked flag above the request
-  rb_mem_wr_t [TRACKERS-1:0]          mwr_entry;
-  logic    [TRACKERS-1:0]             mwr_masked;
-  logic    [TRACKERS-1:0]             rsp_req;
-  logic    [TRACKERS-1:0][ RSP_W-1:0] rsp_data;
-  logic    [TRACKERS-1:0]             dat_req;
-  logic    [TRACKERS-1:0][ DAT_W-1:0] dat_data;
-  logic    [TRACKERS-1:0]             handoff_req;
-  logic    [TRACKERS-1:0][HTID_W-1:0] handoff_data;
-  logic    [TRACKERS-1:0]             free_req;
-  logic    [TRACKERS-1:0][FREE_W-1:0] free_data;
-  logic    [TRACKERS-1:0]             done_req;
-  logic    [TRACKERS-1:0][PART_W-1:0] done_data;
-  logic    [TRACKERS-1:0]             gift_req;
-  logic    [TRACKERS-1:0]             owner;
-  logic    [TRACKERS-1:0]             pin;
-  logic    [TRACKERS-1:0][ WAY_W-1:0] way;
-  logic    [TRACKERS-1:0][ SET_W-1:0] set;
-  rb_req_t [TRACKERS-1:0]             req;
-  logic    [TRACKERS-1:0][PART_W-1:0] partition;
-  logic    [TRACKERS-1:0]             parked;
-  logic    [TRACKERS-1:0]             parked_way;
-  logic    [TRACKERS-1:0]             gift_valid;
-  logic    [TRACKERS-1:0][ WAY_W-1:0] gift_way;
-  logic    [TRACKERS-1:0][HTID_W-1:0] gift_from;
-  logic    [TRACKERS-1:0]             idle;
-  logic    [TRACKERS-1:0]             takes_link;
-  logic    [TRACKERS-1:0]             takes_replay;
-  logic    [TRACKERS-1:0]             takes_handover;
-  logic    [TRACKERS-1:0]             wait_ack;
-  logic    [TRACKERS-1:0]             wait_copy_back;
-  logic    [TRACKERS-1:0]             wait_mrd;
-  logic    [TRACKERS-1:0]             wait_taken;
-  logic    [TRACKERS-1:0]             wait_sent;
-  logic    [TRACKERS-1:0]             snoop_wait;
+  logic       [TRACKERS-1:0]               mrd_req;
+  logic       [TRACKERS-1:0][   MRD_W-1:0] mrd_data;
+  logic       [TRACKERS-1:0]               mwr_req;
+  logic       [TRACKERS-1:0][     MWR_W:0] mwr_data;  // masked flag above the request
+  rb_mem_wr_t [TRACKERS-1:0]               mwr_entry;
+  logic       [TRACKERS-1:0]               mwr_masked;
+  logic       [TRACKERS-1:0]               rsp_req;
+  logic       [TRACKERS-1:0][   RSP_W-1:0] rsp_data;
+  logic       [TRACKERS-1:0]               dat_req;
+  logic       [TRACKERS-1:0][   DAT_W-1:0] dat_data;
+  logic       [TRACKERS-1:0]               handoff_req;
+  logic       [TRACKERS-1:0][  HTID_W-1:0] handoff_data;
+  logic       [TRACKERS-1:0]               free_req;
+  logic       [TRACKERS-1:0][  FREE_W-1:0] free_data;
+  logic       [TRACKERS-1:0]               done_req;
+  logic       [TRACKERS-1:0][  PART_W-1:0] done_data;
+  logic       [TRACKERS-1:0]               gift_req;
+  logic       [TRACKERS-1:0]               owner;
+  logic       [TRACKERS-1:0]               pin;
+  logic       [TRACKERS-1:0][   WAY_W-1:0] way;
+  logic       [TRACKERS-1:0][   SET_W-1:0] set;
+  rb_req_t    [TRACKERS-1:0]               req;
+  logic       [TRACKERS-1:0][  PART_W-1:0] partition;
+  logic       [TRACKERS-1:0]               parked;
+  logic       [TRACKERS-1:0]               parked_way;
+  logic       [TRACKERS-1:0]               gift_valid;
+  logic       [TRACKERS-1:0][   WAY_W-1:0] gift_way;
+  logic       [TRACKERS-1:0][  HTID_W-1:0] gift_from;
+  logic       [TRACKERS-1:0]               idle;
+  logic       [TRACKERS-1:0]               takes_link;
+  logic       [TRACKERS-1:0]               takes_replay;
+  logic       [TRACKERS-1:0]               takes_handover;
+  logic       [TRACKERS-1:0]               wait_ack;
+  logic       [TRACKERS-1:0]               wait_copy_back;
+  logic       [TRACKERS-1:0]               wait_mrd;
+  logic       [TRACKERS-1:0]               wait_taken;
+  logic       [TRACKERS-1:0]               wait_sent;
+  logic       [TRACKERS-1:0]               snoop_wait;
 
-  logic                               commit_start;
-  logic    [  HTID_W-1:0]             gift_deliver_from_q;
-  logic    [   WAY_W-1:0]             gift_deliver_way_q;
-  logic                               commit_park;
-  logic                               commit_link;
-  logic                               victim_handover;
+  logic                                    commit_start;
+  logic       [  HTID_W-1:0]               gift_deliver_from_q;
+  logic       [   WAY_W-1:0]               gift_deliver_way_q;
+  logic                                    commit_park;
+  logic                                    commit_link;
+  logic                                    victim_handover;
 
   // COMMIT DECODE
   // The replay of a BI entry's head names the entry and starts or parks its handover tracker,
   // so the trackers see that tracker's HTID in its place. The filter registers that HTID with
   // the commit, which keeps the engine's record lookup off the commit decode.
-  rb_commit_t                            owner_commit;
-  logic                                  bi_move_valid;
-  logic       [  HTID_W-1:0]             bi_move_to;
-  logic                                  bi_free_valid;
-  logic       [  HTID_W-1:0]             bi_free_htid;
+  rb_commit_t                              owner_commit;
+  logic                                    bi_move_valid;
+  logic       [  HTID_W-1:0]               bi_move_to;
+  logic                                    bi_free_valid;
+  logic       [  HTID_W-1:0]               bi_free_htid;
 
   always_comb begin
     owner_commit      = commit_i;
@@ -418,10 +418,10 @@ module rb_tracker
       .ready_i(mrd_ready_i)
   );
 
-  logic             mwr_sched_valid;
-  logic             mwr_sched_ready;
-  rb_mem_wr_t       mwr_sched;
-  logic             mwr_sched_masked;
+  logic       mwr_sched_valid;
+  logic       mwr_sched_ready;
+  rb_mem_wr_t mwr_sched;
+  logic       mwr_sched_masked;
 
   rb_trk_sched #(
       .N(TRACKERS),
@@ -903,10 +903,13 @@ module rb_tracker
       io_wdone_port_o  <= '0;
       io_wdone_slot_o  <= '0;
     end else begin
-      io_wdone_valid_o <= mwr_taken_valid_i && in_trackers(mwr_taken_htid_i)
-                          && io_write[slot_of(mwr_taken_htid_i)];
-      io_wdone_port_o  <= req[slot_of(mwr_taken_htid_i)].src[IO_W-1:0];
-      io_wdone_slot_o  <= req[slot_of(mwr_taken_htid_i)].txn_id;
+      io_wdone_valid_o <= mwr_taken_valid_i && in_trackers(
+          mwr_taken_htid_i
+      ) && io_write[slot_of(
+          mwr_taken_htid_i
+      )];
+      io_wdone_port_o <= req[slot_of(mwr_taken_htid_i)].src[IO_W-1:0];
+      io_wdone_slot_o <= req[slot_of(mwr_taken_htid_i)].txn_id;
     end
   end
 
@@ -920,8 +923,8 @@ module rb_tracker
     end else begin
       bad_atomic_valid_o <= commit_start && commit_i.plan.txn == TXN_ERROR
                             && commit_i.req.op == REQ_ATOMIC;
-      bad_atomic_o.code  <= ERR_BAD_ATOMIC;
-      bad_atomic_o.info  <= {12'd0, 8'(commit_i.req.txn_id), 8'(commit_i.req.src)};
+      bad_atomic_o.code <= ERR_BAD_ATOMIC;
+      bad_atomic_o.info <= {12'd0, 8'(commit_i.req.txn_id), 8'(commit_i.req.src)};
     end
   end
 
@@ -969,25 +972,26 @@ module rb_tracker
                   commit_i.victim_valid && commit_i.victim_from_htid == commit_i.handover_htid)
   `RB_ASSERT_IMPL(
       a_txn_supported, commit_start,
-      commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_COPY_BACK, TXN_EVICT, TXN_ATOMIC,
-                                TXN_ERROR, TXN_IO_READ, TXN_IO_WRITE})
+      commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_COPY_BACK, TXN_EVICT, TXN_ATOMIC, TXN_ERROR, TXN_IO_READ, TXN_IO_WRITE})
 
   // SNOOPS
-  `RB_ASSERT_IMPL(a_snoop_plan_txn, snp_job_valid_o,
-                  commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_ATOMIC,
-                                            TXN_IO_READ, TXN_IO_WRITE})
+  `RB_ASSERT_IMPL(
+      a_snoop_plan_txn, snp_job_valid_o,
+      commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_ATOMIC, TXN_IO_READ, TXN_IO_WRITE})
   `RB_ASSERT_IMPL(a_snoop_has_targets, snp_job_valid_o, commit_i.plan.snp_targets != '0)
-  `RB_ASSERT_IMPL(a_forward_one_target, snp_job_valid_o && snp_job_o.op inside {SNP_SHARED_FWD,
-                  SNP_UNIQUE_FWD}, $onehot(commit_i.plan.snp_targets) && !commit_i.plan.snp_data_valid)
+  `RB_ASSERT_IMPL(a_forward_one_target,
+                  snp_job_valid_o && snp_job_o.op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD}, $onehot
+                  (commit_i.plan.snp_targets) && !commit_i.plan.snp_data_valid)
   // An Atomic also snoops its own requester, to collect a dirty copy.
-  `RB_ASSERT_IMPL(a_snoop_not_requester, snp_job_valid_o && !commit_i.req.io
-                  && commit_i.plan.txn != TXN_ATOMIC,
+  `RB_ASSERT_IMPL(a_snoop_not_requester,
+                  snp_job_valid_o && !commit_i.req.io && commit_i.plan.txn != TXN_ATOMIC,
                   !commit_i.plan.snp_targets[commit_i.req.src])
   `RB_ASSERT_IMPL(a_snoop_done_waited, |snp_done_i[TRACKERS-1:0],
                   (snp_done_i[TRACKERS-1:0] & ~snoop_wait) == '0)
   `RB_ASSERT_IMPL(a_snoop_job_idle_htid, snp_job_valid_o, !snoop_wait[slot_of(owner_commit.htid)])
-  `RB_ASSERT_IMPL(a_ack_one_owner, rsp_take_i && rsp_ev_valid_i && rsp_ev_i.opcode == RSP_COMP_ACK
-                  && in_trackers(rsp_ev_i.htid), !wait_ack[slot_of(rsp_ev_i.htid)])
+  `RB_ASSERT_IMPL(a_ack_one_owner,
+                  rsp_take_i && rsp_ev_valid_i && rsp_ev_i.opcode == RSP_COMP_ACK && in_trackers(
+                  rsp_ev_i.htid), !wait_ack[slot_of(rsp_ev_i.htid)])
 
   `RB_ASSERT_IMPL(a_copy_back_waited, dat_ev_valid_i && dat_ev_i.opcode == DAT_COPY_BACK,
                   in_trackers(dat_ev_i.htid) && wait_copy_back[slot_of(dat_ev_i.htid)])
@@ -1003,15 +1007,17 @@ module rb_tracker
   `RB_ASSERT_IMPL(a_mwr_taken_expected, mwr_taken_valid_i && in_trackers(mwr_taken_htid_i),
                   wait_taken[slot_of(mwr_taken_htid_i)])
   `RB_ASSERT_IMPL(a_mwr_taken_in_range, mwr_taken_valid_i, mwr_taken_htid_i < HTID_W'(HTIDS))
-  `RB_ASSERT_IMPL(a_io_cmd_from_io, commit_start && commit_i.plan.txn inside {TXN_IO_READ,
-                  TXN_IO_WRITE}, commit_i.req.io)
+  `RB_ASSERT_IMPL(a_io_cmd_from_io,
+                  commit_start && commit_i.plan.txn inside {TXN_IO_READ, TXN_IO_WRITE},
+                  commit_i.req.io)
   `RB_ASSERT_IMPL(a_dat_sent_expected, dat_sent_valid_i, in_trackers(dat_sent_htid_i
                   ) && wait_sent[slot_of(dat_sent_htid_i)])
-  
+
   `RB_ASSERT_KNOWN(a_outputs_known, {mrd_valid_o, mwr_valid_o, trk_rsp_valid_o, trk_dat_valid_o,
-                                     snp_job_valid_o, dat_accept_o, handoff_valid_o, retry_valid_o, done_valid_o,
-                                     atm_slot_valid_o, atm_run_valid_o, atm_old_valid_o,
-                                     err_valid_o, can_reserve_o, handover_ok_o, bi_free_ok_o})
+                                     snp_job_valid_o, dat_accept_o, handoff_valid_o, retry_valid_o,
+                                     done_valid_o, atm_slot_valid_o, atm_run_valid_o,
+                                     atm_old_valid_o, err_valid_o, can_reserve_o, handover_ok_o,
+                                     bi_free_ok_o})
   `RB_ASSERT_KNOWN(a_owner_known, {owner_valid_o, pin_valid_o, gift_valid_o})
 
 endmodule

@@ -540,8 +540,8 @@ module rb_trk_entry
                                                                  er_busy, at_busy, io_busy}))
   `RB_ASSERT_IMPL(a_busy_only_active, life_q != L_ACTIVE,
                   !(rd_busy || up_busy || cb_busy || er_busy || at_busy || io_busy))
-  `RB_ASSERT_IMPL(a_start_runs_one_type, start, $onehot({read_start, upgrade_start,
-                  copy_back_start, error_start, atomic_start, io_start}))
+  `RB_ASSERT_IMPL(a_start_runs_one_type, start, $onehot({read_start, upgrade_start, copy_back_start,
+                                                         error_start, atomic_start, io_start}))
   `RB_ASSERT_IMPL(a_commit_expected, cmt_i, life_q inside {L_IDLE, L_RESERVED, L_PARKED, L_HANDOFF})
   `RB_ASSERT_IMPL(a_handover_expected, handover_i, life_q inside {L_IDLE, L_GIFT, L_GIFT_WAIT})
   `RB_ASSERT_IMPL(a_unreserve_expected, unreserve_i, life_q == L_RESERVED && !cmt_i && !handover_i)
