@@ -81,9 +81,6 @@ Limits
   bursts of other IDs.
 * ``rb_tracker.sv`` and ``rb_io_port.sv`` have grown past the size at which
   a module is split, and are to be split.
-* ``make format-check`` (Verible) fails on 12 RTL files, among them
-  ``rb_tracker.sv``, ``rb_home_slice.sv`` and ``rb_filter.sv``. It is not
-  part of CI yet.
 
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
