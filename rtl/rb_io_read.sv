@@ -39,89 +39,44 @@ module rb_io_read
 
   localparam int UPPER_W = LINE_W - 6;
 
-  // BURST CHECK
-  // The check runs on the incoming address, so the queue head holds its result
-  // and the burst state loads straight from it.
-  logic [ 2:0] in_reason;
-  logic        in_wrap;
-  logic [11:0] in_wrap_mask;
-  logic        in_single;
+  // ADDRESS INTAKE
+  logic               head_valid;
+  logic               head_pop;
+  logic [IO_ID_W-1:0] head_id;
+  logic [UPPER_W-1:0] head_upper;
+  logic [       11:0] head_low;
+  logic [        7:0] head_len;
+  logic [        2:0] head_size;
+  logic [        2:0] head_reason;
+  logic               head_wrap;
+  logic [       11:0] head_wrap_mask;
+  logic               head_single;
+  logic [        5:0] head_visit;
 
-  rb_io_check u_check (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .valid_i      (arvalid_i),
-      .slice_id_i   (slice_id_i),
-      .addr_i       (araddr_i),
-      .len_i        (arlen_i),
-      .size_i       (arsize_i),
-      .burst_i      (arburst_i),
-      .reason_o     (in_reason),
-      .wrap_o       (in_wrap),
-      .wrap_mask_o  (in_wrap_mask),
-      .single_line_o(in_single)
-  );
-
-  // VISIT LENGTHS
-  // The first visit runs from the start lanes to the line end, and every later
-  // one is a whole line. The first is worked out here, so no shifter sits
-  // between the burst state and the segment.
-  logic [OFFSET_W-1:0] in_size_mask;
-  logic [         6:0] in_rest;  // bytes from the start lanes to the line end
-  logic [         5:0] in_visit;
-
-  assign in_size_mask = OFFSET_W'((7'd1 << arsize_i) - 7'd1);
-  assign in_rest = 7'd64 - {1'b0, araddr_i[OFFSET_W-1:0] & ~in_size_mask};
-  assign in_visit = 6'((in_rest >> arsize_i) - 7'd1);
-
-  // ADDRESS QUEUE
-  typedef struct packed {
-    logic [IO_ID_W-1:0] id;
-    logic [UPPER_W-1:0] upper;      // PA[47:16]
-    logic [11:0]        low;        // PA[11:0]
-    logic [7:0]         len;
-    logic [2:0]         size;
-    logic [2:0]         reason;
-    logic               wrap;
-    logic [11:0]        wrap_mask;
-    logic               single;
-    logic [5:0]         visit;      // beats of the first visit, minus one
-  } address_t;
-
-  address_t in_address;
-  address_t head;
-  logic     ar_full;
-  logic     ar_empty;
-  logic     ar_pop;
-
-  always_comb begin
-    in_address.id        = arid_i;
-    in_address.upper     = araddr_i[AXI_ADDR_W-1:16];
-    in_address.low       = araddr_i[11:0];
-    in_address.len       = arlen_i;
-    in_address.size      = arsize_i;
-    in_address.reason    = in_reason;
-    in_address.wrap      = in_wrap;
-    in_address.wrap_mask = in_wrap_mask;
-    in_address.single    = in_single;
-    in_address.visit     = in_visit;
-  end
-
-  assign arready_o = open_i && !ar_full;
-
-  rb_fifo #(
-      .DEPTH(2),
-      .WIDTH($bits(address_t))
-  ) u_ar_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (arvalid_i && arready_o),
-      .push_data_i(in_address),
-      .full_o     (ar_full),
-      .pop_i      (ar_pop),
-      .pop_data_o (head),
-      .empty_o    (ar_empty),
-      .count_o    ()
+  rb_io_intake u_intake (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .slice_id_i      (slice_id_i),
+      .open_i          (open_i),
+      .valid_i         (arvalid_i),
+      .ready_o         (arready_o),
+      .id_i            (arid_i),
+      .addr_i          (araddr_i),
+      .len_i           (arlen_i),
+      .size_i          (arsize_i),
+      .burst_i         (arburst_i),
+      .head_valid_o    (head_valid),
+      .head_pop_i      (head_pop),
+      .head_id_o       (head_id),
+      .head_upper_o    (head_upper),
+      .head_low_o      (head_low),
+      .head_len_o      (head_len),
+      .head_size_o     (head_size),
+      .head_reason_o   (head_reason),
+      .head_wrap_o     (head_wrap),
+      .head_wrap_mask_o(head_wrap_mask),
+      .head_single_o   (head_single),
+      .head_visit_o    (head_visit)
   );
 
   // BURST STATE
@@ -175,10 +130,10 @@ module rb_io_read
   logic load;
   logic head_refused;
 
-  assign head_refused = (head.reason != '0);
+  assign head_refused = (head_reason != '0);
   assign load_room    = !busy_q || (segment_fire && segment_last);
-  assign load         = load_room && !ar_empty && !(head_refused && err_q && !err_taken_i);
-  assign ar_pop       = load;
+  assign load         = load_room && head_valid && !(head_refused && err_q && !err_taken_i);
+  assign head_pop     = load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -197,15 +152,15 @@ module rb_io_read
     end else if (load) begin
       busy_q      <= 1'b1;
       refused_q   <= head_refused;
-      id_q        <= head.id;
-      addr_q      <= head.low;
-      upper_q     <= head.upper;
-      size_q      <= head.size;
-      left_q      <= head.len;
-      visit_q     <= head.visit;
-      last_q      <= head_refused || head.single || (head.len <= {2'd0, head.visit});
-      wrap_mask_q <= head.wrap_mask;
-      revisit_q   <= !head_refused && head.wrap && !head.single && (head.low[OFFSET_W-1:0] != '0);
+      id_q        <= head_id;
+      addr_q      <= head_low;
+      upper_q     <= head_upper;
+      size_q      <= head_size;
+      left_q      <= head_len;
+      visit_q     <= head_visit;
+      last_q      <= head_refused || head_single || (head_len <= {2'd0, head_visit});
+      wrap_mask_q <= head_wrap_mask;
+      revisit_q   <= !head_refused && head_wrap && !head_single && (head_low[OFFSET_W-1:0] != '0);
       first_q     <= 1'b1;
     end else if (segment_fire) begin
       if (segment_last) begin
@@ -227,7 +182,7 @@ module rb_io_read
     end else if (load && head_refused) begin
       err_q           <= 1'b1;
       err_info_q.code <= ERR_IO;
-      err_info_q.info <= {11'd0, 1'b0, head.id, 3'd0, head.reason, 2'(PORT)};
+      err_info_q.info <= {11'd0, 1'b0, head_id, 3'd0, head_reason, 2'(PORT)};
     end else if (err_taken_i) begin
       err_q <= 1'b0;
     end

@@ -46,75 +46,43 @@ module rb_io_write
   localparam int UPPER_W = LINE_W - 6;
   localparam int BYTE_W = 8;
 
-  // BURST CHECK
-  // The check runs on the incoming address, so the queue head holds its result
-  // and the burst state loads straight from it.
-  logic [ 2:0] in_reason;
-  logic        in_wrap;
-  logic [11:0] in_wrap_mask;
-  logic        in_single;
+  // ADDRESS INTAKE
+  logic               head_valid;
+  logic               head_pop;
+  logic [IO_ID_W-1:0] head_id;
+  logic [UPPER_W-1:0] head_upper;
+  logic [       11:0] head_low;
+  logic [        7:0] head_len;
+  logic [        2:0] head_size;
+  logic [        2:0] head_reason;
+  logic               head_wrap;
+  logic [       11:0] head_wrap_mask;
+  logic               head_single;
 
-  rb_io_check u_check (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .valid_i      (awvalid_i),
-      .slice_id_i   (slice_id_i),
-      .addr_i       (awaddr_i),
-      .len_i        (awlen_i),
-      .size_i       (awsize_i),
-      .burst_i      (awburst_i),
-      .reason_o     (in_reason),
-      .wrap_o       (in_wrap),
-      .wrap_mask_o  (in_wrap_mask),
-      .single_line_o(in_single)
-  );
-
-  // ADDRESS QUEUE
-  typedef struct packed {
-    logic [IO_ID_W-1:0] id;
-    logic [UPPER_W-1:0] upper;      // PA[47:16]
-    logic [11:0]        low;        // PA[11:0]
-    logic [7:0]         len;
-    logic [2:0]         size;
-    logic [2:0]         reason;
-    logic               wrap;
-    logic [11:0]        wrap_mask;
-    logic               single;
-  } address_t;
-
-  address_t in_address;
-  address_t head;
-  logic     aw_full;
-  logic     aw_empty;
-  logic     aw_pop;
-
-  always_comb begin
-    in_address.id        = awid_i;
-    in_address.upper     = awaddr_i[AXI_ADDR_W-1:16];
-    in_address.low       = awaddr_i[11:0];
-    in_address.len       = awlen_i;
-    in_address.size      = awsize_i;
-    in_address.reason    = in_reason;
-    in_address.wrap      = in_wrap;
-    in_address.wrap_mask = in_wrap_mask;
-    in_address.single    = in_single;
-  end
-
-  assign awready_o = open_i && !aw_full;
-
-  rb_fifo #(
-      .DEPTH(2),
-      .WIDTH($bits(address_t))
-  ) u_aw_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (awvalid_i && awready_o),
-      .push_data_i(in_address),
-      .full_o     (aw_full),
-      .pop_i      (aw_pop),
-      .pop_data_o (head),
-      .empty_o    (aw_empty),
-      .count_o    ()
+  rb_io_intake u_intake (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .slice_id_i      (slice_id_i),
+      .open_i          (open_i),
+      .valid_i         (awvalid_i),
+      .ready_o         (awready_o),
+      .id_i            (awid_i),
+      .addr_i          (awaddr_i),
+      .len_i           (awlen_i),
+      .size_i          (awsize_i),
+      .burst_i         (awburst_i),
+      .head_valid_o    (head_valid),
+      .head_pop_i      (head_pop),
+      .head_id_o       (head_id),
+      .head_upper_o    (head_upper),
+      .head_low_o      (head_low),
+      .head_len_o      (head_len),
+      .head_size_o     (head_size),
+      .head_reason_o   (head_reason),
+      .head_wrap_o     (head_wrap),
+      .head_wrap_mask_o(head_wrap_mask),
+      .head_single_o   (head_single),
+      .head_visit_o    ()
   );
 
   // BURST STATE
@@ -175,10 +143,10 @@ module rb_io_write
   logic load;
   logic head_refused;
 
-  assign head_refused = (head.reason != '0);
+  assign head_refused = (head_reason != '0);
   assign load_room    = !busy_q || (beat_fire && beat_last);
-  assign load         = load_room && !aw_empty && !(head_refused && err_q && !err_taken_i);
-  assign aw_pop       = load;
+  assign load         = load_room && head_valid && !(head_refused && err_q && !err_taken_i);
+  assign head_pop     = load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,14 +164,14 @@ module rb_io_write
     end else if (load) begin
       busy_q      <= 1'b1;
       refused_q   <= head_refused;
-      id_q        <= head.id;
-      addr_q      <= head.low;
-      upper_q     <= head.upper;
-      size_q      <= head.size;
-      left_q      <= head.len;
-      wrap_mask_q <= head.wrap_mask;
-      single_q    <= head.single;
-      revisit_q   <= !head_refused && head.wrap && !head.single && (head.low[OFFSET_W-1:0] != '0);
+      id_q        <= head_id;
+      addr_q      <= head_low;
+      upper_q     <= head_upper;
+      size_q      <= head_size;
+      left_q      <= head_len;
+      wrap_mask_q <= head_wrap_mask;
+      single_q    <= head_single;
+      revisit_q   <= !head_refused && head_wrap && !head_single && (head_low[OFFSET_W-1:0] != '0);
       first_q     <= 1'b1;
     end else if (beat_fire) begin
       if (beat_last) begin
@@ -304,7 +272,7 @@ module rb_io_write
     end else if (load && head_refused) begin
       err_q           <= 1'b1;
       err_info_q.code <= ERR_IO;
-      err_info_q.info <= {11'd0, 1'b1, head.id, 3'd0, head.reason, 2'(PORT)};
+      err_info_q.info <= {11'd0, 1'b1, head_id, 3'd0, head_reason, 2'(PORT)};
     end else if (err_taken_i) begin
       err_q <= 1'b0;
     end

@@ -39,6 +39,7 @@ rtl/rb_snoop_engine.sv
 rtl/rb_atomic_alu.sv
 rtl/rb_atomic.sv
 rtl/rb_io_check.sv
+rtl/rb_io_intake.sv
 rtl/rb_io_read.sv
 rtl/rb_io_write.sv
 rtl/rb_io_port.sv
