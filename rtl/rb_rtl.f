@@ -42,6 +42,10 @@ rtl/rb_io_check.sv
 rtl/rb_io_intake.sv
 rtl/rb_io_read.sv
 rtl/rb_io_write.sv
+rtl/rb_io_slot_pool.sv
+rtl/rb_io_read_out.sv
+rtl/rb_io_line_store.sv
+rtl/rb_io_write_retire.sv
 rtl/rb_io_port.sv
 rtl/rb_io_ports.sv
 rtl/rb_io_mask.sv

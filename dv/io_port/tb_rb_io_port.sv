@@ -607,7 +607,7 @@ module tb_rb_io_port;
     end
 
     // cover points
-    if (u_dut.pick_valid_q == 1'b0) cover_slots_out++;
+    if (u_dut.u_slot_pool.pick_valid_q == 1'b0) cover_slots_out++;
     if (req_valid && !req_ready) cover_request_wait++;
     if (aw_fire || ar_fire) begin
       Burst b = aw_fire ? aw_queue[0] : ar_queue[0];
