@@ -95,7 +95,8 @@ module rb_io_intake
 
   // FIRST VISIT
   // The first visit runs from the start lanes to the line end, and every later
-  // one is a whole line.
+  // one is a whole line. Its length goes into the queue, so no shifter sits
+  // between the read side's burst state and its segment.
   logic [OFFSET_W-1:0] size_mask;
   logic [         6:0] rest;  // bytes from the start lanes to the line end
   logic [         5:0] visit;

@@ -265,16 +265,22 @@ module rb_io_write
   assign segment_again_o   = segment_again_q;
 
   // REFUSAL LOG
+  // The entry follows the queue head while the log is free, so the burst load
+  // drives only the valid bit and the handshake stays off the entry's enables.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_q      <= 1'b0;
       err_info_q <= '0;
-    end else if (load && head_refused) begin
-      err_q           <= 1'b1;
-      err_info_q.code <= ERR_IO;
-      err_info_q.info <= {11'd0, 1'b1, head_id, 3'd0, head_reason, 2'(PORT)};
-    end else if (err_taken_i) begin
-      err_q <= 1'b0;
+    end else begin
+      if (load && head_refused) begin
+        err_q <= 1'b1;
+      end else if (err_taken_i) begin
+        err_q <= 1'b0;
+      end
+      if (head_valid && (!err_q || err_taken_i)) begin
+        err_info_q.code <= ERR_IO;
+        err_info_q.info <= {11'd0, 1'b1, head_id, 3'd0, head_reason, 2'(PORT)};
+      end
     end
   end
 
