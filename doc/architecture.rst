@@ -755,15 +755,56 @@ with 50 ps to spare, on the high-half adder of stage 2.
 I/O port
 ^^^^^^^^
 
-Each I/O port is one ``rb_io_port``. Its read and write sides each check a
-burst as its address arrives, queue two addresses and walk the burst at the
-queue head. The read side emits one line visit per cycle, and the write side
-takes one W beat per cycle and gathers the beats of a line under their
-strobes, limited to the lanes AXI gives the beat. Every line that makes a request holds a slot, and the
-slot number is the request's ``txn_id``. Slots are line buffers in a
+Each I/O port is one ``rb_io_port``. Its read and write sides each take a
+burst address into an intake register, check the burst a cycle later as it
+enters a two-address queue, and walk the burst at the queue head. The read
+side emits one line visit per cycle, and the write side takes one W beat per
+cycle and gathers the beats of a line under their strobes, limited to the
+lanes AXI gives the beat. Every line that makes a request holds a slot, and
+the slot number is the request's ``txn_id``. Slots are line buffers in a
 ``IO_SLOTS`` x 512 store on the 1R1W RAM wrapper, with a second
 ``IO_SLOTS`` x 64 store for write byte masks. At ``IO_SLOTS`` = 128 these are
 eight and one 128 x 64 register files.
+
+The port is built from these modules:
+
+.. list-table:: I/O port modules
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - ``rb_io_intake``
+     - Intake register, burst check (``rb_io_check``), first-visit length
+       and the address queue. The read and write sides each have one.
+   * - ``rb_io_read``
+     - Read burst state and line visits, read refusal log.
+   * - ``rb_io_write``
+     - Write burst state, beat lanes, line gather and segment register,
+       write refusal log.
+   * - ``rb_io_slot_pool``
+     - Free slots and the pick made a cycle ahead.
+   * - ``rb_io_read_out``
+     - Read order queue, ``rdata_cmd`` and ``buf_rd``, loaded and error
+       flags per slot, the two-line R queue and the R channel.
+   * - ``rb_io_line_store``
+     - Line and mask stores, the store read turn, ``wdata_cmd`` and the
+       copies on ``buf_wr``.
+   * - ``rb_io_write_retire``
+     - Write order queue, ``wdone`` flags per slot and the B channel.
+
+``rb_io_port`` itself holds the segment turn, the request queue and the
+merge of slot frees and refusal reports.
+
+The intake register adds one cycle between an address handshake and the
+first request of its burst. We added it because the address inputs arrive
+with 30 % of the period already spent, and the burst check from them into the
+queue missed the clock. READY depends only on the intake register and the
+queue count. The register hands its address to the queue in the next cycle
+whenever the queue has room and takes a new address in that same cycle, so a
+side still takes one address per cycle and a long burst still makes one
+request per cycle. Each side holds up
+to three addresses, one in the register and two in the queue.
 
 * Reads. A line visit takes the free slot picked a cycle earlier and queues a
   ReadOnce. When a tracker names the slot on ``rdata_cmd``, the port reads
@@ -921,8 +962,8 @@ order, and resets the port in mid-traffic. We measured these results.
    * - 256 reads against 130 cycles of home latency
      - 265 cycles from first to last request (the test requires at most 301)
    * - Synthesis at 1.876 ns, default build
-     - 40,186 cells, 10,622 registers, 8,431 um\ :sup:`2` without macros,
-       netlist wns +51.1 ps
+     - 40,357 cells, 10,762 registers, 8,480 um\ :sup:`2` without macros,
+       netlist wns +130.7 ps, estimate +12.7 ps
 
 
 Unit interfaces

@@ -37,8 +37,6 @@ engine. Timed as a bare netlist before buffering, the clock is missed:
   paths listed before, and the slice's worst paths have moved since.
 * ``rb_tracker`` by 106 ps, the commit into the parked-tracker slots of its
   park unit (depth 12).
-* ``rb_io_ports`` by 75 ps, an I/O port's AW size into its address queue
-  (depth 32).
 * ``rb_filter`` by 67 ps, its F4 same-line flag into the F5 row (depth 20).
   It met the clock (+92.5 ps) before the commit carried the new line owner.
 * ``rb_ingress`` by 26 ps, the partition charges into the pool count.
@@ -46,6 +44,13 @@ engine. Timed as a bare netlist before buffering, the clock is missed:
 * ``rb_snoop_engine`` meets the clock on the netlist (+41.6 ps), but its
   estimate misses by 0.7 ps on the path from the RSP event input to
   ``rsp_take_o``, which sees only the port budgets on both sides.
+
+The I/O units were synthesized again one at a time after the address intake
+was registered (``make synth UNIT=rb_io_ports``, and the same for each
+``rb_io_`` module). Each meets the clock on the netlist and by the estimate.
+``rb_io_ports`` has +29.1 ps on the netlist and +85.6 ps by the estimate,
+where it had missed by 75 ps from an I/O port's AW size into its address
+queue. The slice was not synthesized again.
 
 Note that the netlist figures move by tens of picoseconds with changes
 elsewhere in a unit, because synthesis trades any estimated slack for area.
@@ -79,8 +84,8 @@ Limits
 * Each I/O port returns R and B in the order it accepted the bursts, across
   all IDs. This keeps AXI order per ID, but one slow line holds up later
   bursts of other IDs.
-* ``rb_tracker.sv`` and ``rb_io_port.sv`` have grown past the size at which
-  a module is split, and are to be split.
+* ``rb_tracker.sv`` has grown past the size at which a module is split, and
+  is to be split.
 
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
