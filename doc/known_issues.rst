@@ -15,13 +15,6 @@ Failing tests
 
 No test is expected to fail.
 
-* ``make mutants`` reports rows m040 and m042 as stale, so it fails. Their
-  lines moved from ``rtl/rb_io_port.sv`` to ``rtl/rb_io_read_out.sv`` (lines
-  130 and 197) when the port was split, and the table still names the old
-  file. Planted in the new file, both are killed by ``io_port``. Row m041
-  now lands on another reset line of ``rtl/rb_io_port.sv`` and is killed
-  there.
-
 Targets with little margin
 --------------------------
 
