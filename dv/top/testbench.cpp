@@ -455,6 +455,7 @@ void Testbench::sample_and_step() {
   if (memory_sample.awvalid && memory.drive_state().awready)
     checker().note("AW: id %u addr %012llx", memory_sample.awid, (unsigned long long)memory_sample.awaddr);
   if (snp_valid) reference_->snoop_emitted(snp, now_);
+  if (snp_valid && on_snoop) on_snoop(snp);
   if (rsp_valid) {
     if (rsp.opcode == RspOp::CREDIT_GRANT) {
       if (rsp.agent < unsigned(AGENTS)) {

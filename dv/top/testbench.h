@@ -73,6 +73,7 @@ class Testbench : public AgentHost {
   bool irq = false;
   bool check_pool = true;    // drain ends by showing that the shared pool is whole
   bool probe_reset = false;  // drive every input active while rst_ni is low
+  std::function<void(const SnpFlit&)> on_snoop;  // every snoop as the home sends it
 
   // Counters for the measured targets
   long requests_accepted = 0;  // request flits taken by the home, credit returns excluded

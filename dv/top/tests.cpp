@@ -6,6 +6,7 @@
 #include <set>
 #include <string>
 
+#include "bi_cases.h"
 #include "model_cases.h"
 #include "options.h"
 #include "testbench.h"
@@ -1872,6 +1873,8 @@ const Test tests[] = {
     {"atomic_owner", atomic_owner, false},
     {"atomic_writeback", atomic_writeback, false},
     {"atomic_read_error", atomic_read_error, false},
+    {"victim_request", victim_request, false},
+    {"victim_writeback", victim_writeback, false},
 };
 
 }  // namespace

@@ -1,0 +1,12 @@
+#pragma once
+
+#include "options.h"
+#include "testbench.h"
+
+namespace rb {
+
+// Back-invalidation and parking cases
+bool victim_request(Testbench& bench, const Options& options);
+bool victim_writeback(Testbench& bench, const Options& options);
+
+}  // namespace rb
