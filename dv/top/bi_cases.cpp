@@ -194,6 +194,91 @@ bool census_unchanged(long before, long after) {
   return !checker().failed();
 }
 
+// PARTITION CONFLICT
+// Partition A's agents miss on new lines of one filter set, so A's trackers park waiting for ways while partition B
+// runs misses spread over the filter
+struct ConflictResult {
+  long a_lines = 0, b_lines = 0, b_demand = 0;
+  double share = 0, bound = 0;
+};
+
+bool conflict_run(Testbench& bench, Lines& lines, bool b_saturated, double b_rate, uint64_t window,
+                  ConflictResult& result) {
+  const int b_first = AGENTS - AGENTS / 4;
+  const unsigned conflict_set = 7;
+  bench.configure(MeshConfig::plain(4));
+  fixed_memory(bench, 120);
+  bench.reset();
+  for (int word = 0; word < (AGENTS + 7) / 8; word++) {
+    uint32_t map = 0;
+    for (int k = 0; k < 8; k++)
+      if (8 * word + k >= b_first) map |= 1u << (4 * k);
+    bench.apb_write(0x080 + 4 * word, map);
+  }
+  bench.apb_write(0x040, 3);
+  bench.apb_write(0x044, 1);
+  for (Agent* agent : bench.agents) {
+    agent->config = AgentConfig();
+    agent->config.queue_limit = 8;
+  }
+
+  auto spread_line = [&] {
+    for (;;) {
+      uint64_t line = lines.next();
+      if (set_of(line) != conflict_set) return line;
+    }
+  };
+  auto feed = [&](bool count) {
+    for (int a = 0; a < AGENTS; a++) {
+      Agent* agent = bench.agents[a];
+      if (a < b_first) {
+        while (agent->backlog.size() < 4)
+          agent->backlog.push_back(QueuedRequest{lines.in_set(conflict_set), false, ReqOp::READ_SHARED});
+      } else if (b_saturated) {
+        while (agent->backlog.size() < 4) agent->backlog.push_back(QueuedRequest{spread_line(), false, ReqOp::READ_SHARED});
+      } else if (bench.random().chance(b_rate / (AGENTS - b_first))) {
+        agent->backlog.push_back(QueuedRequest{spread_line(), false, ReqOp::READ_SHARED});
+        if (count) result.b_demand++;
+      }
+    }
+  };
+
+  // The window opens 1,000 cycles after the first request
+  uint64_t first = 0;
+  while (!checker().failed() && (first == 0 || bench.now() < first + 1000)) {
+    feed(false);
+    bench.cycle();
+    if (first == 0)
+      for (Agent* agent : bench.agents)
+        if (agent->issued) first = bench.now();
+    if (bench.now() > bench.reset_done + SWEEP_CYCLES + 2000 && first == 0) {
+      checker().error("no request issued after reset");
+      return false;
+    }
+  }
+  std::vector<long> before;
+  for (Agent* agent : bench.agents) before.push_back(agent->completed);
+  for (uint64_t i = 0; i < window && !checker().failed(); i++) {
+    feed(true);
+    bench.cycle();
+  }
+  if (checker().failed()) return false;
+  for (Agent* agent : bench.agents) (agent->id() < b_first ? result.a_lines : result.b_lines) +=
+      agent->completed - before[agent->id()];
+  result.share = 0.25 * double(result.a_lines + result.b_lines);
+  result.bound = b_saturated ? result.share : std::min(result.share, double(result.b_demand));
+  printf("partition conflict, B %s: A %ld lines (%.3f per cycle), B %ld lines (%.3f per cycle), B demand %s, "
+         "B share %.0f, bound %.0f, B at %.0f%% of its bound\n",
+         b_saturated ? "saturated" : "below its share", result.a_lines, double(result.a_lines) / double(window),
+         result.b_lines, double(result.b_lines) / double(window),
+         b_saturated ? "unlimited" : std::to_string(result.b_demand).c_str(), result.share, result.bound,
+         result.bound > 0 ? 100.0 * double(result.b_lines) / result.bound : 100.0);
+  if (result.a_lines == 0) checker().error("partition A completed nothing, so the window saw no conflict misses");
+  if (double(result.b_lines) < 0.9 * result.bound)
+    checker().error("partition B completed %ld lines, below 90%% of %.0f", result.b_lines, result.bound);
+  return !checker().failed() && bench.drain(100000);
+}
+
 // VICTIM SETS
 // Every line of a set is owned dirty by one agent and shared by another, so whichever way is taken as the victim,
 // its back-invalidation snoops two holders and writes the owner's data to memory
@@ -282,6 +367,17 @@ const char* describe(VictimCase kind) {
 }
 
 }  // namespace
+
+bool partition_conflict(Testbench& bench, const Options& options) {
+  Lines lines(bench.random());
+  const uint64_t window = std::max<uint64_t>(options.cycles, MEASURE_WINDOW);
+  ConflictResult saturated, below;
+  if (!conflict_run(bench, lines, true, 0, window, saturated)) return false;
+
+  // B's share is a quarter of A and B together, so a demand under a third of A's rate stays below it
+  const double a_rate = double(saturated.a_lines) / double(window);
+  return conflict_run(bench, lines, false, 0.5 * a_rate / 3, window, below);
+}
 
 // Requests for a victim line while its back-invalidation runs. Each links behind the BI entry and is served from
 // state I in arrival order, with memory data that holds the owner's dirty data.

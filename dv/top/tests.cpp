@@ -1873,6 +1873,7 @@ const Test tests[] = {
     {"atomic_owner", atomic_owner, false},
     {"atomic_writeback", atomic_writeback, false},
     {"atomic_read_error", atomic_read_error, false},
+    {"partition_conflict", partition_conflict, false},
     {"victim_request", victim_request, false},
     {"victim_writeback", victim_writeback, false},
 };
