@@ -13,7 +13,12 @@ Features not built
 Failing tests
 -------------
 
-No test is expected to fail.
+* ``evict_stream@ways8``: a sustained miss stream into a full filter, in
+  which every miss back-invalidates a line, completes 0.252 lines per cycle
+  (seed 1), below the 0.5 lines per cycle that the interface gives for such
+  a stream. The request buffer stays full (292 credited requests open on
+  average) while only 30 memory reads are outstanding, so the requests wait
+  inside the slice, not for memory.
 
 Targets with little margin
 --------------------------

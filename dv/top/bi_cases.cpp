@@ -379,6 +379,77 @@ bool partition_conflict(Testbench& bench, const Options& options) {
   return conflict_run(bench, lines, false, 0.5 * a_rate / 3, window, below);
 }
 
+// Once the filter is full, every miss to a new line takes a victim, so each line costs a back-invalidation
+bool evict_stream(Testbench& bench, const Options& options) {
+  Lines lines(bench.random());
+  BiWatch watch;
+  bench.configure(MeshConfig::plain(4));
+  fixed_memory(bench, 120);
+  bench.reset();
+  watch_bi(bench, watch);
+  for (Agent* agent : bench.agents) {
+    agent->config = AgentConfig();
+    agent->config.queue_limit = 16;
+  }
+
+  // Fill every way of every set
+  const int capacity = FILTER_SETS * FILTER_WAYS;
+  for (int k = 0; k < capacity; k++)
+    bench.agents[k % AGENTS]->backlog.push_back(QueuedRequest{lines.next(), false, ReqOp::READ_SHARED});
+  if (!bench.run_until([&] { return idle(bench); }, 40L * capacity, "filling the filter")) return false;
+  std::vector<int> load = bench.reference().filter_load();
+  for (unsigned set = 0; set < unsigned(FILTER_SETS); set++)
+    if (load[set] != FILTER_WAYS) {
+      checker().error("set %u holds %d lines after the fill, expected %d", set, load[set], FILTER_WAYS);
+      return false;
+    }
+  if (watch.snoops) checker().error("%ld back-invalidation snoops while the filter was filling", watch.snoops);
+
+  // Stream of misses to new lines, going round the sets
+  auto feed = [&] {
+    for (Agent* agent : bench.agents)
+      while (agent->backlog.size() < 8)
+        agent->backlog.push_back(QueuedRequest{lines.next(), false, ReqOp::READ_SHARED});
+  };
+  const uint64_t window = std::max<uint64_t>(options.cycles, MEASURE_WINDOW);
+  for (int i = 0; i < 1000 && !checker().failed(); i++) {
+    feed();
+    bench.cycle();
+  }
+  const long start = bench.comp_data, snoops = watch.snoops, occupancy = bench.memory.read_occupancy;
+  const long accepted = bench.requests_accepted;
+  long open = 0;
+  for (uint64_t i = 0; i < window && !checker().failed(); i++) {
+    feed();
+    bench.cycle();
+    open += bench.reference().outstanding();
+  }
+  if (checker().failed()) return false;
+  const long lines_done = bench.comp_data - start, invalidations = watch.snoops - snoops;
+  const double rate = double(lines_done) / double(window);
+  printf("evict stream: %.3f lines per cycle against the 0.50 limit, %ld lines and %ld back-invalidation snoops in "
+         "%llu cycles\n",
+         rate, lines_done, invalidations, (unsigned long long)window);
+  printf("requests accepted: %.3f per cycle, credited requests open: mean %.1f, memory reads outstanding: mean %.1f\n",
+         double(bench.requests_accepted - accepted) / double(window), double(open) / double(window),
+         double(bench.memory.read_occupancy - occupancy) / double(window));
+
+  // Each line of the full filter has one holder, so every miss costs exactly one back-invalidation snoop
+  const long slack = TRACKERS + BI_ENTRIES;
+  if (invalidations < lines_done - slack || invalidations > lines_done + slack)
+    checker().error("%ld back-invalidation snoops for %ld misses, so not every miss evicted", invalidations,
+                    lines_done);
+  load = bench.reference().filter_load();
+  for (unsigned set = 0; set < unsigned(FILTER_SETS); set++)
+    if (load[set] < FILTER_WAYS) {
+      checker().error("set %u holds %d lines at the end of the window, so the filter was not full", set, load[set]);
+      break;
+    }
+  if (rate < 0.5) checker().error("evict stream %.3f lines per cycle is below 0.50", rate);
+  if (checker().failed()) return false;
+  return bench.drain(100000);
+}
+
 // Requests for a victim line while its back-invalidation runs. Each links behind the BI entry and is served from
 // state I in arrival order, with memory data that holds the owner's dirty data.
 bool victim_request(Testbench& bench, const Options& options) {

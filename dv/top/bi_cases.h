@@ -7,6 +7,7 @@ namespace rb {
 
 // Back-invalidation and parking cases
 bool partition_conflict(Testbench& bench, const Options& options);
+bool evict_stream(Testbench& bench, const Options& options);
 bool victim_request(Testbench& bench, const Options& options);
 bool victim_writeback(Testbench& bench, const Options& options);
 

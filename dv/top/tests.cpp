@@ -1874,6 +1874,7 @@ const Test tests[] = {
     {"atomic_writeback", atomic_writeback, false},
     {"atomic_read_error", atomic_read_error, false},
     {"partition_conflict", partition_conflict, false},
+    {"evict_stream", evict_stream, false},
     {"victim_request", victim_request, false},
     {"victim_writeback", victim_writeback, false},
 };
