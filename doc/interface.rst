@@ -72,7 +72,8 @@ read by the package. The others are fixed.
    * - ``HTID_W``
      - 8
      - Width of a home transaction id (HTID), log2(``TRACKERS`` +
-       ``BI_ENTRIES``) rounded up. 6 at trackers32 and 7 at trackers64.
+       ``BI_ENTRIES``) rounded up. 6 at trackers32 and trackers32_ways8, 7 at
+       trackers64.
    * - ``TXN_W``
      - 8
      - Width of an agent transaction id.
@@ -155,6 +156,14 @@ We ship the default build and run the others in CI. Each has a file list in
      - 64 x 16
      - 2
      - 16
+     - 128
+   * - trackers32_ways8
+     - 32
+     - 32
+     - 256
+     - 256 x 8
+     - 4
+     - 4
      - 128
 
 The layout build is a reduced one from the same configuration, and the
@@ -1670,8 +1679,8 @@ wait for the sweep.
 
 After ``rst_ni`` rises, the filter writes every row invalid with good check
 bits, all banks in parallel. This takes ``FILTER_SETS`` / ``FILTER_BANKS``
-cycles, 256 at the default build, 64 at ways8 and 32 at ways16. During the
-sweep:
+cycles, 256 at the default build, 64 at ways8 and trackers32_ways8, and 32
+at ways16. During the sweep:
 
 * No link credit is returned on REQ, RSP in or DAT in, no CreditGrant is
   sent, and the I/O READY signals are low.

@@ -628,4 +628,109 @@ bool victim_writeback(Testbench& bench, const Options& options) {
   return bench.drain();
 }
 
+// Every set of the filter is full and every tracker is live on a hit whose CompAck is slow, while misses to other
+// sets queue behind the hits. Each miss needs a victim, a BI entry and a handover tracker, and all must complete.
+bool full_filter(Testbench& bench, const Options& options) {
+  (void)options;
+  const int ack_latency = 400;
+  bench.configure(MeshConfig::plain(4));
+  fixed_memory(bench, 40);
+  bench.reset();
+  if (!open_ports(bench)) return false;
+  Lines lines(bench.random());
+  BiWatch watch;
+  watch_bi(bench, watch);
+
+  // Fill every way of every set, each line held by one agent in E
+  const int capacity = FILTER_SETS * FILTER_WAYS;
+  std::vector<std::vector<uint64_t>> held(AGENTS);
+  for (Agent* agent : bench.agents) agent->config.queue_limit = 16;
+  for (int k = 0; k < capacity; k++) {
+    uint64_t line = lines.next();
+    held[k % AGENTS].push_back(line);
+    bench.agents[k % AGENTS]->backlog.push_back(QueuedRequest{line, false, ReqOp::READ_SHARED});
+  }
+  if (!bench.run_until([&] { return idle(bench); }, 40L * capacity, "filling the filter")) return false;
+  std::vector<int> load = bench.reference().filter_load();
+  for (unsigned set = 0; set < unsigned(FILTER_SETS); set++)
+    if (load[set] != FILTER_WAYS) {
+      checker().error("set %u holds %d lines after the fill, expected %d", set, load[set], FILTER_WAYS);
+      return false;
+    }
+
+  // Hits on lines of the lower half of the sets, each read from the agent above the holder
+  MeshConfig slow = MeshConfig::plain(4);
+  slow.rsp_in.latency = ack_latency;
+  bench.configure(slow);
+  const long mark = next_request(bench);
+  const int hits_per_agent = 2 * TRACKERS / AGENTS + 1;
+  std::vector<std::pair<Agent*, uint64_t>> hits, misses;
+  for (Agent* agent : bench.agents) {
+    const std::vector<uint64_t>& other = held[(agent->id() + AGENTS - 1) % AGENTS];
+    int taken = 0;
+    for (uint64_t line : other)
+      if (set_of(line) < unsigned(FILTER_SETS / 2) && taken < hits_per_agent) {
+        hits.push_back({agent, line});
+        agent->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
+        taken++;
+      }
+  }
+
+  // Trackers on hits answered while CompAcks were slow, whose CompAck has not yet reached the home
+  int most_live = 0;
+  uint64_t slow_until = UINT64_MAX;
+  auto sample = [&] {
+    int live = 0;
+    for (long id = mark; const RefRequest* request = bench.reference().request(id); id++)
+      if (request->completed && set_of(request->line) < unsigned(FILTER_SETS / 2) &&
+          request->completion < slow_until && bench.now() < request->completion + 1 + uint64_t(ack_latency))
+        live++;
+    most_live = std::max(most_live, live);
+  };
+  for (int i = 0; i < 100 && !checker().failed(); i++) {
+    bench.cycle();
+    sample();
+  }
+
+  // Misses to new lines of the upper half, which queue behind the hits
+  const long snoops = watch.snoops;
+  unsigned next = unsigned(FILTER_SETS / 2);
+  for (Agent* agent : bench.agents)
+    for (int i = 0; i < 2; i++) {
+      uint64_t line = lines.in_set(next);
+      next = next + 1 < unsigned(FILTER_SETS) ? next + 1 : unsigned(FILTER_SETS / 2);
+      misses.push_back({agent, line});
+      agent->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
+    }
+  for (int i = 0; i < 50 && !checker().failed(); i++) {
+    bench.cycle();
+    sample();
+  }
+  long early = 0;
+  for (auto& [agent, line] : misses) early += agent->state(line) != Moesi::I;
+  bench.configure(MeshConfig::plain(4));
+  slow_until = bench.now();
+  if (!bench.run_until(
+          [&] {
+            sample();
+            return idle(bench);
+          },
+          40000, "hits and misses on the full filter"))
+    return false;
+
+  printf("full filter: %d trackers live on hits at most (%d trackers), %zu hits, %zu misses, %ld misses served "
+         "while the hits held the trackers, %ld back-invalidation snoops\n",
+         most_live, TRACKERS, hits.size(), misses.size(), early, watch.snoops - snoops);
+  if (most_live < TRACKERS - 1)
+    checker().error("at most %d trackers were live on hits at once, so the pool was never taken whole", most_live);
+  for (auto& [agent, line] : hits)
+    if (!expect_state(agent, line, Moesi::S, "after the hits")) return false;
+  for (auto& [agent, line] : misses)
+    if (!expect_state(agent, line, Moesi::E, "after the misses")) return false;
+  if (watch.snoops - snoops < long(misses.size()))
+    checker().error("%ld back-invalidation snoops for %zu misses to full sets", watch.snoops - snoops, misses.size());
+  bench.on_snoop = nullptr;
+  return !checker().failed() && bench.drain();
+}
+
 }  // namespace rb

@@ -10,5 +10,6 @@ bool partition_conflict(Testbench& bench, const Options& options);
 bool evict_stream(Testbench& bench, const Options& options);
 bool victim_request(Testbench& bench, const Options& options);
 bool victim_writeback(Testbench& bench, const Options& options);
+bool full_filter(Testbench& bench, const Options& options);
 
 }  // namespace rb

@@ -1877,6 +1877,7 @@ const Test tests[] = {
     {"evict_stream", evict_stream, false},
     {"victim_request", victim_request, false},
     {"victim_writeback", victim_writeback, false},
+    {"full_filter", full_filter, false},
 };
 
 }  // namespace

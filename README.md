@@ -81,6 +81,7 @@ their versions and their make variables are described in `tools/README.rst`.
 | trackers32, trackers64 | 32 | 32, 64 | 256 | 2048 × 16 |
 | ways8 | 32 | 128 | 256 | 256 × 8 |
 | ways16 | 32 | 128 | 256 | 64 × 16 |
+| trackers32_ways8 | 32 | 32 | 256 | 256 × 8 |
 
 ## Measured results
 
