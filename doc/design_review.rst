@@ -34,7 +34,9 @@ Ordinary operation
        BI entry, or the request parks. A freed BI entry goes to the oldest
        tracker waiting for one.
      - ``full_sets@trackers32`` (32 trackers, 4 BI entries) and
-       ``full_sets`` at the top level; pipeline model
+       ``full_sets`` at the top level; ``full_filter@trackers32_ways8``, in
+       which every set is full and 64 misses queue behind hits, and all
+       complete; pipeline model
    * - Eight hot lines fill an 8-way set and each keeps a non-empty pending
        list. Handoffs keep every way pinned, and a new line in the set waits
        forever.
@@ -64,8 +66,9 @@ Ordinary operation
      - The drain race of the tracker test, and ``line_reuse``,
        ``drain_link`` and ``drain_writeback`` at the top level for trackers.
        For BI entries, the LINKs at the end of the window and during the
-       drain in the back-invalidation engine's unit test, and ``full_sets``.
-       Pipeline model
+       drain in the back-invalidation engine's unit test, ``full_sets``, and
+       ``victim_request`` (24 requests for a victim line from 0 to 30 cycles
+       after its first BI snoop, each served from I). Pipeline model
 
 Limits, errors and mode changes
 -------------------------------
@@ -133,7 +136,9 @@ Budgets
      - serious
      - The target is defined on lines that fit in the caches and the filter.
        The README states the 0.5 limit for sustained miss-and-evict streams.
-     - ``miss_stream``: 0.771 lines per cycle, a known miss
+     - ``miss_stream``: 0.771 lines per cycle, a known miss;
+       ``evict_stream@ways8``: 0.252 lines per cycle into a full filter,
+       below the 0.5 limit, a known failure
    * - 640 completions in 20,000 cycles allow 31 cycles per hot-line handoff,
        and a handoff costs H + 3L + 2t. The loop closes only for a mesh
        latency of 5 or less.
@@ -171,7 +176,9 @@ Second review
        is refilled before A0 may reserve again. The oldest BI-wait tracker
        wakes when a BI entry and a handover tracker are both available.
      - The pool case of the tracker test (127 reservations at 128
-       trackers); ``full_sets`` and ``full_sets@trackers32``; pipeline model
+       trackers); ``full_sets`` and ``full_sets@trackers32``;
+       ``full_filter@trackers32_ways8``, with 31 of 32 trackers live on hits
+       at once; pipeline model
    * - With slices interleaved on PA[9:6], every I/O burst longer than one
        line runs into another slice's addresses.
      - serious
@@ -184,8 +191,9 @@ Second review
      - serious
      - No new request of a partition is issued while it has ``PARK_LIMIT``
        (4) or more parked trackers. Replays are never held.
-     - The ``park_full`` check of the tracker test; the two-partition case
-       on conflicting sets, planned
+     - The ``park_full`` check of the tracker test; ``partition_conflict``,
+       in which B completes 346 % of its bound when saturated and 100 %
+       below its share
    * - An Atomic must snoop its own requester to collect a dirty copy, but
        the CompAck rule forbids snooping a requester whose transaction is
        open. An agent that waits for its result before answering deadlocks.

@@ -66,13 +66,6 @@ Test gaps
 * The atomic unit has no testbench of its own, so it has no mutant rows. The
   top-level tests ``atomics``, ``atomic_hot``, ``atomic_self_snoop``,
   ``atomic_owner``, ``atomic_writeback`` and ``atomic_read_error`` cover it.
-* The two-partition case on conflicting sets (parked-tracker limit) is not
-  written.
-* A sustained miss stream into a full filter, in which every miss evicts,
-  is not measured against the 0.5 lines per cycle limit.
-* A request for a victim line while its back-invalidation runs, and a
-  victim whose holder's WriteBack crosses the BI snoop, have no directed
-  top-level tests. ``full_sets`` reaches both at random.
 * The I/O ports have no directed top-level tests for a partial write to a
   line held in M, per-ID order with several IDs outstanding, a burst that
   waits for credits, and a reset in mid-burst. The port's unit test covers
