@@ -156,7 +156,7 @@ void watch_bi(Testbench& bench, BiWatch& watch) {
 // TRACKER CENSUS
 // RSP in is held, so no CompAck reaches the home and every tracker that starts stays live. Misses to sets with free
 // ways then draw one CompData for each tracker that a new request can take, so a tracker lost earlier shows as one
-// CompData less.
+// CompData fewer.
 bool tracker_census(Testbench& bench, Lines& lines, unsigned first_set, unsigned sets, long& count) {
   const int per_agent = TRACKERS / AGENTS + RESERVED_CREDITS;
 
@@ -235,7 +235,8 @@ bool conflict_run(Testbench& bench, Lines& lines, bool b_saturated, double b_rat
         while (agent->backlog.size() < 4)
           agent->backlog.push_back(QueuedRequest{lines.in_set(conflict_set), false, ReqOp::READ_SHARED});
       } else if (b_saturated) {
-        while (agent->backlog.size() < 4) agent->backlog.push_back(QueuedRequest{spread_line(), false, ReqOp::READ_SHARED});
+        while (agent->backlog.size() < 4)
+          agent->backlog.push_back(QueuedRequest{spread_line(), false, ReqOp::READ_SHARED});
       } else if (bench.random().chance(b_rate / (AGENTS - b_first))) {
         agent->backlog.push_back(QueuedRequest{spread_line(), false, ReqOp::READ_SHARED});
         if (count) result.b_demand++;
@@ -263,8 +264,10 @@ bool conflict_run(Testbench& bench, Lines& lines, bool b_saturated, double b_rat
     bench.cycle();
   }
   if (checker().failed()) return false;
-  for (Agent* agent : bench.agents) (agent->id() < b_first ? result.a_lines : result.b_lines) +=
-      agent->completed - before[agent->id()];
+  for (Agent* agent : bench.agents) {
+    long done = agent->completed - before[agent->id()];
+    (agent->id() < b_first ? result.a_lines : result.b_lines) += done;
+  }
   result.share = 0.25 * double(result.a_lines + result.b_lines);
   result.bound = b_saturated ? result.share : std::min(result.share, double(result.b_demand));
   printf("partition conflict, B %s: A %ld lines (%.3f per cycle), B %ld lines (%.3f per cycle), B demand %s, "
@@ -280,8 +283,8 @@ bool conflict_run(Testbench& bench, Lines& lines, bool b_saturated, double b_rat
 }
 
 // VICTIM SETS
-// Every line of a set is owned dirty by one agent and shared by another, so whichever way is taken as the victim,
-// its back-invalidation snoops two holders and writes the owner's data to memory
+// Every line of a full set is set up the same way, so whichever way is taken as the victim, the case is the same.
+// Way w's line is owned by agent w and, where a sharer is wanted, shared by agent FILTER_WAYS + w.
 struct FilledSet {
   std::vector<uint64_t> lines;
   std::vector<LineData> data;
