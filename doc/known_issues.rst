@@ -13,7 +13,12 @@ Features not built
 Failing tests
 -------------
 
-No test is expected to fail.
+* ``evict_stream@ways8``: a sustained miss stream into a full filter, in
+  which every miss back-invalidates a line, completes 0.252 lines per cycle
+  (seed 1), below the 0.5 lines per cycle that the interface gives for such
+  a stream. The request buffer stays full (292 credited requests open on
+  average) while only 30 memory reads are outstanding, so the requests wait
+  inside the slice, not for memory.
 
 Targets with little margin
 --------------------------
@@ -66,13 +71,6 @@ Test gaps
 * The atomic unit has no testbench of its own, so it has no mutant rows. The
   top-level tests ``atomics``, ``atomic_hot``, ``atomic_self_snoop``,
   ``atomic_owner``, ``atomic_writeback`` and ``atomic_read_error`` cover it.
-* The two-partition case on conflicting sets (parked-tracker limit) is not
-  written.
-* A sustained miss stream into a full filter, in which every miss evicts,
-  is not measured against the 0.5 lines per cycle limit.
-* A request for a victim line while its back-invalidation runs, and a
-  victim whose holder's WriteBack crosses the BI snoop, have no directed
-  top-level tests. ``full_sets`` reaches both at random.
 * The I/O ports have no directed top-level tests for a partial write to a
   line held in M, per-ID order with several IDs outstanding, a burst that
   waits for credits, and a reset in mid-burst. The port's unit test covers
