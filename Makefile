@@ -29,7 +29,7 @@ ELAB_BLACKBOXES :=
 
 # TESTS
 # Unit test NAME compiles dv/NAME/tb.f with top module tb_rb_NAME.
-UNIT_TESTS := ram mem_side req_side filter regs tracker snoop_engine atomic_alu io_port bi_engine
+UNIT_TESTS := ram mem_side req_side filter regs tracker snoop_engine atomic_alu atomic io_port bi_engine
 TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read read_error \
   write_error credit_overflow wrong_slice link_credit_error line_reuse miss_stream stale_hit \
   same_bank random_main@agents8 random_main@agents16 random_main@agents64 \
@@ -54,6 +54,7 @@ RANDOM_START_req_side := rb_ingress rb_req_buffer rb_arbiter rb_ram_fifo
 RANDOM_START_filter := rb_filter rb_filter_wq rb_filter_bank
 RANDOM_START_tracker := rb_tracker rb_tracker_pool rb_trk_park
 RANDOM_START_snoop_engine := rb_snoop_engine rb_ram_fifo
+RANDOM_START_atomic := rb_atomic rb_atomic_alu rb_fifo
 random_start = $(if $(filter undefined,$(origin RANDOM_START_$(1))),rb_$(1),$(RANDOM_START_$(1)))
 
 DESIGN_ARGS = -f rtl/builds/$(TEST_BUILD).f -f $(MACRO_LIST)

@@ -1,0 +1,1 @@
+dv/atomic/tb_rb_atomic.sv
