@@ -12,13 +12,21 @@ module tb_rb_tracker;
     T_WB_NOPULL,
     T_EVICT,
     T_ERR,
-    T_RS_FWD,    // SnpSharedFwd to one holder
-    T_RU_FWD,    // SnpUniqueFwd to one holder
-    T_RU_SNOOP,  // SnpUnique to several holders, the home sends CompData
-    T_CU_SNOOP   // upgrade that invalidates the other holders
+    T_RS_FWD,        // SnpSharedFwd to one holder
+    T_RU_FWD,        // SnpUniqueFwd to one holder
+    T_RU_SNOOP,      // SnpUnique to several holders, the home sends CompData
+    T_CU_SNOOP,      // upgrade that invalidates the other holders
+    T_IO_READ,       // ReadOnce from I or S, served from memory
+    T_IO_READ_SNP,   // ReadOnce from O or U, SnpOnce to the owner
+    T_IO_WFULL,      // WriteUniqueFull with no holder
+    T_IO_WFULL_SNP,  // WriteUniqueFull, SnpUnique to every holder
+    T_IO_WPTL,       // WriteUniquePtl with no holder
+    T_IO_WPTL_SNP    // WriteUniquePtl, SnpUnique to every holder
   } ttype_e;
 
-  localparam int TTYPES = 12;
+  localparam int TTYPES = 18;
+  localparam int IO_SLOTS = 128;
+  localparam int WDONE_LIMIT = 1;  // the write-done follows the memory port's take by a cycle
 
   typedef struct {
     ttype_e            ttype;
@@ -53,6 +61,12 @@ module tb_rb_tracker;
     bit                taken;
     bit                acked;
     bit                complete;
+    logic [LINE_BYTES-1:0] io_mask;  // bytes of an I/O write
+    bit                cmd_seen;
+    bit                landed;
+    bit                read_out;
+    bit                wdone;
+    int                taken_cycle;
   } rec_t;
 
   typedef struct {
@@ -164,7 +178,15 @@ module tb_rb_tracker;
   logic                                      mwr_taken_valid;
   logic                                      io_cmd_valid;
   rb_io_cmd_t                                io_cmd;
+  logic                                      io_cmd_ready;
+  logic                                      io_landed_valid;
+  logic         [    HTID_W-1:0]             io_landed_htid;
+  logic         [LINE_BYTES-1:0]             io_landed_strb;
+  logic                                      io_read_out_valid;
+  logic         [    HTID_W-1:0]             io_read_out_htid;
   logic                                      io_wdone_valid;
+  logic         [      IO_W-1:0]             io_wdone_port;
+  logic         [     TXN_W-1:0]             io_wdone_slot;
   logic         [    HTID_W-1:0]             mwr_taken_htid;
   logic                                      rsp_valid;
   rb_rsp_flit_t                              rsp;
@@ -257,15 +279,15 @@ module tb_rb_tracker;
       .dat_sent_htid_i   (dat_sent_htid),
       .io_cmd_valid_o    (io_cmd_valid),
       .io_cmd_o          (io_cmd),
-      .io_cmd_ready_i    (1'b1),
-      .io_landed_valid_i (1'b0),
-      .io_landed_htid_i  ('0),
-      .io_landed_strb_i  ('0),
-      .io_read_out_valid_i(1'b0),
-      .io_read_out_htid_i('0),
+      .io_cmd_ready_i    (io_cmd_ready),
+      .io_landed_valid_i (io_landed_valid),
+      .io_landed_htid_i  (io_landed_htid),
+      .io_landed_strb_i  (io_landed_strb),
+      .io_read_out_valid_i(io_read_out_valid),
+      .io_read_out_htid_i(io_read_out_htid),
       .io_wdone_valid_o  (io_wdone_valid),
-      .io_wdone_port_o   (),
-      .io_wdone_slot_o   (),
+      .io_wdone_port_o   (io_wdone_port),
+      .io_wdone_slot_o   (io_wdone_slot),
       .atm_slot_valid_o  (),
       .atm_slot_htid_o   (),
       .atm_slot_ready_i  (1'b1),
@@ -345,6 +367,17 @@ module tb_rb_tracker;
   int        completed        [PARTITIONS];
   int        done_count       [PARTITIONS];
   int        txn_counter      [    AGENTS];
+  int        slot_counter     [  IO_PORTS];
+  ev_t       landed_q         [         $];
+  ev_t       read_out_q       [         $];
+  int        wdone_wait       [         $];  // I/O writes taken and not yet done at the port
+  int        io_pct;
+  int        io_reads;
+  int        io_writes;
+  int        io_read_errors;
+  int        io_snoop_once;
+  int        io_merged;  // partial writes over snoop data, written as a full line
+  int        io_masked;  // partial writes under the byte mask
   int        mrd_pct;
   int        mwr_pct;
   int        rsp_pct;
@@ -422,6 +455,21 @@ module tb_rb_tracker;
         plan.snp_op      = SNP_UNIQUE;
         plan.snp_targets = r.targets;
       end
+      T_IO_READ: begin
+        plan.txn      = TXN_IO_READ;
+        plan.mem_read = 1'b1;
+      end
+      T_IO_READ_SNP: begin
+        plan.txn         = TXN_IO_READ;
+        plan.snp_op      = SNP_ONCE;
+        plan.snp_targets = r.targets;
+      end
+      T_IO_WFULL, T_IO_WPTL: plan.txn = TXN_IO_WRITE;
+      T_IO_WFULL_SNP, T_IO_WPTL_SNP: begin
+        plan.txn         = TXN_IO_WRITE;
+        plan.snp_op      = SNP_UNIQUE;
+        plan.snp_targets = r.targets;
+      end
       default: plan.txn = TXN_ERROR;
     endcase
     plan.grant = r.plan_grant;
@@ -437,6 +485,9 @@ module tb_rb_tracker;
       T_RU_FWD, T_RU_SNOOP: return REQ_READ_UNIQUE;
       T_WB_PULL, T_WB_NOPULL: return REQ_WRITE_BACK;
       T_EVICT: return REQ_EVICT;
+      T_IO_READ, T_IO_READ_SNP: return REQ_READ_ONCE;
+      T_IO_WFULL, T_IO_WFULL_SNP: return REQ_WRITE_UNIQUE_FULL;
+      T_IO_WPTL, T_IO_WPTL_SNP: return REQ_WRITE_UNIQUE_PTL;
       default: return REQ_ATOMIC;
     endcase
   endfunction
@@ -446,7 +497,30 @@ module tb_rb_tracker;
   endfunction
 
   function automatic bit snoops(ttype_e ttype);
-    return ttype inside {T_RS_FWD, T_RU_FWD, T_RU_SNOOP, T_CU_SNOOP};
+    return ttype inside {T_RS_FWD, T_RU_FWD, T_RU_SNOOP, T_CU_SNOOP, T_IO_READ_SNP, T_IO_WFULL_SNP,
+                         T_IO_WPTL_SNP};
+  endfunction
+
+  function automatic bit io_read(ttype_e ttype);
+    return ttype inside {T_IO_READ, T_IO_READ_SNP};
+  endfunction
+
+  function automatic bit io_write(ttype_e ttype);
+    return ttype inside {T_IO_WFULL, T_IO_WFULL_SNP, T_IO_WPTL, T_IO_WPTL_SNP};
+  endfunction
+
+  function automatic bit is_io(ttype_e ttype);
+    return io_read(ttype) || io_write(ttype);
+  endfunction
+
+  function automatic bit partial(ttype_e ttype);
+    return ttype inside {T_IO_WPTL, T_IO_WPTL_SNP};
+  endfunction
+
+  // A WriteUniquePtl goes to memory under its byte mask unless snoop data came, in which case
+  // its bytes were merged over that data and the whole line is written.
+  function automatic logic [LINE_BYTES-1:0] io_strobes(rec_t r);
+    return (partial(r.ttype) && !r.snp_data) ? r.io_mask : '1;
   endfunction
 
   function automatic bit forwards(ttype_e ttype);
@@ -455,6 +529,7 @@ module tb_rb_tracker;
 
   // A read goes to memory when nothing snoops, a forward fails, or no snoop data came.
   function automatic bit reads_memory(rec_t r);
+    if (io_read(r.ttype)) return r.ttype == T_IO_READ || !r.snp_data;
     if (!is_read(r.ttype)) return 1'b0;
     if (forwards(r.ttype)) return r.snp_fail;
     if (r.ttype == T_RU_SNOOP) return !r.snp_data;
@@ -474,6 +549,8 @@ module tb_rb_tracker;
     r.dirty     = dirty;
     r.mem_err   = mem_err;
     r.htid      = -1;
+    r.io_mask   = '1;
+    r.taken_cycle = -1;
     unique case (ttype)
       T_RS: r.grant = chance(50) ? ST_E : ST_S;
       T_RU, T_CU_NOBIT: r.grant = ST_E;
@@ -502,6 +579,26 @@ module tb_rb_tracker;
       r.m_if_dirty = ttype == T_RU_SNOOP && chance(70);
       if (ttype == T_RU_SNOOP && r.snp_dirty && r.m_if_dirty) r.grant = ST_M;
     end
+    // An I/O request names its port in src and its line slot in txn_id. Every agent may hold
+    // the line, since the requester is not one of them.
+    if (is_io(ttype)) begin
+      r.agent = agent % IO_PORTS;
+      r.txn   = slot_counter[r.agent] % IO_SLOTS;
+      slot_counter[r.agent]++;
+      r.grant      = ST_I;
+      r.plan_grant = ST_I;
+      r.targets    = '0;
+      if (partial(ttype)) begin
+        do r.io_mask = {$urandom(), $urandom()} & {$urandom(), $urandom()};
+        while (r.io_mask == '0 || r.io_mask == '1);
+      end
+      if (snoops(ttype)) begin
+        r.targets[$urandom_range(AGENTS - 1)] = 1'b1;
+        if (io_write(ttype)) for (int a = 0; a < AGENTS; a++) if (chance(8)) r.targets[a] = 1'b1;
+        r.snp_data  = chance(60);
+        r.snp_dirty = r.snp_data && (io_write(ttype) || chance(50));
+      end
+    end
     if (!reads_memory(r)) r.mem_err = 1'b0;
     if (!arrivals.exists(line)) arrivals[line] = 0;
     r.arrival = arrivals[line];
@@ -522,6 +619,7 @@ module tb_rb_tracker;
     c.entry      = ENTRY_W'(id);
     c.partition  = PART_W'(r.partition);
     c.req.op     = op_of(r.ttype);
+    c.req.io     = is_io(r.ttype);
     c.req.src    = AGENT_W'(r.agent);
     c.req.txn_id = TXN_W'(r.txn);
     c.req.line   = r.line;
@@ -576,6 +674,7 @@ module tb_rb_tracker;
     dat_ready = chance(dat_pct);
     mrd_ready = chance(mrd_pct);
     mwr_ready = chance(mwr_pct);
+    io_cmd_ready = chance(io_pct);
 
     if (rsp_valid && rsp_ready) begin
       int id;
@@ -691,12 +790,68 @@ module tb_rb_tracker;
       end
     end
 
-    // This test sends no I/O requests
-    if (io_cmd_valid || io_wdone_valid) begin
-      fail($sformatf("I/O command for tracker %0d without an I/O request", io_cmd.htid));
+    // I/O ports: a read line goes out once the data is in the buffer line, and a write line is
+    // copied in once every snoop has been answered.
+    if (io_cmd_valid && io_cmd_ready) begin
+      int id;
+      id = (io_cmd.htid < TRACKERS) ? trk_req[io_cmd.htid] : -1;
+      if (id < 0 || !is_io(recs[id].ttype) || recs[id].cmd_seen) begin
+        fail($sformatf("I/O command for tracker %0d without an I/O request waiting", io_cmd.htid));
+      end else begin
+        rec_t       r;
+        rb_io_cmd_t want;
+        ev_t        ev;
+        r          = recs[id];
+        want       = '0;
+        want.write = io_write(r.ttype);
+        want.port  = IO_W'(r.agent);
+        want.slot  = TXN_W'(r.txn);
+        want.htid  = HTID_W'(r.htid);
+        want.err   = io_read(r.ttype) && r.mem_err;
+        if (io_cmd != want) fail($sformatf("I/O command %p, expected %p", io_cmd, want));
+        if (io_write(r.ttype) ? (snoops(r.ttype) && !r.snp_done)
+            : (reads_memory(r) ? !r.mrd_done : !r.snp_done)) begin
+          fail($sformatf("I/O command for request %0d before its snoops or data", id));
+        end
+        recs[id].cmd_seen = 1'b1;
+        ev.due  = cycle + $urandom_range(2, 10);
+        ev.htid = int'(io_cmd.htid);
+        ev.err  = 1'b0;
+        if (io_write(r.ttype)) begin
+          landed_q.push_back(ev);
+          io_writes++;
+        end else begin
+          read_out_q.push_back(ev);
+          io_reads++;
+          if (want.err) io_read_errors++;
+          if (r.ttype == T_IO_READ_SNP && r.snp_data) io_snoop_once++;
+        end
+      end
     end
 
-    if (mwr_valid && mwr_ready) begin
+    if (mwr_valid && mwr_ready && mwr.htid < TRACKERS && trk_req[mwr.htid] >= 0
+        && io_write(recs[trk_req[mwr.htid]].ttype)) begin
+      int id;
+      id = trk_req[mwr.htid];
+      if (!recs[id].landed || recs[id].mwr_seen || recs[id].line != mwr.line) begin
+        fail($sformatf("unexpected memory write for I/O request %0d", id));
+      end else begin
+        ev_t ev;
+        if (mwr.strb != io_strobes(recs[id])) begin
+          fail($sformatf("I/O write %0d went to memory with strobes %h, expected %h", id,
+                         mwr.strb, io_strobes(recs[id])));
+        end
+        if (partial(recs[id].ttype)) begin
+          if (recs[id].snp_data) io_merged++;
+          else io_masked++;
+        end
+        recs[id].mwr_seen = 1'b1;
+        ev.due = cycle + $urandom_range(2, 10);
+        ev.htid = mwr.htid;
+        ev.err = 1'b0;
+        taken_q.push_back(ev);
+      end
+    end else if (mwr_valid && mwr_ready) begin
       int id;
       id = (mwr.htid < TRACKERS) ? trk_req[mwr.htid] : -1;
       if (id < 0 || recs[id].ttype != T_WB_PULL || !recs[id].cb_done || !recs[id].dirty
@@ -776,9 +931,42 @@ module tb_rb_tracker;
         mwr_taken_valid = 1'b1;
         mwr_taken_htid = HTID_W'(taken_q[index].htid);
         recs[id].taken = 1'b1;
+        recs[id].taken_cycle = cycle;
+        if (io_write(recs[id].ttype)) wdone_wait.push_back(id);
         complete(id);
         taken_q.delete(index);
       end
+    end
+
+    // the port's data-buffer handshakes, reported a cycle after they happen
+    io_landed_valid   = 1'b0;
+    io_landed_htid    = '0;
+    io_landed_strb    = '0;
+    io_read_out_valid = 1'b0;
+    io_read_out_htid  = '0;
+    dues = {};
+    foreach (landed_q[i]) dues.push_back(landed_q[i].due);
+    index = first_due(dues);
+    if (index >= 0) begin
+      int id;
+      id = trk_req[landed_q[index].htid];
+      io_landed_valid = 1'b1;
+      io_landed_htid  = HTID_W'(landed_q[index].htid);
+      io_landed_strb  = recs[id].io_mask;
+      recs[id].landed = 1'b1;
+      landed_q.delete(index);
+    end
+    dues = {};
+    foreach (read_out_q[i]) dues.push_back(read_out_q[i].due);
+    index = first_due(dues);
+    if (index >= 0) begin
+      int id;
+      id = trk_req[read_out_q[index].htid];
+      io_read_out_valid = 1'b1;
+      io_read_out_htid  = HTID_W'(read_out_q[index].htid);
+      recs[id].read_out = 1'b1;
+      complete(id);
+      read_out_q.delete(index);
     end
 
     dues = {};
@@ -1014,7 +1202,7 @@ module tb_rb_tracker;
       end
       if (c.kind != PK_RETRY) begin
         check_reuse(owner, "taken again");
-        by_txn[msg_key(c.req.src, c.req.txn_id)] = item.id;
+        if (!c.req.io) by_txn[msg_key(c.req.src, c.req.txn_id)] = item.id;
         if (recs[item.id].ttype == T_ERR && c.action == ACT_START)
           errors_open[recs[item.id].partition]++;
         trk_req[owner]        = item.id;
@@ -1167,6 +1355,35 @@ module tb_rb_tracker;
       if (owner_seen[t] && !owner_valid[t]) owner_fall[t] = cycle;
       owner_seen[t] = owner_valid[t];
     end
+    if (io_wdone_valid) begin
+      int found;
+      found = -1;
+      foreach (wdone_wait[i]) begin
+        if (IO_W'(recs[wdone_wait[i]].agent) == io_wdone_port
+            && TXN_W'(recs[wdone_wait[i]].txn) == io_wdone_slot && found < 0) begin
+          found = i;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf("write-done for port %0d slot %0d with no write taken", io_wdone_port,
+                       io_wdone_slot));
+      end else begin
+        if (cycle - recs[wdone_wait[found]].taken_cycle > WDONE_LIMIT) begin
+          fail($sformatf("write-done for I/O request %0d came %0d cycles after its write was taken",
+                         wdone_wait[found], cycle - recs[wdone_wait[found]].taken_cycle));
+        end
+        recs[wdone_wait[found]].wdone = 1'b1;
+        wdone_wait.delete(found);
+      end
+    end
+    foreach (wdone_wait[i]) begin
+      if (cycle - recs[wdone_wait[i]].taken_cycle > WDONE_LIMIT) begin
+        fail($sformatf("no write-done for I/O request %0d %0d cycles after its write was taken",
+                       wdone_wait[i], WDONE_LIMIT));
+        wdone_wait.delete(i);
+        break;
+      end
+    end
     if (done_valid) begin
       done_count[done_partition]++;
       if (done_count[done_partition] > completed[done_partition] + errors_open[done_partition]) begin
@@ -1203,7 +1420,8 @@ module tb_rb_tracker;
   function automatic bit quiet();
     return pipe.size() == 0 && new_q.size() == 0 && replay_q.size() == 0 && mrd_q.size() == 0
         && taken_q.size() == 0 && sent_q.size() == 0 && agent_rsp_q.size() == 0
-        && agent_dat_q.size() == 0 && snp_q.size() == 0 && !hdr_pending;
+        && agent_dat_q.size() == 0 && snp_q.size() == 0 && !hdr_pending && landed_q.size() == 0
+        && read_out_q.size() == 0 && wdone_wait.size() == 0;
   endfunction
 
   task automatic wait_quiet(int limit, string phase);
@@ -1226,6 +1444,9 @@ module tb_rb_tracker;
       if (!recs[i].complete) fail($sformatf("%s: request %0d never completed", phase, i));
       if (snoops(recs[i].ttype) && recs[i].started && !recs[i].job_seen) begin
         fail($sformatf("%s: request %0d never sent its snoop job", phase, i));
+      end
+      if (io_write(recs[i].ttype) && !recs[i].wdone) begin
+        fail($sformatf("%s: I/O write %0d never reported done to its port", phase, i));
       end
     end
     for (int p = 0; p < PARTITIONS; p++) begin
@@ -1260,6 +1481,9 @@ module tb_rb_tracker;
     inject_rsp_q.delete();
     inject_dat_q.delete();
     snp_q.delete();
+    landed_q.delete();
+    read_out_q.delete();
+    wdone_wait.delete();
     hdr_pending   = 1'b0;
     dup_copy_back = 1'b0;
     expect_err_q.delete();
@@ -1312,6 +1536,12 @@ module tb_rb_tracker;
     dat_hdr = '0;
     dat_ev_valid = 1'b0;
     dat_ev = '0;
+    io_cmd_ready = 1'b0;
+    io_landed_valid = 1'b0;
+    io_landed_htid = '0;
+    io_landed_strb = '0;
+    io_read_out_valid = 1'b0;
+    io_read_out_htid = '0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -1325,6 +1555,7 @@ module tb_rb_tracker;
     dat_pct     = percent;
     handoff_pct = percent;
     retry_pct   = percent;
+    io_pct      = percent;
   endtask
 
 
@@ -1426,7 +1657,7 @@ module tb_rb_tracker;
           chance(
               60
           ),
-          is_read(ttype) && chance(
+          (is_read(ttype) || io_read(ttype)) && chance(
               10)
       );
       issue(id);
@@ -1899,6 +2130,112 @@ module tb_rb_tracker;
     mem_latency_max = 30;
   endtask
 
+  // I/O TRANSACTIONS
+  function automatic int add_io(ttype_e ttype, logic [LINE_W-1:0] line, int port, bit data,
+                                bit mem_err);
+    int id;
+    id = add_request(ttype, line, port, port % PARTITIONS, 1'b0, 1'b0);
+    if (snoops(ttype)) begin
+      recs[id].snp_data  = data;
+      recs[id].snp_dirty = data && (io_write(ttype) || recs[id].snp_dirty);
+    end
+    recs[id].mem_err = mem_err && reads_memory(recs[id]);
+    return id;
+  endfunction
+
+  // Every I/O type from I and from snooped states, with and without snoop data, then a
+  // partial write over a dirty owner copy, a chain that mixes I/O and mesh requests on one
+  // line, and a write whose memory write is held.
+  task automatic test_io();
+    ttype_e            io_types       [6];
+    ttype_e            chain_types    [8];
+    int                ids            [$];
+    int                merged_before;
+    int                handoffs_before;
+    int                write;
+    int                read;
+    logic [LINE_W-1:0] line;
+    io_types    = '{T_IO_READ, T_IO_READ_SNP, T_IO_WFULL, T_IO_WFULL_SNP, T_IO_WPTL, T_IO_WPTL_SNP};
+    chain_types = '{T_WB_PULL, T_IO_WPTL_SNP, T_RS, T_IO_READ_SNP, T_IO_WFULL, T_RU, T_IO_READ,
+                    T_IO_WPTL};
+
+    set_backpressure(100);
+    foreach (io_types[t]) begin
+      for (int k = 0; k < 8; k++) begin
+        ids.push_back(add_io(io_types[t], line_in_set(700 + 8 * t + k, 60 + k), k % IO_PORTS,
+                             k % 2, k % 4 == 2));
+        issue(ids[$]);
+        wait_cycles($urandom_range(0, 2));
+      end
+    end
+    wait_quiet(3000, "I/O types");
+    check_all_done("I/O types");
+
+    set_backpressure(40);
+    for (int i = 0; i < 200; i++) begin
+      int id;
+      id = add_io(io_types[$urandom_range(5)], line_in_set($urandom_range(720, 725), 70),
+                  $urandom_range(IO_PORTS - 1), chance(50), chance(10));
+      issue(id);
+      wait_cycles($urandom_range(0, 3));
+    end
+    wait_quiet(20000, "I/O under backpressure");
+    check_all_done("I/O under backpressure");
+
+    // partial write over a dirty owner copy
+    set_backpressure(100);
+    merged_before = io_merged;
+    write = add_io(T_IO_WPTL_SNP, line_in_set(730, 71), 2, 1'b1, 1'b0);
+    recs[write].targets = AGENTS'(1) << 5;
+    issue(write);
+    wait_quiet(1000, "partial write over dirty data");
+    check_all_done("partial write over dirty data");
+    if (io_merged != merged_before + 1 || !recs[write].mwr_seen) begin
+      fail("the partial write over dirty data was not written as a full line");
+    end
+
+    // I/O and mesh requests handed off down one list
+    set_backpressure(70);
+    handoffs_before = handoffs;
+    line = line_in_set(731, 72);
+    ids.delete();
+    foreach (chain_types[i]) ids.push_back(add_io(chain_types[i], line, i + 3, i % 2, 1'b0));
+    foreach (ids[i]) issue(ids[i]);
+    wait_quiet(5000, "I/O chain");
+    check_all_done("I/O chain");
+    if (handoffs - handoffs_before != chain_types.size() - 1) begin
+      fail($sformatf("I/O chain took %0d handoffs, expected %0d", handoffs - handoffs_before,
+                     chain_types.size() - 1));
+    end
+
+    // no write-done and no next request while the memory port has not taken the write
+    set_backpressure(100);
+    line = line_in_set(732, 73);
+    hold_taken = 1'b1;
+    write = add_io(T_IO_WPTL, line, 1, 1'b0, 1'b0);
+    read = add_io(T_IO_READ, line, 3, 1'b0, 1'b0);
+    issue(write);
+    wait_cycles(2);
+    issue(read);
+    while (!recs[write].mwr_seen) tick();
+    wait_cycles(60);
+    if (recs[write].wdone || recs[read].started) begin
+      fail("the I/O write finished before its memory write was taken");
+    end
+    if (!owner_valid[recs[write].htid]) fail("the I/O write let go of its line early");
+    hold_taken = 1'b0;
+    wait_quiet(3000, "I/O write held");
+    check_all_done("I/O write held");
+
+    if (io_reads < 100 || io_writes < 150 || io_read_errors < 5 || io_snoop_once < 10
+        || io_merged < 20 || io_masked < 20) begin
+      fail($sformatf("I/O activity: %0d reads (%0d errors, %0d from SnpOnce data), %0d writes (%0d merged, %0d masked)", io_reads, io_read_errors, io_snoop_once, io_writes, io_merged,
+                     io_masked));
+    end
+    $display("[%0d] I/O: %0d reads (%0d errors, %0d from SnpOnce data), %0d writes (%0d merged, %0d masked)",
+             cycle, io_reads, io_read_errors, io_snoop_once, io_writes, io_merged, io_masked);
+  endtask
+
   // MAIN
   initial begin
     errors           = 0;
@@ -1918,6 +2255,13 @@ module tb_rb_tracker;
     refused          = 0;
     snoop_jobs       = 0;
     for (int a = 0; a < AGENTS; a++) txn_counter[a] = 0;
+    for (int p = 0; p < IO_PORTS; p++) slot_counter[p] = 0;
+    io_reads       = 0;
+    io_writes      = 0;
+    io_read_errors = 0;
+    io_snoop_once  = 0;
+    io_merged      = 0;
+    io_masked      = 0;
     set_backpressure(100);
     apply_reset();
 
@@ -1935,6 +2279,8 @@ module tb_rb_tracker;
     test_unexpected();
     apply_reset();
     test_bi_handover();
+    apply_reset();
+    test_io();
 
     if (snoop_jobs < 100) fail($sformatf("only %0d snoop jobs ran", snoop_jobs));
     if (errors == 0) begin
@@ -1946,7 +2292,7 @@ module tb_rb_tracker;
     $finish;
   end
 
-  // cycle watchdog: a passing run takes about 7,000 cycles
+  // cycle watchdog: a passing run takes about 10,000 cycles
   initial begin
     #1_000_000;
     $fatal(1, "FAIL tb_tracker: cycle watchdog after 100,000 cycles");
