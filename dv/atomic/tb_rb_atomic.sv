@@ -13,6 +13,7 @@ module tb_rb_atomic;
   localparam int RUNS_IN_FLIGHT = 4;  // runs between the buffer read and the result write
   localparam int RELEASE_LIMIT = 64;  // cycles from a release alone to its done event
   localparam int STEP_LIMIT = 2000;  // cycles any one step may wait under backpressure
+  localparam int RESULT_READY = 8;  // cycles from a run's buffer read until its result surely waits
 
   typedef logic [LINE_BITS-1:0] line_t;
 
@@ -46,6 +47,7 @@ module tb_rb_atomic;
     bit            written;     // the write of the current step was taken
     int            slot_cycle;  // cycle of the slot handshake
     int            old_cycle;   // cycle of the old handshake
+    int            read_cycle;  // cycle of the run's buffer read
   } op_t;
 
   // CLOCK AND DUT
@@ -151,6 +153,7 @@ module tb_rb_atomic;
   int slot_waits;  // cycles a slot request saw no free slot
   int full_slots;  // cycles with every slot held
   int runs_peak;
+  int result_first;  // cycles a ready result and an old-value line both waited for the port
 
   // HELPERS
   function automatic bit chance(int percent);
@@ -268,6 +271,7 @@ module tb_rb_atomic;
     o.written       = 1'b0;
     o.slot_cycle    = -1;
     o.old_cycle     = -1;
+    o.read_cycle    = -1;
     by_htid[o.htid] = ops.size();
     // The line is not in the buffer before the run is asked for, so an early read shows. A
     // poisoned line is in place from the start and must stay as it is.
@@ -551,11 +555,37 @@ module tb_rb_atomic;
     end
     if (buf_rd_valid && buf_rd_ready) begin
       if (read_order.size() != 0 && ops[read_order[0]].htid == int'(buf_rd_htid)) begin
+        ops[read_order[0]].read_cycle = cycle;
         void'(read_order.pop_front());
         read_return      = 1'b1;
         read_return_htid = int'(buf_rd_htid);
       end else if (!(run_valid && run.htid == buf_rd_htid)) begin
         fail($sformatf("buffer read of HTID %0d with no run waiting for it", buf_rd_htid));
+      end
+    end
+
+    // Results go to the write port ahead of old-value lines.
+    begin
+      bit result_waits;
+      bit old_waits;
+      result_waits = 1'b0;
+      old_waits    = 1'b0;
+      foreach (result_order[i]) begin
+        op_t o;
+        o = ops[result_order[i]];
+        if (o.read_cycle >= 0 && cycle - o.read_cycle >= RESULT_READY) result_waits = 1'b1;
+      end
+      foreach (by_htid[h]) begin
+        op_t o;
+        o = ops[by_htid[h]];
+        if (o.step == S_OLD_DONE && !o.poison && !o.written) old_waits = 1'b1;
+      end
+      if (result_waits && old_waits) result_first++;
+      if (result_waits && buf_wr_valid && buf_wr_ready && by_htid.exists(
+              int'(buf_wr_htid)
+          ) && ops[by_htid[int'(buf_wr_htid)]].step == S_OLD_DONE) begin
+        fail($sformatf("old-value line of HTID %0d written ahead of a waiting result", buf_wr_htid
+             ));
       end
     end
 
@@ -767,6 +797,7 @@ module tb_rb_atomic;
     slot_waits      = 0;
     full_slots      = 0;
     runs_peak       = 0;
+    result_first    = 0;
     foreach (finished_by_kind[op, size]) finished_by_kind[op][size] = 0;
     drop_all();
 
@@ -824,6 +855,10 @@ module tb_rb_atomic;
       fail($sformatf(
            "%0d releases alone, %0d CAS swapped, %0d CAS kept", releases, cas_swapped, cas_kept));
     end
+    if (result_first < 100) begin
+      fail($sformatf(
+           "a result and an old-value line waited together in only %0d cycles", result_first));
+    end
     if (dropped < 10 || first_slots != resets || full_slots < 100 || slot_waits < 100) begin
       fail($sformatf(
            "%0d dropped at %0d resets, %0d first-cycle slots, %0d full, %0d waits",
@@ -841,6 +876,7 @@ module tb_rb_atomic;
              dropped, resets);
     $display("PASS %0d cycles with every slot held, %0d runs in flight at most", full_slots,
              runs_peak);
+    $display("PASS %0d cycles with a result and an old-value line both waiting", result_first);
     $finish;
   end
 
