@@ -45,7 +45,6 @@ module tb_rb_atomic;
     int            due;         // cycle of the next action or expected event
     int            since;       // cycle the current step began
     bit            written;     // the write of the current step was taken
-    int            slot_cycle;  // cycle of the slot handshake
     int            old_cycle;   // cycle of the old handshake
     int            read_cycle;  // cycle of the run's buffer read
   } op_t;
@@ -229,9 +228,9 @@ module tb_rb_atomic;
     longint unsigned sign;
     ones = (size == 3) ? '1 : ((64'd1 << (8 << size)) - 1);
     sign = (ones >> 1) + 1;
-    unique case ($urandom_range(
-        7
-    ))
+    int kind;
+    kind = $urandom_range(7);
+    unique case (kind)
       0: return 0;
       1: return ones;
       2: return sign;
@@ -269,7 +268,6 @@ module tb_rb_atomic;
     o.due           = cycle;
     o.since         = cycle;
     o.written       = 1'b0;
-    o.slot_cycle    = -1;
     o.old_cycle     = -1;
     o.read_cycle    = -1;
     by_htid[o.htid] = ops.size();
@@ -281,18 +279,11 @@ module tb_rb_atomic;
   endfunction
 
   function automatic int add_random_op();
-    return add_op(
-        rb_atomic_op_e'($urandom_range(
-            OPS - 1
-        )),
-        $urandom_range(
-            SIZES - 1
-        ),
-        chance(
-            poison_pct
-        ),
-        1'b0
-    );
+    rb_atomic_op_e op;
+    int            size;
+    op   = rb_atomic_op_e'($urandom_range(OPS - 1));
+    size = $urandom_range(SIZES - 1);
+    return add_op(op, size, chance(poison_pct), 1'b0);
   endfunction
 
   function automatic void enter(int id, step_e step, int due);
@@ -421,18 +412,18 @@ module tb_rb_atomic;
   endtask
 
   task automatic check_known();
-    if ($isunknown(
-            {
-              slot_ready,
-              slot_done_valid,
-              run_ready,
-              line_done_valid,
-              old_ready,
-              old_done_valid,
-              buf_rd_valid,
-              buf_wr_valid
-            }
-        )) begin
+    logic [7:0] handshakes;
+    handshakes = {
+      slot_ready,
+      slot_done_valid,
+      run_ready,
+      line_done_valid,
+      old_ready,
+      old_done_valid,
+      buf_rd_valid,
+      buf_wr_valid
+    };
+    if ($isunknown(handshakes)) begin
       fail("a handshake output is unknown");
     end
     if (slot_done_valid === 1'b1 && $isunknown(slot_done_htid)) fail("slot_done HTID unknown");
@@ -481,8 +472,7 @@ module tb_rb_atomic;
       if (id < 0 || ops[id].step != S_OLD_DONE) begin
         fail($sformatf("old_done for HTID %0d, which expects none", old_done_htid));
       end else if (!ops[id].poison && (!ops[id].written || ops[id].due != cycle)) begin
-        fail($sformatf("old_done for HTID %0d before its old-value line was written", old_done_htid
-             ));
+        fail($sformatf("old_done for HTID %0d before its old line was written", old_done_htid));
       end else if (ops[id].poison && cycle <= ops[id].old_cycle) begin
         fail($sformatf("old_done for HTID %0d in the cycle of its release", old_done_htid));
       end else begin
@@ -531,7 +521,6 @@ module tb_rb_atomic;
     // slot reservation
     if (slot_valid && slot_ready) begin
       if (released) first_slots++;
-      ops[slot_cur].slot_cycle = cycle;
       enter(slot_cur, S_SLOT_DONE, cycle + 1);
       slots_min++;
       slots_max++;
@@ -568,6 +557,7 @@ module tb_rb_atomic;
     begin
       bit result_waits;
       bit old_waits;
+      int writer;
       result_waits = 1'b0;
       old_waits    = 1'b0;
       foreach (result_order[i]) begin
@@ -581,30 +571,29 @@ module tb_rb_atomic;
         if (o.step == S_OLD_DONE && !o.poison && !o.written) old_waits = 1'b1;
       end
       if (result_waits && old_waits) result_first++;
-      if (result_waits && buf_wr_valid && buf_wr_ready && by_htid.exists(
-              int'(buf_wr_htid)
-          ) && ops[by_htid[int'(buf_wr_htid)]].step == S_OLD_DONE) begin
-        fail($sformatf("old-value line of HTID %0d written ahead of a waiting result", buf_wr_htid
-             ));
+      writer = by_htid.exists(int'(buf_wr_htid)) ? by_htid[int'(buf_wr_htid)] : -1;
+      if (result_waits && buf_wr_valid && buf_wr_ready && writer >= 0
+          && ops[writer].step == S_OLD_DONE) begin
+        fail($sformatf("old line of HTID %0d written ahead of a waiting result", buf_wr_htid));
       end
     end
 
     // buffer writes: a run's result under the operand mask, or an old-value line
     if (buf_wr_valid && buf_wr_ready) begin
-      int id;
+      int                    id;
+      logic [LINE_BYTES-1:0] want_strb;
       id = by_htid.exists(int'(buf_wr_htid)) ? by_htid[int'(buf_wr_htid)] : -1;
       if (id >= 0 && ops[id].step == S_ALU && !ops[id].written) begin
         if (result_order[0] != id) begin
           fail($sformatf("result for HTID %0d written ahead of an older run", buf_wr_htid));
         end
-        if (buf_wr_strb !== operand_mask(ops[id])) begin
+        want_strb = operand_mask(ops[id]);
+        if (buf_wr_strb !== want_strb) begin
           fail($sformatf(
                "result for HTID %0d written with strobes %h, expected %h",
                buf_wr_htid,
                buf_wr_strb,
-               operand_mask(
-                   ops[id]
-               )
+               want_strb
                ));
         end
         foreach (result_order[i]) begin
