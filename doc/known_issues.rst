@@ -55,12 +55,8 @@ warns of two reads past the end of the ingress's 36-entry partition map.
 Test gaps
 ---------
 
-* The trackers' I/O transactions and the four-port wiring are tested only at
-  the top level (``io_coherent``, ``read_once_store``). The tracker unit test
-  sends no I/O request, so no mutant row covers them yet.
-* The atomic unit has no testbench of its own, so it has no mutant rows. The
-  top-level tests ``atomics``, ``atomic_hot``, ``atomic_self_snoop``,
-  ``atomic_owner``, ``atomic_writeback`` and ``atomic_read_error`` cover it.
+* The wiring of the four I/O ports (``rb_io_ports``) is tested only at the
+  top level (``io_coherent``, ``read_once_store``).
 * The two-partition case on conflicting sets (parked-tracker limit) is not
   written.
 * A sustained miss stream into a full filter, in which every miss evicts,
