@@ -528,8 +528,14 @@ module tb_rb_atomic;
     end
 
     // run, and the buffer read it makes
-    if (run_valid && !run_ready && buf_rd_ready && result_order.size() == 0) begin
-      fail("run refused with the read port granted and no run in flight");
+    // A run counts as in flight from its handshake until its line_done at the latest.
+    begin
+      int in_flight;
+      in_flight = 0;
+      foreach (by_htid[h]) if (ops[by_htid[h]].step == S_ALU) in_flight++;
+      if (run_valid && !run_ready && buf_rd_ready && in_flight < RUNS_IN_FLIGHT) begin
+        fail($sformatf("run refused with the read port granted and %0d runs in flight", in_flight));
+      end
     end
     if (run_valid && run_ready) begin
       read_order.push_back(run_cur);
@@ -639,8 +645,11 @@ module tb_rb_atomic;
     end
     check_known();
 
-    // A slot counts as held from its reservation until its old_done at the latest.
-    if (slots_max < ATOMIC_SLOTS && slot_ready !== 1'b1) fail("slot_ready low with a slot free");
+    // A slot is held from its reservation and free again in the cycle of its old_done at the
+    // latest, or from its old handshake at the earliest.
+    if (slots_max - int'(old_done_valid) < ATOMIC_SLOTS && slot_ready !== 1'b1) begin
+      fail("slot_ready low with a slot free");
+    end
     if (slots_min >= ATOMIC_SLOTS && slot_ready !== 1'b0) begin
       fail("slot_ready high with every slot held");
     end
