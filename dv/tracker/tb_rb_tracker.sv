@@ -2154,6 +2154,7 @@ module tb_rb_tracker;
     int                handoffs_before;
     int                write;
     int                read;
+    int                open_at_reset;
     logic [LINE_W-1:0] line;
     io_types    = '{T_IO_READ, T_IO_READ_SNP, T_IO_WFULL, T_IO_WFULL_SNP, T_IO_WPTL, T_IO_WPTL_SNP};
     chain_types = '{T_WB_PULL, T_IO_WPTL_SNP, T_RS, T_IO_READ_SNP, T_IO_WFULL, T_RU, T_IO_READ,
@@ -2226,6 +2227,35 @@ module tb_rb_tracker;
     hold_taken = 1'b0;
     wait_quiet(3000, "I/O write held");
     check_all_done("I/O write held");
+
+    // a reset with I/O transactions at every step, then I/O traffic from the first cycle after
+    set_backpressure(60);
+    hold_taken = 1'b1;
+    for (int i = 0; i < 24; i++) begin
+      int id;
+      id = add_io(io_types[i % 6], line_in_set(740 + i, 74 + i % 3), i % IO_PORTS, i % 2,
+                  1'b0);
+      issue(id);
+      wait_cycles($urandom_range(0, 2));
+    end
+    wait_cycles(30);
+    open_at_reset = 0;
+    foreach (recs[i]) if (recs[i].started && !recs[i].complete) open_at_reset++;
+    if (open_at_reset < 4) fail($sformatf("only %0d I/O requests open at the reset", open_at_reset));
+    hold_taken = 1'b0;
+    apply_reset();
+    if (owner_valid != '0 || pin_valid != '0 || !can_reserve) begin
+      fail("I/O state left over after a reset");
+    end
+    for (int i = 0; i < 60; i++) begin
+      int id;
+      id = add_io(io_types[$urandom_range(5)], line_in_set($urandom_range(740, 745), 74),
+                  $urandom_range(IO_PORTS - 1), chance(50), chance(10));
+      issue(id);
+      if (i % 4 == 3) wait_cycles($urandom_range(0, 3));
+    end
+    wait_quiet(10000, "I/O after reset");
+    check_all_done("I/O after reset");
 
     if (io_reads < 100 || io_writes < 150 || io_read_errors < 5 || io_snoop_once < 10
         || io_merged < 20 || io_masked < 20) begin
