@@ -226,9 +226,9 @@ module tb_rb_atomic;
   function automatic longint unsigned pick_value(int size);
     longint unsigned ones;
     longint unsigned sign;
+    int              kind;
     ones = (size == 3) ? '1 : ((64'd1 << (8 << size)) - 1);
     sign = (ones >> 1) + 1;
-    int kind;
     kind = $urandom_range(7);
     unique case (kind)
       0: return 0;
