@@ -539,7 +539,7 @@ module tb_rb_tracker;
   function automatic int add_request(ttype_e ttype, logic [LINE_W-1:0] line, int agent,
                                      int partition, bit dirty, bit mem_err);
     rec_t r;
-    r       = '{ttype: T_RS, grant: ST_I, default: 0};
+    r       = '{ttype: T_RS, grant: ST_I, plan_grant: ST_I, default: 0};
     r.ttype = ttype;
     r.line  = line;
     r.agent = agent;
@@ -2204,9 +2204,9 @@ module tb_rb_tracker;
     foreach (ids[i]) issue(ids[i]);
     wait_quiet(5000, "I/O chain");
     check_all_done("I/O chain");
-    if (handoffs - handoffs_before != chain_types.size() - 1) begin
+    if (handoffs - handoffs_before != $size(chain_types) - 1) begin
       fail($sformatf("I/O chain took %0d handoffs, expected %0d", handoffs - handoffs_before,
-                     chain_types.size() - 1));
+                     $size(chain_types) - 1));
     end
 
     // no write-done and no next request while the memory port has not taken the write
