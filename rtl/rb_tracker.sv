@@ -828,54 +828,29 @@ module rb_tracker
     end
   end
 
-  // UNEXPECTED MESSAGES
-  // A DAT flit is judged on its header, a cycle before its event, so a CopyBack or AtomicData
-  // whose event is in this cycle no longer counts as awaited.
-  logic    rsp_expected;
-  logic    copy_back_now;
-  logic    operand_now;
-  logic    copy_back_accept;
-  logic    operand_accept;
-  rb_err_t rsp_err;
-
-  assign rsp_expected = rsp_take_i || (rsp_ev_i.opcode == RSP_COMP_ACK && in_trackers(
-      rsp_ev_i.htid
-  ) && wait_ack[slot_of(
-      rsp_ev_i.htid
-  )]);
-
-  assign copy_back_now = dat_ev_valid_i && dat_ev_i.opcode == DAT_COPY_BACK
-                      && dat_ev_i.htid == dat_hdr_i.htid;
-  assign operand_now = dat_ev_valid_i && dat_ev_i.opcode == DAT_ATOMIC_DATA
-                    && dat_ev_i.htid == dat_hdr_i.htid;
-  assign copy_back_accept = dat_hdr_i.opcode == DAT_COPY_BACK && wait_copy_back[slot_of(
-      dat_hdr_i.htid
-  )] && !copy_back_now;
-  // Only the requester that was pulled may fill the slot.
-  assign operand_accept = dat_hdr_i.opcode == DAT_ATOMIC_DATA && wait_operand[slot_of(
-      dat_hdr_i.htid
-  )] && req[slot_of(
-      dat_hdr_i.htid
-  )].src == dat_hdr_i.agent && !operand_now;
-  assign dat_accept_o = dat_hdr_valid_i && in_trackers(
-      dat_hdr_i.htid
-  ) && (copy_back_accept || operand_accept);
-
-  always_comb begin
-    rsp_err      = '0;
-    rsp_err.code = ERR_UNEXPECTED;
-    rsp_err.info = {8'd0, 1'b0, rsp_ev_i.opcode, 8'(rsp_ev_i.agent), 8'(rsp_ev_i.htid)};
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_valid_o <= 1'b0;
-      err_o       <= '0;
-    end else begin
-      err_valid_o <= rsp_ev_valid_i && !rsp_expected;
-      err_o       <= rsp_err;
-    end
-  end
+  // MESSAGE CHECKS
+  rb_trk_check u_check (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .rsp_take_i        (rsp_take_i),
+      .rsp_ev_valid_i    (rsp_ev_valid_i),
+      .rsp_ev_i          (rsp_ev_i),
+      .dat_hdr_valid_i   (dat_hdr_valid_i),
+      .dat_hdr_i         (dat_hdr_i),
+      .dat_ev_valid_i    (dat_ev_valid_i),
+      .dat_ev_i          (dat_ev_i),
+      .dat_accept_o      (dat_accept_o),
+      .wait_ack_i        (wait_ack),
+      .wait_copy_back_i  (wait_copy_back),
+      .wait_operand_i    (wait_operand),
+      .req_i             (req),
+      .commit_start_i    (commit_start),
+      .commit_i          (commit_i),
+      .err_valid_o       (err_valid_o),
+      .err_o             (err_o),
+      .bad_atomic_valid_o(bad_atomic_valid_o),
+      .bad_atomic_o      (bad_atomic_o)
+  );
 
   // SNOOP JOBS
   // A job leaves with the START commit whose plan snoops, so no tracker keeps a target vector.
@@ -910,21 +885,6 @@ module rb_tracker
       )];
       io_wdone_port_o <= req[slot_of(mwr_taken_htid_i)].src[IO_W-1:0];
       io_wdone_slot_o <= req[slot_of(mwr_taken_htid_i)].txn_id;
-    end
-  end
-
-  // BAD ATOMIC
-  // The filter answers a bad size, alignment or opcode with an error plan, and
-  // the log learns of it as that plan starts.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bad_atomic_valid_o <= 1'b0;
-      bad_atomic_o       <= '0;
-    end else begin
-      bad_atomic_valid_o <= commit_start && commit_i.plan.txn == TXN_ERROR
-                            && commit_i.req.op == REQ_ATOMIC;
-      bad_atomic_o.code <= ERR_BAD_ATOMIC;
-      bad_atomic_o.info <= {12'd0, 8'(commit_i.req.txn_id), 8'(commit_i.req.src)};
     end
   end
 
@@ -989,14 +949,7 @@ module rb_tracker
   `RB_ASSERT_IMPL(a_snoop_done_waited, |snp_done_i[TRACKERS-1:0],
                   (snp_done_i[TRACKERS-1:0] & ~snoop_wait) == '0)
   `RB_ASSERT_IMPL(a_snoop_job_idle_htid, snp_job_valid_o, !snoop_wait[slot_of(owner_commit.htid)])
-  `RB_ASSERT_IMPL(a_ack_one_owner,
-                  rsp_take_i && rsp_ev_valid_i && rsp_ev_i.opcode == RSP_COMP_ACK && in_trackers(
-                  rsp_ev_i.htid), !wait_ack[slot_of(rsp_ev_i.htid)])
 
-  `RB_ASSERT_IMPL(a_copy_back_waited, dat_ev_valid_i && dat_ev_i.opcode == DAT_COPY_BACK,
-                  in_trackers(dat_ev_i.htid) && wait_copy_back[slot_of(dat_ev_i.htid)])
-  `RB_ASSERT_IMPL(a_operand_waited, dat_ev_valid_i && dat_ev_i.opcode == DAT_ATOMIC_DATA,
-                  in_trackers(dat_ev_i.htid) && wait_operand[slot_of(dat_ev_i.htid)])
   `RB_ASSERT_IMPL(a_slot_done_expected, atm_slot_done_valid_i, in_trackers(atm_slot_done_htid_i))
   `RB_ASSERT_IMPL(a_line_done_expected, atm_line_done_valid_i, in_trackers(atm_line_done_htid_i))
   `RB_ASSERT_IMPL(a_old_done_expected, atm_old_done_valid_i, in_trackers(atm_old_done_htid_i))
