@@ -192,7 +192,7 @@ module rb_tracker
   logic       [TRACKERS-1:0]               gift_none;
   logic       [TRACKERS-1:0]               gift_set;
   logic       [TRACKERS-1:0]               gift_release;
-  logic       [TRACKERS-1:0]               set_parked_q;
+  logic       [TRACKERS-1:0]               set_parked;
 
   logic       [TRACKERS-1:0]               mrd_req;
   logic       [TRACKERS-1:0][   MRD_W-1:0] mrd_data;
@@ -234,8 +234,8 @@ module rb_tracker
   logic       [TRACKERS-1:0]               snoop_wait;
 
   logic                                    commit_start;
-  logic       [  HTID_W-1:0]               gift_deliver_from_q;
-  logic       [   WAY_W-1:0]               gift_deliver_way_q;
+  logic       [  HTID_W-1:0]               gift_deliver_from;
+  logic       [   WAY_W-1:0]               gift_deliver_way;
   logic                                    commit_park;
   logic                                    commit_link;
   logic                                    victim_handover;
@@ -303,7 +303,7 @@ module rb_tracker
         .handover_i       (handover[t]),
         .unreserve_i      (unreserve[t]),
         .commit_i         (owner_commit),
-        .set_parked_i     (set_parked_q[t]),
+        .set_parked_i     (set_parked[t]),
         .list_nonempty_i  (list_nonempty_i[t]),
         .snp_done_i       (snp_done_i[t]),
         .snp_data_i       (snp_data_i[t]),
@@ -337,8 +337,8 @@ module rb_tracker
         .gift_given_i     (gift_given[t]),
         .gift_none_i      (gift_none[t]),
         .gift_set_i       (gift_set[t]),
-        .gift_way_i       (gift_deliver_way_q),
-        .gift_from_i      (gift_deliver_from_q),
+        .gift_way_i       (gift_deliver_way),
+        .gift_from_i      (gift_deliver_from),
         .gift_release_i   (gift_release[t]),
         .mrd_req_o        (mrd_req[t]),
         .mrd_o            (mrd_data[t]),
@@ -708,125 +708,34 @@ module rb_tracker
   );
 
   // WAY HAND-OVER
-  // One hand-over at a time: pick a finishing tracker, read its set and way, find the oldest
-  // way-wait tracker of that set, then check it is still parked before promising the way.
-  logic                 gift_busy_q;
-  logic                 gift_arb_valid;
-  logic [ TRACKERS-1:0] gift_arb_grant;
-  logic [TRACKER_W-1:0] gift_arb_idx;
-  logic                 gift_pick_valid_q;
-  logic [ TRACKERS-1:0] gift_pick_q;
-  logic [TRACKER_W-1:0] gift_pick_idx_q;
-  logic                 gift_result_q;
-  logic                 gift_ok;
-
-  rb_rr_arb #(
-      .N(TRACKERS)
-  ) u_gift_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (gift_req),
-      .advance_i(!gift_busy_q),
-      .valid_o  (gift_arb_valid),
-      .grant_o  (gift_arb_grant),
-      .idx_o    (gift_arb_idx)
+  rb_trk_gift u_gift (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .commit_start_i  (commit_start),
+      .commit_park_i   (commit_park),
+      .commit_i        (owner_commit),
+      .cmt_i           (cmt),
+      .gift_req_i      (gift_req),
+      .idle_i          (idle),
+      .set_i           (set),
+      .way_i           (way),
+      .parked_way_i    (parked_way),
+      .gift_valid_i    (gift_valid),
+      .gift_from_i     (gift_from),
+      .gift_query_o    (gift_query_q),
+      .gift_query_set_o(gift_query_set_q),
+      .gift_found_i    (gift_found),
+      .gift_htid_i     (gift_target),
+      .gift_mark_o     (gift_mark),
+      .gift_pick_o     (gift_pick),
+      .gift_given_o    (gift_given),
+      .gift_none_o     (gift_none),
+      .gift_set_o      (gift_set),
+      .deliver_way_o   (gift_deliver_way),
+      .deliver_from_o  (gift_deliver_from),
+      .gift_release_o  (gift_release),
+      .set_parked_o    (set_parked)
   );
-
-  assign gift_ok = gift_result_q && gift_found && parked_way[slot_of(
-      gift_target
-  )] && !gift_valid[slot_of(
-      gift_target
-  )];
-  assign gift_mark = gift_result_q && gift_ok;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gift_busy_q         <= 1'b0;
-      gift_pick_valid_q   <= 1'b0;
-      gift_pick_q         <= '0;
-      gift_pick_idx_q     <= '0;
-      gift_query_q        <= 1'b0;
-      gift_query_set_q    <= '0;
-      gift_result_q       <= 1'b0;
-      gift_deliver_from_q <= '0;
-      gift_deliver_way_q  <= '0;
-    end else begin
-      gift_pick_valid_q <= !gift_busy_q && gift_arb_valid;
-      gift_pick_q       <= (!gift_busy_q && gift_arb_valid) ? gift_arb_grant : '0;
-      gift_pick_idx_q   <= gift_arb_idx;
-      gift_query_q      <= gift_pick_valid_q;
-      gift_result_q     <= gift_query_q;
-      if (gift_pick_valid_q) begin
-        gift_query_set_q    <= set[gift_pick_idx_q];
-        gift_deliver_from_q <= HTID_W'(gift_pick_idx_q);
-        gift_deliver_way_q  <= way[gift_pick_idx_q];
-      end
-      if (!gift_busy_q && gift_arb_valid) gift_busy_q <= 1'b1;
-      else if (gift_result_q) gift_busy_q <= 1'b0;
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
-      gift_pick[t]  = gift_pick_q[t];
-      gift_given[t] = gift_ok && gift_deliver_from_q == HTID_W'(t);
-      gift_none[t]  = gift_result_q && !gift_ok && gift_deliver_from_q == HTID_W'(t);
-      gift_set[t]   = gift_ok && gift_target == HTID_W'(t);
-    end
-  end
-
-  // A parked tracker that starts without the promised way releases its giver a cycle later.
-  logic              release_valid_q;
-  logic [HTID_W-1:0] release_htid_q;
-  logic              gift_used;
-
-  assign gift_used = commit_i.victim_valid && commit_i.victim_from_valid
-                  && commit_i.victim_from_htid == gift_from[slot_of(
-      owner_commit.htid
-  )];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_valid_q <= 1'b0;
-      release_htid_q  <= '0;
-    end else begin
-      release_valid_q <= commit_start && in_trackers(
-          owner_commit.htid
-      ) && gift_valid[slot_of(
-          owner_commit.htid
-      )] && !gift_used;
-      release_htid_q <= gift_from[slot_of(owner_commit.htid)];
-    end
-  end
-
-  always_comb begin
-    for (int t = 0; t < TRACKERS; t++) begin
-      gift_release[t] = release_valid_q && release_htid_q == HTID_W'(t);
-    end
-  end
-
-  // SET HAS A WAY-WAIT TRACKER
-  // Flags follow the commits a cycle late. A stale flag only delays a hand-over, because a
-  // freed way always wakes the parked trackers of its set.
-  logic [TRACKERS-1:0] set_match_q;
-  logic                flag_update_q;
-  logic                any_parked_way;
-
-  assign any_parked_way = |(set_match_q & parked_way);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      set_match_q   <= '0;
-      flag_update_q <= 1'b0;
-      set_parked_q  <= '0;
-    end else begin
-      flag_update_q <= commit_start || commit_park;
-      for (int t = 0; t < TRACKERS; t++) begin
-        set_match_q[t] <= (cmt[t] || (!idle[t] && set[t] == commit_i.set));
-        if (flag_update_q && set_match_q[t]) set_parked_q[t] <= any_parked_way;
-      end
-    end
-  end
 
   // MESSAGE CHECKS
   rb_trk_check u_check (
