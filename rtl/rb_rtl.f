@@ -44,6 +44,7 @@ rtl/rb_io_write.sv
 rtl/rb_io_port.sv
 rtl/rb_io_ports.sv
 rtl/rb_io_mask.sv
+rtl/rb_trk_resources.sv
 rtl/rb_trk_gift.sv
 rtl/rb_trk_check.sv
 rtl/rb_tracker.sv

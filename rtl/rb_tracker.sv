@@ -130,13 +130,11 @@ module rb_tracker
 );
 
   localparam int MRD_W = $bits(rb_mem_rd_t);
-  localparam int MWR_W = $bits(rb_mem_wr_t);
   localparam int RSP_W = $bits(rb_rsp_flit_t);
   localparam int DAT_W = $bits(rb_dat_hdr_t);
   localparam int IO_CMD_W = $bits(rb_io_cmd_t);
   localparam int FREE_W = HTID_W + SET_W;
   localparam int RUN_W = $bits(rb_atomic_run_t);
-  localparam int OLD_W = HTID_W + 1;
 
   function automatic logic in_trackers(logic [HTID_W-1:0] htid);
     return htid < HTID_W'(TRACKERS);
@@ -173,12 +171,10 @@ module rb_tracker
   logic       [TRACKERS-1:0]               run_grant;
   logic       [TRACKERS-1:0]               old_grant;
   logic       [TRACKERS-1:0]               slot_req;
-  logic       [TRACKERS-1:0][  HTID_W-1:0] slot_data;
   logic       [TRACKERS-1:0]               run_req;
   logic       [TRACKERS-1:0][   RUN_W-1:0] run_data;
   logic       [TRACKERS-1:0]               old_req;
   logic       [TRACKERS-1:0]               old_write;
-  logic       [TRACKERS-1:0][   OLD_W-1:0] old_data;
   logic       [TRACKERS-1:0]               wait_operand;
   logic       [TRACKERS-1:0]               mrd_grant;
   logic       [TRACKERS-1:0]               mwr_grant;
@@ -197,7 +193,6 @@ module rb_tracker
   logic       [TRACKERS-1:0]               mrd_req;
   logic       [TRACKERS-1:0][   MRD_W-1:0] mrd_data;
   logic       [TRACKERS-1:0]               mwr_req;
-  logic       [TRACKERS-1:0][     MWR_W:0] mwr_data;  // masked flag above the request
   rb_mem_wr_t [TRACKERS-1:0]               mwr_entry;
   logic       [TRACKERS-1:0]               mwr_masked;
   logic       [TRACKERS-1:0]               rsp_req;
@@ -205,11 +200,8 @@ module rb_tracker
   logic       [TRACKERS-1:0]               dat_req;
   logic       [TRACKERS-1:0][   DAT_W-1:0] dat_data;
   logic       [TRACKERS-1:0]               handoff_req;
-  logic       [TRACKERS-1:0][  HTID_W-1:0] handoff_data;
   logic       [TRACKERS-1:0]               free_req;
-  logic       [TRACKERS-1:0][  FREE_W-1:0] free_data;
   logic       [TRACKERS-1:0]               done_req;
-  logic       [TRACKERS-1:0][  PART_W-1:0] done_data;
   logic       [TRACKERS-1:0]               gift_req;
   logic       [TRACKERS-1:0]               owner;
   logic       [TRACKERS-1:0]               pin;
@@ -233,6 +225,8 @@ module rb_tracker
   logic       [TRACKERS-1:0]               wait_sent;
   logic       [TRACKERS-1:0]               snoop_wait;
 
+  logic                                    free_valid;
+  logic       [  FREE_W-1:0]               free_out;
   logic                                    commit_start;
   logic       [  HTID_W-1:0]               gift_deliver_from;
   logic       [   WAY_W-1:0]               gift_deliver_way;
@@ -384,204 +378,7 @@ module rb_tracker
         .wait_operand_o   (wait_operand[t]),
         .snoop_wait_o     (snoop_wait[t])
     );
-
-    assign mwr_data[t]     = {mwr_masked[t], mwr_entry[t]};
-    assign handoff_data[t] = HTID_W'(t);
-    assign free_data[t]    = {HTID_W'(t), set[t]};
-    assign done_data[t]    = partition[t];
-    assign slot_data[t]    = HTID_W'(t);
-    assign old_data[t]     = {HTID_W'(t), old_write[t]};
   end
-
-  // RESOURCE SCHEDULERS
-  logic [FREE_W-1:0] free_out;
-  logic              free_valid;
-  logic              trk_mwr_valid;
-  logic [ MWR_W-1:0] trk_mwr;
-  logic              trk_mwr_ready;
-  logic              trk_handoff_valid;
-  logic [HTID_W-1:0] trk_handoff_htid;
-  logic              trk_handoff_ready;
-
-  rb_trk_sched #(
-      .N     (TRACKERS),
-      .W     (MRD_W),
-      .BYPASS(1'b1)
-  ) u_mrd_sched (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (mrd_req),
-      .data_i (mrd_data),
-      .grant_o(mrd_grant),
-      .valid_o(mrd_valid_o),
-      .data_o (mrd_o),
-      .ready_i(mrd_ready_i)
-  );
-
-  logic       mwr_sched_valid;
-  logic       mwr_sched_ready;
-  rb_mem_wr_t mwr_sched;
-  logic       mwr_sched_masked;
-
-  rb_trk_sched #(
-      .N(TRACKERS),
-      .W(MWR_W + 1)
-  ) u_mwr_sched (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (mwr_req),
-      .data_i (mwr_data),
-      .grant_o(mwr_grant),
-      .valid_o(mwr_sched_valid),
-      .data_o ({mwr_sched_masked, mwr_sched}),
-      .ready_i(mwr_sched_ready)
-  );
-
-  rb_io_mask u_io_mask (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .landed_valid_i(io_landed_valid_i),
-      .landed_htid_i (io_landed_htid_i),
-      .landed_strb_i (io_landed_strb_i),
-      .in_valid_i    (mwr_sched_valid),
-      .in_ready_o    (mwr_sched_ready),
-      .in_i          (mwr_sched),
-      .in_masked_i   (mwr_sched_masked),
-      .out_valid_o   (trk_mwr_valid),
-      .out_ready_i   (trk_mwr_ready),
-      .out_o         (trk_mwr)
-  );
-
-  rb_trk_sched #(
-      .N(TRACKERS),
-      .W(IO_CMD_W)
-  ) u_io_cmd_sched (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (io_cmd_req),
-      .data_i (io_cmd_data),
-      .grant_o(io_cmd_grant),
-      .valid_o(io_cmd_valid_o),
-      .data_o (io_cmd_o),
-      .ready_i(io_cmd_ready_i)
-  );
-
-  rb_trk_sched #(
-      .N(TRACKERS),
-      .W(RSP_W)
-  ) u_rsp_sched (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (rsp_req),
-      .data_i (rsp_data),
-      .grant_o(rsp_grant),
-      .valid_o(trk_rsp_valid_o),
-      .data_o (trk_rsp_o),
-      .ready_i(trk_rsp_ready_i)
-  );
-
-  rb_trk_sched #(
-      .N     (TRACKERS),
-      .W     (DAT_W),
-      .BYPASS(1'b1)
-  ) u_dat_sched (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (dat_req),
-      .data_i (dat_data),
-      .grant_o(dat_grant),
-      .valid_o(trk_dat_valid_o),
-      .data_o (trk_dat_o),
-      .ready_i(trk_dat_ready_i)
-  );
-
-  rb_trk_sched #(
-      .N(TRACKERS),
-      .W(HTID_W)
-  ) u_handoff_sched (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (handoff_req),
-      .data_i (handoff_data),
-      .grant_o(handoff_grant),
-      .valid_o(trk_handoff_valid),
-      .data_o (trk_handoff_htid),
-      .ready_i(trk_handoff_ready)
-  );
-
-  rb_trk_sched #(
-      .N     (TRACKERS),
-      .W     (FREE_W),
-      .BYPASS(1'b1)
-  ) u_free_sched (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (free_req),
-      .data_i (free_data),
-      .grant_o(free_grant),
-      .valid_o(free_valid),
-      .data_o (free_out),
-      .ready_i(1'b1)
-  );
-
-  rb_trk_sched #(
-      .N(TRACKERS),
-      .W(PART_W)
-  ) u_done_sched (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (done_req),
-      .data_i (done_data),
-      .grant_o(done_grant),
-      .valid_o(done_valid_o),
-      .data_o (done_partition_o),
-      .ready_i(1'b1)
-  );
-
-  // ATOMIC SCHEDULERS
-  // A slot grant only queues the reservation. The tracker sends its DataPull after the atomic
-  // unit reports the slot taken.
-  rb_trk_sched #(
-      .N(TRACKERS),
-      .W(HTID_W)
-  ) u_slot_sched (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (slot_req),
-      .data_i (slot_data),
-      .grant_o(slot_grant),
-      .valid_o(atm_slot_valid_o),
-      .data_o (atm_slot_htid_o),
-      .ready_i(atm_slot_ready_i)
-  );
-
-  rb_trk_sched #(
-      .N(TRACKERS),
-      .W(RUN_W)
-  ) u_run_sched (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (run_req),
-      .data_i (run_data),
-      .grant_o(run_grant),
-      .valid_o(atm_run_valid_o),
-      .data_o (atm_run_o),
-      .ready_i(atm_run_ready_i)
-  );
-
-  rb_trk_sched #(
-      .N(TRACKERS),
-      .W(OLD_W)
-  ) u_old_sched (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (old_req),
-      .data_i (old_data),
-      .grant_o(old_grant),
-      .valid_o(atm_old_valid_o),
-      .data_o ({atm_old_htid_o, atm_old_write_o}),
-      .ready_i(atm_old_ready_i)
-  );
 
   // POOL AND BACK-INVALIDATION
   logic       [  TRACKERS-1:0]             free_map;
@@ -646,37 +443,94 @@ module rb_tracker
   assign list_move_valid_o = bi_move_valid;
   assign list_move_to_o    = bi_move_to;
 
-  // MERGES
-  rb_stream_merge #(
-      .W(MWR_W)
-  ) u_mwr_merge (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_valid_i(trk_mwr_valid),
-      .a_ready_o(trk_mwr_ready),
-      .a_data_i (trk_mwr),
-      .b_valid_i(bi_mwr_valid),
-      .b_ready_o(bi_mwr_ready),
-      .b_data_i (bi_mwr),
-      .valid_o  (mwr_valid_o),
-      .ready_i  (mwr_ready_i),
-      .data_o   (mwr_o)
-  );
-
-  rb_stream_merge #(
-      .W(HTID_W)
-  ) u_handoff_merge (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .a_valid_i(trk_handoff_valid),
-      .a_ready_o(trk_handoff_ready),
-      .a_data_i (trk_handoff_htid),
-      .b_valid_i(bi_handoff_valid),
-      .b_ready_o(bi_handoff_ready),
-      .b_data_i (bi_handoff_htid),
-      .valid_o  (handoff_valid_o),
-      .ready_i  (handoff_ready_i),
-      .data_o   (handoff_htid_o)
+  // RESOURCE SCHEDULERS
+  rb_trk_resources u_resources (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .mrd_req_i         (mrd_req),
+      .mrd_i             (mrd_data),
+      .mwr_req_i         (mwr_req),
+      .mwr_i             (mwr_entry),
+      .mwr_masked_i      (mwr_masked),
+      .io_cmd_req_i      (io_cmd_req),
+      .io_cmd_i          (io_cmd_data),
+      .rsp_req_i         (rsp_req),
+      .rsp_i             (rsp_data),
+      .dat_req_i         (dat_req),
+      .dat_i             (dat_data),
+      .handoff_req_i     (handoff_req),
+      .free_req_i        (free_req),
+      .set_i             (set),
+      .done_req_i        (done_req),
+      .partition_i       (partition),
+      .slot_req_i        (slot_req),
+      .run_req_i         (run_req),
+      .run_i             (run_data),
+      .old_req_i         (old_req),
+      .old_write_i       (old_write),
+      .io_write_i        (io_write),
+      .req_i             (req),
+      .commit_start_i    (commit_start),
+      .commit_i          (owner_commit),
+      .mrd_grant_o       (mrd_grant),
+      .mwr_grant_o       (mwr_grant),
+      .io_cmd_grant_o    (io_cmd_grant),
+      .rsp_grant_o       (rsp_grant),
+      .dat_grant_o       (dat_grant),
+      .handoff_grant_o   (handoff_grant),
+      .free_grant_o      (free_grant),
+      .done_grant_o      (done_grant),
+      .slot_grant_o      (slot_grant),
+      .run_grant_o       (run_grant),
+      .old_grant_o       (old_grant),
+      .bi_mwr_valid_i    (bi_mwr_valid),
+      .bi_mwr_ready_o    (bi_mwr_ready),
+      .bi_mwr_i          (bi_mwr),
+      .bi_handoff_valid_i(bi_handoff_valid),
+      .bi_handoff_ready_o(bi_handoff_ready),
+      .bi_handoff_htid_i (bi_handoff_htid),
+      .snp_job_valid_o   (snp_job_valid_o),
+      .snp_job_o         (snp_job_o),
+      .mrd_valid_o       (mrd_valid_o),
+      .mrd_o             (mrd_o),
+      .mrd_ready_i       (mrd_ready_i),
+      .mwr_valid_o       (mwr_valid_o),
+      .mwr_o             (mwr_o),
+      .mwr_ready_i       (mwr_ready_i),
+      .mwr_taken_valid_i (mwr_taken_valid_i),
+      .mwr_taken_htid_i  (mwr_taken_htid_i),
+      .rsp_valid_o       (trk_rsp_valid_o),
+      .rsp_o             (trk_rsp_o),
+      .rsp_ready_i       (trk_rsp_ready_i),
+      .dat_valid_o       (trk_dat_valid_o),
+      .dat_o             (trk_dat_o),
+      .dat_ready_i       (trk_dat_ready_i),
+      .io_cmd_valid_o    (io_cmd_valid_o),
+      .io_cmd_o          (io_cmd_o),
+      .io_cmd_ready_i    (io_cmd_ready_i),
+      .io_landed_valid_i (io_landed_valid_i),
+      .io_landed_htid_i  (io_landed_htid_i),
+      .io_landed_strb_i  (io_landed_strb_i),
+      .io_wdone_valid_o  (io_wdone_valid_o),
+      .io_wdone_port_o   (io_wdone_port_o),
+      .io_wdone_slot_o   (io_wdone_slot_o),
+      .handoff_valid_o   (handoff_valid_o),
+      .handoff_htid_o    (handoff_htid_o),
+      .handoff_ready_i   (handoff_ready_i),
+      .free_valid_o      (free_valid),
+      .free_o            (free_out),
+      .done_valid_o      (done_valid_o),
+      .done_partition_o  (done_partition_o),
+      .atm_slot_valid_o  (atm_slot_valid_o),
+      .atm_slot_htid_o   (atm_slot_htid_o),
+      .atm_slot_ready_i  (atm_slot_ready_i),
+      .atm_run_valid_o   (atm_run_valid_o),
+      .atm_run_o         (atm_run_o),
+      .atm_run_ready_i   (atm_run_ready_i),
+      .atm_old_valid_o   (atm_old_valid_o),
+      .atm_old_htid_o    (atm_old_htid_o),
+      .atm_old_write_o   (atm_old_write_o),
+      .atm_old_ready_i   (atm_old_ready_i)
   );
 
   // PARKED TRACKERS
@@ -761,42 +615,6 @@ module rb_tracker
       .bad_atomic_o      (bad_atomic_o)
   );
 
-  // SNOOP JOBS
-  // A job leaves with the START commit whose plan snoops, so no tracker keeps a target vector.
-  assign snp_job_valid_o = commit_start && commit_i.plan.snp_op != SNP_NONE;
-
-  always_comb begin
-    snp_job_o            = '0;
-    snp_job_o.htid       = owner_commit.htid;
-    snp_job_o.op         = commit_i.plan.snp_op;
-    snp_job_o.targets    = commit_i.plan.snp_targets;
-    snp_job_o.data_valid = commit_i.plan.snp_data_valid;
-    snp_job_o.data_agent = commit_i.plan.snp_data_agent;
-    snp_job_o.line       = commit_i.req.line;
-    if (commit_i.plan.snp_op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD}) begin
-      snp_job_o.fwd_agent  = commit_i.req.src;
-      snp_job_o.fwd_txn_id = commit_i.req.txn_id;
-    end
-  end
-
-  // I/O WRITE DONE
-  // The port learns that a line write has finished once the memory port has taken it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      io_wdone_valid_o <= 1'b0;
-      io_wdone_port_o  <= '0;
-      io_wdone_slot_o  <= '0;
-    end else begin
-      io_wdone_valid_o <= mwr_taken_valid_i && in_trackers(
-          mwr_taken_htid_i
-      ) && io_write[slot_of(
-          mwr_taken_htid_i
-      )];
-      io_wdone_port_o <= req[slot_of(mwr_taken_htid_i)].src[IO_W-1:0];
-      io_wdone_slot_o <= req[slot_of(mwr_taken_htid_i)].txn_id;
-    end
-  end
-
   // RETRY READ PORT
   // Read at A0, so the arbiter has the line for the bank address at A1.
   assign retry_rd_req_o = req[slot_of(retry_rd_htid_i)];
@@ -844,17 +662,6 @@ module rb_tracker
       commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_COPY_BACK, TXN_EVICT, TXN_ATOMIC, TXN_ERROR, TXN_IO_READ, TXN_IO_WRITE})
 
   // SNOOPS
-  `RB_ASSERT_IMPL(
-      a_snoop_plan_txn, snp_job_valid_o,
-      commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_ATOMIC, TXN_IO_READ, TXN_IO_WRITE})
-  `RB_ASSERT_IMPL(a_snoop_has_targets, snp_job_valid_o, commit_i.plan.snp_targets != '0)
-  `RB_ASSERT_IMPL(a_forward_one_target,
-                  snp_job_valid_o && snp_job_o.op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD}, $onehot
-                  (commit_i.plan.snp_targets) && !commit_i.plan.snp_data_valid)
-  // An Atomic also snoops its own requester, to collect a dirty copy.
-  `RB_ASSERT_IMPL(a_snoop_not_requester,
-                  snp_job_valid_o && !commit_i.req.io && commit_i.plan.txn != TXN_ATOMIC,
-                  !commit_i.plan.snp_targets[commit_i.req.src])
   `RB_ASSERT_IMPL(a_snoop_done_waited, |snp_done_i[TRACKERS-1:0],
                   (snp_done_i[TRACKERS-1:0] & ~snoop_wait) == '0)
   `RB_ASSERT_IMPL(a_snoop_job_idle_htid, snp_job_valid_o, !snoop_wait[slot_of(owner_commit.htid)])
@@ -868,7 +675,6 @@ module rb_tracker
                   ) && wait_mrd[slot_of(mrd_done_htid_i)])
   `RB_ASSERT_IMPL(a_mwr_taken_expected, mwr_taken_valid_i && in_trackers(mwr_taken_htid_i),
                   wait_taken[slot_of(mwr_taken_htid_i)])
-  `RB_ASSERT_IMPL(a_mwr_taken_in_range, mwr_taken_valid_i, mwr_taken_htid_i < HTID_W'(HTIDS))
   `RB_ASSERT_IMPL(a_io_cmd_from_io,
                   commit_start && commit_i.plan.txn inside {TXN_IO_READ, TXN_IO_WRITE},
                   commit_i.req.io)

@@ -1,0 +1,442 @@
+// Tracker requests to the shared units, one round-robin scheduler per resource.
+module rb_trk_resources
+  import rb_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // per-tracker requests
+    input logic [TRACKERS-1:0] mrd_req_i,
+    input rb_mem_rd_t [TRACKERS-1:0] mrd_i,
+    input logic [TRACKERS-1:0] mwr_req_i,
+    input rb_mem_wr_t [TRACKERS-1:0] mwr_i,
+    input logic [TRACKERS-1:0] mwr_masked_i,  // strobes come from the landed mask
+    input logic [TRACKERS-1:0] io_cmd_req_i,
+    input rb_io_cmd_t [TRACKERS-1:0] io_cmd_i,
+    input logic [TRACKERS-1:0] rsp_req_i,
+    input rb_rsp_flit_t [TRACKERS-1:0] rsp_i,
+    input logic [TRACKERS-1:0] dat_req_i,
+    input rb_dat_hdr_t [TRACKERS-1:0] dat_i,
+    input logic [TRACKERS-1:0] handoff_req_i,
+    input logic [TRACKERS-1:0] free_req_i,
+    input logic [TRACKERS-1:0][SET_W-1:0] set_i,
+    input logic [TRACKERS-1:0] done_req_i,
+    input logic [TRACKERS-1:0][PART_W-1:0] partition_i,
+    input logic [TRACKERS-1:0] slot_req_i,
+    input logic [TRACKERS-1:0] run_req_i,
+    input rb_atomic_run_t [TRACKERS-1:0] run_i,
+    input logic [TRACKERS-1:0] old_req_i,
+    input logic [TRACKERS-1:0] old_write_i,
+    input logic [TRACKERS-1:0] io_write_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rb_req_t [TRACKERS-1:0] req_i,  // record bus, only the I/O port and slot read
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // commits, with the owner's HTID
+    input logic commit_start_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input rb_commit_t commit_i,  // shared bus, only the plan and request read
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // grants, one cycle after each pick
+    output logic [TRACKERS-1:0] mrd_grant_o,
+    output logic [TRACKERS-1:0] mwr_grant_o,
+    output logic [TRACKERS-1:0] io_cmd_grant_o,
+    output logic [TRACKERS-1:0] rsp_grant_o,
+    output logic [TRACKERS-1:0] dat_grant_o,
+    output logic [TRACKERS-1:0] handoff_grant_o,
+    output logic [TRACKERS-1:0] free_grant_o,
+    output logic [TRACKERS-1:0] done_grant_o,
+    output logic [TRACKERS-1:0] slot_grant_o,
+    output logic [TRACKERS-1:0] run_grant_o,
+    output logic [TRACKERS-1:0] old_grant_o,
+
+    // back-invalidation engine
+    input  logic                    bi_mwr_valid_i,
+    output logic                    bi_mwr_ready_o,
+    input  rb_mem_wr_t              bi_mwr_i,
+    input  logic                    bi_handoff_valid_i,
+    output logic                    bi_handoff_ready_o,
+    input  logic       [HTID_W-1:0] bi_handoff_htid_i,
+
+    // snoop engine
+    output logic snp_job_valid_o,
+    output rb_snp_job_t snp_job_o,
+
+    // memory port
+    output logic mrd_valid_o,
+    output rb_mem_rd_t mrd_o,
+    input logic mrd_ready_i,
+    output logic mwr_valid_o,
+    output rb_mem_wr_t mwr_o,
+    input logic mwr_ready_i,
+    input logic mwr_taken_valid_i,
+    input logic [HTID_W-1:0] mwr_taken_htid_i,
+
+    // egress
+    output logic rsp_valid_o,
+    output rb_rsp_flit_t rsp_o,
+    input logic rsp_ready_i,
+    output logic dat_valid_o,
+    output rb_dat_hdr_t dat_o,
+    input logic dat_ready_i,
+
+    // I/O ports
+    output logic io_cmd_valid_o,
+    output rb_io_cmd_t io_cmd_o,
+    input logic io_cmd_ready_i,
+    input logic io_landed_valid_i,
+    input logic [HTID_W-1:0] io_landed_htid_i,
+    input logic [LINE_BYTES-1:0] io_landed_strb_i,
+    output logic io_wdone_valid_o,
+    output logic [IO_W-1:0] io_wdone_port_o,
+    output logic [TXN_W-1:0] io_wdone_slot_o,
+
+    // replay queue and pool
+    output logic handoff_valid_o,
+    output logic [HTID_W-1:0] handoff_htid_o,
+    input logic handoff_ready_i,
+    output logic free_valid_o,
+    output logic [HTID_W+SET_W-1:0] free_o,  // {htid, set}
+    output logic done_valid_o,
+    output logic [PART_W-1:0] done_partition_o,
+
+    // atomic unit
+    output logic atm_slot_valid_o,
+    output logic [HTID_W-1:0] atm_slot_htid_o,
+    input logic atm_slot_ready_i,
+    output logic atm_run_valid_o,
+    output rb_atomic_run_t atm_run_o,
+    input logic atm_run_ready_i,
+    output logic atm_old_valid_o,
+    output logic [HTID_W-1:0] atm_old_htid_o,
+    output logic atm_old_write_o,
+    input logic atm_old_ready_i
+);
+
+  localparam int MRD_W = $bits(rb_mem_rd_t);
+  localparam int MWR_W = $bits(rb_mem_wr_t);
+  localparam int RSP_W = $bits(rb_rsp_flit_t);
+  localparam int DAT_W = $bits(rb_dat_hdr_t);
+  localparam int IO_CMD_W = $bits(rb_io_cmd_t);
+  localparam int FREE_W = HTID_W + SET_W;
+  localparam int RUN_W = $bits(rb_atomic_run_t);
+  localparam int OLD_W = HTID_W + 1;
+
+  function automatic logic in_trackers(logic [HTID_W-1:0] htid);
+    return htid < HTID_W'(TRACKERS);
+  endfunction
+
+  // Callers check the range first, so the top bit of an HTID is dropped here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [TRACKER_W-1:0] slot_of(logic [HTID_W-1:0] htid);
+    return htid[TRACKER_W-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // PAYLOADS
+  logic [TRACKERS-1:0][MWR_W:0] mwr_data;  // masked flag above the request
+  logic [TRACKERS-1:0][HTID_W-1:0] htid_data;
+  logic [TRACKERS-1:0][FREE_W-1:0] free_data;
+  logic [TRACKERS-1:0][OLD_W-1:0] old_data;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      mwr_data[t]  = {mwr_masked_i[t], mwr_i[t]};
+      htid_data[t] = HTID_W'(t);
+      free_data[t] = {HTID_W'(t), set_i[t]};
+      old_data[t]  = {HTID_W'(t), old_write_i[t]};
+    end
+  end
+
+  // SNOOP JOBS
+  // A job leaves with the START commit whose plan snoops, so it needs no scheduler and no tracker
+  // keeps a target vector.
+  assign snp_job_valid_o = commit_start_i && commit_i.plan.snp_op != SNP_NONE;
+
+  always_comb begin
+    snp_job_o            = '0;
+    snp_job_o.htid       = commit_i.htid;
+    snp_job_o.op         = commit_i.plan.snp_op;
+    snp_job_o.targets    = commit_i.plan.snp_targets;
+    snp_job_o.data_valid = commit_i.plan.snp_data_valid;
+    snp_job_o.data_agent = commit_i.plan.snp_data_agent;
+    snp_job_o.line       = commit_i.req.line;
+    if (commit_i.plan.snp_op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD}) begin
+      snp_job_o.fwd_agent  = commit_i.req.src;
+      snp_job_o.fwd_txn_id = commit_i.req.txn_id;
+    end
+  end
+
+  // MEMORY READS
+  rb_trk_sched #(
+      .N     (TRACKERS),
+      .W     (MRD_W),
+      .BYPASS(1'b1)
+  ) u_mrd_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (mrd_req_i),
+      .data_i (mrd_i),
+      .grant_o(mrd_grant_o),
+      .valid_o(mrd_valid_o),
+      .data_o (mrd_o),
+      .ready_i(mrd_ready_i)
+  );
+
+  // MEMORY WRITES
+  logic       mwr_sched_valid;
+  logic       mwr_sched_ready;
+  rb_mem_wr_t mwr_sched;
+  logic       mwr_sched_masked;
+  logic       trk_mwr_valid;
+  logic       trk_mwr_ready;
+  rb_mem_wr_t trk_mwr;
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(MWR_W + 1)
+  ) u_mwr_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (mwr_req_i),
+      .data_i (mwr_data),
+      .grant_o(mwr_grant_o),
+      .valid_o(mwr_sched_valid),
+      .data_o ({mwr_sched_masked, mwr_sched}),
+      .ready_i(mwr_sched_ready)
+  );
+
+  rb_io_mask u_io_mask (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .landed_valid_i(io_landed_valid_i),
+      .landed_htid_i (io_landed_htid_i),
+      .landed_strb_i (io_landed_strb_i),
+      .in_valid_i    (mwr_sched_valid),
+      .in_ready_o    (mwr_sched_ready),
+      .in_i          (mwr_sched),
+      .in_masked_i   (mwr_sched_masked),
+      .out_valid_o   (trk_mwr_valid),
+      .out_ready_i   (trk_mwr_ready),
+      .out_o         (trk_mwr)
+  );
+
+  // The engine's writes take turns with the trackers' after the mask stage.
+  rb_stream_merge #(
+      .W(MWR_W)
+  ) u_mwr_merge (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .a_valid_i(trk_mwr_valid),
+      .a_ready_o(trk_mwr_ready),
+      .a_data_i (trk_mwr),
+      .b_valid_i(bi_mwr_valid_i),
+      .b_ready_o(bi_mwr_ready_o),
+      .b_data_i (bi_mwr_i),
+      .valid_o  (mwr_valid_o),
+      .ready_i  (mwr_ready_i),
+      .data_o   (mwr_o)
+  );
+
+  // I/O COMMANDS AND WRITE DONE
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(IO_CMD_W)
+  ) u_io_cmd_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (io_cmd_req_i),
+      .data_i (io_cmd_i),
+      .grant_o(io_cmd_grant_o),
+      .valid_o(io_cmd_valid_o),
+      .data_o (io_cmd_o),
+      .ready_i(io_cmd_ready_i)
+  );
+
+  // The port learns that a line write has finished once the memory port has taken it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      io_wdone_valid_o <= 1'b0;
+      io_wdone_port_o  <= '0;
+      io_wdone_slot_o  <= '0;
+    end else begin
+      io_wdone_valid_o <= mwr_taken_valid_i && in_trackers(
+          mwr_taken_htid_i
+      ) && io_write_i[slot_of(
+          mwr_taken_htid_i
+      )];
+      io_wdone_port_o <= req_i[slot_of(mwr_taken_htid_i)].src[IO_W-1:0];
+      io_wdone_slot_o <= req_i[slot_of(mwr_taken_htid_i)].txn_id;
+    end
+  end
+
+  // EGRESS
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(RSP_W)
+  ) u_rsp_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (rsp_req_i),
+      .data_i (rsp_i),
+      .grant_o(rsp_grant_o),
+      .valid_o(rsp_valid_o),
+      .data_o (rsp_o),
+      .ready_i(rsp_ready_i)
+  );
+
+  rb_trk_sched #(
+      .N     (TRACKERS),
+      .W     (DAT_W),
+      .BYPASS(1'b1)
+  ) u_dat_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (dat_req_i),
+      .data_i (dat_i),
+      .grant_o(dat_grant_o),
+      .valid_o(dat_valid_o),
+      .data_o (dat_o),
+      .ready_i(dat_ready_i)
+  );
+
+  // HANDOFF, FREE AND DONE
+  logic              trk_handoff_valid;
+  logic              trk_handoff_ready;
+  logic [HTID_W-1:0] trk_handoff_htid;
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(HTID_W)
+  ) u_handoff_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (handoff_req_i),
+      .data_i (htid_data),
+      .grant_o(handoff_grant_o),
+      .valid_o(trk_handoff_valid),
+      .data_o (trk_handoff_htid),
+      .ready_i(trk_handoff_ready)
+  );
+
+  rb_stream_merge #(
+      .W(HTID_W)
+  ) u_handoff_merge (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .a_valid_i(trk_handoff_valid),
+      .a_ready_o(trk_handoff_ready),
+      .a_data_i (trk_handoff_htid),
+      .b_valid_i(bi_handoff_valid_i),
+      .b_ready_o(bi_handoff_ready_o),
+      .b_data_i (bi_handoff_htid_i),
+      .valid_o  (handoff_valid_o),
+      .ready_i  (handoff_ready_i),
+      .data_o   (handoff_htid_o)
+  );
+
+  rb_trk_sched #(
+      .N     (TRACKERS),
+      .W     (FREE_W),
+      .BYPASS(1'b1)
+  ) u_free_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (free_req_i),
+      .data_i (free_data),
+      .grant_o(free_grant_o),
+      .valid_o(free_valid_o),
+      .data_o (free_o),
+      .ready_i(1'b1)
+  );
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(PART_W)
+  ) u_done_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (done_req_i),
+      .data_i (partition_i),
+      .grant_o(done_grant_o),
+      .valid_o(done_valid_o),
+      .data_o (done_partition_o),
+      .ready_i(1'b1)
+  );
+
+  // ATOMIC UNIT
+  // A slot grant only queues the reservation. The tracker sends its DataPull after the atomic
+  // unit reports the slot taken.
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(HTID_W)
+  ) u_slot_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (slot_req_i),
+      .data_i (htid_data),
+      .grant_o(slot_grant_o),
+      .valid_o(atm_slot_valid_o),
+      .data_o (atm_slot_htid_o),
+      .ready_i(atm_slot_ready_i)
+  );
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(RUN_W)
+  ) u_run_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (run_req_i),
+      .data_i (run_i),
+      .grant_o(run_grant_o),
+      .valid_o(atm_run_valid_o),
+      .data_o (atm_run_o),
+      .ready_i(atm_run_ready_i)
+  );
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(OLD_W)
+  ) u_old_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (old_req_i),
+      .data_i (old_data),
+      .grant_o(old_grant_o),
+      .valid_o(atm_old_valid_o),
+      .data_o ({atm_old_htid_o, atm_old_write_o}),
+      .ready_i(atm_old_ready_i)
+  );
+
+  `include "rb_assert.svh"
+  `RB_ASSERT_IMPL(
+      a_snoop_plan_txn, snp_job_valid_o,
+      commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_ATOMIC, TXN_IO_READ, TXN_IO_WRITE})
+  `RB_ASSERT_IMPL(a_snoop_has_targets, snp_job_valid_o, commit_i.plan.snp_targets != '0)
+  `RB_ASSERT_IMPL(a_forward_one_target,
+                  snp_job_valid_o && snp_job_o.op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD}, $onehot
+                  (commit_i.plan.snp_targets) && !commit_i.plan.snp_data_valid)
+  // An Atomic also snoops its own requester, to collect a dirty copy.
+  `RB_ASSERT_IMPL(a_snoop_not_requester,
+                  snp_job_valid_o && !commit_i.req.io && commit_i.plan.txn != TXN_ATOMIC,
+                  !commit_i.plan.snp_targets[commit_i.req.src])
+
+  // A requester holds its request until the grant arrives.
+  `RB_ASSERT(a_mrd_grant_requested, (mrd_grant_o & ~mrd_req_i) == '0)
+  `RB_ASSERT(a_mwr_grant_requested, (mwr_grant_o & ~mwr_req_i) == '0)
+  `RB_ASSERT(a_io_cmd_grant_requested, (io_cmd_grant_o & ~io_cmd_req_i) == '0)
+  `RB_ASSERT(a_rsp_grant_requested, (rsp_grant_o & ~rsp_req_i) == '0)
+  `RB_ASSERT(a_dat_grant_requested, (dat_grant_o & ~dat_req_i) == '0)
+  `RB_ASSERT(a_handoff_grant_requested, (handoff_grant_o & ~handoff_req_i) == '0)
+  `RB_ASSERT(a_free_grant_requested, (free_grant_o & ~free_req_i) == '0)
+  `RB_ASSERT(a_done_grant_requested, (done_grant_o & ~done_req_i) == '0)
+  `RB_ASSERT(a_slot_grant_requested, (slot_grant_o & ~slot_req_i) == '0)
+  `RB_ASSERT(a_run_grant_requested, (run_grant_o & ~run_req_i) == '0)
+  `RB_ASSERT(a_old_grant_requested, (old_grant_o & ~old_req_i) == '0)
+
+  `RB_ASSERT_IMPL(a_mwr_taken_in_range, mwr_taken_valid_i, mwr_taken_htid_i < HTID_W'(HTIDS))
+  `RB_ASSERT_KNOWN(a_outputs_known, {free_valid_o, done_valid_o, io_wdone_valid_o})
+
+endmodule
