@@ -442,6 +442,20 @@ operand slot and every other flit into the HTID's buffer line. Inbound RSP is ju
 at its event, and one that neither the engine nor a waiting tracker takes is
 logged by the trackers.
 
+The tracker unit is built from these modules:
+
+* ``rb_tracker`` holds the table of ``rb_trk_entry`` instances and decodes
+  each commit and inbound event for every tracker.
+* ``rb_trk_resources`` holds the schedulers, the I/O mask stage, the turns
+  with the BI engine and the snoop job of a START commit.
+* ``rb_trk_gift`` picks a finishing tracker for a way hand-over and keeps
+  the flag of each tracker whose set has a way-wait tracker.
+* ``rb_trk_park`` keeps the parked trackers in age order, and
+  ``rb_tracker_pool`` the free ones.
+* ``rb_trk_check`` judges inbound DAT headers and reports unexpected RSPs
+  and bad atomics to the error log.
+* ``rb_bi_engine`` runs the BI entries.
+
 I/O transactions
 ^^^^^^^^^^^^^^^^
 

@@ -79,8 +79,8 @@ Limits
 * Each I/O port returns R and B in the order it accepted the bursts, across
   all IDs. This keeps AXI order per ID, but one slow line holds up later
   bursts of other IDs.
-* ``rb_tracker.sv`` and ``rb_io_port.sv`` have grown past the size at which
-  a module is split, and are to be split.
+* ``rb_io_port.sv`` has grown past the size at which a module is split, and
+  is to be split.
 
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
