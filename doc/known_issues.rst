@@ -76,9 +76,6 @@ Limits
 * Each I/O port returns R and B in the order it accepted the bursts, across
   all IDs. This keeps AXI order per ID, but one slow line holds up later
   bursts of other IDs.
-* ``rb_tracker.sv`` has grown past the size at which a module is split, and
-  is to be split.
-
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
 * The protocol model checks one line; a two-line run did not finish within
