@@ -41,6 +41,13 @@ std::set<uint64_t> IoMaster::lines_in_use() const {
   return lines;
 }
 
+size_t IoMaster::open() const {
+  size_t count = 0;
+  for (const IoBurst& burst : reads_) count += burst.address_done;
+  for (const IoBurst& burst : writes_) count += burst.address_done;
+  return count;
+}
+
 const IoMaster::Drive& IoMaster::drive() {
   // One new burst per cycle, kept in issue order
   if (!waiting_.empty()) {
@@ -89,14 +96,17 @@ const IoMaster::Drive& IoMaster::drive() {
 
 void IoMaster::step(const Sample& in) {
   if (drive_.arvalid && in.arready) {
+    ar_taken++;
     ar_.front()->address_done = true;
     ar_.pop_front();
   }
   if (drive_.awvalid && in.awready) {
+    aw_taken++;
     aw_.front()->address_done = true;
     aw_.pop_front();
   }
   if (drive_.wvalid && in.wready) {
+    w_taken++;
     IoBurst& burst = *w_.front();
     burst.beats_done++;
     if (unsigned(burst.beats_done) > burst.len) w_.pop_front();

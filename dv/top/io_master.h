@@ -59,9 +59,11 @@ class IoMaster {
   void step(const Sample& sample);
   int port() const { return port_; }
   size_t busy() const { return waiting_.size() + reads_.size() + writes_.size(); }
+  size_t open() const;  // address taken, last R or B still to come
   std::set<uint64_t> lines_in_use() const;
 
   long reads_done = 0, writes_done = 0, refused_done = 0;
+  long ar_taken = 0, aw_taken = 0, w_taken = 0;  // handshakes, for tests that watch READY
 
   static uint64_t beat_address(const IoBurst& burst, int beat);
   static std::set<uint64_t> lines_of(const IoBurst& burst);
