@@ -6,6 +6,7 @@
 #include <set>
 #include <string>
 
+#include "io_cases.h"
 #include "model_cases.h"
 #include "options.h"
 #include "testbench.h"
@@ -1872,6 +1873,7 @@ const Test tests[] = {
     {"atomic_owner", atomic_owner, false},
     {"atomic_writeback", atomic_writeback, false},
     {"atomic_read_error", atomic_read_error, false},
+    {"io_partial_owned", io_partial_owned, false},
 };
 
 }  // namespace

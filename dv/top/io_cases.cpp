@@ -1,0 +1,391 @@
+#include "io_cases.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <set>
+#include <utility>
+#include <vector>
+
+namespace rb {
+
+namespace {
+
+// REGISTERS
+constexpr uint32_t REG_IRQ_ENABLE = 0x004, REG_ERR_FIRST = 0x008, REG_ERR_INFO = 0x00C, REG_ERR_COUNT = 0x010,
+                   REG_PART_CAP = 0x060, REG_AGENT_MAP = 0x080, REG_IO_MAP = 0x0C0;
+constexpr uint32_t IRQ_ENABLE_RESET = 0x14;
+constexpr uint32_t ERR_CLEAR = 1u << 31;
+constexpr unsigned ERR_IO = 10;
+
+// ERR_IO reasons
+enum Refusal : unsigned { BAD_TYPE = 1, CROSSING = 2, BAD_SIZE = 3, BAD_WRAP = 4, OTHER_SLICE = 5 };
+constexpr unsigned AXI_RESERVED = 3;
+
+// LINES
+// The lines of one 4 KiB granule are consecutive slice-local line addresses
+constexpr int GRANULE_W = SLICE_LSB - OFFSET_W;
+constexpr int GRANULE_LINES = 1 << GRANULE_W;
+
+class Lines {
+ public:
+  explicit Lines(Testbench& bench) : bench_(bench) {}
+
+  uint64_t next() { return run(1); }
+
+  // The first of count consecutive lines in one granule
+  uint64_t run(int count) {
+    if (index_ + count > GRANULE_LINES) {
+      granule_ = fresh_granule();
+      index_ = 0;
+    }
+    uint64_t first = line(granule_, index_);
+    index_ += count;
+    return first;
+  }
+
+  // The same, starting on a multiple of count, for WRAP bursts over several lines
+  uint64_t run_aligned(int count) {
+    index_ = (index_ + count - 1) / count * count;
+    return run(count);
+  }
+
+  // The last line of a granule of its own, for bursts that run past it
+  uint64_t granule_end() { return line(fresh_granule(), GRANULE_LINES - 1); }
+
+  uint64_t pa(uint64_t line) const { return pa_of(line, bench_.slice()); }
+
+ private:
+  static uint64_t line(uint64_t granule, int index) { return (granule << GRANULE_W) | uint64_t(index); }
+
+  uint64_t fresh_granule() {
+    for (;;) {
+      uint64_t granule = bench_.random().next() & ((1ULL << (LINE_W - GRANULE_W)) - 1);
+      if (!taken_.insert(granule).second) continue;
+      bool used = false;
+      for (int index = 0; index < GRANULE_LINES; index++) used |= bench_.reference().known(line(granule, index));
+      if (!used) return granule;
+    }
+  }
+
+  Testbench& bench_;
+  std::set<uint64_t> taken_;
+  uint64_t granule_ = 0;
+  int index_ = GRANULE_LINES;
+};
+
+// BURSTS
+IoBurst read_burst(unsigned id, uint64_t addr, unsigned len, unsigned size = 6, unsigned type = AXI_INCR) {
+  IoBurst burst;
+  burst.id = id;
+  burst.addr = addr;
+  burst.len = len;
+  burst.size = size;
+  burst.burst = type;
+  return burst;
+}
+
+// Random data on the whole bus, strobed with the given chance on the lanes AXI gives each beat
+IoBurst write_burst(Random& random, unsigned id, uint64_t addr, unsigned len, unsigned size, unsigned type,
+                    double strobe_chance) {
+  IoBurst burst = read_burst(id, addr, len, size, type);
+  burst.write = true;
+  for (unsigned beat = 0; beat <= len; beat++) {
+    LineData data;
+    for (auto& word : data) word = random.next();
+    uint64_t strobe = 0;
+    if (size >= 6) {
+      for (int byte = 0; byte < LINE_BYTES; byte++)
+        if (random.chance(strobe_chance)) strobe |= 1ULL << byte;
+    } else {
+      int offset = int(IoMaster::beat_address(burst, int(beat)) & (LINE_BYTES - 1)) & ~((1 << size) - 1);
+      for (int byte = 0; byte < (1 << size); byte++)
+        if (random.chance(strobe_chance)) strobe |= 1ULL << (offset + byte);
+    }
+    burst.data.push_back(data);
+    burst.strobe.push_back(strobe);
+  }
+  return burst;
+}
+
+// A write with no strobed byte makes no request, so every case strobes at least the first beat's lowest lane
+void strobe_one(IoBurst& burst) {
+  for (uint64_t strobe : burst.strobe)
+    if (strobe) return;
+  int offset = int(IoMaster::beat_address(burst, 0) & (LINE_BYTES - 1)) & ~((1 << std::min(burst.size, 6u)) - 1);
+  burst.strobe[0] = 1ULL << offset;
+}
+
+// The bytes a write burst leaves in one line, and their mask
+uint64_t written_bytes(const IoBurst& burst, uint64_t line_pa, LineData& bytes) {
+  uint64_t mask = 0;
+  for (unsigned beat = 0; beat <= burst.len; beat++) {
+    if ((IoMaster::beat_address(burst, int(beat)) & ~uint64_t(LINE_BYTES - 1)) != line_pa) continue;
+    for (int byte = 0; byte < LINE_BYTES; byte++) {
+      if (!((burst.strobe[beat] >> byte) & 1)) continue;
+      int word = byte / 8, shift = 8 * (byte % 8);
+      bytes[word] = (bytes[word] & ~(0xffULL << shift)) | (burst.data[beat][word] & (0xffULL << shift));
+      mask |= 1ULL << byte;
+    }
+  }
+  return mask;
+}
+
+LineData overlay(LineData base, const LineData& bytes, uint64_t mask) {
+  for (int byte = 0; byte < LINE_BYTES; byte++) {
+    if (!((mask >> byte) & 1)) continue;
+    int word = byte / 8, shift = 8 * (byte % 8);
+    base[word] = (base[word] & ~(0xffULL << shift)) | (bytes[word] & (0xffULL << shift));
+  }
+  return base;
+}
+
+long handshakes(const IoMaster* port) { return port->ar_taken + port->aw_taken + port->w_taken; }
+
+// SETTLING
+bool agents_idle(Testbench& bench) {
+  for (Agent* agent : bench.agents)
+    if (agent->queued() || agent->outstanding()) return false;
+  return true;
+}
+
+bool ports_idle(Testbench& bench) {
+  for (IoMaster* port : bench.io)
+    if (port->busy()) return false;
+  return true;
+}
+
+bool settle(Testbench& bench, const char* what, uint64_t limit = 5000) {
+  return bench.run_until([&] { return agents_idle(bench) && ports_idle(bench); }, limit, what);
+}
+
+bool open_ports(Testbench& bench) {
+  for (Agent* agent : bench.agents) {
+    agent->config = AgentConfig();
+    agent->lines.clear();
+  }
+  return bench.run(SWEEP_CYCLES + 40);
+}
+
+void random_memory(Testbench& bench) {
+  MemoryConfig& memory = bench.memory.config;
+  memory = MemoryConfig();
+  memory.read_latency_min = 5;
+  memory.read_latency_max = 200;
+  memory.write_latency_min = 1;
+  memory.write_latency_max = 60;
+  memory.ar_ready = memory.aw_ready = memory.w_ready = 0.6;
+  memory.r_valid = memory.b_valid = 0.7;
+}
+
+// AGENTS
+bool take_line(Testbench& bench, Agent* agent, uint64_t line, ReqOp op, const char* what) {
+  agent->enqueue(QueuedRequest{line, false, op});
+  return settle(bench, what);
+}
+
+bool expect_state(Agent* agent, uint64_t line, Moesi expected, const char* when) {
+  Moesi state = agent->state(line);
+  if (state != expected)
+    checker().error("%s: agent %d holds line %010llx in %s, expected %s", when, agent->id(),
+                    (unsigned long long)line, name(state), name(expected));
+  return !checker().failed();
+}
+
+// ReadUnique of every line, then stores until each copy is M
+bool make_dirty(Testbench& bench, const std::vector<std::pair<Agent*, uint64_t>>& held) {
+  for (auto& [agent, line] : held) {
+    agent->enqueue(QueuedRequest{line, false, ReqOp::READ_UNIQUE});
+    agent->lines.push_back(line);
+  }
+  if (!settle(bench, "ReadUnique of the lines to dirty")) return false;
+  for (auto& [agent, line] : held) agent->config.store_rate = 1.0;
+  bool done = bench.run_until(
+      [&] {
+        for (auto& [agent, line] : held)
+          if (agent->state(line) != Moesi::M) return false;
+        return true;
+      },
+      400, "stores to every held line");
+  for (auto& [agent, line] : held) {
+    agent->config.store_rate = 0;
+    agent->lines.clear();
+  }
+  return done;
+}
+
+// The write may still be on its way from the memory port when B arrives
+bool memory_holds(Testbench& bench, uint64_t line, const LineData& data, const char* when) {
+  const uint64_t pa = pa_of(line, bench.slice());
+  for (int cycle = 0; cycle < 500 && !checker().failed(); cycle++) {
+    if (bench.memory.read_line(pa) == data) return true;
+    bench.cycle();
+  }
+  checker().error("%s: memory holds %s for line %010llx, expected %s", when, hex(bench.memory.read_line(pa)).c_str(),
+                  (unsigned long long)line, hex(data).c_str());
+  return false;
+}
+
+void private_traffic(Testbench& bench, Lines& lines, int lines_per_agent) {
+  for (Agent* agent : bench.agents) {
+    agent->lines.clear();
+    for (int i = 0; i < lines_per_agent; i++) agent->lines.push_back(lines.next());
+    agent->config = AgentConfig();
+    agent->config.request_rate = 0.05;
+    agent->config.store_rate = 0.05;
+    agent->config.drop_rate = 0.01;
+    agent->config.queue_limit = 6;
+  }
+}
+
+// Read data as the ports return it, by beat address
+class ReadLog {
+ public:
+  explicit ReadLog(Testbench& bench) {
+    for (IoMaster* port : bench.io) {
+      auto reference_beat = port->on_read_beat;
+      port->on_read_beat = [this, reference_beat](int number, uint64_t pa, int bytes, const LineData& data,
+                                                  bool first) {
+        beats_[pa] = data;
+        reference_beat(number, pa, bytes, data, first);
+      };
+    }
+  }
+  bool seen(uint64_t pa) const { return beats_.count(pa) > 0; }
+  const LineData& at(uint64_t pa) const { return beats_.at(pa); }
+  void clear() { beats_.clear(); }
+
+ private:
+  std::map<uint64_t, LineData> beats_;
+};
+
+}  // namespace
+
+// PARTIAL WRITES TO HELD LINES
+// A partial write from a port to a line held in M, in O with sharers, or in E clean. Every holder is invalidated,
+// the owner's dirty bytes are kept under the I/O bytes, and memory ends with the whole merged line. An agent and
+// another port then read the line and must see the merge.
+bool io_partial_owned(Testbench& bench, const Options& options) {
+  (void)options;
+  bench.check_pool = false;  // a port may keep its one shared credit
+  bench.configure(MeshConfig::plain(4));
+  random_memory(bench);
+  bench.reset();
+  if (!open_ports(bench)) return false;
+  Lines lines(bench);
+  ReadLog reads(bench);
+  Random& random = bench.random();
+
+  const Moesi holdings[] = {Moesi::M, Moesi::O, Moesi::E};
+  int round = 0;
+  for (Moesi holding : holdings) {
+    for (int shape = 0; shape < 4; shape++, round++) {
+      uint64_t line = shape == 3 ? lines.run_aligned(2) : lines.next();
+      uint64_t pa = lines.pa(line);
+      Agent* owner = bench.agents[(3 * round + 1) % AGENTS];
+      std::vector<Agent*> sharers;
+      LineData before;
+
+      // The holders
+      if (holding == Moesi::E) {
+        if (!take_line(bench, owner, line, ReqOp::READ_SHARED, "ReadShared of an idle line")) return false;
+        if (!expect_state(owner, line, Moesi::E, "after the ReadShared")) return false;
+        before = bench.memory.read_line(pa);
+      } else {
+        if (!make_dirty(bench, {{owner, line}})) return false;
+        before = bench.reference().coherent(line);
+        if (before == bench.memory.read_line(pa))
+          checker().error("the owner's stores left line %010llx equal to memory, so a lost merge would not show",
+                          (unsigned long long)line);
+        if (holding == Moesi::O) {
+          for (int k = 1; k <= 2; k++) {
+            Agent* sharer = bench.agents[(owner->id() + 5 * k) % AGENTS];
+            if (!take_line(bench, sharer, line, ReqOp::READ_SHARED, "ReadShared of a dirty line")) return false;
+            if (!expect_state(sharer, line, Moesi::S, "after the forward")) return false;
+            sharers.push_back(sharer);
+          }
+          if (!expect_state(owner, line, Moesi::O, "after the forwards")) return false;
+        }
+      }
+
+      // One full-width beat with five strobed bytes, four 4-byte INCR beats, four 8-byte WRAP beats in the line, or
+      // four 32-byte WRAP beats that leave the line for the next one and come back to it
+      IoMaster* port = bench.io[round % IO_PORTS];
+      unsigned id = unsigned(random.range(0, 255));
+      IoBurst burst;
+      if (shape == 0) {
+        burst = write_burst(random, id, pa, 0, 6, AXI_INCR, 0.0);
+        while (__builtin_popcountll(burst.strobe[0]) < 5) burst.strobe[0] |= 1ULL << random.range(0, LINE_BYTES - 1);
+      } else if (shape == 1) {
+        burst = write_burst(random, id, pa + 16, 3, 2, AXI_INCR, 0.6);
+      } else if (shape == 2) {
+        burst = write_burst(random, id, pa + 40, 3, 3, AXI_WRAP, 0.5);
+      } else {
+        burst = write_burst(random, id, pa + 32, 3, 5, AXI_WRAP, 0.5);
+        burst.strobe[3] |= 1;
+      }
+      strobe_one(burst);
+      LineData bytes{};
+      uint64_t mask = written_bytes(burst, pa, bytes);
+      LineData expected = overlay(before, bytes, mask);
+      uint64_t next_pa = pa + LINE_BYTES;
+      LineData next_bytes{};
+      uint64_t next_mask = written_bytes(burst, next_pa, next_bytes);
+      LineData next_expected = overlay(bench.memory.read_line(next_pa), next_bytes, next_mask);
+      port->submit(burst);
+      if (!bench.run_until([&] { return port->busy() == 0; }, 4000, "the partial write")) return false;
+
+      // Every holder lost its copy, and memory has the whole merged line
+      char when[96];
+      snprintf(when, sizeof(when), "after a partial write (mask %016llx) to a line in %s", (unsigned long long)mask,
+               name(holding));
+      if (!expect_state(owner, line, Moesi::I, when)) return false;
+      for (Agent* sharer : sharers)
+        if (!expect_state(sharer, line, Moesi::I, when)) return false;
+      if (bench.reference().coherent(line) != expected)
+        checker().error("%s: the reference model holds %s, the test expects %s", when,
+                        hex(bench.reference().coherent(line)).c_str(), hex(expected).c_str());
+      if (!memory_holds(bench, line, expected, when)) return false;
+      if (next_mask && !memory_holds(bench, line + 1, next_expected, "the second line of the WRAP burst")) return false;
+
+      // Reads by an agent, the old owner on odd rounds, and then by another port
+      Agent* reader = round % 2 ? owner : bench.agents[(owner->id() + 11) % AGENTS];
+      if (!take_line(bench, reader, line, ReqOp::READ_SHARED, "an agent's read after the partial write")) return false;
+      reads.clear();
+      IoMaster* other = bench.io[(round + 1) % IO_PORTS];
+      other->submit(read_burst(id, pa, 0));
+      if (!bench.run_until([&] { return other->busy() == 0; }, 4000, "an I/O read after the partial write"))
+        return false;
+      if (!reads.seen(pa) || reads.at(pa) != expected)
+        checker().error("%s: port %d read %s, expected %s", when, other->port(),
+                        reads.seen(pa) ? hex(reads.at(pa)).c_str() : "nothing", hex(expected).c_str());
+      if (checker().failed()) return false;
+    }
+  }
+
+  // Strobes that miss a held line make no request for it, and a burst with no strobe at all makes none
+  uint64_t line = lines.run(2);
+  uint64_t pa = lines.pa(line);
+  Agent* owner = bench.agents[AGENTS - 1];
+  if (!make_dirty(bench, {{owner, line}})) return false;
+  LineData stored = bench.memory.read_line(pa);
+  IoBurst burst = write_burst(random, 0x33, pa, 1, 6, AXI_INCR, 0.0);
+  burst.strobe[1] = 0xff00ff00ff00ff00ULL;
+  LineData bytes{};
+  uint64_t mask = written_bytes(burst, pa + LINE_BYTES, bytes);
+  LineData expected = overlay(bench.memory.read_line(pa + LINE_BYTES), bytes, mask);
+  bench.io[0]->submit(burst);
+  if (!settle(bench, "a write that strobes only its second line")) return false;
+  if (!memory_holds(bench, line + 1, expected, "after a write to the second line only")) return false;
+  long memory_accesses = bench.memory.reads + bench.memory.writes;
+  bench.io[1]->submit(write_burst(random, 0x34, pa, 3, 4, AXI_INCR, 0.0));
+  if (!settle(bench, "a write with no strobe")) return false;
+  if (bench.memory.reads + bench.memory.writes != memory_accesses)
+    checker().error("a write burst with no strobed byte accessed memory");
+  if (!expect_state(owner, line, Moesi::M, "after writes that strobe none of its bytes")) return false;
+  if (bench.memory.read_line(pa) != stored) checker().error("memory of a line with no strobed byte changed");
+  if (checker().failed()) return false;
+  return bench.drain();
+}
+
+}  // namespace rb

@@ -1,0 +1,11 @@
+#pragma once
+
+#include "options.h"
+#include "testbench.h"
+
+namespace rb {
+
+// I/O port cases
+bool io_partial_owned(Testbench& bench, const Options& options);
+
+}  // namespace rb
