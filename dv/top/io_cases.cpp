@@ -388,4 +388,147 @@ bool io_partial_owned(Testbench& bench, const Options& options) {
   return bench.drain();
 }
 
+// PER-ID ORDER
+// Each port runs three IDs at once, with reads and writes of every shape. The first read and the first write of
+// each ID start on a line an agent holds dirty, so they are slower than the bursts behind them. R data is checked
+// beat by beat against the line each beat addresses, so an R beat out of its ID's order shows as wrong data. Every
+// line a write finishes is read by an agent as soon as its B arrives, and must show the write.
+namespace {
+
+struct Program {
+  std::vector<IoBurst> bursts;
+  std::vector<std::pair<Agent*, uint64_t>> dirty;
+  long written = 0;  // lines with a strobed byte
+};
+
+Program order_program(Testbench& bench, Lines& lines, long& holder) {
+  Random& random = bench.random();
+  const unsigned ids[] = {0x01, 0x02, 0x80};
+  Program program;
+  auto hold = [&](uint64_t line) { program.dirty.push_back({bench.agents[holder++ % AGENTS], line}); };
+  for (int kind = 0; kind < 9; kind++) {
+    for (unsigned id : ids) {
+      IoBurst burst;
+      uint64_t first;
+      switch (kind) {
+        case 0:  // four lines, the first held dirty
+          first = lines.run(4);
+          hold(first);
+          burst = read_burst(id, lines.pa(first), 3);
+          break;
+        case 1:  // one line
+          burst = read_burst(id, lines.pa(lines.next()), 0);
+          break;
+        case 2:  // two lines, partial, the first held dirty
+          first = lines.run(2);
+          hold(first);
+          burst = write_burst(random, id, lines.pa(first), 1, 6, AXI_INCR, 0.7);
+          break;
+        case 3:  // four 4-byte beats
+          burst = write_burst(random, id, lines.pa(lines.next()) + 8, 3, 2, AXI_INCR, 1.0);
+          break;
+        case 4:  // 16-byte beats wrapping in one line
+          burst = read_burst(id, lines.pa(lines.next()) + 48, 3, 4, AXI_WRAP);
+          break;
+        case 5:  // three full lines
+          first = lines.run(3);
+          burst = write_burst(random, id, lines.pa(first), 2, 6, AXI_INCR, 1.0);
+          break;
+        case 6:  // 32-byte beats that leave the first line and wrap back into it
+          burst = read_burst(id, lines.pa(lines.run_aligned(2)) + 32, 3, 5, AXI_WRAP);
+          break;
+        case 7:
+          burst = write_burst(random, id, lines.pa(lines.run_aligned(2)) + 32, 3, 5, AXI_WRAP, 0.8);
+          break;
+        default:  // four lines from the third
+          burst = read_burst(id, lines.pa(lines.run_aligned(4)) + 2 * LINE_BYTES, 3, 6, AXI_WRAP);
+          break;
+      }
+      if (burst.write) {
+        strobe_one(burst);
+        for (uint64_t line_pa : IoMaster::lines_of(burst)) {
+          LineData bytes{};
+          program.written += written_bytes(burst, line_pa, bytes) != 0;
+        }
+      }
+      program.bursts.push_back(burst);
+    }
+  }
+  return program;
+}
+
+}  // namespace
+
+bool io_id_order(Testbench& bench, const Options& options) {
+  (void)options;
+  bench.check_pool = false;
+  bench.configure(MeshConfig::plain(4));
+  random_memory(bench);
+  bench.memory.config.read_latency_max = 300;
+  bench.reset();
+  if (!open_ports(bench)) return false;
+  Lines lines(bench);
+
+  long readbacks = 0;
+  std::vector<uint64_t> written;
+  for (IoMaster* port : bench.io) {
+    auto reference_write = port->on_write_done;
+    port->on_write_done = [&bench, &readbacks, &written, reference_write](
+                              int number, const std::map<uint64_t, std::pair<uint64_t, LineData>>& done) {
+      reference_write(number, done);
+      for (auto& [pa, bytes] : done) {
+        if (!bytes.first) continue;
+        for (Agent* agent : bench.agents)
+          if (agent->state(line_of(pa)) != Moesi::I)
+            checker().error("port %d: B for a write of line %010llx while agent %d still holds it in %s", number,
+                            (unsigned long long)line_of(pa), agent->id(), name(agent->state(line_of(pa))));
+        Agent* reader = bench.agents[(readbacks++ * 7 + number) % AGENTS];
+        reader->enqueue(QueuedRequest{line_of(pa), false, ReqOp::READ_SHARED});
+        written.push_back(line_of(pa));
+      }
+    };
+  }
+
+  // One port alone, then all four
+  long holder = 0;
+  for (int ports : {1, IO_PORTS}) {
+    std::vector<Program> programs;
+    std::vector<std::pair<Agent*, uint64_t>> dirty;
+    long expected_readbacks = readbacks;
+    for (int port = 0; port < ports; port++) {
+      programs.push_back(order_program(bench, lines, holder));
+      dirty.insert(dirty.end(), programs.back().dirty.begin(), programs.back().dirty.end());
+      expected_readbacks += programs.back().written;
+    }
+    if (!make_dirty(bench, dirty)) return false;
+
+    std::vector<size_t> peak(ports, 0);
+    for (int port = 0; port < ports; port++)
+      for (const IoBurst& burst : programs[port].bursts) bench.io[port]->submit(burst);
+    bool done = bench.run_until(
+        [&] {
+          for (int port = 0; port < ports; port++) peak[port] = std::max(peak[port], bench.io[port]->open());
+          return ports_idle(bench);
+        },
+        20000, "bursts of several IDs");
+    if (!done || !settle(bench, "agents' reads after each B")) return false;
+    for (int port = 0; port < ports; port++) {
+      printf("port %d: %zu bursts of three IDs, at most %zu open at once\n", port, programs[port].bursts.size(),
+             peak[port]);
+      if (peak[port] < 6) checker().error("port %d had at most %zu bursts open, the test needs six", port, peak[port]);
+    }
+    if (readbacks != expected_readbacks)
+      checker().error("%ld lines written with a strobed byte, expected %ld", readbacks, expected_readbacks);
+    if (checker().failed()) return false;
+  }
+
+  // Every written line read back through a port, now that agents hold them
+  for (size_t i = 0; i < written.size(); i++) {
+    IoMaster* port = bench.io[i % IO_PORTS];
+    port->submit(read_burst(unsigned(i % 3), lines.pa(written[i]), 0));
+  }
+  if (!settle(bench, "reading back every written line", 20000)) return false;
+  return bench.drain();
+}
+
 }  // namespace rb

@@ -1874,6 +1874,7 @@ const Test tests[] = {
     {"atomic_writeback", atomic_writeback, false},
     {"atomic_read_error", atomic_read_error, false},
     {"io_partial_owned", io_partial_owned, false},
+    {"io_id_order", io_id_order, false},
 };
 
 }  // namespace
