@@ -531,4 +531,158 @@ bool io_id_order(Testbench& bench, const Options& options) {
   return bench.drain();
 }
 
+// REFUSALS
+namespace {
+
+struct RefusalCase {
+  const char* what;
+  bool write;
+  unsigned type, size, len;
+  uint64_t offset;    // from the line held in M
+  bool at_end;        // the held line is the last of its granule
+  bool other_slice;
+  unsigned reason;
+};
+
+// ERR_INFO and ERR_FIRST must both hold exactly this refusal, the only error since the clear
+void expect_refusal(Testbench& bench, int port, const RefusalCase& refusal, unsigned id) {
+  uint32_t info = (uint32_t(refusal.write) << 16) | (id << 8) | (refusal.reason << 2) | uint32_t(port);
+  uint32_t expected = (ERR_IO << 28) | info;
+  uint32_t latest = bench.apb_read(REG_ERR_INFO);
+  uint32_t first = bench.apb_read(REG_ERR_FIRST);
+  uint32_t count = bench.apb_read(REG_ERR_COUNT);
+  if (latest != expected)
+    checker().error("%s on port %d, ID %02x: ERR_INFO reads %08x, expected %08x", refusal.what, port, id, latest,
+                    expected);
+  if (first != expected)
+    checker().error("%s on port %d, ID %02x: ERR_FIRST reads %08x, expected %08x", refusal.what, port, id, first,
+                    expected);
+  if (((count >> 16) & 0xfff) != 1 || !((count >> ERR_IO) & 1))
+    checker().error("%s: ERR_COUNT reads %08x, expected one error with code %u pending", refusal.what, count, ERR_IO);
+}
+
+}  // namespace
+
+bool io_refusals(Testbench& bench, const Options& options) {
+  (void)options;
+  bench.check_pool = false;
+  bench.configure(MeshConfig::plain(4));
+  random_memory(bench);
+  bench.reset();
+  if (!open_ports(bench)) return false;
+  Lines lines(bench);
+  ReadLog reads(bench);
+  Random& random = bench.random();
+
+  const RefusalCase cases[] = {
+      {"FIXED read", false, AXI_FIXED, 6, 3, 0, false, false, BAD_TYPE},
+      {"FIXED narrow write", true, AXI_FIXED, 2, 7, 0, false, false, BAD_TYPE},
+      {"FIXED read of 256 beats", false, AXI_FIXED, 0, 255, 0, false, false, BAD_TYPE},
+      {"reserved-type read", false, AXI_RESERVED, 6, 0, 0, false, false, BAD_TYPE},
+      {"reserved-type write", true, AXI_RESERVED, 6, 1, 0, false, false, BAD_TYPE},
+      {"size 7 read", false, AXI_INCR, 7, 1, 0, false, false, BAD_SIZE},
+      {"size 7 write", true, AXI_INCR, 7, 0, 0, false, false, BAD_SIZE},
+      {"WRAP read of 3 beats", false, AXI_WRAP, 6, 2, 0, false, false, BAD_WRAP},
+      {"WRAP write of 1 beat", true, AXI_WRAP, 6, 0, 0, false, false, BAD_WRAP},
+      {"WRAP read of 6 beats", false, AXI_WRAP, 4, 5, 0, false, false, BAD_WRAP},
+      {"WRAP write of 32 beats", true, AXI_WRAP, 3, 31, 0, false, false, BAD_WRAP},
+      {"unaligned WRAP read", false, AXI_WRAP, 3, 3, 4, false, false, BAD_WRAP},
+      {"unaligned WRAP write", true, AXI_WRAP, 6, 1, 32, false, false, BAD_WRAP},
+      {"read across 4 KiB", false, AXI_INCR, 6, 1, 0, true, false, CROSSING},
+      {"narrow write across 4 KiB", true, AXI_INCR, 2, 3, 56, true, false, CROSSING},
+      {"read of another slice", false, AXI_INCR, 6, 1, 0, false, true, OTHER_SLICE},
+      {"narrow write of another slice", true, AXI_INCR, 4, 3, 0, false, true, OTHER_SLICE},
+      // Several reasons: the first in the order type, size, WRAP, 4 KiB, slice is logged
+      {"FIXED read of another slice", false, AXI_FIXED, 6, 1, 0, false, true, BAD_TYPE},
+      {"reserved-type read of size 7", false, AXI_RESERVED, 7, 0, 0, false, false, BAD_TYPE},
+      {"size 7 write across 4 KiB", true, AXI_INCR, 7, 1, 0, true, false, BAD_SIZE},
+      {"WRAP read of 3 beats of another slice", false, AXI_WRAP, 6, 2, 0, false, true, BAD_WRAP},
+      {"write across 4 KiB from another slice", true, AXI_INCR, 6, 1, 0, true, true, CROSSING},
+  };
+  const unsigned ids[] = {0x00, 0x5a, 0xff, 0x81, 0x3c};
+
+  int index = 0;
+  for (const RefusalCase& refusal : cases) {
+    int port_index = index % IO_PORTS;
+    IoMaster* port = bench.io[port_index];
+    unsigned id = ids[index % 5];
+    Agent* holder = bench.agents[(5 * index + 2) % AGENTS];
+    index++;
+
+    // The line the burst starts on is held dirty, so any snoop or memory access would show
+    uint64_t line = refusal.at_end ? lines.granule_end() : lines.next();
+    uint64_t line_pa = lines.pa(line);
+    if (!make_dirty(bench, {{holder, line}})) return false;
+    LineData owned = bench.reference().coherent(line);
+    LineData stored = bench.memory.read_line(line_pa);
+    uint64_t addr = line_pa + refusal.offset;
+    if (refusal.other_slice) addr ^= uint64_t(random.range(1, 15)) << SLICE_LSB;
+    IoBurst burst = refusal.write ? write_burst(random, id, addr, refusal.len, refusal.size, refusal.type, 1.0)
+                                  : read_burst(id, addr, refusal.len, refusal.size, refusal.type);
+    burst.refused = true;
+
+    bench.apb_write(REG_ERR_COUNT, ERR_CLEAR | (1u << ERR_IO));
+    long memory_accesses = bench.memory.reads + bench.memory.writes;
+    port->submit(burst);
+    if (!bench.run_until([&] { return port->busy() == 0; }, 3000, refusal.what) || !bench.run(4)) return false;
+    expect_refusal(bench, port_index, refusal, id);
+    if (holder->state(line) != Moesi::M)
+      checker().error("%s: the holder of the line went to %s, so the refused burst made a request", refusal.what,
+                      name(holder->state(line)));
+    if (bench.memory.reads + bench.memory.writes != memory_accesses || bench.memory.read_line(line_pa) != stored)
+      checker().error("%s: memory was accessed for a refused burst", refusal.what);
+    if (checker().failed()) return false;
+
+    // The same port and ID carry on: a partial write over the dirty copy, then a read of it, one of them exclusive
+    IoBurst write = write_burst(random, id, line_pa, 0, 6, AXI_INCR, 0.5);
+    write.lock = index % 2;
+    strobe_one(write);
+    LineData bytes{};
+    uint64_t mask = written_bytes(write, line_pa, bytes);
+    LineData expected = overlay(owned, bytes, mask);
+    port->submit(write);
+    if (!bench.run_until([&] { return port->busy() == 0; }, 4000, "a write after the refusal")) return false;
+    IoBurst read = read_burst(id, line_pa, 0);
+    read.lock = !write.lock;
+    reads.clear();
+    port->submit(read);
+    if (!bench.run_until([&] { return port->busy() == 0; }, 4000, "a read after the refusal")) return false;
+    if (!reads.seen(line_pa) || reads.at(line_pa) != expected)
+      checker().error("%s: the read that followed on port %d returned %s, expected %s", refusal.what, port_index,
+                      reads.seen(line_pa) ? hex(reads.at(line_pa)).c_str() : "nothing", hex(expected).c_str());
+    if (checker().failed()) return false;
+  }
+  printf("%d refused bursts, each logged and followed by normal traffic\n", index);
+
+  // On every port a refused read and a refused write sit between two good bursts of their ID, and must be
+  // answered in that place. The first good burst of each starts on a line held dirty, so it is the slowest.
+  std::vector<std::pair<Agent*, uint64_t>> held;
+  std::vector<std::vector<IoBurst>> sequences(IO_PORTS);
+  for (int port = 0; port < IO_PORTS; port++) {
+    unsigned id = 0x40 + unsigned(port);
+    uint64_t slow_read = lines.run(2), slow_write = lines.next();
+    held.push_back({bench.agents[(7 * port + 3) % AGENTS], slow_read});
+    held.push_back({bench.agents[(7 * port + 4) % AGENTS], slow_write});
+    IoBurst refused_read = read_burst(id, lines.pa(lines.next()), 2, 6, AXI_FIXED);
+    refused_read.refused = true;
+    IoBurst refused_write = write_burst(random, id, lines.pa(lines.next()), 1, 7, AXI_INCR, 1.0);
+    refused_write.refused = true;
+    IoBurst write = write_burst(random, id, lines.pa(slow_write), 0, 6, AXI_INCR, 0.5);
+    strobe_one(write);
+    IoBurst last_write = write_burst(random, id, lines.pa(lines.next()), 0, 6, AXI_INCR, 1.0);
+    sequences[port] = {read_burst(id, lines.pa(slow_read), 1), refused_read, read_burst(id, lines.pa(lines.next()), 0),
+                       write, refused_write, last_write};
+  }
+  if (!make_dirty(bench, held)) return false;
+  bench.apb_write(REG_ERR_COUNT, ERR_CLEAR | (1u << ERR_IO));
+  for (int port = 0; port < IO_PORTS; port++)
+    for (const IoBurst& burst : sequences[port]) bench.io[port]->submit(burst);
+  if (!settle(bench, "refused bursts between good ones")) return false;
+  uint32_t count = bench.apb_read(REG_ERR_COUNT);
+  if (((count >> 16) & 0xfff) != 2 * IO_PORTS)
+    checker().error("ERR_COUNT counts %u errors for %d refused bursts", (count >> 16) & 0xfff, 2 * IO_PORTS);
+  if (checker().failed()) return false;
+  return bench.drain();
+}
+
 }  // namespace rb

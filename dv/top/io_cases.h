@@ -8,5 +8,6 @@ namespace rb {
 // I/O port cases
 bool io_partial_owned(Testbench& bench, const Options& options);
 bool io_id_order(Testbench& bench, const Options& options);
+bool io_refusals(Testbench& bench, const Options& options);
 
 }  // namespace rb

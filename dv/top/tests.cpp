@@ -1875,6 +1875,7 @@ const Test tests[] = {
     {"atomic_read_error", atomic_read_error, false},
     {"io_partial_owned", io_partial_owned, false},
     {"io_id_order", io_id_order, false},
+    {"io_refusals", io_refusals, false},
 };
 
 }  // namespace
