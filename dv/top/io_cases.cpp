@@ -685,4 +685,141 @@ bool io_refusals(Testbench& bench, const Options& options) {
   return bench.drain();
 }
 
+// CREDIT WAITS
+namespace {
+
+// A long full-line write, a narrow partial write and four reads, more than the port can take without a credit
+std::vector<IoBurst> waiting_bursts(Testbench& bench, Lines& lines, std::vector<uint64_t>& touched) {
+  Random& random = bench.random();
+  std::vector<IoBurst> bursts;
+  uint64_t first = lines.run(32);
+  bursts.push_back(write_burst(random, 0x11, lines.pa(first), 31, 6, AXI_INCR, 1.0));
+  uint64_t partial = lines.next();
+  bursts.push_back(write_burst(random, 0x12, lines.pa(partial), 3, 4, AXI_INCR, 0.6));
+  strobe_one(bursts.back());
+  for (int k = 0; k < 4; k++) bursts.push_back(read_burst(0x20 + k % 2, lines.pa(lines.run(4)), 3));
+  for (const IoBurst& burst : bursts)
+    for (uint64_t pa : IoMaster::lines_of(burst)) touched.push_back(line_of(pa));
+  return bursts;
+}
+
+// While the port has no credit it must make no request, answer nothing, and hold READY low once its queues are
+// full. It must take the rest once credits return.
+bool wait_for_credits(Testbench& bench, IoMaster* port, Lines& lines, const std::function<void()>& release,
+                      const char* what) {
+  std::vector<uint64_t> touched;
+  std::vector<IoBurst> bursts = waiting_bursts(bench, lines, touched);
+  long offered = 0;
+  for (const IoBurst& burst : bursts) offered += 1 + (burst.write ? long(burst.len) + 1 : 0);
+  long start = handshakes(port);
+  long memory_accesses = bench.memory.reads + bench.memory.writes;
+  long answers = port->reads_done + port->writes_done;
+  for (const IoBurst& burst : bursts) port->submit(burst);
+
+  const uint64_t window = 1500;
+  long taken = start;
+  uint64_t last_taken = bench.now();
+  for (uint64_t cycle = 0; cycle < window; cycle++) {
+    if (!bench.run(1)) return false;
+    if (handshakes(port) != taken) {
+      taken = handshakes(port);
+      last_taken = bench.now();
+    }
+  }
+  printf("%s: port %d took %ld of %ld addresses and beats, then held READY low for %llu cycles\n", what,
+         port->port(), taken - start, offered, (unsigned long long)(bench.now() - last_taken));
+  if (taken - start >= offered)
+    checker().error("%s: port %d took every address and beat with no credit, READY was never held low", what,
+                    port->port());
+  if (bench.now() - last_taken < window / 2)
+    checker().error("%s: port %d still took a transfer %llu cycles into the wait", what, port->port(),
+                    (unsigned long long)(last_taken - (bench.now() - window)));
+  if (bench.memory.reads + bench.memory.writes != memory_accesses)
+    checker().error("%s: %ld memory accesses while port %d had no credit", what,
+                    bench.memory.reads + bench.memory.writes - memory_accesses, port->port());
+  if (port->reads_done + port->writes_done != answers)
+    checker().error("%s: port %d answered a burst before it had a credit", what, port->port());
+  if (checker().failed()) return false;
+
+  release();
+  if (!bench.run_until([&] { return port->busy() == 0; }, 10000, "the waiting bursts after credits returned"))
+    return false;
+
+  // The written lines read back through the same port
+  for (size_t i = 0; i < touched.size(); i++) port->submit(read_burst(0x30, lines.pa(touched[i]), 0));
+  return settle(bench, "reading back the waiting bursts' lines", 10000);
+}
+
+}  // namespace
+
+bool io_credit_wait(Testbench& bench, const Options& options) {
+  (void)options;
+  bench.check_pool = false;
+  bench.configure(MeshConfig::plain(4));
+  random_memory(bench);
+  bench.reset();
+  if (!open_ports(bench)) return false;
+  Lines lines(bench);
+  if (AGENTS * SHARED_HELD_MAX < SHARED_POOL) {
+    checker().error("the agents of this build cannot hold the whole shared pool");
+    return false;
+  }
+
+  // Agents hold the whole shared pool. Port 2 has never had a credit.
+  auto held = [&](int from, int to) {
+    int total = 0;
+    for (int agent = from; agent < to; agent++) total += bench.agents[agent]->shared_credits();
+    return total;
+  };
+  for (Agent* agent : bench.agents) {
+    agent->hold_shared = true;
+    agent->enqueue(QueuedRequest{lines.next(), false, ReqOp::READ_SHARED});
+  }
+  if (!bench.run_until([&] { return held(0, AGENTS) == SHARED_POOL; }, 4 * SHARED_POOL + 2000,
+                       "agents holding the whole shared pool"))
+    return false;
+  auto release_all = [&] {
+    for (Agent* agent : bench.agents) agent->hold_shared = false;
+  };
+  if (!wait_for_credits(bench, bench.io[2], lines, release_all, "shared pool held by agents")) return false;
+  if (!bench.run_until([&] { return bench.quiet(); }, 5000, "agents returning their credits")) return false;
+
+  // Agents 0 to 3 and port 3 share partition 5, whose cap of 4 the agents reach first
+  const unsigned shared_partition = 5, cap = 4;
+  bench.apb_write(REG_PART_CAP + 4 * shared_partition, cap);
+  bench.apb_write(REG_AGENT_MAP, 0x5555);
+  bench.apb_write(REG_IO_MAP, shared_partition << 12);
+  if (!bench.run(AGENTS + IO_PORTS + 4)) return false;
+  for (int agent = 0; agent < 4; agent++) {
+    bench.agents[agent]->hold_shared = true;
+    bench.agents[agent]->enqueue(QueuedRequest{lines.next(), false, ReqOp::READ_SHARED});
+  }
+  if (!bench.run_until([&] { return held(0, 4) == int(cap) && agents_idle(bench); }, 3000,
+                       "agents reaching their partition's cap") ||
+      !bench.run(200))
+    return false;
+  if (held(0, 4) != int(cap))
+    checker().error("agents of partition %u hold %d shared credits, expected its cap of %u", shared_partition,
+                    held(0, 4), cap);
+  auto release_four = [&] {
+    for (int agent = 0; agent < 4; agent++) bench.agents[agent]->hold_shared = false;
+  };
+  if (!wait_for_credits(bench, bench.io[3], lines, release_four, "partition cap reached by agents")) return false;
+  bench.apb_write(REG_AGENT_MAP, 0);
+  bench.apb_write(REG_IO_MAP, 0);
+  bench.apb_write(REG_PART_CAP + 4 * shared_partition, SHARED_POOL);
+  if (!bench.run_until([&] { return bench.quiet(); }, 5000, "agents returning their credits")) return false;
+
+  // Port 1 alone in partition 7 with a cap of 0, raised to 1
+  const unsigned empty_partition = 7;
+  bench.apb_write(REG_PART_CAP + 4 * empty_partition, 0);
+  bench.apb_write(REG_IO_MAP, empty_partition << 4);
+  if (!bench.run(AGENTS + IO_PORTS + 4)) return false;
+  auto raise_cap = [&] { bench.apb_write(REG_PART_CAP + 4 * empty_partition, 1); };
+  if (!wait_for_credits(bench, bench.io[1], lines, raise_cap, "partition cap of 0")) return false;
+  bench.apb_write(REG_IO_MAP, 0);
+  bench.apb_write(REG_PART_CAP + 4 * empty_partition, SHARED_POOL);
+  return bench.drain();
+}
+
 }  // namespace rb

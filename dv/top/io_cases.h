@@ -9,5 +9,6 @@ namespace rb {
 bool io_partial_owned(Testbench& bench, const Options& options);
 bool io_id_order(Testbench& bench, const Options& options);
 bool io_refusals(Testbench& bench, const Options& options);
+bool io_credit_wait(Testbench& bench, const Options& options);
 
 }  // namespace rb

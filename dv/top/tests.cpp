@@ -1876,6 +1876,7 @@ const Test tests[] = {
     {"io_partial_owned", io_partial_owned, false},
     {"io_id_order", io_id_order, false},
     {"io_refusals", io_refusals, false},
+    {"io_credit_wait", io_credit_wait, false},
 };
 
 }  // namespace
