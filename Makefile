@@ -39,7 +39,7 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   full_sets@trackers32 full_sets@ways8 full_sets@ways16 hot_set@ways8 hot_set@ways16 \
   upgrade_lost_copy atomic_self_snoop read_once_store same_set_commit drain_link drain_writeback way_wait_wake \
   drain_free_way atomic_owner atomic_writeback atomic_read_error \
-  io_partial_owned io_id_order io_refusals io_credit_wait \
+  io_partial_owned io_id_order io_refusals io_credit_wait io_reset \
   $(addprefix layout@,$(BUILDS))
 
 TEST_BUILD   ?= default

@@ -822,4 +822,143 @@ bool io_credit_wait(Testbench& bench, const Options& options) {
   return bench.drain();
 }
 
+// RESET IN MID-BURST
+// Every port is inside a long burst and agents run their own traffic when the slice is reset, with every input
+// active during reset. A burst is waiting on each port as the reset ends, so it goes in the first cycle the port
+// takes it. Normal traffic follows.
+bool io_reset(Testbench& bench, const Options& options) {
+  (void)options;
+  bench.check_pool = false;
+  bench.probe_reset = true;
+  random_memory(bench);
+  bench.configure(MeshConfig::congested(4));
+  bench.reset();
+  Lines lines(bench);
+  ReadLog reads(bench);
+  Random& random = bench.random();
+  const unsigned ids[IO_PORTS] = {0x07, 0x3e, 0x80, 0xf1};
+
+  for (int round = 0; round < 3; round++) {
+    private_traffic(bench, lines, 4);
+
+    // Long bursts on every port
+    std::vector<uint64_t> first_written(IO_PORTS);
+    std::vector<long> before(IO_PORTS);
+    for (int port = 0; port < IO_PORTS; port++) {
+      IoMaster* master = bench.io[port];
+      first_written[port] = lines.run(GRANULE_LINES);
+      master->submit(write_burst(random, ids[port], lines.pa(first_written[port]), GRANULE_LINES - 1, 6, AXI_INCR,
+                                 0.9));
+      master->submit(read_burst(ids[port], lines.pa(lines.run(32)), 31));
+      master->submit(read_burst(ids[port] ^ 1, lines.pa(lines.run(8)), 15, 5));
+      before[port] = handshakes(master);
+    }
+    auto inside = [&] {
+      long agent_requests = 0;
+      for (Agent* agent : bench.agents) agent_requests += long(agent->outstanding());
+      for (int port = 0; port < IO_PORTS; port++)
+        if (handshakes(bench.io[port]) < before[port] + 3 || !bench.io[port]->open()) return false;
+      return agent_requests >= 4;
+    };
+    if (!bench.run_until(inside, SWEEP_CYCLES + 3000, "every port inside a burst")) return false;
+    if (!bench.run(uint64_t(random.range(0, 30)))) return false;
+    size_t open = 0;
+    long agent_requests = 0;
+    for (IoMaster* master : bench.io) open += master->open();
+    for (Agent* agent : bench.agents) agent_requests += long(agent->outstanding());
+    printf("reset at cycle %llu with %zu bursts and %ld agent requests open\n", (unsigned long long)bench.now(), open,
+           agent_requests);
+    if (agent_requests == 0) checker().error("no agent request was open at the reset");
+
+    // Reset, with a burst on each port ready for the first cycle it can go in
+    bench.stop_traffic();
+    for (Agent* agent : bench.agents) {
+      agent->config = AgentConfig();
+      agent->lines.clear();
+    }
+    bench.reset(int(random.range(1, 12)));
+    std::vector<uint64_t> first_line(IO_PORTS);
+    std::vector<bool> first_write(IO_PORTS);
+    std::vector<LineData> first_expected(IO_PORTS);
+    reads.clear();
+    for (int port = 0; port < IO_PORTS; port++) {
+      IoMaster* master = bench.io[port];
+      first_write[port] = (port + round) % 2 == 0;
+      first_line[port] = first_write[port] ? lines.next() : first_written[port];
+      IoBurst burst = first_write[port]
+                          ? write_burst(random, ids[port], lines.pa(first_line[port]), 0, 6, AXI_INCR, 0.8)
+                          : read_burst(ids[port], lines.pa(first_line[port]), 0);
+      first_expected[port] = bench.memory.read_line(lines.pa(first_line[port]));
+      if (burst.write) {
+        strobe_one(burst);
+        LineData bytes{};
+        uint64_t mask = written_bytes(burst, lines.pa(first_line[port]), bytes);
+        first_expected[port] = overlay(first_expected[port], bytes, mask);
+      }
+      master->submit(burst);
+      before[port] = handshakes(master);
+    }
+    uint32_t enable = bench.apb_read(REG_IRQ_ENABLE);
+    if (enable != IRQ_ENABLE_RESET)
+      checker().error("IRQ_ENABLE reads %08x after a reset with writes offered, expected %08x", enable,
+                      IRQ_ENABLE_RESET);
+    std::vector<uint64_t> accepted(IO_PORTS, 0);
+    auto all_accepted = [&] {
+      bool all = true;
+      for (int port = 0; port < IO_PORTS; port++) {
+        if (!accepted[port] && handshakes(bench.io[port]) > before[port]) accepted[port] = bench.now();
+        all &= accepted[port] != 0;
+      }
+      return all;
+    };
+    if (!bench.run_until(all_accepted, SWEEP_CYCLES + 1000, "first bursts after reset")) return false;
+    for (int port = 0; port < IO_PORTS; port++)
+      printf("port %d took its first %s %llu cycles after reset\n", port, first_write[port] ? "write" : "read",
+             (unsigned long long)(accepted[port] - bench.reset_done));
+    if (!settle(bench, "first bursts after reset")) return false;
+
+    // The first writes read back
+    for (int port = 0; port < IO_PORTS; port++)
+      if (first_write[port]) bench.io[port]->submit(read_burst(ids[port], lines.pa(first_line[port]), 0));
+    if (!settle(bench, "reading back the first writes")) return false;
+    for (int port = 0; port < IO_PORTS; port++) {
+      uint64_t pa = lines.pa(first_line[port]);
+      if (!reads.seen(pa) || reads.at(pa) != first_expected[port])
+        checker().error("port %d: the first %s after reset left %s in line %010llx, expected %s", port,
+                        first_write[port] ? "write" : "read", reads.seen(pa) ? hex(reads.at(pa)).c_str() : "nothing",
+                        (unsigned long long)first_line[port], hex(first_expected[port]).c_str());
+    }
+    if (checker().failed()) return false;
+    bench.configure(round == 2 ? MeshConfig::plain(4) : MeshConfig::congested(4));
+  }
+
+  // Normal traffic from agents and every port
+  private_traffic(bench, lines, 8);
+  std::vector<uint64_t> granule(IO_PORTS);
+  for (int port = 0; port < IO_PORTS; port++) granule[port] = lines.run(GRANULE_LINES);
+  long bursts = 0;
+  for (int cycle = 0; cycle < 3000 && !checker().failed(); cycle++) {
+    for (int port = 0; port < IO_PORTS; port++) {
+      IoMaster* master = bench.io[port];
+      if (master->busy() >= 4 || !random.chance(0.05)) continue;
+      unsigned len = unsigned(random.range(0, 7));
+      uint64_t start = granule[port] + uint64_t(random.range(0, GRANULE_LINES - 1 - long(len)));
+      IoBurst burst = random.chance(0.5) ? write_burst(random, unsigned(random.range(0, 3)), lines.pa(start), len, 6,
+                                                       AXI_INCR, 0.8)
+                                         : read_burst(unsigned(random.range(0, 3)), lines.pa(start), len);
+      bool clash = false;
+      std::set<uint64_t> busy = master->lines_in_use();
+      for (uint64_t pa : IoMaster::lines_of(burst)) clash |= busy.count(pa) > 0;
+      if (clash) continue;
+      if (burst.write) strobe_one(burst);
+      master->submit(burst);
+      bursts++;
+    }
+    bench.cycle();
+  }
+  if (!bench.run_until([&] { return ports_idle(bench); }, 20000, "bursts after the resets")) return false;
+  printf("%ld bursts after the last reset\n", bursts);
+  return bench.drain();
+}
+
 }  // namespace rb

@@ -10,5 +10,6 @@ bool io_partial_owned(Testbench& bench, const Options& options);
 bool io_id_order(Testbench& bench, const Options& options);
 bool io_refusals(Testbench& bench, const Options& options);
 bool io_credit_wait(Testbench& bench, const Options& options);
+bool io_reset(Testbench& bench, const Options& options);
 
 }  // namespace rb

@@ -1877,6 +1877,7 @@ const Test tests[] = {
     {"io_id_order", io_id_order, false},
     {"io_refusals", io_refusals, false},
     {"io_credit_wait", io_credit_wait, false},
+    {"io_reset", io_reset, false},
 };
 
 }  // namespace
