@@ -95,7 +95,7 @@ Limits, errors and mode changes
        entry. Pool grants go round robin over every requester with demand,
        I/O ports included. A partition with an I/O port needs a cap of at
        least one.
-     - ``io_coherent``
+     - ``io_coherent``, ``io_credit_wait``
    * - Reset clears flops only. Uninitialised filter rows decode as
        uncorrectable in most sets and as random valid entries in others, and
        a reset in mid-traffic leaves entries for agents that were reset.
@@ -178,7 +178,7 @@ Second review
      - Slices interleave on PA[15:12], so a legal burst, which never crosses
        4 KiB, stays in one slice.
      - ``wrong_slice`` at the top level and in the request-side test, on
-       PA[15:12]; ``io_coherent``
+       PA[15:12]; ``io_coherent``, ``io_refusals``
    * - One partition's set conflicts park tracker after tracker until nearly
        all are parked, and the other partitions starve.
      - serious

@@ -56,8 +56,9 @@ Test gaps
 ---------
 
 * The trackers' I/O transactions and the four-port wiring are tested only at
-  the top level (``io_coherent``, ``read_once_store``). The tracker unit test
-  sends no I/O request, so no mutant row covers them yet.
+  the top level (``io_coherent``, ``read_once_store`` and the directed
+  ``io_*`` tests). The tracker unit test sends no I/O request, so no mutant
+  row covers them yet.
 * The atomic unit has no testbench of its own, so it has no mutant rows. The
   top-level tests ``atomics``, ``atomic_hot``, ``atomic_self_snoop``,
   ``atomic_owner``, ``atomic_writeback`` and ``atomic_read_error`` cover it.
@@ -68,10 +69,6 @@ Test gaps
 * A request for a victim line while its back-invalidation runs, and a
   victim whose holder's WriteBack crosses the BI snoop, have no directed
   top-level tests. ``full_sets`` reaches both at random.
-* The I/O ports have no directed top-level tests for a partial write to a
-  line held in M, per-ID order with several IDs outstanding, a burst that
-  waits for credits, and a reset in mid-burst. The port's unit test covers
-  the refusals, the order and the reset at the port.
 
 Limits
 ------
