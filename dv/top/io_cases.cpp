@@ -392,12 +392,14 @@ bool io_partial_owned(Testbench& bench, const Options& options) {
 // Each port runs three IDs at once, with reads and writes of every shape. The first read and the first write of
 // each ID start on a line an agent holds dirty, so they are slower than the bursts behind them. R data is checked
 // beat by beat against the line each beat addresses, so an R beat out of its ID's order shows as wrong data. Every
-// line a write finishes is read by an agent as soon as its B arrives, and must show the write.
+// line a write strobes is held by an agent, which must have lost its copy when the B arrives, and is read by an
+// agent as soon as the B arrives, which must see the write.
 namespace {
 
 struct Program {
   std::vector<IoBurst> bursts;
   std::vector<std::pair<Agent*, uint64_t>> dirty;
+  std::vector<std::pair<Agent*, uint64_t>> clean;
   long written = 0;  // lines with a strobed byte
 };
 
@@ -448,7 +450,11 @@ Program order_program(Testbench& bench, Lines& lines, long& holder) {
         strobe_one(burst);
         for (uint64_t line_pa : IoMaster::lines_of(burst)) {
           LineData bytes{};
-          program.written += written_bytes(burst, line_pa, bytes) != 0;
+          if (!written_bytes(burst, line_pa, bytes)) continue;
+          program.written++;
+          bool dirty = false;
+          for (auto& [agent, line] : program.dirty) dirty |= line == line_of(line_pa);
+          if (!dirty) program.clean.push_back({bench.agents[holder++ % AGENTS], line_of(line_pa)});
         }
       }
       program.bursts.push_back(burst);
@@ -498,9 +504,10 @@ bool io_id_order(Testbench& bench, const Options& options) {
     for (int port = 0; port < ports; port++) {
       programs.push_back(order_program(bench, lines, holder));
       dirty.insert(dirty.end(), programs.back().dirty.begin(), programs.back().dirty.end());
+      for (auto& [agent, line] : programs.back().clean) agent->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
       expected_readbacks += programs.back().written;
     }
-    if (!make_dirty(bench, dirty)) return false;
+    if (!settle(bench, "ReadShared of the lines to write") || !make_dirty(bench, dirty)) return false;
 
     std::vector<size_t> peak(ports, 0);
     for (int port = 0; port < ports; port++)
