@@ -408,7 +408,7 @@ Program order_program(Testbench& bench, Lines& lines, long& holder) {
   const unsigned ids[] = {0x01, 0x02, 0x80};
   Program program;
   auto hold = [&](uint64_t line) { program.dirty.push_back({bench.agents[holder++ % AGENTS], line}); };
-  for (int kind = 0; kind < 9; kind++) {
+  for (int kind = 0; kind < 12; kind++) {
     for (unsigned id : ids) {
       IoBurst burst;
       uint64_t first;
@@ -442,8 +442,18 @@ Program order_program(Testbench& bench, Lines& lines, long& holder) {
         case 7:
           burst = write_burst(random, id, lines.pa(lines.run_aligned(2)) + 32, 3, 5, AXI_WRAP, 0.8);
           break;
-        default:  // four lines from the third
+        case 8:  // four lines from the third
           burst = read_burst(id, lines.pa(lines.run_aligned(4)) + 2 * LINE_BYTES, 3, 6, AXI_WRAP);
+          break;
+        case 9:  // 256 single bytes over four lines
+          burst = read_burst(id, lines.pa(lines.run(4)), 255, 0);
+          break;
+        case 10:  // 128 halfwords over four lines
+          burst = write_burst(random, id, lines.pa(lines.run(4)), 127, 1, AXI_INCR, 0.9);
+          break;
+        default:  // an unaligned start, so the first beat has only the lanes from byte 20 up
+          burst = write_burst(random, id, lines.pa(lines.run(2)) + 20, 1, 6, AXI_INCR, 0.9);
+          burst.strobe[0] &= ~((1ULL << 20) - 1);
           break;
       }
       if (burst.write) {
@@ -495,9 +505,11 @@ bool io_id_order(Testbench& bench, const Options& options) {
     };
   }
 
-  // One port alone, then all four
+  // One port alone, then all four, then all four with R and B ready one cycle in five
   long holder = 0;
-  for (int ports : {1, IO_PORTS}) {
+  for (int phase = 0; phase < 3; phase++) {
+    const int ports = phase ? IO_PORTS : 1;
+    for (IoMaster* port : bench.io) port->ready_chance = phase == 2 ? 0.2 : 0.7;
     std::vector<Program> programs;
     std::vector<std::pair<Agent*, uint64_t>> dirty;
     long expected_readbacks = readbacks;
@@ -848,6 +860,13 @@ bool io_reset(Testbench& bench, const Options& options) {
   for (int round = 0; round < 3; round++) {
     private_traffic(bench, lines, 4);
 
+    // A refusal logged before the reset, which the reset must clear
+    IoBurst refused = read_burst(ids[round], lines.pa(lines.next()), 1, 6, AXI_FIXED);
+    refused.refused = true;
+    IoMaster* refusing = bench.io[round];
+    long refused_before = refusing->refused_done;
+    refusing->submit(refused);
+
     // Long bursts on every port
     std::vector<uint64_t> first_written(IO_PORTS);
     std::vector<long> before(IO_PORTS);
@@ -865,13 +884,18 @@ bool io_reset(Testbench& bench, const Options& options) {
       for (Agent* agent : bench.agents) agent_requests += long(agent->outstanding());
       for (int port = 0; port < IO_PORTS; port++)
         if (handshakes(bench.io[port]) < before[port] + 3 || !bench.io[port]->open()) return false;
-      return agent_requests >= 4;
+      return agent_requests >= 4 && refusing->refused_done > refused_before;
     };
     if (!bench.run_until(inside, SWEEP_CYCLES + 3000, "every port inside a burst")) return false;
     if (!bench.run(uint64_t(random.range(0, 30)))) return false;
+    if (!((bench.apb_read(REG_ERR_COUNT) >> ERR_IO) & 1))
+      checker().error("the refusal before the reset was not logged");
     size_t open = 0;
     long agent_requests = 0;
-    for (IoMaster* master : bench.io) open += master->open();
+    for (IoMaster* master : bench.io) {
+      if (!master->open()) checker().error("port %d had no burst open at the reset", master->port());
+      open += master->open();
+    }
     for (Agent* agent : bench.agents) agent_requests += long(agent->outstanding());
     printf("reset at cycle %llu with %zu bursts and %ld agent requests open\n", (unsigned long long)bench.now(), open,
            agent_requests);
@@ -909,6 +933,11 @@ bool io_reset(Testbench& bench, const Options& options) {
     if (enable != IRQ_ENABLE_RESET)
       checker().error("IRQ_ENABLE reads %08x after a reset with writes offered, expected %08x", enable,
                       IRQ_ENABLE_RESET);
+    uint32_t first = bench.apb_read(REG_ERR_FIRST), latest = bench.apb_read(REG_ERR_INFO);
+    uint32_t count = bench.apb_read(REG_ERR_COUNT);
+    if (first || latest || count)
+      checker().error("error log after reset: ERR_FIRST %08x, ERR_INFO %08x, ERR_COUNT %08x, expected all zero", first,
+                      latest, count);
     std::vector<uint64_t> accepted(IO_PORTS, 0);
     auto all_accepted = [&] {
       bool all = true;
