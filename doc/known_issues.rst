@@ -62,14 +62,6 @@ elsewhere in a unit, because synthesis trades any estimated slack for area.
 Layout has not been run, so neither figure is a sign-off. Synthesis still
 warns of two reads past the end of the ingress's 36-entry partition map.
 
-Test gaps
----------
-
-* The I/O ports have no directed top-level tests for a partial write to a
-  line held in M, per-ID order with several IDs outstanding, a burst that
-  waits for credits, and a reset in mid-burst. The port's unit test covers
-  the refusals, the order and the reset at the port.
-
 Limits
 ------
 

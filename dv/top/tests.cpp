@@ -7,6 +7,7 @@
 #include <string>
 
 #include "bi_cases.h"
+#include "io_cases.h"
 #include "model_cases.h"
 #include "options.h"
 #include "testbench.h"
@@ -1878,6 +1879,11 @@ const Test tests[] = {
     {"victim_request", victim_request, false},
     {"victim_writeback", victim_writeback, false},
     {"full_filter", full_filter, false},
+    {"io_partial_owned", io_partial_owned, false},
+    {"io_id_order", io_id_order, false},
+    {"io_refusals", io_refusals, false},
+    {"io_credit_wait", io_credit_wait, false},
+    {"io_reset", io_reset, false},
 };
 
 }  // namespace
