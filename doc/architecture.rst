@@ -303,7 +303,10 @@ handover tracker.
 The gift is decided when a tracker finishes, one gift at a time, and only a
 tracker that holds a way the filter placed can give one. A receiver that
 starts without the way releases the giver, which goes back to handoff or
-drains and makes no further gift in that transaction.
+drains and makes no further gift in that transaction. A tracker whose retry
+starts in the cycle of the promise still looks parked, so it is skipped and
+the giver is released the same way. Otherwise the promise would outlive the
+transaction and reach the tracker's next one, in another set.
 
 Back-invalidation engine
 ^^^^^^^^^^^^^^^^^^^^^^^^

@@ -732,11 +732,12 @@ module rb_tracker
       .idx_o    (gift_arb_idx)
   );
 
+  // A target whose retry starts in this cycle still shows as parked, and is skipped.
   assign gift_ok = gift_result_q && gift_found && parked_way[slot_of(
       gift_target
   )] && !gift_valid[slot_of(
       gift_target
-  )];
+  )] && !(commit_start && owner_commit.htid == gift_target);
   assign gift_mark = gift_result_q && gift_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
