@@ -288,8 +288,15 @@ and it is replayed by HTID.
 
 A tracker that frees wakes every way-wait tracker of its set, and their
 retries go oldest first. A park that commits within the pipeline window
-after such a free wakes at once. BI-wait trackers wake one at a time, oldest
-first, when a BI entry and a handover tracker are both free.
+after such a free wakes at once.
+
+BI-wait trackers wake oldest first while a handover tracker is free. Several
+can be in flight at once, as long as fewer have been woken without
+committing than BI entries are free or draining. A draining entry counts
+because it frees in about the time that a woken retry takes to reach F4. A
+new request can still take the entry first, and the woken tracker then parks
+again. Woken one at a time, the waiters would take one entry per retry,
+and a retry needs about 12 cycles from its wake to F4.
 
 A set full of hot lines would otherwise never free a way, because each
 finishing tracker hands its line to the next request in its list. So while a
@@ -337,7 +344,11 @@ these steps.
    handover tracker goes back to the pool.
 
 A BI entry sends no completion message. Up to ``BI_ENTRIES`` entries run at
-once, so a sustained miss stream into a full filter keeps them all busy.
+once, so a sustained miss stream into a full filter keeps them all busy. In
+such a stream an entry with a clean victim lives about 27 cycles: 2 to hand
+its job over, 16 for the snoop and its answer, 6 to drain, and 3 for the take
+and the return of its handover tracker. Sixteen entries therefore cover about 0.59 lines per
+cycle.
 The entry is matchable as a line owner from its commit to the end of its
 drain, exactly as a tracker is.
 
@@ -359,6 +370,10 @@ answered with Comp(I) and no DataPull.
      - Meaning
    * - ``take_bi``, ``bi_free_ok``, ``bi_free_id``
      - F4 claims the entry offered, which is the lowest free one, registered.
+   * - ``bi_free_soon``
+     - Count of entries that are free, draining or returning their handover
+       tracker, registered. The parked trackers wake BI-wait trackers against
+       it.
    * - ``commit``
      - Victim record, and LINKs aimed at a BI entry.
    * - ``owner_valid``, ``owner_line``
@@ -1199,7 +1214,9 @@ the target tests.
    * - sustained miss and evict
      - 0.5 lines per cycle
      - Each line costs two requests through a one-request-per-cycle pipeline
-       and REQ channel.
+       and REQ channel. When the second is a back-invalidation, the limit
+       is the inbound RSP channel instead, which carries the victim's
+       SnpResp and the new line's CompAck.
    * - per-stage logic
      - about one 32-bit add
      - 1.1 ns per 32-bit add at the slow corner. SECDED encode sits in F5 and

@@ -8,6 +8,7 @@ module rb_bi_engine
     input logic take_bi_i,
     output logic bi_free_ok_o,
     output logic [HTID_W-1:0] bi_free_id_o,
+    output logic [BI_W:0] bi_free_soon_o,  // free, draining or returning the handover tracker
     input logic commit_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input rb_commit_t commit_i,  // shared bus, victim, LINK and replay fields read
@@ -124,6 +125,7 @@ module rb_bi_engine
   logic [BI_ENTRIES-1:0] has_list;
   logic [      BI_W-1:0] free_idx_q;
   logic                  free_ok_q;
+  logic [        BI_W:0] free_soon_q;
 
   always_comb begin
     for (int b = 0; b < BI_ENTRIES; b++) begin
@@ -304,35 +306,47 @@ module rb_bi_engine
   // FREE ENTRY OFFER
   // Picked from the next state, so an entry taken this cycle is never offered again.
   logic [BI_ENTRIES-1:0] free_d;
+  logic [BI_ENTRIES-1:0] ending_d;
   logic [BI_ENTRIES-1:0] lowest;
   logic [      BI_W-1:0] free_idx_d;
+  logic [        BI_W:0] free_soon_d;
 
+  // A draining entry counts towards waking BI-wait trackers, because a woken retry
+  // needs about as many cycles to reach F4 as the drain and the tracker return take.
   always_comb begin
-    for (int b = 0; b < BI_ENTRIES; b++) free_d[b] = state_d[b] == BI_FREE;
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      free_d[b]   = state_d[b] == BI_FREE;
+      ending_d[b] = state_d[b] inside {BI_FREE, BI_DRAIN, BI_FREE_REQ};
+    end
   end
 
   assign lowest = free_d & ~above_any(free_d);
 
   always_comb begin
-    free_idx_d = '0;
+    free_idx_d  = '0;
+    free_soon_d = '0;
     for (int b = 0; b < BI_ENTRIES; b++) begin
       if (lowest[b]) free_idx_d = free_idx_d | BI_W'(b);
+      free_soon_d = free_soon_d + (BI_W + 1)'(ending_d[b]);
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      free_idx_q <= '0;
-      free_ok_q  <= 1'b1;
+      free_idx_q  <= '0;
+      free_ok_q   <= 1'b1;
+      free_soon_q <= (BI_W + 1)'(BI_ENTRIES);
     end else begin
-      free_idx_q <= free_idx_d;
-      free_ok_q  <= |free_d;
+      free_idx_q  <= free_idx_d;
+      free_ok_q   <= |free_d;
+      free_soon_q <= free_soon_d;
     end
   end
 
   // OUTPUTS
-  assign bi_free_ok_o = free_ok_q;
-  assign bi_free_id_o = htid_of(int'(free_idx_q));
+  assign bi_free_ok_o   = free_ok_q;
+  assign bi_free_id_o   = htid_of(int'(free_idx_q));
+  assign bi_free_soon_o = free_soon_q;
 
   always_comb begin
     for (int b = 0; b < BI_ENTRIES; b++) begin
@@ -352,6 +366,7 @@ module rb_bi_engine
   end
 
   `RB_ASSERT_IMPL(a_take_when_free, take_bi_i, free_ok_q && state_q[free_idx_q] == BI_FREE)
+  `RB_ASSERT_IMPL(a_free_counted, free_ok_q, free_soon_q != '0)
   `RB_ASSERT_NEXT(a_victim_follows_take, take_bi_i, victim && victim_idx == $past(free_idx_q))
   `RB_ASSERT_IMPL(a_victim_in_range, victim, in_entries(commit_i.victim_bi))
   `RB_ASSERT_IMPL(a_victim_when_taken, victim, state_q[victim_idx] == BI_TAKEN)

@@ -593,6 +593,7 @@ module rb_tracker
   logic                                    bi_mwr_valid;
   rb_mem_wr_t                              bi_mwr;
   logic                                    bi_mwr_ready;
+  logic       [        BI_W:0]             bi_free_soon;
 
   rb_tracker_pool u_pool (
       .clk_i             (clk_i),
@@ -618,6 +619,7 @@ module rb_tracker
       .take_bi_i        (take_bi_i),
       .bi_free_ok_o     (bi_free_ok_o),
       .bi_free_id_o     (bi_free_id_o),
+      .bi_free_soon_o   (bi_free_soon),
       .commit_valid_i   (commit_valid_i),
       .commit_i         (commit_i),
       .owner_valid_o    (bi_owner),
@@ -700,6 +702,7 @@ module rb_tracker
       .gift_mark_i     (gift_mark),
       .gift_mark_htid_i(gift_target),
       .bi_ready_i      (bi_free_ok_o && handover_ok_o),
+      .bi_free_soon_i  (bi_free_soon),
       .bi_wait_o       (bi_wait_o),
       .retry_valid_o   (retry_valid_o),
       .retry_htid_o    (retry_htid_o),

@@ -23,6 +23,7 @@ module rb_trk_park
     /* verilator lint_on UNUSEDSIGNAL */
     // a BI entry and a handover tracker are both free
     input  logic                        bi_ready_i,
+    input  logic       [        BI_W:0] bi_free_soon_i,
     output logic                        bi_wait_o,
     // retry queue push
     output logic                        retry_valid_o,
@@ -44,6 +45,7 @@ module rb_trk_park
     logic                 wake;       // retry wanted
     logic                 queued;     // retry pushed, its commit not seen yet
     logic                 gifted;     // a finishing tracker promised its way
+    logic                 bi_woken;   // woken against a BI entry, its commit not seen yet
   } slot_t;
 
   function automatic logic [SLOTS-1:0] above_any(logic [SLOTS-1:0] bits);
@@ -86,11 +88,13 @@ module rb_trk_park
   logic [SLOTS-1:0] bi_cand;
   logic [SLOTS-1:0] bi_first;
   logic [SLOTS-1:0] bi_busy_slots;
+  logic [SLOTS-1:0] bi_woken;
   logic bi_first_valid_q;
   logic [TRACKER_W-1:0] bi_first_q;
-  logic bi_busy_q;
+  logic [SLOT_COUNT_W-1:0] bi_woken_q;  // slots with bi_woken set
   logic bi_hold_q;
   logic bi_mark;
+  logic bi_release;
   logic bi_wait_q;
 
   logic [SLOTS-1:0] gift_cand;
@@ -138,6 +142,7 @@ module rb_trk_park
       if (park_again && commit_hit[i]) begin
         slot_upd[i].kind = commit_i.park;
         slot_upd[i].queued = 1'b0;
+        slot_upd[i].bi_woken = 1'b0;
         // A way-wait tracker that still holds a promised way must retry to use it.
         slot_upd[i].wake = slot_q[i].wake
             || (commit_i.park == PARK_WAY && (recent_free || slot_q[i].gifted));
@@ -152,6 +157,7 @@ module rb_trk_park
       end
       if (bi_mark && slot_q[i].valid && slot_q[i].htid == bi_first_q) begin
         slot_upd[i].wake = 1'b1;
+        slot_upd[i].bi_woken = 1'b1;
       end
       if (retry_load && slot_q[i].valid && slot_q[i].htid == retry_pick_q) begin
         slot_upd[i].wake   = 1'b0;
@@ -244,25 +250,30 @@ module rb_trk_park
   assign retry_valid_o = retry_out_valid_q;
   assign retry_htid_o  = HTID_W'(retry_out_q);
 
-  // BI-WAIT WAKE, ONE AT A TIME
+  // BI-WAIT WAKE
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       bi_cand[i] = slot_q[i].valid && slot_q[i].kind == PARK_BI && !slot_q[i].wake
                 && !slot_q[i].queued;
       bi_busy_slots[i] = slot_q[i].valid && slot_q[i].kind == PARK_BI
                       && (slot_q[i].wake || slot_q[i].queued);
+      bi_woken[i] = slot_q[i].valid && slot_q[i].bi_woken;
     end
   end
   assign bi_first = bi_cand & ~above_any(bi_cand);
 
+  // Waiters wake oldest first while fewer are in flight than BI entries are free or
+  // draining. A new request can take the entry first, and the waiter then parks again.
   // A park kind that changed in place may make an older slot a BI waiter, so the pick rests.
-  assign bi_mark  = bi_ready_i && bi_first_valid_q && !bi_busy_q && !bi_hold_q;
+  assign bi_mark = bi_ready_i && bi_first_valid_q && !bi_hold_q
+                && (32'(bi_woken_q) < 32'(bi_free_soon_i));
+  assign bi_release = (park_again || unpark) && |(commit_hit & bi_woken);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bi_first_valid_q <= 1'b0;
       bi_first_q       <= '0;
-      bi_busy_q        <= 1'b0;
+      bi_woken_q       <= '0;
       bi_hold_q        <= 1'b0;
       bi_wait_q        <= 1'b0;
     end else begin
@@ -271,9 +282,9 @@ module rb_trk_park
       for (int i = 0; i < SLOTS; i++) begin
         if (bi_first[i]) bi_first_q <= slot_q[i].htid;
       end
-      bi_busy_q <= |bi_busy_slots;
-      bi_hold_q <= bi_mark || park_again;
-      bi_wait_q <= |(bi_cand | bi_busy_slots);
+      bi_woken_q <= bi_woken_q + SLOT_COUNT_W'(bi_mark) - SLOT_COUNT_W'(bi_release);
+      bi_hold_q  <= bi_mark || park_again;
+      bi_wait_q  <= |(bi_cand | bi_busy_slots);
     end
   end
 
@@ -378,6 +389,7 @@ module rb_trk_park
   `RB_ASSERT_IMPL(a_retry_commit_queued, park_again || unpark, $onehot(commit_hit)
                   && |(commit_hit & slot_queued))
   `RB_ASSERT_IMPL(a_no_overflow, park_new, 32'(count_q) < SLOTS)
+  `RB_ASSERT(a_woken_count, 32'($countones(bi_woken)) == 32'(bi_woken_q))
   `RB_ASSERT(a_count_matches, 32'($countones(slot_valid)) == 32'(count_q))
   `RB_ASSERT(a_slots_compact, (slot_valid & (slot_valid + 1'b1)) == '0)
 

@@ -63,6 +63,7 @@ module tb_rb_bi_engine;
   logic                                     take_bi;
   logic                                     bi_free_ok;
   logic        [    HTID_W-1:0]             bi_free_id;
+  logic        [        BI_W:0]             bi_free_soon;
   logic                                     commit_valid;
   rb_commit_t                               commit;
   logic        [BI_ENTRIES-1:0]             owner_valid;
@@ -93,6 +94,7 @@ module tb_rb_bi_engine;
       .take_bi_i        (take_bi),
       .bi_free_ok_o     (bi_free_ok),
       .bi_free_id_o     (bi_free_id),
+      .bi_free_soon_o   (bi_free_soon),
       .commit_valid_i   (commit_valid),
       .commit_i         (commit),
       .owner_valid_o    (owner_valid),
@@ -504,6 +506,22 @@ module tb_rb_bi_engine;
         if (ent[b].state == E_FREE && ent[b].free_since < cycle)
           fail($sformatf("no entry offered while entry %0d is free", b));
       end
+    end
+
+    // free count, at least the entries surely free and at most those free or able to drain
+    begin
+      int sure;
+      int most;
+      sure = int'(take_bi);
+      most = int'(take_bi);
+      for (int b = 0; b < BI_ENTRIES; b++) begin
+        if (ent[b].state == E_FREE || (ent[b].state == E_LIVE && steps_done(b) && !ent[b].pushed))
+          most++;
+        if (ent[b].state == E_FREE && ent[b].free_since < cycle) sure++;
+      end
+      if (int'(bi_free_soon) < sure || int'(bi_free_soon) > most)
+        fail($sformatf("free count %0d, expected %0d to %0d", bi_free_soon, sure, most));
+      if (bi_free_ok && bi_free_soon == '0) fail("an entry offered with a free count of zero");
     end
 
     // owner view

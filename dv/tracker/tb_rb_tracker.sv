@@ -1557,6 +1557,7 @@ module tb_rb_tracker;
     int b1;
     int b2;
     int b3;
+    int b4;
     int bi;
     int waited;
     int quads  [$];
@@ -1663,18 +1664,16 @@ module tb_rb_tracker;
     wait_complete(p4, 500);
     wait_complete(p5, 500);
 
-    // BI-wait trackers wake one at a time, oldest first
+    // BI-wait trackers wake oldest first, together while BI entries are free
     b1 = add_request(T_RS, line_in_set(19, 30), 9, 4, 1'b0, 1'b0);
     b2 = add_request(T_RS, line_in_set(20, 31), 10, 4, 1'b0, 1'b0);
     park_new(b1, PARK_BI);
     park_new(b2, PARK_BI);
-    wait_retries(5, 100);
-    wait_cycles(20);
-    if (retry_seen.size() != 5 || retry_seen[4] != recs[b1].htid) fail("BI-wait wake order wrong");
+    wait_retries(6, 100);
+    if (retry_seen[4] != recs[b1].htid || retry_seen[5] != recs[b2].htid)
+      fail("BI-wait wake order wrong");
     if (!bi_wait) fail("no BI waiter shown");
     issue_retry(b1, ACT_START, PARK_NONE, 4, 1'b1, line_in_set(40, 30), 1'b0, 0);
-    wait_retries(6, 100);
-    if (retry_seen[5] != recs[b2].htid) fail("second BI waiter not woken");
     issue_retry(b2, ACT_START, PARK_NONE, 4, 1'b0, '0, 1'b0, 0);
 
     // with every BI entry holding, a BI waiter stays parked
@@ -1692,6 +1691,23 @@ module tb_rb_tracker;
     wait_cycles(40);
     if (retry_seen.size() != 6) fail("a BI waiter woke with no BI entry free");
     if (!bi_wait) fail("BI waiter not shown");
+
+    // one BI entry coming free wakes one of two waiters
+    b4 = add_request(T_RS, line_in_set(22, 35), 14, 6, 1'b0, 1'b0);
+    park_new(b4, PARK_BI);
+    while (!bi_job_valid) tick();
+    bi = int'(bi_job.htid);
+    bi_job_ready = 1'b1;
+    tick();
+    bi_job_ready = 1'b0;
+    bi_done_at[bi] = cycle + 3;
+    wait_retries(7, 100);
+    wait_cycles(20);
+    if (retry_seen.size() != 7 || retry_seen[6] != recs[b3].htid)
+      fail("more BI waiters woke than BI entries came free");
+    issue_retry(b3, ACT_START, PARK_NONE, 4, 1'b1, line_in_set(41, 34), 1'b0, 0);
+    wait_cycles(40);
+    if (retry_seen.size() != 7) fail("a BI waiter woke after the free entry was taken");
 
     // park limit per partition
     for (int i = 0; i < PARK_LIMIT; i++) begin
@@ -1720,6 +1736,7 @@ module tb_rb_tracker;
     logic [LINE_W-1:0] victim;
     set_backpressure(80);
     bi_job_ready = 1'b1;
+    bi_jobs = 0;
 
     victim = line_in_set(601, 52);
     holder = add_request(T_CU, line_in_set(600, 52), 3, 0, 1'b0, 1'b0);
