@@ -14,11 +14,12 @@ Failing tests
 -------------
 
 * ``evict_stream@ways8``: a sustained miss stream into a full filter, in
-  which every miss back-invalidates a line, completes 0.252 lines per cycle
-  (seed 1), below the 0.5 lines per cycle that the interface gives for such
-  a stream. The request buffer stays full (292 credited requests open on
-  average) while only 30 memory reads are outstanding, so the requests wait
-  inside the slice, not for memory.
+  which every miss back-invalidates a line, completes 0.493 lines per cycle
+  (seed 1) against the 0.5 lines per cycle that the interface gives for such
+  a stream. Each line costs two inbound RSP flits (the victim's SnpResp and
+  the new line's CompAck), and that channel is busy in 98.8% of the cycles,
+  so the test can pass only if no RSP cycle in its window goes idle. With 24
+  BI entries instead of 16 the stream reached 0.500.
 
 Targets with little margin
 --------------------------
