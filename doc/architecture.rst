@@ -372,8 +372,8 @@ answered with Comp(I) and no DataPull.
      - F4 claims the entry offered, which is the lowest free one, registered.
    * - ``bi_free_soon``
      - Count of entries that are free, draining or returning their handover
-       tracker, registered. The parked trackers wake BI-wait trackers against
-       it.
+       tracker, a cycle behind the entries. The parked trackers wake BI-wait
+       trackers against it.
    * - ``commit``
      - Victim record, and LINKs aimed at a BI entry.
    * - ``owner_valid``, ``owner_line``

@@ -306,29 +306,32 @@ module rb_bi_engine
   // FREE ENTRY OFFER
   // Picked from the next state, so an entry taken this cycle is never offered again.
   logic [BI_ENTRIES-1:0] free_d;
-  logic [BI_ENTRIES-1:0] ending_d;
   logic [BI_ENTRIES-1:0] lowest;
   logic [      BI_W-1:0] free_idx_d;
+  logic                  take_q;  // the entry taken last cycle waits for its commit
   logic [        BI_W:0] free_soon_d;
 
-  // A draining entry counts towards waking BI-wait trackers, because a woken retry
-  // needs about as many cycles to reach F4 as the drain and the tracker return take.
   always_comb begin
-    for (int b = 0; b < BI_ENTRIES; b++) begin
-      free_d[b]   = state_d[b] == BI_FREE;
-      ending_d[b] = state_d[b] inside {BI_FREE, BI_DRAIN, BI_FREE_REQ};
-    end
+    for (int b = 0; b < BI_ENTRIES; b++) free_d[b] = state_d[b] == BI_FREE;
   end
 
   assign lowest = free_d & ~above_any(free_d);
 
   always_comb begin
-    free_idx_d  = '0;
-    free_soon_d = '0;
+    free_idx_d = '0;
     for (int b = 0; b < BI_ENTRIES; b++) begin
       if (lowest[b]) free_idx_d = free_idx_d | BI_W'(b);
-      free_soon_d = free_soon_d + (BI_W + 1)'(ending_d[b]);
     end
+  end
+
+  // A draining entry counts towards waking BI-wait trackers, because a woken retry reaches
+  // F4 in about the time the drain and the tracker return take. The count comes from the
+  // owner flags, which keeps it off the state decode of the offer path. Outside the owner
+  // view are the free, draining and returning entries, and the one taken last cycle.
+  always_comb begin
+    free_soon_d = '0;
+    for (int b = 0; b < BI_ENTRIES; b++) free_soon_d = free_soon_d + (BI_W + 1)'(!owner_q[b]);
+    free_soon_d = free_soon_d - (BI_W + 1)'(take_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -336,10 +339,12 @@ module rb_bi_engine
       free_idx_q  <= '0;
       free_ok_q   <= 1'b1;
       free_soon_q <= (BI_W + 1)'(BI_ENTRIES);
+      take_q      <= 1'b0;
     end else begin
       free_idx_q  <= free_idx_d;
       free_ok_q   <= |free_d;
       free_soon_q <= free_soon_d;
+      take_q      <= take_bi_i;
     end
   end
 
@@ -366,7 +371,7 @@ module rb_bi_engine
   end
 
   `RB_ASSERT_IMPL(a_take_when_free, take_bi_i, free_ok_q && state_q[free_idx_q] == BI_FREE)
-  `RB_ASSERT_IMPL(a_free_counted, free_ok_q, free_soon_q != '0)
+  `RB_ASSERT_NEXT(a_free_counted, free_ok_q, free_soon_q != '0)
   `RB_ASSERT_NEXT(a_victim_follows_take, take_bi_i, victim && victim_idx == $past(free_idx_q))
   `RB_ASSERT_IMPL(a_victim_in_range, victim, in_entries(commit_i.victim_bi))
   `RB_ASSERT_IMPL(a_victim_when_taken, victim, state_q[victim_idx] == BI_TAKEN)

@@ -94,7 +94,7 @@ module rb_trk_park
   logic [SLOT_COUNT_W-1:0] bi_woken_q;  // slots with bi_woken set
   logic bi_hold_q;
   logic bi_mark;
-  logic bi_release;
+  logic bi_release_q;
   logic bi_wait_q;
 
   logic [SLOTS-1:0] gift_cand;
@@ -267,13 +267,13 @@ module rb_trk_park
   // A park kind that changed in place may make an older slot a BI waiter, so the pick rests.
   assign bi_mark = bi_ready_i && bi_first_valid_q && !bi_hold_q
                 && (32'(bi_woken_q) < 32'(bi_free_soon_i));
-  assign bi_release = (park_again || unpark) && |(commit_hit & bi_woken);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bi_first_valid_q <= 1'b0;
       bi_first_q       <= '0;
       bi_woken_q       <= '0;
+      bi_release_q     <= 1'b0;
       bi_hold_q        <= 1'b0;
       bi_wait_q        <= 1'b0;
     end else begin
@@ -282,9 +282,12 @@ module rb_trk_park
       for (int i = 0; i < SLOTS; i++) begin
         if (bi_first[i]) bi_first_q <= slot_q[i].htid;
       end
-      bi_woken_q <= bi_woken_q + SLOT_COUNT_W'(bi_mark) - SLOT_COUNT_W'(bi_release);
-      bi_hold_q  <= bi_mark || park_again;
-      bi_wait_q  <= |(bi_cand | bi_busy_slots);
+      bi_woken_q <= bi_woken_q + SLOT_COUNT_W'(bi_mark) - SLOT_COUNT_W'(bi_release_q);
+      bi_hold_q <= bi_mark || park_again;
+      bi_wait_q <= |(bi_cand | bi_busy_slots);
+
+      // A commit reaches the count a cycle late, which keeps the slot compare off the adder.
+      bi_release_q <= (park_again || unpark) && |(commit_hit & bi_woken);
     end
   end
 
@@ -389,7 +392,7 @@ module rb_trk_park
   `RB_ASSERT_IMPL(a_retry_commit_queued, park_again || unpark, $onehot(commit_hit)
                   && |(commit_hit & slot_queued))
   `RB_ASSERT_IMPL(a_no_overflow, park_new, 32'(count_q) < SLOTS)
-  `RB_ASSERT(a_woken_count, 32'($countones(bi_woken)) == 32'(bi_woken_q))
+  `RB_ASSERT(a_woken_count, 32'($countones(bi_woken)) + 32'(bi_release_q) == 32'(bi_woken_q))
   `RB_ASSERT(a_count_matches, 32'($countones(slot_valid)) == 32'(count_q))
   `RB_ASSERT(a_slots_compact, (slot_valid & (slot_valid + 1'b1)) == '0)
 

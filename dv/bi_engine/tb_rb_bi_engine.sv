@@ -131,6 +131,8 @@ module tb_rb_bi_engine;
   int          victim_bi_due;
   bit          last_replay;
   int          last_replay_entry;
+  int          soon_least;
+  int          soon_most;
 
   // knobs
   int          take_percent;
@@ -508,20 +510,16 @@ module tb_rb_bi_engine;
       end
     end
 
-    // free count, at least the entries surely free and at most those free or able to drain
-    begin
-      int sure;
-      int most;
-      sure = int'(take_bi);
-      most = int'(take_bi);
-      for (int b = 0; b < BI_ENTRIES; b++) begin
-        if (ent[b].state == E_FREE || (ent[b].state == E_LIVE && steps_done(b) && !ent[b].pushed))
-          most++;
-        if (ent[b].state == E_FREE && ent[b].free_since < cycle) sure++;
-      end
-      if (int'(bi_free_soon) < sure || int'(bi_free_soon) > most)
-        fail($sformatf("free count %0d, expected %0d to %0d", bi_free_soon, sure, most));
-      if (bi_free_ok && bi_free_soon == '0) fail("an entry offered with a free count of zero");
+    // free count, a cycle behind the entries: at least those surely free and at most those
+    // free or able to drain
+    if (int'(bi_free_soon) < soon_least || int'(bi_free_soon) > soon_most)
+      fail($sformatf("free count %0d, expected %0d to %0d", bi_free_soon, soon_least, soon_most));
+    soon_least = int'(take_bi);
+    soon_most  = int'(take_bi);
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      if (ent[b].state == E_FREE || (ent[b].state == E_LIVE && steps_done(b) && !ent[b].pushed))
+        soon_most++;
+      if (ent[b].state == E_FREE && ent[b].free_since < cycle) soon_least++;
     end
 
     // owner view
@@ -721,6 +719,8 @@ module tb_rb_bi_engine;
     taken_q.delete();
     victim_due  = 1'b0;
     last_replay = 1'b0;
+    soon_least  = BI_ENTRIES;
+    soon_most   = BI_ENTRIES;
   endtask
 
   task automatic quiet_inputs();
