@@ -19,7 +19,8 @@ Failing tests
   a stream. Each line costs two inbound RSP flits (the victim's SnpResp and
   the new line's CompAck), and that channel is busy in 98.8% of the cycles,
   so the test can pass only if no RSP cycle in its window goes idle. With 24
-  BI entries instead of 16 the stream reached 0.500.
+  BI entries instead of 16 the stream completed 4,999 lines in the 10,000
+  cycles, one short of the threshold.
 
 Targets with little margin
 --------------------------
