@@ -80,11 +80,12 @@ module rb_trk_gift
       .idx_o    (gift_arb_idx)
   );
 
+  // A target whose retry starts in this cycle still shows as parked, and is skipped.
   assign gift_ok = gift_result_q && gift_found_i && parked_way_i[slot_of(
       gift_htid_i
   )] && !gift_valid_i[slot_of(
       gift_htid_i
-  )];
+  )] && !(commit_start_i && commit_i.htid == gift_htid_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -63,6 +63,7 @@ module tb_rb_bi_engine;
   logic                                     take_bi;
   logic                                     bi_free_ok;
   logic        [    HTID_W-1:0]             bi_free_id;
+  logic        [        BI_W:0]             bi_free_soon;
   logic                                     commit_valid;
   rb_commit_t                               commit;
   logic        [BI_ENTRIES-1:0]             owner_valid;
@@ -93,6 +94,7 @@ module tb_rb_bi_engine;
       .take_bi_i        (take_bi),
       .bi_free_ok_o     (bi_free_ok),
       .bi_free_id_o     (bi_free_id),
+      .bi_free_soon_o   (bi_free_soon),
       .commit_valid_i   (commit_valid),
       .commit_i         (commit),
       .owner_valid_o    (owner_valid),
@@ -129,6 +131,8 @@ module tb_rb_bi_engine;
   int          victim_bi_due;
   bit          last_replay;
   int          last_replay_entry;
+  int          soon_least;
+  int          soon_most;
 
   // knobs
   int          take_percent;
@@ -506,6 +510,18 @@ module tb_rb_bi_engine;
       end
     end
 
+    // free count, a cycle behind the entries: at least those surely free and at most those
+    // free or able to drain
+    if (int'(bi_free_soon) < soon_least || int'(bi_free_soon) > soon_most)
+      fail($sformatf("free count %0d, expected %0d to %0d", bi_free_soon, soon_least, soon_most));
+    soon_least = int'(take_bi);
+    soon_most  = int'(take_bi);
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      if (ent[b].state == E_FREE || (ent[b].state == E_LIVE && steps_done(b) && !ent[b].pushed))
+        soon_most++;
+      if (ent[b].state == E_FREE && ent[b].free_since < cycle) soon_least++;
+    end
+
     // owner view
     for (int b = 0; b < BI_ENTRIES; b++) begin
       if (owner_valid[b]) begin
@@ -703,6 +719,8 @@ module tb_rb_bi_engine;
     taken_q.delete();
     victim_due  = 1'b0;
     last_replay = 1'b0;
+    soon_least  = BI_ENTRIES;
+    soon_most   = BI_ENTRIES;
   endtask
 
   task automatic quiet_inputs();
