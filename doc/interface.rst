@@ -2057,7 +2057,9 @@ except where the table gives the window.
        demand below and above that share.
      - B's lines at least 90% of the smaller of its demand and its share
 
-A sustained stream in which every miss also evicts a line costs two requests
-per line (the miss and a WriteBack, Evict or back-invalidation). It is
-limited to 0.5 lines per cycle by the pipeline, which takes one request per
-cycle, and by the REQ channel. The miss-stream target does not apply to it.
+A sustained stream in which every miss also evicts a line costs two messages
+per line on one channel, so it is limited to 0.5 lines per cycle. An agent's
+WriteBack or Evict is a second request on the REQ channel and in the
+pipeline, which takes one request per cycle. A back-invalidation adds the
+victim holder's SnpResp to the requester's CompAck on the inbound RSP
+channel. The miss-stream target does not apply to such a stream.
