@@ -305,6 +305,15 @@ tracker that holds a way the filter placed can give one. A receiver that
 starts without the way releases the giver, which goes back to handoff or
 drains and makes no further gift in that transaction.
 
+The park queue applies a commit to its age-ordered slots a cycle after the
+commit, so that the decoded action and the HTID match reach the slots from
+registers. The retry, BI-wait and gift picks read the slots with the waiting
+commit applied, so every output of the queue keeps the cycle it would have
+had if the commit had reached the slots at once. The limit test behind
+``park_full`` still takes the commit in its own cycle. The gift query's set
+is registered inside the park queue, and the tracker hands it over a cycle
+ahead of the query.
+
 Back-invalidation engine
 ^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -681,7 +681,7 @@ module rb_tracker
 
   // PARKED TRACKERS
   logic              gift_query_q;
-  logic [ SET_W-1:0] gift_query_set_q;
+  logic [ SET_W-1:0] gift_query_set;
   logic              gift_found;
   logic [HTID_W-1:0] gift_target;
   logic              gift_mark;
@@ -694,7 +694,7 @@ module rb_tracker
       .free_valid_i    (free_valid),
       .free_set_i      (free_out[SET_W-1:0]),
       .gift_query_i    (gift_query_q),
-      .gift_query_set_i(gift_query_set_q),
+      .gift_query_set_i(gift_query_set),
       .gift_found_o    (gift_found),
       .gift_htid_o     (gift_target),
       .gift_mark_i     (gift_mark),
@@ -738,6 +738,7 @@ module rb_tracker
       gift_target
   )];
   assign gift_mark = gift_result_q && gift_ok;
+  assign gift_query_set = set[gift_pick_idx_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -746,7 +747,6 @@ module rb_tracker
       gift_pick_q         <= '0;
       gift_pick_idx_q     <= '0;
       gift_query_q        <= 1'b0;
-      gift_query_set_q    <= '0;
       gift_result_q       <= 1'b0;
       gift_deliver_from_q <= '0;
       gift_deliver_way_q  <= '0;
@@ -757,7 +757,6 @@ module rb_tracker
       gift_query_q      <= gift_pick_valid_q;
       gift_result_q     <= gift_query_q;
       if (gift_pick_valid_q) begin
-        gift_query_set_q    <= set[gift_pick_idx_q];
         gift_deliver_from_q <= HTID_W'(gift_pick_idx_q);
         gift_deliver_way_q  <= way[gift_pick_idx_q];
       end

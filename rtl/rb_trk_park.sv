@@ -14,12 +14,12 @@ module rb_trk_park
     input  logic       [     SET_W-1:0] free_set_i,
     // oldest way-wait tracker of a set, answered next cycle
     input  logic                        gift_query_i,
-    input  logic       [     SET_W-1:0] gift_query_set_i,
+    input  logic       [     SET_W-1:0] gift_query_set_i,  // a cycle ahead of the query
     output logic                        gift_found_o,
     output logic       [    HTID_W-1:0] gift_htid_o,
     input  logic                        gift_mark_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [    HTID_W-1:0] gift_mark_htid_i,  // always a tracker
+    input  logic       [    HTID_W-1:0] gift_mark_htid_i,  // the answer, marked by its slot
     /* verilator lint_on UNUSEDSIGNAL */
     // a BI entry and a handover tracker are both free
     input  logic                        bi_ready_i,
@@ -34,17 +34,27 @@ module rb_trk_park
   localparam int SLOTS = TRACKERS;
   localparam int SLOT_COUNT_W = TRACKER_W + 1;
   localparam int PARKED_W = TRACKER_W + 1;
+  localparam int PICK_LEAVES = 1 << $clog2(SLOTS);
 
   typedef struct packed {
     logic                 valid;
     logic [TRACKER_W-1:0] htid;
     rb_park_e             kind;
     logic [SET_W-1:0]     set;
-    logic [PART_W-1:0]    partition;
-    logic                 wake;       // retry wanted
-    logic                 queued;     // retry pushed, its commit not seen yet
-    logic                 gifted;     // a finishing tracker promised its way
+    logic                 wake;    // retry wanted
+    logic                 queued;  // retry pushed, its commit not seen yet
+    logic                 gifted;  // a finishing tracker promised its way
   } slot_t;
+
+  typedef struct packed {
+    logic                 park_new;
+    logic                 park_again;
+    logic                 unpark;
+    logic [TRACKER_W-1:0] htid;
+    rb_park_e             park;
+    logic [SET_W-1:0]     set;
+    logic [PART_W-1:0]    partition;
+  } pending_t;
 
   function automatic logic [SLOTS-1:0] above_any(logic [SLOTS-1:0] bits);
     logic [SLOTS-1:0] prefix;
@@ -53,6 +63,22 @@ module rb_trk_park
       prefix = prefix | (prefix << shift);
     end
     return prefix;
+  endfunction
+
+  // A binary tree picks the oldest candidate, older slots on the left, so each level costs one mux.
+  function automatic logic [TRACKER_W:0] oldest(logic [SLOTS-1:0] cand,
+                                                logic [SLOTS-1:0][TRACKER_W-1:0] htids);
+    logic [2*PICK_LEAVES-1:1]                any;
+    logic [2*PICK_LEAVES-1:1][TRACKER_W-1:0] htid;
+    for (int i = 0; i < PICK_LEAVES; i++) begin
+      any[PICK_LEAVES+i]  = (i < SLOTS) && cand[i%SLOTS];
+      htid[PICK_LEAVES+i] = htids[i%SLOTS];
+    end
+    for (int node = PICK_LEAVES - 1; node >= 1; node--) begin
+      any[node]  = any[2*node] || any[2*node+1];
+      htid[node] = any[2*node] ? htid[2*node] : htid[2*node+1];
+    end
+    return {any[1], htid[1]};
   endfunction
 
   slot_t [SLOTS-1:0] slot_q;
@@ -65,17 +91,33 @@ module rb_trk_park
   logic park_again;
   logic unpark;
   logic [SLOTS-1:0] commit_hit;
-  logic [SLOTS-1:0] removed_below;
-  logic [SLOTS-1:0] tail_onehot;
   logic recent_free;
   slot_t new_slot;
-  logic [PART_W-1:0] unpark_partition;
+  logic [PARTITIONS-1:0] unpark_partition;  // one-hot
+
+  pending_t pending_q;
+  logic [SLOTS-1:0] hit_q;  // slot that the pending commit names
+  logic [SLOTS-1:0] again_slot;
+  logic [SLOTS-1:0] unpark_slot;
+  logic [SLOTS-1:0] removed_below;
+  logic [SLOTS-1:0] tail_onehot;
 
   logic [COMMIT_WINDOW-1:0] history_valid_q;
   logic [COMMIT_WINDOW-1:0][SET_W-1:0] history_set_q;
+  logic commit_recent;
+  logic recent_free_q;  // a free of the commit window hit the pending commit's set
+
+  logic [SLOTS-1:0] view_valid;
+  rb_park_e [SLOTS-1:0] view_kind;
+  logic [SLOTS-1:0] view_wake;
+  logic [SLOTS-1:0] view_queued;
+  logic [SLOTS-1:0][TRACKER_W-1:0] slot_htid;
+  logic new_wake;
 
   logic [SLOTS-1:0] retry_cand;
-  logic [SLOTS-1:0] retry_first;
+  logic retry_slot_found;
+  logic [TRACKER_W-1:0] retry_slot_htid;
+  logic retry_new_found;
   logic retry_pick_valid_q;
   logic [TRACKER_W-1:0] retry_pick_q;
   logic retry_out_valid_q;
@@ -84,7 +126,9 @@ module rb_trk_park
   logic retry_load;
 
   logic [SLOTS-1:0] bi_cand;
-  logic [SLOTS-1:0] bi_first;
+  logic bi_slot_found;
+  logic [TRACKER_W-1:0] bi_slot_htid;
+  logic bi_new_found;
   logic [SLOTS-1:0] bi_busy_slots;
   logic bi_first_valid_q;
   logic [TRACKER_W-1:0] bi_first_q;
@@ -93,9 +137,16 @@ module rb_trk_park
   logic bi_mark;
   logic bi_wait_q;
 
+  logic [SET_W-1:0] gift_set_q;
+  logic [SLOTS-1:0] gift_open;
   logic [SLOTS-1:0] gift_cand;
+  logic gift_slot_found;
+  logic [TRACKER_W-1:0] gift_slot_htid;
+  logic gift_new_found;
+  logic [SLOTS-1:0] gift_first;
   logic gift_found_q;
   logic [TRACKER_W-1:0] gift_htid_q;
+  logic [SLOTS-1:0] gift_slot_q;  // where the answer sits, for the mark
 
   logic [PARTITIONS-1:0][PARKED_W-1:0] parked_q;
   logic [PARTITIONS-1:0] park_full_q;
@@ -111,42 +162,22 @@ module rb_trk_park
     end
   end
 
-  // A way freed within the pipeline depth may have been seen pinned by the parking decision.
-  always_comb begin
-    recent_free = free_valid_i && (free_set_i == commit_i.set);
-    for (int i = 0; i < COMMIT_WINDOW; i++) begin
-      if (history_valid_q[i] && history_set_q[i] == commit_i.set) recent_free = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      history_valid_q <= '0;
-    end else begin
-      history_valid_q <= {history_valid_q[COMMIT_WINDOW-2:0], free_valid_i};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    history_set_q <= {history_set_q[COMMIT_WINDOW-2:0], free_set_i};
-  end
-
   // SLOT UPDATES IN PLACE
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       slot_upd[i] = slot_q[i];
-      if (park_again && commit_hit[i]) begin
-        slot_upd[i].kind = commit_i.park;
+      if (again_slot[i]) begin
+        slot_upd[i].kind = pending_q.park;
         slot_upd[i].queued = 1'b0;
         // A way-wait tracker that still holds a promised way must retry to use it.
         slot_upd[i].wake = slot_q[i].wake
-            || (commit_i.park == PARK_WAY && (recent_free || slot_q[i].gifted));
+            || (pending_q.park == PARK_WAY && (recent_free || slot_q[i].gifted));
       end
-      if (free_valid_i && slot_q[i].valid && slot_q[i].kind == PARK_WAY
+      if (free_valid_i && slot_q[i].valid && view_kind[i] == PARK_WAY
           && slot_q[i].set == free_set_i) begin
         slot_upd[i].wake = 1'b1;
       end
-      if (gift_mark_i && slot_q[i].valid && slot_q[i].htid == gift_mark_htid_i[TRACKER_W-1:0]) begin
+      if (gift_mark_i && gift_slot_q[i]) begin
         slot_upd[i].gifted = 1'b1;
         slot_upd[i].wake   = 1'b1;
       end
@@ -161,29 +192,22 @@ module rb_trk_park
   end
 
   // REMOVE AND INSERT
-  // The commit action gates the shift and the tail late, after the slot
-  // compare and the count decode that need only the HTID and the count.
-  logic [SLOTS-1:0] hit_below;
-  logic [  SLOTS:0] count_is;
-
-  assign hit_below = commit_hit | above_any(commit_hit);
-  assign removed_below = unpark ? hit_below : '0;
+  logic [SLOTS-1:0] count_is;
 
   always_comb begin
-    for (int i = 0; i <= SLOTS; i++) count_is[i] = (count_q == SLOT_COUNT_W'(i));
     for (int i = 0; i < SLOTS; i++) begin
-      tail_onehot[i] = park_new && (unpark ? count_is[i+1] : count_is[i]);
+      count_is[i]    = count_q == SLOT_COUNT_W'(i);
+      tail_onehot[i] = pending_q.park_new && count_is[i];
     end
   end
 
   always_comb begin
-    new_slot           = '0;
-    new_slot.valid     = 1'b1;
-    new_slot.htid      = commit_i.htid[TRACKER_W-1:0];
-    new_slot.kind      = commit_i.park;
-    new_slot.set       = commit_i.set;
-    new_slot.partition = commit_i.partition;
-    new_slot.wake      = commit_i.park == PARK_WAY && recent_free;
+    new_slot       = '0;
+    new_slot.valid = 1'b1;
+    new_slot.htid  = pending_q.htid;
+    new_slot.kind  = pending_q.park;
+    new_slot.set   = pending_q.set;
+    new_slot.wake  = pending_q.park == PARK_WAY && recent_free;
   end
 
   always_comb begin
@@ -194,7 +218,7 @@ module rb_trk_park
     end
   end
 
-  assign count_d = count_q + SLOT_COUNT_W'(park_new) - SLOT_COUNT_W'(unpark);
+  assign count_d = count_q + SLOT_COUNT_W'(pending_q.park_new) - SLOT_COUNT_W'(pending_q.unpark);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -206,13 +230,95 @@ module rb_trk_park
     end
   end
 
+  // COMMIT REGISTER
+  // A commit reaches the slots a cycle late, so that its decode and HTID match
+  // fan out from registers. The match is shifted down when the commit applied
+  // in this cycle removes a slot below it.
+  logic [SLOTS-1:0] hit_shifted;
+
+  assign again_slot    = pending_q.park_again ? hit_q : '0;
+  assign unpark_slot   = pending_q.unpark ? hit_q : '0;
+  assign removed_below = unpark_slot | above_any(unpark_slot);
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      if (removed_below[i]) hit_shifted[i] = (i < SLOTS - 1) && commit_hit[(i+1)%SLOTS];
+      else hit_shifted[i] = commit_hit[i];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q     <= '0;
+      hit_q         <= '0;
+      recent_free_q <= 1'b0;
+    end else begin
+      pending_q.park_new   <= park_new;
+      pending_q.park_again <= park_again;
+      pending_q.unpark     <= unpark;
+      pending_q.htid       <= commit_i.htid[TRACKER_W-1:0];
+      pending_q.park       <= commit_i.park;
+      pending_q.set        <= commit_i.set;
+      pending_q.partition  <= commit_i.partition;
+      hit_q                <= (park_again || unpark) ? hit_shifted : '0;
+      recent_free_q        <= commit_recent;
+    end
+  end
+
+  // FREES SEEN BY A PARK
+  // A way freed within the pipeline depth may have been seen pinned by the
+  // parking decision. The window is matched against the commit as it arrives,
+  // and a free in the cycle the commit waits in its register is added after.
+  always_comb begin
+    commit_recent = free_valid_i && (free_set_i == commit_i.set);
+    for (int i = 0; i < COMMIT_WINDOW; i++) begin
+      if (history_valid_q[i] && history_set_q[i] == commit_i.set) commit_recent = 1'b1;
+    end
+    recent_free = recent_free_q || (free_valid_i && (free_set_i == pending_q.set));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_valid_q <= '0;
+    end else begin
+      history_valid_q <= {history_valid_q[COMMIT_WINDOW-2:0], free_valid_i};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    history_set_q <= {history_set_q[COMMIT_WINDOW-2:0], free_set_i};
+  end
+
+  // SLOTS AS THE PICKS SEE THEM
+  // The picks read the slots with the pending commit applied, as the commit's
+  // own cycle would have left them, so every output comes in the cycle it
+  // would if the commit reached the slots at once.
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      view_valid[i]  = slot_q[i].valid && !unpark_slot[i];
+      view_kind[i]   = slot_q[i].kind;
+      view_wake[i]   = slot_q[i].wake;
+      view_queued[i] = slot_q[i].queued;
+      if (again_slot[i]) begin
+        view_kind[i] = pending_q.park;
+        view_queued[i] = 1'b0;
+        view_wake[i]   = slot_q[i].wake
+            || (pending_q.park == PARK_WAY && (recent_free_q || slot_q[i].gifted));
+      end
+      slot_htid[i] = slot_q[i].htid;
+    end
+  end
+
+  assign new_wake = pending_q.park == PARK_WAY && recent_free_q;
+
   // RETRY PUSH, OLDEST WOKEN FIRST
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      retry_cand[i] = slot_q[i].valid && slot_q[i].wake && !slot_q[i].queued;
+      retry_cand[i] = view_valid[i] && view_wake[i] && !view_queued[i];
     end
   end
-  assign retry_first = retry_cand & ~above_any(retry_cand);
+  assign {retry_slot_found, retry_slot_htid} = oldest(retry_cand, slot_htid);
+  assign retry_new_found = pending_q.park_new && new_wake;
 
   // The pick is a cycle old, so the cycle after a load is skipped to avoid pushing it twice.
   assign retry_load = retry_pick_valid_q && !retry_loaded_q
@@ -226,12 +332,9 @@ module rb_trk_park
       retry_out_q        <= '0;
       retry_loaded_q     <= 1'b0;
     end else begin
-      retry_pick_valid_q <= |retry_cand;
-      retry_pick_q       <= '0;
-      for (int i = 0; i < SLOTS; i++) begin
-        if (retry_first[i]) retry_pick_q <= slot_q[i].htid;
-      end
-      retry_loaded_q <= retry_load;
+      retry_pick_valid_q <= retry_slot_found || retry_new_found;
+      retry_pick_q       <= retry_slot_found ? retry_slot_htid : pending_q.htid;
+      retry_loaded_q     <= retry_load;
       if (retry_load) begin
         retry_out_valid_q <= 1'b1;
         retry_out_q       <= retry_pick_q;
@@ -247,16 +350,16 @@ module rb_trk_park
   // BI-WAIT WAKE, ONE AT A TIME
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      bi_cand[i] = slot_q[i].valid && slot_q[i].kind == PARK_BI && !slot_q[i].wake
-                && !slot_q[i].queued;
-      bi_busy_slots[i] = slot_q[i].valid && slot_q[i].kind == PARK_BI
-                      && (slot_q[i].wake || slot_q[i].queued);
+      bi_cand[i] = view_valid[i] && view_kind[i] == PARK_BI && !view_wake[i] && !view_queued[i];
+      bi_busy_slots[i] = view_valid[i] && view_kind[i] == PARK_BI
+                      && (view_wake[i] || view_queued[i]);
     end
   end
-  assign bi_first = bi_cand & ~above_any(bi_cand);
+  assign {bi_slot_found, bi_slot_htid} = oldest(bi_cand, slot_htid);
+  assign bi_new_found = pending_q.park_new && pending_q.park == PARK_BI;
 
   // A park kind that changed in place may make an older slot a BI waiter, so the pick rests.
-  assign bi_mark  = bi_ready_i && bi_first_valid_q && !bi_busy_q && !bi_hold_q;
+  assign bi_mark = bi_ready_i && bi_first_valid_q && !bi_busy_q && !bi_hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,67 +369,56 @@ module rb_trk_park
       bi_hold_q        <= 1'b0;
       bi_wait_q        <= 1'b0;
     end else begin
-      bi_first_valid_q <= |bi_cand;
-      bi_first_q       <= '0;
-      for (int i = 0; i < SLOTS; i++) begin
-        if (bi_first[i]) bi_first_q <= slot_q[i].htid;
-      end
-      bi_busy_q <= |bi_busy_slots;
-      bi_hold_q <= bi_mark || park_again;
-      bi_wait_q <= |(bi_cand | bi_busy_slots);
+      bi_first_valid_q <= bi_slot_found || bi_new_found;
+      bi_first_q       <= bi_slot_found ? bi_slot_htid : pending_q.htid;
+      bi_busy_q        <= |bi_busy_slots;
+      bi_hold_q        <= bi_mark || park_again;
+      bi_wait_q        <= bi_slot_found || bi_new_found || |bi_busy_slots;
     end
   end
 
   assign bi_wait_o = bi_wait_q;
 
   // OLDEST WAY-WAIT TRACKER OF A SET
+  // The answer's slot is kept one-hot, moved with the slots, so the mark that
+  // follows needs no HTID compare on the answer's wide fanout.
+  // The set is registered here, so the compare and the pick have the whole
+  // cycle rather than what is left after the caller's read of the set.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gift_set_q <= '0;
+    end else begin
+      gift_set_q <= gift_query_set_i;
+    end
+  end
+
+  // A new park still in the commit register is the youngest candidate.
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      gift_cand[i] = gift_query_i && slot_q[i].valid && slot_q[i].kind == PARK_WAY
-                  && !slot_q[i].gifted && slot_q[i].set == gift_query_set_i;
+      gift_open[i] = view_valid[i] && view_kind[i] == PARK_WAY && !slot_q[i].gifted;
+      gift_cand[i] = gift_open[i] && slot_q[i].set == gift_set_q;
     end
   end
 
-  // The oldest candidate is picked in groups of four slots and then across the
-  // groups, both as log-depth prefixes, and the HTID is selected by one-hot
-  // AND-OR trees. A priority chain over the groups missed the clock behind the
-  // set compare.
-  localparam int GROUP_SIZE = 4;
-  localparam int GROUPS = SLOTS / GROUP_SIZE;
-
-  logic [   GROUPS-1:0]                gift_group_any;
-  logic [   GROUPS-1:0][TRACKER_W-1:0] gift_group_htid;
-  logic [   GROUPS-1:0]                gift_group_first;
-  logic                                gift_any;
-  logic [TRACKER_W-1:0]                gift_pick;
-
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      logic [GROUP_SIZE-1:0] cand;
-      logic [GROUP_SIZE-1:0] first;
-      cand = gift_cand[g*GROUP_SIZE+:GROUP_SIZE];
-      first = cand & ~GROUP_SIZE'(above_any(SLOTS'(cand)));
-      gift_group_any[g] = |cand;
-      gift_group_htid[g] = '0;
-      for (int i = 0; i < GROUP_SIZE; i++) begin
-        gift_group_htid[g] |= first[i] ? slot_q[g*GROUP_SIZE+i].htid : '0;
-      end
-    end
-    gift_group_first = gift_group_any & ~GROUPS'(above_any(SLOTS'(gift_group_any)));
-    gift_any = |gift_group_any;
-    gift_pick = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      gift_pick |= gift_group_first[g] ? gift_group_htid[g] : '0;
-    end
-  end
+  assign {gift_slot_found, gift_slot_htid} = oldest(gift_cand, slot_htid);
+  assign gift_first = gift_cand & ~above_any(gift_cand);
+  assign gift_new_found = pending_q.park_new && pending_q.park == PARK_WAY
+                       && pending_q.set == gift_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gift_found_q <= 1'b0;
       gift_htid_q  <= '0;
+      gift_slot_q  <= '0;
     end else begin
-      gift_found_q <= gift_any;
-      gift_htid_q  <= gift_pick;
+      gift_found_q <= gift_query_i && (gift_slot_found || gift_new_found);
+      gift_htid_q  <= gift_slot_found ? gift_slot_htid : pending_q.htid;
+      for (int i = 0; i < SLOTS; i++) begin
+        logic first;
+        first = removed_below[i] ? (i < SLOTS - 1) && gift_first[(i+1)%SLOTS] : gift_first[i];
+        gift_slot_q[i] <= gift_query_i
+            && (first || (gift_new_found && !gift_slot_found && tail_onehot[i]));
+      end
     end
   end
 
@@ -334,25 +426,50 @@ module rb_trk_park
   assign gift_htid_o  = HTID_W'(gift_htid_q);
 
   // PARKED PER PARTITION
+  // Each tracker's partition is kept by HTID, so an unpark finds it by a
+  // decode of its own HTID rather than by the slot compare.
+  logic [TRACKERS-1:0][PART_W-1:0] partition_of_q;
+
+  always_ff @(posedge clk_i) begin
+    if (pending_q.park_new) partition_of_q[pending_q.htid] <= pending_q.partition;
+  end
+
   always_comb begin
-    unpark_partition = '0;
-    for (int i = 0; i < SLOTS; i++) begin
-      if (commit_hit[i]) unpark_partition = unpark_partition | slot_q[i].partition;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      unpark_partition[p] = 1'b0;
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (commit_i.htid[TRACKER_W-1:0] == TRACKER_W'(t) && partition_of_q[t] == PART_W'(p)) begin
+          unpark_partition[p] = 1'b1;
+        end
+      end
     end
   end
+
+  // The partition of an unpark arrives last, so the counts take each change a
+  // cycle late and the limit test only selects among tests of the count.
+  logic [PARTITIONS-1:0] more_q;
+  logic [PARTITIONS-1:0] less_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parked_q    <= '0;
+      more_q      <= '0;
+      less_q      <= '0;
       park_full_q <= '0;
     end else begin
       for (int p = 0; p < PARTITIONS; p++) begin
-        logic [PARKED_W-1:0] next;
-        next = parked_q[p];
-        if (park_new && commit_i.partition == PART_W'(p)) next = next + 1'b1;
-        if (unpark && unpark_partition == PART_W'(p)) next = next - 1'b1;
-        parked_q[p]    <= next;
-        park_full_q[p] <= 32'(next) >= PARK_LIMIT;
+        logic more;
+        logic less;
+        logic [PARKED_W-1:0] count;
+        more  = park_new && commit_i.partition == PART_W'(p);
+        less  = unpark && unpark_partition[p];
+        count = parked_q[p] + PARKED_W'(more_q[p]) - PARKED_W'(less_q[p]);
+        parked_q[p] <= count;
+        more_q[p]   <= more;
+        less_q[p]   <= less;
+        if (more) park_full_q[p] <= 32'(count) + 1 >= PARK_LIMIT;
+        else if (less) park_full_q[p] <= 32'(count) - 1 >= PARK_LIMIT;
+        else park_full_q[p] <= 32'(count) >= PARK_LIMIT;
       end
     end
   end
@@ -370,6 +487,61 @@ module rb_trk_park
       slot_queued[i] = slot_q[i].queued;
     end
   end
+
+  logic [TRACKER_W-1:0] marked_htid;
+
+  always_comb begin
+    marked_htid = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (gift_slot_q[i] && slot_q[i].valid) marked_htid = marked_htid | slot_q[i].htid;
+    end
+  end
+
+  // Reference for the gift query: a queue that takes each commit in its own
+  // cycle, with only the fields the query reads. The answers must agree.
+  slot_t [SLOTS-1:0] ref_q;
+  logic ref_found_q;
+  logic [TRACKER_W-1:0] ref_htid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_q       <= '0;
+      ref_found_q <= 1'b0;
+      ref_htid_q  <= '0;
+    end else begin
+      automatic slot_t [SLOTS-1:0] next = ref_q;
+      automatic int hit = -1;
+      automatic int count = 0;
+      ref_found_q <= 1'b0;
+      for (int i = SLOTS - 1; i >= 0; i--) begin
+        if (gift_query_i && ref_q[i].valid && ref_q[i].kind == PARK_WAY && !ref_q[i].gifted
+            && ref_q[i].set == gift_set_q) begin
+          ref_found_q <= 1'b1;
+          ref_htid_q  <= ref_q[i].htid;
+        end
+      end
+      for (int i = 0; i < SLOTS; i++) begin
+        if (ref_q[i].valid) count++;
+        if (ref_q[i].valid && ref_q[i].htid == commit_i.htid[TRACKER_W-1:0]) hit = i;
+        if (gift_mark_i && ref_q[i].valid && ref_q[i].htid == gift_mark_htid_i[TRACKER_W-1:0]) begin
+          next[i].gifted = 1'b1;
+        end
+      end
+      if (park_again && hit >= 0) next[hit].kind = commit_i.park;
+      if (unpark && hit >= 0) begin
+        for (int i = hit; i < SLOTS - 1; i++) next[i] = next[i+1];
+        next[SLOTS-1] = '0;
+      end
+      if (park_new && count < SLOTS) begin
+        next[count]       = '0;
+        next[count].valid = 1'b1;
+        next[count].htid  = commit_i.htid[TRACKER_W-1:0];
+        next[count].kind  = commit_i.park;
+        next[count].set   = commit_i.set;
+      end
+      ref_q <= next;
+    end
+  end
 `endif
 
   `RB_ASSERT_HANDSHAKE(a_retry_handshake, retry_valid_o, retry_ready_i, retry_htid_o)
@@ -377,7 +549,17 @@ module rb_trk_park
   `RB_ASSERT_IMPL(a_park_kind_known, park_new || park_again, commit_i.park != PARK_NONE)
   `RB_ASSERT_IMPL(a_retry_commit_queued, park_again || unpark, $onehot(commit_hit)
                   && |(commit_hit & slot_queued))
-  `RB_ASSERT_IMPL(a_no_overflow, park_new, 32'(count_q) < SLOTS)
+  `RB_ASSERT_IMPL(a_no_overflow, pending_q.park_new, 32'(count_q) < SLOTS)
+  `RB_ASSERT_IMPL(a_retry_not_removed, park_again || unpark, (commit_hit & unpark_slot) == '0)
+  `RB_ASSERT_IMPL(a_retry_not_pending, (park_again || unpark) && pending_q.park_new,
+                  commit_i.htid[TRACKER_W-1:0] != pending_q.htid)
+  `RB_ASSERT_IMPL(a_pending_slot_valid, pending_q.park_again || pending_q.unpark, $onehot(hit_q)
+                  && |(hit_q & slot_valid))
+  `RB_ASSERT_IMPL(a_mark_is_answer, gift_mark_i, gift_found_q && $onehot(gift_slot_q)
+                  && gift_mark_htid_i[TRACKER_W-1:0] == gift_htid_q && marked_htid == gift_htid_q)
+  `RB_ASSERT(a_gift_as_reference,
+             gift_found_q == ref_found_q && (!gift_found_q || gift_htid_q == ref_htid_q))
+  `RB_ASSERT_IMPL(a_unpark_partition, unpark, $onehot(unpark_partition))
   `RB_ASSERT(a_count_matches, 32'($countones(slot_valid)) == 32'(count_q))
   `RB_ASSERT(a_slots_compact, (slot_valid & (slot_valid + 1'b1)) == '0)
 
