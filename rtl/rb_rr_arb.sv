@@ -63,11 +63,15 @@ module rb_rr_arb #(
   logic [GROUPS-1:0]            win_masked;  // group holds the grant, from the masked vector
   logic [GROUPS-1:0]            win_all;  // group holds the grant, after a wrap
   logic [GROUPS-1:0]            groups_above_win;
+  logic [GROUPS-1:0]            first_masked;  // lowest group with a masked requester
+  logic [GROUPS-1:0]            first_all;
 
   // Bits past N in the last group are zero and dropped.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [GROUPS-1:0][GROUP-1:0] grant;
   logic [GROUPS-1:0][GROUP-1:0] above_next;
+  logic [GROUPS-1:0][GROUP-1:0] next_masked;
+  logic [GROUPS-1:0][GROUP-1:0] next_all;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // PICK
@@ -89,6 +93,8 @@ module rb_rr_arb #(
   assign win_masked          = wrap ? '0 : any_masked & ~groups_above_masked;
   assign win_all             = wrap ? any_all & ~groups_above_all : '0;
   assign groups_above_win    = wrap ? groups_above_all : groups_above_masked;
+  assign first_masked        = any_masked & ~groups_above_masked;
+  assign first_all           = any_all & ~groups_above_all;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -97,6 +103,9 @@ module rb_rr_arb #(
       above_next[g] = {GROUP{groups_above_win[g]}}
                     | ({GROUP{win_masked[g]}} & above_masked[g])
                     | ({GROUP{win_all[g]}} & above_all[g]);
+      next_masked[g] = {GROUP{groups_above_masked[g]}}
+                     | ({GROUP{first_masked[g]}} & above_masked[g]);
+      next_all[g] = {GROUP{groups_above_all[g]}} | ({GROUP{first_all[g]}} & above_all[g]);
     end
   end
 
@@ -113,11 +122,36 @@ module rb_rr_arb #(
   // POINTER
   // The bits above a vector's lowest one are the bits above its grant, so the
   // pointer loads the prefixes of the winning vector instead of waiting for the grant.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      above_q <= '1;
-    end else if (advance_i && valid_o) begin
-      above_q <= N'(above_next);
+  // A wide arbiter loads the prefixes of both vectors and registers the wrap
+  // choice, which is then made early in the next cycle. Its fanout to every
+  // pointer bit costs more than that mux once there are WIDE requesters.
+  localparam int WIDE = 64;
+
+  if (N >= WIDE) begin : g_wide
+    logic                         wrap_q;
+    logic [GROUPS-1:0][GROUP-1:0] next_masked_q;
+    logic [GROUPS-1:0][GROUP-1:0] next_all_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wrap_q        <= 1'b0;
+        next_masked_q <= '1;
+        next_all_q    <= '1;
+      end else if (advance_i && valid_o) begin
+        wrap_q        <= wrap;
+        next_masked_q <= next_masked;
+        next_all_q    <= next_all;
+      end
+    end
+
+    assign above_q = N'(wrap_q ? next_all_q : next_masked_q);
+  end else begin : g_narrow
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        above_q <= '1;
+      end else if (advance_i && valid_o) begin
+        above_q <= N'(above_next);
+      end
     end
   end
 
