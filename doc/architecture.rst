@@ -120,10 +120,15 @@ up to 15. An agent whose queue empties returns its unused shared credits
 with a CreditReturn, which takes no entry, so credits are not stranded with
 an idle agent.
 
-A grant reaches its partition's charge a cycle after the pick, and the cap
-test of that cycle counts the grant still on its way, so the pick and the
-charge update sit in separate cycles. Caps are registered on entry, and the
-requester to move on a map write is picked a cycle ahead of the move.
+A grant reaches the pool count and its partition's charge a cycle after the
+pick, so the pick and the adders sit in separate cycles. The pool's room
+test counts the grant still on its way. Each partition's cap test is made a
+cycle ahead, from the charge, the additions of that cycle and the grant of
+that cycle. A return, a release or a move out of a partition therefore
+frees room under its cap a cycle later than in the pool. The test can hold a
+grant back for a cycle but never passes one over a cap. A cap write counts
+from the next cycle, and the requester to move on a map write is picked a
+cycle ahead of the move.
 
 An entry frees as soon as its request owns a tracker, so entries measure
 waiting requests only. Its credit is returned one cycle after the commit

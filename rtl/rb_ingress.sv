@@ -60,6 +60,16 @@ module rb_ingress
     logic [TXN_W-1:0]   txn_id;
   } err_comp_t;
 
+  // Bits above each set bit, as log-depth prefixes.
+  function automatic logic [REQUESTERS-1:0] above_any(logic [REQUESTERS-1:0] bits);
+    logic [REQUESTERS-1:0] prefix;
+    prefix = bits << 1;
+    for (int shift = 1; shift < REQUESTERS; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return prefix;
+  endfunction
+
   // REGISTERED STATE
   logic                                          sweep_seen_q;
   logic         [    LINK_W-1:0]                 lcrd_owed_q;
@@ -71,10 +81,10 @@ module rb_ingress
   logic         [    AGENTS-1:0][   COUNT_W-1:0] grant_shared_q;
   logic         [  IO_PORTS-1:0]                 io_credit_q;
   logic         [REQUESTERS-1:0][    PART_W-1:0] part_q;  // map in force here
-  logic         [     CAP_W-1:0]                 pool_used_q;
+  logic         [     CAP_W-1:0]                 pool_used_q;  // lags by the held grant
   logic         [PARTITIONS-1:0][     CAP_W-1:0] charge_q;  // lags the pool by the held grant
   logic                                          grant_held_q;
-  logic         [    PART_W-1:0]                 grant_held_part_q;
+  logic         [PARTITIONS-1:0]                 grant_held_in_q;  // one-hot partition
   logic         [  SOURCE_W-1:0]                 source_ptr_q;
   logic                                          rsp_valid_q;
   rb_rsp_flit_t                                  rsp_q;
@@ -137,30 +147,25 @@ module rb_ingress
       .count_o     ()
   );
 
-  // CAPS
-  // Caps are registered on entry, so a cap write counts from the next cycle.
-  logic [PARTITIONS-1:0][CAP_W-1:0] part_cap_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      part_cap_q <= '0;
-    end else begin
-      part_cap_q <= part_cap_i;
-    end
-  end
-
   // PARTITION MAP CHANGES
   // One requester moves per cycle, lowest first. Its unused shared credits move
   // with it, and it is kept out of grants and source selection in that cycle so
   // that the moved count is exact. The requester to move is picked a cycle
   // ahead, from registers, so the pick and the charge update sit in separate
-  // cycles; a requester being moved is not picked again.
+  // cycles; a requester being moved is not picked again. Its old and new
+  // partitions are read at the pick, which is safe because only its own move
+  // writes its map entry.
   logic [REQUESTERS-1:0][PART_W-1:0] part_reg;
+  logic [REQUESTERS-1:0]             pick_wanted;
+  logic [REQUESTERS-1:0]             pick_first;
   logic                              pick_valid;
   logic [     REQ_W-1:0]             pick_idx;
+  logic [    PART_W-1:0]             pick_to;
+  logic [    PART_W-1:0]             pick_from;
   logic                              move_valid;
   logic [     REQ_W-1:0]             move_idx;
   logic [    PART_W-1:0]             move_to_q;
+  logic [    PART_W-1:0]             move_from_q;
   logic [   COUNT_W-1:0]             move_count;
 
   always_comb begin
@@ -170,13 +175,18 @@ module rb_ingress
     for (int i = 0; i < IO_PORTS; i++) begin
       part_reg[AGENTS+i] = io_part_i[i];
     end
-    pick_valid = 1'b0;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      pick_wanted[r] = part_reg[r] != part_q[r] && !(move_valid && move_idx == REQ_W'(r));
+    end
+    pick_first = pick_wanted & ~above_any(pick_wanted);
+    pick_valid = |pick_wanted;
     pick_idx   = '0;
-    for (int r = REQUESTERS - 1; r >= 0; r--) begin
-      if (part_reg[r] != part_q[r] && !(move_valid && move_idx == REQ_W'(r))) begin
-        pick_valid = 1'b1;
-        pick_idx   = REQ_W'(r);
-      end
+    pick_to    = '0;
+    pick_from  = '0;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      pick_idx  = pick_idx | (pick_first[r] ? REQ_W'(r) : '0);
+      pick_to   = pick_to | (pick_first[r] ? part_reg[r] : '0);
+      pick_from = pick_from | (pick_first[r] ? part_q[r] : '0);
     end
     move_count = '0;
     for (int a = 0; a < AGENTS; a++) begin
@@ -193,13 +203,15 @@ module rb_ingress
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      move_valid <= 1'b0;
-      move_idx   <= '0;
-      move_to_q  <= '0;
+      move_valid  <= 1'b0;
+      move_idx    <= '0;
+      move_to_q   <= '0;
+      move_from_q <= '0;
     end else begin
-      move_valid <= pick_valid;
-      move_idx   <= pick_idx;
-      move_to_q  <= part_reg[pick_idx];
+      move_valid  <= pick_valid;
+      move_idx    <= pick_idx;
+      move_to_q   <= pick_to;
+      move_from_q <= pick_from;
     end
   end
 
@@ -284,34 +296,30 @@ module rb_ingress
   // SHARED CREDIT GRANTS
   // One shared credit per cycle, round robin over every requester with demand,
   // while the pool has room and the requester's partition is under its cap.
-  // A grant reaches its partition's charge a cycle late, to keep the pick and
-  // the charge adders in separate cycles. The cap test adds the held grant, so
-  // every pick sees the same charge as without the delay.
-  logic [PARTITIONS-1:0] part_open;
+  // A grant reaches the pool count and its partition's charge a cycle late, to
+  // keep the pick and the adders in separate cycles. The room test adds the
+  // held grant, so it sees the same count as without the delay.
+  logic                  pool_open;
+  logic [PARTITIONS-1:0] part_open_q;
   logic [REQUESTERS-1:0] grant_req;
   logic                  grant_valid;
   logic [REQUESTERS-1:0] grant_onehot;
-  logic [     REQ_W-1:0] grant_idx;
-  logic [    PART_W-1:0] grant_part;
+  logic [PARTITIONS-1:0] grant_in;  // one-hot partition of the grant
+
+  assign pool_open = grant_held_q ? (pool_used_q < CAP_W'(SHARED_POOL - 1)) :
+      (pool_used_q != CAP_W'(SHARED_POOL));
 
   always_comb begin
-    for (int p = 0; p < PARTITIONS; p++) begin
-      if (grant_held_q && (grant_held_part_q == PART_W'(p))) begin
-        part_open[p] = (CAP_W + 1)'(charge_q[p]) + 1'b1 < (CAP_W + 1)'(part_cap_q[p]);
-      end else begin
-        part_open[p] = charge_q[p] < part_cap_q[p];
-      end
-    end
     for (int a = 0; a < AGENTS; a++) begin
-      grant_req[a] = demand_q[a] && (unused_q[a] != UNUSED_MAX) && part_open[part_q[a]];
+      grant_req[a] = demand_q[a] && (unused_q[a] != UNUSED_MAX) && part_open_q[part_q[a]];
     end
     for (int i = 0; i < IO_PORTS; i++) begin
-      grant_req[AGENTS+i] = io_req_valid_i[i] && !io_credit_q[i] && part_open[part_q[AGENTS+i]];
+      grant_req[AGENTS+i] = io_req_valid_i[i] && !io_credit_q[i] && part_open_q[part_q[AGENTS+i]];
     end
     if (move_valid) begin
       grant_req[move_idx] = 1'b0;
     end
-    if (!sweep_seen_q || (pool_used_q == CAP_W'(SHARED_POOL))) begin
+    if (!sweep_seen_q || !pool_open) begin
       grant_req = '0;
     end
   end
@@ -325,10 +333,19 @@ module rb_ingress
       .advance_i(1'b1),
       .valid_o  (grant_valid),
       .grant_o  (grant_onehot),
-      .idx_o    (grant_idx)
+      .idx_o    ()
   );
 
-  assign grant_part = part_q[grant_idx];
+  // The grant's partition is kept one-hot, straight from the one-hot grant, so
+  // neither an index nor a partition number is decoded after the pick.
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      grant_in[p] = 1'b0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (grant_onehot[r] && part_q[r] == PART_W'(p)) grant_in[p] = 1'b1;
+      end
+    end
+  end
 
   // RSP OUT SELECTION
   // Error Comps go first. Grants for one agent coalesce, and a flit carries
@@ -341,7 +358,8 @@ module rb_ingress
   logic [AGENT_W-1:0] grant_agent;
   logic [ AGENTS-1:0] send_reserved;
   logic [ AGENTS-1:0] send_shared;
-  logic               send_reserved_any;
+  logic               reserved_pick;
+  logic [COUNT_W-1:0] grant_count;
 
   assign rsp_load = !rsp_valid_q || ing_rsp_ready_i;
   assign errq_pop = rsp_load && errq_valid;
@@ -370,7 +388,18 @@ module rb_ingress
       send_reserved[a] = rsp_load && !errq_valid && grant_agent_onehot[a] && reserved_waiting[a];
       send_shared[a]   = rsp_load && !errq_valid && grant_agent_onehot[a] && !reserved_waiting[a];
     end
-    send_reserved_any = |send_reserved;
+  end
+
+  // The flit's type and count come from the pick alone, so the ready input
+  // only enables the register.
+  always_comb begin
+    reserved_pick = 1'b0;
+    grant_count   = '0;
+    for (int a = 0; a < AGENTS; a++) begin
+      reserved_pick = reserved_pick || (grant_agent_onehot[a] && reserved_waiting[a]);
+      grant_count = grant_count | (!grant_agent_onehot[a] ? '0 :
+          reserved_waiting[a] ? grant_reserved_q[a] : grant_shared_q[a]);
+    end
   end
 
   // PER-AGENT CREDIT STATE
@@ -392,12 +421,16 @@ module rb_ingress
       logic [COUNT_W-1:0] unused_taken;
       logic [COUNT_W-1:0] unused_less;
       logic [COUNT_W-1:0] unused_more;
+      logic [COUNT_W-1:0] shared_kept;
+      logic [COUNT_W-1:0] shared_base;
+      logic [COUNT_W-1:0] shared_more;
       is_mesh = take_mesh && (mesh_src == AGENT_W'(a));
       is_grant = grant_onehot[a];
       is_release = release_valid_i && !release_io_i && !release_shared_i &&
           (release_src_i == AGENT_W'(a));
 
-      // The grant pick arrives last, so it only selects between two sums.
+      // The grant pick arrives last, so it only selects between two sums, here
+      // and for the credits waiting to be sent.
       unused_taken = '0;
       if (is_mesh && mesh_accept && link_head.shared_credit) begin
         unused_taken = COUNT_W'(1);
@@ -432,15 +465,10 @@ module rb_ingress
       end
 
       shared_refund = is_mesh && mesh_refused && link_head.shared_credit;
-      if (send_shared[a]) begin
-        grant_shared_d[a] = COUNT_W'(is_grant) + COUNT_W'(shared_refund);
-      end else if (is_grant && shared_refund) begin
-        grant_shared_d[a] = grant_shared_q[a] + COUNT_W'(2);
-      end else if (is_grant || shared_refund) begin
-        grant_shared_d[a] = grant_shared_q[a] + COUNT_W'(1);
-      end else begin
-        grant_shared_d[a] = grant_shared_q[a];
-      end
+      shared_kept = send_shared[a] ? '0 : grant_shared_q[a];
+      shared_base = shared_kept + COUNT_W'(shared_refund);
+      shared_more = shared_kept + COUNT_W'(shared_refund) + COUNT_W'(1);
+      grant_shared_d[a] = is_grant ? shared_more : shared_base;
 
       // A CreditReturn that is ignored as a whole leaves the demand flag alone
       demand_d[a] = demand_q[a];
@@ -462,12 +490,12 @@ module rb_ingress
   logic [    PART_W-1:0]            move_to;
 
   assign mesh_part = part_q[mesh_src];
-  assign move_from = part_q[move_idx];
+  assign move_from = move_from_q;
   assign move_to   = move_to_q;
 
   always_comb begin
     pool_used_d = pool_used_q;
-    if (grant_valid) begin
+    if (grant_held_q) begin
       pool_used_d = pool_used_d + 1'b1;
     end
     if (mesh_return_take) begin
@@ -480,7 +508,7 @@ module rb_ingress
     for (int p = 0; p < PARTITIONS; p++) begin
       charge_add[p] = '0;
       charge_sub[p] = '0;
-      if (grant_held_q && (grant_held_part_q == PART_W'(p))) begin
+      if (grant_held_in_q[p]) begin
         charge_add[p] = charge_add[p] + 1'b1;
       end
       if (move_valid && (move_to == PART_W'(p))) begin
@@ -496,6 +524,34 @@ module rb_ingress
         charge_sub[p] = charge_sub[p] + CAP_W'(move_count);
       end
       charge_d[p] = charge_q[p] + charge_add[p] - charge_sub[p];
+    end
+  end
+
+  // CAP TESTS A CYCLE AHEAD
+  // Each partition's cap test for the next cycle is made from this cycle's
+  // charge, its additions and this cycle's grant. Subtractions reach the test
+  // a cycle later, which can hold a grant back but never let one past a cap.
+  // The cap input is read here and registered with the test, so a cap write
+  // counts from the next cycle.
+  logic [PARTITIONS-1:0] open_plain;
+  logic [PARTITIONS-1:0] open_tight;
+
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      logic [CAP_W+1:0] bound;
+      bound = (CAP_W + 2)'(charge_q[p]) + (CAP_W + 2)'(charge_add[p]);
+      open_plain[p] = bound < (CAP_W + 2)'(part_cap_i[p]);
+      open_tight[p] = bound + 1'b1 < (CAP_W + 2)'(part_cap_i[p]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_open_q <= '0;
+    end else begin
+      for (int p = 0; p < PARTITIONS; p++) begin
+        part_open_q[p] <= grant_in[p] ? open_tight[p] : open_plain[p];
+      end
     end
   end
 
@@ -562,7 +618,7 @@ module rb_ingress
       pool_used_q        <= '0;
       charge_q           <= '0;
       grant_held_q       <= 1'b0;
-      grant_held_part_q  <= '0;
+      grant_held_in_q    <= '0;
       source_ptr_q       <= '0;
       rsp_valid_q        <= 1'b0;
       rsp_q              <= '0;
@@ -594,9 +650,7 @@ module rb_ingress
       pool_used_q      <= pool_used_d;
       charge_q         <= charge_d;
       grant_held_q     <= grant_valid;
-      if (grant_valid) begin
-        grant_held_part_q <= grant_part;
-      end
+      grant_held_in_q  <= grant_in;
 
       for (int i = 0; i < IO_PORTS; i++) begin
         if (take_io[i]) begin
@@ -625,12 +679,11 @@ module rb_ingress
           rsp_q.state  <= ST_I;
           rsp_q.err    <= 1'b1;
         end else if (grant_any) begin
-          rsp_q <= '0;
-          rsp_q.opcode <= RSP_CREDIT_GRANT;
-          rsp_q.agent <= grant_agent;
-          rsp_q.shared_credit <= !send_reserved_any;
-          rsp_q.count         <= send_reserved_any ? grant_reserved_q[grant_agent] :
-              grant_shared_q[grant_agent];
+          rsp_q               <= '0;
+          rsp_q.opcode        <= RSP_CREDIT_GRANT;
+          rsp_q.agent         <= grant_agent;
+          rsp_q.shared_credit <= !reserved_pick;
+          rsp_q.count         <= grant_count;
         end
       end
 
@@ -673,19 +726,35 @@ module rb_ingress
 
   // CHECKS
 `ifndef SYNTHESIS
-  logic [CAP_W+3:0] charge_sum;
-  logic [CAP_W+3:0] grant_charge;
-  logic [CAP_W+3:0] unused_sum;
-  logic             reserved_in_range;
+  logic [PARTITIONS-1:0][CAP_W-1:0] part_cap_q;  // caps the cap tests were made against
+  logic [     CAP_W+3:0]            pool_held;  // pool count with the held grant
+  logic [     CAP_W+3:0]            charge_sum;
+  logic [     CAP_W+3:0]            grant_charge;
+  logic [     CAP_W+3:0]            grant_cap;
+  logic [     CAP_W+3:0]            unused_sum;
+  logic                             reserved_in_range;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      part_cap_q <= '0;
+    end else begin
+      part_cap_q <= part_cap_i;
+    end
+  end
 
   always_comb begin
+    pool_held  = (CAP_W + 4)'(pool_used_q) + (CAP_W + 4)'(grant_held_q);
     charge_sum = (CAP_W + 4)'(grant_held_q);
     for (int p = 0; p < PARTITIONS; p++) begin
       charge_sum = charge_sum + (CAP_W + 4)'(charge_q[p]);
     end
-    grant_charge = (CAP_W + 4)'(charge_q[grant_part]);
-    if (grant_held_q && (grant_held_part_q == grant_part)) begin
-      grant_charge = grant_charge + 1'b1;
+    grant_charge = '0;
+    grant_cap    = '0;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      if (grant_in[p]) begin
+        grant_charge = (CAP_W + 4)'(charge_q[p]) + (CAP_W + 4)'(grant_held_in_q[p]);
+        grant_cap    = (CAP_W + 4)'(part_cap_q[p]);
+      end
     end
     unused_sum = '0;
     for (int a = 0; a < AGENTS; a++) begin
@@ -708,12 +777,13 @@ module rb_ingress
     end
   end
 
-  `RB_ASSERT(PoolWithinSize, pool_used_q <= CAP_W'(SHARED_POOL))
-  `RB_ASSERT(PoolIsSumOfCharges, charge_sum == (CAP_W + 4)'(pool_used_q))
-  `RB_ASSERT(UnusedWithinPool, unused_sum <= (CAP_W + 4)'(pool_used_q))
+  `RB_ASSERT(PoolWithinSize, pool_held <= (CAP_W + 4)'(SHARED_POOL))
+  `RB_ASSERT(PoolIsSumOfCharges, charge_sum == pool_held)
+  `RB_ASSERT(UnusedWithinPool, unused_sum <= pool_held)
   `RB_ASSERT(AgentCreditsInRange, reserved_in_range)
-  `RB_ASSERT_IMPL(GrantUnderCap, grant_valid, grant_charge < (CAP_W + 4)'(part_cap_q[grant_part]))
-  `RB_ASSERT_IMPL(GrantPoolRoom, grant_valid, pool_used_q < CAP_W'(SHARED_POOL))
+  `RB_ASSERT_IMPL(GrantUnderCap, grant_valid, $onehot(grant_in) && grant_charge < grant_cap)
+  `RB_ASSERT(HeldGrantOnehot, $onehot0(grant_held_in_q) && (|grant_held_in_q == grant_held_q))
+  `RB_ASSERT_IMPL(GrantPoolRoom, grant_valid, pool_held < (CAP_W + 4)'(SHARED_POOL))
   `RB_ASSERT_IMPL(NoGrantBeforeSweep, !sweep_seen_q, !grant_valid && !rsp_valid_q)
   `RB_ASSERT_IMPL(NoIoReadyBeforeSweep, !sweep_seen_q, io_req_ready_o == '0)
   `RB_ASSERT(LinkCreditsConserved, (lcrd_owed_q + LINK_W'(link_count)) <= LINK_W'(LINK_CREDITS))

@@ -380,8 +380,11 @@ module tb_rb_req_side;
       for (int a = 0; a < AGENTS; a++) demand_flag[a] = 0;
     end else begin
       if (u_ingress.grant_valid) begin
-        automatic int r = int'(u_ingress.grant_idx);
-        if (!$onehot(u_ingress.grant_onehot) || !u_ingress.grant_onehot[r]) begin
+        automatic int r = 0;
+        for (int i = REQUESTERS - 1; i >= 0; i--) begin
+          if (u_ingress.grant_onehot[i]) r = i;
+        end
+        if (!$onehot(u_ingress.grant_onehot)) begin
           fail("shared grant is not one requester");
         end else if (r < AGENTS && !demand_flag[r]) begin
           fail($sformatf("shared credit granted to agent %0d, whose demand flag is clear", r));
