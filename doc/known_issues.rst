@@ -35,22 +35,32 @@ engine. Timed as a bare netlist before buffering, the clock is missed:
   into A1 by 37 ps. The misses grew as back-invalidation, atomics and the
   I/O ports added requesters; one pass of RTL fixes was made on the five
   paths listed before, and the slice's worst paths have moved since.
-* ``rb_tracker`` by 106 ps, the commit into the parked-tracker slots of its
-  park unit (depth 12).
 * ``rb_io_ports`` by 75 ps, an I/O port's AW size into its address queue
   (depth 32).
 * ``rb_filter`` by 67 ps, its F4 same-line flag into the F5 row (depth 20).
   It met the clock (+92.5 ps) before the commit carried the new line owner.
-* ``rb_ingress`` by 26 ps, the partition charges into the pool count.
-* ``rb_trk_park`` by 6 ps, the gift query set into the oldest-slot pick.
 * ``rb_snoop_engine`` meets the clock on the netlist (+41.6 ps), but its
   estimate misses by 0.7 ps on the path from the RSP event input to
   ``rsp_take_o``, which sees only the port budgets on both sides.
 
-Note that the netlist figures move by tens of picoseconds with changes
-elsewhere in a unit, because synthesis trades any estimated slack for area.
-Layout has not been run, so neither figure is a sign-off. Synthesis still
-warns of two reads past the end of the ingress's 36-entry partition map.
+The park unit, the tracker and the ingress were fixed in the RTL since and
+now meet the clock on the netlist as well. Each was synthesized alone with
+``make synth UNIT=<unit>`` at the default build, and none of the three
+warns of a read past the end of an array.
+
+================= =========== =========== ========== ==========
+Unit              slack_est   slack_est   wns before wns after
+                  before (ps) after (ps)  (ps)       (ps)
+================= =========== =========== ========== ==========
+``rb_trk_park``          25.0        18.8       -6.2       55.7
+``rb_tracker``            5.5         2.4     -105.5       52.5
+``rb_ingress``            3.0         8.1      -26.0       54.3
+================= =========== =========== ========== ==========
+
+The slice and the other units were not synthesized again after these
+fixes. Note that the netlist figures move by tens of picoseconds with
+changes elsewhere in a unit, because synthesis trades any estimated slack
+for area. Layout has not been run, so neither figure is a sign-off.
 
 Test gaps
 ---------
