@@ -120,10 +120,15 @@ up to 15. An agent whose queue empties returns its unused shared credits
 with a CreditReturn, which takes no entry, so credits are not stranded with
 an idle agent.
 
-A grant reaches its partition's charge a cycle after the pick, and the cap
-test of that cycle counts the grant still on its way, so the pick and the
-charge update sit in separate cycles. Caps are registered on entry, and the
-requester to move on a map write is picked a cycle ahead of the move.
+A grant reaches the pool count and its partition's charge a cycle after the
+pick, so the pick and the adders sit in separate cycles. The pool's room
+test counts the grant still on its way. Each partition's cap test is made a
+cycle ahead, from the charge, the additions of that cycle and the grant of
+that cycle. A return, a release or a move out of a partition therefore
+frees room under its cap a cycle later than in the pool. The test can hold a
+grant back for a cycle but never passes one over a cap. A cap write counts
+from the next cycle, and the requester to move on a map write is picked a
+cycle ahead of the move.
 
 An entry frees as soon as its request owns a tracker, so entries measure
 waiting requests only. Its credit is returned one cycle after the commit
@@ -314,6 +319,15 @@ drains and makes no further gift in that transaction. A tracker whose retry
 starts in the cycle of the promise still looks parked, so it is skipped and
 the giver is released the same way. Otherwise the promise would outlive the
 transaction and reach the tracker's next one, in another set.
+
+The park queue applies a commit to its age-ordered slots a cycle after the
+commit, so that the decoded action and the HTID match reach the slots from
+registers. The retry, BI-wait and gift picks read the slots with the waiting
+commit applied, so every output of the queue keeps the cycle it would have
+had if the commit had reached the slots at once. The limit test behind
+``park_full`` still takes the commit in its own cycle. The gift query's set
+is registered inside the park queue, and the tracker hands it over a cycle
+ahead of the query.
 
 Back-invalidation engine
 ^^^^^^^^^^^^^^^^^^^^^^^^

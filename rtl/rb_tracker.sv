@@ -537,7 +537,7 @@ module rb_tracker
 
   // PARKED TRACKERS
   logic              gift_query_q;
-  logic [ SET_W-1:0] gift_query_set_q;
+  logic [ SET_W-1:0] gift_query_set;
   logic              gift_found;
   logic [HTID_W-1:0] gift_target;
   logic              gift_mark;
@@ -550,7 +550,7 @@ module rb_tracker
       .free_valid_i    (free_valid),
       .free_set_i      (free_out[SET_W-1:0]),
       .gift_query_i    (gift_query_q),
-      .gift_query_set_i(gift_query_set_q),
+      .gift_query_set_i(gift_query_set),
       .gift_found_o    (gift_found),
       .gift_htid_o     (gift_target),
       .gift_mark_i     (gift_mark),
@@ -580,7 +580,7 @@ module rb_tracker
       .gift_valid_i    (gift_valid),
       .gift_from_i     (gift_from),
       .gift_query_o    (gift_query_q),
-      .gift_query_set_o(gift_query_set_q),
+      .gift_query_set_o(gift_query_set),
       .gift_found_i    (gift_found),
       .gift_htid_i     (gift_target),
       .gift_mark_o     (gift_mark),

@@ -62,7 +62,6 @@ module rb_trk_gift
   logic [ TRACKERS-1:0] gift_pick_q;
   logic [TRACKER_W-1:0] gift_pick_idx_q;
   logic                 gift_query_q;
-  logic [    SET_W-1:0] gift_query_set_q;
   logic                 gift_result_q;
   logic [   HTID_W-1:0] gift_deliver_from_q;
   logic [    WAY_W-1:0] gift_deliver_way_q;
@@ -94,7 +93,6 @@ module rb_trk_gift
       gift_pick_q         <= '0;
       gift_pick_idx_q     <= '0;
       gift_query_q        <= 1'b0;
-      gift_query_set_q    <= '0;
       gift_result_q       <= 1'b0;
       gift_deliver_from_q <= '0;
       gift_deliver_way_q  <= '0;
@@ -105,7 +103,6 @@ module rb_trk_gift
       gift_query_q      <= gift_pick_valid_q;
       gift_result_q     <= gift_query_q;
       if (gift_pick_valid_q) begin
-        gift_query_set_q    <= set_i[gift_pick_idx_q];
         gift_deliver_from_q <= HTID_W'(gift_pick_idx_q);
         gift_deliver_way_q  <= way_i[gift_pick_idx_q];
       end
@@ -115,7 +112,7 @@ module rb_trk_gift
   end
 
   assign gift_query_o     = gift_query_q;
-  assign gift_query_set_o = gift_query_set_q;
+  assign gift_query_set_o = set_i[gift_pick_idx_q];  // registered in the park unit
   assign gift_mark_o      = gift_result_q && gift_ok;
   assign deliver_way_o    = gift_deliver_way_q;
   assign deliver_from_o   = gift_deliver_from_q;
