@@ -50,46 +50,93 @@ module rb_tracker_pool
 
   logic [TRACKERS-1:0] free_q;
   logic [TRACKERS-1:0] free_d;
-  logic [TRACKERS-1:0] taken;
+  logic [TRACKERS-1:0] offered_alloc;
+  logic [TRACKERS-1:0] offered_handover;
   logic [TRACKERS-1:0] freed;
-  logic [TRACKERS-1:0] lowest;
-  logic [TRACKERS-1:0] highest;
   logic [   CNT_W-1:0] free_count_q;
   logic [   CNT_W-1:0] free_count_d;
   logic [   CNT_W-1:0] reserved_q;
   logic [   CNT_W-1:0] reserved_d;
+  logic [   CNT_W-1:0] spare_q;  // free_count_q - reserved_q
   logic [   CNT_W-1:0] spare_d;
   logic [  HTID_W-1:0] alloc_htid_q;
+  logic [  HTID_W-1:0] alloc_htid_d;
   logic [  HTID_W-1:0] handover_htid_q;
+  logic [  HTID_W-1:0] handover_htid_d;
   logic                can_reserve_q;
+  logic                can_reserve_d;
   logic                handover_ok_q;
+  logic                handover_ok_d;
 
   // NEXT FREE MAP
   always_comb begin
-    taken = '0;
+    offered_alloc = '0;
+    offered_handover = '0;
     freed = '0;
-    if (take_alloc_i) taken[alloc_htid_q[TRACKER_W-1:0]] = 1'b1;
-    if (take_handover_i) taken[handover_htid_q[TRACKER_W-1:0]] = 1'b1;
+    offered_alloc[alloc_htid_q[TRACKER_W-1:0]] = 1'b1;
+    offered_handover[handover_htid_q[TRACKER_W-1:0]] = 1'b1;
     if (free_valid_i) freed[free_htid_i[TRACKER_W-1:0]] = 1'b1;
     if (bi_free_valid_i) freed[bi_free_htid_i[TRACKER_W-1:0]] = 1'b1;
   end
 
-  assign free_d = (free_q & ~taken) | freed;
+  assign free_d = (free_q & ~(take_alloc_i ? offered_alloc : '0)
+                          & ~(take_handover_i ? offered_handover : '0)) | freed;
   assign free_count_d = free_count_q - CNT_W'(take_alloc_i) - CNT_W'(take_handover_i)
                         + CNT_W'(free_valid_i) + CNT_W'(bi_free_valid_i);
   assign reserved_d = reserved_q + CNT_W'(reserve_i) - CNT_W'(take_alloc_i)
                       - CNT_W'(drop_reservation_i);
-  assign spare_d = free_count_d - reserved_d;
 
-  // Ids are picked from the next map, so an id taken this cycle is never offered again.
-  assign lowest = free_d & ~above_any(free_d);
-  assign highest = reverse(reverse(free_d) & ~above_any(reverse(free_d)));
+  // NEXT IDS
+  // The takes arrive late from the F4 decision, so the lowest and highest
+  // free ids are found for each of the four take cases from registered bits,
+  // and the takes only pick one.
+  logic [3:0][HTID_W-1:0] lowest_case;
+  logic [3:0][HTID_W-1:0] highest_case;
+
+  always_comb begin
+    for (int unsigned c = 0; c < 4; c++) begin
+      logic [TRACKERS-1:0] map;
+      map = (free_q & ~(c[0] ? offered_alloc : '0) & ~(c[1] ? offered_handover : '0)) | freed;
+      lowest_case[c] = encode(map & ~above_any(map));
+      highest_case[c] = encode(reverse(reverse(map) & ~above_any(reverse(map))));
+    end
+  end
+
+  assign alloc_htid_d    = lowest_case[{take_handover_i, take_alloc_i}];
+  assign handover_htid_d = highest_case[{take_handover_i, take_alloc_i}];
+
+  // NEXT SPARE COUNT
+  // Spare trackers are the free ones less the reservations. An alloc take
+  // lowers both, so only reserve, drop, handover takes and frees move the
+  // spare count, by -2 to +3. Every outcome is compared ahead of the takes.
+  localparam int STEPS = 6;
+  localparam int STEP_LOW = 2;  // step index of no change
+
+  logic [STEPS-1:0][CNT_W-1:0] spare_step;
+  logic [STEPS-1:0]            reserve_ok_step;
+  logic [STEPS-1:0]            handover_ok_step;
+  logic [      2:0]            step;
+
+  always_comb begin
+    for (int s = 0; s < STEPS; s++) begin
+      spare_step[s] = spare_q + CNT_W'(s) - CNT_W'(STEP_LOW);
+      reserve_ok_step[s] = !spare_step[s][CNT_W-1] && (spare_step[s] > CNT_W'(HANDOVER_RESERVE));
+      handover_ok_step[s] = !spare_step[s][CNT_W-1] && (spare_step[s] != '0);
+    end
+  end
+
+  assign step = 3'(STEP_LOW) + 3'(free_valid_i) + 3'(bi_free_valid_i) + 3'(drop_reservation_i)
+                - 3'(reserve_i) - 3'(take_handover_i);
+  assign spare_d = spare_step[step];
+  assign can_reserve_d = reserve_ok_step[step];
+  assign handover_ok_d = handover_ok_step[step];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_q          <= '1;
       free_count_q    <= CNT_W'(TRACKERS);
       reserved_q      <= '0;
+      spare_q         <= CNT_W'(TRACKERS);
       alloc_htid_q    <= '0;
       handover_htid_q <= HTID_W'(TRACKERS - 1);
       can_reserve_q   <= 1'b1;
@@ -98,10 +145,11 @@ module rb_tracker_pool
       free_q          <= free_d;
       free_count_q    <= free_count_d;
       reserved_q      <= reserved_d;
-      alloc_htid_q    <= encode(lowest);
-      handover_htid_q <= encode(highest);
-      can_reserve_q   <= !spare_d[CNT_W-1] && (spare_d > CNT_W'(HANDOVER_RESERVE));
-      handover_ok_q   <= !spare_d[CNT_W-1] && (spare_d != '0);
+      spare_q         <= spare_d;
+      alloc_htid_q    <= alloc_htid_d;
+      handover_htid_q <= handover_htid_d;
+      can_reserve_q   <= can_reserve_d;
+      handover_ok_q   <= handover_ok_d;
     end
   end
 
@@ -127,5 +175,6 @@ module rb_tracker_pool
   `RB_ASSERT_IMPL(a_frees_distinct, free_valid_i && bi_free_valid_i, free_htid_i != bi_free_htid_i)
   `RB_ASSERT(a_reservations_bounded, reserved_q <= free_count_q)
   `RB_ASSERT(a_count_matches_map, 32'($countones(free_q)) == 32'(free_count_q))
+  `RB_ASSERT(a_spare_matches_counts, spare_q == free_count_q - reserved_q)
 
 endmodule
