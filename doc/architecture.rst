@@ -252,6 +252,19 @@ same way against the committed owner tables. The CAM result is corrected at
 F3 and F4 against the older requests still in flight, including the victim
 line of an older decision, which must be seen as owned by its new BI entry.
 
+The last forwarding step, from the request one ahead that decided in the
+previous cycle, falls in F4 itself. Its flags select the row, the hit and
+the owner for the whole decision, which is too wide a fan-out to sit in front
+of it. We therefore make the F4 decision three times in parallel, once for
+each case, and let the registered flags pick the result:
+
+* the request one ahead used another set,
+* it used this set for another line, so its row and its pinned way apply,
+* it used this line, so its pinned entry and its new owner apply.
+
+The requester's one-hot bit and the mask of agents above it are registered
+at F3 for the snoop target pick. Neither change moves a commit by a cycle.
+
 ECC and the sweep
 ^^^^^^^^^^^^^^^^^
 

@@ -197,6 +197,7 @@ module rb_filter
   logic [FILTER_BANKS-1:0][FROW_W-1:0] drain_data;
   logic [FILTER_BANKS-1:0][FROW_W-1:0] bank_rdata;
   logic [FILTER_BANKS-1:0]             inject_bank;
+  logic [FILTER_BANKS-1:0]             inject_match;  // inject_bank before the drain valid
   logic                                inject_armed_q;
   logic [       SET_W-1:0]             inject_set_q;
   logic [      FROW_W-1:0]             inject_mask_q;
@@ -205,8 +206,9 @@ module rb_filter
   // set, so the error sits in the RAM and is found by the next read of it.
   always_comb begin
     for (int b = 0; b < FILTER_BANKS; b++) begin
-      inject_bank[b] = inject_armed_q && sweep_done_q && drain_valid[b] &&
-          bank_of(inject_set_q) == BANK_W'(b) && drain_row[b] == row_of(inject_set_q);
+      inject_match[b] = inject_armed_q && sweep_done_q && bank_of(inject_set_q) == BANK_W'(b) &&
+          drain_row[b] == row_of(inject_set_q);
+      inject_bank[b] = inject_match[b] && drain_valid[b];
     end
   end
 
@@ -241,7 +243,7 @@ module rb_filter
     assign write = !sweep_done_q || drain_valid[b];
     assign write_row = sweep_done_q ? drain_row[b] : sweep_row_q;
     assign write_data = !sweep_done_q ? '0 :
-                        inject_bank[b] ? (drain_data[b] ^ inject_mask_q) : drain_data[b];
+                        inject_match[b] ? (drain_data[b] ^ inject_mask_q) : drain_data[b];
 
     rb_filter_bank u_bank (
         .clk_i       (clk_i),
@@ -491,8 +493,14 @@ module rb_filter
   logic                         f4_same_f5_q;
   logic                         f4_line_f5_q;
   logic                         f4_gift_line_f5_q;
+  logic       [     AGENTS-1:0] f4_requester_q;
+  logic       [     AGENTS-1:0] f4_above_src_q;
 
   always_ff @(posedge clk_i) begin
+    f4_requester_q <= f3_req_q.io ? '0 : (AGENTS'(1) << f3_req_q.src);
+    for (int a = 0; a < AGENTS; a++) begin
+      f4_above_src_q[a] <= AGENT_W'(a) > f3_req_q.src;
+    end
     f4_tag_q          <= f3_tag_q;
     f4_req_q          <= f3_req_q;
     f4_row_q          <= f3_row;
@@ -516,43 +524,87 @@ module rb_filter
   // The request one ahead decided in the previous cycle. Its row is the
   // newest, its way is pinned from now on, and a way it evicted is no longer
   // this request's hit. Its pre-decision row equals this request's F3 row.
-  rb_frow_t                     f4_base_row;
-  owner_t                       f4_owner;
-  logic                         f4_evicted;
-  logic                         f4_hit;
-  logic       [      WAY_W-1:0] f4_hit_way;
-  rb_fentry_t                   f4_hit_entry;
-  logic       [FILTER_WAYS-1:0] f4_eligible;
-  ecc_t                         f4_ecc;
+  // The forwarding flags fan out too widely to sit in front of the decision,
+  // so the decision is made once for each case and the flags pick one.
+  localparam int CASES = 3;
+  localparam int CASE_NONE = 0;  // the request one ahead used another set
+  localparam int CASE_SET = 1;  // it used this set, for another line
+  localparam int CASE_LINE = 2;  // it used this line
+  localparam int CASE_W = $clog2(CASES);
 
-  assign f4_base_row = f4_same_f5_q ? f5_row_q : f4_row_q;
-  assign f4_evicted = f4_same_f5_q && f5_fwd_q.owned.victim_valid && f4_hit_q &&
-      (f5_fwd_q.way == f4_hit_way_q);
+  typedef struct packed {
+    rb_action_e        action;
+    rb_park_e          park;
+    logic [HTID_W-1:0] htid;
+    logic              pin;
+    rb_fentry_t        pin_entry;
+    logic [WAY_W-1:0]  way;
+    rb_plan_t          plan;
+    rb_frow_t          row;
+    logic              victim_valid;
+    logic [HTID_W-1:0] victim_bi;
+    logic [LINE_W-1:0] victim_line;
+    rb_fentry_t        victim_entry;
+    logic [HTID_W-1:0] handover;
+    logic              victim_from_valid;
+    logic [HTID_W-1:0] victim_from;
+    logic              take_alloc;
+    logic              take_handover;
+    logic              take_bi;
+    logic              drop;
+    logic              rotate;
+  } decision_t;
+
+  logic       [ CASES-1:0][      WAY_W-1:0] case_hit_way;
+  logic       [ CASES-1:0]                  case_hit;
+  rb_fentry_t [ CASES-1:0]                  case_hit_entry;
+  owner_t     [ CASES-1:0]                  case_owner;
+  rb_frow_t   [ CASES-1:0]                  case_base_row;
+  logic       [ CASES-1:0][FILTER_WAYS-1:0] case_eligible;
+  decision_t  [ CASES-1:0]                  case_decision;
+  logic                                     f4_evicted;
+  logic       [CASE_W-1:0]                  f4_case;
+  owner_t                                   f4_owner;
+  logic                                     f4_hit;
+  logic       [ WAY_W-1:0]                  f4_hit_way;
+  ecc_t                                     f4_ecc;
+
+  assign f4_evicted = f5_fwd_q.owned.victim_valid && f4_hit_q && (f5_fwd_q.way == f4_hit_way_q);
 
   // A request for the same line one ahead may have just placed or dropped it.
   // Its entry comes from a register of its own rather than from a way select
   // of f5_row_q, which was too slow in front of the snoop target pick.
   always_comb begin
-    f4_hit = f4_hit_q && !f4_evicted;
-    f4_hit_way = f4_hit_way_q;
-    f4_hit_entry = f4_hit_entry_q;
-    if (f4_line_f5_q) begin
-      f4_hit = f5_fwd_q.pin && (f5_pin_entry_q.state != FS_I);
-      f4_hit_way = f5_fwd_q.way;
-      f4_hit_entry = f5_pin_entry_q;
-    end
-  end
-  assign f4_eligible = ~(f4_busy_q | way_mask(f4_same_f5_q && f5_fwd_q.pin, f5_fwd_q.way));
+    case_hit[CASE_NONE]       = f4_hit_q;
+    case_hit_way[CASE_NONE]   = f4_hit_way_q;
+    case_hit_entry[CASE_NONE] = f4_hit_entry_q;
+    case_owner[CASE_NONE]     = f4_owner_q;
+    case_base_row[CASE_NONE]  = f4_row_q;
+    case_eligible[CASE_NONE]  = ~f4_busy_q;
 
-  always_comb begin
-    f4_owner = f4_owner_q;
+    case_hit[CASE_SET]        = f4_hit_q && !f4_evicted;
+    case_hit_way[CASE_SET]    = f4_hit_way_q;
+    case_hit_entry[CASE_SET]  = f4_hit_entry_q;
+    case_owner[CASE_SET]      = f4_owner_q;
     if (f4_evicted || (f4_gift_line_f5_q && f5_fwd_q.victim_from)) begin
-      f4_owner = '{valid: 1'b1, htid: f5_fwd_q.owned.victim_bi};
+      case_owner[CASE_SET] = '{valid: 1'b1, htid: f5_fwd_q.owned.victim_bi};
     end
-    if (f4_line_f5_q) begin
-      f4_owner = '{valid: 1'b1, htid: f5_fwd_q.owned.line_owner};
-    end
+    case_base_row[CASE_SET]   = f5_row_q;
+    case_eligible[CASE_SET]   = ~(f4_busy_q | way_mask(f5_fwd_q.pin, f5_fwd_q.way));
+
+    case_hit[CASE_LINE]       = f5_fwd_q.pin && (f5_pin_entry_q.state != FS_I);
+    case_hit_way[CASE_LINE]   = f5_fwd_q.way;
+    case_hit_entry[CASE_LINE] = f5_pin_entry_q;
+    case_owner[CASE_LINE]     = '{valid: 1'b1, htid: f5_fwd_q.owned.line_owner};
+    case_base_row[CASE_LINE]  = f5_row_q;
+    case_eligible[CASE_LINE]  = case_eligible[CASE_SET];
   end
+
+  assign f4_case = f4_line_f5_q ? CASE_W'(CASE_LINE) : f4_same_f5_q ? CASE_W'(CASE_SET) :
+      CASE_W'(CASE_NONE);
+  assign f4_owner = case_owner[f4_case];
+  assign f4_hit = case_hit[f4_case];
+  assign f4_hit_way = case_hit_way[f4_case];
 
   always_comb begin
     f4_ecc = f4_ecc_q;
@@ -562,85 +614,77 @@ module rb_filter
   end
 
   // F4: DECISION
-  logic       [ WAY_W-1:0] rotate_q;
-  rb_action_e              decide_action;
-  rb_park_e                decide_park;
-  logic       [HTID_W-1:0] decide_htid;
-  logic                    decide_pin;
-  rb_fentry_t              decide_pin_entry;
-  logic       [ WAY_W-1:0] decide_way;
-  rb_plan_t                decide_plan;
-  rb_frow_t                decide_row;
-  logic                    decide_victim_valid;
-  logic       [HTID_W-1:0] decide_victim_bi;
-  logic       [LINE_W-1:0] decide_victim_line;
-  rb_fentry_t              decide_victim_entry;
-  logic       [HTID_W-1:0] decide_handover;
-  logic                    decide_victim_from_valid;
-  logic       [HTID_W-1:0] decide_victim_from;
-  logic                    decide_take_alloc;
-  logic                    decide_take_handover;
-  logic                    decide_take_bi;
-  logic                    decide_drop;
-  logic                    decide_rotate;
+  logic [WAY_W-1:0] rotate_q;
 
-  rb_filter_decide u_decide (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .valid_i            (f4_valid_q),
-      .kind_i             (f4_tag_q.kind),
-      .tag_htid_i         (f4_tag_q.htid),
-      .op_i               (f4_req_q.op),
-      .io_i               (f4_req_q.io),
-      .src_i              (f4_req_q.src),
-      .offset_i           (f4_req_q.offset),
-      .atomic_op_i        (f4_req_q.atomic_op),
-      .atomic_size_i      (f4_req_q.atomic_size),
-      .line_i             (f4_tag_q.line),
-      .owner_valid_i      (f4_owner.valid),
-      .owner_htid_i       (f4_owner.htid),
-      .hit_i              (f4_hit),
-      .hit_way_i          (f4_hit_way),
-      .hit_entry_i        (f4_hit_entry),
-      .base_row_i         (f4_base_row),
-      .eligible_i         (f4_eligible),
-      .valid_ways_i       (f4_valid_ways_q),
-      .rotate_i           (rotate_q),
-      .gift_valid_i       (f4_gift_valid_q),
-      .gift_way_i         (f4_gift_way_q),
-      .gift_from_i        (f4_gift_from_q),
-      .gift_line_i        (f4_gift_line_q),
-      .alloc_htid_i       (alloc_htid_i),
-      .handover_ok_i      (handover_ok_i),
-      .handover_htid_i    (handover_htid_i),
-      .bi_free_ok_i       (bi_free_ok_i),
-      .bi_free_id_i       (bi_free_id_i),
-      .action_o           (decide_action),
-      .park_o             (decide_park),
-      .htid_o             (decide_htid),
-      .pin_o              (decide_pin),
-      .pin_entry_o        (decide_pin_entry),
-      .way_o              (decide_way),
-      .plan_o             (decide_plan),
-      .row_o              (decide_row),
-      .victim_valid_o     (decide_victim_valid),
-      .victim_bi_o        (decide_victim_bi),
-      .victim_line_o      (decide_victim_line),
-      .victim_entry_o     (decide_victim_entry),
-      .handover_htid_o    (decide_handover),
-      .victim_from_valid_o(decide_victim_from_valid),
-      .victim_from_htid_o (decide_victim_from),
-      .take_alloc_o       (decide_take_alloc),
-      .take_handover_o    (decide_take_handover),
-      .take_bi_o          (decide_take_bi),
-      .drop_reservation_o (decide_drop),
-      .rotate_o           (decide_rotate)
-  );
+  for (genvar c = 0; c < CASES; c++) begin : g_decide
+    decision_t decision;
 
-  assign take_alloc_o = f4_valid_q && decide_take_alloc;
-  assign take_handover_o = f4_valid_q && decide_take_handover;
-  assign take_bi_o = f4_valid_q && decide_take_bi;
-  assign drop_reservation_o = f4_valid_q && decide_drop;
+    rb_filter_decide u_decide (
+        .clk_i              (clk_i),
+        .rst_ni             (rst_ni),
+        .valid_i            (f4_valid_q && (f4_case == CASE_W'(c))),
+        .kind_i             (f4_tag_q.kind),
+        .tag_htid_i         (f4_tag_q.htid),
+        .op_i               (f4_req_q.op),
+        .io_i               (f4_req_q.io),
+        .src_i              (f4_req_q.src),
+        .requester_i        (f4_requester_q),
+        .above_src_i        (f4_above_src_q),
+        .offset_i           (f4_req_q.offset),
+        .atomic_op_i        (f4_req_q.atomic_op),
+        .atomic_size_i      (f4_req_q.atomic_size),
+        .line_i             (f4_tag_q.line),
+        .owner_valid_i      (case_owner[c].valid),
+        .owner_htid_i       (case_owner[c].htid),
+        .hit_i              (case_hit[c]),
+        .hit_way_i          (case_hit_way[c]),
+        .hit_entry_i        (case_hit_entry[c]),
+        .base_row_i         (case_base_row[c]),
+        .eligible_i         (case_eligible[c]),
+        .valid_ways_i       (f4_valid_ways_q),
+        .rotate_i           (rotate_q),
+        .gift_valid_i       (f4_gift_valid_q),
+        .gift_way_i         (f4_gift_way_q),
+        .gift_from_i        (f4_gift_from_q),
+        .gift_line_i        (f4_gift_line_q),
+        .alloc_htid_i       (alloc_htid_i),
+        .handover_ok_i      (handover_ok_i),
+        .handover_htid_i    (handover_htid_i),
+        .bi_free_ok_i       (bi_free_ok_i),
+        .bi_free_id_i       (bi_free_id_i),
+        .action_o           (decision.action),
+        .park_o             (decision.park),
+        .htid_o             (decision.htid),
+        .pin_o              (decision.pin),
+        .pin_entry_o        (decision.pin_entry),
+        .way_o              (decision.way),
+        .plan_o             (decision.plan),
+        .row_o              (decision.row),
+        .victim_valid_o     (decision.victim_valid),
+        .victim_bi_o        (decision.victim_bi),
+        .victim_line_o      (decision.victim_line),
+        .victim_entry_o     (decision.victim_entry),
+        .handover_htid_o    (decision.handover),
+        .victim_from_valid_o(decision.victim_from_valid),
+        .victim_from_htid_o (decision.victim_from),
+        .take_alloc_o       (decision.take_alloc),
+        .take_handover_o    (decision.take_handover),
+        .take_bi_o          (decision.take_bi),
+        .drop_reservation_o (decision.drop),
+        .rotate_o           (decision.rotate)
+    );
+
+    assign case_decision[c] = decision;
+  end
+
+  decision_t decided;
+
+  assign decided = case_decision[f4_case];
+
+  assign take_alloc_o = f4_valid_q && decided.take_alloc;
+  assign take_handover_o = f4_valid_q && decided.take_handover;
+  assign take_bi_o = f4_valid_q && decided.take_bi;
+  assign drop_reservation_o = f4_valid_q && decided.drop;
 
   // BI handover trackers, so that a replay of a BI list head is seen as
   // giving the line to that tracker.
@@ -653,15 +697,15 @@ module rb_filter
   assign f5_bi_index = BI_W'(f5_commit_q.victim_bi - HTID_W'(TRACKERS));
   assign f4_line_owner = (f4_tag_q.kind == PK_REPLAY && !is_tracker(
       f4_tag_q.htid
-  )) ? bi_handover_q[f4_bi_index] : decide_htid;
+  )) ? bi_handover_q[f4_bi_index] : decided.htid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rotate_q <= '0;
       bi_handover_q <= '0;
     end else begin
-      if (f4_valid_q && decide_rotate) begin
-        rotate_q <= decide_way + WAY_W'(1);
+      if (f4_valid_q && decided.rotate) begin
+        rotate_q <= decided.way + WAY_W'(1);
       end
       if (f5_valid_q && f5_commit_q.victim_valid) begin
         bi_handover_q[f5_bi_index] <= f5_commit_q.handover_htid;
@@ -672,36 +716,36 @@ module rb_filter
   // F5 REGISTERS
   always_ff @(posedge clk_i) begin
     f5_commit_q.kind <= f4_tag_q.kind;
-    f5_commit_q.action <= decide_action;
-    f5_commit_q.park <= decide_park;
-    f5_commit_q.htid <= decide_htid;
+    f5_commit_q.action <= decided.action;
+    f5_commit_q.park <= decided.park;
+    f5_commit_q.htid <= decided.htid;
     f5_commit_q.entry <= f4_tag_q.entry;
     f5_commit_q.partition <= f4_tag_q.partition;
     f5_commit_q.req <= f4_req_q;
     f5_commit_q.set <= set_of(f4_tag_q.line);
-    f5_commit_q.way <= decide_way;
-    f5_commit_q.plan <= decide_plan;
-    f5_commit_q.victim_valid <= decide_victim_valid;
-    f5_commit_q.victim_bi <= decide_victim_bi;
-    f5_commit_q.victim_line <= decide_victim_line;
-    f5_commit_q.victim_entry <= decide_victim_entry;
-    f5_commit_q.handover_htid <= decide_handover;
-    f5_commit_q.victim_from_valid <= decide_victim_from_valid;
-    f5_commit_q.victim_from_htid <= decide_victim_from;
-    f5_row_q <= decide_row;
-    f5_pin_entry_q <= decide_pin_entry;
+    f5_commit_q.way <= decided.way;
+    f5_commit_q.plan <= decided.plan;
+    f5_commit_q.victim_valid <= decided.victim_valid;
+    f5_commit_q.victim_bi <= decided.victim_bi;
+    f5_commit_q.victim_line <= decided.victim_line;
+    f5_commit_q.victim_entry <= decided.victim_entry;
+    f5_commit_q.handover_htid <= decided.handover;
+    f5_commit_q.victim_from_valid <= decided.victim_from_valid;
+    f5_commit_q.victim_from_htid <= decided.victim_from;
+    f5_row_q <= decided.row;
+    f5_pin_entry_q <= decided.pin_entry;
     f5_info_q <= '{
         valid: 1'b1,
         owned: '{
             line: f4_tag_q.line,
             line_owner: f4_line_owner,
-            victim_valid: decide_victim_valid,
-            victim_line: decide_victim_line,
-            victim_bi: decide_victim_bi
+            victim_valid: decided.victim_valid,
+            victim_line: decided.victim_line,
+            victim_bi: decided.victim_bi
         },
-        victim_from: decide_victim_from_valid,
-        pin: decide_pin,
-        way: decide_way
+        victim_from: decided.victim_from_valid,
+        pin: decided.pin,
+        way: decided.way
     };
     f5_ecc_fatal_q <= f4_ecc.fatal;
     f5_ecc_way_q <= f4_ecc.way;
@@ -766,6 +810,8 @@ module rb_filter
   `RB_ASSERT_IMPL(PayloadMatchesTag, f2_valid_q, f2_req_q.line == f2_tag_q.line)
   `RB_ASSERT_IMPL(TakeoverOwnsLine, f4_valid_q && f4_tag_q.kind != PK_NEW,
                   f4_owner.valid && f4_owner.htid == f4_tag_q.htid)
+  `RB_ASSERT_IMPL(SameLineIsSameSet, f4_valid_q && f4_line_f5_q, f4_same_f5_q)
+  `RB_ASSERT_IMPL(GiftLineIsSameSet, f4_valid_q && f4_gift_line_f5_q, f4_same_f5_q)
   `RB_ASSERT_IMPL(RetryNeverHits, f4_valid_q && f4_tag_q.kind == PK_RETRY, !f4_hit)
 `ifndef SYNTHESIS
   // A tracker that has stopped owning its line keeps its pin while it drains,

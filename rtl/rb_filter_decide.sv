@@ -14,6 +14,8 @@ module rb_filter_decide
     input  rb_req_op_e                      op_i,
     input  logic                            io_i,
     input  logic          [    AGENT_W-1:0] src_i,
+    input  logic          [     AGENTS-1:0] requester_i,          // src_i one-hot, none for I/O
+    input  logic          [     AGENTS-1:0] above_src_i,          // agents numbered above src_i
     input  logic          [   OFFSET_W-1:0] offset_i,
     input  rb_atomic_op_e                   atomic_op_i,
     input  logic          [            1:0] atomic_size_i,
@@ -62,24 +64,28 @@ module rb_filter_decide
     output logic                            rotate_o              // pointer moves past way_o
 );
 
-  rb_fentry_t               entry;
-  rb_fentry_t               next_entry;
-  rb_fentry_t               unique_entry;
-  rb_fentry_t               dropped_entry;
-  rb_plan_t                 plan;
-  logic       [ AGENTS-1:0] requester;
-  logic       [ AGENTS-1:0] others;
-  logic       [ AGENTS-1:0] remaining;
-  logic       [ AGENTS-1:0] sharer_onehot;
-  logic       [AGENT_W-1:0] sharer_pick;
-  logic                     own_bit;
-  logic                     owner_is_requester;
-  logic                     atomic_bad;
-  logic                     allocating;
-  logic                     free_found;
-  logic       [  WAY_W-1:0] free_way;
-  logic                     victim_found;
-  logic       [  WAY_W-1:0] victim_way;
+  rb_fentry_t                   entry;
+  rb_fentry_t                   next_entry;
+  rb_fentry_t                   unique_entry;
+  rb_fentry_t                   dropped_entry;
+  rb_plan_t                     plan;
+  logic       [     AGENTS-1:0] requester;
+  logic       [     AGENTS-1:0] others;
+  logic       [     AGENTS-1:0] remaining;
+  logic       [     AGENTS-1:0] sharer_onehot;
+  logic       [    AGENT_W-1:0] sharer_pick;
+  logic                         own_bit;
+  logic                         owner_is_requester;
+  logic                         atomic_bad;
+  logic                         allocating;
+  logic                         free_found;
+  logic       [      WAY_W-1:0] free_way;
+  logic       [FILTER_WAYS-1:0] free_onehot;
+  logic                         victim_found;
+  logic       [      WAY_W-1:0] victim_way;
+  logic       [FILTER_WAYS-1:0] victim_onehot;
+  logic       [FILTER_WAYS-1:0] write_ways;
+  rb_fentry_t                   victim_entry;
 
   // Lowest set bit, through a log-depth prefix of the bits below each one.
   function automatic logic [AGENTS-1:0] lowest_agent(logic [AGENTS-1:0] mask);
@@ -93,26 +99,31 @@ module rb_filter_decide
 
   // REQUESTER VIEW
   assign entry = hit_i ? hit_entry_i : '0;
-  assign requester = io_i ? '0 : (AGENTS'(1) << src_i);
+  assign requester = requester_i;
   assign others = entry.sharers & ~requester;
   assign remaining = entry.sharers & ~requester;
   assign own_bit = |(entry.sharers & requester);
   assign owner_is_requester = !io_i && (entry.owner == src_i);
 
   // Forward and data snoops go to the first other sharer above the requester,
-  // wrapping, so that one sharer does not serve every read.
+  // wrapping, so that one sharer does not serve every read. The pick is made
+  // on the hit entry before the hit gates it, because the hit is the late one.
   always_comb begin
-    logic [AGENTS-1:0] above;
+    logic [ AGENTS-1:0] hit_others;
+    logic [ AGENTS-1:0] above;
+    logic [ AGENTS-1:0] hit_onehot;
+    logic [AGENT_W-1:0] hit_pick;
+    hit_others = hit_entry_i.sharers & ~requester;
+    above = hit_others & above_src_i;
+    hit_onehot = (|above) ? lowest_agent(above) : lowest_agent(hit_others);
+    hit_pick = '0;
     for (int a = 0; a < AGENTS; a++) begin
-      above[a] = others[a] && (AGENT_W'(a) > src_i);
-    end
-    sharer_onehot = (|above) ? lowest_agent(above) : lowest_agent(others);
-    sharer_pick   = '0;
-    for (int a = 0; a < AGENTS; a++) begin
-      if (sharer_onehot[a]) begin
-        sharer_pick = sharer_pick | AGENT_W'(a);
+      if (hit_onehot[a]) begin
+        hit_pick = hit_pick | AGENT_W'(a);
       end
     end
+    sharer_onehot = hit_i ? hit_onehot : '0;
+    sharer_pick   = hit_i ? hit_pick : '0;
   end
 
   assign atomic_bad = (atomic_op_i > AOP_CAS) ||
@@ -243,20 +254,31 @@ module rb_filter_decide
     endcase
   end
 
-  assign allocating = !hit_i && (next_entry.state != FS_I);
+  // Only the read opcodes place a line on a miss. The test is made on the
+  // opcode rather than on next_entry, which settles too late for the way choice.
+  assign allocating = !hit_i && (op_i inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE});
 
   // WAY CHOICE
   rb_filter_victim u_victim (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .eligible_i    (eligible_i),
-      .valid_i       (valid_ways_i),
-      .start_i       (rotate_i),
-      .free_found_o  (free_found),
-      .free_way_o    (free_way),
-      .victim_found_o(victim_found),
-      .victim_way_o  (victim_way)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .eligible_i     (eligible_i),
+      .valid_i        (valid_ways_i),
+      .start_i        (rotate_i),
+      .free_found_o   (free_found),
+      .free_way_o     (free_way),
+      .free_onehot_o  (free_onehot),
+      .victim_found_o (victim_found),
+      .victim_way_o   (victim_way),
+      .victim_onehot_o(victim_onehot)
   );
+
+  always_comb begin
+    victim_entry = '0;
+    for (int w = 0; w < FILTER_WAYS; w++) begin
+      victim_entry = victim_entry | (victim_onehot[w] ? base_row_i[w] : '0);
+    end
+  end
 
   // A pinned way holds the new entry, except on a LINK, which pins the hit way unchanged.
   assign pin_entry_o = (kind_i == PK_NEW && owner_valid_i) ? entry : next_entry;
@@ -282,6 +304,7 @@ module rb_filter_decide
     take_bi_o = 1'b0;
     drop_reservation_o = 1'b0;
     rotate_o = 1'b0;
+    write_ways = '0;
 
     if (kind_i == PK_NEW && owner_valid_i) begin
       // The owner keeps the way its line sits in.
@@ -296,6 +319,7 @@ module rb_filter_decide
       if (hit_i) begin
         pin_o = 1'b1;
         way_o = hit_way_i;
+        write_ways = FILTER_WAYS'(1) << hit_way_i;
       end else if (!allocating) begin
         pin_o = 1'b0;
       end else if (gift_valid_i) begin
@@ -304,6 +328,7 @@ module rb_filter_decide
         if (bi_free_ok_i) begin
           pin_o = 1'b1;
           way_o = gift_way_i;
+          write_ways = FILTER_WAYS'(1) << gift_way_i;
           victim_valid_o = 1'b1;
           victim_bi_o = bi_free_id_i;
           victim_line_o = gift_line_i;
@@ -319,14 +344,16 @@ module rb_filter_decide
       end else if (free_found) begin
         pin_o = 1'b1;
         way_o = free_way;
+        write_ways = free_onehot;
       end else if (victim_found) begin
         if (bi_free_ok_i && handover_ok_i) begin
           pin_o = 1'b1;
           way_o = victim_way;
+          write_ways = victim_onehot;
           victim_valid_o = 1'b1;
           victim_bi_o = bi_free_id_i;
-          victim_entry_o = base_row_i[victim_way];
-          victim_line_o = {base_row_i[victim_way].tag, line_i[SET_W-1:0]};
+          victim_entry_o = victim_entry;
+          victim_line_o = {victim_entry.tag, line_i[SET_W-1:0]};
           handover_htid_o = handover_htid_i;
           take_bi_o = 1'b1;
           take_handover_o = 1'b1;
@@ -339,8 +366,11 @@ module rb_filter_decide
         action_o = ACT_PARK;
         park_o   = PARK_WAY;
       end
-      if (action_o == ACT_START && pin_o) begin
-        row_o[way_o] = next_entry;
+      // Written through the one-hot way, which is ready before way_o is encoded.
+      for (int w = 0; w < FILTER_WAYS; w++) begin
+        if (write_ways[w]) begin
+          row_o[w] = next_entry;
+        end
       end
     end
   end
@@ -352,6 +382,14 @@ module rb_filter_decide
   `RB_ASSERT_IMPL(IoOpsOnly, valid_i && io_i,
                   op_i inside {REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL})
   `RB_ASSERT_IMPL(OneResourceAction, valid_i, $onehot0({take_alloc_o, drop_reservation_o}))
+  `RB_ASSERT_IMPL(RequesterMatchesSource, valid_i,
+                  requester_i == (io_i ? '0 : (AGENTS'(1) << src_i)))
+  `RB_ASSERT_IMPL(AboveMatchesSource, valid_i, above_src_i == ~((AGENTS'(2) << src_i) - AGENTS'(1)))
   `RB_ASSERT_IMPL(PinEntryInRow, valid_i && pin_o, pin_entry_o == row_o[way_o])
+  `RB_ASSERT_IMPL(AllocatingMatchesTable, valid_i,
+                  allocating == (!hit_i && (next_entry.state != FS_I)))
+  `RB_ASSERT_IMPL(
+      WriteWayIsPinWay, valid_i,
+      write_ways == ((action_o == ACT_START && pin_o) ? (FILTER_WAYS'(1) << way_o) : '0))
 
 endmodule

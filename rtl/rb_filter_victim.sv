@@ -12,21 +12,31 @@ module rb_filter_victim
     input  logic [      WAY_W-1:0] start_i,         // rotation pointer
     output logic                   free_found_o,
     output logic [      WAY_W-1:0] free_way_o,
+    output logic [FILTER_WAYS-1:0] free_onehot_o,
     output logic                   victim_found_o,
-    output logic [      WAY_W-1:0] victim_way_o
+    output logic [      WAY_W-1:0] victim_way_o,
+    output logic [FILTER_WAYS-1:0] victim_onehot_o
 );
 
   logic [FILTER_WAYS-1:0] free;
   logic [FILTER_WAYS-1:0] used;
   logic [FILTER_WAYS-1:0] upper;
 
-  function automatic logic [WAY_W-1:0] lowest(logic [FILTER_WAYS-1:0] mask);
+  // Lowest set bit, through a log-depth prefix of the bits below each one.
+  function automatic logic [FILTER_WAYS-1:0] lowest(logic [FILTER_WAYS-1:0] mask);
+    logic [FILTER_WAYS-1:0] below;
+    below = mask << 1;
+    for (int shift = 1; shift < FILTER_WAYS; shift = shift * 2) begin
+      below = below | (below << shift);
+    end
+    return mask & ~below;
+  endfunction
+
+  function automatic logic [WAY_W-1:0] encode(logic [FILTER_WAYS-1:0] onehot);
     logic [WAY_W-1:0] way;
     way = '0;
-    for (int w = FILTER_WAYS - 1; w >= 0; w--) begin
-      if (mask[w]) begin
-        way = WAY_W'(w);
-      end
+    for (int w = 0; w < FILTER_WAYS; w++) begin
+      way = way | (onehot[w] ? WAY_W'(w) : '0);
     end
     return way;
   endfunction
@@ -36,9 +46,11 @@ module rb_filter_victim
   assign upper = used & ({FILTER_WAYS{1'b1}} << start_i);
 
   assign free_found_o = |free;
-  assign free_way_o = lowest(free);
+  assign free_onehot_o = lowest(free);
+  assign free_way_o = encode(free_onehot_o);
   assign victim_found_o = |used;
-  assign victim_way_o = (|upper) ? lowest(upper) : lowest(used);
+  assign victim_onehot_o = (|upper) ? lowest(upper) : lowest(used);
+  assign victim_way_o = encode(victim_onehot_o);
 
   // CHECKS
   `RB_ASSERT_IMPL(FreeWayEligible, free_found_o && !$isunknown(eligible_i),

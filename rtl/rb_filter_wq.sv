@@ -69,6 +69,8 @@ module rb_filter_wq
     end
   end
 
+  // Row and data follow the queue alone, so the read bank gates only the valid
+  // and stays off the wide path to the macros.
   always_comb begin
     draining = '0;
     for (int unsigned b = 0; b < FILTER_BANKS; b++) begin
@@ -77,8 +79,8 @@ module rb_filter_wq
       drain_row_o[b]   = '0;
       drain_data_o[b]  = '0;
       for (int unsigned e = 0; e < WQ_ROWS; e++) begin
-        drain_row_o[b] |= drain_pick[b][e] ? row_of(set_q[e]) : '0;
-        drain_data_o[b] |= drain_pick[b][e] ? row_q[e] : '0;
+        drain_row_o[b] |= bank_pick[b][e] ? row_of(set_q[e]) : '0;
+        drain_data_o[b] |= bank_pick[b][e] ? row_q[e] : '0;
       end
     end
   end
