@@ -50,6 +50,8 @@ module rb_arbiter
 
   // STATE
   logic         [    PART_W-1:0] turn_q;  // partition whose turn it is
+  logic         [PARTITIONS-1:0] turn_onehot_q;  // turn_q one-hot
+  logic         [PARTITIONS-1:0] after_turn_q;  // partitions a new turn may start at
   logic         [  WEIGHT_W-1:0] left_q;  // grants left in that turn
   logic                          a1_valid_q;
   rb_pipe_tag_t                  a1_tag_q;
@@ -66,33 +68,62 @@ module rb_arbiter
   logic                          continue_turn;
   logic         [    PART_W-1:0] next_part;
   logic         [    PART_W-1:0] pick;
+  logic         [PARTITIONS-1:0] pick_onehot;
+  logic         [   ENTRY_W-1:0] pick_head;
   logic         [  WEIGHT_W-1:0] pick_weight;
 
+  logic         [PARTITIONS-1:0] next_onehot;
+  logic         [PARTITIONS-1:0] next_after;
+
+  // The pick leaves one-hot and the turn is kept one-hot with the partitions
+  // after it, because the head goes on to address the request buffer's line
+  // flops, which is the long part of A0.
   always_comb begin
-    logic [PART_W-1:0] start;
-    logic              found_high;
-    logic [PART_W-1:0] pick_low;
-    logic [PART_W-1:0] pick_high;
+    logic                  found_high;
+    logic [    PART_W-1:0] pick_low;
+    logic [    PART_W-1:0] pick_high;
+    logic [PARTITIONS-1:0] low_onehot;
+    logic [PARTITIONS-1:0] high_onehot;
     eligible = queue_nonempty_i & ~park_full_i;
     any_eligible = |eligible;
-    continue_turn = eligible[turn_q] && (left_q != '0);
-    start = turn_q + 1'b1;
+    continue_turn = |(eligible & turn_onehot_q) && (left_q != '0);
     found_high = 1'b0;
     pick_low = '0;
     pick_high = '0;
+    low_onehot = '0;
+    high_onehot = '0;
     for (int p = PARTITIONS - 1; p >= 0; p--) begin
       if (eligible[p]) begin
-        pick_low = PART_W'(p);
-        if (PART_W'(p) >= start) begin
-          pick_high  = PART_W'(p);
-          found_high = 1'b1;
+        pick_low   = PART_W'(p);
+        low_onehot = PARTITIONS'(1) << p;
+        if (after_turn_q[p]) begin
+          pick_high   = PART_W'(p);
+          high_onehot = PARTITIONS'(1) << p;
+          found_high  = 1'b1;
         end
       end
     end
     next_part = found_high ? pick_high : pick_low;
     pick = continue_turn ? turn_q : next_part;
+    next_onehot = found_high ? high_onehot : low_onehot;
+    pick_onehot = continue_turn ? turn_onehot_q : next_onehot;
+    pick_head = '0;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      pick_head = pick_head | (pick_onehot[p] ? queue_head_i[p] : '0);
+    end
     // a weight of zero counts as one
     pick_weight = (part_weight_i[next_part] == '0) ? WEIGHT_W'(1) : part_weight_i[next_part];
+  end
+
+  // A turn that ends at the last partition lets the next one start anywhere.
+  always_comb begin
+    next_after = '0;
+    for (int p = 1; p < PARTITIONS; p++) begin
+      next_after[p] = next_after[p-1] || next_onehot[p-1];
+    end
+    if (next_onehot[PARTITIONS-1]) begin
+      next_after = '1;
+    end
   end
 
   // GRANT (A0)
@@ -106,7 +137,7 @@ module rb_arbiter
   assign queue_pop_o = grant_new;
   assign queue_pop_part_o = pick;
   assign reserve_o = grant_new;
-  assign lookup_entry_o = replay_valid_i ? replay_entry_i : queue_head_i[pick];
+  assign lookup_entry_o = replay_valid_i ? replay_entry_i : pick_head;
   assign retry_rd_htid_o = replay_htid_i;
 
   rb_pipe_tag_t grant_tag;
@@ -125,7 +156,7 @@ module rb_arbiter
       end
     end else begin
       grant_tag.kind      = PK_NEW;
-      grant_tag.entry     = queue_head_i[pick];
+      grant_tag.entry     = pick_head;
       grant_tag.partition = pick;
       grant_tag.line      = lookup_line_i;
     end
@@ -136,18 +167,22 @@ module rb_arbiter
   // has the line for the bank address like any other request.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      turn_q     <= '0;
-      left_q     <= '0;
-      a1_valid_q <= 1'b0;
-      a1_tag_q   <= '0;
-      f1_valid_q <= 1'b0;
-      f1_retry_q <= 1'b0;
+      turn_q        <= '0;
+      turn_onehot_q <= PARTITIONS'(1);
+      after_turn_q  <= ~PARTITIONS'(1);
+      left_q        <= '0;
+      a1_valid_q    <= 1'b0;
+      a1_tag_q      <= '0;
+      f1_valid_q    <= 1'b0;
+      f1_retry_q    <= 1'b0;
     end else begin
       if (grant_new) begin
         if (continue_turn) begin
           left_q <= left_q - 1'b1;
         end else begin
           turn_q <= next_part;
+          turn_onehot_q <= next_onehot;
+          after_turn_q <= next_after;
           left_q <= pick_weight - 1'b1;
         end
       end
@@ -187,6 +222,19 @@ module rb_arbiter
   `RB_ASSERT_IMPL(NewNeedsReservation, queue_pop_o, can_reserve_i && reserve_o)
   `RB_ASSERT_IMPL(NewNotParkFull, queue_pop_o, !park_full_i[queue_pop_part_o])
   `RB_ASSERT_IMPL(NewFromNonEmpty, queue_pop_o, queue_nonempty_i[queue_pop_part_o])
+  `RB_ASSERT(TurnOnehotMatches, turn_onehot_q == (PARTITIONS'(1) << turn_q))
+`ifndef SYNTHESIS
+  logic [PARTITIONS-1:0] after_turn_expected;
+
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      after_turn_expected[p] = (turn_q == PART_W'(PARTITIONS - 1)) || (PART_W'(p) > turn_q);
+    end
+  end
+
+  `RB_ASSERT(AfterTurnMatches, after_turn_q == after_turn_expected)
+`endif
+  `RB_ASSERT_IMPL(OnehotMatchesPick, any_eligible, pick_onehot == (PARTITIONS'(1) << pick))
   `RB_ASSERT_NEXT(A1HeldDuringHold, hold_i, $stable(a1_valid_o) && $stable(a1_tag_o))
   `RB_ASSERT_NEXT(F1HeldDuringHold, hold_i && f1_valid_q, $stable(f1_req_o))
   `RB_ASSERT_KNOWN(A1ValidKnown, a1_valid_o)
