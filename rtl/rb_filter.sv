@@ -530,7 +530,6 @@ module rb_filter
   localparam int CASE_NONE = 0;  // the request one ahead used another set
   localparam int CASE_SET = 1;  // it used this set, for another line
   localparam int CASE_LINE = 2;  // it used this line
-  localparam int CASE_W = $clog2(CASES);
 
   typedef struct packed {
     rb_action_e        action;
@@ -555,19 +554,19 @@ module rb_filter
     logic              rotate;
   } decision_t;
 
-  logic       [ CASES-1:0][      WAY_W-1:0] case_hit_way;
-  logic       [ CASES-1:0]                  case_hit;
-  rb_fentry_t [ CASES-1:0]                  case_hit_entry;
-  owner_t     [ CASES-1:0]                  case_owner;
-  rb_frow_t   [ CASES-1:0]                  case_base_row;
-  logic       [ CASES-1:0][FILTER_WAYS-1:0] case_eligible;
-  decision_t  [ CASES-1:0]                  case_decision;
-  logic                                     f4_evicted;
-  logic       [CASE_W-1:0]                  f4_case;
-  owner_t                                   f4_owner;
-  logic                                     f4_hit;
-  logic       [ WAY_W-1:0]                  f4_hit_way;
-  ecc_t                                     f4_ecc;
+  logic       [CASES-1:0][      WAY_W-1:0] case_hit_way;
+  logic       [CASES-1:0]                  case_hit;
+  rb_fentry_t [CASES-1:0]                  case_hit_entry;
+  owner_t     [CASES-1:0]                  case_owner;
+  rb_frow_t   [CASES-1:0]                  case_base_row;
+  logic       [CASES-1:0][FILTER_WAYS-1:0] case_eligible;
+  decision_t  [CASES-1:0]                  case_decision;
+  logic                                    f4_evicted;
+  logic       [CASES-1:0]                  f4_case;
+  owner_t                                  f4_owner;
+  logic                                    f4_hit;
+  logic       [WAY_W-1:0]                  f4_hit_way;
+  ecc_t                                    f4_ecc;
 
   assign f4_evicted = f5_fwd_q.owned.victim_valid && f4_hit_q && (f5_fwd_q.way == f4_hit_way_q);
 
@@ -600,11 +599,22 @@ module rb_filter
     case_eligible[CASE_LINE]  = case_eligible[CASE_SET];
   end
 
-  assign f4_case = f4_line_f5_q ? CASE_W'(CASE_LINE) : f4_same_f5_q ? CASE_W'(CASE_SET) :
-      CASE_W'(CASE_NONE);
-  assign f4_owner = case_owner[f4_case];
-  assign f4_hit = case_hit[f4_case];
-  assign f4_hit_way = case_hit_way[f4_case];
+  assign f4_case[CASE_NONE] = !f4_same_f5_q;
+  assign f4_case[CASE_SET]  = f4_same_f5_q && !f4_line_f5_q;
+  assign f4_case[CASE_LINE] = f4_line_f5_q;
+
+  always_comb begin
+    f4_owner   = case_owner[CASE_NONE];
+    f4_hit     = case_hit[CASE_NONE];
+    f4_hit_way = case_hit_way[CASE_NONE];
+    for (int c = 1; c < CASES; c++) begin
+      if (f4_case[c]) begin
+        f4_owner   = case_owner[c];
+        f4_hit     = case_hit[c];
+        f4_hit_way = case_hit_way[c];
+      end
+    end
+  end
 
   always_comb begin
     f4_ecc = f4_ecc_q;
@@ -622,7 +632,7 @@ module rb_filter
     rb_filter_decide u_decide (
         .clk_i              (clk_i),
         .rst_ni             (rst_ni),
-        .valid_i            (f4_valid_q && (f4_case == CASE_W'(c))),
+        .valid_i            (f4_valid_q && f4_case[c]),
         .kind_i             (f4_tag_q.kind),
         .tag_htid_i         (f4_tag_q.htid),
         .op_i               (f4_req_q.op),
@@ -679,7 +689,14 @@ module rb_filter
 
   decision_t decided;
 
-  assign decided = case_decision[f4_case];
+  always_comb begin
+    decided = case_decision[CASE_NONE];
+    for (int c = 1; c < CASES; c++) begin
+      if (f4_case[c]) begin
+        decided = case_decision[c];
+      end
+    end
+  end
 
   assign take_alloc_o = f4_valid_q && decided.take_alloc;
   assign take_handover_o = f4_valid_q && decided.take_handover;

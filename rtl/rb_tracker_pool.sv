@@ -109,13 +109,14 @@ module rb_tracker_pool
   // Spare trackers are the free ones less the reservations. An alloc take
   // lowers both, so only reserve, drop, handover takes and frees move the
   // spare count, by -2 to +3. Every outcome is compared ahead of the takes.
-  localparam int STEPS = 6;
+  localparam int STEP_W = 3;
+  localparam int STEPS = 2 ** STEP_W;  // the top two steps never occur
   localparam int STEP_LOW = 2;  // step index of no change
 
-  logic [STEPS-1:0][CNT_W-1:0] spare_step;
-  logic [STEPS-1:0]            reserve_ok_step;
-  logic [STEPS-1:0]            handover_ok_step;
-  logic [      2:0]            step;
+  logic [ STEPS-1:0][CNT_W-1:0] spare_step;
+  logic [ STEPS-1:0]            reserve_ok_step;
+  logic [ STEPS-1:0]            handover_ok_step;
+  logic [STEP_W-1:0]            step;
 
   always_comb begin
     for (int s = 0; s < STEPS; s++) begin
@@ -125,8 +126,8 @@ module rb_tracker_pool
     end
   end
 
-  assign step = 3'(STEP_LOW) + 3'(free_valid_i) + 3'(bi_free_valid_i) + 3'(drop_reservation_i)
-                - 3'(reserve_i) - 3'(take_handover_i);
+  assign step = STEP_W'(STEP_LOW) + STEP_W'(free_valid_i) + STEP_W'(bi_free_valid_i)
+                + STEP_W'(drop_reservation_i) - STEP_W'(reserve_i) - STEP_W'(take_handover_i);
   assign spare_d = spare_step[step];
   assign can_reserve_d = reserve_ok_step[step];
   assign handover_ok_d = handover_ok_step[step];
@@ -176,5 +177,6 @@ module rb_tracker_pool
   `RB_ASSERT(a_reservations_bounded, reserved_q <= free_count_q)
   `RB_ASSERT(a_count_matches_map, 32'($countones(free_q)) == 32'(free_count_q))
   `RB_ASSERT(a_spare_matches_counts, spare_q == free_count_q - reserved_q)
+  `RB_ASSERT(a_step_in_range, step < STEP_W'(STEP_LOW + 4))
 
 endmodule
