@@ -27,30 +27,41 @@ Timing
 Every unit and the slice were synthesized with all features in
 (``make synth-units``, default build, slow corner, 1.876 ns). The estimate,
 which counts the buffering that layout adds, meets the clock on every unit
-and on the slice (+25.6 ps) except one port-to-port path of the snoop
-engine. Timed as a bare netlist before buffering, the clock is missed:
+and on the slice except one port-to-port path of the snoop engine. Timed as
+a bare netlist before buffering, the clock is missed:
 
-* The slice by 402 ps, from the filter's F4 same-line flag into the tracker
-  pool's allocation register (depth 36). Into F5 it misses by 206 ps and
-  into A1 by 37 ps. The misses grew as back-invalidation, atomics and the
-  I/O ports added requesters; one pass of RTL fixes was made on the five
-  paths listed before, and the slice's worst paths have moved since.
+* The slice by 157 ps, from an I/O port's AW size input into its address
+  queue (depth 31), which is the ``rb_io_ports`` path below
+  (``make synth UNIT=rb_home_slice``, 738,794 cells, estimate +82.6 ps).
+  The paths fixed in the second pass on the filter, the tracker pool and the
+  arbiter now meet the clock in that run: into F5 by 242 ps (was -206 ps)
+  and into A1 by 63 ps (was -37 ps), by ``stages.rpt``. The path into the
+  pool's id registers (was -402 ps) is no longer among the five worst, and
+  timed on the written netlist with the same libraries and constraints it
+  meets by 156 ps, from the free scheduler rather than from F4. Timed the
+  same way, the A1 path misses by 84 ps, because a buffer on the fan-out of
+  the queue head select is slower there, so A1 has no real margin yet.
 * ``rb_tracker`` by 106 ps, the commit into the parked-tracker slots of its
   park unit (depth 12).
 * ``rb_io_ports`` by 75 ps, an I/O port's AW size into its address queue
   (depth 32).
-* ``rb_filter`` by 67 ps, its F4 same-line flag into the F5 row (depth 20).
-  It met the clock (+92.5 ps) before the commit carried the new line owner.
 * ``rb_ingress`` by 26 ps, the partition charges into the pool count.
 * ``rb_trk_park`` by 6 ps, the gift query set into the oldest-slot pick.
 * ``rb_snoop_engine`` meets the clock on the netlist (+41.6 ps), but its
   estimate misses by 0.7 ps on the path from the RSP event input to
   ``rsp_take_o``, which sees only the port budgets on both sides.
 
+``rb_filter`` now meets the clock on the netlist (+62.9 ps, 165,727 cells,
+``make synth UNIT=rb_filter``). Other slice runs during the same pass put
+the slice's worst path in the ingress (-172 ps) or on an I/O port's write
+into the data buffer's read address (-257 ps).
+
 Note that the netlist figures move by tens of picoseconds with changes
 elsewhere in a unit, because synthesis trades any estimated slack for area.
-Layout has not been run, so neither figure is a sign-off. Synthesis still
-warns of two reads past the end of the ingress's 36-entry partition map.
+The path that ``stages.rpt`` gives for a stage is not always the worst one
+into it. Layout has not been run, so neither figure is a sign-off.
+Synthesis still warns of two reads past the end of the ingress's 36-entry
+partition map.
 
 Test gaps
 ---------
