@@ -34,8 +34,8 @@ Timing
 Every unit and the slice were synthesized with all features in
 (``make synth-units``, default build, slow corner, 1.876 ns). The estimate,
 which counts the buffering that layout adds, meets the clock on every unit
-and on the slice (+25.6 ps) except one port-to-port path of the snoop
-engine. Timed as a bare netlist before buffering, the clock is missed:
+and on the slice except one port-to-port path of the snoop engine. Timed as
+a bare netlist before buffering, the clock is missed:
 
 * The slice by 402 ps, from the filter's F4 same-line flag into the tracker
   pool's allocation register (depth 36). Into F5 it misses by 206 ps and
