@@ -14,7 +14,7 @@ Failing tests
 -------------
 
 * ``evict_stream@ways8``: a sustained miss stream into a full filter, in
-  which every miss back-invalidates a line, completes 0.493 lines per cycle
+  which every miss back-invalidates a line, completes 0.494 lines per cycle
   (seed 1) against the 0.5 lines per cycle that the interface gives for such
   a stream. Each line costs two inbound RSP flits (the victim's SnpResp and
   the new line's CompAck), and that channel is busy in 98.8% of the cycles,
