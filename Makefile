@@ -41,6 +41,7 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   drain_free_way atomic_owner atomic_writeback atomic_read_error \
   partition_conflict evict_stream@ways8 victim_request victim_writeback full_filter@trackers32_ways8 \
   io_partial_owned io_id_order io_refusals io_credit_wait io_reset \
+  full_sets+3 full_sets+5 full_sets@ways8+7 \
   $(addprefix layout@,$(BUILDS))
 
 TEST_BUILD   ?= default
@@ -160,9 +161,11 @@ $(UNIT_COMPILES): compile-unit/%:
 
 # TOP-LEVEL TESTS
 # Entry NAME runs on the default build and NAME@BUILD on another; each build
-# gets its own harness, with the build's defines passed to the C++ too.
+# gets its own harness, with the build's defines passed to the C++ too. A
+# suffix +N runs the entry on seed N instead of SEED, to keep a seed that once
+# found a fault.
 harness_defines = $(shell sed -n 's/^+define+/-D/p' rtl/builds/$(1).f)
-TOP_BUILDS := $(sort default $(foreach t,$(filter-out layout@%,$(TOP_TESTS)),$(if $(findstring @,$(t)),$(lastword $(subst @, ,$(t))))))
+TOP_BUILDS := $(sort default $(foreach t,$(filter-out layout@%,$(TOP_TESTS)),$(if $(findstring @,$(t)),$(firstword $(subst +, ,$(lastword $(subst @, ,$(t))))))))
 HARNESS_BUILT := $(addprefix $(HARNESS_DIR)/,$(addsuffix /built,$(TOP_BUILDS)))
 
 # A lock beside each build folder keeps runs from two shells apart.
@@ -214,12 +217,13 @@ TOP_ARGS_other   := +cycles=4000
 
 $(TOP_RUNS): test-top/%: harness
 	@mkdir -p $(BUILD_DIR)/test/top; exec 9>$(BUILD_DIR)/test/top/$*.lock; flock 9; \
-	name=$*; test=$${name%@*}; build=default; \
+	name=$*; seed=$(SEED); case $$name in *+*) seed=$${name##*+}; name=$${name%+*};; esac; \
+	test=$${name%@*}; build=default; \
 	case $$name in *@*) build=$${name#*@};; esac; \
 	args="$(TOP_ARGS_default)"; [ $$build = default ] || args="$(TOP_ARGS_other)"; \
 	dir=$(BUILD_DIR)/test/top/$*; rm -rf $$dir; mkdir -p $$dir; \
 	if [ -f $(HARNESS_DIR)/$$build/built ] && timeout $(TEST_TIMEOUT) \
-	    $(HARNESS_DIR)/$$build/V$(HARNESS_TOP) +test=$$test +seed=$(SEED) $$args > $$dir/sim.log 2>&1 \
+	    $(HARNESS_DIR)/$$build/V$(HARNESS_TOP) +test=$$test +seed=$$seed $$args > $$dir/sim.log 2>&1 \
 	   && grep -q '^PASS' $$dir/sim.log && ! grep -q '^FAIL' $$dir/sim.log; then \
 	  echo PASS > $$dir/result; echo "PASS $*"; \
 	else \
