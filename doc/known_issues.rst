@@ -32,47 +32,36 @@ Timing
 ------
 
 Every unit and the slice were synthesized with all features in
-(``make synth-units``, default build, slow corner, 1.876 ns). The estimate,
-which counts the buffering that layout adds, meets the clock on every unit
-and on the slice except one port-to-port path of the snoop engine. Timed as
-a bare netlist before buffering, the clock is missed:
+(``make synth-units``, default build, slow corner, 1.876 ns), after two
+passes of RTL fixes on the paths that missed. The estimate, which counts the
+buffering that layout adds, meets the clock on every unit and on the slice
+(+10.8 ps) except one port-to-port path of the snoop engine. Timed as a bare
+netlist before buffering, these still miss:
 
-* The slice by 402 ps, from the filter's F4 same-line flag into the tracker
-  pool's allocation register (depth 36). Into F5 it misses by 206 ps and
-  into A1 by 37 ps. The misses grew as back-invalidation, atomics and the
-  I/O ports added requesters; one pass of RTL fixes was made on the five
-  paths listed before, and the slice's worst paths have moved since.
-* ``rb_filter`` by 67 ps, its F4 same-line flag into the F5 row (depth 20).
-  It met the clock (+92.5 ps) before the commit carried the new line owner.
+* The slice by 78.5 ps (it missed by 402 ps before the second pass), from an
+  I/O port's write refusal flag into the read address of a data-buffer macro
+  (depth 17). The path into A1, from the request buffer's queue count into
+  the arbiter's tag register, misses by 2.4 ps (depth 31).
+* ``rb_trk_park`` by 55.2 ps, from its ``commit_i`` input into the
+  ``park_full_q`` register (depth 14).
+* ``rb_trk_resources`` by 275.9 ps, from its ``old_req_i`` input into the
+  pointer register of a wide scheduler, and ``rb_trk_gift`` by 62.9 ps, from
+  its ``gift_req_i`` input into ``gift_pick_idx_q``. Both modules were split
+  out of ``rb_tracker``. Timed alone, each input carries the port budget of
+  30 % of the period. ``rb_tracker``, which contains all three modules, meets
+  the clock on the netlist (+53.5 ps).
 * ``rb_snoop_engine`` meets the clock on the netlist (+41.6 ps), but its
   estimate misses by 0.7 ps on the path from the RSP event input to
   ``rsp_take_o``, which sees only the port budgets on both sides.
 
-The I/O units were synthesized again one at a time after the address intake
-was registered (``make synth UNIT=rb_io_ports``, and the same for each
-``rb_io_`` module). Each meets the clock on the netlist and by the estimate.
-``rb_io_ports`` has +29.1 ps on the netlist and +85.6 ps by the estimate,
-where it had missed by 75 ps from an I/O port's AW size into its address
-queue. The slice was not synthesized again.
-
-The park unit, the tracker and the ingress were fixed in the RTL since and
-now meet the clock on the netlist as well. Each was synthesized alone with
-``make synth UNIT=<unit>`` at the default build, and none of the three
-warns of a read past the end of an array.
-
-================= =========== =========== ========== ==========
-Unit              slack_est   slack_est   wns before wns after
-                  before (ps) after (ps)  (ps)       (ps)
-================= =========== =========== ========== ==========
-``rb_trk_park``          25.0        18.8       -6.2       55.7
-``rb_tracker``            5.5         2.4     -105.5       52.5
-``rb_ingress``            3.0         8.1      -26.0       54.3
-================= =========== =========== ========== ==========
-
-The slice and the other units were not synthesized again after these
-fixes. Note that the netlist figures move by tens of picoseconds with
-changes elsewhere in a unit, because synthesis trades any estimated slack
-for area. Layout has not been run, so neither figure is a sign-off.
+The second pass closed the paths listed before it: the filter's F4 flags
+into the tracker pool's allocation (now computed ahead for every take case),
+F5 (+160.6 ps by ``stages.rpt``), the tracker's park commit, the ingress
+pool count, and the I/O port's AW intake, which is now registered. No unit
+warns of a read past the end of an array. Note that the netlist figures move
+by tens of picoseconds with changes elsewhere in a unit, because synthesis
+trades any estimated slack for area. Layout has not been run, so neither
+figure is a sign-off.
 
 Limits
 ------

@@ -98,7 +98,7 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Partition B against partition A's misses into one filter set | ≥ 90 % of the smaller of its demand and its weighted share | 346 % when saturated (6428 lines for a share of 1859); 100 % below its share (166 lines for a demand of 166) | `make test` (`partition_conflict`) |
 | Miss stream into a full filter, every miss back-invalidating, ways8 build | 0.5 lines per cycle | 0.494 (a known failure) | `make test` (`evict_stream@ways8`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
-| Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +25.6 ps; netlist before buffering -402.2 ps (missed) | `make synth` |
+| Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +10.8 ps; netlist before buffering -78.5 ps (missed) | `make synth` |
 
 A sustained stream in which every miss also evicts a line costs two requests
 per line, so the one-request-per-cycle pipeline and REQ channel limit it to
@@ -115,28 +115,30 @@ one is listed in the known issues.
 
 | Unit | Cells | Estimate (ps) | Netlist wns (ps) |
 | --- | ---: | ---: | ---: |
-| `rb_ingress` | 12,637 | 3.0 | -26.0 |
+| `rb_ingress` | 12,638 | 8.1 | 54.3 |
 | `rb_req_buffer` | 131,190 | 10.6 | 73.7 |
-| `rb_arbiter` | 913 | 70.3 | 132.1 |
-| `rb_filter` | 164,342 | 58.6 | -67.2 |
-| `rb_filter_wq` | 72,931 | 6.4 | 80.4 |
-| `rb_filter_decide` | 3,381 | 3.4 | 66.3 |
+| `rb_arbiter` | 963 | 31.3 | 88.7 |
+| `rb_filter` | 165,727 | 13.6 | 62.9 |
+| `rb_filter_wq` | 72,861 | 11.4 | 129.0 |
+| `rb_filter_decide` | 3,450 | 1.0 | 74.4 |
 | `rb_line_cam` | 7,944 | 494.9 | 569.1 |
-| `rb_tracker` | 171,073 | 5.5 | -105.5 |
-| `rb_trk_park` | 25,848 | 25.0 | -6.2 |
-| `rb_tracker_pool` | 1,830 | 356.4 | 350.8 |
+| `rb_tracker` | 182,481 | 8.0 | 53.5 |
+| `rb_trk_park` | 27,342 | 9.5 | -55.2 |
+| `rb_trk_resources` | 41,924 | 5.5 | -275.9 |
+| `rb_trk_gift` | 7,498 | 5.6 | -62.9 |
+| `rb_tracker_pool` | 5,757 | 60.3 | 51.1 |
 | `rb_snoop_engine` | 39,056 | -0.7 | 41.6 |
-| `rb_bi_engine` | 8,228 | 203.5 | 126.9 |
+| `rb_bi_engine` | 8,277 | 222.2 | 114.2 |
 | `rb_atomic` | 16,997 | 15.1 | 0.1 |
 | `rb_atomic_alu` | 8,215 | 82.5 | 49.6 |
 | `rb_data_buffer` | 2,860 | 97.3 | 304.6 |
 | `rb_mem_port` | 16,181 | 116.2 | 98.3 |
 | `rb_mesh_in` | 2,001 | 191.2 | 514.5 |
 | `rb_egress` | 2,151 | 456.1 | 479.5 |
-| `rb_io_port` | 40,186 | 36.1 | 51.1 |
-| `rb_io_ports` | 161,822 | 60.9 | -75.4 |
+| `rb_io_port` | 40,357 | 12.7 | 130.7 |
+| `rb_io_ports` | 163,792 | 85.6 | 29.1 |
 | `rb_regs` | 6,079 | 117.8 | 82.4 |
-| `rb_home_slice` | 732,424 | 25.6 | -402.2 |
+| `rb_home_slice` | 739,093 | 10.8 | -78.5 |
 
 The full-size slice is synthesized by `make synth`. Layout (`make pnr`) is not
 set up yet; it is to run at a reduced build from the same configuration.
