@@ -1789,6 +1789,10 @@ module tb_rb_tracker;
     int b2;
     int b3;
     int b4;
+    int g1;
+    int g2;
+    int r1;
+    int r2;
     int bi;
     int waited;
     int quads  [$];
@@ -1939,6 +1943,35 @@ module tb_rb_tracker;
     issue_retry(b3, ACT_START, PARK_NONE, 4, 1'b1, line_in_set(41, 34), 1'b0, 0);
     wait_cycles(40);
     if (retry_seen.size() != 7) fail("a BI waiter woke after the free entry was taken");
+
+    // two givers of different sets picked back to back each hand their own way over
+    g1 = add_request(T_RS, line_in_set(23, 37), 15, 0, 1'b0, 1'b0);
+    g2 = add_request(T_RS, line_in_set(24, 38), 16, 0, 1'b0, 1'b0);
+    recs[g1].hold_ack = 1'b1;
+    recs[g2].hold_ack = 1'b1;
+    issue_forced(g1, PK_NEW, ACT_START, PARK_NONE, 0, 2, 1'b1);
+    wait_pipe_empty();
+    issue_forced(g2, PK_NEW, ACT_START, PARK_NONE, 0, 5, 1'b1);
+    wait_pipe_empty();
+    wait_until_data(g1, 300);
+    wait_until_data(g2, 300);
+    r1 = add_request(T_RS, line_in_set(25, 37), 17, 1, 1'b0, 1'b0);
+    r2 = add_request(T_RS, line_in_set(26, 38), 18, 2, 1'b0, 1'b0);
+    park_new(r1, PARK_WAY);
+    park_new(r2, PARK_WAY);
+    wait_cycles(10);
+    release_ack(g1, 0);
+    release_ack(g2, 0);
+    wait_retries(9, 100);
+    if (!gift_valid[recs[r1].htid] || gift_from[recs[r1].htid] != HTID_W'(recs[g1].htid)
+        || gift_way[recs[r1].htid] != 2 || !gift_valid[recs[r2].htid]
+        || gift_from[recs[r2].htid] != HTID_W'(recs[g2].htid) || gift_way[recs[r2].htid] != 5) begin
+      fail("a way was handed over from a giver of another set");
+    end
+    issue_retry(r1, ACT_START, PARK_NONE, 6, 1'b0, '0, 1'b0, 0);
+    issue_retry(r2, ACT_START, PARK_NONE, 6, 1'b0, '0, 1'b0, 0);
+    wait_complete(r1, 500);
+    wait_complete(r2, 500);
 
     // park limit per partition
     for (int i = 0; i < PARK_LIMIT; i++) begin
