@@ -8,6 +8,8 @@
 #include <string>
 #include <vector>
 
+#include "directed.h"
+
 namespace rb {
 
 namespace {
@@ -36,56 +38,6 @@ uint64_t bit(int agent) { return 1ULL << agent; }
 
 // Measured figures use a window of at least 10,000 cycles, whatever the build's run length
 constexpr uint64_t MEASURE_WINDOW = 10000;
-
-bool idle(Testbench& bench) {
-  for (Agent* agent : bench.agents)
-    if (agent->queued() || agent->outstanding()) return false;
-  return true;
-}
-
-bool settle(Testbench& bench, const char* what, uint64_t limit = 3000) {
-  return bench.run_until([&] { return idle(bench); }, limit, what);
-}
-
-long next_request(Testbench& bench) {
-  long id = 0;
-  while (bench.reference().request(id)) id++;
-  return id;
-}
-
-const RefRequest* find_request(Testbench& bench, long from, int agent, uint64_t line) {
-  const RefRequest* found = nullptr;
-  for (long id = from; const RefRequest* request = bench.reference().request(id); id++)
-    if (request->agent == agent && request->line == line) found = request;
-  return found;
-}
-
-bool expect_state(Agent* agent, uint64_t line, Moesi expected, const char* when) {
-  Moesi state = agent->state(line);
-  if (state != expected)
-    checker().error("%s: agent %d holds line %010llx in %s, expected %s", when, agent->id(),
-                    (unsigned long long)line, name(state), name(expected));
-  return !checker().failed();
-}
-
-bool memory_holds(Testbench& bench, uint64_t line, const LineData& data, const char* when) {
-  const uint64_t pa = pa_of(line, bench.slice());
-  for (int cycle = 0; cycle < 500 && !checker().failed(); cycle++) {
-    if (bench.memory.read_line(pa) == data) return true;
-    bench.cycle();
-  }
-  checker().error("%s: memory holds %s for line %010llx, expected %s", when, hex(bench.memory.read_line(pa)).c_str(),
-                  (unsigned long long)line, hex(data).c_str());
-  return false;
-}
-
-bool open_ports(Testbench& bench) {
-  for (Agent* agent : bench.agents) {
-    agent->config = AgentConfig();
-    agent->lines.clear();
-  }
-  return bench.run(SWEEP_CYCLES + 40);
-}
 
 void fixed_memory(Testbench& bench, int latency) {
   bench.memory.config = MemoryConfig();
@@ -399,7 +351,7 @@ bool evict_stream(Testbench& bench, const Options& options) {
   const int capacity = FILTER_SETS * FILTER_WAYS;
   for (int k = 0; k < capacity; k++)
     bench.agents[k % AGENTS]->backlog.push_back(QueuedRequest{lines.next(), false, ReqOp::READ_SHARED});
-  if (!bench.run_until([&] { return idle(bench); }, 40L * capacity, "filling the filter")) return false;
+  if (!bench.run_until([&] { return agents_idle(bench); }, 40L * capacity, "filling the filter")) return false;
   std::vector<int> load = bench.reference().filter_load();
   for (unsigned set = 0; set < unsigned(FILTER_SETS); set++)
     if (load[set] != FILTER_WAYS) {
@@ -653,7 +605,7 @@ bool full_filter(Testbench& bench, const Options& options) {
     held[k % AGENTS].push_back(line);
     bench.agents[k % AGENTS]->backlog.push_back(QueuedRequest{line, false, ReqOp::READ_SHARED});
   }
-  if (!bench.run_until([&] { return idle(bench); }, 40L * capacity, "filling the filter")) return false;
+  if (!bench.run_until([&] { return agents_idle(bench); }, 40L * capacity, "filling the filter")) return false;
   std::vector<int> load = bench.reference().filter_load();
   for (unsigned set = 0; set < unsigned(FILTER_SETS); set++)
     if (load[set] != FILTER_WAYS) {
@@ -716,7 +668,7 @@ bool full_filter(Testbench& bench, const Options& options) {
   if (!bench.run_until(
           [&] {
             sample();
-            return idle(bench);
+            return agents_idle(bench);
           },
           40000, "hits and misses on the full filter"))
     return false;

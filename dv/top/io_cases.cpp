@@ -7,6 +7,8 @@
 #include <utility>
 #include <vector>
 
+#include "directed.h"
+
 namespace rb {
 
 namespace {
@@ -143,53 +145,20 @@ LineData overlay(LineData base, const LineData& bytes, uint64_t mask) {
 long handshakes(const IoMaster* port) { return port->ar_taken + port->aw_taken + port->w_taken; }
 
 // SETTLING
-bool agents_idle(Testbench& bench) {
-  for (Agent* agent : bench.agents)
-    if (agent->queued() || agent->outstanding()) return false;
-  return true;
-}
-
 bool ports_idle(Testbench& bench) {
   for (IoMaster* port : bench.io)
     if (port->busy()) return false;
   return true;
 }
 
-bool settle(Testbench& bench, const char* what, uint64_t limit = 5000) {
+bool settle_ports(Testbench& bench, const char* what, uint64_t limit = 5000) {
   return bench.run_until([&] { return agents_idle(bench) && ports_idle(bench); }, limit, what);
-}
-
-bool open_ports(Testbench& bench) {
-  for (Agent* agent : bench.agents) {
-    agent->config = AgentConfig();
-    agent->lines.clear();
-  }
-  return bench.run(SWEEP_CYCLES + 40);
-}
-
-void random_memory(Testbench& bench) {
-  MemoryConfig& memory = bench.memory.config;
-  memory = MemoryConfig();
-  memory.read_latency_min = 5;
-  memory.read_latency_max = 200;
-  memory.write_latency_min = 1;
-  memory.write_latency_max = 60;
-  memory.ar_ready = memory.aw_ready = memory.w_ready = 0.6;
-  memory.r_valid = memory.b_valid = 0.7;
 }
 
 // AGENTS
 bool take_line(Testbench& bench, Agent* agent, uint64_t line, ReqOp op, const char* what) {
   agent->enqueue(QueuedRequest{line, false, op});
-  return settle(bench, what);
-}
-
-bool expect_state(Agent* agent, uint64_t line, Moesi expected, const char* when) {
-  Moesi state = agent->state(line);
-  if (state != expected)
-    checker().error("%s: agent %d holds line %010llx in %s, expected %s", when, agent->id(),
-                    (unsigned long long)line, name(state), name(expected));
-  return !checker().failed();
+  return settle_ports(bench, what);
 }
 
 // ReadUnique of every line, then stores until each copy is M
@@ -198,7 +167,7 @@ bool make_dirty(Testbench& bench, const std::vector<std::pair<Agent*, uint64_t>>
     agent->enqueue(QueuedRequest{line, false, ReqOp::READ_UNIQUE});
     agent->lines.push_back(line);
   }
-  if (!settle(bench, "ReadUnique of the lines to dirty")) return false;
+  if (!settle_ports(bench, "ReadUnique of the lines to dirty")) return false;
   for (auto& [agent, line] : held) agent->config.store_rate = 1.0;
   bool done = bench.run_until(
       [&] {
@@ -212,18 +181,6 @@ bool make_dirty(Testbench& bench, const std::vector<std::pair<Agent*, uint64_t>>
     agent->lines.clear();
   }
   return done;
-}
-
-// The write may still be on its way from the memory port when B arrives
-bool memory_holds(Testbench& bench, uint64_t line, const LineData& data, const char* when) {
-  const uint64_t pa = pa_of(line, bench.slice());
-  for (int cycle = 0; cycle < 500 && !checker().failed(); cycle++) {
-    if (bench.memory.read_line(pa) == data) return true;
-    bench.cycle();
-  }
-  checker().error("%s: memory holds %s for line %010llx, expected %s", when, hex(bench.memory.read_line(pa)).c_str(),
-                  (unsigned long long)line, hex(data).c_str());
-  return false;
 }
 
 void private_traffic(Testbench& bench, Lines& lines, int lines_per_agent) {
@@ -375,11 +332,11 @@ bool io_partial_owned(Testbench& bench, const Options& options) {
   uint64_t mask = written_bytes(burst, pa + LINE_BYTES, bytes);
   LineData expected = overlay(bench.memory.read_line(pa + LINE_BYTES), bytes, mask);
   bench.io[0]->submit(burst);
-  if (!settle(bench, "a write that strobes only its second line")) return false;
+  if (!settle_ports(bench, "a write that strobes only its second line")) return false;
   if (!memory_holds(bench, line + 1, expected, "after a write to the second line only")) return false;
   long memory_accesses = bench.memory.reads + bench.memory.writes;
   bench.io[1]->submit(write_burst(random, 0x34, pa, 3, 4, AXI_INCR, 0.0));
-  if (!settle(bench, "a write with no strobe")) return false;
+  if (!settle_ports(bench, "a write with no strobe")) return false;
   if (bench.memory.reads + bench.memory.writes != memory_accesses)
     checker().error("a write burst with no strobed byte accessed memory");
   if (!expect_state(owner, line, Moesi::M, "after writes that strobe none of its bytes")) return false;
@@ -519,7 +476,7 @@ bool io_id_order(Testbench& bench, const Options& options) {
       for (auto& [agent, line] : programs.back().clean) agent->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
       expected_readbacks += programs.back().written;
     }
-    if (!settle(bench, "ReadShared of the lines to write") || !make_dirty(bench, dirty)) return false;
+    if (!settle_ports(bench, "ReadShared of the lines to write") || !make_dirty(bench, dirty)) return false;
 
     std::vector<size_t> peak(ports, 0);
     for (int port = 0; port < ports; port++)
@@ -530,7 +487,7 @@ bool io_id_order(Testbench& bench, const Options& options) {
           return ports_idle(bench);
         },
         20000, "bursts of several IDs");
-    if (!done || !settle(bench, "agents' reads after each B")) return false;
+    if (!done || !settle_ports(bench, "agents' reads after each B")) return false;
     for (int port = 0; port < ports; port++) {
       printf("port %d: %zu bursts of three IDs, at most %zu open at once\n", port, programs[port].bursts.size(),
              peak[port]);
@@ -546,7 +503,7 @@ bool io_id_order(Testbench& bench, const Options& options) {
     IoMaster* port = bench.io[i % IO_PORTS];
     port->submit(read_burst(unsigned(i % 3), lines.pa(written[i]), 0));
   }
-  if (!settle(bench, "reading back every written line", 20000)) return false;
+  if (!settle_ports(bench, "reading back every written line", 20000)) return false;
   return bench.drain();
 }
 
@@ -696,7 +653,7 @@ bool io_refusals(Testbench& bench, const Options& options) {
   bench.apb_write(REG_ERR_COUNT, ERR_CLEAR | (1u << ERR_IO));
   for (int port = 0; port < IO_PORTS; port++)
     for (const IoBurst& burst : sequences[port]) bench.io[port]->submit(burst);
-  if (!settle(bench, "refused bursts between good ones")) return false;
+  if (!settle_ports(bench, "refused bursts between good ones")) return false;
   uint32_t count = bench.apb_read(REG_ERR_COUNT);
   if (((count >> 16) & 0xfff) != 2 * IO_PORTS)
     checker().error("ERR_COUNT counts %u errors for %d refused bursts", (count >> 16) & 0xfff, 2 * IO_PORTS);
@@ -766,7 +723,7 @@ bool wait_for_credits(Testbench& bench, IoMaster* port, Lines& lines, const std:
 
   // The written lines read back through the same port
   for (size_t i = 0; i < touched.size(); i++) port->submit(read_burst(0x30, lines.pa(touched[i]), 0));
-  return settle(bench, "reading back the waiting bursts' lines", 10000);
+  return settle_ports(bench, "reading back the waiting bursts' lines", 10000);
 }
 
 }  // namespace
@@ -951,12 +908,12 @@ bool io_reset(Testbench& bench, const Options& options) {
     for (int port = 0; port < IO_PORTS; port++)
       printf("port %d took its first %s %llu cycles after reset\n", port, first_write[port] ? "write" : "read",
              (unsigned long long)(accepted[port] - bench.reset_done));
-    if (!settle(bench, "first bursts after reset")) return false;
+    if (!settle_ports(bench, "first bursts after reset")) return false;
 
     // The first writes read back
     for (int port = 0; port < IO_PORTS; port++)
       if (first_write[port]) bench.io[port]->submit(read_burst(ids[port], lines.pa(first_line[port]), 0));
-    if (!settle(bench, "reading back the first writes")) return false;
+    if (!settle_ports(bench, "reading back the first writes")) return false;
     for (int port = 0; port < IO_PORTS; port++) {
       uint64_t pa = lines.pa(first_line[port]);
       if (!reads.seen(pa) || reads.at(pa) != first_expected[port])

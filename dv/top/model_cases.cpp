@@ -4,6 +4,8 @@
 #include <cstdio>
 #include <vector>
 
+#include "directed.h"
+
 namespace rb {
 
 namespace {
@@ -18,41 +20,9 @@ uint64_t fresh_line(Testbench& bench, unsigned set) {
   }
 }
 
-bool idle(Testbench& bench) {
-  for (Agent* agent : bench.agents)
-    if (agent->queued() || agent->outstanding()) return false;
-  return true;
-}
-
-bool settle(Testbench& bench, const char* what, uint64_t limit = 3000) {
-  return bench.run_until([&] { return idle(bench); }, limit, what);
-}
-
 bool directed(Testbench& bench, Agent* agent, uint64_t line, ReqOp op, const char* what) {
   agent->enqueue(QueuedRequest{line, false, op});
   return settle(bench, what);
-}
-
-// Requests get ids in the order agents send them
-long next_request(Testbench& bench) {
-  long id = 0;
-  while (bench.reference().request(id)) id++;
-  return id;
-}
-
-const RefRequest* find_request(Testbench& bench, long from, int agent, uint64_t line) {
-  const RefRequest* found = nullptr;
-  for (long id = from; const RefRequest* request = bench.reference().request(id); id++)
-    if (request->agent == agent && request->line == line) found = request;
-  return found;
-}
-
-bool expect_state(Agent* agent, uint64_t line, Moesi expected, const char* when) {
-  Moesi state = agent->state(line);
-  if (state != expected)
-    checker().error("%s: agent %d holds line %010llx in %s, expected %s", when, agent->id(),
-                    (unsigned long long)line, name(state), name(expected));
-  return !checker().failed();
 }
 
 // Stores until the copy is M and returns the stored line
@@ -64,30 +34,6 @@ bool make_dirty(Testbench& bench, Agent* agent, uint64_t line, LineData& data) {
   agent->lines.clear();
   data = bench.reference().coherent(line);
   return done;
-}
-
-// The write may still be on its way from the home when the requester is done
-bool memory_holds(Testbench& bench, uint64_t line, const LineData& data, const char* when) {
-  const uint64_t pa = pa_of(line, bench.slice());
-  for (int cycle = 0; cycle < 500 && !checker().failed(); cycle++) {
-    if (bench.memory.read_line(pa) == data) return true;
-    bench.cycle();
-  }
-  checker().error("%s: memory holds %s for line %010llx, expected %s", when, hex(bench.memory.read_line(pa)).c_str(),
-                  (unsigned long long)line, hex(data).c_str());
-  return false;
-}
-
-void quiet_agents(Testbench& bench) {
-  for (Agent* agent : bench.agents) {
-    agent->config = AgentConfig();
-    agent->lines.clear();
-  }
-}
-
-bool open_ports(Testbench& bench) {
-  quiet_agents(bench);
-  return bench.run(SWEEP_CYCLES + 40);
 }
 
 void fixed_memory(Testbench& bench) {

@@ -7,6 +7,7 @@
 #include <string>
 
 #include "bi_cases.h"
+#include "directed.h"
 #include "io_cases.h"
 #include "model_cases.h"
 #include "options.h"
@@ -64,17 +65,6 @@ void private_traffic(Testbench& bench, LineSource& source, int lines_per_agent) 
     agent->config.drop_rate = 0.01;
     agent->config.queue_limit = 6;
   }
-}
-
-void random_memory(Testbench& bench) {
-  MemoryConfig& memory = bench.memory.config;
-  memory = MemoryConfig();
-  memory.read_latency_min = 5;
-  memory.read_latency_max = 200;
-  memory.write_latency_min = 1;
-  memory.write_latency_max = 60;
-  memory.ar_ready = memory.aw_ready = memory.w_ready = 0.6;
-  memory.r_valid = memory.b_valid = 0.7;
 }
 
 bool enough(Testbench& bench, long minimum) {
@@ -1520,12 +1510,6 @@ uint64_t read_counter(Testbench& bench, int partition, uint32_t offset) {
   return (high & 0xffff) << 32 | low;
 }
 
-long next_request_id(Testbench& bench) {
-  long id = 0;
-  while (bench.reference().request(id)) id++;
-  return id;
-}
-
 void set_map(Testbench& bench, const std::vector<int>& partition) {
   for (int word = 0; word < (AGENTS + 7) / 8; word++) {
     uint32_t map = 0;
@@ -1537,7 +1521,7 @@ void set_map(Testbench& bench, const std::vector<int>& partition) {
 bool counter_phase(Testbench& bench, LineSource& source, CounterPhase& phase, uint64_t cycles) {
   set_map(bench, phase.partition);
   if (!bench.run(AGENTS + IO_PORTS + 10)) return false;
-  phase.first = next_request_id(bench);
+  phase.first = next_request(bench);
 
   // A miss stream that keeps more requests waiting than there are trackers, with stray requests mixed in
   for (Agent* agent : bench.agents) {
@@ -1558,7 +1542,7 @@ bool counter_phase(Testbench& bench, LineSource& source, CounterPhase& phase, ui
     agent->enqueue(stray);
   }
   if (!bench.drain()) return false;
-  phase.last = next_request_id(bench);
+  phase.last = next_request(bench);
   return true;
 }
 
