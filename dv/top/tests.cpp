@@ -95,12 +95,6 @@ void expect_logged(Testbench& bench, unsigned code, bool first, long at_least) {
   }
 }
 
-bool all_done(Testbench& bench) {
-  for (Agent* agent : bench.agents)
-    if (agent->queued() || agent->outstanding()) return false;
-  return true;
-}
-
 // MAIN PATH
 bool random_main(Testbench& bench, const Options& options) {
   LineSource source(bench.random());
@@ -131,7 +125,7 @@ bool queue_first_reads(Testbench& bench, LineSource& source) {
     request.op = ReqOp::READ_SHARED;
     agent->enqueue(request);
   }
-  bool ok = bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 3000, "first reads after reset");
+  bool ok = bench.run_until([&] { return agents_idle(bench); }, SWEEP_CYCLES + 3000, "first reads after reset");
   uint64_t earliest = UINT64_MAX;
   for (Agent* agent : bench.agents) earliest = std::min(earliest, agent->first_grant);
   printf("first request credit %llu cycles after reset\n", (unsigned long long)(earliest - bench.reset_done));
@@ -207,7 +201,7 @@ bool writeback_read(Testbench& bench, const Options& options) {
     writer->lines = {lines[i]};
     writer->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_UNIQUE});
   }
-  if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 3000, "ReadUnique of the lines")) return false;
+  if (!bench.run_until([&] { return agents_idle(bench); }, SWEEP_CYCLES + 3000, "ReadUnique of the lines")) return false;
 
   // Make every line dirty
   for (int i = 0; i < writers; i++) {
@@ -226,7 +220,7 @@ bool writeback_read(Testbench& bench, const Options& options) {
     Agent* reader = i % 2 ? bench.agents[writers + i] : bench.agents[i];
     reader->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_SHARED});
   }
-  if (!bench.run_until([&] { return all_done(bench); }, 5000, "reads behind the WriteBacks")) return false;
+  if (!bench.run_until([&] { return agents_idle(bench); }, 5000, "reads behind the WriteBacks")) return false;
   if (bench.memory.writes < writers) checker().error("only %ld memory writes for %d WriteBacks", bench.memory.writes, writers);
   return bench.drain() && enough(bench, 3 * writers);
 }
@@ -242,7 +236,7 @@ bool read_error(Testbench& bench, const Options& options) {
     if (i % 3 == 0) bench.memory.inject_read_error(pa_of(lines[i], bench.slice()), i % 2 ? AXI_SLVERR : AXI_DECERR);
     bench.agents[i]->enqueue(QueuedRequest{lines[i], false, i % 2 ? ReqOp::READ_SHARED : ReqOp::READ_UNIQUE});
   }
-  if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 4000, "reads with errors")) return false;
+  if (!bench.run_until([&] { return agents_idle(bench); }, SWEEP_CYCLES + 4000, "reads with errors")) return false;
   if (bench.memory.read_errors != (AGENTS + 2) / 3)
     checker().error("%ld read errors returned, expected %d", bench.memory.read_errors, (AGENTS + 2) / 3);
 
@@ -261,7 +255,7 @@ bool write_error(Testbench& bench, const Options& options) {
   uint64_t line = source.next();
   Agent* agent = bench.agents[1];
   agent->enqueue(QueuedRequest{line, false, ReqOp::READ_UNIQUE});
-  if (!bench.run_until([&] { return all_done(bench); }, 3000, "ReadUnique")) return false;
+  if (!bench.run_until([&] { return agents_idle(bench); }, 3000, "ReadUnique")) return false;
   agent->config.store_rate = 1.0;
   agent->lines = {line};
   if (!bench.run_until([&] { return agent->state(line) == Moesi::M; }, 100, "store")) return false;
@@ -458,7 +452,7 @@ bool fill_filter(Testbench& bench, LineSource& source, int per_agent, std::vecto
     lines[agent->id()] = source.take(per_agent);
     stream(bench, agent, lines[agent->id()], ReqOp::READ_SHARED);
   }
-  return bench.run_until([&] { return all_done(bench); }, 400000, "filling the filter");
+  return bench.run_until([&] { return agents_idle(bench); }, 400000, "filling the filter");
 }
 
 void shuffle(Testbench& bench, std::vector<uint64_t>& lines) {
@@ -518,7 +512,7 @@ bool same_bank(Testbench& bench, const Options& options) {
 
   // Re-read the dropped lines, which hit their own entries in the same bank
   for (Agent* agent : bench.agents) agent->backlog.clear();
-  if (!bench.run_until([&] { return all_done(bench); }, 20000, "same-bank misses")) return false;
+  if (!bench.run_until([&] { return agents_idle(bench); }, 20000, "same-bank misses")) return false;
   for (Agent* agent : bench.agents) {
     agent->drop_clean_lines();
     shuffle(bench, lines[agent->id()]);
@@ -605,12 +599,12 @@ bool upgrade_race(Testbench& bench, const Options& options) {
     for (uint64_t line : lines)
       for (Agent* agent : bench.agents)
         if (agent->state(line) == Moesi::I) agent->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
-    if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 20000, "sharing the lines")) return false;
+    if (!bench.run_until([&] { return agents_idle(bench); }, SWEEP_CYCLES + 20000, "sharing the lines")) return false;
     for (uint64_t line : lines)
       for (Agent* agent : bench.agents)
         if (agent->state(line) == Moesi::S || agent->state(line) == Moesi::O)
           agent->enqueue(QueuedRequest{line, false, ReqOp::CLEAN_UNIQUE});
-    if (!bench.run_until([&] { return all_done(bench); }, 40000, "upgrades")) return false;
+    if (!bench.run_until([&] { return agents_idle(bench); }, 40000, "upgrades")) return false;
   }
   return bench.drain() && enough(bench, 100);
 }
@@ -623,7 +617,7 @@ bool own_lines(Testbench& bench, const std::vector<uint64_t>& lines, int round, 
     owner->lines = {lines[i]};
     owner->config.store_rate = store_rate;
   }
-  if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 20000, "ReadUnique")) return false;
+  if (!bench.run_until([&] { return agents_idle(bench); }, SWEEP_CYCLES + 20000, "ReadUnique")) return false;
   return bench.run(20);
 }
 
@@ -644,7 +638,7 @@ bool writeback_snoop(Testbench& bench, const Options& options) {
       reader->enqueue(QueuedRequest{lines[i], false, round % 2 ? ReqOp::READ_SHARED : ReqOp::READ_UNIQUE});
       writer->enqueue(QueuedRequest{lines[i], false, ReqOp::WRITE_BACK});
     }
-    if (!bench.run_until([&] { return all_done(bench); }, 20000, "WriteBacks against reads")) return false;
+    if (!bench.run_until([&] { return agents_idle(bench); }, 20000, "WriteBacks against reads")) return false;
   }
   return bench.drain() && enough(bench, 100);
 }
@@ -941,7 +935,7 @@ bool io_coherent(Testbench& bench, const Options& options) {
     if (!bench.run(3000)) return false;
     bench.stop_traffic();
     for (Agent* agent : bench.agents) agent->config.store_rate = agent->config.drop_rate = 0;
-    if (!bench.run_until([&] { return all_done(bench); }, 20000, "agents going quiet")) return false;
+    if (!bench.run_until([&] { return agents_idle(bench); }, 20000, "agents going quiet")) return false;
 
     // Bursts from every port
     for (uint64_t cycle = 0; cycle < 3000 && !checker().failed(); cycle++) {
@@ -1047,11 +1041,11 @@ bool partition_order(Testbench& bench, const Options& options) {
     if (!bench.run_until([&] { return busy->queued() == 0; }, 20000, "backlog issued")) return false;
     if (!bench.run(5)) return false;
     idle->enqueue(QueuedRequest{line, false, ReqOp::READ_UNIQUE});
-    if (!bench.run_until([&] { return all_done(bench); }, 20000, "both ReadUniques")) return false;
+    if (!bench.run_until([&] { return agents_idle(bench); }, 20000, "both ReadUniques")) return false;
     busy->enqueue(QueuedRequest{line, false, ReqOp::WRITE_BACK});
     idle->enqueue(QueuedRequest{line, false, ReqOp::WRITE_BACK});
     busy->drop_clean_lines();
-    if (!bench.run_until([&] { return all_done(bench); }, 20000, "clean-up")) return false;
+    if (!bench.run_until([&] { return agents_idle(bench); }, 20000, "clean-up")) return false;
   }
   return bench.drain() && enough(bench, 400);
 }
@@ -1144,7 +1138,7 @@ bool atomic_owner(Testbench& bench, const Options& options) {
       owner->config.store_rate = 0;
       if (round % 2) bench.agents[(i + round + 1) % AGENTS]->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_SHARED});
     }
-    if (!bench.run_until([&] { return all_done(bench); }, 20000, "ReadShared of a dirty line")) return false;
+    if (!bench.run_until([&] { return agents_idle(bench); }, 20000, "ReadShared of a dirty line")) return false;
     for (size_t i = 0; i < lines.size(); i++) {
       Agent* owner = bench.agents[(i + round) % AGENTS];
       if (round % 2 == 0 && owner->state(lines[i]) != Moesi::M)
@@ -1153,7 +1147,7 @@ bool atomic_owner(Testbench& bench, const Options& options) {
       Agent* requester = round % 2 ? bench.agents[(i + round + 1) % AGENTS] : owner;
       requester->enqueue(QueuedRequest{lines[i], false, ReqOp::ATOMIC});
     }
-    if (!bench.run_until([&] { return all_done(bench); }, 20000, "Atomics of holders")) return false;
+    if (!bench.run_until([&] { return agents_idle(bench); }, 20000, "Atomics of holders")) return false;
     for (size_t i = 0; i < lines.size(); i++)
       for (Agent* agent : bench.agents)
         if (agent->state(lines[i]) != Moesi::I)
@@ -1189,7 +1183,7 @@ bool atomic_writeback(Testbench& bench, const Options& options) {
         requester->enqueue(QueuedRequest{lines[i], false, ReqOp::ATOMIC});
       }
     }
-    if (!bench.run_until([&] { return all_done(bench); }, 20000, "Atomics against WriteBacks")) return false;
+    if (!bench.run_until([&] { return agents_idle(bench); }, 20000, "Atomics against WriteBacks")) return false;
   }
   for (size_t i = 0; i < lines.size(); i++)
     bench.agents[(i + 3) % AGENTS]->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_SHARED});
@@ -1207,7 +1201,7 @@ bool atomic_read_error(Testbench& bench, const Options& options) {
   // Odd lines have a clean E owner, which answers the Atomic's SnpUnique without data
   for (int i = 1; i < AGENTS; i += 2)
     bench.agents[(i + 1) % AGENTS]->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_UNIQUE});
-  if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 4000, "ReadUnique")) return false;
+  if (!bench.run_until([&] { return agents_idle(bench); }, SWEEP_CYCLES + 4000, "ReadUnique")) return false;
 
   int injected = 0;
   for (int i = 0; i < AGENTS; i++) {
@@ -1217,7 +1211,7 @@ bool atomic_read_error(Testbench& bench, const Options& options) {
     }
     bench.agents[i]->enqueue(QueuedRequest{lines[i], false, ReqOp::ATOMIC});
   }
-  if (!bench.run_until([&] { return all_done(bench); }, 6000, "Atomics with read errors")) return false;
+  if (!bench.run_until([&] { return agents_idle(bench); }, 6000, "Atomics with read errors")) return false;
   if (bench.memory.read_errors != injected)
     checker().error("%ld read errors returned, expected %d", bench.memory.read_errors, injected);
   expect_logged(bench, ERR_MEM_READ, true, injected);
@@ -1440,7 +1434,7 @@ bool reserved_overflow(Testbench& bench, const Options& options) {
     evicted.push_back(source.next());
     bench.agents[a]->enqueue(QueuedRequest{evicted.back(), false, ReqOp::READ_SHARED});
   }
-  if (!bench.run_until([&] { return all_done(bench); }, 3000, "reads before the hold")) return false;
+  if (!bench.run_until([&] { return agents_idle(bench); }, 3000, "reads before the hold")) return false;
   if (int(evicting.size()) < LINK_CREDITS) checker().error("the build has too few agents for this test");
   if (!bench.run_until([&] { return bench.agents[offender]->reserved_credits() == RESERVED_CREDITS; }, 1000,
                        "reserved credits of the offender"))
@@ -1469,13 +1463,13 @@ bool reserved_overflow(Testbench& bench, const Options& options) {
 
   // The held Comps and grants go out and traffic runs on
   bench.hold_rsp_out(false);
-  if (!bench.run_until([&] { return all_done(bench) && agent->reserved_credits() == RESERVED_CREDITS; }, 2000,
+  if (!bench.run_until([&] { return agents_idle(bench) && agent->reserved_credits() == RESERVED_CREDITS; }, 2000,
                        "release of the held RSP flits"))
     return false;
   private_traffic(bench, source, 8);
   if (!bench.run(3000)) return false;
   bench.stop_traffic();
-  if (!bench.run_until([&] { return all_done(bench); }, 20000, "traffic after the overflow")) return false;
+  if (!bench.run_until([&] { return agents_idle(bench); }, 20000, "traffic after the overflow")) return false;
   if (!bench.run_until([&] { return agent->shared_credits() == 0; }, 2000, "credit return of the offender"))
     return false;
 
@@ -1682,13 +1676,13 @@ bool share_again(Testbench& bench, LineSource& source) {
     lines[agent->id()] = source.next();
     agent->enqueue(QueuedRequest{lines[agent->id()], false, ReqOp::READ_SHARED});
   }
-  if (!bench.run_until([&] { return all_done(bench); }, SWEEP_CYCLES + 3000, "first reads after reset")) return false;
+  if (!bench.run_until([&] { return agents_idle(bench); }, SWEEP_CYCLES + 3000, "first reads after reset")) return false;
   for (Agent* agent : bench.agents)
     agent->enqueue(QueuedRequest{lines[(agent->id() + 1) % AGENTS], false, ReqOp::READ_SHARED});
-  if (!bench.run_until([&] { return all_done(bench); }, 5000, "reads of the neighbour's line")) return false;
+  if (!bench.run_until([&] { return agents_idle(bench); }, 5000, "reads of the neighbour's line")) return false;
   for (Agent* agent : bench.agents)
     agent->enqueue(QueuedRequest{lines[(agent->id() + 2) % AGENTS], false, ReqOp::READ_UNIQUE});
-  return bench.run_until([&] { return all_done(bench); }, 10000, "ReadUnique of lines with two holders");
+  return bench.run_until([&] { return agents_idle(bench); }, 10000, "ReadUnique of lines with two holders");
 }
 
 bool reset_snoop(Testbench& bench, const Options& options) {
@@ -1753,7 +1747,7 @@ bool bad_credit_return(Testbench& bench, const Options& options) {
 
   agent->hold_shared = true;
   agent->enqueue(QueuedRequest{source.next(), false, ReqOp::READ_SHARED});
-  if (!bench.run_until([&] { return all_done(bench) && agent->shared_credits() == first_cap; }, 2000,
+  if (!bench.run_until([&] { return agents_idle(bench) && agent->shared_credits() == first_cap; }, 2000,
                        "shared credits up to the cap"))
     return false;
   auto expect_held = [&](int credits, uint64_t cycles, const char* when) {
