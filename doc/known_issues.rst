@@ -69,6 +69,11 @@ Limits
 * Each I/O port returns R and B in the order it accepted the bursts, across
   all IDs. This keeps AXI order per ID, but one slow line holds up later
   bursts of other IDs.
+* No register or port shows the shared credit that an idle I/O port may
+  keep. The end-of-test pool check sees it through the partition charge: each
+  port is moved into a partition of its own with a cap of 1, together with an
+  agent that asks for shared credits, and the agent is granted one only if the
+  port holds none.
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
 * The protocol model checks one line; a two-line run did not finish within

@@ -224,7 +224,6 @@ class ReadLog {
 // another port then read the line and must see the merge.
 bool io_partial_owned(Testbench& bench, const Options& options) {
   (void)options;
-  bench.check_pool = false;  // a port may keep its one shared credit
   bench.configure(MeshConfig::plain(4));
   random_memory(bench);
   bench.reset();
@@ -434,7 +433,6 @@ Program order_program(Testbench& bench, Lines& lines, long& holder) {
 
 bool io_id_order(Testbench& bench, const Options& options) {
   (void)options;
-  bench.check_pool = false;
   bench.configure(MeshConfig::plain(4));
   random_memory(bench);
   bench.memory.config.read_latency_max = 300;
@@ -541,7 +539,6 @@ void expect_refusal(Testbench& bench, int port, const RefusalCase& refusal, unsi
 
 bool io_refusals(Testbench& bench, const Options& options) {
   (void)options;
-  bench.check_pool = false;
   bench.configure(MeshConfig::plain(4));
   random_memory(bench);
   bench.reset();
@@ -730,7 +727,6 @@ bool wait_for_credits(Testbench& bench, IoMaster* port, Lines& lines, const std:
 
 bool io_credit_wait(Testbench& bench, const Options& options) {
   (void)options;
-  bench.check_pool = false;
   bench.configure(MeshConfig::plain(4));
   random_memory(bench);
   bench.reset();
@@ -804,7 +800,6 @@ bool io_credit_wait(Testbench& bench, const Options& options) {
 // takes it. Normal traffic follows.
 bool io_reset(Testbench& bench, const Options& options) {
   (void)options;
-  bench.check_pool = false;
   bench.probe_reset = true;
   random_memory(bench);
   bench.configure(MeshConfig::congested(4));

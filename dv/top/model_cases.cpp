@@ -129,7 +129,6 @@ bool atomic_self_snoop(Testbench& bench, const Options& options) {
 // SnpOnce, and the holder keeps its copy.
 bool read_once_store(Testbench& bench, const Options& options) {
   (void)options;
-  bench.check_pool = false;
   bench.configure(MeshConfig::plain(4));
   fixed_memory(bench);
   bench.reset();

@@ -632,10 +632,16 @@ bool Testbench::drain(uint64_t limit) {
   if (req_.credits() != LINK_CREDITS || rsp_in_.credits() != LINK_CREDITS || dat_in_.credits() != LINK_CREDITS)
     checker().error("link credits held by the mesh after the drain: REQ %d, RSP %d, DAT %d, expected %d each",
                     req_.credits(), rsp_in_.credits(), dat_in_.credits(), LINK_CREDITS);
-  if (check_pool && !checker().failed()) {
-    bool whole = AGENTS * SHARED_HELD_MAX >= SHARED_POOL ? collect_pool() : fill_pool();
-    if (!whole) return false;
-  }
+  if (checker().failed()) return false;
+
+  // An idle port may keep the one shared credit it holds, so the ports' credits are counted first
+  int ports_held = 0;
+  bool ports_used = false;
+  for (IoMaster* master : io) ports_used |= master->ar_taken + master->aw_taken > 0;
+  if (ports_used && !port_credits(ports_held)) return false;
+  int expected = SHARED_POOL - ports_held;
+  bool whole = AGENTS * SHARED_HELD_MAX >= expected ? collect_pool(expected) : fill_pool(expected);
+  if (!whole) return false;
   reference_->sweep(now_);
   reference_->final_checks();
   return !checker().failed();
@@ -658,9 +664,93 @@ uint64_t Testbench::fresh_line(std::vector<int>& load, std::set<uint64_t>& taken
   return line;
 }
 
+// No port shows how many shared credits it holds, so each is seen through a partition cap. Port p and agent p go
+// alone into a partition with a cap of 1, every other agent into partition 0, and the probe agents ask for shared
+// credits. A port's unused credit is charged to its partition, so an agent is granted one only if its port holds
+// none. Raising each cap to 2 must then grant every probe agent exactly one more, which shows that its demand was
+// seen. Maps and caps are restored afterwards.
+bool Testbench::port_credits(int& held) {
+  constexpr uint32_t REG_PART_CAP = 0x060, REG_AGENT_MAP = 0x080, REG_IO_MAP = 0x0C0;
+  const int first_partition = PARTITIONS - IO_PORTS;
+  const int map_words = (AGENTS + 7) / 8;
+  static_assert(IO_PORTS <= 8 && AGENTS >= IO_PORTS, "the probe agents sit in the first map word");
+
+  // Registers as the test left them
+  std::vector<uint32_t> agent_map(map_words), cap(PARTITIONS);
+  for (int word = 0; word < map_words; word++) agent_map[word] = apb_read(REG_AGENT_MAP + 4 * word);
+  uint32_t io_map = apb_read(REG_IO_MAP);
+  for (int partition = 0; partition < PARTITIONS; partition++) cap[partition] = apb_read(REG_PART_CAP + 4 * partition);
+
+  // Probe partitions
+  uint32_t probe_map = 0;
+  for (int port = 0; port < IO_PORTS; port++) probe_map |= uint32_t(first_partition + port) << (4 * port);
+  for (int word = 0; word < map_words; word++) apb_write(REG_AGENT_MAP + 4 * word, word ? 0 : probe_map);
+  apb_write(REG_IO_MAP, probe_map);
+  for (int port = 0; port < IO_PORTS; port++) apb_write(REG_PART_CAP + 4 * (first_partition + port), 1);
+  if (!run(AGENTS + IO_PORTS + 4)) return false;
+
+  // Settled once the probe agents are idle, no grant is on its way to them, and their credits stay the same
+  auto settle_probe = [&](const char* what) {
+    std::vector<int> last;
+    uint64_t since = now_;
+    return run_until(
+        [&] {
+          std::vector<int> current;
+          bool busy = false;
+          for (int port = 0; port < IO_PORTS; port++) {
+            Agent* agent = agents[port];
+            busy |= agent->queued() || agent->outstanding() || shared_grants_in_mesh_[port] ||
+                    reserved_grants_in_mesh_[port];
+            current.push_back(agent->shared_credits());
+          }
+          if (busy || current != last) {
+            last = current;
+            since = now_;
+          }
+          return now_ - since >= 300;
+        },
+        5000, what);
+  };
+
+  std::vector<int> load = reference_->filter_load();
+  std::set<uint64_t> taken;
+  for (int port = 0; port < IO_PORTS; port++) {
+    agents[port]->hold_shared = true;
+    agents[port]->enqueue(QueuedRequest{fresh_line(load, taken), false, ReqOp::READ_SHARED});
+  }
+  if (!settle_probe("probe agents asking for shared credits under a cap of 1")) return false;
+  std::vector<int> granted(IO_PORTS);
+  std::string each;
+  held = 0;
+  for (int port = 0; port < IO_PORTS; port++) {
+    granted[port] = agents[port]->shared_credits();
+    if (granted[port] > 1)
+      checker().error("agent %d was granted %d shared credits in a partition with a cap of 1", port, granted[port]);
+    held += 1 - granted[port];
+    each += " " + std::to_string(1 - granted[port]);
+  }
+  for (int port = 0; port < IO_PORTS; port++) apb_write(REG_PART_CAP + 4 * (first_partition + port), 2);
+  if (!settle_probe("probe agents asking for shared credits under a cap of 2")) return false;
+  for (int port = 0; port < IO_PORTS; port++)
+    if (agents[port]->shared_credits() != granted[port] + 1)
+      checker().error("raising the cap of port %d's partition from 1 to 2 granted agent %d %d more shared credits, "
+                      "expected 1", port, port, agents[port]->shared_credits() - granted[port]);
+  if (checker().failed()) return false;
+  printf("shared credits held by the I/O ports after the drain:%s\n", each.c_str());
+
+  // Credits back, registers restored
+  for (int port = 0; port < IO_PORTS; port++) agents[port]->hold_shared = false;
+  if (!run_until([this] { return quiet(); }, 20000, "returning the probe agents' credits")) return false;
+  for (int word = 0; word < map_words; word++) apb_write(REG_AGENT_MAP + 4 * word, agent_map[word]);
+  apb_write(REG_IO_MAP, io_map);
+  for (int partition = 0; partition < PARTITIONS; partition++) apb_write(REG_PART_CAP + 4 * partition, cap[partition]);
+  return run(AGENTS + IO_PORTS + 4);
+}
+
 // After a drain every agent sends one read with demand set and keeps the shared credits it is granted. The home
-// grants while the pool has room, so the agents must end up holding the whole pool. Caps must be at least the pool.
-bool Testbench::collect_pool() {
+// grants while the pool has room, so the agents must end up holding every credit the ports do not hold. Caps must
+// be at least the pool.
+bool Testbench::collect_pool(int expected) {
   std::vector<int> load = reference_->filter_load();
   std::set<uint64_t> taken;
   for (Agent* agent : agents) {
@@ -672,14 +762,19 @@ bool Testbench::collect_pool() {
     for (Agent* agent : agents) total += agent->shared_credits();
     return total;
   };
-  bool whole = run_until([&] { return held() == SHARED_POOL; }, 4 * SHARED_POOL + 2000, "collecting the shared pool");
-  if (!whole) {
-    checker().error("agents with demand collected %d of the %d shared credits after the drain (credit lost)", held(),
-                    SHARED_POOL);
+  if (!run_until([&] { return held() >= expected; }, 4 * SHARED_POOL + 2000, "collecting the shared pool")) {
+    checker().error("agents with demand collected %d of the %d shared credits that the ports do not hold after the "
+                    "drain (credit lost)", held(), expected);
     return false;
   }
   if (!run(100)) return false;
-  printf("shared pool whole after the drain: %d credits collected\n", held());
+  if (held() != expected) {
+    checker().error("agents with demand collected %d shared credits after the drain, expected %d, the pool of %d less "
+                    "the %d the ports hold", held(), expected, SHARED_POOL, SHARED_POOL - expected);
+    return false;
+  }
+  printf("shared pool whole after the drain: %d credits collected, %d held by the ports\n", held(),
+         SHARED_POOL - expected);
 
   for (Agent* agent : agents) agent->hold_shared = false;
   if (!run_until([this] { return quiet(); }, 20000, "returning the shared pool")) return false;
@@ -690,8 +785,8 @@ bool Testbench::collect_pool() {
 // use. CompAcks are held in the mesh, so completed reads keep their trackers, while the agents spend every credit
 // on new reads that then wait in request-buffer entries. Once nothing moves and every agent still has reads
 // queued, the pool has no free credit left. Unused shared credits plus waiting shared reads must then make up the
-// pool, and each agent's reserved credits plus its waiting reserved reads must make up four.
-bool Testbench::fill_pool() {
+// pool less the ports' credits, and each agent's reserved credits plus its waiting reserved reads must make up four.
+bool Testbench::fill_pool(int expected) {
   std::vector<int> load = reference_->filter_load();
   std::set<uint64_t> taken;
   const int per_agent = (TRACKERS + REQ_ENTRIES) / AGENTS + 16;
@@ -742,12 +837,13 @@ bool Testbench::fill_pool() {
                       "expected %d", a, reserved, RESERVED_CREDITS);
   }
   if (waiting_shared == 0) checker().error("no shared read waited for a tracker, so the pool check is void");
-  if (unused + waiting_shared != SHARED_POOL)
+  if (unused + waiting_shared != expected)
     checker().error("with the request buffer full, %ld unused shared credits and %ld waiting shared reads make %ld, "
-                    "not the pool of %d", unused, waiting_shared, unused + waiting_shared, SHARED_POOL);
+                    "not the pool of %d less the %d the ports hold", unused, waiting_shared, unused + waiting_shared,
+                    SHARED_POOL, SHARED_POOL - expected);
   if (checker().failed()) return false;
-  printf("shared pool whole with the request buffer full: %ld unused credits and %ld waiting reads\n", unused,
-         waiting_shared);
+  printf("shared pool whole with the request buffer full: %ld unused credits, %ld waiting reads and %d held by the "
+         "ports\n", unused, waiting_shared, SHARED_POOL - expected);
 
   hold_rsp_in(false);
   stop_traffic();

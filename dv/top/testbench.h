@@ -71,7 +71,6 @@ class Testbench : public AgentHost {
   uint64_t reset_done = 0;    // first cycle out of reset
   uint64_t reset_start = 0;
   bool irq = false;
-  bool check_pool = true;    // drain ends by showing that the shared pool is whole
   bool probe_reset = false;  // drive every input active while rst_ni is low
   std::function<void(const SnpFlit&)> on_snoop;  // every snoop as the home sends it
 
@@ -83,8 +82,9 @@ class Testbench : public AgentHost {
   void drive();
   void sample_and_step();
   void check_credits();
-  bool collect_pool();
-  bool fill_pool();
+  bool port_credits(int& held);
+  bool collect_pool(int expected);
+  bool fill_pool(int expected);
   uint64_t fresh_line(std::vector<int>& load, std::set<uint64_t>& taken);
   void drive_reset_probe();
   void check_unused_fields(bool snp_valid, const SnpFlit& snp, bool rsp_valid, const RspFlit& rsp, bool dat_valid,

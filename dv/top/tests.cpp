@@ -910,8 +910,6 @@ bool random_burst(Testbench& bench, const std::vector<uint64_t>& granules, const
 }
 
 bool io_coherent(Testbench& bench, const Options& options) {
-  // A port may keep the one shared credit it holds when its bursts end, so the pool is not checked whole
-  bench.check_pool = false;
   bench.configure(MeshConfig::congested(4));
   random_memory(bench);
   bench.reset();
