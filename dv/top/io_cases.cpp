@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <map>
 #include <set>
+#include <string>
 #include <utility>
 #include <vector>
 
@@ -502,6 +503,138 @@ bool io_id_order(Testbench& bench, const Options& options) {
     port->submit(read_burst(unsigned(i % 3), lines.pa(written[i]), 0));
   }
   if (!settle_ports(bench, "reading back every written line", 20000)) return false;
+  return bench.drain();
+}
+
+// ORDER ACROSS IDS
+// On one port at a time, a read and a partial write start on lines that agents hold in M, and the answers to their
+// snoops are held back in the mesh. A read with the slow read's ID, a write with the slow write's ID, and reads and
+// writes of other IDs to idle lines follow. Every burst of another ID must be answered while the snoop answers are
+// still held, and no burst behind a slow one of its own ID may be. Read data is checked beat by beat against the
+// reference, and every written line is read back once the answers are let through.
+namespace {
+
+struct Overtake {
+  IoBurst burst;
+  bool waits = false;  // a slow burst, or one behind a slow burst of its ID
+  uint64_t done = 0;   // cycle of its last R beat or of its B
+};
+
+std::string describe(const IoBurst& burst) {
+  char text[64];
+  snprintf(text, sizeof(text), " %s ID %02x at %012llx", burst.write ? "write" : "read", burst.id,
+           (unsigned long long)burst.addr);
+  return text;
+}
+
+}  // namespace
+
+bool io_id_overtake(Testbench& bench, const Options& options) {
+  (void)options;
+  bench.configure(MeshConfig::plain(4));
+  random_memory(bench);
+  bench.reset();
+  if (!open_ports(bench)) return false;
+  Lines lines(bench);
+  Random& random = bench.random();
+  const unsigned slow_read_id = 0x10, slow_write_id = 0x20;
+  const unsigned read_ids[] = {0x41, 0x42}, write_ids[] = {0x51, 0x52};
+  const uint64_t hold_limit = 3000;
+
+  std::vector<Overtake> program;
+  for (IoMaster* master : bench.io)
+    master->on_burst_done = [&](int, const IoBurst& burst) {
+      for (Overtake& entry : program)
+        if (!entry.done && entry.burst.write == burst.write && entry.burst.id == burst.id &&
+            entry.burst.addr == burst.addr) {
+          entry.done = bench.now();
+          break;
+        }
+    };
+
+  for (int round = 0; round < IO_PORTS; round++) {
+    IoMaster* port = bench.io[round];
+    Agent* read_owner = bench.agents[(7 * round + 3) % AGENTS];
+    Agent* write_owner = bench.agents[(7 * round + 9) % AGENTS];
+    uint64_t read_line = lines.next(), write_line = lines.next();
+    if (!make_dirty(bench, {{read_owner, read_line}, {write_owner, write_line}})) return false;
+
+    // Slow bursts and the bursts of their IDs behind them
+    program.clear();
+    auto add = [&](IoBurst burst, bool waits) {
+      if (burst.write) strobe_one(burst);
+      program.push_back(Overtake{burst, waits, 0});
+    };
+    add(read_burst(slow_read_id, lines.pa(read_line), 0), true);
+    add(write_burst(random, slow_write_id, lines.pa(write_line), 0, 6, AXI_INCR, 0.5), true);
+    add(read_burst(slow_read_id, lines.pa(lines.run(2)), 1), true);
+    add(write_burst(random, slow_write_id, lines.pa(lines.next()), 0, 6, AXI_INCR, 1.0), true);
+
+    // Other IDs to idle lines
+    for (int length = 1; length <= 2; length++) {
+      for (unsigned id : read_ids) add(read_burst(id, lines.pa(lines.run(length)), unsigned(length - 1)), false);
+      for (unsigned id : write_ids)
+        add(write_burst(random, id, lines.pa(lines.run(length)), unsigned(length - 1), 6, AXI_INCR,
+                        length == 1 ? 1.0 : 0.7),
+            false);
+    }
+    add(read_burst(0x43, lines.pa(lines.next()), 3, 4), false);
+    add(write_burst(random, 0x53, lines.pa(lines.next()) + 8, 3, 3, AXI_INCR, 0.8), false);
+
+    // Snoop answers held while the port works through the bursts
+    bench.hold_rsp_in(true);
+    bench.hold_dat_in(true);
+    uint64_t start = bench.now();
+    for (const Overtake& entry : program) port->submit(entry.burst);
+    auto others_done = [&] {
+      for (const Overtake& entry : program)
+        if (!entry.waits && !entry.done) return false;
+      return true;
+    };
+    while (!others_done() && bench.now() - start < hold_limit && !checker().failed()) bench.cycle();
+    if (checker().failed()) return false;
+    uint64_t last_other = 0;
+    std::string waiting, early;
+    for (const Overtake& entry : program) {
+      if (!entry.waits && !entry.done) waiting += describe(entry.burst);
+      if (entry.waits && entry.done) early += describe(entry.burst);
+      if (!entry.waits) last_other = std::max(last_other, entry.done);
+    }
+    if (!early.empty())
+      checker().error("port %d: answered while the snoop answers for lines %010llx and %010llx were held:%s", round,
+                      (unsigned long long)read_line, (unsigned long long)write_line, early.c_str());
+    if (!waiting.empty())
+      checker().error("port %d: not answered within %llu cycles while a read and a write to lines held in M waited "
+                      "for their snoop answers:%s", round, (unsigned long long)hold_limit, waiting.c_str());
+    if (checker().failed()) return false;
+    printf("port %d: %zu bursts of other IDs answered within %llu cycles while the snoop answers were held\n", round,
+           program.size() - 4, (unsigned long long)(last_other - start));
+
+    // Answers let through, then the held bursts finish
+    uint64_t release = bench.now();
+    bench.hold_rsp_in(false);
+    bench.hold_dat_in(false);
+    if (!bench.run_until([&] { return port->busy() == 0; }, 5000, "the held bursts after the snoop answers"))
+      return false;
+    uint64_t last_held = 0;
+    for (const Overtake& entry : program) last_held = std::max(last_held, entry.done);
+    printf("port %d: the held bursts finished %llu cycles after the snoop answers were let through\n", round,
+           (unsigned long long)(last_held - release));
+    if (!expect_state(read_owner, read_line, Moesi::M, "after a ReadOnce from a port") ||
+        !expect_state(write_owner, write_line, Moesi::I, "after a partial write from a port"))
+      return false;
+
+    // Written lines read back
+    std::set<uint64_t> written;
+    for (const Overtake& entry : program)
+      if (entry.burst.write)
+        for (uint64_t line_pa : IoMaster::lines_of(entry.burst)) written.insert(line_pa);
+    program.clear();
+    unsigned id = 0;
+    for (uint64_t line_pa : written) port->submit(read_burst(0x60 + id++ % 4, line_pa, 0));
+    if (!settle_ports(bench, "reading back the written lines")) return false;
+  }
+  for (IoMaster* master : bench.io) master->on_burst_done = nullptr;
   return bench.drain();
 }
 

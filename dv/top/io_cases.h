@@ -8,6 +8,7 @@ namespace rb {
 // I/O port cases
 bool io_partial_owned(Testbench& bench, const Options& options);
 bool io_id_order(Testbench& bench, const Options& options);
+bool io_id_overtake(Testbench& bench, const Options& options);
 bool io_refusals(Testbench& bench, const Options& options);
 bool io_credit_wait(Testbench& bench, const Options& options);
 bool io_reset(Testbench& bench, const Options& options);

@@ -141,6 +141,7 @@ void IoMaster::step(const Sample& in) {
       if (last) {
         reads_done++;
         if (burst->refused) refused_done++;
+        if (on_burst_done) on_burst_done(port_, *burst);
         for (auto it = reads_.begin(); it != reads_.end(); ++it)
           if (&*it == burst) {
             reads_.erase(it);
@@ -184,6 +185,7 @@ void IoMaster::step(const Sample& in) {
       }
       writes_done++;
       if (found->refused) refused_done++;
+      if (on_burst_done) on_burst_done(port_, *found);
       writes_.erase(found);
     }
   }

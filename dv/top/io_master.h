@@ -51,6 +51,8 @@ class IoMaster {
   // Reference hooks: a read beat's bytes, and a finished write burst's bytes per line
   std::function<void(int port, uint64_t pa, int bytes, const LineData& data, bool first)> on_read_beat;
   std::function<void(int port, const std::map<uint64_t, std::pair<uint64_t, LineData>>& lines)> on_write_done;
+  // The last R beat or the B of a burst, refused ones included
+  std::function<void(int port, const IoBurst& burst)> on_burst_done;
 
   IoMaster(int port, Random& random) : port_(port), random_(random) {}
   void reset();

@@ -43,6 +43,7 @@ class Testbench : public AgentHost {
   void stop_traffic();
   void hold_rsp_out(bool hold) { rsp_out_.held = hold; }
   void hold_rsp_in(bool hold) { rsp_in_.held = hold; }
+  void hold_dat_in(bool hold) { dat_in_.held = hold; }
   // Snoops on their way to agents and forwarded CompData on their way to requesters
   long snoops_in_flight() const { return snp_.pending() + direct_.pending(); }
   // A CreditReturn that the agent's own count does not follow, for the home to reject

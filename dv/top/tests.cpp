@@ -1857,6 +1857,7 @@ const Test tests[] = {
     {"full_filter", full_filter, false},
     {"io_partial_owned", io_partial_owned, false},
     {"io_id_order", io_id_order, false},
+    {"io_id_overtake", io_id_overtake, false},
     {"io_refusals", io_refusals, false},
     {"io_credit_wait", io_credit_wait, false},
     {"io_reset", io_reset, false},
