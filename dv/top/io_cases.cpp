@@ -638,6 +638,64 @@ bool io_id_overtake(Testbench& bench, const Options& options) {
   return bench.drain();
 }
 
+// READ STREAM
+// One port streams 16-line reads of idle lines under four IDs, against a 120-cycle memory with no backpressure and
+// with RREADY always high. The rate has no target. Every beat is checked against the reference, every line must
+// come back, and the watchdog catches a hang.
+bool io_stream(Testbench& bench, const Options& options) {
+  bench.configure(MeshConfig::plain(4));
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.fixed = true;
+  bench.memory.config.fixed_latency = 120;
+  bench.reset();
+  if (!open_ports(bench)) return false;
+  Lines lines(bench);
+  IoMaster* port = bench.io[0];
+  port->ready_chance = 1.0;
+  const uint64_t window = options.cycles ? options.cycles : 10000;
+  const unsigned burst_lines = 16;
+  const size_t queued = 8;
+
+  long beats = 0, requested = 0;
+  auto reference_beat = port->on_read_beat;
+  port->on_read_beat = [&](int number, uint64_t pa, int bytes, const LineData& data, bool first) {
+    beats++;
+    reference_beat(number, pa, bytes, data, first);
+  };
+  unsigned next_id = 0;
+  auto feed = [&] {
+    while (port->busy() < queued) {
+      port->submit(read_burst(next_id++ % 4, lines.pa(lines.run(burst_lines)), burst_lines - 1));
+      requested += burst_lines;
+    }
+  };
+  auto run_fed = [&](uint64_t cycles) {
+    for (uint64_t cycle = 0; cycle < cycles && !checker().failed(); cycle++) {
+      feed();
+      bench.cycle();
+    }
+    return !checker().failed();
+  };
+
+  // The window opens 1,000 cycles after the first address is taken
+  feed();
+  if (!bench.run_until([&] { return port->ar_taken > 0; }, 2000, "the first read address of the stream") ||
+      !run_fed(1000))
+    return false;
+  long start = beats;
+  if (!run_fed(window)) return false;
+  double rate = double(beats - start) / double(window);
+  printf("I/O read stream on one port: %.3f lines per cycle over a window of %llu cycles (%ld lines)\n", rate,
+         (unsigned long long)window, beats - start);
+  if (beats == start) checker().error("no line of the read stream came back in the window");
+
+  if (!bench.run_until([&] { return port->busy() == 0; }, 20000, "the read stream draining")) return false;
+  if (beats != requested) checker().error("%ld of the %ld lines read came back", beats, requested);
+  port->on_read_beat = reference_beat;
+  if (checker().failed()) return false;
+  return bench.drain();
+}
+
 // REFUSALS
 namespace {
 

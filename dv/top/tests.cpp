@@ -1858,6 +1858,7 @@ const Test tests[] = {
     {"io_partial_owned", io_partial_owned, false},
     {"io_id_order", io_id_order, false},
     {"io_id_overtake", io_id_overtake, false},
+    {"io_stream", io_stream, false},
     {"io_refusals", io_refusals, false},
     {"io_credit_wait", io_credit_wait, false},
     {"io_reset", io_reset, false},

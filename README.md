@@ -100,6 +100,7 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Hot line, 32 agents | each agent within 5 % of the mean, completions in arrival order | 22 to 23 per agent (mean 22.3), 714 completions, home share 14 cycles | `make test` (`hot_line`) |
 | Partition B against partition A's misses into one filter set | ≥ 90 % of the smaller of its demand and its weighted share | 346 % when saturated (6428 lines for a share of 1859); 100 % below its share (166 lines for a demand of 166) | `make test` (`partition_conflict`) |
 | Miss stream into a full filter, every miss back-invalidating, ways8 build | 0.5 lines per cycle | 0.494 (a known failure) | `make test` (`evict_stream@ways8`) |
+| I/O read stream, one port, 16-line bursts of idle lines, 120-cycle memory | none (informative) | 0.500 lines per cycle | `make test` (`io_stream`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
 | Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +10.8 ps; netlist before buffering -78.5 ps (missed) | `make synth` |
 
