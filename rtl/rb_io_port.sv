@@ -260,7 +260,8 @@ module rb_io_port
   logic                  conflict;
 
   assign rd_new = !rd_refused && !rd_again;
-  assign rd_want = rd_valid && !read_order_full && (!rd_new || (pick_valid && !req_full));
+  assign rd_want = rd_valid && !(read_order_full && (rd_refused || rd_again)) &&
+                   (!rd_new || (pick_valid && !req_full));
   assign rd_slot = rd_again ? read_keep_slot_q : pick;
 
   assign wr_mask = wr_again ? (write_keep_strb_q | wr_strb) : wr_strb;
@@ -270,7 +271,7 @@ module rb_io_port
   assign wr_entry = !wr_keep && (wr_req || wr_last);
   assign wr_store = wr_alloc || (wr_again && wr_any);
   assign wr_all_but_store   = wr_valid && (!wr_alloc || pick_valid) && (!wr_req || !req_full) &&
-                    (!wr_entry || !write_order_full);
+                    (!wr_entry || wr_req || !write_order_full);
   assign wr_want = wr_all_but_store && (!wr_store || !return_valid);
   assign wr_slot = wr_again ? write_keep_slot_q : pick;
 
@@ -367,6 +368,8 @@ module rb_io_port
       .push_last_i      (rd_last),
       .push_zero_i      (rd_refused),
       .push_free_i      (!rd_refused && !rd_keep),
+      .push_keep_i      (rd_keep),
+      .push_again_i     (rd_again),
       .full_o           (read_order_full),
       .taken_i          (taken),
       .rdata_cmd_valid_i(rdata_cmd_valid_i),
@@ -428,8 +431,7 @@ module rb_io_port
   );
 
   // WRITE RETIRE
-  logic              write_free_valid;
-  logic [SLOT_W-1:0] write_free_slot;
+  logic [IO_SLOTS-1:0] write_freed;
 
   rb_io_write_retire #(
       .IO_SLOTS(IO_SLOTS),
@@ -447,8 +449,7 @@ module rb_io_port
       .taken_i        (taken),
       .wdone_valid_i  (wdone_valid_i),
       .wdone_slot_i   (SLOT_W'(wdone_slot_i)),
-      .free_valid_o   (write_free_valid),
-      .free_slot_o    (write_free_slot),
+      .freed_o        (write_freed),
       .bvalid_o       (bvalid_o),
       .bready_i       (bready_i),
       .bid_o          (bid_o),
@@ -457,12 +458,9 @@ module rb_io_port
 
   // SLOT FREES
   always_comb begin
-    freed = '0;
+    freed = write_freed;
     if (read_free_valid) begin
       freed = freed | decode(read_free_slot);
-    end
-    if (write_free_valid) begin
-      freed = freed | decode(write_free_slot);
     end
     if (wr_go && wr_again && !wr_any) begin
       freed = freed | decode(write_keep_slot_q);

@@ -1,11 +1,12 @@
-// Brings an I/O port's read lines in from the data buffer and sends them on R in burst order.
+// Brings an I/O port's read lines in from the data buffer and sends them on R in per-ID order.
 `include "rb_assert.svh"
 
 module rb_io_read_out
   import rb_pkg::*;
 #(
     parameter int IO_SLOTS = 128,
-    parameter int SLOT_W   = 7
+    parameter int SLOT_W   = 7,
+    parameter int EXTRAS   = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -18,7 +19,9 @@ module rb_io_read_out
     input  logic               push_last_i,   // last visit of the burst
     input  logic               push_zero_i,   // refused burst, no slot
     input  logic               push_free_i,   // last visit of the slot
-    output logic               full_o,
+    input  logic               push_keep_i,   // first visit of a line visited again
+    input  logic               push_again_i,  // that second visit
+    output logic               full_o,        // no room for a refused burst or a second visit
 
     input logic [IO_SLOTS-1:0] taken_i,
 
@@ -68,6 +71,13 @@ module rb_io_read_out
   } read_entry_t;
 
   typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [7:0]        beats;
+    logic              zero;
+    logic              free;
+  } order_data_t;
+
+  typedef struct packed {
     logic [LINE_BITS-1:0] data;
     logic [IO_ID_W-1:0]   id;
     logic [1:0]           resp;
@@ -82,42 +92,80 @@ module rb_io_read_out
   endfunction
 
   // READ ORDER
-  // The queue head is copied into a register so that the 128-way read mux
-  // stays out of the store address path.
-  read_entry_t read_order_in;
-  read_entry_t read_order_queue_head;
-  logic        read_order_queue_empty;
-  logic        read_order_load;
-  read_entry_t read_order_head;
-  logic        read_order_empty;
-  logic        read_order_pop;
+  // Lines leave in per-ID order, one burst at a time. The pick is copied into
+  // a register so that the entry mux stays out of the store address path.
+  logic                       read_order_extra;
+  logic                       read_order_valid;
+  logic                       read_order_load;
+  read_entry_t                read_order_pick;
+  read_entry_t                read_order_head;
+  logic                       read_order_empty;
+  logic                       read_order_pop;
+  logic                       extra_free;
+  logic                       after_last_q;  // the next push starts a burst
+  order_data_t                order_in;
+  order_data_t                order_out;
+  logic        [ IO_ID_W-1:0] pick_id;
+  logic                       pick_last;
+  logic        [IO_SLOTS-1:0] loaded_q;  // read data is in the line store
+  logic        [IO_SLOTS-1:0] bad_q;  // read data came with an error
 
-  always_comb begin
-    read_order_in       = '0;
-    read_order_in.slot  = push_slot_i;
-    read_order_in.beats = push_beats_i;
-    read_order_in.id    = push_id_i;
-    read_order_in.last  = push_last_i;
-    read_order_in.zero  = push_zero_i;
-    read_order_in.free  = push_free_i;
+  assign read_order_extra = push_zero_i || push_again_i;
+  assign full_o = !extra_free;
+  assign order_in = '{
+          slot: push_slot_i,
+          beats: push_beats_i,
+          zero: push_zero_i,
+          free: push_free_i
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_last_q <= 1'b1;
+    end else if (push_i) begin
+      after_last_q <= push_last_i;
+    end
   end
 
-  rb_fifo #(
-      .DEPTH(IO_SLOTS),
-      .WIDTH($bits(read_entry_t))
+  rb_io_order #(
+      .SLOTS       (IO_SLOTS),
+      .SLOT_W      (SLOT_W),
+      .EXTRAS      (EXTRAS),
+      .DATA_W      ($bits(order_data_t)),
+      .WHOLE_BURSTS(1'b1)
   ) u_read_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (push_i),
-      .push_data_i(read_order_in),
-      .full_o     (full_o),
-      .pop_i      (read_order_load),
-      .pop_data_o (read_order_queue_head),
-      .empty_o    (read_order_queue_empty),
-      .count_o    ()
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (push_i),
+      .push_extra_i  (read_order_extra),
+      .push_slot_i   (push_slot_i),
+      .push_id_i     (push_id_i),
+      .push_first_i  (after_last_q),
+      .push_last_i   (push_last_i),
+      .push_hold_i   (push_keep_i),
+      .push_data_i   (order_in),
+      .extra_free_o  (extra_free),
+      .release_i     (push_i && push_again_i),
+      .release_slot_i(push_slot_i),
+      .ready_i       (loaded_q),
+      .last_ok_i     (1'b1),
+      .pick_valid_o  (read_order_valid),
+      .take_i        (read_order_load),
+      .pick_o        (),
+      .pick_id_o     (pick_id),
+      .pick_last_o   (pick_last),
+      .pick_data_o   (order_out)
   );
 
-  assign read_order_load = !read_order_queue_empty && (read_order_empty || read_order_pop);
+  assign read_order_pick = '{
+          slot: order_out.slot,
+          beats: order_out.beats,
+          id: pick_id,
+          last: pick_last,
+          zero: order_out.zero,
+          free: order_out.free
+      };
+  assign read_order_load = read_order_valid && (read_order_empty || read_order_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,7 +174,7 @@ module rb_io_read_out
     end else begin
       if (read_order_load) begin
         read_order_empty <= 1'b0;
-        read_order_head  <= read_order_queue_head;
+        read_order_head  <= read_order_pick;
       end else if (read_order_pop) begin
         read_order_empty <= 1'b1;
       end
@@ -183,9 +231,6 @@ module rb_io_read_out
   assign return_slot_o  = return_slot_q;
 
   // SLOT STATE
-  logic [IO_SLOTS-1:0] loaded_q;  // read data is in the line store
-  logic [IO_SLOTS-1:0] bad_q;  // read data came with an error
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       loaded_q <= '0;
@@ -211,9 +256,7 @@ module rb_io_read_out
   logic                      r_flight_last_q;
   logic                      r_flight_zero_q;  // refused reads carry zero data
 
-  assign line_want_o = !read_order_empty && has_room(
-      r_line_count, r_flight_q, r_line_pop
-  ) && (read_order_head.zero || loaded_q[read_order_head.slot]);
+  assign line_want_o = !read_order_empty && has_room(r_line_count, r_flight_q, r_line_pop);
   assign line_store_o = !read_order_head.zero;
   assign line_slot_o = read_order_head.slot;
   assign read_order_pop = line_go_i;

@@ -1,11 +1,12 @@
-// Retires an I/O port's write lines in request order and sends each burst's B.
+// Retires an I/O port's write lines in per-ID order and sends each burst's B.
 `include "rb_assert.svh"
 
 module rb_io_write_retire
   import rb_pkg::*;
 #(
     parameter int IO_SLOTS = 128,
-    parameter int SLOT_W   = 7
+    parameter int SLOT_W   = 7,
+    parameter int EXTRAS   = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -17,15 +18,14 @@ module rb_io_write_retire
     input  logic               push_last_i,      // last line of the burst
     input  logic [IO_ID_W-1:0] push_id_i,
     input  logic               push_err_i,       // refused burst
-    output logic               full_o,
+    output logic               full_o,           // no room for a slotless entry
 
     // slot state
     input logic [IO_SLOTS-1:0] taken_i,
     input logic                wdone_valid_i,
     input logic [  SLOT_W-1:0] wdone_slot_i,
 
-    output logic              free_valid_o,
-    output logic [SLOT_W-1:0] free_slot_o,
+    output logic [IO_SLOTS-1:0] freed_o,
 
     // AXI4 write response
     output logic               bvalid_o,
@@ -38,63 +38,9 @@ module rb_io_write_retire
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   typedef struct packed {
-    logic               has_slot;
-    logic [SLOT_W-1:0]  slot;
-    logic               last;
     logic [IO_ID_W-1:0] id;
     logic               err;
-  } write_entry_t;
-
-  // WRITE ORDER
-  // The queue head is copied into a register, which keeps the queue mux out
-  // of the retire path.
-  write_entry_t write_order_in;
-  write_entry_t write_order_queue_head;
-  logic         write_order_queue_empty;
-  logic         write_order_load;
-  write_entry_t write_order_head;
-  logic         write_order_empty;
-  logic         write_order_pop;
-
-  always_comb begin
-    write_order_in          = '0;
-    write_order_in.has_slot = push_has_slot_i;
-    write_order_in.slot     = push_slot_i;
-    write_order_in.last     = push_last_i;
-    write_order_in.id       = push_id_i;
-    write_order_in.err      = push_err_i;
-  end
-
-  rb_fifo #(
-      .DEPTH(IO_SLOTS),
-      .WIDTH($bits(write_entry_t))
-  ) u_write_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .push_i     (push_i),
-      .push_data_i(write_order_in),
-      .full_o     (full_o),
-      .pop_i      (write_order_load),
-      .pop_data_o (write_order_queue_head),
-      .empty_o    (write_order_queue_empty),
-      .count_o    ()
-  );
-
-  assign write_order_load = !write_order_queue_empty && (write_order_empty || write_order_pop);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_order_empty <= 1'b1;
-      write_order_head  <= '0;
-    end else begin
-      if (write_order_load) begin
-        write_order_empty <= 1'b0;
-        write_order_head  <= write_order_queue_head;
-      end else if (write_order_pop) begin
-        write_order_empty <= 1'b1;
-      end
-    end
-  end
+  } response_t;
 
   // WRITES DONE
   logic [IO_SLOTS-1:0] done_q;
@@ -110,40 +56,84 @@ module rb_io_write_retire
     end
   end
 
+  // WRITE ORDER
+  // A line retires once its write is done and every older line of its ID has
+  // retired. The last line of a burst, or its slotless entry, sends the B.
+  logic                            extra_free;
+  logic                            write_order_valid;
+  logic                            write_order_take;
+  // Extra entries hold no slot, so their pick bits free nothing.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [IO_SLOTS+EXTRAS-1:0] write_order_pick;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [        IO_ID_W-1:0] write_order_id;
+  logic                            write_order_last;
+  logic                            write_order_err;
+  logic                            response_full;
+  logic                            response_empty;
+  response_t                       response_in;
+  response_t                       response_head;
+
+  assign full_o = !extra_free;
+
+  rb_io_order #(
+      .SLOTS       (IO_SLOTS),
+      .SLOT_W      (SLOT_W),
+      .EXTRAS      (EXTRAS),
+      .DATA_W      (1),
+      .WHOLE_BURSTS(1'b0)
+  ) u_write_order (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_i        (push_i),
+      .push_extra_i  (!push_has_slot_i),
+      .push_slot_i   (push_slot_i),
+      .push_id_i     (push_id_i),
+      .push_first_i  (1'b0),
+      .push_last_i   (push_last_i),
+      .push_hold_i   (1'b0),
+      .push_data_i   (push_err_i),
+      .extra_free_o  (extra_free),
+      .release_i     (1'b0),
+      .release_slot_i('0),
+      .ready_i       (done_q),
+      .last_ok_i     (!response_full),
+      .pick_valid_o  (write_order_valid),
+      .take_i        (write_order_take),
+      .pick_o        (write_order_pick),
+      .pick_id_o     (write_order_id),
+      .pick_last_o   (write_order_last),
+      .pick_data_o   (write_order_err)
+  );
+
+  assign write_order_take = write_order_valid;
+  assign freed_o = write_order_take ? write_order_pick[IO_SLOTS-1:0] : '0;
+
   // B CHANNEL
-  // Lines retire in issue order, so a burst's B follows every line write of
-  // the burst and every older burst.
-  logic               bvalid_q;
-  logic [IO_ID_W-1:0] bid_q;
-  logic               berr_q;
-  logic               write_order_ok;
+  assign response_in = '{id: write_order_id, err: write_order_err};
 
-  assign write_order_ok = !write_order_empty &&
-                          (!write_order_head.has_slot || done_q[write_order_head.slot]);
-  assign write_order_pop = write_order_ok && (!write_order_head.last || !bvalid_q || bready_i);
+  rb_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(response_t))
+  ) u_responses (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .push_i     (write_order_take && write_order_last),
+      .push_data_i(response_in),
+      .full_o     (response_full),
+      .pop_i      (bvalid_o && bready_i),
+      .pop_data_o (response_head),
+      .empty_o    (response_empty),
+      .count_o    ()
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bvalid_q <= 1'b0;
-      bid_q    <= '0;
-      berr_q   <= 1'b0;
-    end else if (write_order_pop && write_order_head.last) begin
-      bvalid_q <= 1'b1;
-      bid_q    <= write_order_head.id;
-      berr_q   <= write_order_head.err;
-    end else if (bready_i) begin
-      bvalid_q <= 1'b0;
-    end
-  end
-
-  assign bvalid_o     = bvalid_q;
-  assign bid_o        = bid_q;
-  assign bresp_o      = berr_q ? RESP_SLVERR : RESP_OKAY;
-
-  assign free_valid_o = write_order_pop && write_order_head.has_slot;
-  assign free_slot_o  = write_order_head.slot;
+  assign bvalid_o = !response_empty;
+  assign bid_o    = response_head.id;
+  assign bresp_o  = response_head.err ? RESP_SLVERR : RESP_OKAY;
 
   // CHECKS
   `RB_ASSERT_HANDSHAKE(WriteResponseHeld, bvalid_o, bready_i, {bid_o, bresp_o})
+  `RB_ASSERT_IMPL(RetireOnlyDone, write_order_take,
+                  (write_order_pick[IO_SLOTS-1:0] & ~done_q) == '0)
 
 endmodule
