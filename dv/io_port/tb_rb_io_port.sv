@@ -178,6 +178,7 @@ module tb_rb_io_port;
     bit [511:0] data[];
     int requests;  // expected write requests
     Record records[$];  // requests seen, in order
+    longint done_cycle = -1;  // last R beat or B
   endclass
 
   class Record;
@@ -235,6 +236,9 @@ module tb_rb_io_port;
   bit return_pending = 1'b0;
   bit [511:0] return_data;
   bit b_seen = 1'b0;
+  bit r_open = 1'b0;  // an R burst has sent some of its beats
+  bit [7:0] r_open_id;
+  int late_delay[bit [LINE_W-1:0]];  // home answers for these lines come late
   bit aw_fire = 1'b0;  // handshakes seen at the last falling edge
   bit w_fire = 1'b0;
   bit ar_fire = 1'b0;
@@ -478,6 +482,21 @@ module tb_rb_io_port;
     return b;
   endfunction
 
+  // One full line at PA, strobed whole when written
+  function automatic Burst line_burst(bit write, bit [7:0] id, bit [47:0] pa);
+    Burst b = new();
+    b.write = write;
+    b.id = id;
+    b.size = 6;
+    b.len = 0;
+    b.kind = INCR;
+    b.addr = pa;
+    b.addr[5:0] = '0;
+    queue_burst(b);
+    if (write) b.wstrb[0] = '1;
+    return b;
+  endfunction
+
   function automatic bit idle();
     return aw_queue.size() == 0 && w_queue.size() == 0 && ar_queue.size() == 0 &&
            writes_out.size() == 0 && reads_out.size() == 0 && write_seen.size() == 0 &&
@@ -511,6 +530,7 @@ module tb_rb_io_port;
     write_cmd_record = null;
     return_pending = 1'b0;
     b_seen = 1'b0;
+    r_open = 1'b0;
   endfunction
 
   function automatic int free_htid();
@@ -719,7 +739,8 @@ module tb_rb_io_port;
           b.records.push_back(r);
           for (int w = 0; w < 16; w++) r.data[w*32+:32] = $urandom;
           r.err = ($urandom % 100 < err_percent);
-          read_home.push_back(timed(r, home_delay_min + $urandom % home_delay_max));
+          read_home.push_back(timed(r, late_delay.exists(r.line) ? late_delay[r.line] :
+                                    home_delay_min + $urandom % home_delay_max));
         end
       end else begin
         write_seen.push_back(r);
@@ -764,7 +785,8 @@ module tb_rb_io_port;
         r.copy_data = buf_wr_data;
         htid_record[buf_wr_htid] = null;
         if (r.matched) check_copy(r);
-        wdone_home.push_back(timed(r, home_delay_min + $urandom % home_delay_max));
+        wdone_home.push_back(timed(r, late_delay.exists(r.line) ? late_delay[r.line] :
+                                   home_delay_min + $urandom % home_delay_max));
       end
     end
 
@@ -788,6 +810,7 @@ module tb_rb_io_port;
           check(b.records[i].wdone_sent && b.records[i].wdone_cycle < cycle, $sformatf(
                 "B for id %h before the write of line %h finished", bid, b.records[i].line));
         end
+        b.done_cycle = cycle;
         writes_out.delete(found);
       end
     end
@@ -800,6 +823,10 @@ module tb_rb_io_port;
     if (rvalid && rready) begin
       int found = -1;
       last_progress = cycle;
+      if (r_open) check(rid == r_open_id, $sformatf(
+            "R beat for id %h inside a burst of id %h", rid, r_open_id));
+      r_open = !rlast;
+      r_open_id = rid;
       foreach (reads_out[i]) begin
         if (found < 0 && reads_out[i].id == rid) found = i;
       end
@@ -835,7 +862,10 @@ module tb_rb_io_port;
           end
         end
         b.beats_done++;
-        if (b.beats_done == b.len + 1) reads_out.delete(found);
+        if (b.beats_done == b.len + 1) begin
+          b.done_cycle = cycle;
+          reads_out.delete(found);
+        end
       end
     end
 
@@ -1064,6 +1094,44 @@ module tb_rb_io_port;
                last_request_cycle - first_request_cycle + 1);
       check(last_request_cycle - first_request_cycle + 1 <= 64,
             "a 64-line burst below one request per cycle");
+    end
+
+    // ORDER PER ID
+    // A read and a write whose lines are answered late, then reads and writes
+    // of other IDs that are answered at once, then one more of each late ID.
+    // The other IDs finish first, and each ID keeps its own order.
+    begin
+      Burst late[2];
+      Burst again[2];
+      Burst early[$];
+      bit [47:0] late_pa;
+      late_pa = 48'h0009_9990_0000;
+      late_pa[15:12] = SLICE;
+      home_delay_max = 4;
+      for (int write = 0; write < 2; write++) begin
+        late[write] = line_burst(write[0], 8'h21 + 8'(write), late_pa + 48'(64 * write));
+        late_delay[line_of_pa(late[write].addr)] = 600;
+      end
+      for (int i = 0; i < 12; i++) begin
+        early.push_back(line_burst(i[0], 8'h30 + 8'(i), random_pa(SLICE)));
+      end
+      for (int write = 0; write < 2; write++) begin
+        again[write] = line_burst(write[0], late[write].id, random_pa(SLICE));
+      end
+      run_until_idle(20000);
+      foreach (early[i]) begin
+        check(early[i].done_cycle >= 0 &&
+              early[i].done_cycle < late[early[i].write].done_cycle, $sformatf(
+              "%s of id %h at cycle %0d, not ahead of the late one of id %h at %0d",
+              early[i].write ? "B" : "R", early[i].id, early[i].done_cycle,
+              late[early[i].write].id, late[early[i].write].done_cycle));
+      end
+      for (int write = 0; write < 2; write++) begin
+        check(again[write].done_cycle > late[write].done_cycle, $sformatf(
+              "second burst of id %h done at cycle %0d, before the first at %0d", again[write].id,
+              again[write].done_cycle, late[write].done_cycle));
+      end
+      late_delay.delete();
     end
 
     // LATENCY, reads answered 130 cycles after their request, four bursts of 64 lines
