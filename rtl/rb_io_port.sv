@@ -351,9 +351,21 @@ module rb_io_port
   logic                 read_free_valid;
   logic [   SLOT_W-1:0] read_free_slot;
 
-  // Returned data takes the line write port in the cycle it arrives, so no
-  // read is started while a write segment waits only for that port.
-  assign read_hold = wr_all_but_store && wr_store;
+  // Returned data takes the line write port in the cycle it arrives. A write
+  // segment turned away by it holds back the next data-buffer read, so the
+  // write waits at most two cycles. The hold is registered because the
+  // segment checks are too late for the data-buffer read address.
+  logic                 read_hold_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_hold_q <= 1'b0;
+    end else begin
+      read_hold_q <= wr_all_but_store && wr_store && return_valid;
+    end
+  end
+
+  assign read_hold = read_hold_q;
 
   rb_io_read_out #(
       .IO_SLOTS(IO_SLOTS),
