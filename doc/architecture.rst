@@ -843,14 +843,19 @@ The port is built from these modules:
        write refusal log.
    * - ``rb_io_slot_pool``
      - Free slots and the pick made a cycle ahead.
+   * - ``rb_io_order``
+     - Line entries chained per ID, the extra entries and the pick of ready
+       chain heads. The read and write sides each have one.
    * - ``rb_io_read_out``
-     - Read order queue, ``rdata_cmd`` and ``buf_rd``, loaded and error
-       flags per slot, the two-line R queue and the R channel.
+     - Read order (``rb_io_order``) and its registered pick, ``rdata_cmd``
+       and ``buf_rd``, loaded and error flags per slot, the two-line R queue
+       and the R channel.
    * - ``rb_io_line_store``
      - Line and mask stores, the store read turn, ``wdata_cmd`` and the
        copies on ``buf_wr``.
    * - ``rb_io_write_retire``
-     - Write order queue, ``wdone`` flags per slot and the B channel.
+     - Write order (``rb_io_order``), ``wdone`` flags per slot and the
+       two-entry B queue.
 
 ``rb_io_port`` itself holds the segment turn, the request queue and the
 merge of slot frees and refusal reports.
@@ -868,8 +873,8 @@ to three addresses, one in the register and two in the queue.
 * Reads. A line visit takes the free slot picked a cycle earlier and queues a
   ReadOnce. When a tracker names the slot on ``rdata_cmd``, the port reads
   the data-buffer line through ``buf_rd`` and writes it into the slot, with
-  the error flag. R lines leave the store in the order their bursts were
-  accepted, each into a two-line output queue that presents every beat of the
+  the error flag. R lines leave the store in order per ID (see I/O order per
+  ID), each into a two-line output queue that presents every beat of the
   line with the whole line on the bus. The slot frees when its line leaves
   the store.
 * Writes. A finished line moves to a segment register, takes a slot, is
@@ -878,9 +883,9 @@ to three addresses, one in the register and two in the queue.
   ``wdata_cmd`` the slot's line and mask are read and offered on ``buf_wr``.
   The slot is held until its ``wdone``, because ``wdone`` names only the
   slot.
-* B. Write lines retire in the order they were requested, one per cycle, as
-  their ``wdone`` has arrived. The last line of a burst, or a slotless entry
-  for a burst that ended with no request, sends its B.
+* B. Write lines retire one per cycle, each once its ``wdone`` has arrived
+  and every older line of its ID has retired. The last line of a burst, or a
+  slotless entry for a burst that ended with no request, queues its B.
 * Refusals. A refused burst takes no slot. Its write beats are accepted and
   dropped, and a refused read sends ``len`` + 1 zero beats with SLVERR. The
   ERR_IO report is registered, and the write side's goes first when both
@@ -889,8 +894,9 @@ to three addresses, one in the register and two in the queue.
 We made these choices where the interface leaves the order free:
 
 * Bursts are split one at a time in the order their addresses were
-  accepted, reads and writes separately. R and B return in that order across
-  all IDs, which keeps AXI order per ID.
+  accepted, reads and writes separately. Bursts of different IDs are answered
+  as their lines finish, and ready bursts are taken in round-robin order of
+  their entries.
 * A WRAP burst that starts inside a line and spans more than one line visits
   its first line again at its end. A read requests that line once and serves
   both visits from its slot. A write line is complete only at the last beat,
@@ -904,8 +910,10 @@ We made these choices where the interface leaves the order free:
 
 The read and write sides share the slot pick and the request queue, and a
 turn bit alternates them when both are ready. Data returned by ``buf_rd``
-always takes the store's write port in the cycle it arrives, so ``buf_rd``
-is held back while a write line waits only for that port. R lines and copies
+always takes the store's write port in the cycle it arrives. A write line
+turned away by it sets a register that holds back ``buf_rd`` in the next
+cycle, so the write waits at most two cycles. We register the hold because
+the write segment checks reached the data-buffer read address too late. R lines and copies
 to the data buffer share the read port under a second turn bit. Frees reach
 the slot pool a cycle late, which keeps the 128-entry pick out of the
 retire paths.
@@ -1024,6 +1032,45 @@ order, and resets the port in mid-traffic. We measured these results.
      - 40,357 cells, 10,762 registers, 8,480 um\ :sup:`2` without macros,
        netlist wns +130.7 ps, estimate +12.7 ps
 
+
+I/O order per ID
+^^^^^^^^^^^^^^^^
+
+Each side of a port keeps its line entries in an ``rb_io_order``. An entry
+stands for one read line visit or one write line. A line that holds a slot
+uses the entry of the same number, so the slot's loaded or ``wdone`` flag is
+the entry's ready flag with no mux. A refused burst, the second visit of a
+wrap's start line and a write burst that ends with no request each take one
+of four extra entries, which are ready when pushed. While all four are in
+use, such a segment waits.
+
+Entries of one ID form a chain in push order:
+
+* A push compares its ID with every tail entry at once, links behind the one
+  that matches, and otherwise starts a chain as its head. A tail that leaves
+  in the same cycle does not count.
+* A round-robin arbiter picks one ready chain head per cycle, and the pick
+  leaves. Its successor is the head in the next cycle, so one ID still
+  retires an entry per cycle.
+* A burst's lines are pushed back to back, so they are consecutive in their
+  ID's chain.
+
+The write side takes any ready head, and the last line of a burst queues its
+B. The read side keeps each burst whole on R. Once a burst's first line is
+picked, only the next line of that burst is offered until its last line is
+picked. The pick is registered before the line store is read, so the entry
+mux stays out of the store address path. At ``IO_SLOTS`` = 128 each side
+has 132 entries in flops, each with its ID, an 8-bit link and a few flags.
+
+A read burst is picked as soon as its first line is in the store. If a later
+line of it is slow, R waits for that line and every other burst waits behind
+it. We do not wait for all of a burst's lines, because a burst can have more
+lines than the port has slots.
+
+A wrap that visits its start line twice keeps that line's entry from being
+picked until the second visit has been pushed. Without this, R could commit
+to the burst while its remaining lines wait for slots that only older bursts
+of other IDs hold, and the port would deadlock.
 
 Unit interfaces
 ---------------

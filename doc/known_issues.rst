@@ -66,9 +66,10 @@ figure is a sign-off.
 Limits
 ------
 
-* Each I/O port returns R and B in the order it accepted the bursts, across
-  all IDs. This keeps AXI order per ID, but one slow line holds up later
-  bursts of other IDs.
+* An I/O read burst of several lines starts on R once its first line is in.
+  If a later line of it is slow (snooped out of a cluster, or queued behind a
+  hot line), R waits for that line, and bursts of other IDs wait behind it,
+  because a burst's beats are sent together.
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
 * The protocol model checks one line; a two-line run did not finish within
