@@ -74,9 +74,10 @@ figure is a sign-off.
 Limits
 ------
 
-* Each I/O port returns R and B in the order it accepted the bursts, across
-  all IDs. This keeps AXI order per ID, but one slow line holds up later
-  bursts of other IDs.
+* An I/O read burst of several lines starts on R once its first line is in.
+  If a later line of it is slow (snooped out of a cluster, or queued behind a
+  hot line), R waits for that line, and bursts of other IDs wait behind it,
+  because a burst's beats are sent together.
 * No register or port shows the shared credit that an idle I/O port may
   keep. The end-of-test pool check sees it through the partition charge: each
   port is moved into a partition of its own with a cap of 1, together with an
