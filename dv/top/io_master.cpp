@@ -10,6 +10,7 @@ void IoMaster::reset() {
   reads_.clear();
   writes_.clear();
   drive_ = Drive();
+  r_burst_id_ = -1;
 }
 
 uint64_t IoMaster::beat_address(const IoBurst& burst, int beat) {
@@ -112,8 +113,12 @@ void IoMaster::step(const Sample& in) {
     if (unsigned(burst.beats_done) > burst.len) w_.pop_front();
   }
 
-  // R: the beat belongs to the oldest open read of its ID
+  // R: the beat belongs to the oldest open read of its ID, and a burst's beats are not interleaved with others
   if (in.rvalid && drive_.rready) {
+    if (r_burst_id_ >= 0 && in.rid != unsigned(r_burst_id_))
+      checker().error("I/O port %d: R beat with ID %u inside the beats of a read with ID %d", port_, in.rid,
+                      r_burst_id_);
+    r_burst_id_ = in.rlast ? -1 : int(in.rid);
     IoBurst* burst = nullptr;
     for (IoBurst& read : reads_)
       if (read.id == in.rid && read.address_done) {

@@ -77,6 +77,7 @@ class IoMaster {
   std::deque<IoBurst> waiting_;
   std::deque<IoBurst*> ar_, aw_, w_;   // next to present on each channel
   std::list<IoBurst> reads_, writes_;  // issued, in issue order, with stable addresses
+  int r_burst_id_ = -1;                 // ID of the read whose R beats have started and not ended
 };
 
 }  // namespace rb
