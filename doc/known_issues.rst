@@ -22,14 +22,6 @@ Failing tests
   BI entries instead of 16 the stream completed 4,999 lines in the 10,000
   cycles, one short of the threshold.
 
-* ``io_id_overtake``: a port gets a read and a partial write to lines that
-  agents hold in M, whose snoop answers are held back, followed by reads and
-  writes of other IDs to idle lines. None of the later bursts is answered
-  within 3,000 cycles (seed 1), because each port returns R and B in the
-  order it accepted the bursts (see Limits). The interface leaves the order
-  between IDs free, so this test asks for more than its words: a burst must
-  not wait for a slow burst of another ID.
-
 Targets with little margin
 --------------------------
 
