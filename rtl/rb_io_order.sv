@@ -91,18 +91,26 @@ module rb_io_order
   assign push_onehot = push_i ? (ENTRIES'(1) << push_entry) : '0;
 
   // PICK
+  // The successor of last cycle's pick is a head through succ_q, which keeps
+  // the link mux out of the path from the pick into the head flags.
+  logic [INDEX_W-1:0] succ_q;
+  logic               succ_valid_q;
+  logic [ENTRIES-1:0] succ;
+  logic [ENTRIES-1:0] head;
   logic [ENTRIES-1:0] ready;
   logic [ENTRIES-1:0] order_ok;
   logic [ENTRIES-1:0] eligible;
   logic [ENTRIES-1:0] taken;
 
+  assign succ = succ_valid_q ? (ENTRIES'(1) << succ_q) : '0;
+  assign head = head_q | succ;
   assign ready = {{EXTRAS{1'b1}}, ready_i};
 
   // With whole bursts, a burst that has begun to leave offers only its next
   // entry, and no other burst starts until its last entry has gone.
   assign order_ok = WHOLE_BURSTS ? (locked_q ? ~first_q : first_q) : '1;
 
-  assign eligible = valid_q & head_q & ready & ~hold_q & order_ok & (last_ok_i ? '1 : ~last_q);
+  assign eligible = valid_q & head & ready & ~hold_q & order_ok & (last_ok_i ? '1 : ~last_q);
 
   rb_rr_arb #(
       .N(ENTRIES)
@@ -129,20 +137,22 @@ module rb_io_order
   assign pick_last_o = |(pick_o & last_q);
 
   // CHAIN LINKS
-  // A push links behind the tail of its ID. A tail that leaves in the same
-  // cycle is no longer a link, so the push becomes the head.
+  // A push links behind the tail of its ID. When that tail leaves in the same
+  // cycle, the push becomes the head through succ_q, so the pick does not
+  // reach the head flags of the push.
   logic [ENTRIES-1:0] match;
   logic               linked;
+  logic               behind_pick;
   logic [INDEX_W-1:0] pick_next;
   logic               pick_has_next;
-  logic [ENTRIES-1:0] handoff;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       match[e] = valid_q[e] && tail_q[e] && (id_q[e] == push_id_i);
     end
   end
-  assign linked = |(match & ~taken);
+  assign linked = |match;
+  assign behind_pick = push_i && take_i && |(match & pick_o);
 
   always_comb begin
     pick_next = '0;
@@ -151,7 +161,6 @@ module rb_io_order
     end
   end
   assign pick_has_next = |(pick_o & has_next_q);
-  assign handoff = (take_i && pick_has_next) ? (ENTRIES'(1) << pick_next) : '0;
 
   // ENTRY UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -168,13 +177,13 @@ module rb_io_order
       data_q     <= '0;
     end else begin
       for (int e = 0; e < ENTRIES; e++) begin
+        if (succ[e]) begin
+          head_q[e] <= 1'b1;
+        end
         if (taken[e]) begin
           valid_q[e] <= 1'b0;
           head_q[e]  <= 1'b0;
           tail_q[e]  <= 1'b0;
-        end
-        if (handoff[e]) begin
-          head_q[e] <= 1'b1;
         end
         if (push_i && match[e]) begin
           tail_q[e]     <= 1'b0;
@@ -202,12 +211,16 @@ module rb_io_order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       locked_q     <= 1'b0;
+      succ_valid_q <= 1'b0;
+      succ_q       <= '0;
       extra_free_q <= '1;
       extra_back_q <= '0;
     end else begin
       if (take_i && pick_valid_o) begin
         locked_q <= !pick_last_o;
       end
+      succ_valid_q <= (take_i && pick_has_next) || behind_pick;
+      succ_q <= pick_has_next ? pick_next : push_entry;
       extra_back_q <= taken[ENTRIES-1:SLOTS];
       extra_free_q <= (extra_free_q & ~((push_i && push_extra_i) ? extra_pick : '0)) | extra_back_q;
     end
@@ -219,7 +232,7 @@ module rb_io_order
   `RB_ASSERT_IMPL(ExtraWhenFree, push_i && push_extra_i, extra_free_o)
   `RB_ASSERT_IMPL(PushNotTaken, push_i, (push_onehot & taken) == '0)
   `RB_ASSERT(OneTailPerId, $onehot0(match))
-  `RB_ASSERT(HandoffToWaiting, (handoff & ~(valid_q & ~head_q)) == '0)
+  `RB_ASSERT(HandoffToWaiting, (succ & ~(valid_q & ~head_q)) == '0)
   `RB_ASSERT_IMPL(ReleaseHeld, release_i,
                   hold_q[INDEX_W'(release_slot_i)] && valid_q[INDEX_W'(release_slot_i)])
 
@@ -258,7 +271,7 @@ module rb_io_order
   end
 
   `RB_ASSERT_IMPL(TakenInIdOrder, take_i, pick_number == take_count_q[pick_id_o])
-  `RB_ASSERT_IMPL(OneHeadPerId, take_i, (same_id & head_q) == pick_o)
+  `RB_ASSERT_IMPL(OneHeadPerId, take_i, (same_id & head) == pick_o)
 `endif
 
 endmodule

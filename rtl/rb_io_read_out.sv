@@ -335,5 +335,24 @@ module rb_io_read_out
   `RB_ASSERT_HANDSHAKE(ReadDataHeld, rvalid_o, rready_i, {rid_o, rdata_o, rresp_o, rlast_o})
   `RB_ASSERT_HANDSHAKE(ReadCommandHeld, rdata_cmd_valid_i, rdata_cmd_ready_o, {
                        rdata_cmd_slot_i, rdata_cmd_htid_i, rdata_cmd_err_i})
+  `RB_ASSERT_IMPL(LoadedWhenRead, line_go_i && line_store_o, loaded_q[read_order_head.slot])
+
+`ifndef SYNTHESIS
+  // A burst's beats leave together
+  logic               burst_open_q;
+  logic [IO_ID_W-1:0] burst_id_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      burst_open_q <= 1'b0;
+      burst_id_q   <= '0;
+    end else if (rvalid_o && rready_i) begin
+      burst_open_q <= !rlast_o;
+      burst_id_q   <= rid_o;
+    end
+  end
+
+  `RB_ASSERT_IMPL(BurstBeatsTogether, rvalid_o && burst_open_q, rid_o == burst_id_q)
+`endif
 
 endmodule

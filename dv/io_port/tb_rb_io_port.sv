@@ -257,6 +257,9 @@ module tb_rb_io_port;
   int requests_seen = 0;
   longint first_request_cycle = 0;
   longint last_request_cycle = 0;
+  int r_beats_seen = 0;
+  longint first_r_cycle = 0;
+  longint last_r_cycle = 0;
 
   // cover points, each of which must be reached
   int cover_refused[2][6];  // read, write by reason
@@ -827,6 +830,9 @@ module tb_rb_io_port;
             "R beat for id %h inside a burst of id %h", rid, r_open_id));
       r_open = !rlast;
       r_open_id = rid;
+      r_beats_seen++;
+      if (r_beats_seen == 1) first_r_cycle = cycle;
+      last_r_cycle = cycle;
       foreach (reads_out[i]) begin
         if (found < 0 && reads_out[i].id == rid) found = i;
       end
@@ -1085,6 +1091,7 @@ module tb_rb_io_port;
     home_delay_max = 4;
     for (int write = 0; write < 2; write++) begin
       requests_seen = 0;
+      r_beats_seen = 0;
       stream = stream_burst(write[0]);
       queue_burst(stream);
       foreach (stream.wstrb[n]) stream.wstrb[n] = '1;  // every line a request
@@ -1094,6 +1101,10 @@ module tb_rb_io_port;
                last_request_cycle - first_request_cycle + 1);
       check(last_request_cycle - first_request_cycle + 1 <= 64,
             "a 64-line burst below one request per cycle");
+      if (!write) begin
+        $display("64-line read burst: %0d cycles from first to last R beat",
+                 last_r_cycle - first_r_cycle + 1);
+      end
     end
 
     // ORDER PER ID
