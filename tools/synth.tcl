@@ -4,6 +4,7 @@ set libs {}
 set dont_use {}
 set stages {}
 set reset ""
+set stages_dir ""
 set threads 1
 foreach {key value} $argv {
   switch -- $key {
@@ -16,6 +17,7 @@ foreach {key value} $argv {
     -reset    { set reset $value }
     -threads  { set threads $value }
     -stage    { lappend stages $value }
+    -stages_dir { set stages_dir $value }
     default   { error "unknown argument $key" }
   }
 }
@@ -79,8 +81,14 @@ if {$reset ne ""} { set_reset_inputs $reset }
 set_design_rules -same_polarity
 
 # BUILD
+# The inner stages guide the equivalence check of this netlist and of the
+# layouts made from it.
 read_sdc $sdc
-synthesize
+if {$stages_dir ne ""} {
+  synthesize -stages $stages_dir
+} else {
+  synthesize
+}
 
 # REPORTS
 file mkdir $out

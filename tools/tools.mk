@@ -71,9 +71,10 @@ SYNTH_SCRIPT  = tools/synth.tcl
 SYNTH_SUMMARY = python3 tools/synth_summary.py
 
 # $(1) file lists, $(2) top, $(3) SDC file, $(4) output folder, which must
-# exist, $(5) reset port, $(6) prefixes of pipeline stage registers
+# exist, $(5) reset port, $(6) prefixes of pipeline stage registers, $(7)
+# folder for the inner stages that equivalence reads, or empty
 synth_unit = $(SYNTH) $(SYNTH_SCRIPT) -top $(2) -sdc $(3) -out $(4) \
-  $(addprefix -list ,$(1)) \
+  $(addprefix -list ,$(1)) $(if $(strip $(7)),-stages_dir $(7)) \
   $(addprefix -lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) \
   $(foreach cell,$(SYNTH_DONT_USE),-dont_use '$(cell)') \
   $(addprefix -reset ,$(5)) $(addprefix -stage ,$(6)) \
@@ -88,8 +89,11 @@ equiv_reference = $(SYNTH) ref --top $(2) \
   $(addprefix --lib ,$(SYNTH_CELL_LIBS) $(SYNTH_MACRO_LIBS)) -o $(3) $(1)
 
 # The checker refuses inputs in its working folder and paths through links, so
-# it runs in $(1) with reference and netlist in $(1)/out.
-# $(1) work folder, $(2) top, $(3) clock port
+# it runs in $(1) with reference and netlist in $(1)/out. Only exit status 0
+# is a proof; 2 (no answer) can hide a real difference.
+# $(1) work folder, $(2) top, $(3) clock port, $(4) stages folder under
+# $(1)/out or empty, $(5) wall-clock budget in seconds or empty
+EQUIV_BUDGET ?= 3600
 define equiv_run
 cd $(1) && { \
   echo "input_paths:"; \
@@ -102,11 +106,26 @@ cd $(1) && { \
   echo "golden_x: free"; \
   echo "coarse_cells: true"; \
   echo "clock: ['$(3)']"; \
+  $(if $(strip $(4)),echo "hints: ['out/$(4)']";) \
+  echo "budget_wall_s: $(or $(strip $(5)),$(EQUIV_BUDGET))"; \
 } > job.yaml && $(EQUIV) --config job.yaml > equiv.log 2>&1
 endef
 empty :=
 space := $(empty) $(empty)
 comma := ,
+
+# LAYOUT
+# The stock flow runs with the router in place of its own tool. Its make
+# redoes synthesis unless both files that synthesis would write are marked
+# as up to date with -o, so the caller copies netlist and SDC there first.
+ROUTER_EXE = $(shell command -v $(ROUTER))
+
+# $(1) flow config, $(2) flow work folder, $(3) flow results folder, $(4) top,
+# $(5) netlist, $(6) cores, $(7) flow target
+layout_run = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) DESIGN_NAME=$(4) \
+  SYNTH_NETLIST_FILES=$(abspath $(5)) OPENROAD_EXE=$(ROUTER_EXE) NUM_CORES=$(6) \
+  -o $(abspath $(3))/1_2_yosys.v -o $(abspath $(3))/1_2_yosys.sdc $(7)
 
 # TOOL PRESENCE
 .PHONY: check-tools
