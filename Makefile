@@ -70,7 +70,7 @@ HARNESS_SOURCES := $(wildcard dv/top/*.cpp)
 .PHONY: help lint elab test model mutants format-check clean harness harness-verilator
 
 help:
-	@echo "make lint | test | elab | model | mutants | format-check | clean"
+	@echo "make lint | test | elab | model | mutants | format-check | synth | pnr | pnr-equiv | gl-test | gl-reset | clean"
 
 # LINT
 VERILATOR_RUNS := $(addprefix lint-verilator/,$(CHECK_RUNS))
@@ -254,6 +254,7 @@ SYNTH_UNITS   := $(filter-out $(MACROS),$(RTL_MODULES))
 SYNTH_RESET   := rst_ni
 SYNTH_STAGES  := a1 f1 f2 f3 f4 f5
 SYNTH_TIMEOUT ?= 10800
+SYNTH_KEEP_STAGES ?=
 SYNTH_RUNS    := $(addprefix synth-unit/,$(SYNTH_UNITS))
 
 .PHONY: synth synth-units $(SYNTH_RUNS)
@@ -268,7 +269,7 @@ elif [ -z "$(filter $(1),$(SYNTH_UNITS))" ]; then \
 else \
   $(CHECK_SYNTH) || exit 1; \
   start=$$(date +%s); \
-  timeout -k 60 $(SYNTH_TIMEOUT) $(call synth_unit,rtl/builds/$(BUILD).f,$(1),$(SYNTH_SDC),$$dir,$(SYNTH_RESET),$(SYNTH_STAGES)); \
+  timeout -k 60 $(SYNTH_TIMEOUT) $(call synth_unit,rtl/builds/$(BUILD).f,$(1),$(SYNTH_SDC),$$dir,$(SYNTH_RESET),$(SYNTH_STAGES),$(if $(SYNTH_KEEP_STAGES),$$dir/stages)); \
   status=$$?; \
   if [ $$status -eq 124 ] || [ $$status -eq 137 ]; then \
     echo "FAIL synthesis of $(1): stopped after $(SYNTH_TIMEOUT) s (log in $$dir/synth.log)"; false; \
@@ -320,3 +321,118 @@ $(SYNTH_RUNS): synth-unit/%:
 synth-units: $(SYNTH_RUNS)
 	@$(call synth_table,$(SYNTH_UNITS))
 # SYNTHESIS END
+
+# LAYOUT
+# Each unit of LAYOUT_UNITS is synthesized at LAYOUT_BUILD, then placed and
+# routed by the stock flow with syn/config.mk into build/pnr/BUILD/UNIT.
+# The slice is far past 40,000 cells even at the reduced build, so the units
+# below it are laid out one by one.
+LAYOUT_BUILD   ?= reduced
+LAYOUT_UNITS   ?= rb_ingress rb_req_buffer rb_arbiter rb_filter rb_tracker rb_snoop_engine \
+  rb_data_buffer rb_atomic rb_mem_port rb_mesh_in rb_egress rb_io_port rb_regs
+LAYOUT_CONFIG  := syn/config.mk
+LAYOUT_CHECK   := python3 syn/pnr_check.py
+LAYOUT_TIMEOUT ?= 5400
+LAYOUT_ROOT     = $(BUILD_DIR)/pnr/$(LAYOUT_BUILD)
+layout_results  = $(LAYOUT_ROOT)/$(1)/results/asap7/riverbank/base
+LAYOUT_RUNS    := $(addprefix pnr-unit/,$(LAYOUT_UNITS))
+
+.PHONY: pnr $(LAYOUT_RUNS)
+
+pnr: $(LAYOUT_RUNS)
+	@$(LAYOUT_CHECK) $(addprefix $(LAYOUT_ROOT)/,$(LAYOUT_UNITS))
+
+# A unit whose synthesis or flow fails leaves no final report, which the check
+# then reports, so one failure does not stop the other units.
+$(LAYOUT_RUNS): pnr-unit/%:
+	@$(CHECK_ROUTER)
+	@echo "layout of $* at $(LAYOUT_BUILD)"; \
+	dir=$(LAYOUT_ROOT)/$*; results=$(call layout_results,$*); rm -rf $$dir; \
+	if ! $(MAKE) --no-print-directory synth UNIT=$* BUILD=$(LAYOUT_BUILD) SYNTH_KEEP_STAGES=1 > /dev/null; then \
+	  echo "FAIL synthesis of $* (log in $(BUILD_DIR)/syn/$(LAYOUT_BUILD)/$*/synth.log)"; \
+	else \
+	  mkdir -p $$results && \
+	  cp $(BUILD_DIR)/syn/$(LAYOUT_BUILD)/$*/$*.v $$results/1_2_yosys.v && \
+	  cp $(SYNTH_SDC) $$results/1_2_yosys.sdc && \
+	  { timeout -k 60 $(LAYOUT_TIMEOUT) $(call layout_run,$(LAYOUT_CONFIG),$$dir,$$results,$*,$(BUILD_DIR)/syn/$(LAYOUT_BUILD)/$*/$*.v,$(NPROC),finish) \
+	    > $$dir/flow.log 2>&1 || echo "FAIL layout of $* (log in $$dir/flow.log)"; }; \
+	fi
+
+# GATE-LEVEL SIMULATION
+# The synthesized slice of LAYOUT_BUILD runs one top-level test in the C++
+# harness with the kit's cell models and the macro models, with the same
+# checks as on the RTL. gl-reset starts the netlist from X and checks that
+# every control output is known once reset is released.
+GL_NETLIST = $(BUILD_DIR)/syn/$(LAYOUT_BUILD)/$(HARNESS_TOP)/$(HARNESS_TOP).v
+GL_CELLS   = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
+GL_DIR     = $(BUILD_DIR)/gl/$(LAYOUT_BUILD)
+GL_PKG_ARGS = $(shell grep '^+define+' rtl/builds/$(LAYOUT_BUILD).f) +incdir+rtl/include rtl/rb_pkg.sv
+GL_TEST   ?= random_main
+GL_ARGS   ?= $(TOP_ARGS_other)
+
+.PHONY: gl-test gl-reset
+
+$(GL_NETLIST):
+	$(MAKE) --no-print-directory synth UNIT=$(HARNESS_TOP) BUILD=$(LAYOUT_BUILD)
+
+$(GL_DIR)/harness/built: $(GL_NETLIST) $(HARNESS_SOURCES) $(wildcard dv/top/*.h) $(MACRO_MODELS)
+	@$(CHECK_SIM)
+	@[ -n "$(GL_CELLS)" ] || { echo "FAIL: no ASAP7 cell models under $(FLOW_HOME)"; false; }
+	@mkdir -p $(@D); rm -f $@; \
+	if $(call sim_verilate,$(GL_NETLIST) $(GL_CELLS) $(MACRO_MODELS) -Wno-fatal \
+	    -CFLAGS "$(call harness_defines,$(LAYOUT_BUILD))" $(HARNESS_SOURCES),$(HARNESS_TOP),$(@D)) \
+	    > $(@D)/build.log 2>&1; then \
+	  touch $@; \
+	else \
+	  echo "FAIL gate-level harness build (log in $(@D)/build.log)"; false; \
+	fi
+
+gl-test: $(GL_DIR)/harness/built
+	@dir=$(GL_DIR)/test/$(GL_TEST); rm -rf $$dir; mkdir -p $$dir; \
+	if timeout $(TEST_TIMEOUT) $(GL_DIR)/harness/V$(HARNESS_TOP) +test=$(GL_TEST) +seed=$(SEED) $(GL_ARGS) \
+	    > $$dir/sim.log 2>&1 && grep -q '^PASS' $$dir/sim.log && ! grep -q '^FAIL' $$dir/sim.log; then \
+	  echo "PASS gate-level $(GL_TEST) at $(LAYOUT_BUILD)"; \
+	else \
+	  echo "FAIL gate-level $(GL_TEST) at $(LAYOUT_BUILD) (log in $$dir/sim.log)"; false; \
+	fi
+
+gl-reset: $(GL_NETLIST)
+	@$(CHECK_SIM)
+	@[ -n "$(GL_CELLS)" ] || { echo "FAIL: no ASAP7 cell models under $(FLOW_HOME)"; false; }
+	@dir=$(GL_DIR)/reset; rm -rf $$dir; mkdir -p $$dir; \
+	if timeout $(TEST_TIMEOUT) $(call sim_run,$(GL_NETLIST) $(GL_CELLS) $(MACRO_MODELS) \
+	    $(GL_PKG_ARGS) dv/gl/tb_gl_reset.sv,tb_gl_reset,$(SEED),) > $$dir/sim.log 2>&1 \
+	   && grep -q '^PASS' $$dir/sim.log && ! grep -q '^FAIL' $$dir/sim.log; then \
+	  echo "PASS gate-level reset from X at $(LAYOUT_BUILD)"; \
+	else \
+	  echo "FAIL gate-level reset from X at $(LAYOUT_BUILD) (log in $$dir/sim.log)"; false; \
+	fi
+
+# EQUIVALENCE
+# Each routed netlist of make pnr is proved equal to the RTL of its unit at
+# LAYOUT_BUILD, guided by the inner stages of its synthesis. Only a proof
+# passes; no answer within the budget is a failure.
+LAYOUT_EQUIV_RUNS := $(addprefix pnr-equiv/,$(LAYOUT_UNITS))
+.PHONY: pnr-equiv $(LAYOUT_EQUIV_RUNS)
+
+pnr-equiv: $(LAYOUT_EQUIV_RUNS)
+	@status=0; for unit in $(LAYOUT_UNITS); do \
+	  result=$$(cat $(LAYOUT_ROOT)/$$unit/equiv/result 2>/dev/null || echo FAIL); \
+	  echo "$$result equivalence of $$unit at $(LAYOUT_BUILD)"; [ $$result = PASS ] || status=1; \
+	done; exit $$status
+
+$(LAYOUT_EQUIV_RUNS): pnr-equiv/%:
+	@$(CHECK_EQUIV)
+	@$(CHECK_SYNTH)
+	@dir=$(LAYOUT_ROOT)/$*/equiv; netlist=$(call layout_results,$*)/6_final.v; \
+	stages=$(BUILD_DIR)/syn/$(LAYOUT_BUILD)/$*/stages; rm -rf $$dir; mkdir -p $$dir/out; \
+	if [ ! -f $$netlist ] || [ ! -d $$stages ]; then \
+	  echo "FAIL equivalence of $*: no routed netlist $$netlist or no synthesis stages $$stages"; \
+	elif ! $(call equiv_reference,-f rtl/builds/$(LAYOUT_BUILD).f,$*,$$dir/out/ref.v) > $$dir/reference.log 2>&1; then \
+	  echo "FAIL equivalence of $*: no reference (log in $$dir/reference.log)"; \
+	else \
+	  cp $$netlist $$dir/out/net.v; cp -r $$stages $$dir/out/st; \
+	  ( $(call equiv_run,$$dir,$*,clk_i,st,) ); status=$$?; \
+	  if [ $$status -eq 0 ]; then echo PASS > $$dir/result; echo "PASS equivalence of $*"; \
+	  else echo "FAIL equivalence of $*: exit status $$status (log in $$dir/equiv.log)"; fi; \
+	fi
