@@ -40,7 +40,7 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   upgrade_lost_copy atomic_self_snoop read_once_store same_set_commit drain_link drain_writeback way_wait_wake \
   drain_free_way atomic_owner atomic_writeback atomic_read_error \
   partition_conflict evict_stream@ways8 victim_request victim_writeback full_filter@trackers32_ways8 \
-  io_partial_owned io_id_order io_refusals io_credit_wait io_reset random_main@reduced \
+  io_partial_owned io_id_order io_refusals io_credit_wait io_reset random_main@trackers32_ways8 \
   full_sets+3 full_sets+5 full_sets@ways8+7 \
   $(addprefix layout@,$(BUILDS))
 
@@ -327,7 +327,7 @@ synth-units: $(SYNTH_RUNS)
 # routed by the stock flow with syn/config.mk into build/pnr/BUILD/UNIT.
 # The slice is far past 40,000 cells even at the reduced build, so the units
 # below it are laid out one by one.
-LAYOUT_BUILD   ?= reduced
+LAYOUT_BUILD   ?= trackers32_ways8
 LAYOUT_UNITS   ?= rb_ingress rb_req_buffer rb_arbiter rb_filter rb_tracker rb_snoop_engine \
   rb_data_buffer rb_atomic rb_mem_port rb_mesh_in rb_egress rb_io_port rb_regs
 LAYOUT_CONFIG  := syn/config.mk

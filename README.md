@@ -66,6 +66,10 @@ The interface, the decision table and every error case are specified in
 | `make format-check` | Checks that every RTL file is formatted as Verible formats it |
 | `make mutants` | Runs every planted test bug of the mutant table against its test |
 | `make synth` | Synthesis and timing of one unit or of the slice |
+| `make pnr` | Synthesis, then place and route of each unit at the reduced build, checked for routing, DRC and slack at both corners (outside CI) |
+| `make pnr-equiv` | Proves each routed netlist of `make pnr` equal to its RTL |
+| `make gl-test` | `random_main` in the C++ harness on the synthesized slice of the reduced build |
+| `make gl-reset` | Reset of the same netlist from X, with every control output checked for X |
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`
 and `make format-check`, then `make harness` and `make test` with one job per
@@ -85,6 +89,9 @@ behind each step, their versions and their make variables are described in
 | ways8 | 32 | 128 | 256 | 256 × 8 |
 | ways16 | 32 | 128 | 256 | 64 × 16 |
 | trackers32_ways8 | 32 | 32 | 256 | 256 × 8 |
+
+The builds with 32 trackers have 4 BI entries instead of 16. Layout
+(`make pnr`) runs at trackers32_ways8.
 
 ## Measured results
 
