@@ -29,6 +29,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.55
 
+# Units with wide flit ports and little logic need more die edge than their
+# cells give at the usual utilization, or the pins do not fit.
+PIN_LIMITED_UNITS = rb_mesh_in rb_egress
+ifneq ($(filter $(DESIGN_NAME),$(PIN_LIMITED_UNITS)),)
+export CORE_UTILIZATION = 25
+endif
+
 # REPORTS
 # The sign-off check reads the slack of each corner and the routed state from
 # the report that this hook writes after the flow's own final report.
