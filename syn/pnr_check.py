@@ -64,8 +64,12 @@ def read_violations(path):
 def check_unit(folder):
     """Prints one table row and returns the list of failures of one unit."""
     unit = folder.name
-    signoff = read_signoff(folder / "reports" / FLOW_PATH / "6_signoff.rpt")
     violations = read_violations(folder / "reports" / FLOW_PATH / "5_route_drc.rpt")
+    try:
+        signoff = read_signoff(folder / "reports" / FLOW_PATH / "6_signoff.rpt")
+    except ReportError as error:
+        # A route with violations stops the flow before its final report.
+        raise ReportError(f"{violations} DRC violations, and {error}") from None
 
     failures = []
     if not signoff["routed"]:
