@@ -8,7 +8,7 @@ not fail the run.
 Features not built
 ------------------
 
-* Coverage, formal proofs and ``make pnr`` are not set up.
+* Coverage and formal proofs are not set up.
 
 Failing tests
 -------------
@@ -60,8 +60,35 @@ F5 (+160.6 ps by ``stages.rpt``), the tracker's park commit, the ingress
 pool count, and the I/O port's AW intake, which is now registered. No unit
 warns of a read past the end of an array. Note that the netlist figures move
 by tens of picoseconds with changes elsewhere in a unit, because synthesis
-trades any estimated slack for area. Layout has not been run, so neither
-figure is a sign-off.
+trades any estimated slack for area. The sign-off figures of the layout
+are given in the README.
+
+Layout
+------
+
+``make pnr`` lays out the units one by one at the trackers32_ways8 build.
+It fails on two of the three units that hold ``fakeregfile_128x64`` macros
+(``rb_req_buffer``, with 4 of them, routes clean):
+
+* ``rb_data_buffer``: 728 violations left by the router (8 macros).
+* ``rb_io_port``: 441 violations left by the router (9 macros).
+
+Nearly all the violations lie on M4 and M5 at the pin edges of the
+register-file macros.
+The macro's pins sit 0.024 um from the ends of its own M4 supply stripes,
+and its M4 blockage starts 0.1 um inside the pin edge, so the router puts
+metal into that strip, next to the supply stripes. We tried, by hand on
+copies of the ``rb_data_buffer`` run, a utilization of 25 %, a macro halo of
+6 um, routing off the tracks and M4 blockages over the strip (from 0.024,
+0.048 or 0.072 um inside the edge). Each left more violations, not fewer,
+so none of them is in the configuration. The flow's extraction refuses a
+layout with shorts, so these units get no final timing, although their
+routed netlists are written and checked by ``make pnr-equiv``. The
+``fakeram7_256x256`` macros of the filter route clean.
+
+The slice is not laid out as a whole, so the paths between units, the
+arbitration of ``rb_io_ports`` between its four ports and the small amount
+of logic in ``rb_home_slice`` itself are timed only by synthesis.
 
 Limits
 ------

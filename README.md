@@ -150,8 +150,49 @@ one is listed in the known issues.
 | `rb_regs` | 6,079 | 117.8 | 82.4 |
 | `rb_home_slice` | 739,093 | 10.8 | -78.5 |
 
-The full-size slice is synthesized by `make synth`. Layout (`make pnr`) is not
-set up yet; it is to run at a reduced build from the same configuration.
+The full-size slice is synthesized by `make synth`.
+
+## Layout
+
+Layout runs at the trackers32_ways8 build (32 agents, 32 trackers, 4 BI
+entries, 256 request-buffer entries, a filter of 256 sets by 8 ways). Even
+there the slice has 475,983 cells after synthesis, so `make pnr` lays out the
+units below the slice one by one, from one flow configuration and one SDC
+(see `syn/README.rst`). The four I/O ports are copies of `rb_io_port`, which
+is laid out once. The glue logic of `rb_io_ports` and of the slice's top
+module is not laid out. Every unit is timed at the slow (WC) and fast (BC) ASAP7
+corners at 1.876 ns, with minimum and maximum delays on every port.
+
+The table gives the figures of `make pnr` (cells and area without fill and
+tap cells, macros included; worst slack in ps) and the result of
+`make pnr-equiv` for the routed netlist.
+
+| Unit | Cells | Area (um²) | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `rb_ingress` | 13,850 | 1,907.4 | 0 | 380.6 | 31.8 | 566.5 | 38.2 | proved |
+| `rb_req_buffer` | 127,042 | 18,043.7 | 0 | 18.4 | 75.7 | 403.7 | 34.7 | proved |
+| `rb_arbiter` | 1,495 | 179.1 | 0 | 130.4 | 35.5 | 450.4 | 40.3 | proved |
+| `rb_filter` | 77,488 | 43,237.0 | 0 | 130.3 | 56.5 | 459.0 | 24.7 | proved |
+| `rb_tracker` | 61,865 | 8,004.6 | 0 | 197.4 | 39.7 | 482.5 | 22.6 | proved |
+| `rb_snoop_engine` | 25,816 | 3,730.7 | 0 | 42.4 | 35.3 | 384.0 | 33.4 | proved |
+| `rb_data_buffer` | - | - | 728 | - | - | - | - | proved |
+| `rb_atomic` | 20,073 | 2,736.8 | 0 | 201.7 | 38.0 | 712.5 | 22.8 | proved |
+| `rb_mem_port` | 21,283 | 2,805.5 | 0 | 440.9 | 41.1 | 660.7 | 34.9 | proved |
+| `rb_mesh_in` | 3,257 | 395.1 | 0 | 625.2 | 32.0 | 687.4 | 32.1 | proved |
+| `rb_egress` | 3,546 | 429.5 | 0 | 614.8 | 32.5 | 683.3 | 37.5 | proved |
+| `rb_io_port` | - | - | 441 | - | - | - | - | proved |
+| `rb_regs` | 8,008 | 1,294.8 | 0 | 370.4 | 32.2 | 1005.1 | 31.8 | proved |
+
+Eleven units meet every criterion. `make pnr` fails on `rb_data_buffer` and
+`rb_io_port`, where the router leaves violations at the pins of the
+`fakeregfile_128x64` macros, so the flow stops before the final timing; the
+known issues give the details. With two threads on a shared machine the
+largest unit, `rb_req_buffer`, took about 24 minutes.
+
+The synthesized slice of trackers32_ways8 also passes `random_main`
+(`+cycles=4000`) in the C++ harness with the kit's cell models
+(`make gl-test`), and reset from X leaves every control output known
+(`make gl-reset`).
 
 ## Known issues
 
