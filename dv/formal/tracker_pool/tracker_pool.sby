@@ -1,0 +1,19 @@
+[tasks]
+prove
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D RB_TRACKERS=8 -D RB_BI_ENTRIES=2 -D RB_AGENTS=4 -I rtl/include rtl/rb_pkg.sv rtl/rb_tracker_pool.sv fv_tracker_pool.sv --top fv_tracker_pool
+prep -top fv_tracker_pool
+
+[files]
+rtl/include/rb_assert.svh ../../../rtl/include/rb_assert.svh
+rtl/rb_pkg.sv ../../../rtl/rb_pkg.sv
+rtl/rb_tracker_pool.sv ../../../rtl/rb_tracker_pool.sv
+fv_tracker_pool.sv
