@@ -1,6 +1,3 @@
-[tasks]
-prove
-
 [options]
 mode prove
 depth 3
@@ -9,11 +6,9 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -D RB_TRACKERS=8 -D RB_BI_ENTRIES=2 -D RB_AGENTS=4 -I rtl/include rtl/rb_pkg.sv rtl/rb_tracker_pool.sv fv_tracker_pool.sv --top fv_tracker_pool
-prep -top fv_tracker_pool
+read_slang -D RB_TRACKERS=8 -D RB_BI_ENTRIES=2 -D RB_AGENTS=4 -I rtl/include rtl/rb_pkg.sv rtl/rb_tracker_pool.sv formal_tracker_pool.sv --top formal_tracker_pool
+prep -top formal_tracker_pool
 
 [files]
-rtl/include/rb_assert.svh ../../../rtl/include/rb_assert.svh
-rtl/rb_pkg.sv ../../../rtl/rb_pkg.sv
-rtl/rb_tracker_pool.sv ../../../rtl/rb_tracker_pool.sv
-fv_tracker_pool.sv
+rtl
+dv/formal/tracker_pool/formal_tracker_pool.sv

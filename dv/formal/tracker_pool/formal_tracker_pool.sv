@@ -1,5 +1,5 @@
 // Proof harness for the tracker pool: no HTID is handed out twice and every freed HTID returns.
-module fv_tracker_pool
+module formal_tracker_pool
   import rb_pkg::*;
 (
     input logic              clk_i,
@@ -91,11 +91,11 @@ module fv_tracker_pool
       assume (32'(take_alloc_i) + 32'(drop_reservation_i) <= 32'(open_reservations));
       if (take_handover_i) assume (handover_ok);
       if (free_valid_i) begin
-        assume (free_htid_i < HTID_W'(TRACKERS));
+        assume (32'(free_htid_i) < TRACKERS);
         assume (held_q[free_htid_i[TRACKER_W-1:0]]);
       end
       if (bi_free_valid_i) begin
-        assume (bi_free_htid_i < HTID_W'(TRACKERS));
+        assume (32'(bi_free_htid_i) < TRACKERS);
         assume (held_q[bi_free_htid_i[TRACKER_W-1:0]]);
       end
       if (free_valid_i && bi_free_valid_i) assume (free_htid_i != bi_free_htid_i);
@@ -107,11 +107,11 @@ module fv_tracker_pool
     if (rst_ni) begin
       // a take hands out a free tracker, never one already held
       if (take_alloc_i) begin
-        assert (alloc_htid < HTID_W'(TRACKERS));
+        assert (32'(alloc_htid) < TRACKERS);
         assert (!held_q[alloc_htid[TRACKER_W-1:0]]);
       end
       if (take_handover_i) begin
-        assert (handover_htid < HTID_W'(TRACKERS));
+        assert (32'(handover_htid) < TRACKERS);
         assert (!held_q[handover_htid[TRACKER_W-1:0]]);
       end
       if (take_alloc_i && take_handover_i) assert (alloc_htid != handover_htid);
@@ -146,8 +146,8 @@ module fv_tracker_pool
       assert (u_pool.reserved_q == reservations_q);
       assert (u_pool.spare_q == u_pool.free_count_q - u_pool.reserved_q);
       if (held_q != '1) begin
-        assert (lowest_free[alloc_htid[TRACKER_W-1:0]] && alloc_htid < HTID_W'(TRACKERS));
-        assert (highest_free[handover_htid[TRACKER_W-1:0]] && handover_htid < HTID_W'(TRACKERS));
+        assert (lowest_free[alloc_htid[TRACKER_W-1:0]] && 32'(alloc_htid) < TRACKERS);
+        assert (highest_free[handover_htid[TRACKER_W-1:0]] && 32'(handover_htid) < TRACKERS);
       end
       assert (can_reserve == (u_pool.spare_q > COUNT_W'(HANDOVER_RESERVE)));
       assert (handover_ok == (u_pool.spare_q != '0));

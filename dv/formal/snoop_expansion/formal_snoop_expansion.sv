@@ -1,0 +1,163 @@
+// Proof harness for the snoop engine's expansion: every target of a job gets one snoop flit.
+module formal_snoop_expansion
+  import rb_pkg::*;
+(
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic         [SLICE_W-1:0] slice_id_i,
+    input logic                       job_valid_i,
+    input rb_snp_job_t                job_i,
+    input logic                       bi_job_valid_i,
+    input rb_snp_job_t                bi_job_i,
+    input logic                       snp_ready_i,
+    input logic                       rsp_ev_valid_i,
+    input rb_rsp_flit_t               rsp_ev_i,
+    input logic                       dat_hdr_valid_i,
+    input rb_dat_hdr_t                dat_hdr_i,
+    input logic                       dat_ev_valid_i,
+    input rb_dat_hdr_t                dat_ev_i
+);
+
+  logic                     bi_job_ready;
+  logic                     snp_valid;
+  rb_snp_flit_t             snp;
+  logic                     rsp_take;
+  logic                     dat_take;
+  logic         [HTIDS-1:0] busy;
+  logic         [HTIDS-1:0] done;
+  logic         [HTIDS-1:0] data;
+  logic         [HTIDS-1:0] dirty;
+  logic         [HTIDS-1:0] fwd_failed;
+
+  rb_snoop_engine u_engine (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .slice_id_i     (slice_id_i),
+      .job_valid_i    (job_valid_i),
+      .job_i          (job_i),
+      .bi_job_valid_i (bi_job_valid_i),
+      .bi_job_ready_o (bi_job_ready),
+      .bi_job_i       (bi_job_i),
+      .snp_valid_o    (snp_valid),
+      .snp_ready_i    (snp_ready_i),
+      .snp_o          (snp),
+      .rsp_ev_valid_i (rsp_ev_valid_i),
+      .rsp_ev_i       (rsp_ev_i),
+      .rsp_take_o     (rsp_take),
+      .dat_hdr_valid_i(dat_hdr_valid_i),
+      .dat_hdr_i      (dat_hdr_i),
+      .dat_take_o     (dat_take),
+      .dat_ev_valid_i (dat_ev_valid_i),
+      .dat_ev_i       (dat_ev_i),
+      .busy_o         (busy),
+      .done_o         (done),
+      .data_o         (data),
+      .dirty_o        (dirty),
+      .fwd_failed_o   (fwd_failed)
+  );
+
+  function automatic logic is_forward(rb_snp_op_e op);
+    return (op == SNP_SHARED_FWD) || (op == SNP_UNIQUE_FWD);
+  endfunction
+
+  // RESET
+  logic started = 1'b0;
+
+  always_ff @(posedge clk_i) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (!rst_ni);
+  end
+
+  // JOB INTAKE
+  logic        bi_accept;
+  logic        job_accept;
+  rb_snp_job_t job;
+
+  assign bi_accept  = bi_job_valid_i && bi_job_ready;
+  assign job_accept = job_valid_i || bi_accept;
+  assign job        = job_valid_i ? job_i : bi_job_i;
+
+  // SHADOW STATE
+  // Per HTID: the targets of its job that have not had their snoop yet, and
+  // what the snoop must carry.
+  logic       [HTIDS-1:0][ AGENTS-1:0] unsent_q;
+  rb_snp_op_e [HTIDS-1:0]              op_q;
+  logic       [HTIDS-1:0]              data_valid_q;
+  logic       [HTIDS-1:0][AGENT_W-1:0] data_agent_q;
+  logic                                sent;
+
+  assign sent = snp_valid && snp_ready_i && 32'(snp.htid) < HTIDS;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unsent_q <= '0;
+    end else begin
+      if (sent) unsent_q[snp.htid][snp.tgt] <= 1'b0;
+      if (job_accept) unsent_q[job.htid] <= job.targets;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_accept) begin
+      op_q[job.htid]         <= job.op;
+      data_valid_q[job.htid] <= job.data_valid;
+      data_agent_q[job.htid] <= job.data_agent;
+    end
+  end
+
+  // INTERFACE RULES
+  // Jobs follow the tracker and BI rules. An HTID is busy at least until
+  // every target has answered, and no target answers before its snoop, so a
+  // new job never finds the last job of its HTID still being expanded. No
+  // answers are driven, because the expansion does not read them.
+  always_comb begin
+    if (rst_ni) begin
+      if (job_accept) begin
+        assume (32'(job.htid) < HTIDS);
+        assume (unsent_q[job.htid] == '0);
+        assume (job.op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_ONCE, SNP_UNIQUE});
+        assume (job.targets != '0);
+        if (is_forward(job.op)) assume ($countones(job.targets) == 1 && !job.data_valid);
+        if (job.data_valid) assume (job.targets[job.data_agent]);
+      end
+      assume (!rsp_ev_valid_i);
+      assume (!dat_hdr_valid_i);
+      assume (!dat_ev_valid_i);
+    end
+  end
+
+  // PROPERTIES
+  rb_snp_op_e snoop_op;
+
+  always_comb begin
+    snoop_op = SNP_NONE;
+    if (32'(snp.htid) < HTIDS) begin
+      snoop_op = op_q[snp.htid];
+      if (data_valid_q[snp.htid] && data_agent_q[snp.htid] == snp.tgt) snoop_op = SNP_UNIQUE_DATA;
+    end
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      // a snoop goes only to a target of its job that has not had one yet
+      if (snp_valid) begin
+        assert (32'(snp.htid) < HTIDS);
+        assert (unsent_q[snp.htid][snp.tgt]);
+        assert (snp.opcode == snoop_op);
+      end
+
+      // the job queue never overflows
+      assert (!(u_engine.queue_push && u_engine.queue_full));
+    end
+  end
+
+  // COVERS
+  always_comb begin
+    if (rst_ni) begin
+      cover (sent && unsent_q[snp.htid] == (AGENTS'(1) << snp.tgt) && op_q[snp.htid] == SNP_UNIQUE);
+      cover (u_engine.queue_full);
+    end
+  end
+
+endmodule
