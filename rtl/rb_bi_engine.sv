@@ -363,10 +363,19 @@ module rb_bi_engine
   // ASSERTIONS
   `include "rb_assert.svh"
   logic [BI_ENTRIES-1:0] owned_line_match;
+  logic [BI_ENTRIES-1:0] held_line_match;
+  logic                  owner_lines_distinct;
 
   always_comb begin
+    owner_lines_distinct = 1'b1;
     for (int b = 0; b < BI_ENTRIES; b++) begin
       owned_line_match[b] = owner_q[b] && record_q[b].line == commit_i.victim_line;
+      held_line_match[b]  = takes_link(state_q[b]) && record_q[b].line == commit_i.victim_line;
+      for (int c = b + 1; c < BI_ENTRIES; c++) begin
+        if (owner_q[b] && owner_q[c] && record_q[b].line == record_q[c].line) begin
+          owner_lines_distinct = 1'b0;
+        end
+      end
     end
   end
 
@@ -376,6 +385,10 @@ module rb_bi_engine
   `RB_ASSERT_IMPL(a_victim_in_range, victim, in_entries(commit_i.victim_bi))
   `RB_ASSERT_IMPL(a_victim_when_taken, victim, state_q[victim_idx] == BI_TAKEN)
   `RB_ASSERT_IMPL(a_victim_line_unowned, victim, owned_line_match == '0)
+  // A draining entry can take a LINK and own its line again, so a victim
+  // line must not be one that a draining entry still holds either.
+  `RB_ASSERT_IMPL(a_victim_line_unheld, victim, held_line_match == '0)
+  `RB_ASSERT(a_one_owner_per_line, owner_lines_distinct)
   `RB_ASSERT_IMPL(a_gift_from_handover, gift, commit_i.victim_from_htid == commit_i.handover_htid)
   `RB_ASSERT_IMPL(a_gift_from_tracker, gift, is_tracker(commit_i.victim_from_htid))
   `RB_ASSERT_IMPL(a_handover_tracker, victim, is_tracker(commit_i.handover_htid))

@@ -417,12 +417,19 @@ module rb_snoop_engine
 
   // CHECKS
   logic [HTIDS-1:0] pending_any;
+  logic [HTIDS-1:0] emptied;
+  logic             rsp_owed;
+  logic             hdr_owed;
 
   always_comb begin
     for (int h = 0; h < HTIDS; h++) begin
       pending_any[h] = |pending_q[h];
+      emptied[h] = busy_q[h] && !job_hit[h] && (pending_d[h] == '0);
     end
   end
+
+  assign rsp_owed = 32'(rsp_ev_i.htid) < HTIDS && |(pending_q[rsp_ev_i.htid] & rsp_agent_bit);
+  assign hdr_owed = 32'(dat_hdr_i.htid) < HTIDS && |(pending_q[dat_hdr_i.htid] & hdr_agent_bit);
 
   `RB_ASSERT_HANDSHAKE(SnpStable, snp_valid_o, snp_ready_i, snp_o)
   `RB_ASSERT_KNOWN(SnpValidKnown, snp_valid_o)
@@ -439,6 +446,11 @@ module rb_snoop_engine
   `RB_ASSERT(DoneOnlyAfterBusy, (done_q & ~$past(busy_q)) == '0)
   `RB_ASSERT(DoneEndsBusy, (done_q & busy_q) == '0)
   `RB_ASSERT(NoAnswerForNewJob, (job_hit & (rsp_hit | dat_hit)) == '0)
+  `RB_ASSERT(DoneWhenAllAnswered, done_d == emptied)
+  `RB_ASSERT_IMPL(SnpRespTakenOnce, rsp_take_o && rsp_ev_i.opcode == RSP_SNP_RESP,
+                  rsp_owed && !rsp_in_flight)
+  `RB_ASSERT_IMPL(DataTakenOnce, dat_take_o, hdr_owed && !dat_in_flight)
+  `RB_ASSERT_IMPL(SnoopToRemainingTarget, current_valid_q, $onehot(grant) && |(grant & remaining_q))
   `RB_ASSERT_IMPL(OneLeftMatches, current_valid_q, one_left_q == (left_count == 2'd1))
   `RB_ASSERT_IMPL(ExpansionHasTargets, current_valid_q, remaining_q != '0)
   `RB_ASSERT_IMPL(DataEventFollowsTake, dat_take_q, dat_ev_valid_i)

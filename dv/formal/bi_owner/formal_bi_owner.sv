@@ -215,4 +215,15 @@ module formal_bi_owner
     end
   end
 
+  // COVERS
+  // Two entries in the owner view, and the two ways out of a drain.
+  always_comb begin
+    if (rst_ni) begin
+      cover (owner_valid == '1);
+      cover (state[0] == DRAIN && link);
+      cover (free_valid && state[1] == FREE_REQ);
+      cover (replay && victim);
+    end
+  end
+
 endmodule

@@ -156,7 +156,7 @@ module formal_snoop_expansion
   always_comb begin
     if (rst_ni) begin
       cover (sent && unsent_q[snp.htid] == (AGENTS'(1) << snp.tgt) && op_q[snp.htid] == SNP_UNIQUE);
-      cover (u_engine.queue_full);
+      cover (32'(u_engine.u_queue.count_q) == HTIDS - 1);
     end
   end
 

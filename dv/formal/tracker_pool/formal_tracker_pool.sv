@@ -154,4 +154,12 @@ module formal_tracker_pool
     end
   end
 
+  // COVERS
+  always_comb begin
+    if (rst_ni) begin
+      cover (take_alloc_i && take_handover_i && free_valid_i && bi_free_valid_i);
+      cover (held_q == '1);
+    end
+  end
+
 endmodule
