@@ -71,6 +71,14 @@ Limits
   bursts of other IDs.
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
+* Several HTID range checks compare against ``HTIDS`` at the width of an
+  HTID (the BI engine's entry decode and the mesh input's data header check
+  among them). When ``TRACKERS`` + ``BI_ENTRIES`` is a power of two that
+  constant reads as zero and every BI commit and snoop data header would be
+  dropped. No shipped build has such a sum (the default has 144).
+* The snoop engine counts a SnpResp from any target still owed, so an answer
+  that comes before its snoop has left is taken. This relies on the rule
+  that an agent answers only a snoop it has received.
 * The protocol model checks one line; a two-line run did not finish within
   five minutes.
 * ``make model`` runs the pipeline model with a drain of 4 cycles and a
