@@ -152,6 +152,67 @@ module formal_snoop_expansion
     end
   end
 
+  // INDUCTION INVARIANTS
+  // Every job not yet expanded sits once in the queue RAM, the queue head or
+  // the expansion register and matches its HTID's shadow record, and the jobs
+  // placed there are exactly the HTIDs with snoops still to send.
+  localparam int DEPTH = HTIDS;
+  localparam int PLACES = DEPTH + 2;
+
+  rb_snp_job_t [PLACES-1:0] place_job;
+  logic        [PLACES-1:0] place_valid;
+  logic        [ HTIDS-1:0] waiting;
+  int                       ram_count;
+  int                       read_ptr;
+  int                       write_ptr;
+
+  assign ram_count = 32'(u_engine.u_queue.ram_count_q);
+  assign read_ptr  = 32'(u_engine.u_queue.read_ptr_q);
+  assign write_ptr = 32'(u_engine.u_queue.write_ptr_q);
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      int offset;
+      offset = (i >= read_ptr) ? i - read_ptr : i + DEPTH - read_ptr;
+      place_job[i] = rb_snp_job_t'(u_engine.u_queue.u_ram.g_flops.mem_q[i]);
+      place_valid[i] = offset < ram_count;
+    end
+    place_job[DEPTH] = rb_snp_job_t'(u_engine.queue_head);
+    place_valid[DEPTH] = u_engine.queue_valid;
+    place_job[DEPTH+1] = u_engine.current_q;
+    place_job[DEPTH+1].targets = u_engine.remaining_q;
+    place_valid[DEPTH+1] = u_engine.current_valid_q;
+    for (int h = 0; h < HTIDS; h++) waiting[h] = unsent_q[h] != '0;
+  end
+
+  always_comb begin
+    if (rst_ni) begin
+      assert (read_ptr < DEPTH && write_ptr < DEPTH && ram_count <= DEPTH);
+      assert (write_ptr == ((read_ptr + ram_count >= DEPTH) ? read_ptr + ram_count - DEPTH :
+                                                             read_ptr + ram_count));
+      assert (32'(u_engine.u_queue.count_q) == ram_count + 32'(u_engine.queue_valid));
+      assert (32'(u_engine.u_queue.count_q) + 32'(u_engine.current_valid_q) == 32'($countones(
+          waiting
+      )));
+      if (u_engine.current_valid_q) begin
+        assert (u_engine.one_left_q == ($countones(u_engine.remaining_q) == 1));
+      end
+      for (int p = 0; p < PLACES; p++) begin
+        if (place_valid[p]) begin
+          assert (32'(place_job[p].htid) < HTIDS);
+          assert (place_job[p].targets != '0);
+          assert (unsent_q[place_job[p].htid] == place_job[p].targets);
+          assert (op_q[place_job[p].htid] == place_job[p].op);
+          assert (data_valid_q[place_job[p].htid] == place_job[p].data_valid);
+          assert (data_agent_q[place_job[p].htid] == place_job[p].data_agent);
+          for (int q = p + 1; q < PLACES; q++) begin
+            if (place_valid[q]) assert (place_job[p].htid != place_job[q].htid);
+          end
+        end
+      end
+    end
+  end
+
   // COVERS
   always_comb begin
     if (rst_ni) begin

@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc yices
 
 [script]
 read_slang -D RB_TRACKERS=2 -D RB_BI_ENTRIES=2 -D RB_AGENTS=4 -I rtl/include rtl/rb_pkg.sv rtl/rb_ram_1r1w.sv rtl/rb_ram_fifo.sv rtl/rb_snoop_engine.sv formal_snoop_expansion.sv --top formal_snoop_expansion
