@@ -67,10 +67,10 @@ HARNESS_TOP     := rb_home_slice
 HARNESS_DIR     := $(BUILD_DIR)/harness
 HARNESS_SOURCES := $(wildcard dv/top/*.cpp)
 
-.PHONY: help lint elab test model mutants format-check clean harness harness-verilator
+.PHONY: help lint elab test formal model mutants format-check clean harness harness-verilator
 
 help:
-	@echo "make lint | test | elab | model | mutants | format-check | clean"
+	@echo "make lint | test | elab | formal | model | mutants | format-check | clean"
 
 # LINT
 VERILATOR_RUNS := $(addprefix lint-verilator/,$(CHECK_RUNS))
@@ -229,6 +229,34 @@ $(TOP_RUNS): test-top/%: harness
 	else \
 	  echo FAIL > $$dir/result; echo "FAIL $* (log in $$dir/sim.log)"; \
 	fi
+
+# FORMAL
+# Every dv/formal/DIR/NAME.sby is a proof named NAME. Each run prints its PASS
+# or FAIL line with the run time and keeps it in build/formal/NAME.result, and
+# the summary fails on any proof without a PASS.
+FORMAL_JOBS    := $(sort $(wildcard dv/formal/*/*.sby))
+FORMAL_PROOFS  := $(basename $(notdir $(FORMAL_JOBS)))
+FORMAL_RUNS    := $(addprefix formal/,$(FORMAL_PROOFS))
+FORMAL_TIMEOUT ?= 600
+.PHONY: $(FORMAL_RUNS)
+
+formal: $(FORMAL_RUNS)
+	@[ -n "$(FORMAL_PROOFS)" ] || { echo "FAIL formal: no dv/formal/*/*.sby"; exit 1; }
+	@passed=0; failed=0; \
+	for name in $(FORMAL_PROOFS); do \
+	  if grep -q '^PASS' $(BUILD_DIR)/formal/$$name.result 2>/dev/null; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	echo "$$passed proofs passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+$(FORMAL_RUNS): formal/%:
+	@mkdir -p $(BUILD_DIR)/formal; \
+	dv/formal/run.sh $(filter %/$*.sby,$(FORMAL_JOBS)) $(FORMAL_TIMEOUT) \
+	  | tee $(BUILD_DIR)/formal/$*.result
 
 # MODELS AND MUTANTS
 model:

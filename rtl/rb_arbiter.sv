@@ -241,4 +241,49 @@ module rb_arbiter
   `RB_ASSERT_KNOWN(ReserveKnown, reserve_o)
   `RB_ASSERT_IMPL(A1TagKnown, a1_valid_o, !$isunknown(a1_tag_o))
 
+  // WAIT BOUND
+  // While a partition stays eligible, every other partition takes at most its
+  // weight in grants before it is served. A weight write stops the check
+  // until the next turn starts, because a turn keeps the grant count it
+  // started with.
+`ifndef SYNTHESIS
+  logic [PARTITIONS-1:0][WEIGHT_W-1:0] weight_seen_q;
+  logic weights_settled_q;
+  logic [PARTITIONS-1:0][PARTITIONS-1:0][WEIGHT_W:0] wait_taken_q;  // by waiting, then other partition
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weight_seen_q     <= '0;
+      weights_settled_q <= 1'b0;
+      wait_taken_q      <= '0;
+    end else begin
+      weight_seen_q <= part_weight_i;
+      if (part_weight_i != weight_seen_q) begin
+        weights_settled_q <= 1'b0;
+      end else if (grant_new && !continue_turn) begin
+        weights_settled_q <= 1'b1;
+      end
+      for (int p = 0; p < PARTITIONS; p++) begin
+        for (int q = 0; q < PARTITIONS; q++) begin
+          if (!weights_settled_q || !eligible[p] || (queue_pop_o && (pick == PART_W'(p)))) begin
+            wait_taken_q[p][q] <= '0;
+          end else if (queue_pop_o && (pick == PART_W'(q))) begin
+            wait_taken_q[p][q] <= wait_taken_q[p][q] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < PARTITIONS; p++) begin : g_wait_checks
+    for (genvar q = 0; q < PARTITIONS; q++) begin : g_other
+      if (p != q) begin : g_check
+        `RB_ASSERT(WaitWithinWeight,
+                   !weights_settled_q || (wait_taken_q[p][q] <= ((weight_seen_q[q] == '0) ?
+                   (WEIGHT_W + 1)'(1) : (WEIGHT_W + 1)'(weight_seen_q[q]))))
+      end
+    end
+  end
+`endif
+
 endmodule
