@@ -792,4 +792,54 @@ module rb_req_buffer
                   where_q[list_head_now[handoff_htid_i]] == W_LISTED)
 `endif
 
+  // REPLAY PROGRESS
+  // Every owner has at most one hand-off or retry queued. An offer is taken
+  // and reaches the head of the replay queue and its pop within HTIDS + 2
+  // cycles, leaving out the cycles in which a valid head is not popped,
+  // because those are pipeline holds.
+`ifndef SYNTHESIS
+  localparam int REPLAY_BOUND = HTIDS + 2;
+  localparam int REPLAY_WAIT_W = $clog2(REPLAY_BOUND + 2);
+
+  logic [HTIDS-1:0]                    replay_queued_q;
+  logic [HTIDS-1:0][REPLAY_WAIT_W-1:0] replay_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      replay_queued_q <= '0;
+      replay_wait_q   <= '0;
+    end else begin
+      for (int h = 0; h < HTIDS; h++) begin
+        logic offered;
+        logic popped;
+        logic counted;
+        offered = (handoff_valid_i && (handoff_htid_i == HTID_W'(h))) ||
+            (retry_valid_i && (retry_htid_i == HTID_W'(h)));
+        popped = replay_pop_i && (replay_head.htid == HTID_W'(h));
+        counted = (offered && !replay_queued_q[h]) ||
+            (replay_queued_q[h] && (replay_pop_i || !replay_head_valid));
+        if (popped) begin
+          replay_queued_q[h] <= 1'b0;
+        end
+        if (replay_push && (replay_push_data.htid == HTID_W'(h))) begin
+          replay_queued_q[h] <= 1'b1;
+        end
+        if (popped || !(offered || replay_queued_q[h])) begin
+          replay_wait_q[h] <= '0;
+        end else if (counted && (replay_wait_q[h] != '1)) begin
+          replay_wait_q[h] <= replay_wait_q[h] + 1'b1;
+        end
+      end
+    end
+  end
+
+  `RB_ASSERT_IMPL(HandoffOwnerNotQueued, handoff_valid_i, !replay_queued_q[handoff_htid_i])
+  `RB_ASSERT_IMPL(RetryOwnerNotQueued, retry_valid_i, !replay_queued_q[retry_htid_i])
+  `RB_ASSERT_IMPL(HandoffRetryApart, handoff_valid_i && retry_valid_i,
+                  handoff_htid_i != retry_htid_i)
+  for (genvar h = 0; h < HTIDS; h++) begin : g_replay_checks
+    `RB_ASSERT(ReplayWithinBound, replay_wait_q[h] < REPLAY_WAIT_W'(REPLAY_BOUND))
+  end
+`endif
+
 endmodule
