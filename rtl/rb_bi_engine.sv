@@ -84,7 +84,7 @@ module rb_bi_engine
   endfunction
 
   function automatic logic in_entries(logic [HTID_W-1:0] htid);
-    return htid >= HTID_W'(TRACKERS) && htid < HTID_W'(HTIDS);
+    return !is_tracker(htid) && is_htid(htid);
   endfunction
 
   function automatic logic [BI_W-1:0] entry_of(logic [HTID_W-1:0] htid);

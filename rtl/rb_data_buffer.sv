@@ -147,8 +147,8 @@ module rb_data_buffer
   );
 
   // CHECKS
-  `RB_ASSERT_IMPL(WriteHtidInRange, write_q, write_htid_q < HTID_W'(HTIDS))
+  `RB_ASSERT_IMPL(WriteHtidInRange, write_q, is_htid(write_htid_q))
   `RB_ASSERT_IMPL(AcceptWithWrite, dat_wr_accept_i, dat_wr_valid_i)
-  `RB_ASSERT_IMPL(ReadHtidInRange, read, read_htid < HTID_W'(HTIDS))
+  `RB_ASSERT_IMPL(ReadHtidInRange, read, is_htid(read_htid))
 
 endmodule

@@ -86,7 +86,7 @@ module rb_mesh_in
   // tracker or the snoop engine waits for is written, so a stray flit never overwrites a line
   // in use. The buffer writes a line the cycle after it is presented, so the event comes in the
   // cycle of the RAM write.
-  assign dat_hdr_valid_o = dat_valid_q && dat_q.hdr.htid < HTID_W'(HTIDS);
+  assign dat_hdr_valid_o = dat_valid_q && is_htid(dat_q.hdr.htid);
   assign dat_hdr_o       = dat_q.hdr;
   assign dat_accepted    = dat_hdr_valid_o && dat_accept_i;
 

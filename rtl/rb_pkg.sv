@@ -424,4 +424,10 @@ package rb_pkg;
     return htid < HTID_W'(TRACKERS);
   endfunction
 
+  // Compared at 32 bits, because HTIDS does not fit in an HTID when it is a
+  // power of two.
+  function automatic logic is_htid(logic [HTID_W-1:0] htid);
+    return 32'(htid) < HTIDS;
+  endfunction
+
 endpackage
