@@ -161,12 +161,13 @@ hit fails the run:
 What the model leaves out
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-* The run has one line. No rule reads the state of two lines, so a two-line
-  run is the product of two one-line runs and checks nothing more. A
-  two-line run did not finish in five minutes (it had passed 9.4 million
-  states). Anything that couples lines in the design, such as the tracker
-  pool, request-buffer entries, credits, data buffers and link buffers, is
-  not modeled here.
+* The run has one line, where the requirements ask for two. No rule reads
+  the state of two lines, so a two-line run is the product of two one-line
+  runs and checks nothing more. Even with the lines as a scalarset it has
+  about 1.2 × 10\ :sup:`13` states, half the square of the one-line count, and
+  it does not finish in five minutes (see Results). Anything that couples
+  lines in the design, such as the tracker pool, request-buffer entries,
+  credits, data buffers and link buffers, is not modeled here.
 * Request credits, link credits, parking, the filter capacity and the choice
   of victim are not modeled. A back-invalidation may start at any time the
   line has a valid entry and an idle tracker.
@@ -196,11 +197,28 @@ Translation and compilation of both models took about 80 s more.
      - 4,883,940
      - 15,091,380
      - 89 s
+   * - 2 lines, heuristic symmetry
+     - over 1,630,000
+     -
+     - stopped after 300 s
+   * - 2 lines, exhaustive symmetry
+     - over 410,000
+     -
+     - stopped after 300 s
 
 Checked against the specification as it now stands, the model needed no
 change in its rules. We added the last three cover points above, so the
 state count is that of the earlier run. The same run took 73 s with little
 other load and 278 s at a load average of about 40.
+
+The two-line runs were made by hand on the same model with ``LINE_COUNT``
+set to 2, so agents and lines are both scalarsets, and with rumur's packed
+state, on three threads at a load average of about 26. With the default
+heuristic symmetry 0.39 million states were still queued when the run was
+stopped, and the queue was growing. Exhaustive symmetry canonicalizes more
+states but expanded a quarter as many in the same time. Neither run found an
+error up to where it was stopped. Their progress lines give each thread's
+own count of rules fired, which is why that column is left empty.
 
 Every invariant held and every cover point was hit. We also checked, once and
 outside ``make model``, that from every reachable state a state with no open
