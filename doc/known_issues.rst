@@ -71,8 +71,11 @@ Limits
   bursts of other IDs.
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
-* The protocol model checks one line; a two-line run did not finish within
-  five minutes.
+* The protocol model checks one line, not the two that the requirements
+  ask for. With symmetry over agents and lines and packed states, a
+  two-line run was stopped after five minutes at 1.63 million states with
+  0.39 million queued, because the two lines share no state and the run is
+  the product of two one-line runs of 4.9 million states each.
 * ``make model`` runs the pipeline model with a drain of 4 cycles and a
   commit window of 3, the shortest its pipeline allows, not the RTL's 6 and
   6; a run by hand with 6 and 6 found no error in 568 s. At its
