@@ -338,7 +338,10 @@ commit, so that the decoded action and the HTID match reach the slots from
 registers. The retry, BI-wait and gift picks read the slots with the waiting
 commit applied, so every output of the queue keeps the cycle it would have
 had if the commit had reached the slots at once. The limit test behind
-``park_full`` still takes the commit in its own cycle. The gift query's set
+``park_full`` takes a new park in its own cycle and an unpark a cycle later,
+because the unparked tracker's partition is read by its HTID from the commit
+register. An unpark can therefore hold a partition's new requests back for
+one more cycle, never let one through early. The gift query's set
 is registered inside the park queue, and the tracker hands it over a cycle
 ahead of the query.
 

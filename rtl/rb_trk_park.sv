@@ -449,27 +449,24 @@ module rb_trk_park
     if (pending_q.park_new) partition_of_q[pending_q.htid] <= pending_q.partition;
   end
 
+  // The unpark's partition is looked up from the commit register, so the
+  // commit's HTID stays off the limit test. An unpark therefore lowers the
+  // count a cycle after a park would raise it, which can only hold back new
+  // issue a cycle longer.
   always_comb begin
     for (int p = 0; p < PARTITIONS; p++) begin
-      unpark_partition[p] = 1'b0;
-      for (int t = 0; t < TRACKERS; t++) begin
-        if (commit_i.htid[TRACKER_W-1:0] == TRACKER_W'(t) && partition_of_q[t] == PART_W'(p)) begin
-          unpark_partition[p] = 1'b1;
-        end
-      end
+      unpark_partition[p] = pending_q.unpark && partition_of_q[pending_q.htid] == PART_W'(p);
     end
   end
 
-  // The partition of an unpark arrives last, so the counts take each change a
-  // cycle late and the limit test only selects among tests of the count.
+  // A park changes the count a cycle late, so the limit test only selects
+  // among tests of the count.
   logic [PARTITIONS-1:0] more_q;
-  logic [PARTITIONS-1:0] less_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       parked_q    <= '0;
       more_q      <= '0;
-      less_q      <= '0;
       park_full_q <= '0;
     end else begin
       for (int p = 0; p < PARTITIONS; p++) begin
@@ -477,13 +474,12 @@ module rb_trk_park
         logic less;
         logic [PARKED_W-1:0] count;
         more  = park_new && commit_i.partition == PART_W'(p);
-        less  = unpark && unpark_partition[p];
-        count = parked_q[p] + PARKED_W'(more_q[p]) - PARKED_W'(less_q[p]);
-        parked_q[p] <= count;
+        less  = unpark_partition[p];
+        count = parked_q[p] + PARKED_W'(more_q[p]);
+        parked_q[p] <= count - PARKED_W'(less);
         more_q[p]   <= more;
-        less_q[p]   <= less;
-        if (more) park_full_q[p] <= 32'(count) + 1 >= PARK_LIMIT;
-        else if (less) park_full_q[p] <= 32'(count) - 1 >= PARK_LIMIT;
+        if (more && !less) park_full_q[p] <= 32'(count) + 1 >= PARK_LIMIT;
+        else if (less && !more) park_full_q[p] <= 32'(count) - 1 >= PARK_LIMIT;
         else park_full_q[p] <= 32'(count) >= PARK_LIMIT;
       end
     end
@@ -575,7 +571,7 @@ module rb_trk_park
                   && gift_mark_htid_i[TRACKER_W-1:0] == gift_htid_q && marked_htid == gift_htid_q)
   `RB_ASSERT(a_gift_as_reference,
              gift_found_q == ref_found_q && (!gift_found_q || gift_htid_q == ref_htid_q))
-  `RB_ASSERT_IMPL(a_unpark_partition, unpark, $onehot(unpark_partition))
+  `RB_ASSERT_IMPL(a_unpark_partition, pending_q.unpark, $onehot(unpark_partition))
   `RB_ASSERT(a_count_matches, 32'($countones(slot_valid)) == 32'(count_q))
   `RB_ASSERT(a_slots_compact, (slot_valid & (slot_valid + 1'b1)) == '0)
 
