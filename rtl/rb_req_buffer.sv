@@ -112,6 +112,7 @@ module rb_req_buffer
   logic [PARTITIONS-1:0][ENTRY_W-1:0] queue_head_q;
   logic [PARTITIONS-1:0][ENTRY_W-1:0] queue_tail_q;
   logic [PARTITIONS-1:0][QCOUNT_W-1:0] queue_count_q;
+  logic [PARTITIONS-1:0] queue_nonempty_q;  // queue_count_q != 0
 
   // FREE LIST
   // Entries are first handed out in index order from a counter, so the free
@@ -416,6 +417,7 @@ module rb_req_buffer
   logic [PARTITIONS-1:0][ ENTRY_W-1:0] queue_head_d;
   logic [PARTITIONS-1:0][ ENTRY_W-1:0] queue_tail_d;
   logic [PARTITIONS-1:0][QCOUNT_W-1:0] queue_count_d;
+  logic [PARTITIONS-1:0]               queue_nonempty_d;
   logic                                queue_link;
   logic [   ENTRY_W-1:0]               queue_link_addr;
 
@@ -444,6 +446,18 @@ module rb_req_buffer
         queue_tail_d[p] = alloc_entry;
       end
       queue_count_d[p] = remaining + QCOUNT_W'(push);
+
+      // The flag is registered for the arbiter's pick, and the pop enters it last.
+      queue_nonempty_d[p] = push || (queue_count_q[p] > QCOUNT_W'(1))
+                         || (queue_count_q[p] == QCOUNT_W'(1) && !pop);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_nonempty_q <= '0;
+    end else begin
+      queue_nonempty_q <= queue_nonempty_d;
     end
   end
 
@@ -620,11 +634,7 @@ module rb_req_buffer
   end
 
   // OUTPUTS
-  always_comb begin
-    for (int p = 0; p < PARTITIONS; p++) begin
-      queue_nonempty_o[p] = (queue_count_q[p] != '0);
-    end
-  end
+  assign queue_nonempty_o = queue_nonempty_q;
 
   assign queue_head_o = queue_head_q;
   assign lookup_line_o = line_q[lookup_entry_i];
@@ -684,6 +694,7 @@ module rb_req_buffer
   int replay_entries_q;
   int where_count[6];
   int queued_total;
+  logic [PARTITIONS-1:0] queue_filled;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -773,6 +784,7 @@ module rb_req_buffer
     queued_total = 0;
     for (int p = 0; p < PARTITIONS; p++) begin
       queued_total += int'(queue_count_q[p]);
+      queue_filled[p] = queue_count_q[p] != '0;
     end
   end
 
@@ -781,6 +793,7 @@ module rb_req_buffer
       (REQ_ENTRIES - int'(fresh_q)) + int'(free_count) + queued_total + chain_count_q + list_count_q + flight_new_q == REQ_ENTRIES)
   `RB_ASSERT(FreeMatches, where_count[W_FREE] == (REQ_ENTRIES - int'(fresh_q)) + int'(free_count))
   `RB_ASSERT(QueuedMatches, where_count[W_QUEUED] == queued_total)
+  `RB_ASSERT(NonemptyMatches, queue_nonempty_q == queue_filled)
   `RB_ASSERT(ChainMatches, where_count[W_CHAIN] == chain_count_q)
   `RB_ASSERT(ReplayMatches, where_count[W_REPLAY] == replay_entries_q)
   `RB_ASSERT_IMPL(AllocIsFree, i2_valid_q, where_q[alloc_entry] == W_FREE)
