@@ -31,37 +31,48 @@ Targets with little margin
 Timing
 ------
 
-Every unit and the slice were synthesized with all features in
-(``make synth-units``, default build, slow corner, 1.876 ns), after two
-passes of RTL fixes on the paths that missed. The estimate, which counts the
+Every unit and the slice were synthesized with all features in, the I/O
+ports' per-ID order included (``make NPROC=3 synth-units`` and ``make
+NPROC=3 synth``, default build, slow corner, 1.876 ns), after a second pass
+of RTL fixes on the paths that missed. The estimate, which counts the
 buffering that layout adds, meets the clock on every unit and on the slice
-(+10.8 ps) except one port-to-port path of the snoop engine. Timed as a bare
+(+54.7 ps) except one port-to-port path of the snoop engine. Timed as a bare
 netlist before buffering, these still miss:
 
-* The slice by 78.5 ps (it missed by 402 ps before the second pass), from an
-  I/O port's write refusal flag into the read address of a data-buffer macro
-  (depth 17). The path into A1, from the request buffer's queue count into
-  the arbiter's tag register, misses by 2.4 ps (depth 31).
-* ``rb_trk_park`` by 55.2 ps, from its ``commit_i`` input into the
-  ``park_full_q`` register (depth 14).
+* The slice by 101.7 ps, inside the read order of an I/O port, from
+  ``locked_q`` into the ``head_q`` register of its per-ID chains (depth 24).
+  ``paths.rpt`` lists the five worst endpoints, which are all of this path.
+* ``rb_io_ports`` by 263.6 ps on the same logic, from the ``wrap_q`` register
+  of the read order's round-robin pick into ``head_q`` (depth 27). Each
+  ``rb_io_port`` alone meets the clock (+9.4 ps).
 * ``rb_trk_resources`` by 275.9 ps, from its ``old_req_i`` input into the
   pointer register of a wide scheduler, and ``rb_trk_gift`` by 62.9 ps, from
   its ``gift_req_i`` input into ``gift_pick_idx_q``. Both modules were split
-  out of ``rb_tracker``. Timed alone, each input carries the port budget of
-  30 % of the period. ``rb_tracker``, which contains all three modules, meets
-  the clock on the netlist (+53.5 ps).
+  out of ``rb_tracker``, where these inputs come straight from registers.
+  Timed alone, each input carries the port budget of 30 % of the period
+  ahead of a 128-way round-robin pick. ``rb_tracker``, which contains both,
+  meets the clock on the netlist (+20.2 ps). Registering the requests inside
+  either module would add a cycle to every pick, so we left them.
 * ``rb_snoop_engine`` meets the clock on the netlist (+41.6 ps), but its
   estimate misses by 0.7 ps on the path from the RSP event input to
   ``rsp_take_o``, which sees only the port budgets on both sides.
 
-The second pass closed the paths listed before it: the filter's F4 flags
-into the tracker pool's allocation (now computed ahead for every take case),
-F5 (+160.6 ps by ``stages.rpt``), the tracker's park commit, the ingress
-pool count, and the I/O port's AW intake, which is now registered. No unit
-warns of a read past the end of an array. Note that the netlist figures move
-by tens of picoseconds with changes elsewhere in a unit, because synthesis
-trades any estimated slack for area. Layout has not been run, so neither
-figure is a sign-off.
+The second pass closed these paths:
+
+* ``rb_trk_park`` (-55.2 ps before, +84.9 ps now), from ``commit_i`` into
+  ``park_full_q``. An unpark now reaches the park limit a cycle after its
+  commit, with the tracker's partition read from the commit register.
+* The path into A1 of the slice (-2.4 ps before, +44.1 ps now by
+  ``stages.rpt``), from the request buffer's queue count into the arbiter's
+  tag register. Each arrival queue's non-empty flag is now a register.
+* The slice's path from an I/O port's write refusal flag into the read
+  address of a data-buffer macro (-78.5 ps before), which no longer appears
+  among the worst paths.
+
+No unit warns of a read past the end of an array. Note that the netlist
+figures move by tens of picoseconds with changes elsewhere in a unit, because
+synthesis trades any estimated slack for area. Layout has not been run, so
+neither figure is a sign-off.
 
 Limits
 ------

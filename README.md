@@ -101,7 +101,7 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Partition B against partition A's misses into one filter set | ≥ 90 % of the smaller of its demand and its weighted share | 346 % when saturated (6428 lines for a share of 1859); 100 % below its share (166 lines for a demand of 166) | `make test` (`partition_conflict`) |
 | Miss stream into a full filter, every miss back-invalidating, ways8 build | 0.5 lines per cycle | 0.494 (a known failure) | `make test` (`evict_stream@ways8`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
-| Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +10.8 ps; netlist before buffering -78.5 ps (missed) | `make synth` |
+| Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +54.7 ps; netlist before buffering -101.7 ps (missed) | `make NPROC=3 synth` |
 
 A sustained stream in which every miss also evicts a line costs two requests
 per line, so the one-request-per-cycle pipeline and REQ channel limit it to
@@ -111,22 +111,22 @@ for every line. The miss-stream target is therefore measured on lines
 that fit in the agents' caches and the filter.
 
 Synthesis at the slow corner and 1.876 ns gives the slack below for each
-unit at the default build (`make synth-units`, which runs `make synth` on
-every unit). The estimate counts the buffering that layout adds; the netlist
-figure is the bare netlist before it. A negative figure is a miss, and each
-one is listed in the known issues.
+unit at the default build (`make NPROC=3 synth-units`, which runs `make
+synth` on every unit). The estimate counts the buffering that layout adds;
+the netlist figure is the bare netlist before it. A negative figure is a
+miss, and each one is listed in the known issues.
 
 | Unit | Cells | Estimate (ps) | Netlist wns (ps) |
 | --- | ---: | ---: | ---: |
 | `rb_ingress` | 12,638 | 8.1 | 54.3 |
-| `rb_req_buffer` | 131,190 | 10.6 | 73.7 |
+| `rb_req_buffer` | 131,030 | 1.1 | 24.1 |
 | `rb_arbiter` | 963 | 31.3 | 88.7 |
 | `rb_filter` | 165,727 | 13.6 | 62.9 |
 | `rb_filter_wq` | 72,861 | 11.4 | 129.0 |
 | `rb_filter_decide` | 3,450 | 1.0 | 74.4 |
 | `rb_line_cam` | 7,944 | 494.9 | 569.1 |
-| `rb_tracker` | 182,481 | 8.0 | 53.5 |
-| `rb_trk_park` | 27,342 | 9.5 | -55.2 |
+| `rb_tracker` | 181,748 | 18.9 | 20.2 |
+| `rb_trk_park` | 26,310 | 4.7 | 84.9 |
 | `rb_trk_resources` | 41,924 | 5.5 | -275.9 |
 | `rb_trk_gift` | 7,498 | 5.6 | -62.9 |
 | `rb_tracker_pool` | 5,757 | 60.3 | 51.1 |
@@ -138,10 +138,10 @@ one is listed in the known issues.
 | `rb_mem_port` | 16,181 | 116.2 | 98.3 |
 | `rb_mesh_in` | 2,001 | 191.2 | 514.5 |
 | `rb_egress` | 2,151 | 456.1 | 479.5 |
-| `rb_io_port` | 40,357 | 12.7 | 130.7 |
-| `rb_io_ports` | 163,792 | 85.6 | 29.1 |
+| `rb_io_port` | 53,099 | 9.5 | 9.4 |
+| `rb_io_ports` | 224,376 | 4.3 | -263.6 |
 | `rb_regs` | 6,079 | 117.8 | 82.4 |
-| `rb_home_slice` | 739,093 | 10.8 | -78.5 |
+| `rb_home_slice` | 795,467 | 54.7 | -101.7 |
 
 The full-size slice is synthesized by `make synth`. Layout (`make pnr`) is not
 set up yet; it is to run at a reduced build from the same configuration.
