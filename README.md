@@ -95,10 +95,10 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Miss stream, 120-cycle memory | ≥ 0.8 lines per cycle | 0.818 | `make test` (`miss_stream`) |
-| Partition B against partition A | ≥ 90 % of the smaller of its demand and its weighted share | 100 % in both runs (B saturated: 2045 lines for a share of 2045; B below its share: 1011 lines for a demand of 1008) | `make test` (`partitions`) |
+| Partition B against partition A | ≥ 90 % of the smaller of its demand and its weighted share | 100 % in both runs (B saturated: 2045 lines for a share of 2045; B below its share: 1021 lines for a demand of 1018) | `make test` (`partitions`) |
 | Filter-hit reads | ≥ 0.9 accepted per cycle | 1.000 | `make test` (`filter_hit`) |
 | Hot line, 32 agents | each agent within 5 % of the mean, completions in arrival order | 22 to 23 per agent (mean 22.3), 714 completions, home share 14 cycles | `make test` (`hot_line`) |
-| Partition B against partition A's misses into one filter set | ≥ 90 % of the smaller of its demand and its weighted share | 346 % when saturated (6428 lines for a share of 1859); 100 % below its share (166 lines for a demand of 166) | `make test` (`partition_conflict`) |
+| Partition B against partition A's misses into one filter set | ≥ 90 % of the smaller of its demand and its weighted share | 346 % when saturated (6448 lines for a share of 1864); 100 % below its share (201 lines for a demand of 200) | `make test` (`partition_conflict`) |
 | Miss stream into a full filter, every miss back-invalidating, ways8 build | 0.5 lines per cycle | 0.494 (a known failure) | `make test` (`evict_stream@ways8`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
 | Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +54.7 ps; netlist before buffering -101.7 ps (missed) | `make NPROC=3 synth` |
