@@ -65,7 +65,10 @@ module rb_io_order
   logic [ENTRIES-1:0]              valid_q;
   logic [ENTRIES-1:0]              head_q;  // oldest entry of its ID
   logic [ENTRIES-1:0]              tail_q;  // youngest entry of its ID
+  // Only whole-burst order reads the first flags.
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ENTRIES-1:0]              first_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ENTRIES-1:0]              last_q;
   logic [ENTRIES-1:0]              hold_q;
   logic [ENTRIES-1:0]              has_next_q;
@@ -92,49 +95,94 @@ module rb_io_order
 
   // PICK
   // The successor of last cycle's pick is a head through succ_q, which keeps
-  // the link mux out of the path from the pick into the head flags.
+  // the link mux out of the path from the pick into the head flags. It is
+  // offered beside the arbiter rather than through it, and a turn bit shares
+  // the picks when both have one, so one ID still leaves an entry per cycle.
   logic [INDEX_W-1:0] succ_q;
   logic               succ_valid_q;
+  logic               turn_q;  // 1 favours the successor
   logic [ENTRIES-1:0] succ;
   logic [ENTRIES-1:0] head;
   logic [ENTRIES-1:0] ready;
-  logic [ENTRIES-1:0] order_ok;
-  logic [ENTRIES-1:0] eligible;
+  logic [ENTRIES-1:0] can_leave;
+  logic [ENTRIES-1:0] arbiter_req;
+  logic [ENTRIES-1:0] arbiter_grant;
+  logic               arbiter_valid;
+  logic [ENTRIES-1:0] follow;
+  logic               follow_any;
+  logic               use_follow;
   logic [ENTRIES-1:0] taken;
 
   assign succ = succ_valid_q ? (ENTRIES'(1) << succ_q) : '0;
   assign head = head_q | succ;
   assign ready = {{EXTRAS{1'b1}}, ready_i};
+  assign can_leave = valid_q & ready & ~hold_q & (last_ok_i ? '1 : ~last_q);
 
   // With whole bursts, a burst that has begun to leave offers only its next
-  // entry, and no other burst starts until its last entry has gone.
-  assign order_ok = WHOLE_BURSTS ? (locked_q ? ~first_q : first_q) : '1;
-
-  assign eligible = valid_q & head & ready & ~hold_q & order_ok & (last_ok_i ? '1 : ~last_q);
+  // entry, which is the one head not marked first, and no other burst starts
+  // until its last entry has gone.
+  if (WHOLE_BURSTS) begin : g_whole
+    assign arbiter_req = can_leave & head_q & first_q;
+    assign follow = can_leave & (locked_q ? (head & ~first_q) : (succ & first_q));
+    assign use_follow = locked_q || (follow_any && (turn_q || !arbiter_valid));
+  end else begin : g_lines
+    assign arbiter_req = can_leave & head_q;
+    assign follow = can_leave & succ;
+    assign use_follow = follow_any && (turn_q || !arbiter_valid);
+  end
+  assign follow_any = |follow;
 
   rb_rr_arb #(
       .N(ENTRIES)
   ) u_pick (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (eligible),
-      .advance_i(take_i),
-      .valid_o  (pick_valid_o),
-      .grant_o  (pick_o),
+      .req_i    (arbiter_req),
+      .advance_i(take_i && !use_follow),
+      .valid_o  (arbiter_valid),
+      .grant_o  (arbiter_grant),
       .idx_o    ()
   );
 
-  assign taken = take_i ? pick_o : '0;
+  assign pick_o       = use_follow ? follow : arbiter_grant;
+  assign pick_valid_o = use_follow ? follow_any : arbiter_valid;
+
+  assign taken        = take_i ? pick_o : '0;
+
+  // Each source reads its entry fields on its own, and use_follow only
+  // chooses between the two results, which keeps the choice off the wide
+  // muxes.
+  typedef struct packed {
+    logic [IO_ID_W-1:0] id;
+    logic [DATA_W-1:0]  data;
+    logic               last;
+    logic               has_next;
+    logic [INDEX_W-1:0] next;
+  } fields_t;
+
+  fields_t arbiter_fields;
+  fields_t follow_fields;
+  fields_t pick_fields;
 
   always_comb begin
-    pick_id_o   = '0;
-    pick_data_o = '0;
+    arbiter_fields = '0;
+    follow_fields  = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      pick_id_o   = pick_id_o | (pick_o[e] ? id_q[e] : '0);
-      pick_data_o = pick_data_o | (pick_o[e] ? data_q[e] : '0);
+      if (arbiter_grant[e]) begin
+        arbiter_fields = arbiter_fields | fields_t'({id_q[e], data_q[e], last_q[e], has_next_q[e],
+                                                     next_q[e]});
+      end
+      if (follow[e]) begin
+        follow_fields = follow_fields | fields_t'({id_q[e], data_q[e], last_q[e], has_next_q[e],
+                                                   next_q[e]});
+      end
     end
   end
-  assign pick_last_o = |(pick_o & last_q);
+
+  assign pick_fields = use_follow ? follow_fields : arbiter_fields;
+  assign pick_id_o   = pick_fields.id;
+  assign pick_data_o = pick_fields.data;
+  assign pick_last_o = pick_fields.last;
 
   // CHAIN LINKS
   // A push links behind the tail of its ID. When that tail leaves in the same
@@ -152,15 +200,11 @@ module rb_io_order
     end
   end
   assign linked = |match;
-  assign behind_pick = push_i && take_i && |(match & pick_o);
+  assign behind_pick   = push_i && take_i &&
+                         (use_follow ? |(match & follow) : |(match & arbiter_grant));
 
-  always_comb begin
-    pick_next = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      pick_next = pick_next | (pick_o[e] ? next_q[e] : '0);
-    end
-  end
-  assign pick_has_next = |(pick_o & has_next_q);
+  assign pick_next = pick_fields.next;
+  assign pick_has_next = pick_fields.has_next;
 
   // ENTRY UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -211,6 +255,7 @@ module rb_io_order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       locked_q     <= 1'b0;
+      turn_q       <= 1'b0;
       succ_valid_q <= 1'b0;
       succ_q       <= '0;
       extra_free_q <= '1;
@@ -218,6 +263,9 @@ module rb_io_order
     end else begin
       if (take_i && pick_valid_o) begin
         locked_q <= !pick_last_o;
+      end
+      if (take_i && follow_any && arbiter_valid && !(WHOLE_BURSTS && locked_q)) begin
+        turn_q <= !use_follow;
       end
       succ_valid_q <= (take_i && pick_has_next) || behind_pick;
       succ_q <= pick_has_next ? pick_next : push_entry;

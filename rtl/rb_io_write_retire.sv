@@ -70,6 +70,7 @@ module rb_io_write_retire
   logic                            write_order_last;
   logic                            write_order_err;
   logic                            response_full;
+  logic                            response_room_q;  // a B can be queued this cycle
   logic                            response_empty;
   response_t                       response_in;
   response_t                       response_head;
@@ -97,7 +98,7 @@ module rb_io_write_retire
       .release_i     (1'b0),
       .release_slot_i('0),
       .ready_i       (done_q),
-      .last_ok_i     (!response_full),
+      .last_ok_i     (response_room_q),
       .pick_valid_o  (write_order_valid),
       .take_i        (write_order_take),
       .pick_o        (write_order_pick),
@@ -110,21 +111,43 @@ module rb_io_write_retire
   assign freed_o = write_order_take ? write_order_pick[IO_SLOTS-1:0] : '0;
 
   // B CHANNEL
+  // The room for a B is registered from the count the queue will hold in the
+  // next cycle, because it gates every entry of the pick.
+  localparam int RESPONSES = 2;
+  localparam int RESPONSE_COUNT_W = $clog2(RESPONSES + 1);
+
+  logic [RESPONSE_COUNT_W-1:0] response_count;
+  logic [RESPONSE_COUNT_W-1:0] response_next;
+  logic                        response_push;
+  logic                        response_pop;
+
   assign response_in = '{id: write_order_id, err: write_order_err};
+  assign response_push = write_order_take && write_order_last;
+  assign response_pop = bvalid_o && bready_i;
+  assign response_next = response_count + RESPONSE_COUNT_W'(response_push) -
+                         RESPONSE_COUNT_W'(response_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      response_room_q <= 1'b1;
+    end else begin
+      response_room_q <= (response_next < RESPONSE_COUNT_W'(RESPONSES));
+    end
+  end
 
   rb_fifo #(
-      .DEPTH(2),
+      .DEPTH(RESPONSES),
       .WIDTH($bits(response_t))
   ) u_responses (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .push_i     (write_order_take && write_order_last),
+      .push_i     (response_push),
       .push_data_i(response_in),
       .full_o     (response_full),
-      .pop_i      (bvalid_o && bready_i),
+      .pop_i      (response_pop),
       .pop_data_o (response_head),
       .empty_o    (response_empty),
-      .count_o    ()
+      .count_o    (response_count)
   );
 
   assign bvalid_o = !response_empty;
@@ -133,6 +156,7 @@ module rb_io_write_retire
 
   // CHECKS
   `RB_ASSERT_HANDSHAKE(WriteResponseHeld, bvalid_o, bready_i, {bid_o, bresp_o})
+  `RB_ASSERT_IMPL(ResponseRoom, response_push, !response_full)
   `RB_ASSERT_IMPL(RetireOnlyDone, write_order_take,
                   (write_order_pick[IO_SLOTS-1:0] & ~done_q) == '0)
 
