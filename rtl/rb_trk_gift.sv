@@ -57,11 +57,10 @@ module rb_trk_gift
   logic                 gift_busy_q;
   logic                 gift_arb_valid;
   logic [ TRACKERS-1:0] gift_arb_grant;
+  logic [TRACKER_W-1:0] gift_arb_idx;
   logic                 gift_pick_valid_q;
   logic [ TRACKERS-1:0] gift_pick_q;
-  logic [TRACKER_W-1:0] gift_pick_idx;
-  logic [    SET_W-1:0] gift_pick_set;
-  logic [    WAY_W-1:0] gift_pick_way;
+  logic [TRACKER_W-1:0] gift_pick_idx_q;
   logic                 gift_query_q;
   logic                 gift_result_q;
   logic [   HTID_W-1:0] gift_deliver_from_q;
@@ -77,23 +76,8 @@ module rb_trk_gift
       .advance_i(!gift_busy_q),
       .valid_o  (gift_arb_valid),
       .grant_o  (gift_arb_grant),
-      .idx_o    ()
+      .idx_o    (gift_arb_idx)
   );
-
-  // The grant is registered one-hot and encoded after the register, which
-  // keeps the encoder of a 128-way grant off the path from the requests.
-  always_comb begin
-    gift_pick_idx = '0;
-    gift_pick_set = '0;
-    gift_pick_way = '0;
-    for (int t = 0; t < TRACKERS; t++) begin
-      if (gift_pick_q[t]) begin
-        gift_pick_idx = gift_pick_idx | TRACKER_W'(t);
-        gift_pick_set = gift_pick_set | set_i[t];
-        gift_pick_way = gift_pick_way | way_i[t];
-      end
-    end
-  end
 
   // A target whose retry starts in this cycle still shows as parked, and is skipped.
   assign gift_ok = gift_result_q && gift_found_i && parked_way_i[slot_of(
@@ -107,6 +91,7 @@ module rb_trk_gift
       gift_busy_q         <= 1'b0;
       gift_pick_valid_q   <= 1'b0;
       gift_pick_q         <= '0;
+      gift_pick_idx_q     <= '0;
       gift_query_q        <= 1'b0;
       gift_result_q       <= 1'b0;
       gift_deliver_from_q <= '0;
@@ -114,11 +99,12 @@ module rb_trk_gift
     end else begin
       gift_pick_valid_q <= !gift_busy_q && gift_arb_valid;
       gift_pick_q       <= (!gift_busy_q && gift_arb_valid) ? gift_arb_grant : '0;
+      gift_pick_idx_q   <= gift_arb_idx;
       gift_query_q      <= gift_pick_valid_q;
       gift_result_q     <= gift_query_q;
       if (gift_pick_valid_q) begin
-        gift_deliver_from_q <= HTID_W'(gift_pick_idx);
-        gift_deliver_way_q  <= gift_pick_way;
+        gift_deliver_from_q <= HTID_W'(gift_pick_idx_q);
+        gift_deliver_way_q  <= way_i[gift_pick_idx_q];
       end
       if (!gift_busy_q && gift_arb_valid) gift_busy_q <= 1'b1;
       else if (gift_result_q) gift_busy_q <= 1'b0;
@@ -126,7 +112,7 @@ module rb_trk_gift
   end
 
   assign gift_query_o     = gift_query_q;
-  assign gift_query_set_o = gift_pick_set;  // registered in the park unit
+  assign gift_query_set_o = set_i[gift_pick_idx_q];  // registered in the park unit
   assign gift_mark_o      = gift_result_q && gift_ok;
   assign deliver_way_o    = gift_deliver_way_q;
   assign deliver_from_o   = gift_deliver_from_q;
@@ -200,7 +186,6 @@ module rb_trk_gift
   `include "rb_assert.svh"
   `RB_ASSERT_IMPL(a_one_gift_at_a_time, gift_pick_valid_q || gift_query_q || gift_result_q,
                   gift_busy_q)
-  `RB_ASSERT_IMPL(a_pick_one_hot, gift_pick_valid_q, $onehot(gift_pick_q))
   `RB_ASSERT_IMPL(a_receiver_not_giver, gift_ok, gift_htid_i != gift_deliver_from_q)
   `RB_ASSERT_IMPL(a_release_to_tracker, release_valid_q, in_trackers(release_htid_q))
   `RB_ASSERT_KNOWN(a_outputs_known, {gift_query_o, gift_mark_o, gift_pick_o, gift_release_o})
