@@ -32,37 +32,44 @@ Timing
 ------
 
 Every unit and the slice were synthesized with all features in, the I/O
-ports' per-ID order included (``make NPROC=3 synth-units`` and ``make
-NPROC=3 synth``, default build, slow corner, 1.876 ns), after a second pass
-of RTL fixes on the paths that missed. The estimate, which counts the
-buffering that layout adds, meets the clock on every unit and on the slice
-(+54.7 ps) except one port-to-port path of the snoop engine. Timed as a bare
-netlist before buffering, these still miss:
+ports' per-ID order included (``make NPROC=3 synth-units``, then ``make
+NPROC=3 synth`` for the I/O units and the slice after the last I/O change,
+default build, slow corner, 1.876 ns), after a second pass of RTL fixes on
+the paths that missed. The estimate, which counts the buffering that layout
+adds, meets the clock on the slice (+72.8 ps) and on every unit but two,
+each on a path between ports. Timed as a bare netlist before buffering,
+these still miss:
 
-* The slice by 101.7 ps, inside the read order of an I/O port, from
-  ``locked_q`` into the ``head_q`` register of its per-ID chains (depth 24).
-  ``paths.rpt`` lists the five worst endpoints, which are all of this path.
-* ``rb_io_ports`` by 263.6 ps on the same logic, from the ``wrap_q`` register
-  of the read order's round-robin pick into ``head_q`` (depth 27). Each
-  ``rb_io_port`` alone meets the clock (+9.4 ps).
+* The slice by 79.5 ps, inside the write responses of I/O port 2, from
+  ``response_room_q`` into the response store (depth 28). The fifth worst
+  endpoint runs in the ingress, from ``part_open_q`` into ``unused_q``
+  (-76.5 ps, depth 27), although ``rb_ingress`` alone meets the clock
+  (+54.3 ps). ``paths.rpt`` lists only the five worst endpoints.
+* ``rb_io_port`` by 31.1 ps, from ``hold_q`` of the read order into its
+  ``tail_q`` (depth 25). ``rb_io_ports``, which holds four ports, meets the
+  clock (+30.7 ps).
 * ``rb_trk_resources`` by 275.9 ps, from its ``old_req_i`` input into the
   pointer register of a wide scheduler, and ``rb_trk_gift`` by 62.9 ps, from
   its ``gift_req_i`` input into ``gift_pick_idx_q``. Both modules were split
   out of ``rb_tracker``, where these inputs come straight from registers.
   Timed alone, each input carries the port budget of 30 % of the period
   ahead of a 128-way round-robin pick. ``rb_tracker``, which contains both,
-  meets the clock on the netlist (+20.2 ps). Registering the requests inside
-  either module would add a cycle to every pick, so we left them.
-* ``rb_snoop_engine`` meets the clock on the netlist (+41.6 ps), but its
-  estimate misses by 0.7 ps on the path from the RSP event input to
-  ``rsp_take_o``, which sees only the port budgets on both sides.
+  meets the clock on the netlist (+20.2 ps). Reading the hand-over's pick
+  from the registered one-hot grant brought ``rb_trk_gift`` to -5.5 ps, but
+  moved ``rb_tracker`` onto a back-invalidation path from ``commit_valid_i``
+  that missed by 69.2 ps, so we took it back. Registering the requests
+  would add a cycle to every pick.
+* The estimate of ``rb_io_order`` misses by 10.7 ps, from ``last_ok_i`` to
+  ``pick_id_o``, and that of ``rb_snoop_engine`` by 0.7 ps, from the RSP
+  event input to ``rsp_take_o``. Both paths see only the port budgets on
+  both sides, and both units meet the clock on the netlist.
 
 The second pass closed these paths:
 
 * ``rb_trk_park`` (-55.2 ps before, +84.9 ps now), from ``commit_i`` into
   ``park_full_q``. An unpark now reaches the park limit a cycle after its
   commit, with the tracker's partition read from the commit register.
-* The path into A1 of the slice (-2.4 ps before, +44.1 ps now by
+* The path into A1 of the slice (-2.4 ps before, +195.1 ps now by
   ``stages.rpt``), from the request buffer's queue count into the arbiter's
   tag register. Each arrival queue's non-empty flag is now a register.
 * The slice's path from an I/O port's write refusal flag into the read

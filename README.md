@@ -101,7 +101,7 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Partition B against partition A's misses into one filter set | ≥ 90 % of the smaller of its demand and its weighted share | 346 % when saturated (6448 lines for a share of 1864); 100 % below its share (201 lines for a demand of 200) | `make test` (`partition_conflict`) |
 | Miss stream into a full filter, every miss back-invalidating, ways8 build | 0.5 lines per cycle | 0.494 (a known failure) | `make test` (`evict_stream@ways8`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
-| Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +54.7 ps; netlist before buffering -101.7 ps (missed) | `make NPROC=3 synth` |
+| Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +72.8 ps; netlist before buffering -79.5 ps (missed) | `make NPROC=3 synth` |
 
 A sustained stream in which every miss also evicts a line costs two requests
 per line, so the one-request-per-cycle pipeline and REQ channel limit it to
@@ -112,9 +112,10 @@ that fit in the agents' caches and the filter.
 
 Synthesis at the slow corner and 1.876 ns gives the slack below for each
 unit at the default build (`make NPROC=3 synth-units`, which runs `make
-synth` on every unit). The estimate counts the buffering that layout adds;
-the netlist figure is the bare netlist before it. A negative figure is a
-miss, and each one is listed in the known issues.
+synth` on every unit, with the I/O units and the slice run again by `make
+NPROC=3 synth` after the last I/O change). The estimate counts the buffering
+that layout adds, and the netlist figure is the bare netlist before it. A
+negative figure is a miss, and each one is listed in the known issues.
 
 | Unit | Cells | Estimate (ps) | Netlist wns (ps) |
 | --- | ---: | ---: | ---: |
@@ -138,10 +139,10 @@ miss, and each one is listed in the known issues.
 | `rb_mem_port` | 16,181 | 116.2 | 98.3 |
 | `rb_mesh_in` | 2,001 | 191.2 | 514.5 |
 | `rb_egress` | 2,151 | 456.1 | 479.5 |
-| `rb_io_port` | 53,099 | 9.5 | 9.4 |
-| `rb_io_ports` | 224,376 | 4.3 | -263.6 |
+| `rb_io_port` | 57,610 | 11.2 | -31.1 |
+| `rb_io_ports` | 245,617 | 33.9 | 30.7 |
 | `rb_regs` | 6,079 | 117.8 | 82.4 |
-| `rb_home_slice` | 795,467 | 54.7 | -101.7 |
+| `rb_home_slice` | 820,353 | 72.8 | -79.5 |
 
 The full-size slice is synthesized by `make synth`. Layout (`make pnr`) is not
 set up yet; it is to run at a reduced build from the same configuration.
