@@ -1026,8 +1026,10 @@ order, and resets the port in mid-traffic. We measured these results.
      - Result
    * - 64-line INCR burst, no backpressure
      - 64 requests in 64 cycles, reads and writes (required)
+   * - The same read burst on R
+     - 64 beats in 71 cycles, with home answers spread over 4 cycles
    * - 256 reads against 130 cycles of home latency
-     - 265 cycles from first to last request (the test requires at most 301)
+     - 266 cycles from first to last request (the test requires at most 301)
    * - Synthesis at 1.876 ns, default build
      - 40,357 cells, 10,762 registers, 8,480 um\ :sup:`2` without macros,
        netlist wns +130.7 ps, estimate +12.7 ps
@@ -1049,14 +1051,17 @@ Entries of one ID form a chain in push order:
 * A push compares its ID with every tail entry at once, links behind the one
   that matches, and otherwise starts a chain as its head. A tail that leaves
   in the same cycle does not count.
-* A round-robin arbiter picks one ready chain head per cycle, and the pick
-  leaves. Its successor is the head in the next cycle, so one ID still
-  retires an entry per cycle.
+* One ready chain head leaves per cycle. The successor of the entry that
+  left is offered in the next cycle from a register, beside a round-robin
+  arbiter over the other heads, and a turn bit alternates the two when both
+  have one. One ID can therefore leave an entry per cycle, and the arbiter's
+  grant never reaches the head flags.
 * A burst's lines are pushed back to back, so they are consecutive in their
   ID's chain.
 
 The write side takes any ready head, and the last line of a burst queues its
-B. The read side keeps each burst whole on R. Once a burst's first line is
+B. A last line is offered only while a register says the two-entry B queue
+will have room, so the queue count stays out of the pick. The read side keeps each burst whole on R. Once a burst's first line is
 picked, only the next line of that burst is offered until its last line is
 picked. The pick is registered before the line store is read, so the entry
 mux stays out of the store address path. At ``IO_SLOTS`` = 128 each side
