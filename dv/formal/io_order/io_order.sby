@@ -1,0 +1,31 @@
+[tasks]
+read_bmc read bmc
+write_bmc write bmc
+read_cover read cover
+write_cover write cover
+
+[options]
+bmc: mode bmc
+read_bmc: depth 11
+write_bmc: depth 8
+cover: mode cover
+cover: depth 30
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc
+
+[script]
+read: read_slang -DSYNTHESIS -I . --top io_order_check -G CHECK_WRITE=0 rb_pkg.sv rb_fifo.sv rb_rr_arb.sv rb_io_order.sv rb_io_read_out.sv rb_io_write_retire.sv io_order_check.sv
+write: read_slang -DSYNTHESIS -I . --top io_order_check -G CHECK_WRITE=1 rb_pkg.sv rb_fifo.sv rb_rr_arb.sv rb_io_order.sv rb_io_read_out.sv rb_io_write_retire.sv io_order_check.sv
+prep -top io_order_check
+
+[files]
+../../../rtl/include/rb_assert.svh
+../../../rtl/rb_pkg.sv
+../../../rtl/rb_fifo.sv
+../../../rtl/rb_rr_arb.sv
+../../../rtl/rb_io_order.sv
+../../../rtl/rb_io_read_out.sv
+../../../rtl/rb_io_write_retire.sv
+io_order_check.sv
