@@ -31,37 +31,55 @@ Targets with little margin
 Timing
 ------
 
-Every unit and the slice were synthesized with all features in
-(``make synth-units``, default build, slow corner, 1.876 ns), after two
-passes of RTL fixes on the paths that missed. The estimate, which counts the
-buffering that layout adds, meets the clock on every unit and on the slice
-(+10.8 ps) except one port-to-port path of the snoop engine. Timed as a bare
-netlist before buffering, these still miss:
+Every unit and the slice were synthesized with all features in, the I/O
+ports' per-ID order included (``make NPROC=3 synth-units``, then ``make
+NPROC=3 synth`` for the I/O units and the slice after the last I/O change,
+default build, slow corner, 1.876 ns), after a second pass of RTL fixes on
+the paths that missed. The estimate, which counts the buffering that layout
+adds, meets the clock on the slice (+72.8 ps) and on every unit but two,
+each on a path between ports. Timed as a bare netlist before buffering,
+these still miss:
 
-* The slice by 78.5 ps (it missed by 402 ps before the second pass), from an
-  I/O port's write refusal flag into the read address of a data-buffer macro
-  (depth 17). The path into A1, from the request buffer's queue count into
-  the arbiter's tag register, misses by 2.4 ps (depth 31).
-* ``rb_trk_park`` by 55.2 ps, from its ``commit_i`` input into the
-  ``park_full_q`` register (depth 14).
+* The slice by 79.5 ps, inside the write responses of I/O port 2, from
+  ``response_room_q`` into the response store (depth 28). The fifth worst
+  endpoint runs in the ingress, from ``part_open_q`` into ``unused_q``
+  (-76.5 ps, depth 27), although ``rb_ingress`` alone meets the clock
+  (+54.3 ps). ``paths.rpt`` lists only the five worst endpoints.
+* ``rb_io_port`` by 31.1 ps, from ``hold_q`` of the read order into its
+  ``tail_q`` (depth 25). ``rb_io_ports``, which holds four ports, meets the
+  clock (+30.7 ps).
 * ``rb_trk_resources`` by 275.9 ps, from its ``old_req_i`` input into the
   pointer register of a wide scheduler, and ``rb_trk_gift`` by 62.9 ps, from
   its ``gift_req_i`` input into ``gift_pick_idx_q``. Both modules were split
-  out of ``rb_tracker``. Timed alone, each input carries the port budget of
-  30 % of the period. ``rb_tracker``, which contains all three modules, meets
-  the clock on the netlist (+53.5 ps).
-* ``rb_snoop_engine`` meets the clock on the netlist (+41.6 ps), but its
-  estimate misses by 0.7 ps on the path from the RSP event input to
-  ``rsp_take_o``, which sees only the port budgets on both sides.
+  out of ``rb_tracker``, where these inputs come straight from registers.
+  Timed alone, each input carries the port budget of 30 % of the period
+  ahead of a 128-way round-robin pick. ``rb_tracker``, which contains both,
+  meets the clock on the netlist (+20.2 ps). Reading the hand-over's pick
+  from the registered one-hot grant brought ``rb_trk_gift`` to -5.5 ps, but
+  moved ``rb_tracker`` onto a back-invalidation path from ``commit_valid_i``
+  that missed by 69.2 ps, so we took it back. Registering the requests
+  would add a cycle to every pick.
+* The estimate of ``rb_io_order`` misses by 10.7 ps, from ``last_ok_i`` to
+  ``pick_id_o``, and that of ``rb_snoop_engine`` by 0.7 ps, from the RSP
+  event input to ``rsp_take_o``. Both paths see only the port budgets on
+  both sides, and both units meet the clock on the netlist.
 
-The second pass closed the paths listed before it: the filter's F4 flags
-into the tracker pool's allocation (now computed ahead for every take case),
-F5 (+160.6 ps by ``stages.rpt``), the tracker's park commit, the ingress
-pool count, and the I/O port's AW intake, which is now registered. No unit
-warns of a read past the end of an array. Note that the netlist figures move
-by tens of picoseconds with changes elsewhere in a unit, because synthesis
-trades any estimated slack for area. The sign-off figures of the layout
-are given in the README.
+The second pass closed these paths:
+
+* ``rb_trk_park`` (-55.2 ps before, +84.9 ps now), from ``commit_i`` into
+  ``park_full_q``. An unpark now reaches the park limit a cycle after its
+  commit, with the tracker's partition read from the commit register.
+* The path into A1 of the slice (-2.4 ps before, +195.1 ps now by
+  ``stages.rpt``), from the request buffer's queue count into the arbiter's
+  tag register. Each arrival queue's non-empty flag is now a register.
+* The slice's path from an I/O port's write refusal flag into the read
+  address of a data-buffer macro (-78.5 ps before), which no longer appears
+  among the worst paths.
+
+No unit warns of a read past the end of an array. Note that the netlist
+figures move by tens of picoseconds with changes elsewhere in a unit, because
+synthesis trades any estimated slack for area. The sign-off figures of the
+layout are given in the README.
 
 Layout
 ------
@@ -104,16 +122,14 @@ Limits
   port holds none.
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
-* Several HTID range checks compare against ``HTIDS`` at the width of an
-  HTID (the BI engine's entry decode and the mesh input's data header check
-  among them). When ``TRACKERS`` + ``BI_ENTRIES`` is a power of two that
-  constant reads as zero and every BI commit and snoop data header would be
-  dropped. No shipped build has such a sum (the default has 144).
 * The snoop engine counts a SnpResp from any target still owed, so an answer
   that comes before its snoop has left is taken. This relies on the rule
   that an agent answers only a snoop it has received.
-* The protocol model checks one line; a two-line run did not finish within
-  five minutes.
+* The protocol model checks one line, not the two that the requirements
+  ask for. With symmetry over agents and lines and packed states, a
+  two-line run was stopped after five minutes at 1.63 million states with
+  0.39 million queued, because the two lines share no state and the run is
+  the product of two one-line runs of 4.9 million states each.
 * ``make model`` runs the pipeline model with a drain of 4 cycles and a
   commit window of 3, the shortest its pipeline allows, not the RTL's 6 and
   6; a run by hand with 6 and 6 found no error in 568 s. At its

@@ -102,14 +102,14 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
 | Miss stream, 120-cycle memory | ≥ 0.8 lines per cycle | 0.818 | `make test` (`miss_stream`) |
-| Partition B against partition A | ≥ 90 % of the smaller of its demand and its weighted share | 100 % in both runs (B saturated: 2045 lines for a share of 2045; B below its share: 1011 lines for a demand of 1008) | `make test` (`partitions`) |
+| Partition B against partition A | ≥ 90 % of the smaller of its demand and its weighted share | 100 % in both runs (B saturated: 2045 lines for a share of 2045; B below its share: 1021 lines for a demand of 1018) | `make test` (`partitions`) |
 | Filter-hit reads | ≥ 0.9 accepted per cycle | 1.000 | `make test` (`filter_hit`) |
 | Hot line, 32 agents | each agent within 5 % of the mean, completions in arrival order | 22 to 23 per agent (mean 22.3), 714 completions, home share 14 cycles | `make test` (`hot_line`) |
-| Partition B against partition A's misses into one filter set | ≥ 90 % of the smaller of its demand and its weighted share | 346 % when saturated (6428 lines for a share of 1859); 100 % below its share (166 lines for a demand of 166) | `make test` (`partition_conflict`) |
+| Partition B against partition A's misses into one filter set | ≥ 90 % of the smaller of its demand and its weighted share | 346 % when saturated (6448 lines for a share of 1864); 100 % below its share (201 lines for a demand of 200) | `make test` (`partition_conflict`) |
 | Miss stream into a full filter, every miss back-invalidating, ways8 build | 0.5 lines per cycle | 0.494 (a known failure) | `make test` (`evict_stream@ways8`) |
 | I/O read stream, one port, 16-line bursts of idle lines, 120-cycle memory | none (informative) | 0.500 lines per cycle | `make test` (`io_stream`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
-| Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +10.8 ps; netlist before buffering -78.5 ps (missed) | `make synth` |
+| Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +72.8 ps; netlist before buffering -79.5 ps (missed) | `make NPROC=3 synth` |
 
 A sustained stream in which every miss also evicts a line costs two requests
 per line, so the one-request-per-cycle pipeline and REQ channel limit it to
@@ -119,22 +119,23 @@ for every line. The miss-stream target is therefore measured on lines
 that fit in the agents' caches and the filter.
 
 Synthesis at the slow corner and 1.876 ns gives the slack below for each
-unit at the default build (`make synth-units`, which runs `make synth` on
-every unit). The estimate counts the buffering that layout adds; the netlist
-figure is the bare netlist before it. A negative figure is a miss, and each
-one is listed in the known issues.
+unit at the default build (`make NPROC=3 synth-units`, which runs `make
+synth` on every unit, with the I/O units and the slice run again by `make
+NPROC=3 synth` after the last I/O change). The estimate counts the buffering
+that layout adds, and the netlist figure is the bare netlist before it. A
+negative figure is a miss, and each one is listed in the known issues.
 
 | Unit | Cells | Estimate (ps) | Netlist wns (ps) |
 | --- | ---: | ---: | ---: |
 | `rb_ingress` | 12,638 | 8.1 | 54.3 |
-| `rb_req_buffer` | 131,190 | 10.6 | 73.7 |
+| `rb_req_buffer` | 131,030 | 1.1 | 24.1 |
 | `rb_arbiter` | 963 | 31.3 | 88.7 |
 | `rb_filter` | 165,727 | 13.6 | 62.9 |
 | `rb_filter_wq` | 72,861 | 11.4 | 129.0 |
 | `rb_filter_decide` | 3,450 | 1.0 | 74.4 |
 | `rb_line_cam` | 7,944 | 494.9 | 569.1 |
-| `rb_tracker` | 182,481 | 8.0 | 53.5 |
-| `rb_trk_park` | 27,342 | 9.5 | -55.2 |
+| `rb_tracker` | 181,748 | 18.9 | 20.2 |
+| `rb_trk_park` | 26,310 | 4.7 | 84.9 |
 | `rb_trk_resources` | 41,924 | 5.5 | -275.9 |
 | `rb_trk_gift` | 7,498 | 5.6 | -62.9 |
 | `rb_tracker_pool` | 5,757 | 60.3 | 51.1 |
@@ -146,10 +147,10 @@ one is listed in the known issues.
 | `rb_mem_port` | 16,181 | 116.2 | 98.3 |
 | `rb_mesh_in` | 2,001 | 191.2 | 514.5 |
 | `rb_egress` | 2,151 | 456.1 | 479.5 |
-| `rb_io_port` | 40,357 | 12.7 | 130.7 |
-| `rb_io_ports` | 163,792 | 85.6 | 29.1 |
+| `rb_io_port` | 57,610 | 11.2 | -31.1 |
+| `rb_io_ports` | 245,617 | 33.9 | 30.7 |
 | `rb_regs` | 6,079 | 117.8 | 82.4 |
-| `rb_home_slice` | 739,093 | 10.8 | -78.5 |
+| `rb_home_slice` | 820,353 | 72.8 | -79.5 |
 
 The full-size slice is synthesized by `make synth`.
 
