@@ -32,7 +32,7 @@ module rb_io_order
     input logic [SLOTS-1:0] ready_i,   // slotted entries whose line is done
     input logic             last_ok_i, // a burst's last entry may be picked
 
-    // pick, taken in the same cycle
+    // pick, taken in the same cycle while take_i is set
     output logic               pick_valid_o,
     input  logic               take_i,
     output logic [ENTRIES-1:0] pick_o,
@@ -147,6 +147,7 @@ module rb_io_order
   assign pick_o       = use_follow ? follow : arbiter_grant;
   assign pick_valid_o = use_follow ? follow_any : arbiter_valid;
 
+  // The pick is all zeros when there is none, so take_i need not wait for it.
   assign taken        = take_i ? pick_o : '0;
 
   // Each source reads its entry fields on its own, and use_follow only
@@ -275,7 +276,7 @@ module rb_io_order
   end
 
   // CHECKS
-  `RB_ASSERT_IMPL(TakeOnlyPicked, take_i, pick_valid_o)
+  `RB_ASSERT(PickOnlyWhenValid, pick_valid_o || (pick_o == '0))
   `RB_ASSERT_IMPL(PushToFreeEntry, push_i, (push_onehot & valid_q) == '0)
   `RB_ASSERT_IMPL(ExtraWhenFree, push_i && push_extra_i, extra_free_o)
   `RB_ASSERT_IMPL(PushNotTaken, push_i, (push_onehot & taken) == '0)
@@ -312,14 +313,14 @@ module rb_io_order
         number_q[push_entry]    <= push_count_q[push_id_i];
         push_count_q[push_id_i] <= push_count_q[push_id_i] + 32'd1;
       end
-      if (take_i) begin
+      if (take_i && pick_valid_o) begin
         take_count_q[pick_id_o] <= take_count_q[pick_id_o] + 32'd1;
       end
     end
   end
 
-  `RB_ASSERT_IMPL(TakenInIdOrder, take_i, pick_number == take_count_q[pick_id_o])
-  `RB_ASSERT_IMPL(OneHeadPerId, take_i, (same_id & head) == pick_o)
+  `RB_ASSERT_IMPL(TakenInIdOrder, take_i && pick_valid_o, pick_number == take_count_q[pick_id_o])
+  `RB_ASSERT_IMPL(OneHeadPerId, take_i && pick_valid_o, (same_id & head) == pick_o)
 `endif
 
 endmodule

@@ -150,7 +150,7 @@ module rb_io_read_out
       .ready_i       (loaded_q),
       .last_ok_i     (1'b1),
       .pick_valid_o  (read_order_valid),
-      .take_i        (read_order_load),
+      .take_i        (read_order_empty || read_order_pop),
       .pick_o        (),
       .pick_id_o     (pick_id),
       .pick_last_o   (pick_last),

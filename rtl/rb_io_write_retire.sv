@@ -100,15 +100,16 @@ module rb_io_write_retire
       .ready_i       (done_q),
       .last_ok_i     (response_room_q),
       .pick_valid_o  (write_order_valid),
-      .take_i        (write_order_take),
+      .take_i        (1'b1),
       .pick_o        (write_order_pick),
       .pick_id_o     (write_order_id),
       .pick_last_o   (write_order_last),
       .pick_data_o   (write_order_err)
   );
 
+  // Every pick is taken, and the pick and its fields are zero when there is none.
   assign write_order_take = write_order_valid;
-  assign freed_o = write_order_take ? write_order_pick[IO_SLOTS-1:0] : '0;
+  assign freed_o = write_order_pick[IO_SLOTS-1:0];
 
   // B CHANNEL
   // The room for a B is registered from the count the queue will hold in the
@@ -122,7 +123,7 @@ module rb_io_write_retire
   logic                        response_pop;
 
   assign response_in = '{id: write_order_id, err: write_order_err};
-  assign response_push = write_order_take && write_order_last;
+  assign response_push = write_order_last;
   assign response_pop = bvalid_o && bready_i;
   assign response_next = response_count + RESPONSE_COUNT_W'(response_push) -
                          RESPONSE_COUNT_W'(response_pop);
