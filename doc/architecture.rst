@@ -1031,8 +1031,8 @@ order, and resets the port in mid-traffic. We measured these results.
    * - 256 reads against 130 cycles of home latency
      - 266 cycles from first to last request (the test requires at most 301)
    * - Synthesis at 1.876 ns, default build
-     - 40,357 cells, 10,762 registers, 8,480 um\ :sup:`2` without macros,
-       netlist wns +130.7 ps, estimate +12.7 ps
+     - 57,575 cells, 12,819 registers, 11,362 um\ :sup:`2` without macros,
+       netlist wns +106.1 ps, estimate +23.2 ps
 
 
 I/O order per ID

@@ -35,13 +35,22 @@ Every unit and the slice were synthesized with all features in
 (``make synth-units``, default build, slow corner, 1.876 ns), after two
 passes of RTL fixes on the paths that missed. The estimate, which counts the
 buffering that layout adds, meets the clock on every unit and on the slice
-(+10.8 ps) except one port-to-port path of the snoop engine. Timed as a bare
+(+10.8 ps, and +61.3 ps when the slice was run again after the I/O order
+rework) except one port-to-port path of the snoop engine. Timed as a bare
 netlist before buffering, these still miss:
 
-* The slice by 78.5 ps (it missed by 402 ps before the second pass), from an
-  I/O port's write refusal flag into the read address of a data-buffer macro
-  (depth 17). The path into A1, from the request buffer's queue count into
-  the arbiter's tag register, misses by 2.4 ps (depth 31).
+* The slice by 48.4 ps, from ``s1_arg_q`` into ``s2_sum_high_q`` of the
+  atomic ALU (depth 39). The slice was synthesized again (``make synth``)
+  after the I/O order rework. Its next paths, by up to 22.9 ps, run from the
+  entry flags of an I/O port's read order into ``succ_q``. The path from an
+  I/O port's write refusal flag into the read address of a data-buffer
+  macro, which missed by 78.5 ps, now starts at a register and is no longer
+  among the worst, and the path into A1 meets (+4.5 ps).
+* ``rb_io_ports`` by 160.4 ps (``make synth UNIT=rb_io_ports``, estimate
+  +8.8 ps), from the B room register of a port's write retire through the
+  write order pick into the B queue (depth 27). A run on the RTL before the
+  last change to the pick met the clock on the netlist (+30.7 ps), so this
+  figure moves by well over 100 ps between close variants.
 * ``rb_trk_park`` by 55.2 ps, from its ``commit_i`` input into the
   ``park_full_q`` register (depth 14).
 * ``rb_trk_resources`` by 275.9 ps, from its ``old_req_i`` input into the
@@ -70,6 +79,12 @@ Limits
   If a later line of it is slow (snooped out of a cluster, or queued behind a
   hot line), R waits for that line, and bursts of other IDs wait behind it,
   because a burst's beats are sent together.
+* The formal check of R and B order per ID of an I/O port is bounded. At 3
+  slots, 2 extra entries and 2 IDs it covers every trace of up to 11 cycles
+  from reset for R and 8 for B, which reach a burst passing a waiting burst of
+  another ID (R at cycle 6, B at cycle 4) but not long chains of slot reuse.
+  Depths 12 and 9 had not finished after 5 minutes, and unbounded runs (PDR)
+  had not converged after 20 minutes for R and 6 for B.
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
 * The protocol model checks one line; a two-line run did not finish within
