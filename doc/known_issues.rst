@@ -31,23 +31,27 @@ Targets with little margin
 Timing
 ------
 
-Every unit and the slice were synthesized with all features in, the I/O
-ports' per-ID order included (``make NPROC=3 synth-units``, then ``make
-NPROC=3 synth`` for the I/O units and the slice after the last I/O change,
-default build, slow corner, 1.876 ns), after a second pass of RTL fixes on
-the paths that missed. The estimate, which counts the buffering that layout
-adds, meets the clock on the slice (+72.8 ps) and on every unit but two,
-each on a path between ports. Timed as a bare netlist before buffering,
-these still miss:
+Every unit and the slice were synthesized with all features in
+(``make synth-units``, default build, slow corner, 1.876 ns), after two
+passes of RTL fixes on the paths that missed, and the I/O units and the
+slice again after the last I/O order change. The estimate, which counts the
+buffering that layout adds, meets the clock on every unit and on the slice
+(+61.3 ps in the last run) except two units on paths between ports, given
+last below. Timed as a bare
+netlist before buffering, these still miss:
 
-* The slice by 79.5 ps, inside the write responses of I/O port 2, from
-  ``response_room_q`` into the response store (depth 28). The fifth worst
-  endpoint runs in the ingress, from ``part_open_q`` into ``unused_q``
-  (-76.5 ps, depth 27), although ``rb_ingress`` alone meets the clock
-  (+54.3 ps). ``paths.rpt`` lists only the five worst endpoints.
-* ``rb_io_port`` by 31.1 ps, from ``hold_q`` of the read order into its
-  ``tail_q`` (depth 25). ``rb_io_ports``, which holds four ports, meets the
-  clock (+30.7 ps).
+* The slice by 48.4 ps, from ``s1_arg_q`` into ``s2_sum_high_q`` of the
+  atomic ALU (depth 39). The slice was synthesized again (``make synth``)
+  after the I/O order rework. Its next paths, by up to 22.9 ps, run from the
+  entry flags of an I/O port's read order into ``succ_q``. The path from an
+  I/O port's write refusal flag into the read address of a data-buffer
+  macro, which missed by 78.5 ps, now starts at a register and is no longer
+  among the worst, and the path into A1 meets (+4.5 ps).
+* ``rb_io_ports`` by 160.4 ps (``make synth UNIT=rb_io_ports``, estimate
+  +8.8 ps), from the B room register of a port's write retire through the
+  write order pick into the B queue (depth 27). A run on the RTL before the
+  last change to the pick met the clock on the netlist (+30.7 ps), so this
+  figure moves by well over 100 ps between close variants.
 * ``rb_trk_resources`` by 275.9 ps, from its ``old_req_i`` input into the
   pointer register of a wide scheduler, and ``rb_trk_gift`` by 62.9 ps, from
   its ``gift_req_i`` input into ``gift_pick_idx_q``. Both modules were split
@@ -69,7 +73,7 @@ The second pass closed these paths:
 * ``rb_trk_park`` (-55.2 ps before, +84.9 ps now), from ``commit_i`` into
   ``park_full_q``. An unpark now reaches the park limit a cycle after its
   commit, with the tracker's partition read from the commit register.
-* The path into A1 of the slice (-2.4 ps before, +195.1 ps now by
+* The path into A1 of the slice (-2.4 ps before, +4.5 ps in the last run by
   ``stages.rpt``), from the request buffer's queue count into the arbiter's
   tag register. Each arrival queue's non-empty flag is now a register.
 * The slice's path from an I/O port's write refusal flag into the read
@@ -120,6 +124,12 @@ Limits
   port is moved into a partition of its own with a cap of 1, together with an
   agent that asks for shared credits, and the agent is granted one only if the
   port holds none.
+* The formal check of R and B order per ID of an I/O port is bounded. At 3
+  slots, 2 extra entries and 2 IDs it covers every trace of up to 11 cycles
+  from reset for R and 8 for B, which reach a burst passing a waiting burst of
+  another ID (R at cycle 6, B at cycle 4) but not long chains of slot reuse.
+  Depths 12 and 9 had not finished after 5 minutes, and unbounded runs (PDR)
+  had not converged after 20 minutes for R and 6 for B.
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
 * The snoop engine counts a SnpResp from any target still owed, so an answer
