@@ -801,4 +801,103 @@ module rb_ingress
   `RB_ASSERT_IMPL(RspKnown, ing_rsp_valid_o, !$isunknown(ing_rsp_o))
   `RB_ASSERT_IMPL(AllocKnown, alloc_valid_o, !$isunknown(alloc_req_o))
 
+  // CREDIT CONSERVATION
+  // Credits are counted here as the agents see them. A credit is out from
+  // the cycle its CreditGrant is sent until a flit spends it, and for each
+  // agent the reserved entries in use, the credits owed, in the RSP out
+  // register and out make four. Shared entries in use are counted per
+  // partition they were charged to, the one in the I1 register included,
+  // and every charge is its members' unused credits plus those entries. The
+  // counts may wrap where an agent spends a credit still in flight, which the
+  // equations allow.
+`ifndef SYNTHESIS
+  localparam int TALLY_W = CAP_W + 4;
+
+  logic [    AGENTS-1:0][TALLY_W-1:0] reserved_out_q;
+  logic [    AGENTS-1:0][TALLY_W-1:0] shared_out_q;
+  logic [PARTITIONS-1:0][TALLY_W-1:0] shared_entries_q;
+  logic                               rsp_grant_sent;
+  logic [    AGENTS-1:0][TALLY_W-1:0] reserved_total;
+  logic [    AGENTS-1:0][TALLY_W-1:0] shared_total;
+  logic [PARTITIONS-1:0][TALLY_W-1:0] charge_expected;
+  logic [   TALLY_W-1:0]              entries_sum;
+
+  assign rsp_grant_sent = rsp_valid_q && ing_rsp_ready_i && (rsp_q.opcode == RSP_CREDIT_GRANT);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_out_q   <= '0;
+      shared_out_q     <= '0;
+      shared_entries_q <= '0;
+    end else begin
+      for (int a = 0; a < AGENTS; a++) begin
+        logic [TALLY_W-1:0] reserved_next;
+        logic [TALLY_W-1:0] shared_next;
+        reserved_next = reserved_out_q[a];
+        shared_next   = shared_out_q[a];
+        if (rsp_grant_sent && (rsp_q.agent == AGENT_W'(a))) begin
+          if (rsp_q.shared_credit) begin
+            shared_next = shared_next + TALLY_W'(rsp_q.count);
+          end else begin
+            reserved_next = reserved_next + TALLY_W'(rsp_q.count);
+          end
+        end
+        if (take_mesh && (mesh_src == AGENT_W'(a))) begin
+          if (mesh_return_take) begin
+            shared_next = shared_next - TALLY_W'(link_head.count);
+          end else if (!mesh_return && mesh_has_credit) begin
+            if (link_head.shared_credit) begin
+              shared_next = shared_next - 1'b1;
+            end else begin
+              reserved_next = reserved_next - 1'b1;
+            end
+          end
+        end
+        reserved_out_q[a] <= reserved_next;
+        shared_out_q[a]   <= shared_next;
+      end
+      for (int p = 0; p < PARTITIONS; p++) begin
+        shared_entries_q[p] <= shared_entries_q[p] +
+            TALLY_W'(alloc_valid_q && alloc_shared_q && (alloc_part_q == PART_W'(p))) -
+            TALLY_W'(release_valid_i && release_shared_i && (release_part_i == PART_W'(p)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int a = 0; a < AGENTS; a++) begin
+      logic [TALLY_W-1:0] in_rsp;
+      in_rsp = (rsp_valid_q && (rsp_q.opcode == RSP_CREDIT_GRANT) && (rsp_q.agent == AGENT_W'(a))) ?
+          TALLY_W'(rsp_q.count) : '0;
+      reserved_total[a] = TALLY_W'(reserved_used_q[a]) + TALLY_W'(grant_reserved_q[a]) +
+          reserved_out_q[a] + (rsp_q.shared_credit ? '0 : in_rsp);
+      shared_total[a] = TALLY_W'(grant_shared_q[a]) + shared_out_q[a] +
+          (rsp_q.shared_credit ? in_rsp : '0);
+    end
+    entries_sum = TALLY_W'(alloc_valid_q && alloc_shared_q);
+    for (int p = 0; p < PARTITIONS; p++) begin
+      charge_expected[p] = shared_entries_q[p] +
+          TALLY_W'(alloc_valid_q && alloc_shared_q && (alloc_part_q == PART_W'(p)));
+      entries_sum = entries_sum + shared_entries_q[p];
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (part_q[r] == PART_W'(p)) begin
+          charge_expected[p] = charge_expected[p] + ((r < AGENTS) ?
+              TALLY_W'(unused_q[AGENT_W'(r)]) : TALLY_W'(io_credit_q[IO_W'(r - AGENTS)]));
+        end
+      end
+    end
+  end
+
+  for (genvar a = 0; a < AGENTS; a++) begin : g_credit_checks
+    `RB_ASSERT(ReservedConserved,
+               !sweep_seen_q || (reserved_total[a] == TALLY_W'(RESERVED_CREDITS)))
+    `RB_ASSERT(SharedConserved, TALLY_W'(unused_q[a]) == shared_total[a])
+  end
+  for (genvar p = 0; p < PARTITIONS; p++) begin : g_charge_checks
+    `RB_ASSERT(ChargeConserved,
+               TALLY_W'(charge_q[p]) + TALLY_W'(grant_held_in_q[p]) == charge_expected[p])
+  end
+  `RB_ASSERT(PoolConserved, TALLY_W'(pool_held) == TALLY_W'(unused_sum) + entries_sum)
+`endif
+
 endmodule
