@@ -1666,6 +1666,25 @@ Every credited request completes exactly once. The completion is the
 CompData or Comp to the requester, or for a WriteBack with r = 1 the
 DataPull that the CopyBack answers.
 
+Progress bounds
+^^^^^^^^^^^^^^^
+
+Two bounds hold whatever new traffic does. Both count cycles of the slice
+clock.
+
+* Replays. When the transaction ahead of a pending-list head finishes, its
+  owner hands the head off to the replay queue. Each owner has at most one
+  hand-off or retry queued, and the replay queue is served ahead of new
+  requests. A hand-off or a parked tracker's retry is therefore issued
+  into the pipeline within ``HTIDS`` + 2 cycles of being offered (146 at
+  the default build), not counting the cycles in which the pipeline is
+  held.
+* Partitions. While a partition has a request in its arrival queue and
+  fewer than ``PARK_LIMIT`` parked trackers, every other partition receives
+  at most its weight in new-request grants before that partition is
+  granted (a weight of 0 counts as 1), as long as no weight is written
+  during the wait. Replays are not counted, because they always go first.
+
 
 Reset
 -----

@@ -62,6 +62,7 @@ The interface, the decision table and every error case are specified in
 | `make test` | Unit tests and top-level tests on fixed seeds, with a summary line |
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make elab` | Synthesis lint with chip rules (no latch, loop, undriven or multiply driven net) |
+| `make formal` | Runs every proof under `dv/formal` at small sizes, one PASS or FAIL line each |
 | `make model` | Runs the two Murphi models (outside CI) |
 | `make format-check` | Checks that every RTL file is formatted as Verible formats it |
 | `make mutants` | Runs every planted test bug of the mutant table against its test |
@@ -69,7 +70,7 @@ The interface, the decision table and every error case are specified in
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`
 and `make format-check`, then `make harness` and `make test` with one job per
-core, then `make elab` and `make mutants`. A top-level test named `NAME+N` in
+core, then `make elab`, `make formal` and `make mutants`. A top-level test named `NAME+N` in
 the Makefile runs on seed N, to keep a seed that once found a fault. The tools
 behind each step, their versions and their make variables are described in
 `tools/README.rst`.
