@@ -792,6 +792,25 @@ module rb_req_buffer
                   where_q[list_head_now[handoff_htid_i]] == W_LISTED)
 `endif
 
+  // LIST ANCHORS
+  // The head and tail of every pending list are listed entries. A head may
+  // also be waiting for or on its replay.
+`ifndef SYNTHESIS
+  logic [HTIDS-1:0] anchors_listed;
+
+  always_comb begin
+    for (int h = 0; h < HTIDS; h++) begin
+      anchors_listed[h] = !list_valid_q[h] ||
+          (((where_q[list_head_now[h]] == W_LISTED) || (where_q[list_head_now[h]] == W_REPLAY)
+              || (where_q[list_head_now[h]] == W_FLIGHT)) &&
+           ((where_q[list_tail_now[h]] == W_LISTED) || (where_q[list_tail_now[h]] == W_REPLAY)
+              || (where_q[list_tail_now[h]] == W_FLIGHT)));
+    end
+  end
+
+  `RB_ASSERT(ListAnchorsListed, &anchors_listed)
+`endif
+
   // REPLAY PROGRESS
   // Every owner has at most one hand-off or retry queued. An offer is taken
   // and reaches the head of the replay queue and its pop within HTIDS + 2
