@@ -8,7 +8,7 @@ not fail the run.
 Features not built
 ------------------
 
-* Coverage, formal proofs and ``make pnr`` are not set up.
+* Coverage and ``make pnr`` are not set up.
 
 Failing tests
 -------------
@@ -78,3 +78,31 @@ Limits
   6; a run by hand with 6 and 6 found no error in 568 s. At its
   size the model is not expected to reach a way-wait tracker woken by a
   free, which only ``way_wait_wake`` checks.
+
+Limits of the proofs
+--------------------
+
+* The request-buffer partition (``buffer_lists``) is checked to a depth of
+  8 cycles from reset at 4 entries, 2 trackers and 2 BI entries, not proved
+  unbounded. Its k-induction did not finish in five minutes at 4 or 8
+  entries. The depth reaches a LINK into a list followed in the next cycle
+  by the replay of the list's old tail, which fails at step 7 when the
+  next-pointer forwarding is removed.
+* The partition charges and the cap rule of the ingress are checked to a
+  depth of 10 cycles from reset only (``ingress_charges``). The k-induction
+  that proves the per-agent and pool sums did not finish on the
+  per-partition sums in five minutes.
+* A check that each partition's charge equals its members' unused shared
+  credits plus the shared entries charged to it was written for the
+  ingress and failed in the top-level tests ``remap``, ``partitions``,
+  ``credit_overflow`` and ``bad_credit_return`` within the first grants
+  after the sweep, with all 32 agents and eight partitions. It was taken
+  out again, and whether the check or the charge logic is at fault is
+  open. The pool total and the per-agent sums are checked in every test.
+* The ingress proofs let at most one flit wait in the REQ link buffer and
+  use two agents, one I/O port and two partitions.
+* The request-buffer proof keeps hand-offs and retries off and lets a replay
+  commit name any pending-list head, so the replay queue itself is covered
+  only by ``replay_progress``.
+* The replay bound is proved from the hand-off onwards. The step from a
+  finished transaction to its hand-off lies in the tracker pool.
