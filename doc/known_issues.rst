@@ -98,7 +98,7 @@ Limits of the proofs
   ``credit_overflow`` and ``bad_credit_return`` within the first grants
   after the sweep, with all 32 agents and eight partitions. It was taken
   out again, and whether the check or the charge logic is at fault is
-  open. The pool total and the per-agent sums are checked in every test.
+  open. The checks of the pool total and the per-agent sums stay in.
 * The ingress proofs let at most one flit wait in the REQ link buffer and
   use two agents, one I/O port and two partitions.
 * The request-buffer proof keeps hand-offs and retries off and lets a replay
