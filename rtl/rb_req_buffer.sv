@@ -649,15 +649,15 @@ module rb_req_buffer
   `RB_ASSERT_IMPL(CommitReplayIsListHead, commit_replay,
                   owner_listed && (owner_head == commit_entry))
   `RB_ASSERT_IMPL(CommitOwnNoList, commit_own, !owner_listed)
-  `RB_ASSERT_IMPL(OwnerInRange, commit_valid_i && (commit_i.kind != PK_RETRY),
-                  commit_owner < HTID_W'(HTIDS))
-  `RB_ASSERT_IMPL(HandoffHasList, handoff_valid_i, handoff_htid_i < HTID_W'(HTIDS))
+  `RB_ASSERT_IMPL(OwnerInRange, commit_valid_i && (commit_i.kind != PK_RETRY), is_htid(commit_owner
+                  ))
+  `RB_ASSERT_IMPL(HandoffHasList, handoff_valid_i, is_htid(handoff_htid_i))
   `RB_ASSERT_IMPL(HandoffListValid, handoff_valid_i && handoff_ready_o,
                   list_valid_q[handoff_htid_i])
-  `RB_ASSERT_IMPL(HandoverMoveSides, move_valid, !is_tracker(move_from
-                  ) && (move_from < HTID_W'(HTIDS)) && is_tracker(move_to))
+  `RB_ASSERT_IMPL(HandoverMoveSides, move_valid, !is_tracker(move_from) && is_htid(move_from
+                  ) && is_tracker(move_to))
   `RB_ASSERT_IMPL(VictimMoveSides, victim_move, is_tracker(victim_from) && !is_tracker(victim_to
-                  ) && (victim_to < HTID_W'(HTIDS)))
+                  ) && is_htid(victim_to))
   `RB_ASSERT_IMPL(
       MovesDisjoint, move_valid && victim_move,
       (move_from != victim_from) && (move_to != victim_to) && (move_from != victim_to) && (move_to != victim_from))

@@ -655,7 +655,7 @@ module rb_tracker
                   parked[slot_of(owner_commit.htid)])
   // The engine checks that a BI entry named by a LINK still takes one.
   `RB_ASSERT_IMPL(a_link_owner, commit_link, in_trackers(commit_i.htid) ? takes_link[slot_of(
-                  commit_i.htid)] : commit_i.htid < HTID_W'(HTIDS))
+                  commit_i.htid)] : is_htid(commit_i.htid))
   `RB_ASSERT_IMPL(a_handover_tracker, victim_handover, in_trackers(commit_i.handover_htid
                   ) && takes_handover[slot_of(commit_i.handover_htid)])
   `RB_ASSERT_IMPL(a_victim_from_hands_over, commit_valid_i && commit_i.victim_from_valid,

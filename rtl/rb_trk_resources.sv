@@ -436,7 +436,7 @@ module rb_trk_resources
   `RB_ASSERT(a_run_grant_requested, (run_grant_o & ~run_req_i) == '0)
   `RB_ASSERT(a_old_grant_requested, (old_grant_o & ~old_req_i) == '0)
 
-  `RB_ASSERT_IMPL(a_mwr_taken_in_range, mwr_taken_valid_i, mwr_taken_htid_i < HTID_W'(HTIDS))
+  `RB_ASSERT_IMPL(a_mwr_taken_in_range, mwr_taken_valid_i, is_htid(mwr_taken_htid_i))
   `RB_ASSERT_KNOWN(a_outputs_known, {free_valid_o, done_valid_o, io_wdone_valid_o})
 
 endmodule
