@@ -7,6 +7,7 @@
 #include <string>
 
 #include "bi_cases.h"
+#include "cover_cases.h"
 #include "directed.h"
 #include "io_cases.h"
 #include "model_cases.h"
@@ -1862,6 +1863,7 @@ const Test tests[] = {
     {"io_refusals", io_refusals, false},
     {"io_credit_wait", io_credit_wait, false},
     {"io_reset", io_reset, false},
+    {"partition_caps", partition_caps, false},
 };
 
 }  // namespace
