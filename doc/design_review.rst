@@ -4,8 +4,8 @@ Design review
 We reviewed the plan before design work by working concrete cases through
 it, recomputing its budgets, and keeping only faults that a case showed. A
 second pass on the fixed plan found four more. Each row below is a serious
-finding with the fix taken into the design. A test or run that does not yet
-exist is marked planned.
+finding with the fix taken into the design, and the tests or runs that
+cover it.
 
 Ordinary operation
 ------------------
@@ -88,8 +88,10 @@ Limits, errors and mode changes
      - The home counts unused shared credits per agent, and a map write
        moves that count between partitions, one requester per cycle, with
        that requester kept out of grants while its count moves.
-     - The caps-and-remap case of the request-side test and ``remap`` at the
-       top level. Credit conservation proof, planned
+     - The caps-and-remap case of the request-side test; ``remap`` at the
+       top level, which checks credit conservation every cycle while the map
+       and caps change; ``partition_caps``, in which every partition fills
+       to its cap and no further
    * - A partition's agents finish a burst holding shared credits granted
        for demand that has gone. The partition sits at its cap and an I/O
        port's DMA write in it never enters.
