@@ -57,6 +57,9 @@ module rb_cover_filter
   `define RB_DECIDED(op_name, state_name) (decided && f4_req.op == op_name && state == state_name)
 
   // REQUEST AGAINST ENTRY
+  // WriteBack against S has no point because it cannot happen. A writer in M,
+  // O or E owns a U or O entry until a snoop takes its bit, which leaves U, O
+  // or I.
   `RB_COVER(ReadSharedOnI, `RB_DECIDED(REQ_READ_SHARED, FS_I))
   `RB_COVER(ReadSharedOnS, `RB_DECIDED(REQ_READ_SHARED, FS_S))
   `RB_COVER(ReadSharedOnO, `RB_DECIDED(REQ_READ_SHARED, FS_O))
@@ -70,7 +73,6 @@ module rb_cover_filter
   `RB_COVER(CleanUniqueOnO, `RB_DECIDED(REQ_CLEAN_UNIQUE, FS_O))
   `RB_COVER(CleanUniqueOnU, `RB_DECIDED(REQ_CLEAN_UNIQUE, FS_U))
   `RB_COVER(WriteBackOnI, `RB_DECIDED(REQ_WRITE_BACK, FS_I))
-  `RB_COVER(WriteBackOnS, `RB_DECIDED(REQ_WRITE_BACK, FS_S))
   `RB_COVER(WriteBackOnO, `RB_DECIDED(REQ_WRITE_BACK, FS_O))
   `RB_COVER(WriteBackOnU, `RB_DECIDED(REQ_WRITE_BACK, FS_U))
   `RB_COVER(EvictOnI, `RB_DECIDED(REQ_EVICT, FS_I))

@@ -25,6 +25,7 @@ module rb_cover_slice
     input logic                            can_reserve,
     input logic                            handoff_valid,
     input logic                            handoff_ready,
+    input logic          [     HTID_W-1:0] handoff_htid,
     // commit and errors
     input logic                            commit_valid,
     input rb_commit_t                      commit,
@@ -45,18 +46,22 @@ module rb_cover_slice
   // SNOOPS AND ANSWERS
   // Each answer is matched to the kind of snoop sent to its agent under its
   // HTID. A forward that is served sends nothing home, so it is seen as the
-  // requester's CompAck for that HTID with no failed answer before it.
-  rb_snp_op_e [HTIDS-1:0][AGENTS-1:0] sent_q;
-  rb_snp_op_e [HTIDS-1:0]             forward_q;
-  logic                               resp_valid;
-  logic                               resp_failed;
-  rb_snp_op_e                         resp_op;
-  logic                               data_valid;
-  logic                               data_dirty;
-  rb_snp_op_e                         data_op;
-  logic                               ack_valid;
-  rb_snp_op_e                         ack_forward;
+  // requester's CompAck for that HTID with no failed answer before it. The
+  // CompAck also closes every snoop still open under the HTID.
+  rb_snp_op_e [ HTIDS-1:0][AGENTS-1:0] sent_q;
+  logic       [ HTIDS-1:0][LINE_W-1:0] sent_line_q;
+  logic       [LINE_W-1:0]             snp_line;
+  rb_snp_op_e [ HTIDS-1:0]             forward_q;
+  logic                                resp_valid;
+  logic                                resp_failed;
+  rb_snp_op_e                          resp_op;
+  logic                                data_valid;
+  logic                                data_dirty;
+  rb_snp_op_e                          data_op;
+  logic                                ack_valid;
+  rb_snp_op_e                          ack_forward;
 
+  assign snp_line = line_of({snp_flit.addr, OFFSET_W'(0)});
   assign resp_valid = rsp_in_valid && rsp_in_flit.opcode == RSP_SNP_RESP &&
       rsp_in_flit.htid < HTID_W'(HTIDS);
   assign resp_failed = rsp_in_flit.fwd_failed;
@@ -71,8 +76,9 @@ module rb_cover_slice
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sent_q    <= '0;
-      forward_q <= '0;
+      sent_q      <= '0;
+      sent_line_q <= '0;
+      forward_q   <= '0;
     end else begin
       if (resp_valid) begin
         sent_q[rsp_in_flit.htid][rsp_in_flit.agent] <= SNP_NONE;
@@ -84,10 +90,12 @@ module rb_cover_slice
         sent_q[dat_in_hdr.htid][dat_in_hdr.agent] <= SNP_NONE;
       end
       if (ack_valid) begin
+        sent_q[rsp_in_flit.htid]    <= '0;
         forward_q[rsp_in_flit.htid] <= SNP_NONE;
       end
       if (snp_valid) begin
         sent_q[snp_flit.htid][snp_flit.tgt] <= snp_flit.opcode;
+        sent_line_q[snp_flit.htid] <= snp_line;
         if (is_forward(snp_flit.opcode)) begin
           forward_q[snp_flit.htid] <= snp_flit.opcode;
         end
@@ -127,18 +135,23 @@ module rb_cover_slice
   // SNOOPS CROSSING UNDECIDED REQUESTS
   // WriteBacks and CleanUniques are held per agent from the cycle they take
   // an entry until they start. A snoop of their line to their agent in that
-  // time crossed them on the mesh or caught them queued at the home.
-  logic [AGENTS-1:0][SLOTS-1:0]             held_q;
-  logic [AGENTS-1:0][SLOTS-1:0][LINE_W-1:0] held_line_q;
-  logic [AGENTS-1:0][SLOTS-1:0]             held_upgrade_q;
-  logic [LINE_W-1:0]                        snp_line;
-  logic                                     snp_bi;
-  logic                                     writeback_hit;
-  logic                                     upgrade_hit;
-  logic                                     hold;
-  logic [ SLOTS-1:0]                        free_slot;
+  // time caught them on the mesh or queued at the home. A request that takes
+  // its entry while such a snoop is still open crossed it on the mesh.
+  logic       [AGENTS-1:0][SLOTS-1:0]             held_q;
+  logic       [AGENTS-1:0][SLOTS-1:0][LINE_W-1:0] held_line_q;
+  logic       [AGENTS-1:0][SLOTS-1:0]             held_upgrade_q;
+  logic                                           arrive_hit;
+  rb_snp_op_e                                     arrive_op;
+  logic                                           cross_writeback;
+  logic                                           cross_upgrade;
+  rb_snp_op_e                                     cross_op;
+  logic                                           cross_bi;
+  logic                                           snp_bi;
+  logic                                           writeback_hit;
+  logic                                           upgrade_hit;
+  logic                                           hold;
+  logic       [ SLOTS-1:0]                        free_slot;
 
-  assign snp_line = line_of({snp_flit.addr, OFFSET_W'(0)});
   assign snp_bi = !is_tracker(snp_flit.htid);
   assign hold = alloc_valid && !alloc_req.io &&
       (alloc_req.op == REQ_WRITE_BACK || alloc_req.op == REQ_CLEAN_UNIQUE);
@@ -151,6 +164,23 @@ module rb_cover_slice
         if (held_upgrade_q[snp_flit.tgt][s]) upgrade_hit = 1'b1;
         else writeback_hit = 1'b1;
       end
+    end
+    arrive_hit = 1'b0;
+    arrive_op  = SNP_NONE;
+    cross_bi   = 1'b0;
+    for (int h = 0; h < HTIDS; h++) begin
+      if (hold && sent_q[h][alloc_req.src] != SNP_NONE && sent_line_q[h] == alloc_req.line) begin
+        arrive_hit = 1'b1;
+        arrive_op  = sent_q[h][alloc_req.src];
+        cross_bi   = !is_tracker(HTID_W'(h));
+      end
+    end
+    cross_writeback = writeback_hit || (arrive_hit && alloc_req.op == REQ_WRITE_BACK);
+    cross_upgrade   = upgrade_hit || (arrive_hit && alloc_req.op == REQ_CLEAN_UNIQUE);
+    cross_op        = arrive_op;
+    if (writeback_hit || upgrade_hit) begin
+      cross_op = snp_flit.opcode;
+      cross_bi = snp_bi;
     end
     free_slot = '0;
     for (int s = SLOTS - 1; s >= 0; s--) begin
@@ -187,13 +217,12 @@ module rb_cover_slice
     end
   end
 
-  `RB_COVER(WritebackCrossesSharedSnoop,
-            writeback_hit && !snp_bi && snp_flit.opcode == SNP_SHARED_FWD)
-  `RB_COVER(WritebackCrossesInvalidatingSnoop, writeback_hit && !snp_bi && invalidates(
-            snp_flit.opcode))
-  `RB_COVER(WritebackCrossesBackInvalidation, writeback_hit && snp_bi)
-  `RB_COVER(UpgradeCopyInvalidatedInFlight, upgrade_hit && !snp_bi && invalidates(snp_flit.opcode))
-  `RB_COVER(UpgradeCopyBackInvalidatedInFlight, upgrade_hit && snp_bi)
+  `RB_COVER(WritebackCrossesSharedSnoop, cross_writeback && !cross_bi && cross_op == SNP_SHARED_FWD)
+  `RB_COVER(WritebackCrossesInvalidatingSnoop, cross_writeback && !cross_bi && invalidates(cross_op
+            ))
+  `RB_COVER(WritebackCrossesBackInvalidation, cross_writeback && cross_bi)
+  `RB_COVER(UpgradeCopyInvalidatedInFlight, cross_upgrade && !cross_bi && invalidates(cross_op))
+  `RB_COVER(UpgradeCopyBackInvalidatedInFlight, cross_upgrade && cross_bi)
 
   // REPLAY AND HANDOVER
   logic new_waiting;
@@ -202,7 +231,8 @@ module rb_cover_slice
 
   `RB_COVER(ReplayAheadOfNewTraffic, replay_pop && replay_kind == PK_REPLAY && new_waiting)
   `RB_COVER(RetryAheadOfNewTraffic, replay_pop && replay_kind == PK_RETRY && new_waiting)
-  `RB_COVER(BackInvalidationHandsListOver, handoff_valid && handoff_ready)
+  `RB_COVER(BackInvalidationHandsListOver, handoff_valid && handoff_ready && !is_tracker(
+            handoff_htid))
 
   // ERROR LOG
   logic [15:0] logged;
@@ -263,6 +293,7 @@ bind rb_home_slice rb_cover_slice u_cover_slice (
     .can_reserve   (can_reserve),
     .handoff_valid (handoff_valid),
     .handoff_ready (handoff_ready),
+    .handoff_htid  (handoff_htid),
     .commit_valid  (commit_valid),
     .commit        (commit),
     .err_valid     (err_valid),
