@@ -40,7 +40,7 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   upgrade_lost_copy atomic_self_snoop read_once_store same_set_commit drain_link drain_writeback way_wait_wake \
   drain_free_way atomic_owner atomic_writeback atomic_read_error \
   partition_conflict evict_stream@ways8 victim_request victim_writeback full_filter@trackers32_ways8 \
-  io_partial_owned io_id_order io_refusals io_credit_wait io_reset partition_caps \
+  io_partial_owned io_full_held io_id_order io_refusals io_credit_wait io_reset partition_caps \
   full_sets+3 full_sets+5 full_sets@ways8+7 \
   $(addprefix layout@,$(BUILDS))
 

@@ -345,6 +345,96 @@ bool io_partial_owned(Testbench& bench, const Options& options) {
   return bench.drain();
 }
 
+// FULL WRITES AND READS OF HELD LINES
+// A full-line write from a port to a line held in S by two sharers, in O with a dirty owner and sharers, and in M.
+// Every holder is invalidated, snoop data is dropped, and memory ends with the written line. Then a ReadOnce of a
+// line whose E holder has dropped it silently: the SnpOnce finds no copy, and the port reads the line from memory.
+bool io_full_held(Testbench& bench, const Options& options) {
+  (void)options;
+  bench.check_pool = false;  // a port may keep its one shared credit
+  bench.configure(MeshConfig::plain(4));
+  random_memory(bench);
+  bench.reset();
+  if (!open_ports(bench)) return false;
+  Lines lines(bench);
+  ReadLog reads(bench);
+  Random& random = bench.random();
+
+  const Moesi holdings[] = {Moesi::S, Moesi::O, Moesi::M};
+  int round = 0;
+  for (Moesi holding : holdings) {
+    for (int repeat = 0; repeat < 2; repeat++, round++) {
+      uint64_t line = lines.next();
+      uint64_t pa = lines.pa(line);
+      Agent* first = bench.agents[(7 * round + 3) % AGENTS];
+      std::vector<Agent*> holders = {first};
+
+      // S: the first reader's forwards leave it owner of O, and its Evict leaves the other two in S
+      if (holding == Moesi::S) {
+        if (!take_line(bench, first, line, ReqOp::READ_SHARED, "ReadShared of an idle line")) return false;
+        holders.clear();
+        for (int k = 1; k <= 2; k++) {
+          Agent* sharer = bench.agents[(first->id() + 5 * k) % AGENTS];
+          if (!take_line(bench, sharer, line, ReqOp::READ_SHARED, "ReadShared of a held line")) return false;
+          holders.push_back(sharer);
+        }
+        if (!take_line(bench, first, line, ReqOp::EVICT, "Evict of the first reader")) return false;
+        for (Agent* sharer : holders)
+          if (!expect_state(sharer, line, Moesi::S, "before the full write")) return false;
+      } else {
+        if (!make_dirty(bench, {{first, line}})) return false;
+        if (holding == Moesi::O) {
+          for (int k = 1; k <= 2; k++) {
+            Agent* sharer = bench.agents[(first->id() + 5 * k) % AGENTS];
+            if (!take_line(bench, sharer, line, ReqOp::READ_SHARED, "ReadShared of a dirty line")) return false;
+            holders.push_back(sharer);
+          }
+        }
+        if (!expect_state(first, line, holding, "before the full write")) return false;
+      }
+
+      IoMaster* port = bench.io[round % IO_PORTS];
+      IoBurst burst = write_burst(random, unsigned(random.range(0, 255)), pa, 0, 6, AXI_INCR, 1.0);
+      LineData bytes{};
+      uint64_t mask = written_bytes(burst, pa, bytes);
+      if (mask != ~0ULL) checker().error("the full-line write strobes %016llx", (unsigned long long)mask);
+      port->submit(burst);
+      if (!bench.run_until([&] { return port->busy() == 0; }, 4000, "the full write")) return false;
+
+      char when[96];
+      snprintf(when, sizeof(when), "after a full write to a line held in %s", name(holding));
+      for (Agent* holder : holders)
+        if (!expect_state(holder, line, Moesi::I, when)) return false;
+      if (!memory_holds(bench, line, bytes, when)) return false;
+
+      // Another agent reads what the port wrote
+      Agent* reader = bench.agents[(first->id() + 17) % AGENTS];
+      if (!take_line(bench, reader, line, ReqOp::READ_SHARED, "an agent's read after the full write")) return false;
+      if (checker().failed()) return false;
+    }
+  }
+
+  // ReadOnce of lines whose E holders dropped them
+  for (int k = 0; k < 4; k++) {
+    uint64_t line = lines.next();
+    uint64_t pa = lines.pa(line);
+    Agent* holder = bench.agents[(9 * k + 2) % AGENTS];
+    if (!take_line(bench, holder, line, ReqOp::READ_SHARED, "ReadShared of an idle line")) return false;
+    if (!expect_state(holder, line, Moesi::E, "after the ReadShared")) return false;
+    holder->drop_clean_lines();
+    LineData stored = bench.memory.read_line(pa);
+    reads.clear();
+    IoMaster* port = bench.io[k % IO_PORTS];
+    port->submit(read_burst(unsigned(random.range(0, 255)), pa, 0));
+    if (!bench.run_until([&] { return port->busy() == 0; }, 4000, "a ReadOnce of a dropped line")) return false;
+    if (!reads.seen(pa) || reads.at(pa) != stored)
+      checker().error("ReadOnce of a line its E holder dropped: port %d read %s, expected %s", port->port(),
+                      reads.seen(pa) ? hex(reads.at(pa)).c_str() : "nothing", hex(stored).c_str());
+    if (checker().failed()) return false;
+  }
+  return bench.drain();
+}
+
 // PER-ID ORDER
 // Each port runs three IDs at once, with reads and writes of every shape. The first read and the first write of
 // each ID start on a line an agent holds dirty, so they are slower than the bursts behind them. R data is checked

@@ -1859,6 +1859,7 @@ const Test tests[] = {
     {"victim_writeback", victim_writeback, false},
     {"full_filter", full_filter, false},
     {"io_partial_owned", io_partial_owned, false},
+    {"io_full_held", io_full_held, false},
     {"io_id_order", io_id_order, false},
     {"io_refusals", io_refusals, false},
     {"io_credit_wait", io_credit_wait, false},
