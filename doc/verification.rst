@@ -1,0 +1,369 @@
+Verification
+============
+
+The slice is verified at two levels. The hardest units have SystemVerilog
+testbenches of their own, and the whole slice runs in a C++ harness against
+32 caching-agent models, an AXI4 memory model, four AXI4 I/O masters and a
+transaction-level reference model written from the interface specification.
+Cover points bound into the RTL show that the tests reach the cases the
+requirements name. Murphi models check the protocol and the filter pipeline,
+proofs check the properties that simulation misses most easily, and planted
+faults show that the tests catch real bugs.
+
+Every test, unit or top-level, is self-checking and runs on a fixed seed in
+``make test``. Top-level tests run on the default build unless their name
+carries a build (``NAME@BUILD``). Expected values come from the reference
+model or from the test's own reading of the specification, never from the
+RTL.
+
+Testbenches
+-----------
+
+Unit tests
+^^^^^^^^^^
+
+Each unit test compiles ``dv/NAME/tb.f`` with top ``tb_rb_NAME`` and starts
+the listed modules from random two-state values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - What it checks
+   * - ``ram``
+     - RAM wrappers: read data, write-then-read, idle cycles.
+   * - ``mem_side``
+     - Memory port, data buffer, mesh inbound and egress: random traffic,
+       writes held off before reads of the same line, memory errors, the read
+       limit, link credits on every outbound channel and overflow.
+   * - ``req_side``
+     - Ingress, request buffer and arbiter: random traffic, weighted round
+       robin, replay first, same-line order across partitions, commit races,
+       credit overflow, wrong slice, caps and remap, tracker pressure,
+       handover and victim list moves, reset in mid-traffic.
+   * - ``filter``
+     - Filter pipeline against a row model: sweep and first access, random
+       decisions, same-set hazards, single and double ECC errors, a full write
+       queue, way-wait and BI-wait parking, reset in mid-traffic.
+   * - ``regs``
+     - Register file: reset values and decode, access types, partition set-up,
+       interrupt latency and W1C, simultaneous errors, clear races, ECC
+       injection, counters under traffic and at wrap, reset under traffic.
+   * - ``tracker``
+     - Tracker array with a decision model: random transactions,
+       write-then-read, handoff chains, the drain race, parking, BI handover,
+       the tracker pool, unexpected answers, I/O transactions.
+   * - ``snoop_engine``
+     - Snoop fan-out and answer counting: latency, two transactions finishing
+       together, long streams.
+   * - ``atomic_alu``
+     - Every operation and size at every offset, edge operand pairs, random
+       operands.
+   * - ``atomic``
+     - Operand slots and ALU sequencing: the slot limit, a sweep of
+       operations, stalled writes.
+   * - ``io_port``
+     - One I/O port against an AXI master model: first access after reset and
+       random bursts.
+   * - ``bi_engine``
+     - Back-invalidation entries: random victims, concurrent entries, LINKs
+       late in the drain window, reset in mid-traffic.
+
+Top-level harness
+^^^^^^^^^^^^^^^^^
+
+The harness (``dv/top``) is built with the simulator as ``make harness`` and
+runs one test per call. Agents keep their own MOESI state, evict and write
+back at random and answer snoops from their writeback buffers. The mesh model
+adds latency, random delay and withheld link credits where a test asks for a
+congested mesh. The memory model has random latency and backpressure on
+every AXI channel and can return errors.
+
+The reference model is told of every request, answer, snoop, memory access
+and agent state change, and checks the following:
+
+* Every credited request completes exactly once, with the answer kind, grant
+  and data that the decision table gives for the filter entry at its
+  decision, and requests to one line complete in arrival order.
+* Every snoop goes to the targets that the decision table names, with the
+  right kind and HTID, and no snoop reaches an agent with an open transaction
+  on the line except for its own Atomic.
+* Data returned to an agent or an I/O master equals the golden memory,
+  including merged partial writes and the results of atomics.
+* The three invariants hold over every line after every cycle: one writer or
+  many readers, every held line has its bit in the filter or a live tracker,
+  and nothing completes twice.
+* Credits are conserved every cycle: the shared pool, unused and in-flight
+  shared credits and shared entries add up to ``SHARED_POOL``, and each
+  agent's reserved credits to four.
+* No request waits longer than an age limit (20,000 cycles by default), and
+  the harness fails if no completion happens for 4,000 cycles while requests
+  wait.
+
+A test ends with a drain, after which every agent returns its shared credits
+and the pool must be whole.
+
+Test plan
+---------
+
+The table gives, for each part of the interface specification, the tests
+that exercise it and the cover points that show its cases were reached. Cover
+points are named by their label in ``dv/cover`` and grouped by the bind
+module that holds them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 42 40
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Builds and parameters
+     - ``random_main`` on every build; ``layout@BUILD`` checks the flit layout
+       of the C++ models against the package on every build
+     - none
+   * - Address map
+     - ``wrong_slice``; ``io_refusals``; ``req_side``
+     - ``LoggedWrongSlice``, ``IoReadRefusedForSlice``,
+       ``IoWriteRefusedForSlice``
+   * - Mesh channels and link credits
+     - ``random_main`` and ``random_shared`` with a congested mesh;
+       ``link_credit_error``; ``mem_side``
+     - ``LoggedLinkCredit``
+   * - Request credits, partitions and caps
+     - ``credit_overflow``, ``reserved_overflow``, ``bad_credit_return``,
+       ``remap``, ``partitions``, ``partition_caps``, ``io_credit_wait``;
+       ``req_side``
+     - ``ReservedCreditsAllInUse``, ``SharedPoolEmpty``,
+       ``Partition0AtCap`` to ``Partition7AtCap``, ``LoggedCredit``
+   * - Filter states and decisions
+     - ``random_main``, ``random_shared``, ``stale_hit``, ``filter_hit``,
+       ``upgrade_race``, ``atomics``, ``io_coherent``, ``io_full_held``,
+       ``victim_writeback``, ``victim_request``; ``filter``, ``tracker``
+     - ``ReadSharedOnI`` to ``WriteUniquePtlOnU``, one per request type and
+       filter state at the decision, 35 in all
+   * - Allocation and back-invalidation
+     - ``full_sets`` (three more seeds, and on trackers32, ways8 and ways16),
+       ``hot_set``, ``way_wait_wake``, ``drain_free_way``,
+       ``victim_request``, ``victim_writeback``,
+       ``full_filter@trackers32_ways8``, ``evict_stream@ways8``;
+       ``bi_engine``, ``filter``, ``tracker``
+     - ``SetWithEveryWayLive``, ``ParkedOnFullSet``,
+       ``ParkedOnFullSetWoken``, ``WokenWithGiftedWay``,
+       ``ParkedForBackInvalidation``, ``VictimBackInvalidated``,
+       ``BackInvalidationHandsListOver``
+   * - Snoop answers and direct transfer
+     - ``random_shared``, ``filter_hit``, ``hot_line``, ``io_coherent``,
+       ``io_full_held``, ``read_once_store``, ``stray_answers``,
+       ``reset_snoop``; ``snoop_engine``
+     - ``SharedFwdServed``, ``SharedFwdFailed``, ``UniqueFwdServed``,
+       ``UniqueFwdFailed``, and with and without data for each of
+       ``Once``, ``Unique`` and ``UniqueData``
+   * - Atomics
+     - ``atomics``, ``atomic_hot``, ``atomic_counter``, ``atomic_owner``,
+       ``atomic_writeback``, ``atomic_self_snoop``, ``atomic_read_error``,
+       ``bad_atomic``; ``atomic_alu``, ``atomic``
+     - ``AddOf8Bits`` to ``CompareAndSwapOf64Bits`` (every operation at every
+       size), ``CompareAndSwapMatches``, ``CompareAndSwapMisses``,
+       ``LoggedBadAtomic``
+   * - Memory port
+     - ``writeback_read``, ``read_error``, ``write_error``, ``miss_stream``,
+       ``drain_writeback``; ``mem_side``
+     - ``LoggedMemoryRead``, ``LoggedMemoryWrite``
+   * - I/O ports
+     - ``io_coherent``, ``io_partial_owned``, ``io_full_held``,
+       ``io_id_order``, ``io_refusals``, ``io_credit_wait``, ``io_reset``,
+       ``read_once_store``; ``io_port``
+     - ``IoPartialWriteMeetsDirtyCopy``, ``IoFullWriteMeetsDirtyCopy``,
+       ``ReadOnceMeetsDirtyCopy``, a read and a write point for each refusal
+       reason (``IoReadRefusedForBurstType`` and so on), ``LoggedIo``
+   * - Ordering and collisions
+     - ``partition_order``, ``hot_line``, ``writeback_snoop``,
+       ``upgrade_race``, ``upgrade_lost_copy``, ``victim_writeback``,
+       ``io_partial_owned``, ``atomic_hot``, ``writeback_read``,
+       ``line_reuse``, ``drain_link``, ``drain_writeback``; ``req_side``
+     - ``WritebackCrossesSharedSnoop``,
+       ``WritebackCrossesInvalidatingSnoop``,
+       ``WritebackCrossesBackInvalidation``,
+       ``WriteBackAfterCopySnoopedAway``, ``UpgradeCopyInvalidatedInFlight``,
+       ``UpgradeCopyBackInvalidatedInFlight``, ``UpgradeServedAsReadUnique``,
+       ``ReplayAheadOfNewTraffic``, ``RetryAheadOfNewTraffic``
+   * - Filter pipeline hazards
+     - ``same_bank``, ``same_set_commit``, ``filter_hit``, ``stale_hit``,
+       ``ecc_inject``; ``filter``
+     - ``RowFromF5IntoF2``, ``RowFromHistoryIntoF2``, ``RowFromF5IntoF3``,
+       ``OwnerFromOlderDecision``, ``SameSetOneAhead``, ``SameLineOneAhead``,
+       ``HitWayEvictedOneAhead``, and in the write queue
+       ``QueuedRowOverlaysRead``, ``SameSetRowsMerged``,
+       ``MergeIntoDrainingRow``, ``DrainWaitsForBankRead``,
+       ``SeveralBanksDrainAtOnce``, ``QueueFull``, ``QueueFullHoldsPipeline``
+   * - Reset
+     - ``random_init``, ``first_access``, ``reset_traffic``, ``reset_snoop``,
+       ``io_reset``; a reset case in most unit tests
+     - none
+   * - Registers
+     - ``counters``, ``remap``, ``ecc_inject``, ``partitions``; ``regs``
+     - none beyond the error log points
+   * - Errors
+     - ``read_error``, ``write_error``, ``credit_overflow``, ``wrong_slice``,
+       ``link_credit_error``, ``stray_answers``, ``bad_atomic``,
+       ``ecc_inject``, ``io_refusals``, ``bad_credit_return``
+     - ``LoggedEccCorrected`` to ``LoggedIo``, one per error code,
+       ``CorrectedErrorUnderSameSetUpdate``, ``UncorrectableError``
+   * - Performance targets
+     - ``filter_hit``, ``miss_stream``, ``hot_line``, ``partitions``,
+       ``partition_conflict``, ``evict_stream@ways8``, ``stale_hit``
+     - none
+
+Corner cases of the requirements
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Case
+     - Tests
+     - Cover points
+   * - A writeback crossing a snoop
+     - ``writeback_snoop``, ``random_shared``, ``atomic_writeback``,
+       ``victim_writeback``, ``full_sets``, ``reset_snoop``
+     - ``WritebackCrossesSharedSnoop``,
+       ``WritebackCrossesInvalidatingSnoop``,
+       ``WritebackCrossesBackInvalidation``,
+       ``WriteBackAfterCopySnoopedAway``
+   * - An upgrade from a sharer whose copy is invalidated in flight
+     - ``upgrade_race``, ``upgrade_lost_copy``, ``random_shared``,
+       ``victim_request``, ``full_sets``
+     - ``UpgradeCopyInvalidatedInFlight``,
+       ``UpgradeCopyBackInvalidatedInFlight``, ``UpgradeServedAsReadUnique``
+   * - A set whose 16 ways all have live trackers, with a request parked on
+       it and woken
+     - ``hot_set``, ``full_sets``, ``partition_conflict``,
+       ``way_wait_wake``
+     - ``SetWithEveryWayLive``, ``ParkedOnFullSet``, ``ParkedOnFullSetWoken``,
+       ``WokenWithGiftedWay``
+   * - An I/O partial write to a line dirty in a cluster
+     - ``io_partial_owned``, ``io_coherent``, ``io_id_order``
+     - ``IoPartialWriteMeetsDirtyCopy``, ``WriteUniquePtlOnU``,
+       ``WriteUniquePtlOnO``
+   * - A corrected single-bit error under back-to-back same-set updates
+     - ``ecc_inject``
+     - ``CorrectedErrorUnderSameSetUpdate``, ``LoggedEccCorrected``
+
+Cover points
+------------
+
+Cover points are concurrent ``cover property`` statements in bind modules
+under ``dv/cover``, listed in ``dv/cover/rb_cover.f``. Binding keeps them out
+of the RTL and lets them read internal signals. Each has a label that names
+its case. They are written without ``or``, ``within`` or ``[->N]``, which the
+coverage simulator does not check, and each one is hit by at least one
+top-level test of the default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Bind module
+     - Bound to
+     - Points
+   * - ``rb_cover_filter``
+     - ``rb_filter``
+     - Request type against filter state at the decision, copies lost in
+       flight, forwarding between stages, ECC, full sets and parking
+   * - ``rb_cover_filter_wq``
+     - ``rb_filter_wq``
+     - Write-queue overlay, merges, drains and the full queue
+   * - ``rb_cover_ingress``
+     - ``rb_ingress``
+     - Partitions at their caps, the empty shared pool, an agent's reserved
+       credits all in use
+   * - ``rb_cover_atomic_alu``
+     - ``rb_atomic_alu``
+     - Every operation at every size, CAS matching and not
+   * - ``rb_cover_slice``
+     - ``rb_home_slice``
+     - Snoop answers by kind, snoops crossing undecided WriteBacks and
+       CleanUniques, I/O writes meeting dirty copies, replay ahead of new
+       traffic, BI list handover, every error code and I/O refusal reason
+
+A few points need a note:
+
+* A request's filter state is the state of its line's entry at the F4
+  decision, I when the line misses, and only requests that start a
+  transaction count. WriteBack against S has no point, because it cannot
+  happen: a writer in M, O or E owns a U or O entry until a snoop takes its
+  bit, which leaves U, O or I.
+* A served forward sends nothing to the home, so it is counted at the
+  requester's CompAck for the forward's HTID when no failed answer came
+  before it.
+* A snoop crosses a WriteBack or CleanUnique when it leaves the home for the
+  requester's line while that request holds an entry and has not started.
+  The point is counted per kind of snoop and for back-invalidation snoops.
+
+``make coverage`` compiles the list into the coverage harness and reports the
+count of every point; a point at zero fails it. Over the default-build tests
+of ``make test`` on their fixed seeds every point is above zero.
+``partition_caps`` and ``io_full_held`` exist for points that no other test
+reached.
+
+Proofs
+------
+
+The proofs run at small sizes in ``make formal``. Each property is also
+written as a concurrent assertion in the RTL and checked in simulation.
+
+* Request-buffer partition
+* Ingress credit conservation
+* Replay progress bound
+* Tracker-pool HTID
+* Snoop-engine completion
+* Line ownership
+* I/O per-ID order
+
+Protocol models
+---------------
+
+``make model`` runs the two Murphi models described in the protocol models
+notes: the message protocol with three agents and one line, and the filter
+pipeline cycle by cycle. Each counterexample they found is kept as a
+top-level test (``upgrade_lost_copy``, ``atomic_self_snoop``,
+``read_once_store``, ``same_set_commit``, ``drain_link``,
+``drain_writeback``, ``way_wait_wake``, ``drain_free_way``).
+
+Planted faults
+--------------
+
+``dv/mutants/table.tsv`` holds the deliberate test bugs, one line each, with
+the old and new text and the test that must catch it. ``make mutants``
+applies each to a copy of the RTL and runs its test, which must fail.
+``dv/mutants/draw.sh`` draws the lines once with ``shuf`` across the units
+and picks each fault from a fixed list of operators.
+
+What is not covered
+-------------------
+
+* Cover points are counted on the default build only. The other builds run
+  the same tests at other sizes, but nothing shows which cases they reach.
+* WriteBack against an S entry has no point, as explained above.
+* Some cases are reached by one directed test and a handful of events:
+  Atomic against S (``atomics``), a corrected error under same-set updates
+  and an uncorrectable error (``ecc_inject``), SnpOnce answered without data
+  and a full I/O write over a dirty copy (``io_full_held``), and a
+  back-invalidation snoop crossing a WriteBack (``victim_writeback`` and
+  ``full_sets``). Random tests do not reach them.
+* ``Partition0AtCap`` is reached in most tests only when the drain collects
+  the whole pool under the reset cap. Small caps are exercised by
+  ``partition_caps``, ``remap`` and ``bad_credit_return``.
+* The crossing points hold at most four undecided WriteBacks and
+  CleanUniques per agent, so a crossing beyond that is not counted.
+* A cover point shows that a case was reached, not that its outcome was
+  right. Outcomes are checked by the reference model and the unit tests.
+* Line and branch coverage figures are reported by ``make coverage`` and are
+  not repeated here.
+* The protocol model checks one line, and the pipeline model runs with a
+  shorter drain and commit window than the RTL (see the known issues).
+* Reset is tested for the whole slice only, because the slice has one clock
+  domain and one reset.
