@@ -53,7 +53,8 @@ WriteUnique, completion and registers.
 
 The interface, the decision table and every error case are specified in
 `doc/interface.rst`. The microarchitecture notes are in
-`doc/architecture.rst`, and the design review in `doc/design_review.rst`.
+`doc/architecture.rst`, the design review in `doc/design_review.rst`, and the
+test plan with its cover points in `doc/verification.rst`.
 
 ## Using the repository
 
