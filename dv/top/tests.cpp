@@ -7,6 +7,7 @@
 #include <string>
 
 #include "bi_cases.h"
+#include "cover_cases.h"
 #include "directed.h"
 #include "io_cases.h"
 #include "model_cases.h"
@@ -1856,12 +1857,14 @@ const Test tests[] = {
     {"victim_writeback", victim_writeback, false},
     {"full_filter", full_filter, false},
     {"io_partial_owned", io_partial_owned, false},
+    {"io_full_held", io_full_held, false},
     {"io_id_order", io_id_order, false},
     {"io_id_overtake", io_id_overtake, false},
     {"io_stream", io_stream, false},
     {"io_refusals", io_refusals, false},
     {"io_credit_wait", io_credit_wait, false},
     {"io_reset", io_reset, false},
+    {"partition_caps", partition_caps, false},
 };
 
 }  // namespace
