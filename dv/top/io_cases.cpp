@@ -351,7 +351,6 @@ bool io_partial_owned(Testbench& bench, const Options& options) {
 // line whose E holder has dropped it silently: the SnpOnce finds no copy, and the port reads the line from memory.
 bool io_full_held(Testbench& bench, const Options& options) {
   (void)options;
-  bench.check_pool = false;  // a port may keep its one shared credit
   bench.configure(MeshConfig::plain(4));
   random_memory(bench);
   bench.reset();
