@@ -13,6 +13,10 @@
 #include "options.h"
 #include "testbench.h"
 
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
 using namespace rb;
 
 namespace {
@@ -1910,6 +1914,11 @@ int main(int argc, char** argv) {
     cycles = bench.now();
   }
   if (checker().failed()) pass = false;
+
+  // Coverage goes to coverage.dat or to +verilator+coverage+file+PATH, whatever the result
+#if VM_COVERAGE
+  context->coveragep()->write();
+#endif
   printf("%s %s seed=%llu agents=%d cycles=%llu%s%s\n", pass ? "PASS" : "FAIL", test->name,
          (unsigned long long)options.seed, AGENTS, (unsigned long long)cycles, pass ? "" : ": ",
          pass ? "" : (checker().failed() ? checker().first().c_str() : "no check passed"));
