@@ -67,10 +67,10 @@ HARNESS_TOP     := rb_home_slice
 HARNESS_DIR     := $(BUILD_DIR)/harness
 HARNESS_SOURCES := $(wildcard dv/top/*.cpp)
 
-.PHONY: help lint elab test model mutants format-check clean harness harness-verilator
+.PHONY: help lint elab test model mutants format-check clean harness
 
 help:
-	@echo "make lint | test | elab | model | mutants | format-check | clean"
+	@echo "make lint | test | coverage | elab | model | mutants | format-check | clean"
 
 # LINT
 VERILATOR_RUNS := $(addprefix lint-verilator/,$(CHECK_RUNS))
@@ -181,13 +181,6 @@ $(HARNESS_DIR)/%/built: $(HARNESS_SOURCES) $(wildcard dv/top/*.h) $(RTL_SOURCES)
 
 harness: $(HARNESS_BUILT)
 
-# The same harness under Verilator, which will measure coverage.
-harness-verilator:
-	mkdir -p $(BUILD_DIR)/vharness/$(TEST_BUILD)
-	$(VERILATOR) --cc --exe --build -j $(NPROC) -Wno-fatal --assert \
-	  -CFLAGS "-O2 $(call harness_defines,$(TEST_BUILD))" --Mdir $(BUILD_DIR)/vharness/$(TEST_BUILD) \
-	  --top-module $(HARNESS_TOP) -f rtl/builds/$(TEST_BUILD).f -f $(MACRO_LIST) $(HARNESS_SOURCES)
-
 # The flit layout of the C++ models is checked against the package on every
 # build, as test layout@BUILD.
 LAYOUT_SOURCES := dv/top/layout/rb_layout_probe.sv dv/top/layout/layout_check.cpp dv/top/flits.cpp
@@ -229,6 +222,118 @@ $(TOP_RUNS): test-top/%: harness
 	else \
 	  echo FAIL > $$dir/result; echo "FAIL $* (log in $$dir/sim.log)"; \
 	fi
+
+# COVERAGE BEGIN
+# COVERAGE
+# Verilator builds the C++ harness and the unit testbenches with line, branch
+# and user coverage, and runs the tests of TOP_TESTS and UNIT_TESTS on them.
+# Each run leaves its own data file. A known failure counts its coverage and
+# does not fail the target; a missing data file, a build that fails or any
+# other failed run does.
+VERILATOR_COVERAGE ?= verilator_coverage
+
+COV_DIR        := $(BUILD_DIR)/coverage
+COV_REPORT     := python3 dv/coverage/report.py
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_MIN_LINES    := 90
+COV_MIN_BRANCHES := 90
+COVER_LIST     := dv/cover/rb_cover.f
+COVER_SOURCES  := $(if $(wildcard $(COVER_LIST)),$(filter %.sv,$(shell cat $(COVER_LIST))))
+COV_SOURCES    := $(RTL_SOURCES) $(MACRO_MODELS) $(COVER_SOURCES)
+
+# The generated fast path is built at -O2 and the code that runs once at
+# start-up without optimisation, which halves the build.
+COV_FLAGS     := --assert --coverage-line --coverage-user -Wno-fatal $(if $(COVER_SOURCES),-f $(COVER_LIST))
+COV_MAKEFLAGS := $(addprefix -MAKEFLAGS ,OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0)
+
+# Build of a top-level test entry NAME@BUILD+SEED
+test_build = $(or $(word 2,$(subst @, ,$(firstword $(subst +, ,$(1))))),default)
+
+# The entries of TOP_TESTS on these builds are repeated. The small filter
+# builds fill sets and the filter, and the one with 32 trackers and four BI
+# entries also runs out of both.
+COV_BUILDS       := default ways8 trackers32_ways8
+COV_UNIT_TESTS   := $(UNIT_TESTS)
+COV_TOP_TESTS    := $(foreach test,$(filter-out layout@%,$(TOP_TESTS)),$(if $(filter $(call test_build,$(test)),$(COV_BUILDS)),$(test)))
+COV_UNIT_RUNS    := $(addprefix coverage-unit/,$(COV_UNIT_TESTS))
+COV_TOP_RUNS     := $(addprefix coverage-top/,$(COV_TOP_TESTS))
+COV_HARNESSES    := $(addprefix $(COV_DIR)/harness/,$(addsuffix /built,$(COV_BUILDS)))
+
+.PHONY: coverage coverage-harness $(COV_UNIT_RUNS) $(COV_TOP_RUNS)
+
+coverage-harness: $(COV_HARNESSES)
+
+$(COV_DIR)/harness/%/built: $(HARNESS_SOURCES) $(wildcard dv/top/*.h) $(COV_SOURCES)
+	@mkdir -p $(@D); rm -f $@; \
+	start=$$(date +%s); \
+	if { $(call tool_check,$(VERILATOR),coverage) && \
+	     $(VERILATOR) --cc --exe --build -j $(NPROC) $(COV_FLAGS) $(COV_MAKEFLAGS) \
+	       -CFLAGS "$(call harness_defines,$*)" --Mdir $(@D) --top-module $(HARNESS_TOP) \
+	       -f rtl/builds/$*.f -f $(MACRO_LIST) $(HARNESS_SOURCES); } > $(@D)/build.log 2>&1; then \
+	  touch $@; echo "built coverage harness $* in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  echo "FAIL coverage harness build for $* (log in $(@D)/build.log)"; \
+	fi
+
+$(COV_DIR)/unit/%/built: dv/%/tb.f $(wildcard dv/*/*.sv) $(COV_SOURCES)
+	@mkdir -p $(@D); rm -f $@; \
+	if { $(call tool_check,$(VERILATOR),coverage) && \
+	     $(VERILATOR) --binary --timing -j $(NPROC) $(COV_FLAGS) $(COV_MAKEFLAGS) \
+	       --timescale 1ns/1ps --x-initial unique --Mdir $(@D) --top-module tb_rb_$* \
+	       $(DESIGN_ARGS) -f dv/$*/tb.f; } > $(@D)/build.log 2>&1; then \
+	  touch $@; \
+	else \
+	  echo "FAIL coverage build of unit test $* (log in $(@D)/build.log)"; \
+	fi
+
+# $(1) run folder, $(2) name, $(3) command. Writes PASS or FAIL to the result
+# file; the data file is checked by the coverage target.
+define coverage_run
+dir=$(1); rm -f $$dir/result $$dir/coverage.dat $$dir/sim.log; mkdir -p $$dir; \
+if timeout $(TEST_TIMEOUT) $(3) +verilator+coverage+file+$$dir/coverage.dat > $$dir/sim.log 2>&1 \
+   && grep -q '^PASS' $$dir/sim.log && ! grep -q '^FAIL' $$dir/sim.log; then \
+  echo PASS > $$dir/result; echo "PASS coverage run $(2)"; \
+else \
+  echo FAIL > $$dir/result; echo "FAIL coverage run $(2) (log in $$dir/sim.log)"; \
+fi
+endef
+
+# Every flop and memory starts from random values drawn from the seed.
+$(COV_UNIT_RUNS): coverage-unit/%: $(COV_DIR)/unit/%/built
+	@$(call coverage_run,$(COV_DIR)/unit/$*,$*,$(COV_DIR)/unit/$*/Vtb_rb_$* +verilator+seed+$(SEED) +verilator+rand+reset+2)
+
+.SECONDEXPANSION:
+$(COV_TOP_RUNS): coverage-top/%: $(COV_DIR)/harness/$$(call test_build,$$*)/built
+	@name=$*; seed=$(SEED); case $$name in *+*) seed=$${name##*+}; name=$${name%+*};; esac; \
+	build=$(call test_build,$*); args="$(TOP_ARGS_default)"; [ $$build = default ] || args="$(TOP_ARGS_other)"; \
+	$(call coverage_run,$(COV_DIR)/top/$*,$*,$(COV_DIR)/harness/$$build/V$(HARNESS_TOP) +test=$${name%@*} +seed=$$seed $$args)
+
+coverage: $(COV_UNIT_RUNS) $(COV_TOP_RUNS)
+	@$(call tool_check,$(VERILATOR_COVERAGE),coverage)
+	@rm -f $(COV_DIR)/merged.dat $(COV_DIR)/merged.info $(COV_DIR)/report.txt; \
+	status=0; files=; \
+	for name in $(COV_UNIT_TESTS:%=unit/%) $(COV_TOP_TESTS:%=top/%); do \
+	  test=$${name#*/}; dir=$(COV_DIR)/$$name; \
+	  reason=$$(awk -v t="$$test" '$$1 == t { $$1 = ""; sub(/^ +/, ""); print; exit }' $(KNOWN_FAILURES) 2>/dev/null); \
+	  if [ ! -s $$dir/coverage.dat ]; then \
+	    echo "FAIL $$test left no coverage data"; status=1; \
+	  else \
+	    files="$$files $$dir/coverage.dat"; \
+	  fi; \
+	  if [ "$$(cat $$dir/result 2>/dev/null)" != PASS ]; then \
+	    if [ -n "$$reason" ]; then echo "KNOWN FAIL $$test: $$reason"; \
+	    else echo "FAIL $$test (log in $$dir/sim.log)"; status=1; fi; \
+	  fi; \
+	done; \
+	[ -n "$$files" ] && $(VERILATOR_COVERAGE) --write $(COV_DIR)/merged.dat $$files \
+	  && $(VERILATOR_COVERAGE) --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat || status=1; \
+	$(COV_REPORT) $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) --source rtl/ \
+	  --cover-source rtl/ $(if $(COVER_SOURCES),--cover-source dv/cover/) \
+	  --min-lines $(COV_MIN_LINES) --min-branches $(COV_MIN_BRANCHES) \
+	  --misses $(COV_DIR)/misses.txt | tee $(COV_DIR)/report.txt; \
+	[ $${PIPESTATUS[0]} -eq 0 ] || status=1; \
+	exit $$status
+# COVERAGE END
 
 # MODELS AND MUTANTS
 model:
