@@ -1912,13 +1912,14 @@ int main(int argc, char** argv) {
     Testbench bench(context.get(), options.seed, options.slice);
     pass = test->run(bench, options) && !checker().failed();
     cycles = bench.now();
+
+    // Coverage goes to coverage.dat or to +verilator+coverage+file+PATH, whatever the result. The counters live in
+    // the model, so they are written before the bench deletes it.
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
   }
   if (checker().failed()) pass = false;
-
-  // Coverage goes to coverage.dat or to +verilator+coverage+file+PATH, whatever the result
-#if VM_COVERAGE
-  context->coveragep()->write();
-#endif
   printf("%s %s seed=%llu agents=%d cycles=%llu%s%s\n", pass ? "PASS" : "FAIL", test->name,
          (unsigned long long)options.seed, AGENTS, (unsigned long long)cycles, pass ? "" : ": ",
          pass ? "" : (checker().failed() ? checker().first().c_str() : "no check passed"));
