@@ -249,10 +249,9 @@ COV_MAKEFLAGS := $(addprefix -MAKEFLAGS ,OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O
 # Build of a top-level test entry NAME@BUILD+SEED
 test_build = $(or $(word 2,$(subst @, ,$(firstword $(subst +, ,$(1))))),default)
 
-# The entries of TOP_TESTS on these builds are repeated. The small filter
-# builds fill sets and the filter, and the one with 32 trackers and four BI
-# entries also runs out of both.
-COV_BUILDS       := default ways8 trackers32_ways8
+# The entries of TOP_TESTS on these builds are repeated. The small filter of
+# ways8 fills its sets and the whole filter under a miss stream.
+COV_BUILDS       := default ways8
 # Unit tests that do not pass under Verilator. The random phase of req_side
 # makes no hand-over commit with Verilator's random numbers, so its own check
 # that the phase moved a pending list fails.

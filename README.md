@@ -60,6 +60,7 @@ The interface, the decision table and every error case are specified in
 | Command | What it does |
 | --- | --- |
 | `make test` | Unit tests and top-level tests on fixed seeds, with a summary line |
+| `make coverage` | Line, branch and cover-point coverage of the same tests under Verilator, checked against 90 % |
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make elab` | Synthesis lint with chip rules (no latch, loop, undriven or multiply driven net) |
 | `make model` | Runs the two Murphi models (outside CI) |
@@ -69,7 +70,7 @@ The interface, the decision table and every error case are specified in
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`
 and `make format-check`, then `make harness` and `make test` with one job per
-core, then `make elab` and `make mutants`. A top-level test named `NAME+N` in
+core, then `make coverage`, `make elab` and `make mutants`. A top-level test named `NAME+N` in
 the Makefile runs on seed N, to keep a seed that once found a fault. The tools
 behind each step, their versions and their make variables are described in
 `tools/README.rst`.
