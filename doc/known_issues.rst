@@ -8,7 +8,7 @@ not fail the run.
 Features not built
 ------------------
 
-* Coverage, formal proofs and ``make pnr`` are not set up.
+* Formal proofs and ``make pnr`` are not set up.
 
 Failing tests
 -------------
@@ -62,6 +62,31 @@ warns of a read past the end of an array. Note that the netlist figures move
 by tens of picoseconds with changes elsewhere in a unit, because synthesis
 trades any estimated slack for area. Layout has not been run, so neither
 figure is a sign-off.
+
+Coverage
+--------
+
+* ``make coverage`` has not yet been run end to end in one call. Its test
+  runs were made target by target, while the machine was shared. The default
+  build's 56 top-level tests and the unit tests ``ram``, ``atomic_alu``,
+  ``mem_side``, ``regs``, ``atomic`` and ``io_port`` gave 99.5 % of lines and
+  98.8 % of branches over ``rtl/``.
+* ``req_side`` does not pass under Verilator. Its random phase makes no
+  hand-over commit with Verilator's random numbers, so the test's own check
+  that the phase moved a pending list fails, and the unit is left out of the
+  coverage run.
+* The RTL's own cover point ``c_list_from_link`` of the BI engine was not
+  reached by the top-level tests of the default build or by the unit tests
+  above, so ``make coverage`` fails unless the remaining unit tests reach it.
+* Under coverage the unit tests start from zeros instead of random state,
+  because Verilator's random start also reaches the testbench, whose checks
+  then see random outputs before reset.
+* The tracker state machines never wait in their DONE state in any test.
+  That needs a tracker to start a new transaction while the done report of
+  its previous one is still waiting for its grant.
+* The coverage harness of one build took about an hour of CPU time to
+  compile at -O2 on the shared machine, so ``make coverage`` repeats the
+  top-level tests of the default and ways8 builds only.
 
 Limits
 ------
