@@ -72,9 +72,10 @@ Coverage
   ``mem_side``, ``regs``, ``atomic`` and ``io_port`` gave 99.5 % of lines and
   98.8 % of branches over ``rtl/``.
 * ``req_side`` does not pass under Verilator. Its random phase makes no
-  hand-over commit with Verilator's random numbers, so the test's own check
-  that the phase moved a pending list fails, and the unit is left out of the
-  coverage run.
+  hand-over commit there (seeds 1 to 3 tried), so the test's own check that
+  the phase moved a pending list fails, and the unit is left out of the
+  coverage run. The lines it would add in ``rb_req_buffer`` (the owner and
+  pending-list bypass of a moved or victim tracker) stay missed.
 * The RTL's own cover point ``c_list_from_link`` of the BI engine was not
   reached by the top-level tests of the default build or by the unit tests
   above, so ``make coverage`` fails unless the remaining unit tests reach it.
