@@ -82,6 +82,9 @@ Coverage
 * Under coverage the unit tests start from zeros instead of random state,
   because Verilator's random start also reaches the testbench, whose checks
   then see random outputs before reset.
+* No test sends a REQ flit without a link credit, so the ingress never logs
+  a link-credit error on REQ. The mesh model of the agents has no way yet to
+  send without a credit.
 * The tracker state machines never wait in their DONE state in any test.
   That needs a tracker to start a new transaction while the done report of
   its previous one is still waiting for its grant.
