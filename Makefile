@@ -241,8 +241,9 @@ COVER_LIST     := dv/cover/rb_cover.f
 COVER_SOURCES  := $(if $(wildcard $(COVER_LIST)),$(filter %.sv,$(shell cat $(COVER_LIST))))
 COV_SOURCES    := $(RTL_SOURCES) $(MACRO_MODELS) $(COVER_SOURCES)
 
-# The generated fast path is built at -O2 and the code that runs once at
-# start-up without optimisation, which halves the build.
+# The generated fast path is built at -O2. The code that runs once at
+# start-up is built without optimisation to shorten the build, which takes
+# the better part of an hour of CPU time per harness.
 COV_FLAGS     := --assert --coverage-line --coverage-user -Wno-fatal $(if $(COVER_SOURCES),-f $(COVER_LIST))
 COV_MAKEFLAGS := $(addprefix -MAKEFLAGS ,OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0)
 
@@ -252,6 +253,7 @@ test_build = $(or $(word 2,$(subst @, ,$(firstword $(subst +, ,$(1))))),default)
 # The entries of TOP_TESTS on these builds are repeated. The small filter of
 # ways8 fills its sets and the whole filter under a miss stream.
 COV_BUILDS       := default ways8
+
 # Unit tests that do not pass under Verilator. The random phase of req_side
 # makes no hand-over commit under Verilator (seeds 1 to 3 tried), so its own
 # check that the phase moved a pending list fails.
