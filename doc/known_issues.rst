@@ -69,16 +69,17 @@ Coverage
 * ``make coverage`` has not yet been run end to end in one call. Its test
   runs were made target by target, while the machine was shared. The default
   build's 56 top-level tests and the unit tests ``ram``, ``atomic_alu``,
-  ``mem_side``, ``regs``, ``atomic`` and ``io_port`` gave 99.5 % of lines and
-  98.8 % of branches over ``rtl/``.
+  ``mem_side``, ``regs``, ``atomic``, ``io_port``, ``bi_engine`` and
+  ``snoop_engine`` gave 99.5 % of lines and 98.8 % of branches over
+  ``rtl/`` and reached all 18 cover points. The ways8 harness and the
+  ``filter`` and ``tracker`` unit tests had not finished building.
 * ``req_side`` does not pass under Verilator. Its random phase makes no
   hand-over commit there (seeds 1 to 3 tried), so the test's own check that
   the phase moved a pending list fails, and the unit is left out of the
   coverage run. The lines it would add in ``rb_req_buffer`` (the owner and
   pending-list bypass of a moved or victim tracker) stay missed.
-* The RTL's own cover point ``c_list_from_link`` of the BI engine was not
-  reached by the top-level tests of the default build or by the unit tests
-  above, so ``make coverage`` fails unless the remaining unit tests reach it.
+* The cover point ``c_list_from_link`` of the BI engine is reached once,
+  by the ``bi_engine`` unit test alone.
 * Under coverage the unit tests start from zeros instead of random state,
   because Verilator's random start also reaches the testbench, whose checks
   then see random outputs before reset.

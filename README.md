@@ -102,7 +102,7 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Partition B against partition A's misses into one filter set | ≥ 90 % of the smaller of its demand and its weighted share | 346 % when saturated (6428 lines for a share of 1859); 100 % below its share (166 lines for a demand of 166) | `make test` (`partition_conflict`) |
 | Miss stream into a full filter, every miss back-invalidating, ways8 build | 0.5 lines per cycle | 0.494 (a known failure) | `make test` (`evict_stream@ways8`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
-| Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches | 99.5 % of lines, 98.8 % of branches, from the 56 top-level tests of the default build and 6 of the 11 unit tests (not yet one complete run, see the known issues) | `make coverage` |
+| Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches | 99.5 % of lines, 98.8 % of branches, from the 56 top-level tests of the default build and 8 of the 11 unit tests, every cover point reached (not yet one complete run, see the known issues) | `make coverage` |
 | Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +10.8 ps; netlist before buffering -78.5 ps (missed) | `make synth` |
 
 A sustained stream in which every miss also evicts a line costs two requests
