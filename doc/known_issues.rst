@@ -5,11 +5,6 @@ This list is kept current. Each entry is one line with its reason. Tests
 named here run in ``make test`` and are reported as known failures, which do
 not fail the run.
 
-Features not built
-------------------
-
-* Coverage is not set up.
-
 Failing tests
 -------------
 
@@ -111,6 +106,36 @@ routed netlists are written and checked by ``make pnr-equiv``. The
 The slice is not laid out as a whole, so the paths between units, the
 arbitration of ``rb_io_ports`` between its four ports and the small amount
 of logic in ``rb_home_slice`` itself are timed only by synthesis.
+
+Coverage
+--------
+
+* ``make coverage`` has not yet been run end to end in one call. Its test
+  runs were made target by target, while the machine was shared. The default
+  build's 56 top-level tests and the unit tests ``ram``, ``atomic_alu``,
+  ``mem_side``, ``regs``, ``atomic``, ``io_port``, ``bi_engine`` and
+  ``snoop_engine`` gave 99.5 % of lines and 98.8 % of branches over
+  ``rtl/`` and reached all 18 cover points. The ways8 harness and the
+  ``filter`` and ``tracker`` unit tests had not finished building.
+* ``req_side`` does not pass under Verilator. Its random phase makes no
+  hand-over commit there (seeds 1 to 3 tried), so the test's own check that
+  the phase moved a pending list fails, and the unit is left out of the
+  coverage run. The lines it would add in ``rb_req_buffer`` (the owner and
+  pending-list bypass of a moved or victim tracker) stay missed.
+* The cover point ``c_list_from_link`` of the BI engine is reached once,
+  by the ``bi_engine`` unit test alone.
+* Under coverage the unit tests start from zeros instead of random state,
+  because Verilator's random start also reaches the testbench, whose checks
+  then see random outputs before reset.
+* No test sends a REQ flit without a link credit, so the ingress never logs
+  a link-credit error on REQ. The mesh model of the agents has no way yet to
+  send without a credit.
+* The tracker state machines never wait in their DONE state in any test.
+  That needs a tracker to start a new transaction while the done report of
+  its previous one is still waiting for its grant.
+* The coverage harness of one build took about an hour of CPU time to
+  compile at -O2 on the shared machine, so ``make coverage`` repeats the
+  top-level tests of the default and ways8 builds only.
 
 Limits
 ------

@@ -14,6 +14,10 @@
 #include "options.h"
 #include "testbench.h"
 
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
 using namespace rb;
 
 namespace {
@@ -1911,6 +1915,12 @@ int main(int argc, char** argv) {
     Testbench bench(context.get(), options.seed, options.slice);
     pass = test->run(bench, options) && !checker().failed();
     cycles = bench.now();
+
+    // Coverage goes to coverage.dat or to +verilator+coverage+file+PATH, whatever the result. The counters live in
+    // the model, so they are written before the bench deletes it.
+#if VM_COVERAGE
+    context->coveragep()->write();
+#endif
   }
   if (checker().failed()) pass = false;
   printf("%s %s seed=%llu agents=%d cycles=%llu%s%s\n", pass ? "PASS" : "FAIL", test->name,

@@ -61,6 +61,7 @@ test plan with its cover points in `doc/verification.rst`.
 | Command | What it does |
 | --- | --- |
 | `make test` | Unit tests and top-level tests on fixed seeds, with a summary line |
+| `make coverage` | Line, branch and cover-point coverage of the same tests under Verilator, checked against 90 % |
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make elab` | Synthesis lint with chip rules (no latch, loop, undriven or multiply driven net) |
 | `make formal` | Runs every proof under `dv/formal` at small sizes, one PASS or FAIL line each |
@@ -75,7 +76,7 @@ test plan with its cover points in `doc/verification.rst`.
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`
 and `make format-check`, then `make harness` and `make test` with one job per
-core, then `make elab`, `make formal` and `make mutants`. A top-level test named `NAME+N` in
+core, then `make coverage`, `make elab`, `make formal` and `make mutants`. A top-level test named `NAME+N` in
 the Makefile runs on seed N, to keep a seed that once found a fault. The tools
 behind each step, their versions and their make variables are described in
 `tools/README.rst`.
@@ -111,6 +112,7 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Miss stream into a full filter, every miss back-invalidating, ways8 build | 0.5 lines per cycle | 0.494 (a known failure) | `make test` (`evict_stream@ways8`) |
 | I/O read stream, one port, 16-line bursts of idle lines, 120-cycle memory | none (informative) | 0.500 lines per cycle | `make test` (`io_stream`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
+| Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches | 99.5 % of lines, 98.8 % of branches, from the 56 top-level tests of the default build and 8 of the 11 unit tests, every cover point reached (not yet one complete run, see the known issues) | `make coverage` |
 | Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +72.8 ps; netlist before buffering -79.5 ps (missed) | `make NPROC=3 synth` |
 
 A sustained stream in which every miss also evicts a line costs two requests
