@@ -1576,10 +1576,12 @@ internal request per line it touches, in beat order.
   strobed byte makes no request.
 * B is sent once every line write of the burst has finished at the home.
   After that, any request that reaches the slice sees the written data.
-* R and B keep AXI order per ID, and nothing more. A burst's R or B can be
-  sent once its own lines have finished and every older burst of its ID has
-  been answered, whatever older bursts of other IDs still wait for. Between a
-  port's reads and writes there is no order, as in AXI.
+* R and B keep AXI order per ID, and nothing more. Once a burst's own lines
+  have finished and every older burst of its ID has been answered, its B is
+  sent, or its R beats start, without waiting for older bursts of other IDs.
+  A read burst may still wait for another read burst whose beats are already
+  under way on R. Between a port's reads and writes there is no order, as in
+  AXI.
 * The R beats of one burst are sent together, never interleaved with beats of
   another burst.
 * Exclusive accesses (``awlock`` or ``arlock`` = 1) are done as normal
