@@ -159,13 +159,6 @@ Limits of the proofs
   depth of 10 cycles from reset only (``ingress_charges``). The k-induction
   that proves the per-agent and pool sums did not finish on the
   per-partition sums in five minutes.
-* A check that each partition's charge equals its members' unused shared
-  credits plus the shared entries charged to it was written for the
-  ingress and failed in the top-level tests ``remap``, ``partitions``,
-  ``credit_overflow`` and ``bad_credit_return`` within the first grants
-  after the sweep, with all 32 agents and eight partitions. It was taken
-  out again, and whether the check or the charge logic is at fault is
-  open. The checks of the pool total and the per-agent sums stay in.
 * The ingress proofs let at most one flit wait in the REQ link buffer and
   use two agents, one I/O port and two partitions.
 * The request-buffer proof keeps hand-offs and retries off and lets a replay

@@ -805,9 +805,10 @@ module rb_ingress
   // Credits are counted here as the agents see them. A credit is out from
   // the cycle its CreditGrant is sent until a flit spends it, and for each
   // agent the reserved entries in use, the credits owed, in the RSP out
-  // register and out make four. The pool holds every unused credit and the
-  // shared entries in use, the one in the I1 register included. The counts
-  // may wrap where an agent spends a credit still in flight, which the
+  // register and out make four. Shared entries in use are counted per
+  // partition they were charged to, the one in the I1 register included,
+  // and every charge is its members' unused credits plus those entries. The
+  // counts may wrap where an agent spends a credit still in flight, which the
   // equations allow.
 `ifndef SYNTHESIS
   localparam int TALLY_W = CAP_W + 4;
@@ -818,6 +819,7 @@ module rb_ingress
   logic                               rsp_grant_sent;
   logic [    AGENTS-1:0][TALLY_W-1:0] reserved_total;
   logic [    AGENTS-1:0][TALLY_W-1:0] shared_total;
+  logic [PARTITIONS-1:0][TALLY_W-1:0] charge_expected;
   logic [   TALLY_W-1:0]              entries_sum;
 
   assign rsp_grant_sent = rsp_valid_q && ing_rsp_ready_i && (rsp_q.opcode == RSP_CREDIT_GRANT);
@@ -874,7 +876,19 @@ module rb_ingress
     end
     entries_sum = TALLY_W'(alloc_valid_q && alloc_shared_q);
     for (int p = 0; p < PARTITIONS; p++) begin
+      charge_expected[p] = shared_entries_q[p] +
+          TALLY_W'(alloc_valid_q && alloc_shared_q && (alloc_part_q == PART_W'(p)));
       entries_sum = entries_sum + shared_entries_q[p];
+      for (int a = 0; a < AGENTS; a++) begin
+        if (part_q[a] == PART_W'(p)) begin
+          charge_expected[p] = charge_expected[p] + TALLY_W'(unused_q[a]);
+        end
+      end
+      for (int i = 0; i < IO_PORTS; i++) begin
+        if (part_q[AGENTS+i] == PART_W'(p)) begin
+          charge_expected[p] = charge_expected[p] + TALLY_W'(io_credit_q[i]);
+        end
+      end
     end
   end
 
@@ -882,6 +896,10 @@ module rb_ingress
     `RB_ASSERT(ReservedConserved,
                !sweep_seen_q || (reserved_total[a] == TALLY_W'(RESERVED_CREDITS)))
     `RB_ASSERT(SharedConserved, TALLY_W'(unused_q[a]) == shared_total[a])
+  end
+  for (genvar p = 0; p < PARTITIONS; p++) begin : g_charge_checks
+    `RB_ASSERT(ChargeConserved,
+               TALLY_W'(charge_q[p]) + TALLY_W'(grant_held_in_q[p]) == charge_expected[p])
   end
   `RB_ASSERT(PoolConserved, TALLY_W'(pool_held) == TALLY_W'(unused_sum) + entries_sum)
 `endif
