@@ -312,16 +312,110 @@ reached.
 Proofs
 ------
 
-The proofs run at small sizes in ``make formal``. Each property is also
-written as a concurrent assertion in the RTL and checked in simulation.
+The proofs run in ``make formal``, one SymbiYosys job per folder of
+``dv/formal``, at the sizes below. Each job drives the real RTL of its unit
+from a small harness whose interface rules are assumptions and whose
+properties are immediate assertions, because the prover reads no SVA
+sequences or implications. The same properties are written as concurrent
+assertions in the units (names in the last column), so every unit and
+top-level test checks them in simulation too. Jobs with a ``_cover`` twin
+also show that their key cases are reachable, and a cover at zero fails the
+target. Each proof was seen to fail on a planted fault in a copy of its unit.
 
-* Request-buffer partition
-* Ingress credit conservation
-* Replay progress bound
-* Tracker-pool HTID
-* Snoop-engine completion
-* Line ownership
-* I/O per-ID order
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 18 36
+
+   * - Job
+     - Property and size
+     - Mode
+     - Assertions in the RTL
+   * - ``buffer_lists``
+     - The free list, arrival queues, chains and pending lists of
+       ``rb_req_buffer`` hold every entry exactly once, without cycles, with
+       heads and tails that agree. 4 entries, 2 trackers, 2 BI entries, 2
+       partitions.
+     - bounded, 8 cycles from reset
+     - ``ListAnchorsListed`` and the one-item-per-owner checks
+   * - ``ingress_credits``
+     - Per agent, reserved credits held, in flight, owed and in use make
+       four, and the shared pool balances with unused credits and entries in
+       use, across CreditReturns and remaps. 2 agents, pool of 8, 1 I/O port,
+       2 partitions.
+     - k-induction, depth 2
+     - ``ReservedConserved``, ``SharedConserved``, ``PoolConserved``
+   * - ``ingress_charges``
+     - The same harness with each partition's charge and its cap.
+     - bounded, 10 cycles from reset
+     - ``ChargeConserved``, ``PoolIsSumOfCharges``
+   * - ``replay_progress``
+     - A hand-off or retry offered to the replay queue enters the pipeline
+       within HTIDS + 2 unheld cycles, the bound of the interface
+       specification. HTIDS = 6, and HTIDS + 1 fails.
+     - k-induction, depth 2
+     - ``ReplayWithinBound``
+   * - ``arbiter_share``
+     - While a partition waits, every other partition gets at most its
+       weight in new-request grants. 8 partitions, 8-bit weights.
+     - k-induction, depth 3
+     - ``WaitWithinWeight``
+   * - ``tracker_pool``
+     - No tracker is handed out twice, two takes in a cycle differ, and every
+       freed tracker returns. 8 trackers.
+     - k-induction, depth 3
+     - ``a_alloc_taken``, ``a_handover_taken``, ``a_freed_returns``,
+       ``a_bi_freed_returns``
+   * - ``snoop_answers``
+     - The snoop engine counts each owed answer once and finishes a job in
+       the cycle after its last answer, against a reference count. 10 HTIDs,
+       4 agents.
+     - k-induction, depth 2
+     - ``DoneWhenAllAnswered``, ``SnpRespTakenOnce``, ``DataTakenOnce``
+   * - ``snoop_expansion``
+     - Each target of a job gets at most one snoop, of the right kind, and the
+       job queue never overflows. 4 HTIDs, 4 agents.
+     - k-induction, depth 2
+     - ``SnoopToRemainingTarget``
+   * - ``bi_owner``
+     - No two BI entries own one line, and an owner's line does not change
+       while it owns it. 4 BI entries, 8 trackers, 4 agents.
+     - k-induction, depth 3
+     - ``a_one_owner_per_line``, ``a_victim_line_unheld``
+   * - ``line_cam``
+     - The line CAM hits exactly when an owner held the line, names that
+       owner, and flags two owners of one line. 10 entries.
+     - k-induction, depth 2
+     - ``OneOwnerPerLine``
+   * - ``io_order``
+     - ``rb_io_read_out`` and ``rb_io_write_retire`` return R and B in AXI
+       order per ID. 3 slots, 2 extra entries, 2 IDs.
+     - bounded, 11 cycles for R and 8 for B
+     - ``TakenInIdOrder``, ``OneHeadPerId``, ``BurstBeatsTogether``
+
+The bounded jobs state their depth because their k-induction did not finish
+within five minutes. Their depths reach the case that matters: a LINK
+followed in the next cycle by the replay of the list's old tail
+(``buffer_lists``, which fails at step 7 without the next-pointer
+forwarding), a grant, spend, return and partition move (``ingress_charges``),
+and a burst that passes a waiting burst of another ID (``io_order``, R at
+step 6 and B at step 4). The run time of every job is printed by
+``make formal``.
+
+What the proofs leave out:
+
+* Exclusive ownership between two trackers, or a tracker and a BI entry, is
+  decided at the filter's F4 stage and is checked in simulation only
+  (``OneOwnerPerLine``, ``a_victim_line_unowned``). ``line_cam`` proves the
+  CAM's compare, not that the owner view is exclusive.
+* The replay bound starts at the hand-off. The step from a finished
+  transaction to its hand-off lies in the tracker pool, which
+  ``tracker_pool`` proves safe but not live.
+* ``arbiter_share`` holds the weights constant and counts new-request
+  grants only, and the waiting partition must stay eligible.
+* ``buffer_lists`` keeps hand-offs and retries off, and the ingress jobs let
+  one flit wait in the REQ link buffer.
+* The snoop expansion proof does not show that every target gets its snoop,
+  and it leaves out the forward fields and the address.
 
 Protocol models
 ---------------
