@@ -242,11 +242,13 @@ COVER_LIST     := dv/cover/rb_cover.f
 COVER_SOURCES  := $(if $(wildcard $(COVER_LIST)),$(filter %.sv,$(shell cat $(COVER_LIST))))
 COV_SOURCES    := $(RTL_SOURCES) $(MACRO_MODELS) $(COVER_SOURCES)
 
-# The generated fast path is built at -O2. The code that runs once at
-# start-up is built without optimisation to shorten the build, which takes
-# the better part of an hour of CPU time per harness.
-COV_FLAGS     := --assert --coverage-line --coverage-user -Wno-fatal $(if $(COVER_SOURCES),-f $(COVER_LIST))
-COV_MAKEFLAGS := $(addprefix -MAKEFLAGS ,OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0)
+# Everything is compiled without optimisation. The instrumented model is so
+# large that -O2 took the better part of an hour of CPU time per harness,
+# against about seven minutes at -O0, and the slower tests cost far less.
+COV_FLAGS     := --assert --coverage-line --coverage-user -Wno-fatal
+# The bind modules import the package, so they follow the design's file list.
+COV_BINDS     := $(if $(COVER_SOURCES),-f $(COVER_LIST))
+COV_MAKEFLAGS := $(addprefix -MAKEFLAGS ,OPT_FAST=-O0 OPT_GLOBAL=-O0 OPT_SLOW=-O0)
 
 # Build of a top-level test entry NAME@BUILD+SEED
 test_build = $(or $(word 2,$(subst @, ,$(firstword $(subst +, ,$(1))))),default)
@@ -269,13 +271,16 @@ COV_HARNESSES    := $(addprefix $(COV_DIR)/harness/,$(addsuffix /built,$(COV_BUI
 
 coverage-harness: $(COV_HARNESSES)
 
+# Verilator takes an empty -CFLAGS argument as missing, so the default build
+# passes none.
 $(COV_DIR)/harness/%/built: $(HARNESS_SOURCES) $(wildcard dv/top/*.h) $(COV_SOURCES)
 	@mkdir -p $(@D); rm -f $@; \
 	start=$$(date +%s); \
 	if { $(call tool_check,$(VERILATOR),coverage) && \
 	     $(VERILATOR) --cc --exe --build -j $(NPROC) $(COV_FLAGS) $(COV_MAKEFLAGS) \
-	       -CFLAGS "$(call harness_defines,$*)" --Mdir $(@D) --top-module $(HARNESS_TOP) \
-	       -f rtl/builds/$*.f -f $(MACRO_LIST) $(HARNESS_SOURCES); } > $(@D)/build.log 2>&1; then \
+	       $(if $(call harness_defines,$*),-CFLAGS "$(call harness_defines,$*)") \
+	       --Mdir $(@D) --top-module $(HARNESS_TOP) \
+	       -f rtl/builds/$*.f -f $(MACRO_LIST) $(COV_BINDS) $(HARNESS_SOURCES); } > $(@D)/build.log 2>&1; then \
 	  touch $@; echo "built coverage harness $* in $$(( $$(date +%s) - start )) s"; \
 	else \
 	  echo "FAIL coverage harness build for $* (log in $(@D)/build.log)"; \
@@ -286,7 +291,7 @@ $(COV_DIR)/unit/%/built: dv/%/tb.f $(wildcard dv/*/*.sv) $(COV_SOURCES)
 	if { $(call tool_check,$(VERILATOR),coverage) && \
 	     $(VERILATOR) --binary --timing -j $(NPROC) $(COV_FLAGS) $(COV_MAKEFLAGS) \
 	       --timescale 1ns/1ps --Mdir $(@D) --top-module tb_rb_$* \
-	       $(DESIGN_ARGS) -f dv/$*/tb.f; } > $(@D)/build.log 2>&1; then \
+	       $(DESIGN_ARGS) $(COV_BINDS) -f dv/$*/tb.f; } > $(@D)/build.log 2>&1; then \
 	  touch $@; \
 	else \
 	  echo "FAIL coverage build of unit test $* (log in $(@D)/build.log)"; \

@@ -31,17 +31,20 @@ Every unit and the slice were synthesized with all features in
 passes of RTL fixes on the paths that missed, and the I/O units and the
 slice again after the last I/O order change. The estimate, which counts the
 buffering that layout adds, meets the clock on every unit and on the slice
-(+61.3 ps in the last run) except two units on paths between ports, given
+(+85.2 ps in the last run) except two units on paths between ports, given
 last below. Timed as a bare
 netlist before buffering, these still miss:
 
-* The slice by 48.4 ps, from ``s1_arg_q`` into ``s2_sum_high_q`` of the
-  atomic ALU (depth 39). The slice was synthesized again (``make synth``)
-  after the I/O order rework. Its next paths, by up to 22.9 ps, run from the
-  entry flags of an I/O port's read order into ``succ_q``. The path from an
-  I/O port's write refusal flag into the read address of a data-buffer
-  macro, which missed by 78.5 ps, now starts at a register and is no longer
-  among the worst, and the path into A1 meets (+4.5 ps).
+* The slice by 56.6 ps (``make synth`` on the merged RTL), inside the
+  ingress from ``part_open_q`` into ``unused_q`` (depth 28), although
+  ``rb_ingress`` alone meets the clock (+54.3 ps). The five worst endpoints
+  are all on this logic. An earlier run of the slice with the same I/O
+  order but without the park and queue-flag fixes missed by 48.4 ps in the
+  atomic ALU (``s1_arg_q`` into ``s2_sum_high_q``, depth 39), so the worst
+  path moves between runs. The path from an I/O port's write refusal flag
+  into the read address of a data-buffer macro, which missed by 78.5 ps,
+  now starts at a register and is no longer among the worst, and the path
+  into A1 meets (+290.1 ps).
 * ``rb_io_ports`` by 160.4 ps (``make synth UNIT=rb_io_ports``, estimate
   +8.8 ps), from the B room register of a port's write retire through the
   write order pick into the B queue (depth 27). A run on the RTL before the
@@ -68,8 +71,8 @@ The second pass closed these paths:
 * ``rb_trk_park`` (-55.2 ps before, +84.9 ps now), from ``commit_i`` into
   ``park_full_q``. An unpark now reaches the park limit a cycle after its
   commit, with the tracker's partition read from the commit register.
-* The path into A1 of the slice (-2.4 ps before, +4.5 ps in the last run by
-  ``stages.rpt``), from the request buffer's queue count into the arbiter's
+* The path into A1 of the slice (-2.4 ps before, +290.1 ps in the last run
+  by ``stages.rpt``), from the request buffer's queue count into the arbiter's
   tag register. Each arrival queue's non-empty flag is now a register.
 * The slice's path from an I/O port's write refusal flag into the read
   address of a data-buffer macro (-78.5 ps before), which no longer appears

@@ -113,7 +113,7 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | I/O read stream, one port, 16-line bursts of idle lines, 120-cycle memory | none (informative) | 0.500 lines per cycle | `make test` (`io_stream`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
 | Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches | 99.5 % of lines, 98.8 % of branches, from the 56 top-level tests of the default build and 8 of the 11 unit tests, every cover point reached (not yet one complete run, see the known issues) | `make coverage` |
-| Slice synthesis, slow corner, 1.876 ns | no negative slack | estimate +72.8 ps; netlist before buffering -79.5 ps (missed) | `make NPROC=3 synth` |
+| Slice synthesis, slow corner, 1.876 ns, 820,131 cells | no negative slack | estimate +85.2 ps; netlist before buffering -56.6 ps (missed) | `make synth` |
 
 A sustained stream in which every miss also evicts a line costs two requests
 per line, so the one-request-per-cycle pipeline and REQ channel limit it to
@@ -125,7 +125,7 @@ that fit in the agents' caches and the filter.
 Synthesis at the slow corner and 1.876 ns gives the slack below for each
 unit at the default build (`make NPROC=3 synth-units`, which runs `make
 synth` on every unit, with the I/O units and the slice run again by `make
-NPROC=3 synth` after the last I/O change). The estimate counts the buffering
+synth` after the last I/O change). The estimate counts the buffering
 that layout adds, and the netlist figure is the bare netlist before it. A
 negative figure is a miss, and each one is listed in the known issues.
 
@@ -151,10 +151,10 @@ negative figure is a miss, and each one is listed in the known issues.
 | `rb_mem_port` | 16,181 | 116.2 | 98.3 |
 | `rb_mesh_in` | 2,001 | 191.2 | 514.5 |
 | `rb_egress` | 2,151 | 456.1 | 479.5 |
-| `rb_io_port` | 57,610 | 11.2 | -31.1 |
-| `rb_io_ports` | 245,617 | 33.9 | 30.7 |
+| `rb_io_port` | 57,575 | 23.2 | 106.1 |
+| `rb_io_ports` | 245,836 | 8.8 | -160.4 |
 | `rb_regs` | 6,079 | 117.8 | 82.4 |
-| `rb_home_slice` | 820,353 | 72.8 | -79.5 |
+| `rb_home_slice` | 820,131 | 85.2 | -56.6 |
 
 The full-size slice is synthesized by `make synth`.
 
