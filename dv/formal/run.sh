@@ -26,6 +26,10 @@ needed="sby yosys yosys-smtbmc"
 engines=$(awk '/^\[/ { section = $0; next } section == "[engines]" && NF { print }' "$job")
 [[ -n $engines ]] || fail "$job names no engine"
 while read -r engine options; do
+  # A line of one task starts with the task's name and a colon.
+  if [[ $engine == *: ]]; then
+    read -r engine options <<< "$options"
+  fi
   case $engine in
     smtbmc)
       solver=yices
@@ -51,15 +55,26 @@ done
 # RUN
 # The prover's ABC stalls with a long TMPDIR, so a short one is set.
 mkdir -p build/formal
-rm -rf "$work"
-TMPDIR=/tmp timeout -k 30 "$limit" sby -f -d "$work" "$job" > "build/formal/$name.log" 2>&1
+tasks=$(awk '/^\[/ { section = $0; next } section == "[tasks]" && NF { print $1 }' "$job")
+rm -rf "$work" "$work"_*
+if [[ -z $tasks ]]; then
+  TMPDIR=/tmp timeout -k 30 "$limit" sby -f -d "$work" "$job" > "build/formal/$name.log" 2>&1
+else
+  TMPDIR=/tmp timeout -k 30 "$limit" sby -f --prefix "$work" "$job" > "build/formal/$name.log" 2>&1
+fi
 status=$?
 seconds=$(($(date +%s) - start))
 if [[ $status -eq 124 || $status -eq 137 ]]; then
   fail "stopped after $limit s (log in build/formal/$name.log)"
 fi
-result=$(cat "$work/status" 2>/dev/null | awk '{ print $1; exit }')
-if [[ $status -ne 0 || $result != PASS ]]; then
-  fail "${result:-no result}, exit status $status (log in build/formal/$name.log)"
-fi
+
+# Every task of a job must pass, each in its own folder.
+folders=$work
+[[ -z $tasks ]] || folders=$(printf "${work}_%s " $tasks)
+for folder in $folders; do
+  result=$(awk '{ print $1; exit }' "$folder/status" 2>/dev/null)
+  if [[ $status -ne 0 || $result != PASS ]]; then
+    fail "${result:-no result} in $(basename "$folder"), exit status $status (log in build/formal/$name.log)"
+  fi
+done
 echo "PASS formal/$name ($seconds s)"

@@ -21,11 +21,11 @@ write: read_slang -DSYNTHESIS -I . --top io_order_check -G CHECK_WRITE=1 rb_pkg.
 prep -top io_order_check
 
 [files]
-../../../rtl/include/rb_assert.svh
-../../../rtl/rb_pkg.sv
-../../../rtl/rb_fifo.sv
-../../../rtl/rb_rr_arb.sv
-../../../rtl/rb_io_order.sv
-../../../rtl/rb_io_read_out.sv
-../../../rtl/rb_io_write_retire.sv
-io_order_check.sv
+rtl/include/rb_assert.svh
+rtl/rb_pkg.sv
+rtl/rb_fifo.sv
+rtl/rb_rr_arb.sv
+rtl/rb_io_order.sv
+rtl/rb_io_read_out.sv
+rtl/rb_io_write_retire.sv
+dv/formal/io_order/io_order_check.sv
