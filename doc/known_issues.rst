@@ -113,13 +113,14 @@ of logic in ``rb_home_slice`` itself are timed only by synthesis.
 Coverage
 --------
 
-* ``make coverage`` has not yet been run end to end in one call. Its test
-  runs were made target by target, while the machine was shared. The default
-  build's 56 top-level tests and the unit tests ``ram``, ``atomic_alu``,
-  ``mem_side``, ``regs``, ``atomic``, ``io_port``, ``bi_engine`` and
-  ``snoop_engine`` gave 99.5 % of lines and 98.8 % of branches over
-  ``rtl/`` and reached all 18 cover points. The ways8 harness and the
-  ``filter`` and ``tracker`` unit tests had not finished building.
+* ``make -j8 coverage`` passes with 99.5 % of lines and 98.9 % of branches
+  over ``rtl/`` and every one of the 212 cover points reached. The 17 lines
+  and 17 branches it misses are listed below and in ``misses.txt`` of its
+  build folder. They lie in ``rb_req_buffer``, ``rb_ingress`` and five
+  tracker state machines, and no test was added for them yet.
+* The ``tracker`` unit test is left out of ``make coverage``, because
+  Verilator takes about 17 minutes to translate its testbench. One run with
+  it took 19 m 51 s and gave the same figures.
 * ``req_side`` does not pass under Verilator. Its random phase makes no
   hand-over commit there (seeds 1 to 3 tried), so the test's own check that
   the phase moved a pending list fails, and the unit is left out of the
@@ -136,9 +137,10 @@ Coverage
 * The tracker state machines never wait in their DONE state in any test.
   That needs a tracker to start a new transaction while the done report of
   its previous one is still waiting for its grant.
-* The coverage harness of one build took about an hour of CPU time to
-  compile at -O2 on the shared machine, so ``make coverage`` repeats the
-  top-level tests of the default and ways8 builds only.
+* ``make coverage`` repeats the top-level tests of the default and ways8
+  builds only, so a branch that only another build reaches is not counted.
+  Its harnesses are compiled without optimisation to keep the build to a few
+  minutes.
 
 Limits
 ------

@@ -309,6 +309,36 @@ of ``make test`` on their fixed seeds every point is above zero.
 ``partition_caps`` and ``io_full_held`` exist for points that no other test
 reached.
 
+Line and branch coverage
+------------------------
+
+``make coverage`` builds the C++ harness and the unit testbenches with
+Verilator's line, branch and user coverage, runs the top-level tests of the
+default and ways8 builds and every unit test but ``req_side`` and
+``tracker`` on their fixed seeds, merges the data and reports each RTL file.
+It fails below 90 % of lines or branches, on a cover point at zero, on a
+missing data file, on a failed run that is not a known failure, and on a
+line of the data it cannot parse. Branches are the arms of every if, case
+and conditional operator.
+
+* The last run gave 99.5 % of lines (3485 of 3502) and 98.9 % of branches
+  (1508 of 1525). Every file but ``rb_req_buffer`` (96.1 % of lines),
+  ``rb_ingress`` and five tracker state machines is at 100 %. The lowest branch figure is ``rb_trk_copy_back`` at 88.9 %.
+* The misses are the owner and list bypass of a tracker that is moving or
+  being replaced as a victim in the request buffer (which ``req_side``
+  reaches in the simulator), a link-credit error on REQ that no agent model
+  can send, the tracker state machines waiting in DONE for their report to be taken, an I/O read whose
+  snoop returns no data, and an upgrade that needs no snoop.
+* ``dv/coverage/exclusions.txt`` lists what is left out, each row with its
+  reason: the SRAM macro models, constant functions run only at
+  elaboration, the arms of a case that returns from a function (which the
+  coverage build does not count), a default arm of a full case, and the zero
+  read past a RAM's depth, which an assertion forbids, and the
+  assertion-only search for two BI owners of one line.
+* ``req_side`` is left out because its random phase makes no hand-over
+  commit under Verilator, so its own check fails, and ``tracker`` because
+  its testbench takes about 17 minutes to translate.
+
 Proofs
 ------
 
@@ -455,8 +485,7 @@ What is not covered
   CleanUniques per agent, so a crossing beyond that is not counted.
 * A cover point shows that a case was reached, not that its outcome was
   right. Outcomes are checked by the reference model and the unit tests.
-* Line and branch coverage figures are reported by ``make coverage`` and are
-  not repeated here.
+* Line and branch coverage is counted on the default and ways8 builds only.
 * The protocol model checks one line, and the pipeline model runs with a
   shorter drain and commit window than the RTL (see the known issues).
 * Reset is tested for the whole slice only, because the slice has one clock

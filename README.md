@@ -8,6 +8,11 @@ or retries a credited request and serves the requests for each line in the
 order they arrived. It is written in SystemVerilog for one 533 MHz clock on
 ASAP7.
 
+This is release 1.0. Every feature of the interface specification is built,
+and the open points (missed timing and layout figures, one failing
+throughput test and the limits of the proofs) are listed in
+`doc/known_issues.rst`. None of them is a known data corruption or hang.
+
 ```
  mesh REQ ──► ingress ──► request buffer ──► arbiter ──► filter pipeline ──► trackers ──┬──► egress ──► mesh SNP/RSP/DAT
  I/O AXI ×4 ─► I/O ports ┘  credits,         replay first,   A1, F1..F5,       state      │
@@ -39,17 +44,11 @@ ASAP7.
 - AXI4 memory master with one beat per line, reads ordered behind older
   writes to their line, and up to 112 outstanding reads.
 - Four AXI4 I/O-coherent slave ports that split each burst into ReadOnce,
-  WriteUniqueFull and WriteUniquePtl line requests, keep AXI order per ID,
-  and refuse illegal bursts with SLVERR.
+  WriteUniqueFull and WriteUniquePtl line requests, return R and B in AXI
+  order per ID only, so a slow line of one ID holds back no other ID, and
+  refuse illegal bursts with SLVERR.
 - APB registers for partition weights and caps, the error log and
   per-partition counters.
-
-The main path is built at full size: ingress and credits, request buffer with
-pending lists and replay, arbiter, filter pipeline, trackers for reads,
-upgrades, copy-backs, evicts and atomics, the snoop engine with direct
-transfer from the owner, back-invalidation of filter victims, the atomic
-unit, data buffer, memory port, the four I/O ports with ReadOnce and
-WriteUnique, completion and registers.
 
 The interface, the decision table and every error case are specified in
 `doc/interface.rst`. The microarchitecture notes are in
@@ -112,7 +111,12 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Miss stream into a full filter, every miss back-invalidating, ways8 build | 0.5 lines per cycle | 0.494 (a known failure) | `make test` (`evict_stream@ways8`) |
 | I/O read stream, one port, 16-line bursts of idle lines, 120-cycle memory | none (informative) | 0.500 lines per cycle | `make test` (`io_stream`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
-| Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches | 99.5 % of lines, 98.8 % of branches, from the 56 top-level tests of the default build and 8 of the 11 unit tests, every cover point reached (not yet one complete run, see the known issues) | `make coverage` |
+| Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 99.5 % of lines (3485 of 3502), 98.9 % of branches (1508 of 1525), 212 of 212 cover points, from the top-level tests of the default and ways8 builds and 9 of the 11 unit tests | `make coverage` |
+| Proofs at small sizes | every proof decided | 11 proofs pass, 8 of them unbounded and 3 bounded (request-buffer lists 8 cycles, partition charges 10, I/O order per ID 11 for R and 8 for B), and 5 cover jobs reach their cases | `make formal` |
+| Planted faults | every one caught | MUTANTS_RESULT | `make mutants` |
+| Layout of the units at trackers32_ways8, both corners, 1.876 ns | every net routed, no DRC, no negative setup or hold slack | 11 of 13 units meet every criterion; `rb_data_buffer` and `rb_io_port` keep router DRC violations at the register-file macro pins (see the layout table) | `make pnr` |
+| Routed netlists against RTL | proved equal | 13 of 13 proved | `make pnr-equiv` |
+| Synthesized slice of trackers32_ways8 | passes a top-level test; every control output known after reset from X | `random_main` (4000 cycles) passes; every control output known | `make gl-test`, `make gl-reset` |
 | Slice synthesis, slow corner, 1.876 ns, 820,131 cells | no negative slack | estimate +85.2 ps; netlist before buffering -56.6 ps (missed) | `make synth` |
 
 A sustained stream in which every miss also evicts a line costs two requests
