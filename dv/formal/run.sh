@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
-# Runs one proof, dv/formal/DIR/NAME.sby, into build/formal/NAME and prints
-# one PASS or FAIL line with its run time.
+# Runs one proof, dv/formal/DIR/NAME.sby, in its own folder build/formal/NAME.d
+# and prints one PASS or FAIL line with its run time. Jobs run side by side,
+# so a job removes nothing outside its own folder (line_cam must not remove
+# line_cam_cover's files).
 set -uo pipefail
 
 job=${1:-}
 limit=${2:-600}
 name=$(basename "$job" .sby)
 root=$(cd "$(dirname "$0")/../.." && pwd)
-work=build/formal/$name
+work=build/formal/$name.d
 
 cd "$root"
 start=$(date +%s)
@@ -56,11 +58,12 @@ done
 # The prover's ABC stalls with a long TMPDIR, so a short one is set.
 mkdir -p build/formal
 tasks=$(awk '/^\[/ { section = $0; next } section == "[tasks]" && NF { print $1 }' "$job")
-rm -rf "$work" "$work"_*
+rm -rf "$work"
+mkdir -p "$work"
 if [[ -z $tasks ]]; then
-  TMPDIR=/tmp timeout -k 30 "$limit" sby -f -d "$work" "$job" > "build/formal/$name.log" 2>&1
+  TMPDIR=/tmp timeout -k 30 "$limit" sby -f -d "$work/job" "$job" > "build/formal/$name.log" 2>&1
 else
-  TMPDIR=/tmp timeout -k 30 "$limit" sby -f --prefix "$work" "$job" > "build/formal/$name.log" 2>&1
+  TMPDIR=/tmp timeout -k 30 "$limit" sby -f --prefix "$work/job" "$job" > "build/formal/$name.log" 2>&1
 fi
 status=$?
 seconds=$(($(date +%s) - start))
@@ -69,12 +72,12 @@ if [[ $status -eq 124 || $status -eq 137 ]]; then
 fi
 
 # Every task of a job must pass, each in its own folder.
-folders=$work
-[[ -z $tasks ]] || folders=$(printf "${work}_%s " $tasks)
+folders=$work/job
+[[ -z $tasks ]] || folders=$(printf "${work}/job_%s " $tasks)
 for folder in $folders; do
   result=$(awk '{ print $1; exit }' "$folder/status" 2>/dev/null)
   if [[ $status -ne 0 || $result != PASS ]]; then
-    fail "${result:-no result} in $(basename "$folder"), exit status $status (log in build/formal/$name.log)"
+    fail "${result:-no result} in $folder, exit status $status (log in build/formal/$name.log)"
   fi
 done
 echo "PASS formal/$name ($seconds s)"
