@@ -3,10 +3,12 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
+jobs=${MUTANT_JOBS:-$(nproc)}
 
 while [[ $# -gt 0 && $1 == --* ]]; do
   case $1 in
     --table) table=$2; shift 2 ;;
+    --jobs) jobs=$2; shift 2 ;;
     *) echo "run.sh: unknown option $1" >&2; exit 2 ;;
   esac
 done
@@ -18,20 +20,15 @@ if [[ ! -f $table ]]; then
 fi
 
 cd "$root"
-killed=0
-survived=0
-broken=0
 
-while IFS=$'\t' read -r id unit file line old new test_name; do
-  if [[ ! $id =~ ^m[0-9]+$ ]]; then
-    continue
-  fi
-  if [[ $wanted != "  " && $wanted != *" $id "* ]]; then
-    continue
-  fi
+# ONE ROW
+# Prints one line and leaves its first word in build/mutants/ID/outcome.
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test_name=$6
+  local copy=build/mutants/$id
+  local outcome message moved result
 
   # COPY AND PLANT
-  copy=build/mutants/$id
   rm -rf "$copy"
   mkdir -p "$copy"
   tar -c --exclude=./build --exclude=./.git --exclude=./obj_dir . | tar -x -C "$copy"
@@ -49,39 +46,80 @@ while IFS=$'\t' read -r id unit file line old new test_name; do
       line=$moved
     fi
   fi
-  if [[ ! -f $copy/$file || $(sed -n "${line}p" "$copy/$file") != "$old" ]]; then
-    echo "STALE $id $file:$line no longer holds the old text"
-    broken=$((broken + 1))
-    continue
-  fi
-  NEW_TEXT=$new awk -v n="$line" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
-    "$copy/$file" > "$copy/$file.new"
-  mv "$copy/$file.new" "$copy/$file"
 
-  # BUILD, THEN TEST
-  # A copy that does not compile kills nothing.
-  if ! make -C "$copy" --no-print-directory "compile-unit/$test_name" > "$copy/compile.log" 2>&1; then
-    echo "NOT BUILT $id $file:$line (log in $copy/compile.log)"
-    broken=$((broken + 1))
+  if [[ ! -f $copy/$file || $(sed -n "${line}p" "$copy/$file") != "$old" ]]; then
+    outcome=STALE
+    message="STALE $id $file:$line no longer holds the old text"
+  else
+    NEW_TEXT=$new awk -v n="$line" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
+      "$copy/$file" > "$copy/$file.new"
+    mv "$copy/$file.new" "$copy/$file"
+
+    # BUILD, THEN TEST
+    # A copy that does not compile kills nothing.
+    if ! make -C "$copy" --no-print-directory NPROC=1 "compile-unit/$test_name" \
+      > "$copy/compile.log" 2>&1; then
+      outcome=NOT_BUILT
+      message="NOT BUILT $id $file:$line (log in $copy/compile.log)"
+    else
+      make -C "$copy" --no-print-directory NPROC=1 "test-unit/$test_name" \
+        > "$copy/test.log" 2>&1 || true
+      result=$(cat "$copy/build/test/unit/$test_name/result" 2>/dev/null || echo MISSING)
+      case $result in
+        FAIL)
+          outcome=KILLED
+          message="KILLED $id $file:$line by $test_name"
+          ;;
+        PASS)
+          outcome=SURVIVED
+          message="SURVIVED $id $file:$line against $test_name"
+          ;;
+        *)
+          outcome=NOT_RUN
+          message="NOT RUN $id $file:$line (log in $copy/test.log)"
+          ;;
+      esac
+    fi
+  fi
+  echo "$outcome" > "$copy/outcome"
+  echo "$message"
+}
+
+# ALL ROWS
+# Rows run side by side, each in its own copy.
+ids=()
+while IFS=$'\t' read -r id unit file line old new test_name; do
+  if [[ ! $id =~ ^m[0-9]+$ ]]; then
     continue
   fi
-  make -C "$copy" --no-print-directory "test-unit/$test_name" > "$copy/test.log" 2>&1 || true
-  result=$(cat "$copy/build/test/unit/$test_name/result" 2>/dev/null || echo MISSING)
-  case $result in
-    FAIL)
-      echo "KILLED $id $unit $file:$line by $test_name"
-      killed=$((killed + 1))
-      ;;
-    PASS)
-      echo "SURVIVED $id $unit $file:$line against $test_name"
-      survived=$((survived + 1))
-      ;;
+  if [[ $wanted != "  " && $wanted != *" $id "* ]]; then
+    continue
+  fi
+  ids+=("$id")
+  rm -f "build/mutants/$id/outcome"
+  while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
+    wait -n || true
+  done
+  run_row "$id" "$file" "$line" "$old" "$new" "$test_name" &
+done < "$table"
+wait
+
+# SUMMARY
+# A row without an outcome file counts as not run.
+killed=0
+survived=0
+broken=0
+for id in "${ids[@]}"; do
+  outcome=$(cat "build/mutants/$id/outcome" 2>/dev/null || echo MISSING)
+  case $outcome in
+    KILLED) killed=$((killed + 1)) ;;
+    SURVIVED) survived=$((survived + 1)) ;;
     *)
-      echo "NOT RUN $id $file:$line (log in $copy/test.log)"
+      [[ $outcome == MISSING ]] && echo "NOT RUN $id: no outcome"
       broken=$((broken + 1))
       ;;
   esac
-done < "$table"
+done
 
 echo "$killed killed, $survived survived, $broken not run"
-[[ $survived -eq 0 && $broken -eq 0 ]]
+[[ ${#ids[@]} -gt 0 && $survived -eq 0 && $broken -eq 0 ]]
