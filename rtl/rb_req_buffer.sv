@@ -803,6 +803,9 @@ module rb_req_buffer
   `RB_ASSERT_IMPL(CommitIsInFlight, commit_new || commit_replay, where_q[commit_entry] == W_FLIGHT)
   `RB_ASSERT_IMPL(HandoffHeadListed, replay_push && !pick_retry,
                   where_q[list_head_now[handoff_htid_i]] == W_LISTED)
+  `RB_ASSERT_IMPL(
+      LinkWriteListed, link_write_q,
+      (link_addr_q != link_entry_q) && (where_q[link_entry_q] == W_LISTED) && (where_q[link_addr_q] inside {W_LISTED, W_REPLAY, W_FLIGHT}))
 `endif
 
   // LIST ANCHORS
