@@ -733,6 +733,7 @@ module rb_ingress
   logic [     CAP_W+3:0]            grant_cap;
   logic [     CAP_W+3:0]            unused_sum;
   logic                             reserved_in_range;
+  logic [PARTITIONS-1:0]            open_under_cap;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -755,6 +756,11 @@ module rb_ingress
         grant_charge = (CAP_W + 4)'(charge_q[p]) + (CAP_W + 4)'(grant_held_in_q[p]);
         grant_cap    = (CAP_W + 4)'(part_cap_q[p]);
       end
+    end
+    for (int p = 0; p < PARTITIONS; p++) begin
+      open_under_cap[p] = !part_open_q[p] ||
+          ((CAP_W + 4)'(charge_q[p]) + (CAP_W + 4)'(grant_held_in_q[p]) <
+           (CAP_W + 4)'(part_cap_q[p]));
     end
     unused_sum = '0;
     for (int a = 0; a < AGENTS; a++) begin
@@ -782,6 +788,7 @@ module rb_ingress
   `RB_ASSERT(UnusedWithinPool, unused_sum <= pool_held)
   `RB_ASSERT(AgentCreditsInRange, reserved_in_range)
   `RB_ASSERT_IMPL(GrantUnderCap, grant_valid, $onehot(grant_in) && grant_charge < grant_cap)
+  `RB_ASSERT(OpenUnderCap, &open_under_cap)
   `RB_ASSERT(HeldGrantOnehot, $onehot0(grant_held_in_q) && (|grant_held_in_q == grant_held_q))
   `RB_ASSERT_IMPL(GrantPoolRoom, grant_valid, pool_held < (CAP_W + 4)'(SHARED_POOL))
   `RB_ASSERT_IMPL(NoGrantBeforeSweep, !sweep_seen_q, !grant_valid && !rsp_valid_q)
