@@ -1,9 +1,9 @@
 [options]
-mode bmc
-depth 8
+mode prove
+depth 1
 
 [engines]
-smtbmc boolector
+smtbmc bitwuzla
 
 [script]
 read_slang -D RB_AGENTS=2 -D RB_REQ_ENTRIES=4 -D RB_TRACKERS=2 -D RB_BI_ENTRIES=2 -I rtl/include rtl/rb_pkg.sv rtl/rb_ram_1r1w.sv rtl/rb_ram_fifo.sv rtl/rb_req_buffer.sv formal_buffer_lists.sv --top formal_buffer_lists

@@ -407,6 +407,7 @@ module formal_buffer_lists
       assert ((ENTRY_W + 1)'(u_buffer.free_count) <= fresh);
       assert (u_buffer.u_free.count_q ==
               u_buffer.u_free.ram_count_q + u_buffer.u_free.head_valid_q);
+      assert (free_ram_count < (ENTRY_W + 1)'(DEPTH));
       assert (u_buffer.u_free.head_valid_q || (free_ram_count == '0));
       assert (!u_buffer.u_free.head_valid_q || u_buffer.u_free.head_from_ram_q ||
               (u_buffer.u_free.bypass_q == u_buffer.free_head));
@@ -533,6 +534,25 @@ module formal_buffer_lists
           assert (u_buffer.head_vec[e] ==
                   (u_buffer.cam_valid_q[e] && (u_buffer.line_q[e] == u_buffer.i2_req_q.line)));
         end
+      end
+
+      // STRENGTHENING
+      // Facts of every reachable state that the induction step cannot see
+      // from the properties above.
+      if (i2_valid) begin
+        assert (u_buffer.fresh_left || u_buffer.free_valid);
+        assert (arrival_part < PART_W'(USED_PARTITIONS));
+      end
+      for (int p = 0; p < PARTITIONS; p++) begin
+        assert (queue_nonempty[p] == (u_buffer.queue_count_q[p] != '0));
+      end
+
+      // a pending link write joins two neighbours of one pending list
+      if (u_buffer.link_write_q) begin
+        assert (place_q[u_buffer.link_addr_q] == G_LISTED);
+        assert (place_q[u_buffer.link_entry_q] == G_LISTED);
+        assert (group_q[u_buffer.link_entry_q] == group_q[u_buffer.link_addr_q]);
+        assert (rank_q[u_buffer.link_entry_q] == rank_q[u_buffer.link_addr_q] + 1'b1);
       end
     end
   end
