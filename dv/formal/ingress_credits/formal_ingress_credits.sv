@@ -311,24 +311,31 @@ module formal_ingress_credits
       assert (pool_held == unused_total + entries_total);
 
 `ifdef FORMAL_CHARGES
-      // partitions: each charge is its members' unused credits and its entries
-      for (int p = 0; p < PARTITIONS; p++) begin
-        assert (SUM_W'(u_ingress.charge_q[p]) + SUM_W'(u_ingress.grant_held_in_q[p]) ==
-                unused_in[p] + entries_in[p]);
+      // Partitions past the used ones have no members, so their charge is
+      // checked to be zero and the sums below run over the used ones only.
+      for (int p = USED_PARTITIONS; p < PARTITIONS; p++) begin
+        assert (u_ingress.charge_q[p] == '0);
+      end
+      if (alloc_valid && alloc_shared) begin
+        assert (alloc_part < PART_W'(USED_PARTITIONS));
       end
 
-      // a grant never takes a partition past its cap
-      for (int p = 0; p < PARTITIONS; p++) begin
+      for (int p = 0; p < USED_PARTITIONS; p++) begin
+        // each charge is its members' unused credits and its entries
+        assert (SUM_W'(u_ingress.charge_q[p]) + SUM_W'(u_ingress.grant_held_in_q[p]) ==
+                unused_in[p] + entries_in[p]);
+        assert (u_ingress.charge_q[p] <= CAP_W'(SHARED_POOL));
+
+        // a grant never takes a partition past its cap
         if (u_ingress.grant_valid && u_ingress.grant_in[p]) begin
           assert (SUM_W'(u_ingress.charge_q[p]) + SUM_W'(u_ingress.grant_held_in_q[p]) <
                   SUM_W'(cap_q[p]));
         end
-      end
 
-      for (int p = 0; p < PARTITIONS; p++) begin
-        assert (u_ingress.charge_q[p] <= CAP_W'(SHARED_POOL));
-        if (p >= USED_PARTITIONS) begin
-          assert (u_ingress.charge_q[p] == '0);
+        // the registered cap test holds for the charge it was made for
+        if (u_ingress.part_open_q[p]) begin
+          assert (SUM_W'(u_ingress.charge_q[p]) + SUM_W'(u_ingress.grant_held_in_q[p]) <
+                  SUM_W'(cap_q[p]));
         end
       end
 `endif
