@@ -665,6 +665,9 @@ module rb_req_buffer
   `RB_ASSERT_IMPL(LinkWriteNotChained, link_write_q && commit_new, link_addr_q != commit_entry)
   `RB_ASSERT_IMPL(QueuePopNonEmpty, queue_pop_i, queue_count_q[queue_pop_part_i] != '0)
   `RB_ASSERT_IMPL(ReplayPopValid, replay_pop_i, replay_head_valid)
+  `RB_ASSERT_IMPL(
+      ReplayRecordIsListHead, replay_head_valid && (replay_head.kind == PK_REPLAY),
+      list_valid_q[replay_head.htid] && (list_head_now[replay_head.htid] == replay_head.entry))
   `RB_ASSERT_HANDSHAKE(HandoffHeld, handoff_valid_i, handoff_ready_o, handoff_htid_i)
   `RB_ASSERT_HANDSHAKE(RetryHeld, retry_valid_i, retry_ready_o, retry_htid_i)
   `RB_ASSERT_KNOWN(ListNonemptyKnown, list_nonempty_o)
