@@ -19,7 +19,12 @@ module formal_buffer_lists
     input rb_commit_t             commit_i,
     input logic                   list_move_valid_i,
     input logic      [HTID_W-1:0] list_move_from_i,
-    input logic      [HTID_W-1:0] list_move_to_i
+    input logic      [HTID_W-1:0] list_move_to_i,
+    input logic                   handoff_valid_i,
+    input logic      [HTID_W-1:0] handoff_htid_i,
+    input logic                   retry_valid_i,
+    input logic      [HTID_W-1:0] retry_htid_i,
+    input logic                   replay_pop_i
 );
 
   // RESET
@@ -30,12 +35,39 @@ module formal_buffer_lists
   assign rst_ni = !first_q;
 
   // DESIGN
-  // Hand-offs and retries stay off, so the replay queue is empty. A replay
-  // commit may still name any pending-list head, which covers every order in
-  // which the replay queue could deliver them.
+  // Without FORMAL_REPLAY, hand-offs and retries stay off, so the replay queue
+  // is empty. A replay commit may then name any pending-list head, which
+  // covers every order in which the replay queue could deliver them. With
+  // FORMAL_REPLAY, owners offer hand-offs and retries and a replay commit
+  // carries the entry that its owner's record brought out of the queue.
   logic [PARTITIONS-1:0][ENTRY_W-1:0] queue_head;
   logic [PARTITIONS-1:0]              queue_nonempty;
   logic [     HTIDS-1:0]              list_nonempty;
+  logic                               handoff_valid;
+  logic [ HTID_W-1:0]                 handoff_htid;
+  logic                               handoff_ready;
+  logic                               retry_valid;
+  logic [ HTID_W-1:0]                 retry_htid;
+  logic                               replay_pop;
+  logic                               retry_ready;
+  logic                               replay_valid;
+  rb_pipe_kind_e                      replay_kind;
+  logic [ENTRY_W-1:0]                 replay_entry;
+  logic [ HTID_W-1:0]                 replay_htid;
+
+`ifdef FORMAL_REPLAY
+  assign handoff_valid = handoff_valid_i;
+  assign handoff_htid  = handoff_htid_i;
+  assign retry_valid   = retry_valid_i;
+  assign retry_htid    = retry_htid_i;
+  assign replay_pop    = replay_pop_i;
+`else
+  assign handoff_valid = 1'b0;
+  assign handoff_htid  = '0;
+  assign retry_valid   = 1'b0;
+  assign retry_htid    = '0;
+  assign replay_pop    = 1'b0;
+`endif
 
   rb_req_buffer u_buffer (
       .clk_i            (clk_i),
@@ -53,11 +85,11 @@ module formal_buffer_lists
       .queue_head_o     (queue_head),
       .queue_pop_i      (queue_pop_i),
       .queue_pop_part_i (queue_pop_part_i),
-      .replay_valid_o   (),
-      .replay_kind_o    (),
-      .replay_entry_o   (),
-      .replay_htid_o    (),
-      .replay_pop_i     (1'b0),
+      .replay_valid_o   (replay_valid),
+      .replay_kind_o    (replay_kind),
+      .replay_entry_o   (replay_entry),
+      .replay_htid_o    (replay_htid),
+      .replay_pop_i     (replay_pop),
       .lookup_entry_i   ('0),
       .lookup_line_o    (),
       .lookup_part_o    (),
@@ -67,12 +99,12 @@ module formal_buffer_lists
       .commit_valid_i   (commit_valid_i),
       .commit_i         (commit_i),
       .list_nonempty_o  (list_nonempty),
-      .handoff_valid_i  (1'b0),
-      .handoff_htid_i   ('0),
-      .handoff_ready_o  (),
-      .retry_valid_i    (1'b0),
-      .retry_htid_i     ('0),
-      .retry_ready_o    (),
+      .handoff_valid_i  (handoff_valid),
+      .handoff_htid_i   (handoff_htid),
+      .handoff_ready_o  (handoff_ready),
+      .retry_valid_i    (retry_valid),
+      .retry_htid_i     (retry_htid),
+      .retry_ready_o    (retry_ready),
       .list_move_valid_i(list_move_valid_i),
       .list_move_from_i (list_move_from_i),
       .list_move_to_i   (list_move_to_i)
@@ -293,6 +325,55 @@ module formal_buffer_lists
     end
   end
 
+`ifdef FORMAL_REPLAY
+  // REPLAY OWNERS
+  // Each owner has at most one hand-off or retry between its offer and its
+  // commit. A popped hand-off keeps its entry until the replay commit.
+  typedef enum logic [1:0] {
+    R_IDLE   = 2'd0,
+    R_QUEUED = 2'd1,  // record in the replay queue
+    R_PIPE   = 2'd2   // hand-off popped, not yet committed
+  } replay_e;
+
+  replay_e [HTIDS-1:0]              replay_q;
+  logic    [HTIDS-1:0][ENTRY_W-1:0] pipe_entry_q;
+  logic                             handoff_wait_q;  // offer not taken last cycle
+  logic    [ HTID_W-1:0]            handoff_wait_htid_q;
+  logic                             retry_wait_q;
+  logic    [ HTID_W-1:0]            retry_wait_htid_q;
+  logic                             handoff_push;
+  logic                             retry_push;
+
+  assign handoff_push = handoff_valid && handoff_ready;
+  assign retry_push   = retry_valid && retry_ready;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      replay_q       <= '{default: R_IDLE};
+      handoff_wait_q <= 1'b0;
+      retry_wait_q   <= 1'b0;
+    end else begin
+      handoff_wait_q      <= handoff_valid && !handoff_ready;
+      handoff_wait_htid_q <= handoff_htid;
+      retry_wait_q        <= retry_valid && !retry_ready;
+      retry_wait_htid_q   <= retry_htid;
+      for (int h = 0; h < HTIDS; h++) begin
+        if (replay_pop && (replay_htid == HTID_W'(h))) begin
+          replay_q[h]     <= (replay_kind == PK_REPLAY) ? R_PIPE : R_IDLE;
+          pipe_entry_q[h] <= replay_entry;
+        end
+        if (commit_replay && (commit_i.htid == HTID_W'(h))) begin
+          replay_q[h] <= R_IDLE;
+        end
+        if ((handoff_push && (handoff_htid == HTID_W'(h))) ||
+            (retry_push && (retry_htid == HTID_W'(h)))) begin
+          replay_q[h] <= R_QUEUED;
+        end
+      end
+    end
+  end
+`endif
+
   // INTERFACE RULES
   logic [HTIDS-1:0] listed_after_moves;
 
@@ -305,6 +386,7 @@ module formal_buffer_lists
   always_comb begin
     if (!rst_ni) begin
       assume (!alloc_valid_i && !queue_pop_i && !commit_valid_i && !list_move_valid_i);
+      assume (!handoff_valid && !retry_valid && !replay_pop);
     end
 
     // arrivals use a few lines and partitions, and the ingress admits one
@@ -334,9 +416,19 @@ module formal_buffer_lists
           assume (!(victim_move && (commit_i.victim_from_htid == commit_i.htid)));
         end
       end
+`ifdef FORMAL_REPLAY
+      if (commit_i.kind == PK_REPLAY) begin
+        assume (in_range(commit_i.htid) && (replay_q[commit_i.htid] == R_PIPE) &&
+                (pipe_entry_q[commit_i.htid] == commit_entry));
+      end
+      if (commit_i.kind == PK_NEW && commit_i.action != ACT_LINK) begin
+        assume (replay_q[commit_i.htid] == R_IDLE);
+      end
+`else
       if (commit_i.kind == PK_REPLAY) begin
         assume (u_buffer.owner_listed && (u_buffer.owner_head == commit_entry));
       end
+`endif
       if (commit_i.victim_valid && commit_i.victim_from_valid) begin
         assume (is_tracker(commit_i.victim_from_htid));
         assume (!is_tracker(commit_i.victim_bi) && in_range(commit_i.victim_bi));
@@ -350,6 +442,40 @@ module formal_buffer_lists
       assume (is_tracker(list_move_to_i));
       assume (!u_buffer.list_valid_q[list_move_to_i]);
     end
+`ifdef FORMAL_REPLAY
+    // A hand-over moves a BI entry's list in the cycle of the replay commit
+    // that takes the line over, and a gift takes a list of an owner with no
+    // replay outstanding. Hand-offs come from owners with a list, retries
+    // from trackers, each held until taken and never two for one owner.
+    if (list_move_valid_i) begin
+      assume (commit_replay && (commit_i.htid == list_move_from_i));
+      assume (replay_q[list_move_to_i] == R_IDLE);
+    end
+    if (victim_move) begin
+      assume ((replay_q[commit_i.victim_from_htid] == R_IDLE) &&
+              (replay_q[commit_i.victim_bi] == R_IDLE));
+      assume (!(handoff_valid && (handoff_htid == commit_i.victim_from_htid)));
+    end
+    if (handoff_wait_q) begin
+      assume (handoff_valid && (handoff_htid == handoff_wait_htid_q));
+    end
+    if (retry_wait_q) begin
+      assume (retry_valid && (retry_htid == retry_wait_htid_q));
+    end
+    if (handoff_valid) begin
+      assume (in_range(handoff_htid) && (replay_q[handoff_htid] == R_IDLE));
+      assume (listed_q[handoff_htid] != '0);
+    end
+    if (retry_valid) begin
+      assume (is_tracker(retry_htid) && (replay_q[retry_htid] == R_IDLE));
+    end
+    if (handoff_valid && retry_valid) begin
+      assume (handoff_htid != retry_htid);
+    end
+    if (replay_pop) begin
+      assume (replay_valid);
+    end
+`endif
     if (list_move_valid_i && victim_move) begin
       assume ((list_move_from_i != commit_i.victim_from_htid) &&
               (list_move_to_i != commit_i.victim_bi) &&
@@ -394,6 +520,39 @@ module formal_buffer_lists
       slot_entry[k] = u_buffer.u_free.u_ram.g_flops.mem_q[free_read_ptr + ENTRY_W'(k - 1)];
     end
   end
+
+`ifdef FORMAL_REPLAY
+  // REPLAY QUEUE SLOTS
+  // Slot 0 is the FIFO's head register and slot k the k-th RAM word after
+  // the read pointer, as for the free list.
+  localparam int RECORD_W = 2 + ENTRY_W + HTID_W;
+
+  logic          [HTIDS-1:0]               record_valid;
+  logic          [HTIDS-1:0][RECORD_W-1:0] record;
+  rb_pipe_kind_e [HTIDS-1:0]               record_kind;
+  logic          [HTIDS-1:0][ ENTRY_W-1:0] record_entry;
+  logic          [HTIDS-1:0][  HTID_W-1:0] record_htid;
+  logic          [ HTID_W:0]               queued_owners;
+
+  always_comb begin
+    record_valid    = '0;
+    record          = '0;
+    record_valid[0] = u_buffer.u_replay.head_valid_q;
+    record[0]       = u_buffer.u_replay.head_o;
+    for (int k = 1; k < HTIDS; k++) begin
+      record_valid[k] = (HTID_W + 1)'(k) <= (HTID_W + 1)'(u_buffer.u_replay.ram_count_q);
+      record[k] = u_buffer.u_replay.u_ram.g_flops.mem_q[HTID_W'(u_buffer.u_replay.read_ptr_q) +
+                                                       HTID_W'(k - 1)];
+    end
+    for (int k = 0; k < HTIDS; k++) begin
+      {record_kind[k], record_entry[k], record_htid[k]} = record[k];
+    end
+    queued_owners = '0;
+    for (int h = 0; h < HTIDS; h++) begin
+      queued_owners = queued_owners + (HTID_W + 1)'(replay_q[h] == R_QUEUED);
+    end
+  end
+`endif
 
   // PROPERTIES
   // Every entry has one place in the ghost model, so the buffer is
@@ -535,6 +694,55 @@ module formal_buffer_lists
                   (u_buffer.cam_valid_q[e] && (u_buffer.line_q[e] == u_buffer.i2_req_q.line)));
         end
       end
+
+`ifdef FORMAL_REPLAY
+      // the replay queue hands each owner the head of its own list
+      if (replay_valid && (replay_kind == PK_REPLAY)) begin
+        assert (u_buffer.list_valid_q[replay_htid]);
+        assert (u_buffer.list_head_now[replay_htid] == replay_entry);
+      end
+      if (commit_replay) begin
+        assert (u_buffer.owner_listed && (u_buffer.owner_head == commit_entry));
+      end
+
+      // replay queue: one record per queued owner, each naming its list head
+      assert (u_buffer.u_replay.count_q ==
+              u_buffer.u_replay.ram_count_q + u_buffer.u_replay.head_valid_q);
+      assert ((HTID_W + 1)'(u_buffer.u_replay.ram_count_q) < (HTID_W + 1)'(HTIDS));
+      assert (u_buffer.u_replay.head_valid_q || (u_buffer.u_replay.ram_count_q == '0));
+      assert (u_buffer.u_replay.write_ptr_q ==
+              HTID_W'(u_buffer.u_replay.read_ptr_q + HTID_W'(u_buffer.u_replay.ram_count_q)));
+      assert ((HTID_W + 1)'(u_buffer.u_replay.count_q) == queued_owners);
+      for (int k = 0; k < HTIDS; k++) begin
+        if (record_valid[k]) begin
+          assert (record_kind[k] inside {PK_REPLAY, PK_RETRY});
+          assert (replay_q[record_htid[k]] == R_QUEUED);
+          if (record_kind[k] == PK_REPLAY) begin
+            assert (u_buffer.list_valid_q[record_htid[k]]);
+            assert (u_buffer.list_head_now[record_htid[k]] == record_entry[k]);
+          end else begin
+            assert (is_tracker(record_htid[k]));
+          end
+          for (int j = 0; j < k; j++) begin
+            assert (record_htid[j] != record_htid[k]);
+          end
+        end
+      end
+      for (int h = 0; h < HTIDS; h++) begin
+        if (replay_q[h] == R_PIPE) begin
+          assert (u_buffer.list_valid_q[h]);
+          assert (u_buffer.list_head_now[h] == pipe_entry_q[h]);
+        end
+        assert (replay_q[h] != 2'd3);
+      end
+      if (handoff_wait_q) begin
+        assert (replay_q[handoff_wait_htid_q] == R_IDLE);
+        assert (listed_q[handoff_wait_htid_q] != '0);
+      end
+      if (retry_wait_q) begin
+        assert (replay_q[retry_wait_htid_q] == R_IDLE);
+      end
+`endif
 
       // STRENGTHENING
       // Facts of every reachable state that the induction step cannot see
