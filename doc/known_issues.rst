@@ -179,20 +179,15 @@ Limits
 Limits of the proofs
 --------------------
 
-* The request-buffer partition (``buffer_lists``) is checked to a depth of
-  8 cycles from reset at 4 entries, 2 trackers and 2 BI entries, not proved
-  unbounded. Its k-induction did not finish in five minutes at 4 or 8
-  entries. The depth reaches a LINK into a list followed in the next cycle
-  by the replay of the list's old tail, which fails at step 7 when the
-  next-pointer forwarding is removed.
-* The partition charges and the cap rule of the ingress are checked to a
-  depth of 10 cycles from reset only (``ingress_charges``). The k-induction
-  that proves the per-agent and pool sums did not finish on the
-  per-partition sums in five minutes.
+* The request-buffer proof (``buffer_lists``) is unbounded at 4 entries, 2
+  trackers and 2 BI entries only. Its replay task moves a BI entry's list
+  only in the cycle of the replay commit that takes the line over and gifts
+  only the list of an owner with nothing in the replay queue, so a tracker
+  side that broke these rules would not be caught by it.
 * The ingress proofs let at most one flit wait in the REQ link buffer and
   use two agents, one I/O port and two partitions.
-* The request-buffer proof keeps hand-offs and retries off and lets a replay
-  commit name any pending-list head, so the replay queue itself is covered
-  only by ``replay_progress``.
+* The free FIFO's RAM bound in ``buffer_lists`` (fewer words than entries)
+  is a harness assertion only. The FIFO's own ``CountMatches`` and
+  ``CountInRange`` check the count in simulation, not this bound.
 * The replay bound is proved from the hand-off onwards. The step from a
   finished transaction to its hand-off lies in the tracker pool.

@@ -363,10 +363,16 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
    * - ``buffer_lists``
      - The free list, arrival queues, chains and pending lists of
        ``rb_req_buffer`` hold every entry exactly once, without cycles, with
-       heads and tails that agree. 4 entries, 2 trackers, 2 BI entries, 2
-       partitions.
-     - bounded, 8 cycles from reset
-     - ``ListAnchorsListed`` and the one-item-per-owner checks
+       heads and tails that agree. Task ``lists`` moves lists freely and lets
+       a replay commit name any list head. Task ``replay`` has the owners
+       offer hand-offs and retries, and proves that every record in the
+       replay queue and every replay commit carries the head of its owner's
+       list. 4 entries, 2 trackers, 2 BI entries, 2 partitions.
+     - k-induction, depth 1, both tasks (68 s in ``make formal`` on a
+       loaded machine)
+     - ``ListAnchorsListed``, ``LinkWriteListed``,
+       ``ReplayRecordIsListHead``, ``CommitReplayIsListHead`` and the
+       one-item-per-owner checks
    * - ``ingress_credits``
      - Per agent, reserved credits held, in flight, owed and in use make
        four, and the shared pool balances with unused credits and entries in
@@ -376,8 +382,10 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
      - ``ReservedConserved``, ``SharedConserved``, ``PoolConserved``
    * - ``ingress_charges``
      - The same harness with each partition's charge and its cap.
-     - bounded, 10 cycles from reset
-     - ``ChargeConserved``, ``PoolIsSumOfCharges``
+     - k-induction, depth 1 (51 s in ``make formal`` on a loaded
+       machine)
+     - ``ChargeConserved``, ``PoolIsSumOfCharges``, ``GrantUnderCap``,
+       ``OpenUnderCap``
    * - ``replay_progress``
      - A hand-off or retry offered to the replay queue enters the pipeline
        within HTIDS + 2 unheld cycles, the bound of the interface
@@ -422,14 +430,32 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
      - bounded, 11 cycles for R and 8 for B
      - ``TakenInIdOrder``, ``OneHeadPerId``, ``BurstBeatsTogether``
 
-The bounded jobs state their depth because their k-induction did not finish
-within five minutes. Their depths reach the case that matters: a LINK
-followed in the next cycle by the replay of the list's old tail
-(``buffer_lists``, which fails at step 7 without the next-pointer
-forwarding), a grant, spend, return and partition move (``ingress_charges``),
-and a burst that passes a waiting burst of another ID (``io_order``, R at
-step 6 and B at step 4). The run time of every job is printed by
-``make formal``.
+The bounded job states its depth because its k-induction did not finish
+within five minutes. The depth reaches the case that matters, a burst that
+passes a waiting burst of another ID (``io_order``, R at step 6 and B at
+step 4). The run time of every job is printed by ``make formal``.
+
+``buffer_lists`` and ``ingress_charges`` close by 1-induction on the
+Bitwuzla solver. Their induction steps did not finish in five minutes on
+Yices (``buffer_lists``) or Boolector (``ingress_charges``). Each harness
+carries strengthening assertions, which are facts of every reachable state
+that the induction step cannot derive from the properties alone:
+
+* ``buffer_lists``: an arrival in I2 has an entry and a used partition, each
+  arrival queue's flag agrees with its count, the free FIFO's RAM holds
+  fewer than 4 words, a pending link write joins two neighbours of one
+  pending list, and (task ``replay``) the replay queue holds one record per
+  queued owner, with distinct owners, while a popped hand-off still heads
+  its owner's list.
+* ``ingress_charges``: a partition that the registered cap test holds open
+  is below its cap with its held grant.
+
+Without the next-pointer forwarding of ``rb_req_buffer`` both tasks of
+``buffer_lists`` fail, and a bounded run of the same harness fails at step
+7. With the replay record's entry taken from the list tail instead of the
+head, task ``replay`` fails. With the cap test made without the grant of
+the same cycle, ``ingress_charges`` fails, and a bounded run shows a grant
+past the cap at step 6.
 
 What the proofs leave out:
 
@@ -442,8 +468,11 @@ What the proofs leave out:
   ``tracker_pool`` proves safe but not live.
 * ``arbiter_share`` holds the weights constant and counts new-request
   grants only, and the waiting partition must stay eligible.
-* ``buffer_lists`` keeps hand-offs and retries off, and the ingress jobs let
-  one flit wait in the REQ link buffer.
+* Task ``replay`` of ``buffer_lists`` lets a hand-over move a list only in
+  the cycle of the replay commit that takes the line over, and a gift take
+  only the list of an owner with nothing in the replay queue, as the tracker
+  interface specifies. The ingress jobs let one flit wait in the REQ link
+  buffer.
 * The snoop expansion proof does not show that every target gets its snoop,
   and it leaves out the forward fields and the address.
 
