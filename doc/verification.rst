@@ -453,9 +453,9 @@ that the induction step cannot derive from the properties alone:
 Without the next-pointer forwarding of ``rb_req_buffer`` both tasks of
 ``buffer_lists`` fail, and a bounded run of the same harness fails at step
 7. With the replay record's entry taken from the list tail instead of the
-head, task ``replay`` fails. With the cap test made without the grant of
-the same cycle, ``ingress_charges`` fails, and a bounded run shows a grant
-past the cap at step 6.
+head, task ``replay`` fails, and a bounded run fails at step 6. With the
+cap test made without the grant of the same cycle, ``ingress_charges``
+fails, and a bounded run shows a grant past the cap at step 6.
 
 What the proofs leave out:
 
