@@ -190,7 +190,7 @@ module rb_filter_decide
           plan.comp_data = 1'b1;
           if (others == '0) begin
             plan.mem_read = 1'b1;
-          end else if ($onehot(others)) begin
+          end else if ((others & (others - 1'b1)) == '0) begin
             plan.snp_op = SNP_UNIQUE_FWD;
             plan.snp_targets = others;
           end else begin

@@ -129,7 +129,7 @@ module rb_filter_wq
           holes |= bank_pick[b];
         end
       end
-      one_left = insert_valid_i && $onehot(holes) && (!any_merge || |(holes & merge));
+      one_left = insert_valid_i && holes != '0 && (holes & (holes - 1'b1)) == '0 && (!any_merge || |(holes & merge));
       if (x == FILTER_BANKS) begin
         full_idle = (holes == '0) || one_left;
       end else begin
