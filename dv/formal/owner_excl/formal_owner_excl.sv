@@ -289,6 +289,52 @@ module formal_owner_excl
     end
   end
 
+`ifdef FREE_ROWS
+  // FILTER ROWS
+  // The banks and the write queue are cut out, and their rows come from the
+  // prover. A row that F2 keeps, because no commit to its set was in flight,
+  // is the last row committed to its set. A set that has not seen a commit
+  // starts with any row that holds each tag once and no error.
+  rb_frow_t [FILTER_SETS-1:0] newest_q;
+  logic     [FILTER_SETS-1:0] written_q;
+  logic                       kept;
+  logic     [      SET_W-1:0] kept_set;
+
+  assign kept     = u_filter.f2_valid_q && !u_filter.f2_same_f5_q && !u_filter.f2_same_hist_q;
+  assign kept_set = u_filter.f2_set;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else begin
+      if (kept) written_q[kept_set] <= 1'b1;
+      if (commit_valid) written_q[commit.set] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (kept && !written_q[kept_set]) newest_q[kept_set] <= u_filter.f2_decoded;
+    if (commit_valid) newest_q[commit.set] <= u_filter.f5_row_q;
+  end
+
+  always_comb begin
+    if (rst_ni && kept) begin
+      assume (u_filter.f2_single == '0 && u_filter.f2_double == '0);
+      if (written_q[kept_set]) begin
+        assume (u_filter.f2_decoded == newest_q[kept_set]);
+      end else begin
+        for (int w = 0; w < FILTER_WAYS; w++) begin
+          for (int v = w + 1; v < FILTER_WAYS; v++) begin
+            if (u_filter.f2_decoded[w].state != FS_I && u_filter.f2_decoded[v].state != FS_I) begin
+              assume (u_filter.f2_decoded[v].tag != u_filter.f2_decoded[w].tag);
+            end
+          end
+        end
+      end
+    end
+  end
+
+`endif
   // PROPERTIES
   logic [HTIDS-1:0] holds_victim;
 
@@ -352,22 +398,43 @@ module formal_owner_excl
 
   // COVERS
   // Two requests to one line back to back, a LINK that catches a draining
-  // owner, and a LINK in the cycle its owner finishes.
+  // owner, a LINK in the cycle its owner finishes and, with free rows, a
+  // request that links to a victim chosen a cycle before and a victim
+  // chosen in the set where a tracker has just pinned a way.
   logic              start_q;
+  logic              pinned_start_q;
+  logic              victim_q;
   logic [LINE_W-1:0] start_line_q;
+  logic [ SET_W-1:0] start_set_q;
+  logic [HTID_W-1:0] victim_bi_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) start_q <= 1'b0;
-    else start_q <= take_over && commit.kind == PK_NEW;
+    if (!rst_ni) begin
+      start_q        <= 1'b0;
+      pinned_start_q <= 1'b0;
+      victim_q       <= 1'b0;
+    end else begin
+      start_q        <= take_over && commit.kind == PK_NEW;
+      pinned_start_q <= take_over && commit.action == ACT_START && commit_pin;
+      victim_q       <= victim;
+    end
   end
 
-  always_ff @(posedge clk_i) start_line_q <= commit.req.line;
+  always_ff @(posedge clk_i) begin
+    start_line_q <= commit.req.line;
+    start_set_q  <= commit.set;
+    victim_bi_q  <= commit.victim_bi;
+  end
 
   always_comb begin
     if (rst_ni) begin
       cover (link && start_q && commit.req.line == start_line_q);
       cover (link && life_q[commit.htid] == DRAIN);
       cover (link && life_q[commit.htid] == OWN && finish_i[commit.htid]);
+`ifdef FREE_ROWS
+      cover (link && victim_q && commit.htid == victim_bi_q);
+      cover (victim && pinned_start_q && commit.set == start_set_q);
+`endif
     end
   end
 
