@@ -247,41 +247,50 @@ module formal_owner_excl
   end
 
   // INTERFACE RULES
-  // A1 waits for the sweep and holds its request while the filter holds. A
-  // replay names an entry in hand-over and a retry a parked tracker, one at
-  // a time, with that entry's line. F1 brings the payload of the tag.
-  // Offers name a free entry of the right kind, and the two tracker offers
-  // differ, because the pool hands out each tracker once.
   always_comb begin
     if (rst_ni) begin
-      if (a1_valid_i) begin
-        assume (sweep_done);
-        assume (a1_tag_i.kind inside {PK_NEW, PK_REPLAY, PK_RETRY});
-        if (a1_tag_i.kind == PK_REPLAY) begin
-          assume (is_htid(a1_tag_i.htid));
-          assume (life_q[a1_tag_i.htid] == HANDOFF && !inflight_q[a1_tag_i.htid]);
-          assume (a1_tag_i.line == line_q[a1_tag_i.htid]);
-        end
-        if (a1_tag_i.kind == PK_RETRY) begin
-          assume (is_tracker(a1_tag_i.htid));
-          assume (life_q[a1_tag_i.htid] == PARKED && !inflight_q[a1_tag_i.htid]);
-          assume (a1_tag_i.line == line_q[a1_tag_i.htid]);
-        end
-      end
+      // the request side issues nothing before the sweep ends
+      if (a1_valid_i) assume (sweep_done);
+
+      // a held A1 request stays until the filter takes it
       if (held_q) assume (a1_valid_i && a1_tag_i == held_tag_q);
 
-      assume (f1_req_i.line == f1_line_q);
-      if (f1_req_i.io)
-        assume (f1_req_i.op inside {REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL});
-        else
-          assume (f1_req_i.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE,
-                                    REQ_WRITE_BACK, REQ_EVICT, REQ_ATOMIC});
+      // a pipeline request is new, a replay or a retry
+      if (a1_valid_i) assume (a1_tag_i.kind inside {PK_NEW, PK_REPLAY, PK_RETRY});
 
+      // a replay comes once per hand-over, for the line of the entry it names
+      if (a1_valid_i && a1_tag_i.kind == PK_REPLAY) begin
+        assume (is_htid(a1_tag_i.htid));
+        assume (life_q[a1_tag_i.htid] == HANDOFF && !inflight_q[a1_tag_i.htid]);
+        assume (a1_tag_i.line == line_q[a1_tag_i.htid]);
+      end
+
+      // a retry comes once per park, for the line of the parked tracker
+      if (a1_valid_i && a1_tag_i.kind == PK_RETRY) begin
+        assume (is_tracker(a1_tag_i.htid));
+        assume (life_q[a1_tag_i.htid] == PARKED && !inflight_q[a1_tag_i.htid]);
+        assume (a1_tag_i.line == line_q[a1_tag_i.htid]);
+      end
+
+      // F1 brings the payload of its tag, with an opcode of its requester
+      assume (f1_req_i.line == f1_line_q);
+      if (f1_req_i.io) begin
+        assume (f1_req_i.op inside {REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL});
+      end else begin
+        assume (f1_req_i.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE,
+                                    REQ_WRITE_BACK, REQ_EVICT, REQ_ATOMIC});
+      end
+
+      // the pool reserves an idle tracker for every new request it lets in
       if (take_alloc) assume (is_tracker(alloc_htid_i) && life_q[alloc_htid_i] == IDLE);
+
+      // the pool offers another idle tracker for a handover
       if (handover_ok_i) begin
         assume (is_tracker(handover_htid_i) && life_q[handover_htid_i] == IDLE);
         assume (handover_htid_i != alloc_htid_i);
       end
+
+      // the BI engine offers only a free entry
       if (bi_free_ok_i) begin
         assume (is_htid(bi_free_id_i) && !is_tracker(bi_free_id_i));
         assume (life_q[bi_free_id_i] == IDLE);
