@@ -867,6 +867,43 @@ module rb_home_slice
 
   `RB_ASSERT_IMPL(ReleaseOfCountedEntry, release_valid, occupancy_q[release_part] != '0)
 
+`ifndef SYNTHESIS
+  // OWNER VIEW CHECK
+  // Only an entry that joined the view or changed its line this cycle is
+  // compared with the others, so the check stays linear in HTIDS. Pairs that
+  // did not change were checked when the later of the two joined.
+  logic [HTIDS-1:0]             owner_valid_q;
+  logic [HTIDS-1:0][LINE_W-1:0] owner_line_q;
+  logic                         owner_view_exclusive;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_valid_q <= '0;
+    end else begin
+      owner_valid_q <= owner_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    owner_line_q <= owner_line;
+  end
+
+  always_comb begin
+    owner_view_exclusive = 1'b1;
+    for (int h = 0; h < HTIDS; h++) begin
+      if (owner_valid[h] && !(owner_valid_q[h] && owner_line_q[h] == owner_line[h])) begin
+        for (int g = 0; g < HTIDS; g++) begin
+          if (g != h && owner_valid[g] && owner_line[g] == owner_line[h]) begin
+            owner_view_exclusive = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  `RB_ASSERT(OwnerViewExclusive, owner_view_exclusive)
+`endif
+
   // REGISTER BLOCK
   rb_regs #(
       .ERR_SOURCES(ERR_SOURCES)
