@@ -334,7 +334,8 @@ and conditional operator.
   elaboration, the arms of a case that returns from a function (which the
   coverage build does not count), a default arm of a full case, and the zero
   read past a RAM's depth, which an assertion forbids, and the
-  assertion-only search for two BI owners of one line.
+  assertion-only searches for two owners of one line, among the BI entries
+  and in the owner view.
 * ``req_side`` is left out because its random phase makes no hand-over
   commit under Verilator, so its own check fails, and ``tracker`` because
   its testbench takes about 17 minutes to translate.
@@ -416,6 +417,24 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
        owner, and flags two owners of one line. 10 entries.
      - k-induction, depth 2
      - ``OneOwnerPerLine``
+   * - ``owner_excl``
+     - No two entries of the owner view, trackers and BI entries together,
+       own one line. The real ``rb_filter`` runs against a harness that
+       keeps the owner view and the pins as the trackers and the BI engine
+       do. A commit must name an entry that expects it, a new request may
+       take over only an unowned line, a LINK must reach an entry that still
+       holds its line, and a victim line must be held by no entry. 4 sets,
+       2 ways, 4 trackers, 2 BI entries, 2 agents.
+     - bounded, 12 cycles from reset
+     - ``OwnerViewExclusive`` in ``rb_home_slice``, ``OneOwnerPerLine``,
+       ``a_victim_line_unheld``
+   * - ``owner_rows``
+     - The same harness and properties, with the banks and the write queue
+       cut out. A row that F2 keeps is the last row committed to its set,
+       and a set not yet written starts with any row that holds each tag
+       once, so victims come within a few cycles.
+     - bounded, 11 cycles from reset
+     - as ``owner_excl``
    * - ``io_order``
      - ``rb_io_read_out`` and ``rb_io_write_retire`` return R and B in AXI
        order per ID. 3 slots, 2 extra entries, 2 IDs.
@@ -431,12 +450,31 @@ and a burst that passes a waiting burst of another ID (``io_order``, R at
 step 6 and B at step 4). The run time of every job is printed by
 ``make formal``.
 
+The two owner jobs are bounded because k-induction fails at once without
+invariants that tie the filter rows to the tracker pins, and PDR had not
+converged after 6 minutes. ``owner_excl`` reaches two requests to one line
+in consecutive cycles, which meet in the F4 forwarding (step 9), a LINK in
+the cycle its owner finishes (step 9) and a LINK that reaches a draining
+owner (step 10). It fails at step 11 when the F5 owner forward of F2 is
+removed. From reset a victim needs about 19 cycles, because a placed line
+stays pinned until the drain of its tracker ends, and step 13 alone took
+90 s. ``owner_rows`` starts from any filter contents instead, and reaches a
+request that links to the victim chosen a cycle before and a victim chosen
+in a set where a tracker pinned a way a cycle before (both at step 9). It
+fails at step 9 when F4 drops the F5 pin from the eligible ways or stops
+naming the BI entry as owner of an evicted hit.
+
 What the proofs leave out:
 
-* Exclusive ownership between two trackers, or a tracker and a BI entry, is
-  decided at the filter's F4 stage and is checked in simulation only
-  (``OneOwnerPerLine``, ``a_victim_line_unowned``). ``line_cam`` proves the
-  CAM's compare, not that the owner view is exclusive.
+* The owner jobs stand a harness in for the trackers and the BI engine, so
+  they prove the filter's decisions, not those units. An entry may finish,
+  keep a pending list and take its free grant whenever the rules allow, and
+  the lists themselves are not kept, so a replay may come for any owner in
+  hand-over. Way gifts and ECC errors are held off, and neither job is deep
+  enough for the replay that hands a BI entry's list to its handover
+  tracker. ``owner_rows`` assumes that the banks and the write queue return
+  the newest row of a set, which the filter unit test and the pipeline
+  model check. ``OwnerViewExclusive`` checks the whole slice in simulation.
 * The replay bound starts at the hand-off. The step from a finished
   transaction to its hand-off lies in the tracker pool, which
   ``tracker_pool`` proves safe but not live.
