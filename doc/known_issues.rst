@@ -198,8 +198,9 @@ Limits of the proofs
   finished transaction to its hand-off lies in the tracker pool.
 * Exclusive ownership in the owner view is checked to 12 cycles from reset
   on the real filter (``owner_excl``) and to 11 with ideal bank rows
-  (``owner_rows``), not proved unbounded. k-induction fails without
-  invariants that tie the filter rows to the tracker pins, and PDR had not
-  converged after 6 minutes. Only the job with ideal rows reaches a victim,
-  and neither reaches the replay of a BI entry's list head, a way gift or
-  an ECC error, which only ``OwnerViewExclusive`` checks in simulation.
+  (``owner_rows``), not proved unbounded. k-induction with invariants that
+  tie the filter rows to the tracker pins still failed at depth 8 after 17
+  minutes, and PDR had not converged after 20 minutes. Only the job with
+  ideal rows reaches a victim, and neither reaches the replay of a BI
+  entry's list head, a way gift or an ECC error, which only
+  ``OwnerViewExclusive`` checks in simulation.

@@ -451,9 +451,15 @@ step 6 and B at step 4). The run time of every job is printed by
 ``make formal``.
 
 The two owner jobs are bounded because k-induction fails at once without
-invariants that tie the filter rows to the tracker pins, and PDR had not
-converged after 6 minutes. ``owner_excl`` reaches two requests to one line
-in consecutive cycles, which meet in the F4 forwarding (step 9), a LINK in
+invariants that tie the filter rows to the tracker pins. Tried by hand on
+``owner_rows`` with such invariants (rows against pins, BI handover
+trackers, in-flight replays and the payload of each stage), k-induction at
+depth 8 still found an unreachable start state after 17 minutes, in which a
+draining BI entry's line sits in a forwarded row. PDR had not converged
+after 6 minutes on ``owner_excl`` and 20 minutes on ``owner_rows``.
+
+``owner_excl`` reaches two requests to one line in consecutive cycles,
+which meet in the F4 forwarding (step 9), a LINK in
 the cycle its owner finishes (step 9) and a LINK that reaches a draining
 owner (step 10). It fails at step 11 when the F5 owner forward of F2 is
 removed. From reset a victim needs about 19 cycles, because a placed line
