@@ -199,3 +199,11 @@ Limits of the proofs
   ideal rows reaches a victim, and neither reaches the replay of a BI
   entry's list head, a way gift or an ECC error, which only
   ``OwnerViewExclusive`` checks in simulation.
+* The filter's same-line owner forwarding is hardly reached by the
+  top-level tests. With the forward from F5 into F2 removed in a copy of
+  the filter, ``hot_line``, ``random_main``, ``same_set_commit``,
+  ``drain_link`` and ``victim_request`` still passed and only ``hot_set``
+  failed (on ``a_link_owner``), and with the owner of an F4 same-line case
+  removed ``hot_line`` still passed. The request buffer keeps new requests
+  to one line apart before the filter, so mainly ``owner_excl`` and
+  ``owner_rows`` check these paths, and only to their bounded depths.
