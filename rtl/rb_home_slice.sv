@@ -181,6 +181,7 @@ module rb_home_slice
   logic                                        can_reserve;
   logic          [PARTITIONS-1:0]              park_full;
   logic          [  IO_PORTS-1:0]              io_req_valid;
+  logic          [  IO_PORTS-1:0]              io_req_next;
   rb_req_t       [  IO_PORTS-1:0]              io_req;
   logic          [  IO_PORTS-1:0]              io_req_ready;
 
@@ -193,6 +194,7 @@ module rb_home_slice
       .req_flit_i      (req_flit_i),
       .req_lcrd_o      (req_lcrd_o),
       .io_req_valid_i  (io_req_valid),
+      .io_req_next_i   (io_req_next),
       .io_req_i        (io_req),
       .io_req_ready_o  (io_req_ready),
       .agent_part_i    (agent_part),
@@ -820,6 +822,7 @@ module rb_home_slice
       .rresp_o         (io_rresp_o),
       .rlast_o         (io_rlast_o),
       .req_valid_o     (io_req_valid),
+      .req_next_o      (io_req_next),
       .req_o           (io_req),
       .req_ready_i     (io_req_ready),
       .cmd_valid_i     (io_cmd_valid),

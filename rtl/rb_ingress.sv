@@ -19,6 +19,7 @@ module rb_ingress
 
     // I/O PORT REQUESTS
     input  logic    [IO_PORTS-1:0] io_req_valid_i,
+    input  logic    [IO_PORTS-1:0] io_req_next_i,   // a second request waits behind io_req_i
     input  rb_req_t [IO_PORTS-1:0] io_req_i,
     output logic    [IO_PORTS-1:0] io_req_ready_o,
 
@@ -54,6 +55,7 @@ module rb_ingress
   localparam int LINK_W = $clog2(LINK_CREDITS + 1);
   localparam int ERRQ_DEPTH = 4;
   localparam logic [COUNT_W-1:0] UNUSED_MAX = '1;  // shared credits an agent may hold
+  localparam int IO_HELD_W = 2;  // a port holds at most two shared credits
 
   typedef struct packed {
     logic [AGENT_W-1:0] agent;
@@ -79,7 +81,7 @@ module rb_ingress
   logic         [    AGENTS-1:0][RESERVED_W-1:0] reserved_used_q;
   logic         [    AGENTS-1:0][   COUNT_W-1:0] grant_reserved_q;
   logic         [    AGENTS-1:0][   COUNT_W-1:0] grant_shared_q;
-  logic         [  IO_PORTS-1:0]                 io_credit_q;
+  logic         [  IO_PORTS-1:0][ IO_HELD_W-1:0] io_credit_q;
   logic         [REQUESTERS-1:0][    PART_W-1:0] part_q;  // map in force here
   logic         [     CAP_W-1:0]                 pool_used_q;  // lags by the held grant
   logic         [PARTITIONS-1:0][     CAP_W-1:0] charge_q;  // lags the pool by the held grant
@@ -227,7 +229,7 @@ module rb_ingress
     source_req[0] = sweep_seen_q && link_head_valid && !errq_full &&
         !(move_valid && move_idx == REQ_W'(link_head.src));
     for (int i = 0; i < IO_PORTS; i++) begin
-      source_req[1+i] = io_req_valid_i[i] && io_credit_q[i] &&
+      source_req[1+i] = io_req_valid_i[i] && (io_credit_q[i] != '0) &&
           !(move_valid && move_idx == REQ_W'(AGENTS + i));
     end
     found_high = 1'b0;
@@ -305,6 +307,7 @@ module rb_ingress
   logic                  grant_valid;
   logic [REQUESTERS-1:0] grant_onehot;
   logic [PARTITIONS-1:0] grant_in;  // one-hot partition of the grant
+  logic [  IO_PORTS-1:0] io_want;
 
   assign pool_open = grant_held_q ? (pool_used_q < CAP_W'(SHARED_POOL - 1)) :
       (pool_used_q != CAP_W'(SHARED_POOL));
@@ -313,8 +316,13 @@ module rb_ingress
     for (int a = 0; a < AGENTS; a++) begin
       grant_req[a] = demand_q[a] && (unused_q[a] != UNUSED_MAX) && part_open_q[part_q[a]];
     end
+    // A port asks for a credit for each of its first two queued requests. A
+    // grant reaches io_credit_q a cycle after the pick, and with one credit
+    // per port the port could send only every other cycle.
     for (int i = 0; i < IO_PORTS; i++) begin
-      grant_req[AGENTS+i] = io_req_valid_i[i] && !io_credit_q[i] && part_open_q[part_q[AGENTS+i]];
+      io_want[i] = (io_credit_q[i] == IO_HELD_W'(0)) ? io_req_valid_i[i] :
+          (io_credit_q[i] == IO_HELD_W'(1)) && io_req_next_i[i];
+      grant_req[AGENTS+i] = io_want[i] && part_open_q[part_q[AGENTS+i]];
     end
     if (move_valid) begin
       grant_req[move_idx] = 1'b0;
@@ -653,11 +661,8 @@ module rb_ingress
       grant_held_in_q  <= grant_in;
 
       for (int i = 0; i < IO_PORTS; i++) begin
-        if (take_io[i]) begin
-          io_credit_q[i] <= 1'b0;
-        end else if (grant_onehot[AGENTS+i]) begin
-          io_credit_q[i] <= 1'b1;
-        end
+        io_credit_q[i] <= io_credit_q[i] - IO_HELD_W'(take_io[i]) +
+            IO_HELD_W'(grant_onehot[AGENTS+i]);
       end
 
       if (move_valid) begin
@@ -733,6 +738,7 @@ module rb_ingress
   logic [     CAP_W+3:0]            grant_cap;
   logic [     CAP_W+3:0]            unused_sum;
   logic                             reserved_in_range;
+  logic                             io_credits_backed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -763,6 +769,12 @@ module rb_ingress
     for (int i = 0; i < IO_PORTS; i++) begin
       unused_sum = unused_sum + (CAP_W + 4)'(io_credit_q[i]);
     end
+    io_credits_backed = 1'b1;
+    for (int i = 0; i < IO_PORTS; i++) begin
+      if (io_credit_q[i] > IO_HELD_W'(io_req_valid_i[i]) + IO_HELD_W'(io_req_next_i[i])) begin
+        io_credits_backed = 1'b0;
+      end
+    end
     reserved_in_range = 1'b1;
     for (int a = 0; a < AGENTS; a++) begin
       if (reserved_used_q[a] > RESERVED_W'(RESERVED_CREDITS)) begin
@@ -787,11 +799,14 @@ module rb_ingress
   `RB_ASSERT_IMPL(NoGrantBeforeSweep, !sweep_seen_q, !grant_valid && !rsp_valid_q)
   `RB_ASSERT_IMPL(NoIoReadyBeforeSweep, !sweep_seen_q, io_req_ready_o == '0)
   `RB_ASSERT(LinkCreditsConserved, (lcrd_owed_q + LINK_W'(link_count)) <= LINK_W'(LINK_CREDITS))
-  `RB_ASSERT(IoCreditOnlyWithValid, (io_credit_q & ~io_req_valid_i) == '0)
+  `RB_ASSERT(IoCreditsBacked, io_credits_backed)
   `RB_ASSERT(OneSourcePerCycle, $onehot0({take_mesh, take_io}))
 `endif
   for (genvar i = 0; i < IO_PORTS; i++) begin : g_io_checks
     `RB_ASSERT_HANDSHAKE(IoRequestHeld, io_req_valid_i[i], io_req_ready_o[i], io_req_i[i])
+    `RB_ASSERT_IMPL(IoNextBehindValid, io_req_next_i[i], io_req_valid_i[i])
+    `RB_ASSERT_NEXT(IoNextHeld, io_req_next_i[i] && !io_req_ready_o[i], io_req_next_i[i])
+    `RB_ASSERT_NEXT(IoNextBecomesHead, io_req_next_i[i], io_req_valid_i[i])
   end
   `RB_ASSERT_HANDSHAKE(RspOutHeld, ing_rsp_valid_o, ing_rsp_ready_i, ing_rsp_o)
   `RB_ASSERT_KNOWN(LcrdKnown, req_lcrd_o)

@@ -60,6 +60,7 @@ module rb_io_port
 
     // internal requests to the ingress
     output logic    req_valid_o,
+    output logic    req_next_o,   // a second request waits behind req_o
     output rb_req_t req_o,
     input  logic    req_ready_i,
 
@@ -303,9 +304,16 @@ module rb_io_port
   end
 
   // REQUEST QUEUE
-  logic    req_push;
-  rb_req_t req_in;
-  logic    req_empty;
+  // The ingress grants credits to the first two requests of the queue. A
+  // third entry lets a new request in while the second waits behind the one
+  // being taken, so the port can send a request every cycle.
+  localparam int REQ_DEPTH = 3;
+  localparam int REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
+
+  logic                      req_push;
+  rb_req_t                   req_in;
+  logic                      req_empty;
+  logic    [REQ_COUNT_W-1:0] req_count;
 
   assign req_push = (rd_go && rd_new) || (wr_go && wr_req);
 
@@ -324,7 +332,7 @@ module rb_io_port
   end
 
   rb_fifo #(
-      .DEPTH(2),
+      .DEPTH(REQ_DEPTH),
       .WIDTH($bits(rb_req_t))
   ) u_req_queue (
       .clk_i      (clk_i),
@@ -335,10 +343,11 @@ module rb_io_port
       .pop_i      (req_valid_o && req_ready_i),
       .pop_data_o (req_o),
       .empty_o    (req_empty),
-      .count_o    ()
+      .count_o    (req_count)
   );
 
   assign req_valid_o = !req_empty;
+  assign req_next_o  = (req_count >= REQ_COUNT_W'(2));
 
   // READ DATA OUT
   logic                 read_hold;

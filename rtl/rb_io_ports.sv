@@ -42,6 +42,7 @@ module rb_io_ports
 
     // internal requests to the ingress
     output logic    [IO_PORTS-1:0] req_valid_o,
+    output logic    [IO_PORTS-1:0] req_next_o,
     output rb_req_t [IO_PORTS-1:0] req_o,
     input  logic    [IO_PORTS-1:0] req_ready_i,
 
@@ -144,6 +145,7 @@ module rb_io_ports
         .rresp_o          (rresp_o[p]),
         .rlast_o          (rlast_o[p]),
         .req_valid_o      (req_valid_o[p]),
+        .req_next_o       (req_next_o[p]),
         .req_o            (req_o[p]),
         .req_ready_i      (req_ready_i[p]),
         .wdata_cmd_valid_i(wdata_cmd_valid[p]),

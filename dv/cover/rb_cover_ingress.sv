@@ -5,14 +5,15 @@ module rb_cover_ingress
   import rb_pkg::*;
 #(
     localparam int CAP_W      = $clog2(SHARED_POOL + 1),
-    localparam int RESERVED_W = $clog2(RESERVED_CREDITS + 1)
+    localparam int RESERVED_W = $clog2(RESERVED_CREDITS + 1),
+    localparam int IO_HELD_W  = 2
 ) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
     input logic [    AGENTS-1:0][RESERVED_W-1:0] reserved_used,
     input logic [    AGENTS-1:0]                 demand,
     input logic [  IO_PORTS-1:0]                 io_req_valid,
-    input logic [  IO_PORTS-1:0]                 io_credit,
+    input logic [  IO_PORTS-1:0][ IO_HELD_W-1:0] io_credit,
     input logic [REQUESTERS-1:0][    PART_W-1:0] part,
     input logic [PARTITIONS-1:0][     CAP_W-1:0] charge,
     input logic [PARTITIONS-1:0][     CAP_W-1:0] cap,
@@ -31,7 +32,7 @@ module rb_cover_ingress
       if (demand[a]) wanting[part[a]] = 1'b1;
     end
     for (int i = 0; i < IO_PORTS; i++) begin
-      if (io_req_valid[i] && !io_credit[i]) wanting[part[AGENTS+i]] = 1'b1;
+      if (io_req_valid[i] && io_credit[i] == '0) wanting[part[AGENTS+i]] = 1'b1;
     end
     for (int p = 0; p < PARTITIONS; p++) begin
       at_cap[p] = wanting[p] && cap[p] != '0 && charge[p] >= cap[p];

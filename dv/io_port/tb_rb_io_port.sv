@@ -64,6 +64,7 @@ module tb_rb_io_port;
   logic    [           1:0] rresp;
   logic                     rlast;
   logic                     req_valid;
+  logic                     req_next;
   rb_req_t                  req;
   logic                     req_ready = 1'b0;
   logic                     write_cmd_valid = 1'b0;
@@ -129,6 +130,7 @@ module tb_rb_io_port;
       .rresp_o          (rresp),
       .rlast_o          (rlast),
       .req_valid_o      (req_valid),
+      .req_next_o       (req_next),
       .req_o            (req),
       .req_ready_i      (req_ready),
       .wdata_cmd_valid_i(write_cmd_valid),
@@ -271,6 +273,9 @@ module tb_rb_io_port;
   int cover_narrow = 0;
   int cover_slots_out = 0;
   int cover_request_wait = 0;
+  int cover_request_next = 0;  // a request taken with a second one behind it
+  bit req_next_seen = 1'b0;  // req_next and the request handshake at the last sample
+  bit req_taken_seen = 1'b0;
   int cover_lock = 0;
 
   function automatic void fail(string text);
@@ -610,6 +615,7 @@ module tb_rb_io_port;
       check(!awready && !wready && !arready, "READY high in reset");
       check(!bvalid && !rvalid && !req_valid && !buf_wr_valid && !buf_rd_valid && !err_valid,
             "valid output high in reset");
+      req_next_seen = 1'b0;
       return;
     end
     if (!open) check(!awready && !wready && !arready, "READY high before open");
@@ -632,6 +638,7 @@ module tb_rb_io_port;
     // cover points
     if (u_dut.u_slot_pool.pick_valid_q == 1'b0) cover_slots_out++;
     if (req_valid && !req_ready) cover_request_wait++;
+    if (req_valid && req_ready && req_next) cover_request_next++;
     if (aw_fire || ar_fire) begin
       Burst b = aw_fire ? aw_queue[0] : ar_queue[0];
       cover_refused[aw_fire][b.reason]++;
@@ -707,6 +714,13 @@ module tb_rb_io_port;
     end
 
     // internal requests
+    // A second request that req_next announced leaves only as the head.
+    check(!req_next || req_valid, "req_next high with no request");
+    if (req_next_seen) begin
+      check(req_valid && (req_next || req_taken_seen), "the second request left the queue untaken");
+    end
+    req_next_seen  = req_next;
+    req_taken_seen = req_valid && req_ready;
     if (req_valid && req_ready) begin
       Record r = new();
       Record old;
@@ -1208,14 +1222,15 @@ module tb_rb_io_port;
           "write lines not all of empty, full and partial");
     check(cover_bad_line != 0 && cover_narrow != 0 && cover_lock != 0,
           "no read error line, narrow write or exclusive access");
-    check(cover_slots_out != 0 && cover_request_wait != 0,
-          "slots never ran out or requests never waited");
+    check(cover_slots_out != 0 && cover_request_wait != 0 && cover_request_next != 0,
+          "slots never ran out, requests never waited or never had a second one behind");
     $display("cover: refused reads %p writes %p, wraps %p, lines empty %0d full %0d partial %0d",
              cover_refused[0], cover_refused[1], cover_revisit, cover_empty_line, cover_full,
              cover_partial);
     $display(
-        "cover: error lines %0d, narrow writes %0d, exclusive %0d, no-slot cycles %0d, waits %0d",
-        cover_bad_line, cover_narrow, cover_lock, cover_slots_out, cover_request_wait);
+        "cover: error lines %0d, narrow writes %0d, exclusive %0d, no-slot cycles %0d, waits %0d, second requests %0d",
+        cover_bad_line, cover_narrow, cover_lock, cover_slots_out, cover_request_wait,
+        cover_request_next);
     $display("%0d checks, %0d errors, %0d cycles", checks, errors, cycle);
     if (errors == 0) $display("PASS io_port");
     else $display("FAIL io_port");

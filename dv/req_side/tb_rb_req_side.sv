@@ -44,6 +44,7 @@ module tb_rb_req_side;
   rb_req_flit_t                                 req_flit;
   logic                                         req_lcrd;
   logic          [  IO_PORTS-1:0]               io_valid;
+  logic          [  IO_PORTS-1:0]               io_next;
   rb_req_t       [  IO_PORTS-1:0]               io_req;
   logic          [  IO_PORTS-1:0]               io_ready;
   logic          [    AGENTS-1:0][  PART_W-1:0] agent_part;
@@ -111,6 +112,7 @@ module tb_rb_req_side;
       .req_flit_i      (req_flit),
       .req_lcrd_o      (req_lcrd),
       .io_req_valid_i  (io_valid),
+      .io_req_next_i   (io_next),
       .io_req_i        (io_req),
       .io_req_ready_o  (io_ready),
       .agent_part_i    (agent_part),
@@ -808,6 +810,7 @@ module tb_rb_req_side;
     if (!rst_n) begin
       req_valid     <= 1'b0;
       io_valid      <= '0;
+      io_next       <= '0;
       rsp_ready     <= 1'b0;
       commit_valid  <= 1'b0;
       handoff_valid <= 1'b0;
@@ -1103,12 +1106,16 @@ module tb_rb_req_side;
           automatic rb_req_t req = io_backlog[i][0];
           automatic key_t key = key_of(1'b1, req.src, req.txn_id);
           io_valid[i] <= 1'b1;
+          io_next[i]  <= io_backlog[i].size() > 1;
           io_req[i]   <= req;
           key_sent[key] = 1;
           key_line[key] = req.line;
           sent_count++;
         end else if (taken) begin
           io_valid[i] <= 1'b0;
+          io_next[i]  <= 1'b0;
+        end else begin
+          io_next[i] <= io_valid[i] && io_backlog[i].size() > 1;
         end
       end
 

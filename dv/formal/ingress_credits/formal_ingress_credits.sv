@@ -17,6 +17,7 @@ module formal_ingress_credits
     input logic                                    req_valid_i,
     input rb_req_flit_t                            req_flit_i,
     input logic         [  IO_PORTS-1:0]           io_req_valid_i,
+    input logic         [  IO_PORTS-1:0]           io_req_next_i,
     input rb_req_t      [  IO_PORTS-1:0]           io_req_i,
     input logic         [    AGENTS-1:0][PART_W-1:0] agent_part_i,
     input logic         [  IO_PORTS-1:0][PART_W-1:0] io_part_i,
@@ -55,6 +56,7 @@ module formal_ingress_credits
       .req_flit_i      (req_flit_i),
       .req_lcrd_o      (lcrd),
       .io_req_valid_i  (io_req_valid_i),
+      .io_req_next_i   (io_req_next_i),
       .io_req_i        (io_req_i),
       .io_req_ready_o  (io_req_ready),
       .agent_part_i    (agent_part_i),
@@ -148,11 +150,15 @@ module formal_ingress_credits
 
   // INTERFACE RULES
   logic [IO_PORTS-1:0]          io_held_q;
+  logic [IO_PORTS-1:0]          io_next_held_q;
+  logic [IO_PORTS-1:0]          io_next_q;
   rb_req_t [IO_PORTS-1:0]       io_req_q;
 
   always_ff @(posedge clk_i) begin
-    io_held_q <= rst_ni ? (io_req_valid_i & ~io_req_ready) : '0;
-    io_req_q  <= io_req_i;
+    io_held_q      <= rst_ni ? (io_req_valid_i & ~io_req_ready) : '0;
+    io_next_held_q <= rst_ni ? (io_req_next_i & ~io_req_ready) : '0;
+    io_next_q      <= rst_ni ? io_req_next_i : '0;
+    io_req_q       <= io_req_i;
   end
 
   always_comb begin
@@ -172,10 +178,20 @@ module formal_ingress_credits
       end
     end
 
-    // I/O requests are held until taken, with the same payload
+    // I/O requests are held until taken, with the same payload, and a second
+    // queued request stays queued until it is the one taken
     for (int i = 0; i < IO_PORTS; i++) begin
       if (io_held_q[i]) begin
         assume (io_req_valid_i[i] && (io_req_i[i] == io_req_q[i]));
+      end
+      if (io_req_next_i[i]) begin
+        assume (io_req_valid_i[i]);
+      end
+      if (io_next_held_q[i]) begin
+        assume (io_req_next_i[i]);
+      end
+      if (io_next_q[i]) begin
+        assume (io_req_valid_i[i]);
       end
     end
 
@@ -190,7 +206,7 @@ module formal_ingress_credits
 
     // idle I/O ports
     for (int i = USED_IO_PORTS; i < IO_PORTS; i++) begin
-      assume (!io_req_valid_i[i]);
+      assume (!io_req_valid_i[i] && !io_req_next_i[i]);
     end
 
     // the map names the first partitions only
