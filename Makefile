@@ -43,7 +43,8 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   io_partial_owned io_full_held io_id_order io_id_overtake io_stream io_refusals io_credit_wait io_reset \
   partition_caps random_main@trackers32_ways8 \
   full_sets+3 full_sets+5 full_sets@ways8+7 \
-  $(addprefix layout@,$(BUILDS))
+  $(addprefix layout@,$(BUILDS)) \
+  io_write_stream
 
 TEST_BUILD   ?= default
 SEED         ?= 1

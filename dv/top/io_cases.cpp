@@ -785,6 +785,74 @@ bool io_stream(Testbench& bench, const Options& options) {
   return bench.drain();
 }
 
+// WRITE STREAM
+// One port streams 16-line writes of whole idle lines under four IDs, against a 120-cycle memory with no
+// backpressure and with BREADY always high. The rate has no target. Every written line is read back and checked
+// against the reference, every B must come back, and the watchdog catches a hang.
+bool io_write_stream(Testbench& bench, const Options& options) {
+  bench.configure(MeshConfig::plain(4));
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.fixed = true;
+  bench.memory.config.fixed_latency = 120;
+  bench.reset();
+  if (!open_ports(bench)) return false;
+  Lines lines(bench);
+  Random& random = bench.random();
+  IoMaster* port = bench.io[0];
+  port->ready_chance = 1.0;
+  const uint64_t window = options.cycles ? options.cycles : 10000;
+  const unsigned burst_lines = 16;
+  const size_t queued = 8;
+
+  long written = 0, requested = 0;
+  std::vector<uint64_t> firsts;
+  auto reference_done = port->on_write_done;
+  port->on_write_done = [&](int number, const std::map<uint64_t, std::pair<uint64_t, LineData>>& done) {
+    written += long(done.size());
+    reference_done(number, done);
+  };
+  unsigned next_id = 0;
+  auto feed = [&] {
+    while (port->busy() < queued) {
+      uint64_t first = lines.run(burst_lines);
+      firsts.push_back(first);
+      port->submit(write_burst(random, next_id++ % 4, lines.pa(first), burst_lines - 1, 6, AXI_INCR, 1.0));
+      requested += burst_lines;
+    }
+  };
+  auto run_fed = [&](uint64_t cycles) {
+    for (uint64_t cycle = 0; cycle < cycles && !checker().failed(); cycle++) {
+      feed();
+      bench.cycle();
+    }
+    return !checker().failed();
+  };
+
+  // The window opens 1,000 cycles after the first address is taken
+  feed();
+  if (!bench.run_until([&] { return port->aw_taken > 0; }, 2000, "the first write address of the stream") ||
+      !run_fed(1000))
+    return false;
+  long start = written;
+  if (!run_fed(window)) return false;
+  double rate = double(written - start) / double(window);
+  printf("I/O write stream on one port: %.3f lines per cycle over a window of %llu cycles (%ld lines)\n", rate,
+         (unsigned long long)window, written - start);
+  if (written == start) checker().error("no B of the write stream came back in the window");
+
+  if (!bench.run_until([&] { return port->busy() == 0; }, 20000, "the write stream draining")) return false;
+  if (written != requested) checker().error("%ld of the %ld lines written were answered", written, requested);
+  port->on_write_done = reference_done;
+  if (checker().failed()) return false;
+
+  // Every written line read back through the reference
+  for (size_t burst = 0; burst < firsts.size(); burst++)
+    port->submit(read_burst(unsigned(burst % 4), lines.pa(firsts[burst]), burst_lines - 1));
+  if (!settle_ports(bench, "reading back the written lines", 40 * firsts.size() * burst_lines)) return false;
+  printf("read back %ld written lines\n", requested);
+  return bench.drain();
+}
+
 // REFUSALS
 namespace {
 

@@ -11,6 +11,7 @@ bool io_full_held(Testbench& bench, const Options& options);
 bool io_id_order(Testbench& bench, const Options& options);
 bool io_id_overtake(Testbench& bench, const Options& options);
 bool io_stream(Testbench& bench, const Options& options);
+bool io_write_stream(Testbench& bench, const Options& options);
 bool io_refusals(Testbench& bench, const Options& options);
 bool io_credit_wait(Testbench& bench, const Options& options);
 bool io_reset(Testbench& bench, const Options& options);

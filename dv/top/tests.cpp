@@ -1869,6 +1869,7 @@ const Test tests[] = {
     {"io_credit_wait", io_credit_wait, false},
     {"io_reset", io_reset, false},
     {"partition_caps", partition_caps, false},
+    {"io_write_stream", io_write_stream, false},
 };
 
 }  // namespace
