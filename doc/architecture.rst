@@ -114,11 +114,18 @@ Agents mark every request with the credit it spends and with a demand bit
 that says more requests are queued. The ingress grants at most one shared
 credit per cycle, round robin over every requester with demand, the I/O
 ports included, while the pool has room and the requester's partition is
-under its cap. An I/O port is granted a credit only while its request is
-valid. Grants to one agent are coalesced into CreditGrant flits of
+under its cap. Grants to one agent are coalesced into CreditGrant flits of
 up to 15. An agent whose queue empties returns its unused shared credits
 with a CreditReturn, which takes no entry, so credits are not stranded with
 an idle agent.
+
+An I/O port shows the ingress its queued requests with ``req_valid`` and
+``req_next`` (a second request waits behind the first). The port is granted
+a credit for each of these two requests and holds at most two. A grant
+reaches the port's credit count a cycle after the pick, so a port that held
+a single credit could send a request only every other cycle. With two, the
+grant for the second request arrives as the first is taken, and a port
+sends one request per cycle while it wins every grant and source turn.
 
 A grant reaches the pool count and its partition's charge a cycle after the
 pick, so the pick and the adders sit in separate cycles. The pool's room
@@ -861,7 +868,9 @@ The port is built from these modules:
        two-entry B queue.
 
 ``rb_io_port`` itself holds the segment turn, the request queue and the
-merge of slot frees and refusal reports.
+merge of slot frees and refusal reports. The request queue has three
+entries. The ingress grants credits to the first two, and the third lets a
+new request in while the second waits behind the one being taken.
 
 The intake register adds one cycle between an address handshake and the
 first request of its burst. We added it because the address inputs arrive
@@ -984,8 +993,12 @@ the slice as follows:
      - One port's AXI4 slave signals as in the slice's ``io_*`` ports.
    * - ``req_valid_o``, ``req_o``, ``req_ready_i``
      - out, in
-     - Internal request (``rb_req_t``) to the ingress, from a two-entry
+     - Internal request (``rb_req_t``) to the ingress, from a three-entry
        queue.
+   * - ``req_next_o``
+     - out
+     - A second request waits behind ``req_o``. The flag never falls
+       before the head is taken, and that second request is then the head.
    * - ``wdata_cmd_valid_i``, ``wdata_cmd_ready_o``
      - in, out
      - A tracker asks for a write line to be copied.
@@ -1034,8 +1047,9 @@ order, and resets the port in mid-traffic. We measured these results.
    * - 256 reads against 130 cycles of home latency
      - 266 cycles from first to last request (the test requires at most 301)
    * - Synthesis at 1.876 ns, default build
-     - 57,575 cells, 12,819 registers, 11,362 um\ :sup:`2` without macros,
-       netlist wns +106.1 ps, estimate +23.2 ps
+     - 57,839 cells, 12,859 registers, 11,384 um\ :sup:`2` with the nine
+       register-file macros, netlist wns +50.9 ps, estimate +13.7 ps
+       (``make synth UNIT=rb_io_port``)
 
 
 I/O order per ID

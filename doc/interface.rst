@@ -997,14 +997,16 @@ Demand and shared grants
 
 The home keeps a demand flag per requester. For an agent, it is the
 ``demand`` bit of the latest request from that agent. A CreditReturn clears
-it, and it is 0 after reset. For an I/O port, it is 1 while
-the port has a line request waiting for a credit.
+it, and it is 0 after reset. For an I/O port, it is 1 while one of the
+first two line requests in the port's queue has no credit yet.
 
 The home hands out at most one shared credit per cycle. It goes to the next
 requester, in round-robin order over the agents and the I/O ports, that has
 its demand flag set, while the pool has room and that requester's partition
 is below its cap. An agent holds at most 15 unused shared credits, and one
-at that limit is passed over. An I/O port holds at most one. An agent's
+at that limit is passed over. An I/O port holds at most two, and never more
+than the line requests in its queue, so one port can send a line request
+every cycle. An agent's
 shared credits are sent in CreditGrants with ``shared_credit`` = 1. The
 number of shared credits an agent collects therefore depends on timing, and
 a reference model should check the conservation rules below rather than

@@ -45,11 +45,13 @@ netlist before buffering, these still miss:
   into the read address of a data-buffer macro, which missed by 78.5 ps,
   now starts at a register and is no longer among the worst, and the path
   into A1 meets (+290.1 ps).
-* ``rb_io_ports`` by 160.4 ps (``make synth UNIT=rb_io_ports``, estimate
-  +8.8 ps), from the B room register of a port's write retire through the
-  write order pick into the B queue (depth 27). A run on the RTL before the
-  last change to the pick met the clock on the netlist (+30.7 ps), so this
-  figure moves by well over 100 ps between close variants.
+* ``rb_io_ports`` by 16.4 ps (``make synth UNIT=rb_io_ports`` after the
+  I/O credit change, estimate +10.3 ps), from the B room register of a
+  port's write retire through the write order pick into the B queue (depth
+  31). The run before the credit change missed by 160.4 ps on the same path,
+  and a run on the RTL before the last change to the pick met the clock on
+  the netlist (+30.7 ps), so this figure moves by well over 100 ps between
+  close variants.
 * ``rb_trk_resources`` by 275.9 ps, from its ``old_req_i`` input into the
   pointer register of a wide scheduler, and ``rb_trk_gift`` by 62.9 ps, from
   its ``gift_req_i`` input into ``gift_pick_idx_q``. Both modules were split
@@ -145,15 +147,31 @@ Coverage
 Limits
 ------
 
+* One I/O port streams reads of idle lines at 0.870 lines per cycle
+  (``io_stream``). A read holds its port slot from its request until its
+  line leaves for R, about 147 cycles against the 120-cycle memory, and a
+  port has 128 slots, as the slice has 128 trackers. With 8 bursts open
+  instead of 16, the master's own window set the rate to 0.776. Before the
+  I/O credit change a port held one credit and streamed 0.500.
+* One I/O port streams whole-line writes at 0.650 lines per cycle
+  (``io_write_stream``). The memory port reads write data out of the data
+  buffer only while its two-entry W stage has room without counting the W
+  handshake of that cycle, so it takes two writes in three cycles, and the
+  port's slots fill up behind them. A copy of the RTL with a three-entry W
+  stage streamed 1.003 lines per cycle.
+* The two-credit handshake between the I/O ports and the ingress has not
+  had the independent design review that the requirements ask of an
+  architecture change.
 * An I/O read burst of several lines starts on R once its first line is in.
   If a later line of it is slow (snooped out of a cluster, or queued behind a
   hot line), R waits for that line, and bursts of other IDs wait behind it,
   because a burst's beats are sent together.
-* No register or port shows the shared credit that an idle I/O port may
-  keep. The end-of-test pool check sees it through the partition charge: each
-  port is moved into a partition of its own with a cap of 1, together with an
-  agent that asks for shared credits, and the agent is granted one only if the
-  port holds none.
+* No register or port shows the shared credits that an I/O port holds (up
+  to two, one for each of the first two requests in its queue). The
+  end-of-test pool check sees them through the partition charge: each port
+  is moved into a partition of its own with a cap of 1, together with an
+  agent that asks for shared credits, and the agent is granted one only if
+  the port holds none.
 * The formal check of R and B order per ID of an I/O port is bounded. At 3
   slots, 2 extra entries and 2 IDs it covers every trace of up to 11 cycles
   from reset for R and 8 for B, which reach a burst passing a waiting burst of

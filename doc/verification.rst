@@ -174,7 +174,7 @@ module that holds them.
    * - I/O ports
      - ``io_coherent``, ``io_partial_owned``, ``io_full_held``,
        ``io_id_order``, ``io_refusals``, ``io_credit_wait``, ``io_reset``,
-       ``read_once_store``; ``io_port``
+       ``read_once_store``, ``io_stream``, ``io_write_stream``; ``io_port``
      - ``IoPartialWriteMeetsDirtyCopy``, ``IoFullWriteMeetsDirtyCopy``,
        ``ReadOnceMeetsDirtyCopy``, a read and a write point for each refusal
        reason (``IoReadRefusedForBurstType`` and so on), ``LoggedIo``

@@ -730,7 +730,8 @@ bool io_id_overtake(Testbench& bench, const Options& options) {
 // READ STREAM
 // One port streams 16-line reads of idle lines under four IDs, against a 120-cycle memory with no backpressure and
 // with RREADY always high. The rate has no target. Every beat is checked against the reference, every line must
-// come back, and the watchdog catches a hang.
+// come back, and the watchdog catches a hang. The master keeps 16 bursts open, twice the port's slots, because a
+// burst stays open from its address to its last beat, and with 8 the master's own window set the rate.
 bool io_stream(Testbench& bench, const Options& options) {
   bench.configure(MeshConfig::plain(4));
   bench.memory.config = MemoryConfig();
@@ -743,7 +744,7 @@ bool io_stream(Testbench& bench, const Options& options) {
   port->ready_chance = 1.0;
   const uint64_t window = options.cycles ? options.cycles : 10000;
   const unsigned burst_lines = 16;
-  const size_t queued = 8;
+  const size_t queued = 16;
 
   long beats = 0, requested = 0;
   auto reference_beat = port->on_read_beat;
@@ -788,7 +789,8 @@ bool io_stream(Testbench& bench, const Options& options) {
 // WRITE STREAM
 // One port streams 16-line writes of whole idle lines under four IDs, against a 120-cycle memory with no
 // backpressure and with BREADY always high. The rate has no target. Every written line is read back and checked
-// against the reference, every B must come back, and the watchdog catches a hang.
+// against the reference, every B must come back, and the watchdog catches a hang. The master keeps 16 bursts
+// open, as in the read stream.
 bool io_write_stream(Testbench& bench, const Options& options) {
   bench.configure(MeshConfig::plain(4));
   bench.memory.config = MemoryConfig();
@@ -802,7 +804,7 @@ bool io_write_stream(Testbench& bench, const Options& options) {
   port->ready_chance = 1.0;
   const uint64_t window = options.cycles ? options.cycles : 10000;
   const unsigned burst_lines = 16;
-  const size_t queued = 8;
+  const size_t queued = 16;
 
   long written = 0, requested = 0;
   std::vector<uint64_t> firsts;
