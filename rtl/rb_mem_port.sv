@@ -268,7 +268,12 @@ module rb_mem_port
   end
 
   // W PATH
-  // Data is read from the buffer only while the two-beat W stage has room for it.
+  // Data is read from the buffer only while the W stage has room for it. The
+  // room test leaves out the W handshake of the cycle, to keep WREADY off the
+  // data-buffer read, so the stage holds three lines to take one per cycle.
+  localparam int W_DEPTH = 3;
+  localparam int W_COUNT_W = $clog2(W_DEPTH + 1);
+
   logic                  w_queue_empty;
   logic [    SLOT_W-1:0] w_queue_head;
   logic                  w_read;
@@ -276,7 +281,7 @@ module rb_mem_port
   logic [    SLOT_W-1:0] w_read_slot_q;
   logic                  w_out_full;
   logic                  w_out_empty;
-  logic [           1:0] w_out_count;
+  logic [ W_COUNT_W-1:0] w_out_count;
   logic [LINE_BYTES-1:0] w_out_strb;
 
   rb_fifo #(
@@ -294,9 +299,10 @@ module rb_mem_port
       .count_o    ()
   );
 
-  assign buf_rd_valid_o = !w_queue_empty && (2'(w_out_count) + 2'(w_read_q) < 2'd2);
-  assign buf_rd_htid_o  = slot_htid_q[w_queue_head];
-  assign w_read         = buf_rd_valid_o && buf_rd_ready_i;
+  assign buf_rd_valid_o = !w_queue_empty &&
+      ((W_COUNT_W + 1)'(w_out_count) + (W_COUNT_W + 1)'(w_read_q) < (W_COUNT_W + 1)'(W_DEPTH));
+  assign buf_rd_htid_o = slot_htid_q[w_queue_head];
+  assign w_read = buf_rd_valid_o && buf_rd_ready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -311,7 +317,7 @@ module rb_mem_port
   end
 
   rb_fifo #(
-      .DEPTH(2),
+      .DEPTH(W_DEPTH),
       .WIDTH(LINE_BYTES + LINE_BITS)
   ) u_w_out (
       .clk_i      (clk_i),
