@@ -673,7 +673,11 @@ Data, memory, I/O, atomics and registers
   assertion checks that. At most ``MEM_READS`` reads are outstanding,
   counted from the cycle an AR is loaded into the output register. Each
   write request and each B response is registered before use, and every
-  outstanding write holds one of ``WR_SLOTS`` write slots.
+  outstanding write holds one of ``WR_SLOTS`` write slots. Write data waits
+  for W in a three-line stage. A line is read out of the data buffer only
+  while the stage has room without counting the W handshake of that cycle,
+  which keeps WREADY off the buffer's read request, and three lines are
+  what such a stage needs to send one write per cycle.
 * I/O ports. INCR and WRAP bursts split into one internal request per line,
   and beats within one line merge into one partial write. Each port stages
   write and read data in its own line buffers, so trackers finish without

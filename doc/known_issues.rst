@@ -153,12 +153,14 @@ Limits
   port has 128 slots, as the slice has 128 trackers. With 8 bursts open
   instead of 16, the master's own window set the rate to 0.776. Before the
   I/O credit change a port held one credit and streamed 0.500.
-* One I/O port streams whole-line writes at 0.650 lines per cycle
-  (``io_write_stream``). The memory port reads write data out of the data
-  buffer only while its two-entry W stage has room without counting the W
-  handshake of that cycle, so it takes two writes in three cycles, and the
-  port's slots fill up behind them. A copy of the RTL with a three-entry W
-  stage streamed 1.003 lines per cycle.
+* One I/O port streams whole-line writes at 0.734 lines per cycle
+  (``io_write_stream``). The memory port keeps at most 16 writes
+  outstanding, as the interface allows, and the memory model answers each
+  after 2 to 30 cycles, so each write holds its slot for about 22 cycles
+  (16 / 0.734). A run by hand with a 2-cycle write latency streamed 1.003 lines
+  per cycle over 3,000 cycles. Before the memory port's W stage grew from
+  two lines to three, the stream was 0.650 lines per cycle, because the
+  stage took two writes in three cycles.
 * The two-credit handshake between the I/O ports and the ingress has not
   had the independent design review that the requirements ask of an
   architecture change.

@@ -110,7 +110,7 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Partition B against partition A's misses into one filter set | ≥ 90 % of the smaller of its demand and its weighted share | 346 % when saturated (6448 lines for a share of 1864); 100 % below its share (201 lines for a demand of 200) | `make test` (`partition_conflict`) |
 | Miss stream into a full filter, every miss back-invalidating, ways8 build | 0.5 lines per cycle | 0.494 (a known failure) | `make test` (`evict_stream@ways8`) |
 | I/O read stream, one port, 16-line bursts of idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.870 lines per cycle | `make test` (`io_stream`) |
-| I/O write stream, one port, 16-line bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.650 lines per cycle | `make test` (`io_write_stream`) |
+| I/O write stream, one port, 16-line bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.734 lines per cycle | `make test` (`io_write_stream`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
 | Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 99.5 % of lines (3485 of 3502), 98.9 % of branches (1508 of 1525), 212 of 212 cover points, from the top-level tests of the default and ways8 builds and 9 of the 11 unit tests | `make coverage` |
 | Proofs at small sizes | every proof decided | 11 proofs pass, 8 of them unbounded and 3 bounded (request-buffer lists 8 cycles, partition charges 10, I/O order per ID 11 for R and 8 for B), and 5 cover jobs reach their cases | `make formal` |
@@ -130,9 +130,10 @@ that fit in the agents' caches and the filter.
 Synthesis at the slow corner and 1.876 ns gives the slack below for each
 unit at the default build (`make NPROC=3 synth-units`, which runs `make
 synth` on every unit, with the I/O units and the slice run again by `make
-synth` after the last I/O order change). `rb_ingress`, `rb_io_port` and
-`rb_io_ports` were synthesized again by `make synth` after the I/O credit
-change, and the slice was not. The estimate counts the buffering
+synth` after the last I/O order change). `rb_ingress`, `rb_io_port`,
+`rb_io_ports` and `rb_mem_port` were synthesized again by `make synth` after
+the I/O credit change and the memory port's three-line W stage, and the
+slice was not. The estimate counts the buffering
 that layout adds, and the netlist figure is the bare netlist before it. A
 negative figure is a miss, and each one is listed in the known issues.
 
@@ -155,7 +156,7 @@ negative figure is a miss, and each one is listed in the known issues.
 | `rb_atomic` | 16,997 | 15.1 | 0.1 |
 | `rb_atomic_alu` | 8,215 | 82.5 | 49.6 |
 | `rb_data_buffer` | 2,860 | 97.3 | 304.6 |
-| `rb_mem_port` | 16,181 | 116.2 | 98.3 |
+| `rb_mem_port` | 17,859 | 24.4 | 35.4 |
 | `rb_mesh_in` | 2,001 | 191.2 | 514.5 |
 | `rb_egress` | 2,151 | 456.1 | 479.5 |
 | `rb_io_port` | 57,839 | 13.7 | 50.9 |
@@ -178,9 +179,9 @@ corners at 1.876 ns, with minimum and maximum delays on every port.
 
 The table gives the figures of `make pnr` (cells and area without fill and
 tap cells, macros included; worst slack in ps) and the result of
-`make pnr-equiv` for the routed netlist. The rows of `rb_ingress` and
-`rb_io_port` were measured before the I/O credit change and have not been
-run again.
+`make pnr-equiv` for the routed netlist. The rows of `rb_ingress`,
+`rb_io_port` and `rb_mem_port` were measured before the I/O credit change
+and the memory port's W stage change, and have not been run again.
 
 | Unit | Cells | Area (um²) | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
