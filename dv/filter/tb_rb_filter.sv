@@ -121,11 +121,24 @@ module tb_rb_filter;
     O_HANDOVER
   } owner_state_e;
 
+  // How an older decision named the owner of a line
+  typedef enum {
+    FROM_REQUEST,    // start or link of a request to the line
+    FROM_BI_REPLAY,  // a BI list head handed the line to a tracker
+    FROM_VICTIM,     // the line was evicted into a BI entry
+    FROM_GIFT        // the line's way was given to a parked request
+  } origin_e;
+
+  localparam int ORIGINS = 4;
+  localparam int FORWARD_DEPTH = 4;  // commits back that reach a request before the view does
+
   typedef struct {
     longint            cycle;
     int                set;
     logic [LINE_W-1:0] line;
     int                line_owner;
+    origin_e           line_origin;
+    origin_e           victim_origin;
     bit                victim_valid;
     logic [LINE_W-1:0] victim_line;
     int                victim_bi;
@@ -193,6 +206,12 @@ module tb_rb_filter;
   int n_drain_link;  // LINKs taken by an owner that had left the view
   int n_hold, n_err_corrected, n_err_fatal, n_inject;
 
+  // requests whose owner came from an older decision still in flight, by
+  // request kind, origin and distance in commits, and those among them whose
+  // owner differs from the view at F1
+  int forward_seen[3][ORIGINS][FORWARD_DEPTH+1];
+  int forward_changed[3][ORIGINS][FORWARD_DEPTH+1];
+
   // MODEL STATE
   rb_frow_t                                model_row     [FILTER_SETS];
   bit                                      touched       [FILTER_SETS];
@@ -243,6 +262,8 @@ module tb_rb_filter;
   logic                                    h_bi_ok       [    HISTORY];
   logic         [  HTID_W-1:0]             h_bi_id       [    HISTORY];
   logic         [         3:0]             h_takes       [    HISTORY];
+  logic                                    h_f4_owned    [    HISTORY];
+  logic         [  HTID_W-1:0]             h_f4_owner    [    HISTORY];
 
   function automatic int slot(longint cycle);
     return int'(cycle % HISTORY);
@@ -679,6 +700,11 @@ module tb_rb_filter;
     int expect_way = 0;
     logic [3:0] takes;
     record_t rec;
+    bit view_owned;
+    int view_owner;
+    int distance = 0;  // commits back to the newest older decision naming the line
+    origin_e origin = FROM_REQUEST;
+    string forward = "";
 
     if (pipe_q.size() == 0) begin
       fail("commit with no request in flight");
@@ -696,17 +722,27 @@ module tb_rb_filter;
         owner = h;
       end
     end
+    view_owned = owned;
+    view_owner = owner;
     foreach (records[i]) begin
-      if (records[i].cycle >= t - 4 && records[i].cycle <= t - 1) begin
+      if (records[i].cycle >= t - FORWARD_DEPTH && records[i].cycle <= t - 1) begin
         if (records[i].line == line) begin
           owned = 1;
           owner = records[i].line_owner;
+          distance = int'(t - records[i].cycle);
+          origin = records[i].line_origin;
         end
         if (records[i].victim_valid && records[i].victim_line == line) begin
           owned = 1;
           owner = records[i].victim_bi;
+          distance = int'(t - records[i].cycle);
+          origin = records[i].victim_origin;
         end
       end
+    end
+    if (distance > 0) begin
+      forward =
+          $sformatf(" (owner %0d forwarded from %0d back, %s)", owner, distance, origin.name());
     end
 
     // pins at F2, then pins of decisions since
@@ -765,14 +801,28 @@ module tb_rb_filter;
 
     if (got !== ex.commit) begin
       fail($sformatf(
-           "commit mismatch for %s line %h op %s\n  got  %p\n  want %p",
+           "commit mismatch for %s line %h op %s%s\n  got  %p\n  want %p",
            it.kind.name(),
            line,
            it.req.op.name(),
+           forward,
            got,
            ex.commit
            ));
     end
+    // The owner is also read at F4 inside the filter, because a replay or a
+    // retry commits the same whether or not it saw itself as the owner.
+    if (h_f4_owned[slot(t-1)] !== owned || (owned && h_f4_owner[slot(t-1)] !== HTID_W'(owner)))
+      fail($sformatf(
+           "%s line %h saw owner %0d/%0d at F4, want %0d/%0d%s",
+           it.kind.name(),
+           line,
+           h_f4_owned[slot(t-1)],
+           h_f4_owner[slot(t-1)],
+           owned,
+           owner,
+           forward
+           ));
     if (got_pin !== ex.pin) fail($sformatf("pin %0d, want %0d", got_pin, ex.pin));
     takes = h_takes[slot(t-1)];
     if (takes !== {ex.take_alloc, ex.take_handover, ex.take_bi, ex.drop})
@@ -804,6 +854,8 @@ module tb_rb_filter;
         set: set,
         line: line,
         line_owner: ex.line_owner,
+        line_origin: (it.kind == PK_REPLAY && it.htid >= TRACKERS) ? FROM_BI_REPLAY : FROM_REQUEST,
+        victim_origin: ex.commit.victim_from_valid ? FROM_GIFT : FROM_VICTIM,
         victim_valid: ex.commit.victim_valid,
         victim_line: ex.commit.victim_line,
         victim_bi: ex.commit.victim_bi,
@@ -827,6 +879,11 @@ module tb_rb_filter;
     if (ex.commit.victim_from_valid) n_gift++;
     if (it.kind == PK_REPLAY) n_replay++;
     if (it.kind == PK_RETRY) n_retry++;
+    if (distance > 0) begin
+      int kind = int'(it.kind);
+      forward_seen[kind][origin][distance]++;
+      if (owned != view_owned || owner != view_owner) forward_changed[kind][origin][distance]++;
+    end
     if (expect_err && expect_fatal) n_err_fatal++;
     if (expect_err && !expect_fatal) n_err_corrected++;
 
@@ -1023,6 +1080,8 @@ module tb_rb_filter;
     h_bi_ok[slot(now)] = bi_free_ok_i;
     h_bi_id[slot(now)] = bi_free_id_i;
     h_takes[slot(now)] = {take_alloc_o, take_handover_o, take_bi_o, drop_reservation_o};
+    h_f4_owned[slot(now)] = u_dut.f4_owner.valid;
+    h_f4_owner[slot(now)] = u_dut.f4_owner.htid;
 
     // sweep
     if (since_reset < ROWS_PER_BANK) begin
@@ -1175,6 +1234,10 @@ module tb_rb_filter;
     n_err_corrected = 0;
     n_err_fatal = 0;
     n_inject = 0;
+    foreach (forward_seen[kind, origin, distance]) begin
+      forward_seen[kind][origin][distance] = 0;
+      forward_changed[kind][origin][distance] = 0;
+    end
   endtask
 
   function automatic bit all_idle();
@@ -1224,6 +1287,37 @@ module tb_rb_filter;
     reserved++;
     replay_q.push_back(it);
   endtask
+
+  // Requests queued at a falling edge enter A1 at the next rising edge, one
+  // per cycle in queue order, so spacing counts whole cycles.
+  task automatic issue_line(rb_req_op_e op, logic [LINE_W-1:0] line, int agent);
+    issue(op, set_of(line), int'(tag_of(line)), agent);
+  endtask
+
+  task automatic wait_entry(rb_pipe_kind_e kind, int htid);
+    int waited = 0;
+    do begin
+      @(negedge clk_i);
+      waited++;
+    end while (!(a1_busy && a1_item.kind == kind && a1_item.htid == htid) && waited < 2000);
+    if (waited >= 2000) fail($sformatf("no %s of %0d entered", kind.name(), htid));
+  endtask
+
+  // Ends the life of an owner at the next rising edge, where its replay or
+  // retry enters A1 behind any request issued at the same falling edge.
+  function automatic void finish_now(int htid);
+    otimer[htid] = 1;
+  endfunction
+
+  function automatic void finish_all();
+    for (int h = 0; h < HTIDS; h++) if (ost[h] inside {O_LIVE, O_PARKED}) otimer[h] = 1;
+  endfunction
+
+  function automatic int owner_of(logic [LINE_W-1:0] line, owner_state_e state);
+    for (int h = 0; h < HTIDS; h++) if (ost[h] == state && oline[h] == line) return h;
+    fail($sformatf("no owner of line %h in state %s", line, state.name()));
+    return 0;
+  endfunction
 
   task automatic inject(int set, int count, int bit_index);
     inject_set = set;
@@ -1438,6 +1532,149 @@ module tb_rb_filter;
     check_rows();
   endtask
 
+  // Same-line requests in flight together. Each burst sends two or three
+  // requests to one line with a fixed spacing, so that the youngest finds the
+  // owner named by an older decision at every forwarding distance: F4 from F5,
+  // F3 from F5, F2 from F5 and F2 from the history register.
+  task automatic test_same_line();
+    int set = 5;
+    int tag = 0;
+    reset_dut();
+    wait_sweep();
+
+    // behind a new owner
+    life_min = 40;
+    life_max = 40;
+    for (int count = 2; count <= 3; count++) begin
+      for (int spacing = 1; spacing <= FORWARD_DEPTH + 1; spacing++) begin
+        logic [LINE_W-1:0] line = {TAG_W'(tag), SET_W'(set)};
+        quiesce();
+        @(negedge clk_i);
+        issue_line(REQ_READ_UNIQUE, line, 0);
+        for (int k = 1; k < count; k++) begin
+          repeat (spacing) @(negedge clk_i);
+          issue_line(table_ops[(tag + k) % $size(table_ops)], line, k);
+        end
+        tag++;
+      end
+    end
+    quiesce();
+
+    // behind an eviction, then behind the replay of the BI list head
+    set = 6;
+    life_min = 2;
+    life_max = 6;
+    bi_life_min = 40;
+    bi_life_max = 40;
+    for (int way = 0; way < FILTER_WAYS; way++) issue(REQ_READ_SHARED, set, way, way % AGENTS);
+    quiesce();
+    for (int count = 2; count <= 3; count++) begin
+      for (int spacing = 1; spacing <= FORWARD_DEPTH; spacing++) begin
+        logic [LINE_W-1:0] victim;
+        int bi;
+        // Nothing in the set is pinned, so the victim is the way at the pointer.
+        for (int w = 0; w < FILTER_WAYS; w++)
+        if (model_row[set][w].state == FS_I) fail("eviction set has a free way");
+        victim = {model_row[set][model_rotate].tag, SET_W'(set)};
+        @(negedge clk_i);
+        issue(REQ_READ_SHARED, set, 300 + tag, 1);
+        for (int k = 1; k < count; k++) begin
+          repeat (spacing) @(negedge clk_i);
+          issue_line(k == 1 ? REQ_READ_UNIQUE : REQ_READ_SHARED, victim, 2 + k);
+        end
+        wait_idle_pipe();
+        bi = owner_of(victim, O_LIVE);
+        if (bi < TRACKERS) fail("victim line not owned by a BI entry");
+        wait_entry(PK_REPLAY, bi);
+        for (int k = 1; k < count; k++) begin
+          repeat ((k == 1) ? spacing - 1 : spacing) @(negedge clk_i);
+          issue_line(REQ_READ_SHARED, victim, 4 + k);
+        end
+        quiesce();
+        tag++;
+      end
+    end
+
+    // behind a retry given a way, and behind a list head that replays
+    set = 8;
+    for (int count = 2; count <= 3; count++) begin
+      for (int spacing = 1; spacing <= FORWARD_DEPTH; spacing++) begin
+        logic [LINE_W-1:0] parked = {TAG_W'(100), SET_W'(set)};
+        logic [LINE_W-1:0] held = {TAG_W'(0), SET_W'(set)};
+        logic [LINE_W-1:0] given = {TAG_W'(1), SET_W'(set)};
+        int waiter;
+        life_min  = 2000;
+        life_max  = 2000;
+        retry_min = 2000;
+        retry_max = 2000;
+        for (int way = 0; way < FILTER_WAYS; way++) issue(REQ_READ_SHARED, set, way, way % AGENTS);
+        issue_line(REQ_READ_UNIQUE, parked, 1);
+        issue_line(REQ_READ_SHARED, held, 2);
+        wait_idle_pipe();
+        waiter   = owner_of(parked, O_PARKED);
+        life_min = 2;
+        life_max = 6;
+
+        // The owner of the given line ends first, so its way goes to the
+        // parked request and the list head of the held line replays later.
+        @(negedge clk_i);
+        issue_line(REQ_READ_SHARED, parked, 4);
+        repeat (spacing) @(negedge clk_i);
+        finish_now(owner_of(given, O_LIVE));
+        wait_entry(PK_RETRY, waiter);
+        for (int k = 1; k < count; k++) begin
+          repeat ((k == 1) ? spacing - 1 : spacing) @(negedge clk_i);
+          issue_line(table_ops[(set + k) % $size(table_ops)], given, 5 + k);
+        end
+        wait_idle_pipe();
+
+        @(negedge clk_i);
+        issue_line(REQ_READ_SHARED, held, 3);
+        repeat (spacing) @(negedge clk_i);
+        finish_now(owner_of(held, O_LIVE));
+        wait_idle_pipe();
+
+        retry_min = 8;
+        retry_max = 30;
+        finish_all();
+        quiesce();
+        set++;
+      end
+    end
+    check_rows();
+
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int origin = 0; origin < ORIGINS; origin++) begin
+        rb_pipe_kind_e kind_name = rb_pipe_kind_e'(kind);
+        origin_e origin_name = origin_e'(origin);
+        string counts = "";
+        for (int distance = 1; distance <= FORWARD_DEPTH; distance++)
+        counts = {
+          counts,
+          $sformatf(
+              " %0d/%0d",
+              forward_changed[kind][origin][distance],
+              forward_seen[kind][origin][distance]
+          )
+        };
+        $display("[%0s] %s behind %s, changed/seen at 1..%0d back:%s", test_name, kind_name.name(),
+                 origin_name.name(), FORWARD_DEPTH, counts);
+      end
+    end
+    for (int distance = 1; distance <= FORWARD_DEPTH; distance++) begin
+      for (int origin = 0; origin < ORIGINS; origin++) begin
+        origin_e origin_name = origin_e'(origin);
+        expect_count($sformatf("new requests whose owner changed %0d back, %s", distance,
+                               origin_name.name()),
+                     forward_changed[PK_NEW][origin][distance], 1);
+      end
+      expect_count($sformatf("replays behind a link %0d back", distance),
+                   forward_seen[PK_REPLAY][FROM_REQUEST][distance], 1);
+      expect_count($sformatf("retries behind a link %0d back", distance),
+                   forward_seen[PK_RETRY][FROM_REQUEST][distance], 1);
+    end
+  endtask
+
   task automatic run(string name);
     int errors_before = errors;
     test_name = name;
@@ -1448,6 +1685,10 @@ module tb_rb_filter;
     agent_count = 8;
     tag_count = 20;
     gen_rate = 100;
+    retry_min = 8;
+    retry_max = 30;
+    bi_life_min = 10;
+    bi_life_max = 40;
     fixed_tags.delete();
     case (name)
       "sweep_first_cycle": test_sweep_first_cycle();
@@ -1459,6 +1700,7 @@ module tb_rb_filter;
       "way_wait": test_way_wait();
       "bi_wait": test_bi_wait();
       "reset_mid_traffic": test_reset_mid_traffic();
+      "same_line": test_same_line();
       default: fail("unknown test");
     endcase
     $display(
@@ -1489,6 +1731,7 @@ module tb_rb_filter;
       run("bi_wait");
       run("random");
       run("reset_mid_traffic");
+      run("same_line");
     end
     $display("%0d passed, %0d failed in %0d cycles", passed, failed, now);
     if (failed > 0 || errors > 0) $fatal(1, "tb_filter: %0d errors", errors);
