@@ -205,5 +205,11 @@ Limits of the proofs
   ``drain_link`` and ``victim_request`` still passed and only ``hot_set``
   failed (on ``a_link_owner``), and with the owner of an F4 same-line case
   removed ``hot_line`` still passed. The request buffer keeps new requests
-  to one line apart before the filter, so mainly ``owner_excl`` and
-  ``owner_rows`` check these paths, and only to their bounded depths.
+  to one line apart before the filter, so these paths are checked mainly
+  by the ``filter`` unit test and by ``owner_excl`` and ``owner_rows`` to
+  their bounded depths. The unit test sends requests to one line one to
+  four commits apart, behind a new owner, an eviction, the replay of a BI
+  list head and a way gift. In copies of the filter it failed with the
+  forward from F5 into F2, from F5 into F3 or from the history register
+  into F2 removed, and with the owner of the F4 same-line or evicted-way
+  case dropped, each first at the distance of the removed path.

@@ -45,7 +45,8 @@ the listed modules from random two-state values.
    * - ``filter``
      - Filter pipeline against a row model: sweep and first access, random
        decisions, same-set hazards, single and double ECC errors, a full write
-       queue, way-wait and BI-wait parking, reset in mid-traffic.
+       queue, way-wait and BI-wait parking, reset in mid-traffic, and
+       requests to one line at every owner forwarding distance.
    * - ``regs``
      - Register file: reset values and decode, access types, partition set-up,
        interrupt latency and W1C, simultaneous errors, clear races, ECC
