@@ -68,6 +68,18 @@ netlist before buffering, these still miss:
   event input to ``rsp_take_o``. Both paths see only the port budgets on
   both sides, and both units meet the clock on the netlist.
 
+A third pass was tried on a branch and not taken. It registered the
+ingress grant gates a cycle ahead (a copy of the partition flags for each
+group of six requesters and a move flag for each requester, with pool room
+freed a cycle later), and made the I/O order pick twice, with and without
+last lines, so that the B room flag only chooses between the two results.
+``rb_io_ports`` then met the clock (+10.3 ps) and the ingress path inside
+the slice came to -7.9 ps, but ``rb_io_port`` alone fell to -42.0 ps and
+the slice to -127.0 ps, with its worst path moved into the I/O slot pool
+(``pick_q`` into ``pick_q``, depth 30), a unit the pass did not touch.
+Because the gain was not clear against the run-to-run spread and the gate
+copies cost a cycle of pool room, the RTL kept the second pass.
+
 The second pass closed these paths:
 
 * ``rb_trk_park`` (-55.2 ps before, +84.9 ps now), from ``commit_i`` into
