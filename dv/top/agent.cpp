@@ -240,6 +240,7 @@ bool Agent::issue() {
     meta.line = request.line;
     meta.shared_credit = shared_credit;
     meta.credited = request.credited;
+    meta.past_link_credit = request.past_link_credit;
     host_.send_req(id_, flit, meta);
     issued++;
     return true;

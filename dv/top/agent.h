@@ -33,6 +33,7 @@ struct QueuedRequest {
   bool credited = true;       // false: sent with no credit held
   bool bad_atomic = false;    // Atomic with operation 7 or a misaligned offset
   bool claims_reserved = false;  // uncredited request that names a reserved credit
+  bool past_link_credit = false; // offered by the mesh with no REQ link credit
 };
 
 // Services the testbench gives its agents

@@ -22,6 +22,7 @@ struct Meta {
   bool shared_credit = false;
   bool credited = true;
   bool ignored = false;   // a CreditReturn that the home must log and ignore
+  bool past_link_credit = false;  // offered with no link credit, for the home to drop
 };
 
 template <class F>
@@ -59,6 +60,9 @@ class InboundChannel {
     credits_ = 0;
     offered_ = -1;
     pending_ = 0;
+    overrun_.clear();
+    overrun_offered_ = false;
+    overruns_ = 0;
   }
 
   void send(int src, const F& flit, Meta meta, uint64_t now, Random& random) {
@@ -72,9 +76,21 @@ class InboundChannel {
     pending_++;
   }
 
+  // Offered only in a cycle the mesh holds no link credit, ahead of every other flit
+  void send_past_credit(int src, const F& flit, Meta meta, uint64_t now) {
+    meta.src = src;
+    meta.sent = now;
+    overrun_.push_back(Packet<F>{flit, meta, HOME, now + config.latency});
+  }
+
   // Chooses the flit offered this cycle, oldest ready first
   const Packet<F>* drive(uint64_t now, Random& random) {
     offered_ = -1;
+    overrun_offered_ = false;
+    if (!held && credits_ == 0 && !overrun_.empty() && overrun_.front().ready <= now) {
+      overrun_offered_ = true;
+      return &overrun_.front();
+    }
     if (held || credits_ == 0 || pending_ == 0 || random.chance(config.stall_chance)) return nullptr;
     uint64_t best = UINT64_MAX;
     for (int i = 0; i < AGENTS; i++) {
@@ -89,7 +105,13 @@ class InboundChannel {
   }
 
   void step(bool credit_return, uint64_t now) {
-    if (offered_ >= 0) {
+    if (overrun_offered_) {
+      Packet<F> packet = overrun_.front();
+      overrun_.pop_front();
+      overrun_offered_ = false;
+      overruns_++;
+      if (on_overrun) on_overrun(packet, now);
+    } else if (offered_ >= 0) {
       Packet<F> packet = queues_[offered_].front();
       queues_[offered_].pop_front();
       pending_--;
@@ -106,9 +128,15 @@ class InboundChannel {
   }
 
   int credits() const { return credits_; }
-  long pending() const { return pending_; }
+  long pending() const { return pending_ + long(overrun_.size()); }
+  long overruns() const { return overruns_; }  // flits offered with no link credit
+
+  std::function<void(const Packet<F>&, uint64_t)> on_overrun;
 
  private:
+  std::deque<Packet<F>> overrun_;
+  bool overrun_offered_ = false;
+  long overruns_ = 0;
   std::vector<std::deque<Packet<F>>> queues_;
   std::vector<uint64_t> last_ready_;
   int credits_ = 0;

@@ -69,6 +69,9 @@ Testbench::Testbench(VerilatedContext* context, uint64_t seed, unsigned slice)
   dat_out_.label = "DAT out";
 
   // Inbound deliveries at the home
+  req_.on_overrun = [](const Packet<ReqFlit>& packet, uint64_t) {
+    checker().note("REQ in with no link credit: %s", packet.flit.str().c_str());
+  };
   req_.on_deliver = [this](const Packet<ReqFlit>& packet, uint64_t now) {
     if (packet.flit.opcode == ReqOp::CREDIT_RETURN) {
       checker().note("REQ in: %s", packet.flit.str().c_str());
@@ -171,6 +174,10 @@ void Testbench::reset(int cycles) {
 
 // SENDING
 void Testbench::send_req(int agent, const ReqFlit& flit, const Meta& meta) {
+  if (meta.past_link_credit) {
+    req_.send_past_credit(agent, flit, meta, now_);
+    return;
+  }
   if (flit.opcode == ReqOp::CREDIT_RETURN) {
     shared_returns_in_mesh_[agent] += flit.count;
   } else if (meta.credited) {

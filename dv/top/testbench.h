@@ -49,6 +49,11 @@ class Testbench : public AgentHost {
   // A CreditReturn that the agent's own count does not follow, for the home to reject
   void send_bad_credit_return(int agent, unsigned count);
   int rsp_out_home_credits() const { return rsp_out_.home_credits(); }
+  int req_link_credits() const { return req_.credits(); }
+  long req_pending() const { return req_.pending(); }
+  long req_overruns() const { return req_.overruns(); }
+  void hold_dat_out(bool hold) { dat_out_.held = hold; }
+  void hold_snp(bool hold) { snp_.held = hold; }
 
   // Registers
   void apb_write(uint32_t address, uint32_t data);
