@@ -44,6 +44,7 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   partition_caps random_main@trackers32_ways8 \
   full_sets+3 full_sets+5 full_sets@ways8+7 \
   $(addprefix layout@,$(BUILDS))
+TOP_TESTS  += req_link_overrun done_burst io_read_dropped_owner upgrade_sole_sharer
 
 TEST_BUILD   ?= default
 SEED         ?= 1

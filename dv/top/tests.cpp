@@ -7,6 +7,7 @@
 #include <string>
 
 #include "bi_cases.h"
+#include "closure_cases.h"
 #include "cover_cases.h"
 #include "directed.h"
 #include "io_cases.h"
@@ -1869,6 +1870,10 @@ const Test tests[] = {
     {"io_credit_wait", io_credit_wait, false},
     {"io_reset", io_reset, false},
     {"partition_caps", partition_caps, false},
+    {"req_link_overrun", req_link_overrun, false},
+    {"done_burst", done_burst, false},
+    {"io_read_dropped_owner", io_read_dropped_owner, false},
+    {"upgrade_sole_sharer", upgrade_sole_sharer, false},
 };
 
 }  // namespace

@@ -1,0 +1,427 @@
+#include "closure_cases.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <set>
+#include <vector>
+
+#include "check.h"
+#include "directed.h"
+
+namespace rb {
+
+namespace {
+
+// REGISTERS
+constexpr uint32_t REG_ERR_FIRST = 0x008, REG_ERR_INFO = 0x00C, REG_ERR_COUNT = 0x010;
+constexpr unsigned ERR_CREDIT = 5, ERR_LINK_CREDIT = 6;
+constexpr uint32_t LINK_CHANNEL_REQ = 1;
+
+// LINES
+// New lines going round the filter sets, none of them known to the reference
+class Lines {
+ public:
+  explicit Lines(Testbench& bench) : bench_(bench) {}
+
+  uint64_t next() {
+    for (;;) {
+      uint64_t tag = bench_.random().next() & ((1ULL << (LINE_W - SET_W)) - 1);
+      uint64_t line = (tag << SET_W) | (set_++ % FILTER_SETS);
+      if (fresh(line)) return line;
+    }
+  }
+
+  // The first of count consecutive new lines inside one 4 KiB page, for an I/O burst
+  uint64_t page_run(int count) {
+    constexpr int page_lines = 1 << (SLICE_LSB - OFFSET_W);
+    for (;;) {
+      uint64_t first = bench_.random().next() & ((1ULL << LINE_W) - 1);
+      first -= first % uint64_t(count);
+      if (int(first % page_lines) + count > page_lines) continue;
+      bool all = true;
+      for (int i = 0; i < count; i++) all = all && fresh(first + uint64_t(i));
+      if (!all) continue;
+      for (int i = 0; i < count; i++) used_.insert(first + uint64_t(i));
+      return first;
+    }
+  }
+
+ private:
+  bool fresh(uint64_t line) {
+    if (bench_.reference().known(line) || used_.count(line)) return false;
+    used_.insert(line);
+    return true;
+  }
+
+  Testbench& bench_;
+  uint64_t set_ = 0;
+  std::set<uint64_t> used_;
+};
+
+// HELPERS
+bool everything_idle(Testbench& bench) {
+  for (IoMaster* port : bench.io)
+    if (port->busy()) return false;
+  return agents_idle(bench);
+}
+
+bool settle_all(Testbench& bench, const char* what, uint64_t limit = 20000) {
+  if (!bench.run_until([&] { return everything_idle(bench); }, limit, what)) return false;
+  // The last CompAcks are still on their way to the home
+  return bench.run(40);
+}
+
+bool directed(Testbench& bench, Agent* agent, uint64_t line, ReqOp op, const char* what) {
+  agent->enqueue(QueuedRequest{line, false, op});
+  return settle_all(bench, what, 3000);
+}
+
+// Stores until the copy is M
+bool make_dirty(Testbench& bench, Agent* agent, uint64_t line) {
+  agent->lines = {line};
+  agent->config.store_rate = 1.0;
+  bool done = bench.run_until([&] { return agent->state(line) == Moesi::M; }, 100, "a store");
+  agent->config.store_rate = 0;
+  agent->lines.clear();
+  return done;
+}
+
+void fixed_memory(Testbench& bench) {
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.fixed = true;
+  bench.memory.config.fixed_latency = 20;
+}
+
+IoBurst line_read(unsigned id, uint64_t pa, unsigned len) {
+  IoBurst burst;
+  burst.id = id;
+  burst.addr = pa;
+  burst.len = len;
+  return burst;
+}
+
+IoBurst line_write(Random& random, unsigned id, uint64_t pa, bool full) {
+  IoBurst burst = line_read(id, pa, 0);
+  burst.write = true;
+  LineData data;
+  for (auto& word : data) word = random.next();
+  burst.data.push_back(data);
+  burst.strobe.push_back(full ? ~0ULL : (random.next() | 1));
+  return burst;
+}
+
+// The error log as read at one moment
+struct ErrorLog {
+  uint32_t status = 0, first = 0, latest = 0;
+};
+
+ErrorLog read_log(Testbench& bench) {
+  ErrorLog log;
+  log.status = bench.apb_read(REG_ERR_COUNT);
+  log.first = bench.apb_read(REG_ERR_FIRST);
+  log.latest = bench.apb_read(REG_ERR_INFO);
+  return log;
+}
+
+// The whole log against one expected error
+void expect_only_error(const ErrorLog& log, unsigned code, uint32_t info, const char* when) {
+  uint32_t expected = code << 28 | info;
+  if (((log.status >> 1) & 0x3ff) != 1u << (code - 1))
+    checker().error("%s: ERR_COUNT.PENDING is %03x, expected code %u alone (%03x)", when, (log.status >> 1) & 0x3ff,
+                    code, 1u << (code - 1));
+  if (((log.status >> 16) & 0xfff) != 1)
+    checker().error("%s: ERR_COUNT.COUNT is %u, expected 1", when, (log.status >> 16) & 0xfff);
+  if (log.first != expected) checker().error("%s: ERR_FIRST is %08x, expected %08x", when, log.first, expected);
+  if (log.latest != expected) checker().error("%s: ERR_INFO is %08x, expected %08x", when, log.latest, expected);
+}
+
+}  // namespace
+
+// REQ LINK OVERRUN
+// Reads on all four I/O ports take turns at the ingress from mesh REQ, so a burst of agent requests fills the REQ
+// link buffer and the mesh runs out of link credits. One more request is then offered with no link credit. It
+// comes from an agent that holds no shared credit and names one, so a home that took it would log a credit
+// overflow. The home must drop it at the link, log a link-credit error on REQ alone, return no link credit for it
+// and never answer it, while every other request completes.
+bool req_link_overrun(Testbench& bench, const Options& options) {
+  (void)options;
+  Lines lines(bench);
+  bench.configure(MeshConfig::plain(4));
+  fixed_memory(bench);
+  bench.reset();
+  if (!open_ports(bench)) return false;
+
+  // I/O reads and agent requests
+  for (int port = 0; port < IO_PORTS; port++)
+    for (int burst = 0; burst < 24; burst++)
+      bench.io[port]->submit(line_read(unsigned(burst % 4), pa_of(lines.page_run(4), bench.slice()), 3));
+  Agent* offender = bench.agents[AGENTS - 1];
+  for (Agent* agent : bench.agents)
+    if (agent != offender)
+      for (int i = 0; i < 12; i++) agent->backlog.push_back(QueuedRequest{lines.next(), false, ReqOp::READ_SHARED});
+
+  // The request past the credit goes once the mesh has held no REQ link credit for a few cycles
+  int empty = 0, longest = 0;
+  bool queued = false;
+  for (uint64_t i = 0; i < 3000 && !queued; i++) {
+    if (!bench.run(1)) return false;
+    empty = bench.req_link_credits() == 0 && bench.req_pending() > 0 ? empty + 1 : 0;
+    longest = std::max(longest, empty);
+    if (empty >= 4) {
+      if (offender->shared_credits() != 0)
+        checker().error("agent %d holds shared credits; the test needs none", offender->id());
+      QueuedRequest request{lines.next(), false, ReqOp::READ_SHARED};
+      request.credited = false;
+      request.past_link_credit = true;
+      offender->enqueue(request);
+      queued = true;
+    }
+  }
+  if (!queued) {
+    checker().error("the REQ link buffer never filled: the mesh was out of link credits for at most %d cycles",
+                    longest);
+    return false;
+  }
+  if (!bench.run_until([&] { return bench.req_overruns() == 1; }, 500, "a REQ flit with no link credit"))
+    return false;
+  if (!settle_all(bench, "the traffic around the dropped flit")) return false;
+
+  // The log is judged after the drain, so that a wrong log entry does not hide what happened to the traffic
+  ErrorLog log = read_log(bench);
+  printf("REQ flit offered with no link credit after %d cycles without one\n", empty);
+  if (!bench.drain()) return false;
+  if ((log.status >> ERR_CREDIT) & 1) checker().error("the flit past its link credit reached the credit check");
+  expect_only_error(log, ERR_LINK_CREDIT, LINK_CHANNEL_REQ, "after a REQ flit past its link credit");
+  return !checker().failed();
+}
+
+// DONE BURST
+// Many short transactions of every kind finish in the same few cycles while the outbound RSP and DAT channels are
+// short of link credits: every agent's WriteBack, upgrade, Atomic and read, followers queued behind the WriteBacks
+// and Atomics, and I/O writes on all four ports. The inbound RSP and DAT channels are held while the burst starts,
+// so the CompAcks and CopyBacks then arrive back to back. The reference checks every completion.
+bool done_burst(Testbench& bench, const Options& options) {
+  Lines lines(bench);
+  bench.configure(MeshConfig::plain(4));
+  random_memory(bench);
+  bench.reset();
+  if (!open_ports(bench)) return false;
+  Random& random = bench.random();
+  const int rounds = int(options.cycles ? options.cycles : 4);
+  const int n = AGENTS;
+
+  long finished = 0;
+  for (int round = 0; round < rounds; round++) {
+    std::vector<uint64_t> writeback(n), upgrade(n), atomic(n), read(n);
+    for (int a = 0; a < n; a++) {
+      writeback[a] = lines.next();
+      upgrade[a] = lines.next();
+      atomic[a] = lines.next();
+      read[a] = lines.next();
+    }
+
+    // Dirty lines to write back, and lines shared with the next agent to upgrade
+    for (int a = 0; a < n; a++) {
+      bench.agents[a]->enqueue(QueuedRequest{writeback[a], false, ReqOp::READ_UNIQUE});
+      bench.agents[a]->enqueue(QueuedRequest{upgrade[a], false, ReqOp::READ_SHARED});
+    }
+    if (!settle_all(bench, "setting up the burst")) return false;
+    for (int a = 0; a < n; a++) {
+      bench.agents[a]->lines = {writeback[a]};
+      bench.agents[a]->config.store_rate = 1.0;
+    }
+    if (!bench.run(20)) return false;
+    for (int a = 0; a < n; a++) {
+      bench.agents[a]->config.store_rate = 0;
+      bench.agents[a]->lines.clear();
+      if (!expect_state(bench.agents[a], writeback[a], Moesi::M, "before the burst")) return false;
+      bench.agents[(a + 1) % n]->enqueue(QueuedRequest{upgrade[a], false, ReqOp::READ_SHARED});
+    }
+    if (!settle_all(bench, "sharing the lines to upgrade")) return false;
+
+    // The burst
+    MeshConfig mesh = MeshConfig::plain(4);
+    mesh.rsp_out.withhold_chance = mesh.dat_out.withhold_chance = 0.7;
+    mesh.rsp_out.stall_chance = mesh.dat_out.stall_chance = 0.3;
+    bench.configure(mesh);
+    bench.hold_rsp_in(true);
+    bench.hold_dat_in(true);
+    long before = bench.reference().completions();
+    for (int a = 0; a < n; a++) {
+      Agent* agent = bench.agents[a];
+      agent->enqueue(QueuedRequest{writeback[a], false, ReqOp::WRITE_BACK});
+      agent->enqueue(QueuedRequest{upgrade[a], false, ReqOp::CLEAN_UNIQUE});
+      agent->enqueue(QueuedRequest{atomic[a], false, ReqOp::ATOMIC});
+      agent->enqueue(QueuedRequest{read[a], false, round % 2 ? ReqOp::READ_UNIQUE : ReqOp::READ_SHARED});
+    }
+    for (int a = 0; a < n; a++) {
+      bench.agents[(a + 3) % n]->enqueue(QueuedRequest{writeback[a], false, ReqOp::READ_SHARED});
+      bench.agents[(a + 5) % n]->enqueue(QueuedRequest{atomic[a], false, ReqOp::READ_UNIQUE});
+    }
+    for (int port = 0; port < IO_PORTS; port++)
+      for (int i = 0; i < 6; i++)
+        bench.io[port]->submit(
+            line_write(random, unsigned(i), pa_of(lines.next(), bench.slice()), (i + port + round) % 2 == 0));
+    if (!bench.run(uint64_t(150 + 50 * round))) return false;
+    bench.hold_rsp_in(false);
+    bench.hold_dat_in(false);
+    if (!settle_all(bench, "the burst of short transactions", 40000)) return false;
+    bench.configure(MeshConfig::plain(4));
+
+    long done = bench.reference().completions() - before;
+    if (done != 6L * n) checker().error("round %d: %ld agent requests completed, expected %d", round, done, 6 * n);
+    for (int a = 0; a < n; a++) {
+      Agent* agent = bench.agents[a];
+      if (!expect_state(agent, writeback[a], Moesi::I, "after the burst") ||
+          !expect_state(agent, upgrade[a], Moesi::M, "after the burst") ||
+          !expect_state(agent, atomic[a], Moesi::I, "after the burst"))
+        return false;
+    }
+    finished += done;
+  }
+  printf("short transactions completed in bursts: %ld agent requests and %d I/O writes\n", finished,
+         rounds * IO_PORTS * 6);
+  return bench.drain();
+}
+
+// I/O READ OF A DROPPED LINE
+// An agent owns a clean line (U, or O beside a sharer) and drops it without notice. An I/O ReadOnce must send
+// exactly one SnpOnce, to the owner, which answers without data, and must then return the line from memory. Half
+// the lines were written back dirty before, so memory holds data that no agent has.
+bool io_read_dropped_owner(Testbench& bench, const Options& options) {
+  (void)options;
+  Lines lines(bench);
+  bench.configure(MeshConfig::plain(4));
+  fixed_memory(bench);
+  bench.reset();
+  if (!open_ports(bench)) return false;
+
+  uint64_t watched = ~0ULL;
+  int target = -1, once = 0, others = 0;
+  bench.on_snoop = [&](const SnpFlit& flit) {
+    if (line_of(flit.addr << OFFSET_W) != watched) return;
+    if (flit.opcode == SnpOp::ONCE && int(flit.tgt) == target) {
+      once++;
+    } else {
+      others++;
+    }
+  };
+
+  for (int round = 0; round < 8; round++) {
+    Agent* owner = bench.agents[(3 * round + 1) % AGENTS];
+    Agent* sharer = bench.agents[(3 * round + 2) % AGENTS];
+    const bool shared = round & 1, written = round & 2;
+    IoMaster* port = bench.io[round % IO_PORTS];
+    uint64_t line = lines.next();
+    uint64_t pa = pa_of(line, bench.slice());
+
+    if (written) {
+      if (!directed(bench, owner, line, ReqOp::READ_UNIQUE, "ReadUnique") || !make_dirty(bench, owner, line) ||
+          !directed(bench, owner, line, ReqOp::WRITE_BACK, "WriteBack"))
+        return false;
+    }
+    if (!directed(bench, owner, line, ReqOp::READ_SHARED, "the owner's read")) return false;
+    if (!expect_state(owner, line, Moesi::E, "after the owner's read")) return false;
+    if (shared) {
+      if (!directed(bench, sharer, line, ReqOp::READ_SHARED, "a forwarded read")) return false;
+      if (!expect_state(owner, line, Moesi::S, "after the forward")) return false;
+    }
+    owner->drop_clean_lines();
+    if (!expect_state(owner, line, Moesi::I, "after the silent drop")) return false;
+
+    LineData seen{};
+    bool beat = false;
+    auto reference_beat = port->on_read_beat;
+    port->on_read_beat = [&](int number, uint64_t address, int bytes, const LineData& data, bool first) {
+      seen = data;
+      beat = true;
+      reference_beat(number, address, bytes, data, first);
+    };
+    watched = line;
+    target = owner->id();
+    once = others = 0;
+    port->submit(line_read(unsigned(round), pa, 0));
+    bool done = bench.run_until([&] { return port->busy() == 0; }, 3000, "ReadOnce of a dropped line");
+    port->on_read_beat = reference_beat;
+    if (!done) return false;
+
+    if (once != 1 || others != 0)
+      checker().error("round %d: ReadOnce sent %d SnpOnce to the owner and %d other snoops, expected one SnpOnce",
+                      round, once, others);
+    if (!beat) checker().error("round %d: ReadOnce returned no data beat", round);
+    if (seen != bench.memory.read_line(pa))
+      checker().error("round %d: ReadOnce returned %s, expected the memory's %s", round, hex(seen).c_str(),
+                      hex(bench.memory.read_line(pa)).c_str());
+    if (shared && !expect_state(sharer, line, Moesi::S, "after the ReadOnce")) return false;
+    if (!expect_state(owner, line, Moesi::I, "after the ReadOnce") || checker().failed()) return false;
+  }
+  watched = ~0ULL;
+  bench.on_snoop = nullptr;
+  printf("ReadOnce of a dropped owner's line: 8 rounds, each one SnpOnce answered without data\n");
+  return bench.drain();
+}
+
+// UPGRADE FROM THE ONLY SHARER
+// A CleanUnique from the only agent left in the entry needs no snoop. In even rounds the requester is the last
+// sharer of S after the owner evicted (grant E); in odd rounds it is the owner of O after the other sharer evicted
+// (grant M). The home must answer with Comp and send no snoop for the line. A later read by a third agent is
+// forwarded from the upgraded copy, which checks its data.
+bool upgrade_sole_sharer(Testbench& bench, const Options& options) {
+  (void)options;
+  Lines lines(bench);
+  bench.configure(MeshConfig::plain(4));
+  fixed_memory(bench);
+  bench.reset();
+  if (!open_ports(bench)) return false;
+
+  uint64_t watched = ~0ULL;
+  int snoops = 0;
+  bench.on_snoop = [&](const SnpFlit& flit) {
+    if (line_of(flit.addr << OFFSET_W) == watched) snoops++;
+  };
+
+  for (int round = 0; round < 8; round++) {
+    Agent* first = bench.agents[(5 * round) % AGENTS];
+    Agent* second = bench.agents[(5 * round + 2) % AGENTS];
+    Agent* reader = bench.agents[(5 * round + 4) % AGENTS];
+    const bool owner_case = round & 1;
+    uint64_t line = lines.next();
+    Agent* upgrader;
+    Moesi grant;
+    if (!owner_case) {
+      if (!directed(bench, first, line, ReqOp::READ_SHARED, "first read") ||
+          !directed(bench, second, line, ReqOp::READ_SHARED, "forwarded read") ||
+          !expect_state(first, line, Moesi::S, "after the forward") ||
+          !directed(bench, first, line, ReqOp::EVICT, "the first sharer's Evict"))
+        return false;
+      upgrader = second;
+      grant = Moesi::E;
+    } else {
+      if (!directed(bench, first, line, ReqOp::READ_UNIQUE, "ReadUnique") || !make_dirty(bench, first, line) ||
+          !directed(bench, second, line, ReqOp::READ_SHARED, "forwarded read") ||
+          !expect_state(first, line, Moesi::O, "after the forward") ||
+          !directed(bench, second, line, ReqOp::EVICT, "the sharer's Evict"))
+        return false;
+      upgrader = first;
+      grant = Moesi::M;
+    }
+
+    watched = line;
+    snoops = 0;
+    long mark = next_request(bench);
+    if (!directed(bench, upgrader, line, ReqOp::CLEAN_UNIQUE, "CleanUnique from the only sharer")) return false;
+    const RefRequest* request = find_request(bench, mark, upgrader->id(), line);
+    if (!request || !request->completed || request->flit.opcode != ReqOp::CLEAN_UNIQUE)
+      checker().error("round %d: no completed CleanUnique from agent %d", round, upgrader->id());
+    if (snoops) checker().error("round %d: %d snoops for a CleanUnique from the only sharer", round, snoops);
+    watched = ~0ULL;
+    if (checker().failed() || !expect_state(upgrader, line, grant, "after the upgrade")) return false;
+
+    if (!directed(bench, reader, line, ReqOp::READ_SHARED, "a read after the upgrade")) return false;
+  }
+  bench.on_snoop = nullptr;
+  printf("CleanUnique from the only sharer: 8 rounds, answered with Comp and no snoop\n");
+  return bench.drain();
+}
+
+}  // namespace rb
