@@ -258,12 +258,10 @@ test_build = $(or $(word 2,$(subst @, ,$(firstword $(subst +, ,$(1))))),default)
 # ways8 fills its sets and the whole filter under a miss stream.
 COV_BUILDS       := default ways8
 
-# Unit tests left out. The random phase of req_side makes no hand-over
-# commit under Verilator (seeds 1 to 3 tried), so its own check that the
-# phase moved a pending list fails. Verilator took about 17 minutes to
-# translate the tracker testbench alone, longer than CI allows, and its
-# C++ build came on top of that.
-COV_UNIT_SKIPPED := req_side tracker
+# Unit tests left out. Verilator took about 17 minutes to translate the
+# tracker testbench alone, longer than CI allows, and its C++ build came on
+# top of that.
+COV_UNIT_SKIPPED := tracker
 COV_UNIT_TESTS   := $(filter-out $(COV_UNIT_SKIPPED),$(UNIT_TESTS))
 COV_TOP_TESTS    := $(foreach test,$(filter-out layout@%,$(TOP_TESTS)),$(if $(filter $(call test_build,$(test)),$(COV_BUILDS)),$(test)))
 COV_UNIT_RUNS    := $(addprefix coverage-unit/,$(COV_UNIT_TESTS))

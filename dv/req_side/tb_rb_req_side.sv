@@ -977,8 +977,8 @@ module tb_rb_req_side;
         case (tstate[t])
           T_BUSY: begin
             if (now >= tdone[t]) begin
-              int taker = gift_taker();
-              int b = free_bi();
+              automatic int taker = gift_taker();
+              automatic int b = free_bi();
               if (gift_pct > 0 && taker >= 0 && b >= 0 && $urandom_range(99) < gift_pct) begin
                 tstate[t] = T_GIVER;
                 gift_from[taker] = t;
