@@ -52,8 +52,6 @@ class Testbench : public AgentHost {
   int req_link_credits() const { return req_.credits(); }
   long req_pending() const { return req_.pending(); }
   long req_overruns() const { return req_.overruns(); }
-  void hold_dat_out(bool hold) { dat_out_.held = hold; }
-  void hold_snp(bool hold) { snp_.held = hold; }
 
   // Registers
   void apb_write(uint32_t address, uint32_t data);
