@@ -9,12 +9,16 @@ module rb_cover_slice
     input logic                            clk_i,
     input logic                            rst_ni,
     // mesh
+    input logic                            req_valid,
+    input logic                            req_lcrd,
     input logic                            snp_valid,
     input rb_snp_flit_t                    snp_flit,
     input logic                            rsp_in_valid,
     input rb_rsp_flit_t                    rsp_in_flit,
     input logic                            dat_in_valid,
     input rb_dat_hdr_t                     dat_in_hdr,
+    input logic                            rsp_out_valid,
+    input rb_rsp_flit_t                    rsp_out_flit,
     // request side
     input logic                            alloc_valid,
     input rb_req_t                         alloc_req,
@@ -131,6 +135,44 @@ module rb_cover_slice
             data_valid && data_dirty && txn_op_q[dat_in_hdr.htid] == REQ_WRITE_UNIQUE_FULL)
   `RB_COVER(ReadOnceMeetsDirtyCopy,
             data_valid && data_dirty && txn_op_q[dat_in_hdr.htid] == REQ_READ_ONCE)
+
+  // UPGRADE WITH NO SNOOP
+  // A CleanUnique whose Comp leaves with no snoop sent under its HTID since it
+  // started came from the only holder.
+  logic [HTIDS-1:0] snooped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snooped_q <= '0;
+    end else begin
+      if (commit_valid && commit.action == ACT_START) begin
+        snooped_q[commit.htid] <= 1'b0;
+      end
+      if (snp_valid) begin
+        snooped_q[snp_flit.htid] <= 1'b1;
+      end
+    end
+  end
+
+  logic upgrade_comp;
+
+  assign upgrade_comp = rsp_out_valid && rsp_out_flit.opcode == RSP_COMP && !rsp_out_flit.err &&
+      txn_op_q[rsp_out_flit.htid] == REQ_CLEAN_UNIQUE;
+
+  `RB_COVER(UpgradeWithoutSnoop, upgrade_comp && !snooped_q[rsp_out_flit.htid])
+
+  // REQ FLIT PAST ITS LINK CREDIT
+  logic [5:0] req_credits_q;  // returned on REQ and not yet used by the mesh
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_credits_q <= '0;
+    end else begin
+      req_credits_q <= req_credits_q + 6'(req_lcrd) - 6'(req_valid && req_credits_q != '0);
+    end
+  end
+
+  `RB_COVER(ReqFlitPastLinkCredit, req_valid && req_credits_q == '0)
 
   // SNOOPS CROSSING UNDECIDED REQUESTS
   // WriteBacks and CleanUniques are held per agent from the cycle they take
@@ -278,12 +320,16 @@ endmodule
 bind rb_home_slice rb_cover_slice u_cover_slice (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
+    .req_valid     (req_valid_i),
+    .req_lcrd      (req_lcrd_o),
     .snp_valid     (snp_valid_o),
     .snp_flit      (snp_flit_o),
     .rsp_in_valid  (rsp_in_valid_i),
     .rsp_in_flit   (rsp_in_flit_i),
     .dat_in_valid  (dat_in_valid_i),
     .dat_in_hdr    (dat_in_flit_i.hdr),
+    .rsp_out_valid (rsp_out_valid_o),
+    .rsp_out_flit  (rsp_out_flit_o),
     .alloc_valid   (alloc_valid),
     .alloc_req     (alloc_req),
     .replay_pop    (replay_pop),
