@@ -31,6 +31,15 @@ class Lines {
     }
   }
 
+  // A new line in the given filter set
+  uint64_t in_set(unsigned set) {
+    for (;;) {
+      uint64_t tag = bench_.random().next() & ((1ULL << (LINE_W - SET_W)) - 1);
+      uint64_t line = (tag << SET_W) | (set % FILTER_SETS);
+      if (fresh(line)) return line;
+    }
+  }
+
   // The first of count consecutive new lines inside one 4 KiB page, for an I/O burst
   uint64_t page_run(int count) {
     constexpr int page_lines = 1 << (SLICE_LSB - OFFSET_W);
@@ -199,7 +208,9 @@ bool req_link_overrun(Testbench& bench, const Options& options) {
 // Many short transactions of every kind finish in the same few cycles while the outbound RSP and DAT channels are
 // short of link credits: every agent's WriteBack, upgrade, Atomic and read, followers queued behind the WriteBacks
 // and Atomics, and I/O writes on all four ports. The inbound RSP and DAT channels are held while the burst starts,
-// so the CompAcks and CopyBacks then arrive back to back. The reference checks every completion.
+// so the CompAcks and CopyBacks then arrive back to back. In odd rounds each agent's lines share one of four unused
+// filter sets, whose ways the WriteBack and upgrade lines fill, so the Atomics and reads park for a way and take the
+// ways of the finishing trackers. The reference checks every completion.
 bool done_burst(Testbench& bench, const Options& options) {
   Lines lines(bench);
   bench.configure(MeshConfig::plain(4));
@@ -213,11 +224,14 @@ bool done_burst(Testbench& bench, const Options& options) {
   long finished = 0;
   for (int round = 0; round < rounds; round++) {
     std::vector<uint64_t> writeback(n), upgrade(n), atomic(n), read(n);
+    const bool crowded = round % 2;
     for (int a = 0; a < n; a++) {
-      writeback[a] = lines.next();
-      upgrade[a] = lines.next();
-      atomic[a] = lines.next();
-      read[a] = lines.next();
+      const unsigned set = unsigned(FILTER_SETS - 1 - 4 * round - a % 4);
+      auto take = [&] { return crowded ? lines.in_set(set) : lines.next(); };
+      writeback[a] = take();
+      upgrade[a] = take();
+      atomic[a] = take();
+      read[a] = take();
     }
 
     // Dirty lines to write back, and lines shared with the next agent to upgrade
@@ -270,11 +284,14 @@ bool done_burst(Testbench& bench, const Options& options) {
 
     long done = bench.reference().completions() - before;
     if (done != 6L * n) checker().error("round %d: %ld agent requests completed, expected %d", round, done, 6 * n);
+    // In a crowded set an upgraded line can be back-invalidated for a later miss, so it may end in I there
     for (int a = 0; a < n; a++) {
       Agent* agent = bench.agents[a];
       if (!expect_state(agent, writeback[a], Moesi::I, "after the burst") ||
-          !expect_state(agent, upgrade[a], Moesi::M, "after the burst") ||
           !expect_state(agent, atomic[a], Moesi::I, "after the burst"))
+        return false;
+      if (!(crowded && agent->state(upgrade[a]) == Moesi::I) &&
+          !expect_state(agent, upgrade[a], Moesi::M, "after the burst"))
         return false;
     }
     finished += done;
