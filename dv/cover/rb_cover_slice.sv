@@ -154,12 +154,9 @@ module rb_cover_slice
     end
   end
 
-  logic upgrade_comp;
-
-  assign upgrade_comp = rsp_out_valid && rsp_out_flit.opcode == RSP_COMP && !rsp_out_flit.err &&
-      txn_op_q[rsp_out_flit.htid] == REQ_CLEAN_UNIQUE;
-
-  `RB_COVER(UpgradeWithoutSnoop, upgrade_comp && !snooped_q[rsp_out_flit.htid])
+  `RB_COVER(UpgradeWithoutSnoop,
+            rsp_out_valid && rsp_out_flit.opcode == RSP_COMP && !rsp_out_flit.err &&
+            txn_op_q[rsp_out_flit.htid] == REQ_CLEAN_UNIQUE && !snooped_q[rsp_out_flit.htid])
 
   // REQ FLIT PAST ITS LINK CREDIT
   logic [5:0] req_credits_q;  // returned on REQ and not yet used by the mesh
