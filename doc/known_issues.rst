@@ -120,30 +120,33 @@ of logic in ``rb_home_slice`` itself are timed only by synthesis.
 Coverage
 --------
 
-* ``make -j8 coverage`` passes with 99.5 % of lines and 98.9 % of branches
-  over ``rtl/`` and every one of the 212 cover points reached. The 17 lines
-  and 17 branches it misses are listed below and in ``misses.txt`` of its
-  build folder. They lie in ``rb_req_buffer``, ``rb_ingress`` and five
-  tracker state machines, and no test was added for them yet.
+* ``make coverage`` passes with 99.7 % of lines and 99.1 % of branches over
+  ``rtl/`` and every one of the 160 cover points reached. The 12 lines and
+  14 branches it misses are listed below and in ``misses.txt`` of its build
+  folder. They lie in ``rb_req_buffer`` and five tracker state machines.
+* The tracker state machines (read, upgrade, copy-back, atomic and I/O)
+  never wait in their DONE state, which takes a tracker whose done report
+  is not granted in the cycle it finishes. ``done_burst`` finishes 192
+  agent requests of five kinds and 24 I/O writes in each of its rounds, in
+  bursts with the inbound RSP and DAT channels held and then released, the
+  outbound ones short of link credits, and in every other round with the
+  Atomics and reads parked for ways in four crowded sets. In its coverage
+  data the arm of each state machine that would enter DONE was taken 0
+  times, against 96 to 128 times for the other arm of the same branch. These
+  11 branches stay missed, and we found no stimulus at the ports that delays
+  the report.
+* ``req_side`` passes under Verilator now and is part of the coverage run,
+  but the owner and pending-list bypass of a tracker that is moving or being
+  replaced as a victim in the request buffer (12 lines and 3 branches of
+  ``rb_req_buffer``) is still not reached there on seed 1.
 * The ``tracker`` unit test is left out of ``make coverage``, because
   Verilator takes about 17 minutes to translate its testbench. One run with
   it took 19 m 51 s and gave the same figures.
-* ``req_side`` does not pass under Verilator. Its random phase makes no
-  hand-over commit there (seeds 1 to 3 tried), so the test's own check that
-  the phase moved a pending list fails, and the unit is left out of the
-  coverage run. The lines it would add in ``rb_req_buffer`` (the owner and
-  pending-list bypass of a moved or victim tracker) stay missed.
 * The cover point ``c_list_from_link`` of the BI engine is reached once,
   by the ``bi_engine`` unit test alone.
 * Under coverage the unit tests start from zeros instead of random state,
   because Verilator's random start also reaches the testbench, whose checks
   then see random outputs before reset.
-* No test sends a REQ flit without a link credit, so the ingress never logs
-  a link-credit error on REQ. The mesh model of the agents has no way yet to
-  send without a credit.
-* The tracker state machines never wait in their DONE state in any test.
-  That needs a tracker to start a new transaction while the done report of
-  its previous one is still waiting for its grant.
 * ``make coverage`` repeats the top-level tests of the default and ways8
   builds only, so a branch that only another build reaches is not counted.
   Its harnesses are compiled without optimisation to keep the build to a few

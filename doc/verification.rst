@@ -129,8 +129,8 @@ module that holds them.
        ``IoWriteRefusedForSlice``
    * - Mesh channels and link credits
      - ``random_main`` and ``random_shared`` with a congested mesh;
-       ``link_credit_error``; ``mem_side``
-     - ``LoggedLinkCredit``
+       ``link_credit_error``, ``req_link_overrun``; ``mem_side``
+     - ``LoggedLinkCredit``, ``ReqFlitPastLinkCredit``
    * - Request credits, partitions and caps
      - ``credit_overflow``, ``reserved_overflow``, ``bad_credit_return``,
        ``remap``, ``partitions``, ``partition_caps``, ``io_credit_wait``;
@@ -139,10 +139,11 @@ module that holds them.
        ``Partition0AtCap`` to ``Partition7AtCap``, ``LoggedCredit``
    * - Filter states and decisions
      - ``random_main``, ``random_shared``, ``stale_hit``, ``filter_hit``,
-       ``upgrade_race``, ``atomics``, ``io_coherent``, ``io_full_held``,
+       ``upgrade_race``, ``upgrade_sole_sharer``, ``atomics``,
+       ``io_coherent``, ``io_full_held``, ``io_read_dropped_owner``,
        ``victim_writeback``, ``victim_request``; ``filter``, ``tracker``
      - ``ReadSharedOnI`` to ``WriteUniquePtlOnU``, one per request type and
-       filter state at the decision, 35 in all
+       filter state at the decision, 35 in all, and ``UpgradeWithoutSnoop``
    * - Allocation and back-invalidation
      - ``full_sets`` (three more seeds, and on trackers32, ways8 and ways16),
        ``hot_set``, ``way_wait_wake``, ``drain_free_way``,
@@ -155,8 +156,8 @@ module that holds them.
        ``BackInvalidationHandsListOver``
    * - Snoop answers and direct transfer
      - ``random_shared``, ``filter_hit``, ``hot_line``, ``io_coherent``,
-       ``io_full_held``, ``read_once_store``, ``stray_answers``,
-       ``reset_snoop``; ``snoop_engine``
+       ``io_full_held``, ``read_once_store``, ``io_read_dropped_owner``,
+       ``stray_answers``, ``reset_snoop``; ``snoop_engine``
      - ``SharedFwdServed``, ``SharedFwdFailed``, ``UniqueFwdServed``,
        ``UniqueFwdFailed``, and with and without data for each of
        ``Once``, ``Unique`` and ``UniqueData``
@@ -182,7 +183,8 @@ module that holds them.
      - ``partition_order``, ``hot_line``, ``writeback_snoop``,
        ``upgrade_race``, ``upgrade_lost_copy``, ``victim_writeback``,
        ``io_partial_owned``, ``atomic_hot``, ``writeback_read``,
-       ``line_reuse``, ``drain_link``, ``drain_writeback``; ``req_side``
+       ``line_reuse``, ``drain_link``, ``drain_writeback``, ``done_burst``;
+       ``req_side``
      - ``WritebackCrossesSharedSnoop``,
        ``WritebackCrossesInvalidatingSnoop``,
        ``WritebackCrossesBackInvalidation``,
@@ -207,8 +209,8 @@ module that holds them.
      - none beyond the error log points
    * - Errors
      - ``read_error``, ``write_error``, ``credit_overflow``, ``wrong_slice``,
-       ``link_credit_error``, ``stray_answers``, ``bad_atomic``,
-       ``ecc_inject``, ``io_refusals``, ``bad_credit_return``
+       ``link_credit_error``, ``req_link_overrun``, ``stray_answers``,
+       ``bad_atomic``, ``ecc_inject``, ``io_refusals``, ``bad_credit_return``
      - ``LoggedEccCorrected`` to ``LoggedIo``, one per error code,
        ``CorrectedErrorUnderSameSetUpdate``, ``UncorrectableError``
    * - Performance targets
@@ -287,7 +289,8 @@ top-level test of the default build.
      - ``rb_home_slice``
      - Snoop answers by kind, snoops crossing undecided WriteBacks and
        CleanUniques, I/O writes meeting dirty copies, replay ahead of new
-       traffic, BI list handover, every error code and I/O refusal reason
+       traffic, BI list handover, every error code and I/O refusal reason,
+       an upgrade with no snoop and a REQ flit past its link credit
 
 A few points need a note:
 
@@ -302,6 +305,10 @@ A few points need a note:
 * A snoop crosses a WriteBack or CleanUnique when it leaves the home for the
   requester's line while that request holds an entry and has not started.
   The point is counted per kind of snoop and for back-invalidation snoops.
+* ``UpgradeWithoutSnoop`` is a Comp for a CleanUnique with no snoop sent
+  under its HTID since it started. ``ReqFlitPastLinkCredit`` is a REQ flit
+  in a cycle when every link credit the slice has returned on REQ is already
+  used, counted from the ports alone.
 
 ``make coverage`` compiles the list into the coverage harness and reports the
 count of every point; a point at zero fails it. Over the default-build tests
@@ -314,30 +321,30 @@ Line and branch coverage
 
 ``make coverage`` builds the C++ harness and the unit testbenches with
 Verilator's line, branch and user coverage, runs the top-level tests of the
-default and ways8 builds and every unit test but ``req_side`` and
-``tracker`` on their fixed seeds, merges the data and reports each RTL file.
+default and ways8 builds and every unit test but ``tracker`` on their fixed
+seeds, merges the data and reports each RTL file.
 It fails below 90 % of lines or branches, on a cover point at zero, on a
 missing data file, on a failed run that is not a known failure, and on a
 line of the data it cannot parse. Branches are the arms of every if, case
 and conditional operator.
 
-* The last run gave 99.5 % of lines (3485 of 3502) and 98.9 % of branches
-  (1508 of 1525). Every file but ``rb_req_buffer`` (96.1 % of lines),
-  ``rb_ingress`` and five tracker state machines is at 100 %. The lowest branch figure is ``rb_trk_copy_back`` at 88.9 %.
+* The last run gave 99.7 % of lines (3490 of 3502) and 99.1 % of branches
+  (1511 of 1525). Every file is at 100 % of lines but ``rb_req_buffer``
+  (96.1 %), and at 100 % of branches but ``rb_req_buffer`` and five tracker
+  state machines. The lowest branch figure is ``rb_trk_copy_back`` at
+  88.9 %.
 * The misses are the owner and list bypass of a tracker that is moving or
-  being replaced as a victim in the request buffer (which ``req_side``
-  reaches in the simulator), a link-credit error on REQ that no agent model
-  can send, the tracker state machines waiting in DONE for their report to be taken, an I/O read whose
-  snoop returns no data, and an upgrade that needs no snoop.
+  being replaced as a victim in the request buffer, and the tracker state
+  machines waiting in DONE for their done report to be taken (see the known
+  issues).
 * ``dv/coverage/exclusions.txt`` lists what is left out, each row with its
   reason: the SRAM macro models, constant functions run only at
   elaboration, the arms of a case that returns from a function (which the
   coverage build does not count), a default arm of a full case, and the zero
   read past a RAM's depth, which an assertion forbids, and the
   assertion-only search for two BI owners of one line.
-* ``req_side`` is left out because its random phase makes no hand-over
-  commit under Verilator, so its own check fails, and ``tracker`` because
-  its testbench takes about 17 minutes to translate.
+* ``tracker`` is left out because its testbench takes about 17 minutes to
+  translate.
 
 Proofs
 ------
@@ -475,7 +482,8 @@ What is not covered
 * Some cases are reached by one directed test and a handful of events:
   Atomic against S (``atomics``), a corrected error under same-set updates
   and an uncorrectable error (``ecc_inject``), SnpOnce answered without data
-  and a full I/O write over a dirty copy (``io_full_held``), and a
+  (``io_full_held`` and ``io_read_dropped_owner``), a full I/O write over a
+  dirty copy (``io_full_held``), and a
   back-invalidation snoop crossing a WriteBack (``victim_writeback`` and
   ``full_sets``). Random tests do not reach them.
 * ``Partition0AtCap`` is reached in most tests only when the drain collects
