@@ -43,8 +43,8 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   io_partial_owned io_full_held io_id_order io_id_overtake io_stream io_refusals io_credit_wait io_reset \
   partition_caps random_main@trackers32_ways8 \
   full_sets+3 full_sets+5 full_sets@ways8+7 \
-  $(addprefix layout@,$(BUILDS)) \
-  io_write_stream
+  io_write_stream req_link_overrun done_burst io_read_dropped_owner upgrade_sole_sharer \
+  $(addprefix layout@,$(BUILDS))
 
 TEST_BUILD   ?= default
 SEED         ?= 1
@@ -258,12 +258,10 @@ test_build = $(or $(word 2,$(subst @, ,$(firstword $(subst +, ,$(1))))),default)
 # ways8 fills its sets and the whole filter under a miss stream.
 COV_BUILDS       := default ways8
 
-# Unit tests left out. The random phase of req_side makes no hand-over
-# commit under Verilator (seeds 1 to 3 tried), so its own check that the
-# phase moved a pending list fails. Verilator took about 17 minutes to
-# translate the tracker testbench alone, longer than CI allows, and its
-# C++ build came on top of that.
-COV_UNIT_SKIPPED := req_side tracker
+# Unit tests left out. Verilator took about 17 minutes to translate the
+# tracker testbench alone, longer than CI allows, and its C++ build came on
+# top of that.
+COV_UNIT_SKIPPED := tracker
 COV_UNIT_TESTS   := $(filter-out $(COV_UNIT_SKIPPED),$(UNIT_TESTS))
 COV_TOP_TESTS    := $(foreach test,$(filter-out layout@%,$(TOP_TESTS)),$(if $(filter $(call test_build,$(test)),$(COV_BUILDS)),$(test)))
 COV_UNIT_RUNS    := $(addprefix coverage-unit/,$(COV_UNIT_TESTS))
