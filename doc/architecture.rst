@@ -1082,7 +1082,14 @@ Entries of one ID form a chain in push order:
 
 The write side takes any ready head, and the last line of a burst queues its
 B. A last line is offered only while a register says the two-entry B queue
-will have room, so the queue count stays out of the pick. The read side keeps each burst whole on R. Once a burst's first line is
+will have room, so the queue count stays out of the pick. The pick is made
+twice, with and without last lines, by two arbiters with pointers of their
+own, and that register only chooses between the results, so it reaches no
+request. Each arbiter loads its pointer a cycle after a pick, from the
+registered grant, so the pick's use drives one register rather than every
+pointer bit. This is fair because a picked entry leaves at once.
+
+The read side keeps each burst whole on R. Once a burst's first line is
 picked, only the next line of that burst is offered until its last line is
 picked. The pick is registered before the line store is read, so the entry
 mux stays out of the store address path. At ``IO_SLOTS`` = 128 each side

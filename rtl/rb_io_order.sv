@@ -105,9 +105,16 @@ module rb_io_order
   logic [ENTRIES-1:0] head;
   logic [ENTRIES-1:0] ready;
   logic [ENTRIES-1:0] can_leave;
-  logic [ENTRIES-1:0] arbiter_req;
+  logic [ENTRIES-1:0] last_allowed;
+  logic [ENTRIES-1:0] with_last_req;
+  logic [ENTRIES-1:0] with_last_grant;
+  logic               with_last_valid;
+  logic [ENTRIES-1:0] no_last_req;
+  logic [ENTRIES-1:0] no_last_grant;
+  logic               no_last_valid;
   logic [ENTRIES-1:0] arbiter_grant;
   logic               arbiter_valid;
+  logic [ENTRIES-1:0] follow_open;
   logic [ENTRIES-1:0] follow;
   logic               follow_any;
   logic               use_follow;
@@ -116,42 +123,67 @@ module rb_io_order
   assign succ = succ_valid_q ? (ENTRIES'(1) << succ_q) : '0;
   assign head = head_q | succ;
   assign ready = {{EXTRAS{1'b1}}, ready_i};
-  assign can_leave = valid_q & ready & ~hold_q & (last_ok_i ? '1 : ~last_q);
+  assign can_leave = valid_q & ready & ~hold_q;
+  assign last_allowed = last_ok_i ? '1 : ~last_q;
 
   // With whole bursts, a burst that has begun to leave offers only its next
   // entry, which is the one head not marked first, and no other burst starts
   // until its last entry has gone.
   if (WHOLE_BURSTS) begin : g_whole
-    assign arbiter_req = can_leave & head_q & first_q;
-    assign follow = can_leave & (locked_q ? (head & ~first_q) : (succ & first_q));
+    assign with_last_req = can_leave & head_q & first_q;
+    assign follow_open = can_leave & (locked_q ? (head & ~first_q) : (succ & first_q));
     assign use_follow = locked_q || (follow_any && (turn_q || !arbiter_valid));
   end else begin : g_lines
-    assign arbiter_req = can_leave & head_q;
-    assign follow = can_leave & succ;
+    assign with_last_req = can_leave & head_q;
+    assign follow_open = can_leave & succ;
     assign use_follow = follow_any && (turn_q || !arbiter_valid);
   end
-  assign follow_any = |follow;
+  assign follow = follow_open & last_allowed;
+  assign follow_any = last_ok_i ? |follow_open : |(follow_open & ~last_q);
+
+  // LAST ENTRY GATE
+  // last_ok_i arrives late and would reach every request, so the pick is made
+  // both with and without last entries and last_ok_i chooses the result. Each
+  // arbiter moves its own pointer only when its pick is used. A picked entry
+  // leaves at once, so the arbiters can take the late pointer.
+  assign no_last_req = with_last_req & ~last_q;
 
   rb_rr_arb #(
-      .N(ENTRIES)
+      .N           (ENTRIES),
+      .LATE_POINTER(1'b1)
   ) u_pick (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (arbiter_req),
-      .advance_i(take_i && !use_follow),
-      .valid_o  (arbiter_valid),
-      .grant_o  (arbiter_grant),
+      .req_i    (with_last_req),
+      .advance_i(take_i && !use_follow && last_ok_i),
+      .valid_o  (with_last_valid),
+      .grant_o  (with_last_grant),
       .idx_o    ()
   );
 
-  assign pick_o       = use_follow ? follow : arbiter_grant;
-  assign pick_valid_o = use_follow ? follow_any : arbiter_valid;
+  rb_rr_arb #(
+      .N           (ENTRIES),
+      .LATE_POINTER(1'b1)
+  ) u_pick_no_last (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (no_last_req),
+      .advance_i(take_i && !use_follow && !last_ok_i),
+      .valid_o  (no_last_valid),
+      .grant_o  (no_last_grant),
+      .idx_o    ()
+  );
+
+  assign arbiter_grant = last_ok_i ? with_last_grant : no_last_grant;
+  assign arbiter_valid = last_ok_i ? with_last_valid : no_last_valid;
+  assign pick_o        = use_follow ? follow : arbiter_grant;
+  assign pick_valid_o  = use_follow ? follow_any : arbiter_valid;
 
   // The pick is all zeros when there is none, so take_i need not wait for it.
-  assign taken        = take_i ? pick_o : '0;
+  assign taken         = take_i ? pick_o : '0;
 
-  // Each source reads its entry fields on its own, and use_follow only
-  // chooses between the two results, which keeps the choice off the wide
+  // Each source reads its entry fields on its own, and use_follow and
+  // last_ok_i only choose between the results, which keeps both off the wide
   // muxes.
   typedef struct packed {
     logic [IO_ID_W-1:0] id;
@@ -161,27 +193,36 @@ module rb_io_order
     logic [INDEX_W-1:0] next;
   } fields_t;
 
-  fields_t arbiter_fields;
+  fields_t with_last_fields;
+  fields_t no_last_fields;
   fields_t follow_fields;
+  fields_t arbiter_fields;
   fields_t pick_fields;
 
   always_comb begin
-    arbiter_fields = '0;
-    follow_fields  = '0;
+    with_last_fields = '0;
+    no_last_fields   = '0;
+    follow_fields    = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (arbiter_grant[e]) begin
-        arbiter_fields = arbiter_fields | fields_t'({id_q[e], data_q[e], last_q[e], has_next_q[e],
-                                                     next_q[e]});
+      if (with_last_grant[e]) begin
+        with_last_fields = with_last_fields | fields_t'({id_q[e], data_q[e], last_q[e],
+                                                         has_next_q[e], next_q[e]});
       end
-      if (follow[e]) begin
+      if (no_last_grant[e]) begin
+        no_last_fields = no_last_fields | fields_t'({id_q[e], data_q[e], last_q[e],
+                                                     has_next_q[e], next_q[e]});
+      end
+      if (follow_open[e]) begin
         follow_fields = follow_fields | fields_t'({id_q[e], data_q[e], last_q[e], has_next_q[e],
                                                    next_q[e]});
       end
     end
   end
 
-  assign pick_fields = use_follow ? follow_fields : arbiter_fields;
-  assign pick_id_o   = pick_fields.id;
+  // The fields are zero when there is no pick.
+  assign arbiter_fields = last_ok_i ? with_last_fields : no_last_fields;
+  assign pick_fields = use_follow ? (follow_any ? follow_fields : '0) : arbiter_fields;
+  assign pick_id_o = pick_fields.id;
   assign pick_data_o = pick_fields.data;
   assign pick_last_o = pick_fields.last;
 

@@ -1,6 +1,7 @@
 // Round-robin arbiter with a registered priority pointer.
 module rb_rr_arb #(
-    parameter  int N     = 4,
+    parameter int N = 4,
+    parameter bit LATE_POINTER = 1'b0,  // the pointer follows a grant a cycle late
     localparam int IDX_W = (N > 1) ? $clog2(N) : 1
 ) (
     input  logic             clk_i,
@@ -127,7 +128,29 @@ module rb_rr_arb #(
   // pointer bit costs more than that mux once there are WIDE requesters.
   localparam int WIDE = 64;
 
-  if (N >= WIDE) begin : g_wide
+  // A late pointer keeps every cycle's next pointer and loads it a cycle
+  // later if that cycle's grant was used, so the advance input drives one
+  // register instead of every pointer bit. In the cycle after a grant the
+  // pointer is still the one before it, which is only fair to requesters that
+  // drop their request as soon as they are granted.
+  if (LATE_POINTER) begin : g_late
+    logic         advanced_q;
+    logic [N-1:0] above_next_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        advanced_q   <= 1'b0;
+        above_next_q <= '1;
+        above_q      <= '1;
+      end else begin
+        advanced_q   <= advance_i && valid_o;
+        above_next_q <= N'(above_next);
+        if (advanced_q) begin
+          above_q <= above_next_q;
+        end
+      end
+    end
+  end else if (N >= WIDE) begin : g_wide
     logic                         wrap_q;
     logic [GROUPS-1:0][GROUP-1:0] next_masked_q;
     logic [GROUPS-1:0][GROUP-1:0] next_all_q;
