@@ -16,13 +16,6 @@ Failing tests
   so the test can pass only if no RSP cycle in its window goes idle. With 24
   BI entries instead of 16 the stream completed 4,999 lines in the 10,000
   cycles, one short of the threshold.
-* ``req_link_overrun``: a REQ flit offered while the mesh holds no REQ link
-  credit, with the link buffer full, is dropped as it must be. It takes no
-  entry, no credit comes back for it, it is never answered and the credit
-  check never sees it. The error log holds one link-credit error, as it
-  should, but its ``INFO`` reads 0x1F (REQ, RSP in, DAT in, SNP and RSP out)
-  instead of 0x01 (REQ alone). Seeds 1 to 3 give the same value. This is a
-  fault of the design, because no other channel had a credit error.
 
 Targets with little margin
 --------------------------

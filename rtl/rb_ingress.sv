@@ -53,6 +53,7 @@ module rb_ingress
   localparam int SOURCE_W = $clog2(SOURCES);
   localparam int RESERVED_W = $clog2(RESERVED_CREDITS + 1);
   localparam int LINK_W = $clog2(LINK_CREDITS + 1);
+  localparam logic [27:0] LINK_ERR_REQ = 28'd1;  // channel bit of REQ in a link-credit error
   localparam int ERRQ_DEPTH = 4;
   localparam logic [COUNT_W-1:0] UNUSED_MAX = '1;  // shared credits an agent may hold
   localparam int IO_HELD_W = 2;  // a port holds at most two shared credits
@@ -93,7 +94,6 @@ module rb_ingress
   logic                                          err_valid_q;
   rb_err_t                                       err_q;
   logic                                          link_err_pending_q;
-  logic         [   AGENT_W-1:0]                 link_err_agent_q;
   logic                                          alloc_valid_q;
   rb_req_t                                       alloc_req_q;
   logic         [    PART_W-1:0]                 alloc_part_q;
@@ -606,7 +606,7 @@ module rb_ingress
       new_err       = '{code: mesh_bad_op ? ERR_UNEXPECTED : ERR_WRONG_SLICE, info: 28'(mesh_src)};
     end else if (link_err_pending_q) begin
       new_err_valid = 1'b1;
-      new_err       = '{code: ERR_LINK_CREDIT, info: 28'(link_err_agent_q)};
+      new_err       = '{code: ERR_LINK_CREDIT, info: LINK_ERR_REQ};
     end
   end
 
@@ -633,7 +633,6 @@ module rb_ingress
       err_valid_q        <= 1'b0;
       err_q              <= '0;
       link_err_pending_q <= 1'b0;
-      link_err_agent_q   <= '0;
       alloc_valid_q      <= 1'b0;
       alloc_req_q        <= '0;
       alloc_part_q       <= '0;
@@ -699,7 +698,6 @@ module rb_ingress
       end
       if (link_overflow) begin
         link_err_pending_q <= 1'b1;
-        link_err_agent_q   <= req_flit_i.src;
       end else if (link_err_pending_q && !mesh_no_credit && !mesh_refused) begin
         link_err_pending_q <= 1'b0;
       end
