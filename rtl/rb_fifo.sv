@@ -57,5 +57,15 @@ module rb_fifo #(
 
   `RB_ASSERT(NoPushWhenFull, !(push_i && full_o))
   `RB_ASSERT(NoPopWhenEmpty, !(pop_i && empty_o))
+  `RB_ASSERT(CountWithinDepth, 32'(count_q) <= DEPTH)
+
+`ifndef SYNTHESIS
+  logic [31:0] tail_from_count;
+
+  assign tail_from_count = 32'(head_q) + 32'(count_q) -
+                           ((32'(head_q) + 32'(count_q) >= DEPTH) ? DEPTH : 0);
+
+  `RB_ASSERT(TailFollowsHead, 32'(tail_q) == tail_from_count)
+`endif
 
 endmodule

@@ -321,6 +321,66 @@ module rb_io_order
 
   `RB_ASSERT_IMPL(TakenInIdOrder, take_i && pick_valid_o, pick_number == take_count_q[pick_id_o])
   `RB_ASSERT_IMPL(OneHeadPerId, take_i && pick_valid_o, (same_id & head) == pick_o)
+
+  // CHAIN SHAPE
+  // The entries of an ID form one chain from its head to its tail. Every
+  // entry but the head has one link into it, and the numbers rise by one along
+  // the links, which rules out cycles. These are the invariants that make the
+  // order proof inductive.
+  localparam int IDS = 1 << IO_ID_W;
+
+  logic [ENTRIES-1:0]       entry_in_chain;
+  logic [ENTRIES-1:0][31:0] entry_links_in;
+  logic [    IDS-1:0][31:0] id_entries;
+  logic [    IDS-1:0][31:0] id_heads;
+  logic [    IDS-1:0][31:0] id_tails;
+  logic [    IDS-1:0]       id_chain_whole;
+  logic [ EXTRAS-1:0]       extra_in_one_state;
+
+  always_comb begin
+    entry_links_in = '0;
+    id_entries     = '0;
+    id_heads       = '0;
+    id_tails       = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (valid_q[e] && has_next_q[e] && 32'(next_q[e]) < ENTRIES) begin
+        entry_links_in[next_q[e]] = entry_links_in[next_q[e]] + 32'd1;
+      end
+      if (valid_q[e]) begin
+        id_entries[id_q[e]] = id_entries[id_q[e]] + 32'd1;
+        id_heads[id_q[e]]   = id_heads[id_q[e]] + 32'(head[e]);
+        id_tails[id_q[e]]   = id_tails[id_q[e]] + 32'(tail_q[e]);
+      end
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (valid_q[e]) begin
+        entry_in_chain[e] =
+            (number_q[e] - take_count_q[id_q[e]] < push_count_q[id_q[e]] - take_count_q[id_q[e]]) &&
+            (head[e] == (number_q[e] == take_count_q[id_q[e]])) &&
+            (tail_q[e] == (number_q[e] == push_count_q[id_q[e]] - 32'd1)) &&
+            (has_next_q[e] != tail_q[e]) && (entry_links_in[e] == 32'(!head[e]));
+        if (has_next_q[e]) begin
+          entry_in_chain[e] = entry_in_chain[e] && (32'(next_q[e]) < ENTRIES) &&
+              valid_q[next_q[e]] && (id_q[next_q[e]] == id_q[e]) && !head[next_q[e]] &&
+              (number_q[next_q[e]] == number_q[e] + 32'd1);
+        end
+      end else begin
+        entry_in_chain[e] = !head_q[e] && !tail_q[e];
+      end
+    end
+    for (int x = 0; x < IDS; x++) begin
+      id_chain_whole[x] = (id_entries[x] == push_count_q[x] - take_count_q[x]) &&
+          (id_heads[x] == 32'(id_entries[x] != 0)) && (id_tails[x] == 32'(id_entries[x] != 0));
+    end
+    for (int i = 0; i < EXTRAS; i++) begin
+      extra_in_one_state[i] =
+          (2'(valid_q[SLOTS+i]) + 2'(extra_back_q[i]) + 2'(extra_free_q[i])) == 2'd1;
+    end
+  end
+
+  `RB_ASSERT(EntriesInChains, &entry_in_chain)
+  `RB_ASSERT(OneChainPerId, &id_chain_whole)
+  `RB_ASSERT(ExtraInOneState, &extra_in_one_state)
 `endif
 
 endmodule

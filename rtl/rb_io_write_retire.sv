@@ -160,5 +160,7 @@ module rb_io_write_retire
   `RB_ASSERT_IMPL(ResponseRoom, response_push, !response_full)
   `RB_ASSERT_IMPL(RetireOnlyDone, write_order_take,
                   (write_order_pick[IO_SLOTS-1:0] & ~done_q) == '0)
+  `RB_ASSERT(ResponseRoomMatchesCount,
+             response_room_q == (response_count < RESPONSE_COUNT_W'(RESPONSES)))
 
 endmodule
