@@ -12,3 +12,4 @@ prep -top formal_snoop_answers
 [files]
 rtl
 dv/formal/snoop_answers/formal_snoop_answers.sv
+dv/formal/include/snoop_engine_env.svh

@@ -12,3 +12,4 @@ prep -top formal_snoop_expansion
 [files]
 rtl
 dv/formal/snoop_expansion/formal_snoop_expansion.sv
+dv/formal/include/snoop_engine_env.svh
