@@ -154,12 +154,14 @@ Limits
   port is moved into a partition of its own with a cap of 1, together with an
   agent that asks for shared credits, and the agent is granted one only if the
   port holds none.
-* The formal check of R and B order per ID of an I/O port is bounded. At 3
-  slots, 2 extra entries and 2 IDs it covers every trace of up to 11 cycles
-  from reset for R and 8 for B, which reach a burst passing a waiting burst of
-  another ID (R at cycle 6, B at cycle 4) but not long chains of slot reuse.
-  Depths 12 and 9 had not finished after 5 minutes, and unbounded runs (PDR)
-  had not converged after 20 minutes for R and 6 for B.
+* The formal check of R order per ID of an I/O port is bounded. At 3 slots,
+  2 extra entries and 2 IDs it covers every trace of up to 12 cycles from
+  reset, which reaches an R burst passing a waiting burst of another ID at
+  cycle 6 but not long chains of slot reuse. Its harness has no induction
+  invariants for the read pipeline, the burst lock or the held wrap line.
+  B order is proved unbounded, but at 2 slots and 1 extra entry, because the
+  induction step at 3 slots and 2 extra entries had not finished after 5
+  minutes.
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
 * The snoop engine counts a SnpResp from any target still owed, so an answer

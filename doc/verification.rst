@@ -417,9 +417,16 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
      - k-induction, depth 2
      - ``OneOwnerPerLine``
    * - ``io_order``
-     - ``rb_io_read_out`` and ``rb_io_write_retire`` return R and B in AXI
-       order per ID. 3 slots, 2 extra entries, 2 IDs.
-     - bounded, 11 cycles for R and 8 for B
+     - ``rb_io_write_retire`` returns B in AXI order per ID, with the order
+       chains well formed. 2 slots, 1 extra entry, 2 IDs.
+     - k-induction, depth 1, 111 to 284 s
+     - ``TakenInIdOrder``, ``OneHeadPerId``, ``EntriesInChains``,
+       ``OneChainPerId``, ``ExtraInOneState``, ``ResponseRoomMatchesCount``,
+       ``TailFollowsHead``
+   * -
+     - ``rb_io_read_out`` returns R in AXI order per ID. 3 slots, 2 extra
+       entries, 2 IDs.
+     - bounded, 12 cycles from reset, 164 to 190 s
      - ``TakenInIdOrder``, ``OneHeadPerId``, ``BurstBeatsTogether``
 
 The bounded jobs state their depth because their k-induction did not finish
@@ -427,9 +434,39 @@ within five minutes. Their depths reach the case that matters: a LINK
 followed in the next cycle by the replay of the list's old tail
 (``buffer_lists``, which fails at step 7 without the next-pointer
 forwarding), a grant, spend, return and partition move (``ingress_charges``),
-and a burst that passes a waiting burst of another ID (``io_order``, R at
-step 6 and B at step 4). The run time of every job is printed by
-``make formal``.
+and an R burst that passes a waiting burst of another ID (``io_order``, at
+step 6). The run time of every job is printed by ``make formal``.
+
+The B order proof of ``io_order`` is inductive because its harness gives
+every entry two ghost numbers at its push, its line number and its burst
+number within its ID, and asserts how the chains, the B queue and the slot
+flags relate to them:
+
+* every ID with entries has one head and one tail, every other entry has
+  exactly one link into it, and line numbers rise by one along the links;
+* the entries of an ID hold distinct line numbers, and an entry with an
+  older line number never has a younger burst;
+* the head holds the oldest burst without a queued B, and the tail the
+  youngest burst begun;
+* the B queue holds bursts in order, each closed, with the error flag of
+  its burst;
+* a slot is busy exactly while its entry is valid or being freed, and each
+  extra entry is valid, on its way back or free.
+
+The B proof runs at 2 slots and 1 extra entry because at 3 slots and 2
+extra entries the induction step had not finished after 5 minutes. The
+smaller size still holds every kind of entry and reaches every case of the
+write order. Its covers show a B passing a waiting burst of another ID
+(step 4), a burst of two lines waiting (step 4), a full B queue holding back
+a done last line (step 6) and a push behind a tail that leaves in the same
+cycle (step 3).
+
+The R order proof would need the same chain invariants and more for the
+read pipeline, the burst lock and the held wrap line, which have not been
+written, so it stays bounded. Each further step of its bounded run costs
+about four times the one before. Depth 12 took up to 190 s beside the other
+tasks of the job, so depth 13 was not run. The times in the table are from
+two runs of ``make formal/io_order`` on a machine shared with other runs.
 
 What the proofs leave out:
 

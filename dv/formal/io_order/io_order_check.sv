@@ -2,7 +2,9 @@
 module io_order_check
   import rb_pkg::*;
 #(
-    parameter bit CHECK_WRITE = 1'b0  // prove B order, else R order
+    parameter bit CHECK_WRITE = 1'b0,  // prove B order, else R order
+    parameter int SLOTS       = 3,
+    parameter int EXTRAS      = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,12 +39,10 @@ module io_order_check
     input logic               bready
 );
 
-  localparam int SLOTS = 3;
   localparam int SLOT_W = 2;
-  localparam int EXTRAS = 2;
   localparam int IDS = 2;  // IDs used, out of 2^IO_ID_W
   localparam int ID_W = $clog2(IDS);
-  localparam int SEQ_W = 4;  // burst numbers per ID, more than can be outstanding
+  localparam int SEQ_W = CHECK_WRITE ? 3 : 4;  // burst numbers per ID, more than can be outstanding
   localparam int SEQS = 1 << SEQ_W;
   localparam logic [1:0] SLVERR = 2'b10;
 
@@ -429,11 +429,294 @@ module io_order_check
       end
     end
 
+    // WRITE ORDER STATE
+    // Every entry carries two ghost numbers from its push: its line number
+    // among the lines of its ID and its burst number. The invariants below tie
+    // the chains, the B queue and the slot flags to these numbers, which makes
+    // the B order inductive.
+    localparam int ENTRIES = SLOTS + EXTRAS;
+    localparam int INDEX_W = $clog2(ENTRIES);
+    localparam int LINE_W = 3;  // line numbers per ID, more than there are entries
+    localparam int RESPONSES = 2;
+
+    logic [            ENTRIES-1:0]              entry_valid;
+    logic [            ENTRIES-1:0]              entry_head_q;
+    logic [            ENTRIES-1:0]              entry_tail;
+    logic [            ENTRIES-1:0]              entry_last;
+    logic [            ENTRIES-1:0]              entry_has_next;
+    logic [            ENTRIES-1:0][IO_ID_W-1:0] entry_id;
+    logic [            ENTRIES-1:0][INDEX_W-1:0] entry_next;
+    logic [            ENTRIES-1:0]              entry_err;
+    logic [            ENTRIES-1:0]              entry_pick;
+    logic [            ENTRIES-1:0]              successor;
+    logic                                        successor_valid;
+    logic [            INDEX_W-1:0]              successor_index;
+    logic [             EXTRAS-1:0]              extra_free;
+    logic [             EXTRAS-1:0]              extra_back;
+    logic [            INDEX_W-1:0]              push_entry;
+    logic                                        pick_valid;
+    logic [            IO_ID_W-1:0]              pick_id;
+    logic [              SLOTS-1:0]              slot_done;
+    logic                                        response_room;
+    logic                                        response_push;
+    logic [$clog2(RESPONSES+1)-1:0]              response_count;
+    logic                                        response_head;
+    logic                                        response_tail;
+    logic [          RESPONSES-1:0][IO_ID_W-1:0] response_id;  // mirror of the queue
+    logic [          RESPONSES-1:0]              response_err;
+
+    assign entry_valid     = u_write_retire.u_write_order.valid_q;
+    assign entry_head_q    = u_write_retire.u_write_order.head_q;
+    assign entry_tail      = u_write_retire.u_write_order.tail_q;
+    assign entry_last      = u_write_retire.u_write_order.last_q;
+    assign entry_has_next  = u_write_retire.u_write_order.has_next_q;
+    assign entry_id        = u_write_retire.u_write_order.id_q;
+    assign entry_next      = u_write_retire.u_write_order.next_q;
+    assign entry_err       = u_write_retire.u_write_order.data_q;
+    assign entry_pick      = u_write_retire.write_order_pick;
+    assign successor_valid = u_write_retire.u_write_order.succ_valid_q;
+    assign successor_index = u_write_retire.u_write_order.succ_q;
+    assign successor       = u_write_retire.u_write_order.succ;
+    assign extra_free      = u_write_retire.u_write_order.extra_free_q;
+    assign extra_back      = u_write_retire.u_write_order.extra_back_q;
+    assign push_entry      = u_write_retire.u_write_order.push_entry;
+    assign pick_valid      = u_write_retire.write_order_valid;
+    assign pick_id         = u_write_retire.write_order_id;
+    assign slot_done       = u_write_retire.done_q;
+    assign response_room   = u_write_retire.response_room_q;
+    assign response_push   = u_write_retire.u_responses.push;
+    assign response_count  = u_write_retire.u_responses.count_q;
+    assign response_head   = u_write_retire.u_responses.head_q;
+    assign response_tail   = u_write_retire.u_responses.tail_q;
+
+    // The queue contents are mirrored in flops, which the solver handles
+    // more easily than the memory of the queue.
+    logic [RESPONSES-1:0][IO_ID_W:0] response_stored;
+
+    for (genvar r = 0; r < RESPONSES; r++) begin : g_response
+      assign response_stored[r] = u_write_retire.u_responses.store_q[r];
+    end
+
+    // Ghost numbers
+    logic [  ENTRIES-1:0][LINE_W-1:0] entry_line_q;
+    logic [  ENTRIES-1:0][ SEQ_W-1:0] entry_seq_q;
+    logic [      IDS-1:0][LINE_W-1:0] lines_pushed_q;
+    logic [      IDS-1:0][LINE_W-1:0] lines_taken_q;
+    logic [RESPONSES-1:0][ SEQ_W-1:0] response_seq_q;  // by queue position
+    logic [    SEQ_W-1:0]             pick_seq;
+
+    always_comb begin
+      pick_seq = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (entry_pick[e]) pick_seq = pick_seq | entry_seq_q[e];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_line_q   <= '0;
+        entry_seq_q    <= '0;
+        lines_pushed_q <= '0;
+        lines_taken_q  <= '0;
+        response_seq_q <= '0;
+        response_id    <= '0;
+        response_err   <= '0;
+      end else begin
+        if (wr_push) begin
+          entry_line_q[push_entry]        <= lines_pushed_q[wr_id[ID_W-1:0]];
+          entry_seq_q[push_entry]         <= wr_seq;
+          lines_pushed_q[wr_id[ID_W-1:0]] <= lines_pushed_q[wr_id[ID_W-1:0]] + 1'b1;
+        end
+        if (pick_valid) begin
+          lines_taken_q[pick_id[ID_W-1:0]] <= lines_taken_q[pick_id[ID_W-1:0]] + 1'b1;
+        end
+        if (response_push) begin
+          response_seq_q[response_tail] <= pick_seq;
+          response_id[response_tail]    <= u_write_retire.response_in.id;
+          response_err[response_tail]   <= u_write_retire.response_in.err;
+        end
+      end
+    end
+
+    // Per-ID view of the chains and the B queue
+    logic [      IDS-1:0][       2:0] id_entries;  // valid entries of the ID
+    logic [      IDS-1:0][       2:0] id_heads;
+    logic [      IDS-1:0][       2:0] id_tails;
+    logic [      IDS-1:0][ SEQ_W-1:0] id_head_seq;
+    logic [      IDS-1:0][ SEQ_W-1:0] id_tail_seq;
+    logic [      IDS-1:0][       1:0] id_queued;  // Bs of the ID in the queue
+    logic [      IDS-1:0]             id_open;  // burst of the ID still being pushed
+    logic [      IDS-1:0][ SEQ_W-1:0] id_unanswered;  // oldest burst without a queued B
+    logic [  ENTRIES-1:0]             entry_head;
+    logic [  ENTRIES-1:0][       2:0] entry_links_in;  // valid entries linked to it
+    logic [  ENTRIES-1:0][LINE_W-1:0] entry_place;  // lines of its ID ahead of it
+    logic [  ENTRIES-1:0][ SEQ_W-1:0] entry_age;  // bursts of its ID ahead of it without a B
+    logic [RESPONSES-1:0]             queue_used;
+    logic [RESPONSES-1:0][       0:0] queue_slot;  // queue position, oldest first
+
+    assign entry_head = entry_head_q | successor;
+
+    always_comb begin
+      entry_links_in = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (entry_valid[e] && entry_has_next[e] && 32'(entry_next[e]) < ENTRIES) begin
+          entry_links_in[entry_next[e]] = entry_links_in[entry_next[e]] + 1'b1;
+        end
+      end
+      for (int q = 0; q < RESPONSES; q++) begin
+        queue_used[q] = 32'(response_count) > q;
+        queue_slot[q] = response_head ^ 1'(q);
+      end
+      for (int x = 0; x < IDS; x++) begin
+        id_entries[x]  = '0;
+        id_heads[x]    = '0;
+        id_tails[x]    = '0;
+        id_head_seq[x] = '0;
+        id_tail_seq[x] = '0;
+        id_queued[x]   = '0;
+        id_open[x]     = wr_in_burst_q && wr_cur_id_q == IO_ID_W'(x);
+        for (int e = 0; e < ENTRIES; e++) begin
+          if (entry_valid[e] && entry_id[e] == IO_ID_W'(x)) begin
+            id_entries[x] = id_entries[x] + 1'b1;
+            if (entry_head[e]) begin
+              id_heads[x]    = id_heads[x] + 1'b1;
+              id_head_seq[x] = id_head_seq[x] | entry_seq_q[e];
+            end
+            if (entry_tail[e]) begin
+              id_tails[x]    = id_tails[x] + 1'b1;
+              id_tail_seq[x] = id_tail_seq[x] | entry_seq_q[e];
+            end
+          end
+        end
+        for (int q = 0; q < RESPONSES; q++) begin
+          if (queue_used[q] && response_id[queue_slot[q]] == IO_ID_W'(x)) begin
+            id_queued[x] = id_queued[x] + 1'b1;
+          end
+        end
+        id_unanswered[x] = wr_done_q[x] + SEQ_W'(id_queued[x]);
+      end
+      for (int e = 0; e < ENTRIES; e++) begin
+        entry_place[e] = entry_line_q[e] - lines_taken_q[entry_id[e][ID_W-1:0]];
+        entry_age[e]   = entry_seq_q[e] - id_unanswered[entry_id[e][ID_W-1:0]];
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        // B queue
+        assert (32'(response_count) <= RESPONSES);
+        assert (response_tail == (response_head ^ (response_count == 1)));
+        assert (response_room == (32'(response_count) < RESPONSES));
+        for (int q = 0; q < RESPONSES; q++) begin
+          if (queue_used[q]) begin
+            assert (response_stored[queue_slot[q]] ==
+                    {response_id[queue_slot[q]], response_err[queue_slot[q]]});
+            assert (response_id[queue_slot[q]] < IO_ID_W'(IDS));
+            assert (response_seq_q[queue_slot[q]] ==
+                    wr_done_q[response_id[queue_slot[q]][ID_W-1:0]] + SEQ_W'(
+                    q == 1 && response_id[queue_slot[0]] == response_id[queue_slot[1]]));
+            assert (response_seq_q[queue_slot[q]] - wr_done_q[response_id[queue_slot[q]][ID_W-1:0]]
+                    < wr_pushed_q[response_id[queue_slot[q]][ID_W-1:0]] -
+                    wr_done_q[response_id[queue_slot[q]][ID_W-1:0]]);
+            assert (wr_closed_q[response_id[queue_slot[q]][ID_W-1:0]][response_seq_q[queue_slot[q]]]);
+            assert (response_err[queue_slot[q]] == wr_err_q[response_id[queue_slot[q]][ID_W-1:0]][
+                    response_seq_q[queue_slot[q]]]);
+          end
+        end
+
+        // Bursts still open on the write side
+        if (wr_in_burst_q) begin
+          assert (wr_cur_id_q < IO_ID_W'(IDS));
+          assert (wr_cur_seq_q == wr_pushed_q[wr_cur_id_q[ID_W-1:0]] - 1'b1);
+          assert (!wr_err_q[wr_cur_id_q[ID_W-1:0]][wr_cur_seq_q]);
+        end
+
+        // Chains per ID
+        for (int x = 0; x < IDS; x++) begin
+          assert (lines_pushed_q[x] - lines_taken_q[x] == LINE_W'(id_entries[x]));
+          assert (id_heads[x] == 3'(id_entries[x] != 0));
+          assert (id_tails[x] == 3'(id_entries[x] != 0));
+          if (id_entries[x] != 0) begin
+            assert (id_head_seq[x] == id_unanswered[x]);
+            assert (id_tail_seq[x] == wr_pushed_q[x] - 1'b1);
+          end else begin
+            assert (id_unanswered[x] == wr_pushed_q[x] - SEQ_W'(id_open[x]));
+          end
+        end
+        assert ((successor & ~(entry_valid & ~entry_head_q)) == '0);
+        assert (!successor_valid || 32'(successor_index) < ENTRIES);
+        for (int e = 0; e < ENTRIES; e++) begin
+          assert (!entry_head_q[e] || entry_valid[e]);
+          assert (!entry_tail[e] || entry_valid[e]);
+          if (entry_valid[e]) begin
+            assert (entry_id[e] < IO_ID_W'(IDS));
+            assert (entry_has_next[e] == !entry_tail[e]);
+            assert (entry_links_in[e] == 3'(!entry_head[e]));
+            assert (entry_head[e] == (entry_place[e] == 0));
+            assert (entry_place[e] < lines_pushed_q[entry_id[e][ID_W-1:0]] -
+                    lines_taken_q[entry_id[e][ID_W-1:0]]);
+            assert (!entry_tail[e] ||
+                    entry_line_q[e] == lines_pushed_q[entry_id[e][ID_W-1:0]] - 1'b1);
+            assert (entry_err[e] == wr_err_q[entry_id[e][ID_W-1:0]][entry_seq_q[e]]);
+            assert (!entry_err[e] || (e >= SLOTS && entry_last[e]));
+            assert (entry_seq_q[e] - id_unanswered[entry_id[e][ID_W-1:0]] <
+                    wr_pushed_q[entry_id[e][ID_W-1:0]] - id_unanswered[entry_id[e][ID_W-1:0]]);
+            assert (wr_closed_q[entry_id[e][ID_W-1:0]][entry_seq_q[e]] ==
+                    !(id_open[entry_id[e][ID_W-1:0]] && entry_seq_q[e] == wr_cur_seq_q));
+            assert (!entry_last[e] ||
+                    !(id_open[entry_id[e][ID_W-1:0]] && entry_seq_q[e] == wr_cur_seq_q));
+            assert (!entry_tail[e] || entry_last[e] == !id_open[entry_id[e][ID_W-1:0]]);
+            if (entry_has_next[e]) begin
+              assert (32'(entry_next[e]) < ENTRIES);
+              assert (entry_valid[entry_next[e]]);
+              assert (entry_id[entry_next[e]] == entry_id[e]);
+              assert (!entry_head[entry_next[e]]);
+              assert (entry_line_q[entry_next[e]] == entry_line_q[e] + 1'b1);
+              assert (entry_seq_q[entry_next[e]] == entry_seq_q[e] + SEQ_W'(entry_last[e]));
+            end
+          end
+        end
+
+        // Older lines of an ID carry older bursts
+        for (int e = 0; e < ENTRIES; e++) begin
+          for (int f = 0; f < ENTRIES; f++) begin
+            if (e != f && entry_valid[e] && entry_valid[f] && entry_id[e] == entry_id[f]) begin
+              assert (entry_place[e] != entry_place[f]);
+            end
+            if (e != f && entry_valid[e] && entry_valid[f] && entry_id[e] == entry_id[f] &&
+                entry_place[e] < entry_place[f]) begin
+              assert ((SEQ_W + 1)'(entry_age[e]) + (SEQ_W + 1)'(entry_last[e]) <=
+                      (SEQ_W + 1)'(entry_age[f]));
+            end
+          end
+        end
+
+        // Slots and extra entries
+        for (int s = 0; s < SLOTS; s++) begin
+          assert (wr_busy_q[s] == (entry_valid[s] || wr_freed_q[s]));
+          assert (!(entry_valid[s] && wr_freed_q[s]));
+          assert (wr_pending_q[s] == (entry_valid[s] && !slot_done[s]));
+          if (entry_valid[s]) begin
+            assert (wr_slot_seq_q[s] == entry_seq_q[s]);
+            assert (wr_slot_id_q[s] == entry_id[s][ID_W-1:0]);
+          end
+        end
+        for (int i = 0; i < EXTRAS; i++) begin
+          assert (2'(entry_valid[SLOTS+i]) + 2'(extra_back[i]) + 2'(extra_free[i]) == 2'd1);
+        end
+      end
+    end
+
     // REACHED
-    // A B passes a burst of another ID that still waits.
+    // A B passes a burst of another ID that still waits, a full B queue holds
+    // back a done last line, a burst of two lines waits, and a push links
+    // behind a tail that leaves in the same cycle.
     always_ff @(posedge clk_i) begin
       if (rst_ni && started_q) begin
         cover (b_fire && bid == 1 && wr_waiting[0][wr_done_q[0]]);
+        cover (!response_room && |(entry_head & entry_last & ~entry_err &{EXTRAS'(0), slot_done}));
+        cover (|(entry_valid & ~entry_last & entry_has_next));
+        cover (u_write_retire.u_write_order.behind_pick);
       end
     end
   end

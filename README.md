@@ -112,7 +112,7 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | I/O read stream, one port, 16-line bursts of idle lines, 120-cycle memory | none (informative) | 0.500 lines per cycle | `make test` (`io_stream`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
 | Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 99.5 % of lines (3485 of 3502), 98.9 % of branches (1508 of 1525), 212 of 212 cover points, from the top-level tests of the default and ways8 builds and 9 of the 11 unit tests | `make coverage` |
-| Proofs at small sizes | every proof decided | 11 proofs pass, 8 of them unbounded and 3 bounded (request-buffer lists 8 cycles, partition charges 10, I/O order per ID 11 for R and 8 for B), and 5 cover jobs reach their cases | `make formal` |
+| Proofs at small sizes | every proof decided | 11 proofs pass, 8 of them unbounded, 2 bounded (request-buffer lists 8 cycles, partition charges 10) and I/O order with B unbounded and R bounded at 12 cycles, and 5 cover jobs reach their cases | `make formal` |
 | Planted faults | every one caught | 48 of 48 killed | `make mutants` |
 | Layout of the units at trackers32_ways8, both corners, 1.876 ns | every net routed, no DRC, no negative setup or hold slack | 11 of 13 units meet every criterion; `rb_data_buffer` and `rb_io_port` keep router DRC violations at the register-file macro pins (see the layout table) | `make pnr` |
 | Routed netlists against RTL | proved equal | 13 of 13 proved | `make pnr-equiv` |
