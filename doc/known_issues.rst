@@ -160,7 +160,7 @@ Limits
   cycle 6 but not long chains of slot reuse. Its harness has no induction
   invariants for the read pipeline, the burst lock or the held wrap line.
   B order is proved unbounded, but at 2 slots and 1 extra entry, because the
-  induction step at 3 slots and 2 extra entries had not finished after 5
+  induction step at 3 slots and 2 extra entries had not finished after 25
   minutes.
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.

@@ -454,7 +454,7 @@ flags relate to them:
   extra entry is valid, on its way back or free.
 
 The B proof runs at 2 slots and 1 extra entry because at 3 slots and 2
-extra entries the induction step had not finished after 5 minutes. The
+extra entries the induction step had not finished after 25 minutes. The
 smaller size still holds every kind of entry and reaches every case of the
 write order. Its covers show a B passing a waiting burst of another ID
 (step 4), a burst of two lines waiting (step 4), a full B queue holding back
