@@ -204,3 +204,46 @@ Second review
        until it receives the result.
      - Protocol model with atomics; ``atomic_hot`` and
        ``atomic_self_snoop`` at the top level
+
+Changes after release review
+----------------------------
+
+The I/O credit handshake changed after the plan's reviews, so we worked
+cases through it in the same way. Each port may now hold two shared
+credits, one for each of the first two requests in its queue (the
+microarchitecture notes give the handshake). No case showed a fault, and the
+rows below are the cases that could have.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Case worked
+     - Outcome
+     - Why it holds
+     - Test or run
+   * - A port holding two credits is moved to another partition.
+     - no fault
+     - The move carries the port's credit count into the new partition's
+       charge, as it does an agent's unused credits.
+     - ``ingress_credits`` and ``ingress_charges`` proofs (one I/O port);
+       ``remap``, ``partition_caps``
+   * - A port's partition is one credit below its cap with two requests
+       queued.
+     - no fault
+     - Each credit is a separate grant with its own cap test, so the second
+       request waits until the first credit is spent and charged back.
+     - ``ingress_charges`` proof; ``partition_caps``
+   * - A port's queue drains while it holds a credit for its second
+       request.
+     - no fault
+     - A credit is asked only for a queued request and is spent by it, so a
+       port never holds more credits than queued requests
+       (``IoCreditsBacked``), and an idle port holds none.
+     - ``IoCreditsBacked`` in every test; the end-of-test pool check of the
+       I/O tests
+   * - All four ports stream at once while agents ask for shared credits.
+     - no fault
+     - The ports hold at most eight credits of the pool between them, and
+       the grant stays one per cycle, round robin over every requester.
+     - ``io_coherent``, ``io_stream``, ``io_write_stream``
