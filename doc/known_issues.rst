@@ -28,57 +28,50 @@ Timing
 
 Every unit and the slice were synthesized with all features in
 (``make synth-units``, default build, slow corner, 1.876 ns), after two
-passes of RTL fixes on the paths that missed, and the I/O units and the
-slice again after the last I/O order change. The estimate, which counts the
+passes of RTL fixes on the paths that missed. The I/O units and the slice
+were run again after the last I/O changes (the two-credit handshake and the
+order pick split by the B room flag). The estimate, which counts the
 buffering that layout adds, meets the clock on every unit and on the slice
-(+85.2 ps in the last run) except two units on paths between ports, given
-last below. Timed as a bare
-netlist before buffering, these still miss:
+(+57.8 ps in the last run) except ``rb_snoop_engine``, by 0.7 ps on a path
+from the RSP event input to ``rsp_take_o`` that sees only the port budgets
+on both sides. Timed as a bare netlist before buffering, these still miss:
 
-* The slice by 56.6 ps (``make synth`` on the merged RTL), inside the
-  ingress from ``part_open_q`` into ``unused_q`` (depth 28), although
-  ``rb_ingress`` alone meets the clock (+54.3 ps). The five worst endpoints
-  are all on this logic. An earlier run of the slice with the same I/O
-  order but without the park and queue-flag fixes missed by 48.4 ps in the
-  atomic ALU (``s1_arg_q`` into ``s2_sum_high_q``, depth 39), so the worst
-  path moves between runs. The path from an I/O port's write refusal flag
-  into the read address of a data-buffer macro, which missed by 78.5 ps,
-  now starts at a register and is no longer among the worst, and the path
-  into A1 meets (+290.1 ps).
-* ``rb_io_ports`` by 16.4 ps (``make synth UNIT=rb_io_ports`` after the
-  I/O credit change, estimate +10.3 ps), from the B room register of a
-  port's write retire through the write order pick into the B queue (depth
-  31). The run before the credit change missed by 160.4 ps on the same path,
-  and a run on the RTL before the last change to the pick met the clock on
-  the netlist (+30.7 ps), so this figure moves by well over 100 ps between
-  close variants.
+* The slice by 158.3 ps (``make synth`` on the merged RTL), from the I/O
+  state of a tracker entry into the round-robin pointer of the tracker's
+  memory-write scheduler (depth 33), the path on which ``rb_trk_resources``
+  misses alone (below). Earlier runs of the slice missed by 56.6 ps inside
+  the ingress (``part_open_q`` into ``unused_q``), by 399.0 ps in the write
+  order pick of an I/O port (before that pick was split by the B room
+  flag) and by 48.4 ps in the atomic ALU, so the worst path moves between
+  runs.
+* ``rb_io_ports`` by 27.8 ps (``make synth UNIT=rb_io_ports``, estimate
+  +3.4 ps), inside the slot pool of a port (``pick_q`` into ``pick_q``,
+  depth 28), and ``rb_io_port`` by 11.1 ps (``make synth UNIT=rb_io_port``,
+  estimate +13.5 ps), from the valid flags of the write order into the B
+  queue (depth 29). Before the split of the order pick ``rb_io_ports``
+  missed by 160.4 ps on the B room path and ``rb_io_port`` met the clock.
 * ``rb_trk_resources`` by 275.9 ps, from its ``old_req_i`` input into the
   pointer register of a wide scheduler, and ``rb_trk_gift`` by 62.9 ps, from
   its ``gift_req_i`` input into ``gift_pick_idx_q``. Both modules were split
   out of ``rb_tracker``, where these inputs come straight from registers.
   Timed alone, each input carries the port budget of 30 % of the period
   ahead of a 128-way round-robin pick. ``rb_tracker``, which contains both,
-  meets the clock on the netlist (+20.2 ps). Reading the hand-over's pick
-  from the registered one-hot grant brought ``rb_trk_gift`` to -5.5 ps, but
-  moved ``rb_tracker`` onto a back-invalidation path from ``commit_valid_i``
-  that missed by 69.2 ps, so we took it back. Registering the requests
-  would add a cycle to every pick.
-* The estimate of ``rb_io_order`` misses by 10.7 ps, from ``last_ok_i`` to
-  ``pick_id_o``, and that of ``rb_snoop_engine`` by 0.7 ps, from the RSP
-  event input to ``rsp_take_o``. Both paths see only the port budgets on
-  both sides, and both units meet the clock on the netlist.
+  met the clock on the netlist (+20.2 ps), but the last run of the slice
+  misses on the same scheduler. Reading the hand-over's pick from the
+  registered one-hot grant brought ``rb_trk_gift`` to -5.5 ps, but moved
+  ``rb_tracker`` onto a back-invalidation path from ``commit_valid_i`` that
+  missed by 69.2 ps, so we took it back. A round-robin pointer that follows
+  its grant a cycle late brought ``rb_trk_resources`` only to -188.2 ps.
+  Registering the requests would add a cycle to every pick.
 
-A third pass was tried on a branch and not taken. It registered the
-ingress grant gates a cycle ahead (a copy of the partition flags for each
-group of six requesters and a move flag for each requester, with pool room
-freed a cycle later), and made the I/O order pick twice, with and without
-last lines, so that the B room flag only chooses between the two results.
-``rb_io_ports`` then met the clock (+10.3 ps) and the ingress path inside
-the slice came to -7.9 ps, but ``rb_io_port`` alone fell to -42.0 ps and
-the slice to -127.0 ps, with its worst path moved into the I/O slot pool
-(``pick_q`` into ``pick_q``, depth 30), a unit the pass did not touch.
-Because the gain was not clear against the run-to-run spread and the gate
-copies cost a cycle of pool room, the RTL kept the second pass.
+The third pass split the I/O order pick. The pick is now made twice, with
+and without last lines, and the late B room flag only chooses between the
+two results, with round-robin pointers that follow their grants a cycle
+late. This pass also tried registering the ingress grant gates a cycle
+ahead, with a copy of the partition flags for each group of six requesters
+and pool room freed a cycle later. That brought the ingress path inside the
+slice from -56.6 ps to -7.9 ps, but it cost a cycle of pool room after
+every return and the slice as a whole did not improve, so it was not taken.
 
 The second pass closed these paths:
 

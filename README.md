@@ -119,7 +119,7 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Layout of the units at trackers32_ways8, both corners, 1.876 ns | every net routed, no DRC, no negative setup or hold slack | 11 of 13 units meet every criterion; `rb_data_buffer` and `rb_io_port` keep router DRC violations at the register-file macro pins (see the layout table) | `make pnr` |
 | Routed netlists against RTL | proved equal | 13 of 13 proved | `make pnr-equiv` |
 | Synthesized slice of trackers32_ways8 | passes a top-level test; every control output known after reset from X | `random_main` (4000 cycles) passes; every control output known | `make gl-test`, `make gl-reset` |
-| Slice synthesis, slow corner, 1.876 ns, 820,131 cells | no negative slack | estimate +85.2 ps; netlist before buffering -56.6 ps (missed) | `make synth` |
+| Slice synthesis, slow corner, 1.876 ns, 832,033 cells | no negative slack | estimate +57.8 ps; netlist before buffering -158.3 ps (missed) | `make synth` |
 
 A sustained stream in which every miss also evicts a line costs two requests
 per line, so the one-request-per-cycle pipeline and REQ channel limit it to
@@ -131,10 +131,11 @@ that fit in the agents' caches and the filter.
 Synthesis at the slow corner and 1.876 ns gives the slack below for each
 unit at the default build (`make NPROC=3 synth-units`, which runs `make
 synth` on every unit, with the I/O units and the slice run again by `make
-synth` after the last I/O order change). `rb_ingress`, `rb_io_port`,
-`rb_io_ports` and `rb_mem_port` were synthesized again by `make synth` after
-the I/O credit change and the memory port's three-line W stage, and the
-slice was not. The estimate counts the buffering
+synth` after the last I/O order change). `rb_ingress` and `rb_mem_port`
+were synthesized again by `make synth` after the I/O credit change and the
+memory port's three-line W stage, and `rb_io_order`, `rb_io_port`,
+`rb_io_ports` and the slice after the order pick was split by the B room
+flag. The estimate counts the buffering
 that layout adds, and the netlist figure is the bare netlist before it. A
 negative figure is a miss, and each one is listed in the known issues.
 
@@ -160,10 +161,10 @@ negative figure is a miss, and each one is listed in the known issues.
 | `rb_mem_port` | 17,859 | 24.4 | 35.4 |
 | `rb_mesh_in` | 2,001 | 191.2 | 514.5 |
 | `rb_egress` | 2,151 | 456.1 | 479.5 |
-| `rb_io_port` | 57,839 | 13.7 | 50.9 |
-| `rb_io_ports` | 245,736 | 10.3 | -16.4 |
+| `rb_io_port` | 60,519 | 13.5 | -11.1 |
+| `rb_io_ports` | 256,234 | 3.4 | -27.8 |
 | `rb_regs` | 6,079 | 117.8 | 82.4 |
-| `rb_home_slice` | 820,131 | 85.2 | -56.6 |
+| `rb_home_slice` | 832,033 | 57.8 | -158.3 |
 
 The full-size slice is synthesized by `make synth`.
 
