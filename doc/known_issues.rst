@@ -90,8 +90,8 @@ the agents64 build, whose request buffer has 384 entries, ``make elab``
 warns that five array reads in ``rb_req_buffer`` (``next_q``,
 ``queue_next_q``, ``line_q``, ``entry_part_q`` and ``entry_shared_q``) can
 pass the end, because their 9-bit indices reach 511. The indices come from
-the buffer's own lists and never exceed 383, which the list assertions
-check in simulation, so the reads were left as they are. Note that the netlist
+the buffer's own lists, which hand out entries 0 to 383 only, so the reads
+were left as they are. No assertion checks these indices directly. Note that the netlist
 figures move by tens of picoseconds with changes elsewhere in a unit, because
 synthesis trades any estimated slack for area. The sign-off figures of the
 layout are given in the README.
