@@ -139,7 +139,7 @@ Budgets
      - The target is defined on lines that fit in the caches and the filter.
        The README states the 0.5 limit for sustained miss-and-evict streams.
      - ``miss_stream``: 0.818 lines per cycle;
-       ``evict_stream@ways8``: 0.494 lines per cycle into a full filter,
+       ``evict_stream@ways8``: 0.495 lines per cycle into a full filter,
        just below the 0.5 limit, a known failure
    * - 640 completions in 20,000 cycles allow 31 cycles per hot-line handoff,
        and a handoff costs H + 3L + 2t. The loop closes only for a mesh

@@ -9,11 +9,12 @@ Failing tests
 -------------
 
 * ``evict_stream@ways8``: a sustained miss stream into a full filter, in
-  which every miss back-invalidates a line, completes 0.494 lines per cycle
+  which every miss back-invalidates a line, completes 0.495 lines per cycle
   (seed 1) against the 0.5 lines per cycle that the interface gives for such
   a stream. Each line costs two inbound RSP flits (the victim's SnpResp and
-  the new line's CompAck), and that channel is busy in 98.8% of the cycles,
-  so the test can pass only if no RSP cycle in its window goes idle. With 24
+  the new line's CompAck), and that channel was busy in 98.8% of the cycles
+  of an earlier run measured by hand, so the test can pass only if no RSP
+  cycle in its window goes idle. With 24
   BI entries instead of 16 the stream completed 4,999 lines in the 10,000
   cycles, one short of the threshold.
 
@@ -167,17 +168,14 @@ Limits
   port has 128 slots, as the slice has 128 trackers. With 8 bursts open
   instead of 16, the master's own window set the rate to 0.776. Before the
   I/O credit change a port held one credit and streamed 0.500.
-* One I/O port streams whole-line writes at 0.734 lines per cycle
+* One I/O port streams whole-line writes at 0.728 lines per cycle
   (``io_write_stream``). The memory port keeps at most 16 writes
   outstanding, as the interface allows, and the memory model answers each
   after 2 to 30 cycles, so each write holds its slot for about 22 cycles
-  (16 / 0.734). A run by hand with a 2-cycle write latency streamed 1.003 lines
+  (16 / 0.728). A run by hand with a 2-cycle write latency streamed 1.003 lines
   per cycle over 3,000 cycles. Before the memory port's W stage grew from
   two lines to three, the stream was 0.650 lines per cycle, because the
   stage took two writes in three cycles.
-* The two-credit handshake between the I/O ports and the ingress has not
-  had the independent design review that the requirements ask of an
-  architecture change.
 * An I/O read burst of several lines starts on R once its first line is in.
   If a later line of it is slow (snooped out of a cluster, or queued behind a
   hot line), R waits for that line, and bursts of other IDs wait behind it,

@@ -109,9 +109,9 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Filter-hit reads | ≥ 0.9 accepted per cycle | 1.000 | `make test` (`filter_hit`) |
 | Hot line, 32 agents | each agent within 5 % of the mean, completions in arrival order | 22 to 23 per agent (mean 22.3), 714 completions, home share 14 cycles | `make test` (`hot_line`) |
 | Partition B against partition A's misses into one filter set | ≥ 90 % of the smaller of its demand and its weighted share | 346 % when saturated (6448 lines for a share of 1864); 100 % below its share (201 lines for a demand of 200) | `make test` (`partition_conflict`) |
-| Miss stream into a full filter, every miss back-invalidating, ways8 build | 0.5 lines per cycle | 0.494 (a known failure) | `make test` (`evict_stream@ways8`) |
+| Miss stream into a full filter, every miss back-invalidating, ways8 build | 0.5 lines per cycle | 0.495 (a known failure) | `make test` (`evict_stream@ways8`) |
 | I/O read stream, one port, 16-line bursts of idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.870 lines per cycle | `make test` (`io_stream`) |
-| I/O write stream, one port, 16-line bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.734 lines per cycle | `make test` (`io_write_stream`) |
+| I/O write stream, one port, 16-line bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.728 lines per cycle | `make test` (`io_write_stream`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
 | Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 99.7 % of lines (3490 of 3502), 99.1 % of branches (1511 of 1525), 160 of 160 cover points, from the top-level tests of the default and ways8 builds and 10 of the 11 unit tests | `make coverage` |
 | Proofs at small sizes | every proof decided | 13 proofs pass: 10 unbounded, `io_order` with B order unbounded (at 2 slots) and R order bounded at 12 cycles, and the owner view bounded at 12 cycles on the real filter and 11 with ideal filter rows; 7 cover jobs reach their cases | `make formal` |
