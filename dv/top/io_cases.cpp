@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <set>
 #include <string>
@@ -727,24 +728,62 @@ bool io_id_overtake(Testbench& bench, const Options& options) {
   return bench.drain();
 }
 
+// STREAMS
+namespace {
+
+constexpr unsigned STREAM_BURST_LINES = 16;
+constexpr size_t STREAM_BURSTS_OPEN = 16;
+
+// Port 0 alone, against a fixed 120-cycle memory, with its responses always taken
+IoMaster* start_stream(Testbench& bench) {
+  bench.configure(MeshConfig::plain(4));
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.fixed = true;
+  bench.memory.config.fixed_latency = 120;
+  bench.reset();
+  if (!open_ports(bench)) return nullptr;
+  IoMaster* port = bench.io[0];
+  port->ready_chance = 1.0;
+  return port;
+}
+
+// Feeds the port, opens the window 1,000 cycles after started() first holds, prints the lines per cycle that done
+// counted in the window, and waits for the port to drain.
+bool measure_stream(Testbench& bench, IoMaster* port, const Options& options, const char* kind,
+                    const std::function<void()>& feed, const std::function<bool()>& started, const long& done) {
+  const uint64_t window = options.cycles ? options.cycles : 10000;
+  auto run_fed = [&](uint64_t cycles) {
+    for (uint64_t cycle = 0; cycle < cycles && !checker().failed(); cycle++) {
+      feed();
+      bench.cycle();
+    }
+    return !checker().failed();
+  };
+
+  feed();
+  const std::string first = std::string("the first address of the ") + kind + " stream";
+  if (!bench.run_until(started, 2000, first.c_str()) || !run_fed(1000)) return false;
+  const long start = done;
+  if (!run_fed(window)) return false;
+  printf("I/O %s stream on one port: %.3f lines per cycle over a window of %llu cycles (%ld lines)\n", kind,
+         double(done - start) / double(window), (unsigned long long)window, done - start);
+  if (done == start) checker().error("no line of the %s stream was done in the window", kind);
+
+  const std::string draining = std::string("the ") + kind + " stream draining";
+  return bench.run_until([&] { return port->busy() == 0; }, 20000, draining.c_str());
+}
+
+}  // namespace
+
 // READ STREAM
 // One port streams 16-line reads of idle lines under four IDs, against a 120-cycle memory with no backpressure and
 // with RREADY always high. The rate has no target. Every beat is checked against the reference, every line must
 // come back, and the watchdog catches a hang. The master keeps 16 bursts open, twice the port's slots, because a
 // burst stays open from its address to its last beat, and with 8 the master's own window set the rate.
 bool io_stream(Testbench& bench, const Options& options) {
-  bench.configure(MeshConfig::plain(4));
-  bench.memory.config = MemoryConfig();
-  bench.memory.config.fixed = true;
-  bench.memory.config.fixed_latency = 120;
-  bench.reset();
-  if (!open_ports(bench)) return false;
+  IoMaster* port = start_stream(bench);
+  if (!port) return false;
   Lines lines(bench);
-  IoMaster* port = bench.io[0];
-  port->ready_chance = 1.0;
-  const uint64_t window = options.cycles ? options.cycles : 10000;
-  const unsigned burst_lines = 16;
-  const size_t queued = 16;
 
   long beats = 0, requested = 0;
   auto reference_beat = port->on_read_beat;
@@ -754,32 +793,15 @@ bool io_stream(Testbench& bench, const Options& options) {
   };
   unsigned next_id = 0;
   auto feed = [&] {
-    while (port->busy() < queued) {
-      port->submit(read_burst(next_id++ % 4, lines.pa(lines.run(burst_lines)), burst_lines - 1));
-      requested += burst_lines;
+    while (port->busy() < STREAM_BURSTS_OPEN) {
+      port->submit(
+          read_burst(next_id++ % 4, lines.pa(lines.run(STREAM_BURST_LINES)), STREAM_BURST_LINES - 1));
+      requested += STREAM_BURST_LINES;
     }
-  };
-  auto run_fed = [&](uint64_t cycles) {
-    for (uint64_t cycle = 0; cycle < cycles && !checker().failed(); cycle++) {
-      feed();
-      bench.cycle();
-    }
-    return !checker().failed();
   };
 
-  // The window opens 1,000 cycles after the first address is taken
-  feed();
-  if (!bench.run_until([&] { return port->ar_taken > 0; }, 2000, "the first read address of the stream") ||
-      !run_fed(1000))
+  if (!measure_stream(bench, port, options, "read", feed, [&] { return port->ar_taken > 0; }, beats))
     return false;
-  long start = beats;
-  if (!run_fed(window)) return false;
-  double rate = double(beats - start) / double(window);
-  printf("I/O read stream on one port: %.3f lines per cycle over a window of %llu cycles (%ld lines)\n", rate,
-         (unsigned long long)window, beats - start);
-  if (beats == start) checker().error("no line of the read stream came back in the window");
-
-  if (!bench.run_until([&] { return port->busy() == 0; }, 20000, "the read stream draining")) return false;
   if (beats != requested) checker().error("%ld of the %ld lines read came back", beats, requested);
   port->on_read_beat = reference_beat;
   if (checker().failed()) return false;
@@ -792,19 +814,10 @@ bool io_stream(Testbench& bench, const Options& options) {
 // against the reference, every B must come back, and the watchdog catches a hang. The master keeps 16 bursts
 // open, as in the read stream.
 bool io_write_stream(Testbench& bench, const Options& options) {
-  bench.configure(MeshConfig::plain(4));
-  bench.memory.config = MemoryConfig();
-  bench.memory.config.fixed = true;
-  bench.memory.config.fixed_latency = 120;
-  bench.reset();
-  if (!open_ports(bench)) return false;
+  IoMaster* port = start_stream(bench);
+  if (!port) return false;
   Lines lines(bench);
   Random& random = bench.random();
-  IoMaster* port = bench.io[0];
-  port->ready_chance = 1.0;
-  const uint64_t window = options.cycles ? options.cycles : 10000;
-  const unsigned burst_lines = 16;
-  const size_t queued = 16;
 
   long written = 0, requested = 0;
   std::vector<uint64_t> firsts;
@@ -815,42 +828,25 @@ bool io_write_stream(Testbench& bench, const Options& options) {
   };
   unsigned next_id = 0;
   auto feed = [&] {
-    while (port->busy() < queued) {
-      uint64_t first = lines.run(burst_lines);
+    while (port->busy() < STREAM_BURSTS_OPEN) {
+      uint64_t first = lines.run(STREAM_BURST_LINES);
       firsts.push_back(first);
-      port->submit(write_burst(random, next_id++ % 4, lines.pa(first), burst_lines - 1, 6, AXI_INCR, 1.0));
-      requested += burst_lines;
+      port->submit(
+          write_burst(random, next_id++ % 4, lines.pa(first), STREAM_BURST_LINES - 1, 6, AXI_INCR, 1.0));
+      requested += STREAM_BURST_LINES;
     }
-  };
-  auto run_fed = [&](uint64_t cycles) {
-    for (uint64_t cycle = 0; cycle < cycles && !checker().failed(); cycle++) {
-      feed();
-      bench.cycle();
-    }
-    return !checker().failed();
   };
 
-  // The window opens 1,000 cycles after the first address is taken
-  feed();
-  if (!bench.run_until([&] { return port->aw_taken > 0; }, 2000, "the first write address of the stream") ||
-      !run_fed(1000))
+  if (!measure_stream(bench, port, options, "write", feed, [&] { return port->aw_taken > 0; }, written))
     return false;
-  long start = written;
-  if (!run_fed(window)) return false;
-  double rate = double(written - start) / double(window);
-  printf("I/O write stream on one port: %.3f lines per cycle over a window of %llu cycles (%ld lines)\n", rate,
-         (unsigned long long)window, written - start);
-  if (written == start) checker().error("no B of the write stream came back in the window");
-
-  if (!bench.run_until([&] { return port->busy() == 0; }, 20000, "the write stream draining")) return false;
   if (written != requested) checker().error("%ld of the %ld lines written were answered", written, requested);
   port->on_write_done = reference_done;
   if (checker().failed()) return false;
 
   // Every written line read back through the reference
   for (size_t burst = 0; burst < firsts.size(); burst++)
-    port->submit(read_burst(unsigned(burst % 4), lines.pa(firsts[burst]), burst_lines - 1));
-  if (!settle_ports(bench, "reading back the written lines", 40 * firsts.size() * burst_lines)) return false;
+    port->submit(read_burst(unsigned(burst % 4), lines.pa(firsts[burst]), STREAM_BURST_LINES - 1));
+  if (!settle_ports(bench, "reading back the written lines", 40 * firsts.size() * STREAM_BURST_LINES)) return false;
   printf("read back %ld written lines\n", requested);
   return bench.drain();
 }
