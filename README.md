@@ -74,8 +74,8 @@ test plan with its cover points in `doc/verification.rst`.
 | `make gl-reset` | Reset of the same netlist from X, with every control output checked for X |
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`
-and `make format-check`, then `make harness`, then `make test`, `make
-coverage`, `make elab` and `make formal` in one call with one job per core,
+and `make format-check`, then `make harness`, then `make coverage`, `make
+formal`, `make test` and `make elab` in one call with one job per core,
 and last `make mutants`, which runs the planted faults side by side. A top-level test named `NAME+N` in
 the Makefile runs on seed N, to keep a seed that once found a fault. The tools
 behind each step, their versions and their make variables are described in
