@@ -182,8 +182,11 @@ corners at 1.876 ns, with minimum and maximum delays on every port.
 The table gives the figures of `make pnr` (cells and area without fill and
 tap cells, macros included; worst slack in ps) and the result of
 `make pnr-equiv` for the routed netlist. The rows of `rb_ingress`,
-`rb_io_port` and `rb_mem_port` were measured before the I/O credit change
-and the memory port's W stage change, and have not been run again.
+`rb_io_port` and `rb_mem_port` were measured before the I/O credit change,
+the memory port's W stage change, the split of the I/O order pick and the
+fix of the REQ link-credit error code, and have not been run again. The
+other units have changed since only in assertions, which synthesis leaves
+out.
 
 | Unit | Cells | Area (um²) | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
@@ -210,7 +213,8 @@ largest unit, `rb_req_buffer`, took about 24 minutes.
 The synthesized slice of trackers32_ways8 also passes `random_main`
 (`+cycles=4000`) in the C++ harness with the kit's cell models
 (`make gl-test`), and reset from X leaves every control output known
-(`make gl-reset`).
+(`make gl-reset`). Both were run on the RTL before the same four changes
+and have not been run again.
 
 ## Known issues
 
