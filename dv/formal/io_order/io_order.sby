@@ -1,25 +1,24 @@
 [tasks]
-read_bmc read bmc
-write_prove write small prove
+read_prove read prove
+write_prove write prove
 read_cover read cover
-write_cover write small cover
+write_cover write cover
 
 [options]
-bmc: mode bmc
-read_bmc: depth 12
 prove: mode prove
 prove: depth 1
 cover: mode cover
 cover: depth 30
 
 [engines]
-bmc: abc bmc3
-prove: smtbmc yices
+read_prove: smtbmc bitwuzla
+write_prove: smtbmc yices
 cover: smtbmc
 
 [script]
-read: read_slang -DSYNTHESIS -I . --top io_order_check -G CHECK_WRITE=0 rb_pkg.sv rb_fifo.sv rb_rr_arb.sv rb_io_order.sv rb_io_read_out.sv rb_io_write_retire.sv io_order_check.sv
-small: read_slang -DSYNTHESIS -I . --top io_order_check -G CHECK_WRITE=1 -G SLOTS=2 -G EXTRAS=1 rb_pkg.sv rb_fifo.sv rb_rr_arb.sv rb_io_order.sv rb_io_read_out.sv rb_io_write_retire.sv io_order_check.sv
+read_prove: read_slang -DSYNTHESIS -I . --top io_order_check -G CHECK_WRITE=0 -G SLOTS=2 -G EXTRAS=1 rb_pkg.sv rb_fifo.sv rb_rr_arb.sv rb_io_order.sv rb_io_read_out.sv rb_io_write_retire.sv io_order_check.sv
+read_cover: read_slang -DSYNTHESIS -I . --top io_order_check -G CHECK_WRITE=0 rb_pkg.sv rb_fifo.sv rb_rr_arb.sv rb_io_order.sv rb_io_read_out.sv rb_io_write_retire.sv io_order_check.sv
+write: read_slang -DSYNTHESIS -I . --top io_order_check -G CHECK_WRITE=1 -G SLOTS=2 -G EXTRAS=1 rb_pkg.sv rb_fifo.sv rb_rr_arb.sv rb_io_order.sv rb_io_read_out.sv rb_io_write_retire.sv io_order_check.sv
 prep -top io_order_check
 
 [files]

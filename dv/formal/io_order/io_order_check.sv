@@ -42,7 +42,9 @@ module io_order_check
   localparam int SLOT_W = 2;
   localparam int IDS = 2;  // IDs used, out of 2^IO_ID_W
   localparam int ID_W = $clog2(IDS);
-  localparam int SEQ_W = CHECK_WRITE ? 3 : 4;  // burst numbers per ID, more than can be outstanding
+  // Burst numbers per ID, more than can be outstanding. A read burst can also
+  // have lines in the four stages past the order unit.
+  localparam int SEQ_W = CHECK_WRITE ? 3 : $clog2(SLOTS + EXTRAS + 5);
   localparam int SEQS = 1 << SEQ_W;
   localparam logic [1:0] SLVERR = 2'b10;
 
@@ -277,6 +279,460 @@ module io_order_check
           end else begin
             assert (rdata[SEQ_W:0] == {1'b1, r_expect});
           end
+        end
+      end
+    end
+
+    // READ ORDER STATE
+    // As on the write side, every entry carries its line number among the
+    // lines of its ID and its burst number from its push. Lines past the order
+    // unit carry their burst number through the head register, the line read
+    // and the R queue. The invariants below tie the chains, the burst lock,
+    // the held wrap line and the slot pipeline to these numbers, which makes
+    // the R order inductive.
+    localparam int ENTRIES = SLOTS + EXTRAS;
+    localparam int INDEX_W = $clog2(ENTRIES);
+    localparam int LINE_W = 3;  // line numbers per ID, more than there are entries
+    localparam int STAGES = 4;  // two queued lines, the line in flight, the head register
+    localparam int FLIGHT = 2;
+    localparam int HEAD = 3;
+    // Fields of a queued R line and of a read command
+    localparam int LAST_BIT = 0;
+    localparam int RESP_LSB = 9;
+    localparam int ID_LSB = 11;
+    localparam int DATA_LSB = ID_LSB + IO_ID_W;
+    localparam int COMMAND_SLOT_LSB = HTID_W + 1;
+
+    // Entry data of the read order
+    typedef struct packed {
+      logic [SLOT_W-1:0] slot;
+      logic [7:0]        beats;
+      logic              zero;
+      logic              free;
+    } entry_data_t;
+
+    logic        [ENTRIES-1:0]              entry_valid;
+    logic        [ENTRIES-1:0]              entry_head_q;
+    logic        [ENTRIES-1:0]              entry_tail;
+    logic        [ENTRIES-1:0]              entry_first;
+    logic        [ENTRIES-1:0]              entry_last;
+    logic        [ENTRIES-1:0]              entry_hold;
+    logic        [ENTRIES-1:0]              entry_has_next;
+    logic        [ENTRIES-1:0][IO_ID_W-1:0] entry_id;
+    logic        [ENTRIES-1:0][INDEX_W-1:0] entry_next;
+    entry_data_t [ENTRIES-1:0]              entry_data;
+    logic        [ENTRIES-1:0]              entry_pick;
+    logic        [ENTRIES-1:0]              successor;
+    logic                                   successor_valid;
+    logic        [INDEX_W-1:0]              successor_index;
+    logic        [ EXTRAS-1:0]              extra_free;
+    logic        [ EXTRAS-1:0]              extra_back;
+    logic        [INDEX_W-1:0]              push_entry;
+    logic                                   locked;
+    logic                                   pick_load;
+    logic        [IO_ID_W-1:0]              pick_id;
+    logic                                   head_empty;
+    entry_data_t                            head_data;
+    logic        [IO_ID_W-1:0]              head_id;
+    logic                                   head_last;
+    logic                                   after_last;
+    logic        [  SLOTS-1:0]              loaded;
+    logic        [        7:0]              beat;
+    logic                                   flight_valid;
+    logic        [IO_ID_W-1:0]              flight_id;
+    logic        [        1:0]              flight_resp;
+    logic                                   flight_last;
+    logic                                   flight_zero;
+    logic        [        1:0]              line_count;
+    logic                                   line_head;
+    logic                                   line_tail;
+    logic        [        1:0]              command_count;
+    logic                                   command_head;
+    logic                                   return_valid_q;
+    logic        [ SLOT_W-1:0]              return_slot_q;
+
+    assign entry_valid = u_read_out.u_read_order.valid_q;
+    assign entry_head_q = u_read_out.u_read_order.head_q;
+    assign entry_tail = u_read_out.u_read_order.tail_q;
+    assign entry_first = u_read_out.u_read_order.first_q;
+    assign entry_last = u_read_out.u_read_order.last_q;
+    assign entry_hold = u_read_out.u_read_order.hold_q;
+    assign entry_has_next = u_read_out.u_read_order.has_next_q;
+    assign entry_id = u_read_out.u_read_order.id_q;
+    assign entry_next = u_read_out.u_read_order.next_q;
+    assign entry_data = u_read_out.u_read_order.data_q;
+    assign entry_pick = u_read_out.u_read_order.pick_o;
+    assign successor_valid = u_read_out.u_read_order.succ_valid_q;
+    assign successor_index = u_read_out.u_read_order.succ_q;
+    assign successor = u_read_out.u_read_order.succ;
+    assign extra_free = u_read_out.u_read_order.extra_free_q;
+    assign extra_back = u_read_out.u_read_order.extra_back_q;
+    assign push_entry = u_read_out.u_read_order.push_entry;
+    assign locked = u_read_out.u_read_order.locked_q;
+    assign pick_load = u_read_out.read_order_load;
+    assign pick_id = u_read_out.pick_id;
+    assign head_empty = u_read_out.read_order_empty;
+    assign head_id = u_read_out.read_order_head.id;
+    assign head_last = u_read_out.read_order_head.last;
+    assign after_last = u_read_out.after_last_q;
+    assign loaded = u_read_out.loaded_q;
+    assign beat = u_read_out.beat_q;
+    assign flight_valid = u_read_out.r_flight_q;
+    assign flight_id = u_read_out.r_flight_id_q;
+    assign flight_resp = u_read_out.r_flight_resp_q;
+    assign flight_last = u_read_out.r_flight_last_q;
+    assign flight_zero = u_read_out.r_flight_zero_q;
+    assign line_count = u_read_out.u_read_lines.count_q;
+    assign line_head = u_read_out.u_read_lines.head_q;
+    assign line_tail = u_read_out.u_read_lines.tail_q;
+    assign command_count = u_read_out.u_read_commands.count_q;
+    assign command_head = u_read_out.u_read_commands.head_q;
+    assign return_valid_q = u_read_out.return_valid_q;
+    assign return_slot_q = u_read_out.return_slot_q;
+    assign head_data = {
+      u_read_out.read_order_head.slot,
+      u_read_out.read_order_head.beats,
+      u_read_out.read_order_head.zero,
+      u_read_out.read_order_head.free
+    };
+
+    logic [1:0][LINE_BITS+IO_ID_W+10:0] line_stored;
+    logic [1:0][SLOT_W+HTID_W:0] command_stored;
+
+    for (genvar q = 0; q < 2; q++) begin : g_queue
+      assign line_stored[q]    = u_read_out.u_read_lines.store_q[q];
+      assign command_stored[q] = u_read_out.u_read_commands.store_q[q];
+    end
+
+    // Ghost numbers
+    logic [ENTRIES-1:0][LINE_W-1:0] entry_line_q;
+    logic [ENTRIES-1:0][ SEQ_W-1:0] entry_seq_q;
+    logic [    IDS-1:0][LINE_W-1:0] lines_pushed_q;
+    logic [    IDS-1:0][LINE_W-1:0] lines_taken_q;
+    logic [  SEQ_W-1:0]             head_seq_q;
+    logic [  SEQ_W-1:0]             flight_seq_q;
+    logic [        1:0][ SEQ_W-1:0] line_seq_q;  // by queue position
+    logic [  SEQ_W-1:0]             pick_seq;
+
+    always_comb begin
+      pick_seq = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (entry_pick[e]) pick_seq = pick_seq | entry_seq_q[e];
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        entry_line_q   <= '0;
+        entry_seq_q    <= '0;
+        lines_pushed_q <= '0;
+        lines_taken_q  <= '0;
+        head_seq_q     <= '0;
+        flight_seq_q   <= '0;
+        line_seq_q     <= '0;
+      end else begin
+        if (rd_push) begin
+          entry_line_q[push_entry]        <= lines_pushed_q[rd_id[ID_W-1:0]];
+          entry_seq_q[push_entry]         <= rd_seq;
+          lines_pushed_q[rd_id[ID_W-1:0]] <= lines_pushed_q[rd_id[ID_W-1:0]] + 1'b1;
+        end
+        if (pick_load) begin
+          lines_taken_q[pick_id[ID_W-1:0]] <= lines_taken_q[pick_id[ID_W-1:0]] + 1'b1;
+          head_seq_q <= pick_seq;
+        end
+        if (line_go) begin
+          flight_seq_q <= head_seq_q;
+        end
+        if (flight_valid) begin
+          line_seq_q[line_tail] <= flight_seq_q;
+        end
+      end
+    end
+
+    // Lines past the order unit, oldest first
+    logic [STAGES-1:0] stage_valid;
+    logic [STAGES-1:0][IO_ID_W-1:0] stage_id;
+    logic [STAGES-1:0][SEQ_W-1:0] stage_seq;
+    logic [STAGES-1:0] stage_last;
+    logic [STAGES-1:0] stage_zero;
+    logic [STAGES-1:0][1:0] stage_resp;
+    logic [STAGES-1:0][SEQ_W-1:0] stage_expect;
+    logic [STAGES-1:0] stage_follows;  // same ID as the open burst before it
+    logic open_after;  // the youngest line past the order unit is not last
+    logic [IO_ID_W-1:0] open_after_id;
+
+    always_comb begin
+      for (int q = 0; q < 2; q++) begin
+        stage_valid[q] = 32'(line_count) > q;
+        stage_id[q]    = line_stored[line_head^1'(q)][DATA_LSB-1:ID_LSB];
+        stage_seq[q]   = line_seq_q[line_head^1'(q)];
+        stage_last[q]  = line_stored[line_head^1'(q)][LAST_BIT];
+        stage_resp[q]  = line_stored[line_head^1'(q)][RESP_LSB+1:RESP_LSB];
+        stage_zero[q]  = !line_stored[line_head^1'(q)][DATA_LSB+SEQ_W];
+      end
+      stage_valid[FLIGHT] = flight_valid;
+      stage_id[FLIGHT]    = flight_id;
+      stage_seq[FLIGHT]   = flight_seq_q;
+      stage_last[FLIGHT]  = flight_last;
+      stage_resp[FLIGHT]  = flight_resp;
+      stage_zero[FLIGHT]  = flight_zero;
+      stage_valid[HEAD]   = !head_empty;
+      stage_id[HEAD]      = head_id;
+      stage_seq[HEAD]     = head_seq_q;
+      stage_last[HEAD]    = head_last;
+      stage_resp[HEAD]    = SLVERR;
+      stage_zero[HEAD]    = head_data.zero;
+      open_after          = r_open_q;
+      open_after_id       = r_open_id_q;
+      for (int k = 0; k < STAGES; k++) begin
+        stage_expect[k]  = rd_done_q[stage_id[k][ID_W-1:0]];
+        stage_follows[k] = !open_after || stage_id[k] == open_after_id;
+        for (int j = 0; j < k; j++) begin
+          if (stage_valid[j] && stage_last[j] && stage_id[j] == stage_id[k]) begin
+            stage_expect[k] = stage_expect[k] + 1'b1;
+          end
+        end
+        if (stage_valid[k]) begin
+          open_after    = !stage_last[k];
+          open_after_id = stage_id[k];
+        end
+      end
+    end
+
+    // Per-ID view of the chains
+    logic [IDS-1:0][2:0] id_entries;
+    logic [IDS-1:0][2:0] id_heads;
+    logic [IDS-1:0][2:0] id_tails;
+    logic [IDS-1:0][SEQ_W-1:0] id_head_seq;
+    logic [IDS-1:0][SEQ_W-1:0] id_tail_seq;
+    logic [IDS-1:0] id_open;
+    logic [IDS-1:0][SEQ_W-1:0] id_unanswered;  // oldest burst with lines in the chain
+    logic [ENTRIES-1:0] entry_head;
+    logic [ENTRIES-1:0][2:0] entry_links_in;
+    logic [ENTRIES-1:0][LINE_W-1:0] entry_place;
+    logic [ENTRIES-1:0][SEQ_W-1:0] entry_age;
+    logic [ENTRIES-1:0] entry_again;  // second visit of a held line
+    logic [SLOTS-1:0][2:0] slot_finals;  // visits that free the slot, and the free on its way
+    logic [SLOTS-1:0][2:0] slot_keeps;  // first visits of a held line
+    logic [SLOTS-1:0][2:0] slot_agains;
+    logic [SLOTS-1:0][2:0] slot_requests;  // read data requested, not yet in the store
+
+    assign entry_head = entry_head_q | successor;
+
+    always_comb begin
+      entry_links_in = '0;
+      for (int e = 0; e < ENTRIES; e++) begin
+        entry_again[e] = e >= SLOTS && !entry_data[e].zero;
+        if (entry_valid[e] && entry_has_next[e] && 32'(entry_next[e]) < ENTRIES) begin
+          entry_links_in[entry_next[e]] = entry_links_in[entry_next[e]] + 1'b1;
+        end
+      end
+      for (int x = 0; x < IDS; x++) begin
+        id_entries[x]    = '0;
+        id_heads[x]      = '0;
+        id_tails[x]      = '0;
+        id_head_seq[x]   = '0;
+        id_tail_seq[x]   = '0;
+        id_open[x]       = rd_in_burst_q && rd_cur_id_q == IO_ID_W'(x);
+        id_unanswered[x] = rd_done_q[x];
+        for (int e = 0; e < ENTRIES; e++) begin
+          if (entry_valid[e] && entry_id[e] == IO_ID_W'(x)) begin
+            id_entries[x] = id_entries[x] + 1'b1;
+            if (entry_head[e]) begin
+              id_heads[x]    = id_heads[x] + 1'b1;
+              id_head_seq[x] = id_head_seq[x] | entry_seq_q[e];
+            end
+            if (entry_tail[e]) begin
+              id_tails[x]    = id_tails[x] + 1'b1;
+              id_tail_seq[x] = id_tail_seq[x] | entry_seq_q[e];
+            end
+          end
+        end
+        for (int k = 0; k < STAGES; k++) begin
+          if (stage_valid[k] && stage_last[k] && stage_id[k] == IO_ID_W'(x)) begin
+            id_unanswered[x] = id_unanswered[x] + 1'b1;
+          end
+        end
+      end
+      for (int e = 0; e < ENTRIES; e++) begin
+        entry_place[e] = entry_line_q[e] - lines_taken_q[entry_id[e][ID_W-1:0]];
+        entry_age[e]   = entry_seq_q[e] - id_unanswered[entry_id[e][ID_W-1:0]];
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        slot_finals[s] = 3'(rd_freed_q[s]);
+        slot_keeps[s] = '0;
+        slot_agains[s] = '0;
+        slot_requests[s] = 3'(rd_pending_q[s]) +
+            3'(rd_cmd_valid_q && rd_cmd_slot_q == SLOT_W'(s)) +
+            3'(return_valid_q && return_slot_q == SLOT_W'(s));
+        for (int q = 0; q < 2; q++) begin
+          if (32'(command_count) > q && command_stored[command_head^1'(q)][SLOT_W+HTID_W:COMMAND_SLOT_LSB]
+              == SLOT_W'(s)) begin
+            slot_requests[s] = slot_requests[s] + 1'b1;
+          end
+        end
+        if (entry_valid[s]) begin
+          if (entry_data[s].free) slot_finals[s] = slot_finals[s] + 1'b1;
+          else slot_keeps[s] = slot_keeps[s] + 1'b1;
+        end
+        if (!head_empty && !head_data.zero && head_data.slot == SLOT_W'(s)) begin
+          if (head_data.free) slot_finals[s] = slot_finals[s] + 1'b1;
+          else slot_keeps[s] = slot_keeps[s] + 1'b1;
+        end
+        for (int e = SLOTS; e < ENTRIES; e++) begin
+          if (entry_valid[e] && entry_again[e] && entry_data[e].slot == SLOT_W'(s)) begin
+            slot_finals[s] = slot_finals[s] + 1'b1;
+            slot_agains[s] = slot_agains[s] + 1'b1;
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      if (rst_ni) begin
+        // Open burst on the push side
+        assert (after_last == !rd_in_burst_q);
+        if (rd_in_burst_q) begin
+          assert (rd_cur_id_q < IO_ID_W'(IDS));
+          assert (rd_cur_seq_q == rd_pushed_q[rd_cur_id_q[ID_W-1:0]] - 1'b1);
+          assert (!rd_zero_q[rd_cur_id_q[ID_W-1:0]][rd_cur_seq_q]);
+        end
+        if (rd_has_keep_q) begin
+          assert (rd_in_burst_q && 32'(rd_keep_slot_q) < SLOTS);
+          assert (entry_valid[rd_keep_slot_q] && entry_hold[rd_keep_slot_q]);
+          assert (entry_id[rd_keep_slot_q] == rd_cur_id_q && entry_seq_q[rd_keep_slot_q] == rd_cur_seq_q);
+          assert (entry_first[rd_keep_slot_q] && !entry_last[rd_keep_slot_q] &&
+                  !entry_data[rd_keep_slot_q].free);
+        end
+
+        // Lines past the order unit
+        assert (3'(line_count) + 3'(flight_valid) <= 3'd2);
+        assert (32'(command_count) <= 2);
+        assert (line_tail == (line_head ^ (line_count == 2'd1)));
+        assert (command_count != 2'd1 || u_read_out.u_read_commands.tail_q != command_head);
+        assert (command_count == 2'd1 || u_read_out.u_read_commands.tail_q == command_head);
+        assert (beat == 0 || (line_count != 0 && r_open_q && r_open_id_q == stage_id[0] &&
+                              beat <= line_stored[line_head][RESP_LSB-1:1]));
+        assert (locked == open_after);
+        for (int k = 0; k < STAGES; k++) begin
+          if (stage_valid[k]) begin
+            assert (stage_id[k] < IO_ID_W'(IDS));
+            assert (stage_follows[k]);
+            assert (stage_seq[k] == stage_expect[k]);
+            assert (stage_seq[k] - rd_done_q[stage_id[k][ID_W-1:0]] <
+                    rd_pushed_q[stage_id[k][ID_W-1:0]] - rd_done_q[stage_id[k][ID_W-1:0]]);
+            assert (stage_zero[k] == rd_zero_q[stage_id[k][ID_W-1:0]][stage_seq[k]]);
+            assert (!stage_zero[k] || (stage_last[k] && stage_resp[k] == SLVERR));
+            assert (!rd_in_burst_q || stage_id[k] != rd_cur_id_q || stage_seq[k] != rd_cur_seq_q ||
+                    !stage_last[k]);
+          end
+        end
+        for (int q = 0; q < 2; q++) begin
+          if (stage_valid[q] && !stage_zero[q]) begin
+            assert (line_stored[line_head^1'(q)][DATA_LSB+SEQ_W-1:DATA_LSB] == stage_seq[q]);
+          end
+        end
+        if (flight_valid && !flight_zero) begin
+          assert (line_data_q[SEQ_W:0] == {1'b1, flight_seq_q});
+        end
+        assert (head_empty || !head_data.zero || !head_data.free);
+        if (!head_empty && !head_data.zero) begin
+          assert (32'(head_data.slot) < SLOTS);
+          assert (rd_returned_q[head_data.slot]);
+          assert (rd_tag_q[head_data.slot] == head_seq_q);
+        end
+
+        // Chains per ID
+        for (int x = 0; x < IDS; x++) begin
+          assert (lines_pushed_q[x] - lines_taken_q[x] == LINE_W'(id_entries[x]));
+          assert (id_heads[x] == 3'(id_entries[x] != 0));
+          assert (id_tails[x] == 3'(id_entries[x] != 0));
+          if (id_entries[x] != 0) begin
+            assert (id_head_seq[x] == id_unanswered[x]);
+            assert (id_tail_seq[x] == rd_pushed_q[x] - 1'b1);
+          end else begin
+            assert (id_unanswered[x] == rd_pushed_q[x] - SEQ_W'(id_open[x]));
+            assert ((locked && open_after_id == IO_ID_W'(x)) == id_open[x]);
+          end
+        end
+        assert ((successor & ~(entry_valid & ~entry_head_q)) == '0);
+        assert (!successor_valid || 32'(successor_index) < ENTRIES);
+        for (int e = 0; e < ENTRIES; e++) begin
+          assert (!entry_head_q[e] || entry_valid[e]);
+          assert (!entry_tail[e] || entry_valid[e]);
+          assert (!entry_hold[e] || (entry_valid[e] && rd_has_keep_q && 32'(rd_keep_slot_q) == e));
+          if (entry_valid[e]) begin
+            assert (entry_id[e] < IO_ID_W'(IDS));
+            assert (entry_has_next[e] == !entry_tail[e]);
+            assert (entry_links_in[e] == 3'(!entry_head[e]));
+            assert (entry_head[e] == (entry_place[e] == 0));
+            assert (entry_place[e] < lines_pushed_q[entry_id[e][ID_W-1:0]] -
+                    lines_taken_q[entry_id[e][ID_W-1:0]]);
+            assert (!entry_tail[e] ||
+                    entry_line_q[e] == lines_pushed_q[entry_id[e][ID_W-1:0]] - 1'b1);
+            assert (entry_data[e].zero == rd_zero_q[entry_id[e][ID_W-1:0]][entry_seq_q[e]]);
+            assert (!entry_data[e].zero ||
+                    (e >= SLOTS && entry_last[e] && entry_first[e] && !entry_data[e].free));
+            assert (!entry_again[e] || (entry_last[e] && entry_data[e].free));
+            assert (e >= SLOTS || (entry_data[e].slot == SLOT_W'(e) && rd_busy_q[e] &&
+                                   rd_tag_q[e] == entry_seq_q[e]));
+            if (entry_again[e]) begin
+              assert (32'(entry_data[e].slot) < SLOTS);
+              assert (rd_tag_q[entry_data[e].slot] == entry_seq_q[e]);
+              assert (entry_valid[entry_data[e].slot] || rd_returned_q[entry_data[e].slot]);
+              assert (!entry_valid[entry_data[e].slot] ||
+                      (entry_id[entry_data[e].slot] == entry_id[e] &&
+                       !entry_data[entry_data[e].slot].free));
+              assert (head_empty || head_data.zero || head_data.slot != entry_data[e].slot ||
+                      head_id == entry_id[e]);
+            end
+            assert (entry_seq_q[e] - id_unanswered[entry_id[e][ID_W-1:0]] <
+                    rd_pushed_q[entry_id[e][ID_W-1:0]] - id_unanswered[entry_id[e][ID_W-1:0]]);
+            assert (!entry_last[e] ||
+                    !(id_open[entry_id[e][ID_W-1:0]] && entry_seq_q[e] == rd_cur_seq_q));
+            assert (!entry_tail[e] || entry_last[e] == !id_open[entry_id[e][ID_W-1:0]]);
+            if (entry_head[e]) begin
+              assert (entry_first[e] == !(locked && entry_id[e] == open_after_id));
+            end
+            if (entry_has_next[e]) begin
+              assert (32'(entry_next[e]) < ENTRIES);
+              assert (entry_valid[entry_next[e]]);
+              assert (entry_id[entry_next[e]] == entry_id[e]);
+              assert (!entry_head[entry_next[e]]);
+              assert (entry_line_q[entry_next[e]] == entry_line_q[e] + 1'b1);
+              assert (entry_seq_q[entry_next[e]] == entry_seq_q[e] + SEQ_W'(entry_last[e]));
+              assert (entry_first[entry_next[e]] == entry_last[e]);
+            end
+          end
+        end
+
+        // Older lines of an ID carry older bursts
+        for (int e = 0; e < ENTRIES; e++) begin
+          for (int f = 0; f < ENTRIES; f++) begin
+            if (e != f && entry_valid[e] && entry_valid[f] && entry_id[e] == entry_id[f]) begin
+              assert (entry_place[e] != entry_place[f]);
+            end
+            if (e != f && entry_valid[e] && entry_valid[f] && entry_id[e] == entry_id[f] &&
+                entry_place[e] < entry_place[f]) begin
+              assert ((SEQ_W + 1)'(entry_age[e]) + (SEQ_W + 1)'(entry_last[e]) <=
+                      (SEQ_W + 1)'(entry_age[f]));
+            end
+          end
+        end
+
+        // Slots, their visits and their read data
+        for (int s = 0; s < SLOTS; s++) begin
+          assert (rd_busy_q[s] == (slot_finals[s] != 0 || slot_keeps[s] != 0));
+          assert (slot_finals[s] <= 3'd1 && slot_keeps[s] <= 3'd1 && slot_agains[s] <= 3'd1);
+          assert (!rd_freed_q[s] || (slot_keeps[s] == 0 && rd_returned_q[s]));
+          assert (slot_keeps[s] == 0 || slot_agains[s] == 1 ||
+                  (rd_has_keep_q && 32'(rd_keep_slot_q) == s));
+          assert (!(rd_has_keep_q && 32'(rd_keep_slot_q) == s) || slot_finals[s] == 0);
+          assert (loaded[s] == rd_returned_q[s]);
+          assert (slot_requests[s] + 3'(rd_returned_q[s] && rd_busy_q[s]) == 3'(rd_busy_q[s]));
+        end
+        for (int i = 0; i < EXTRAS; i++) begin
+          assert (2'(entry_valid[SLOTS+i]) + 2'(extra_back[i]) + 2'(extra_free[i]) == 2'd1);
         end
       end
     end
