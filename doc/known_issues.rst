@@ -188,14 +188,10 @@ Limits
   is moved into a partition of its own with a cap of 1, together with an
   agent that asks for shared credits, and the agent is granted one only if
   the port holds none.
-* The formal check of R order per ID of an I/O port is bounded. At 3 slots,
-  2 extra entries and 2 IDs it covers every trace of up to 12 cycles from
-  reset, which reaches an R burst passing a waiting burst of another ID at
-  cycle 6 but not long chains of slot reuse. Its harness has no induction
-  invariants for the read pipeline, the burst lock or the held wrap line.
-  B order is proved unbounded, but at 2 slots and 1 extra entry, because the
-  induction step at 3 slots and 2 extra entries had not finished after 25
-  minutes.
+* R and B order per ID of an I/O port are proved unbounded, but at 2 slots,
+  1 extra entry and 2 IDs. At 3 slots and 2 extra entries the B induction
+  step had not finished after 25 minutes, and the R step took 265 s, more
+  than a task is given in CI.
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
 * The snoop engine counts a SnpResp from any target still owed, so an answer

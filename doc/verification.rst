@@ -459,15 +459,14 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
        ``OneChainPerId``, ``ExtraInOneState``, ``ResponseRoomMatchesCount``,
        ``TailFollowsHead``
    * -
-     - ``rb_io_read_out`` returns R in AXI order per ID. 3 slots, 2 extra
-       entries, 2 IDs.
-     - bounded, 12 cycles from reset, 164 to 190 s
+     - ``rb_io_read_out`` returns R in AXI order per ID, with each line's
+       burst and a refused burst's SLVERR. 2 slots, 1 extra entry, 2 IDs.
+     - k-induction, depth 1, 14 to 22 s
      - ``TakenInIdOrder``, ``OneHeadPerId``, ``BurstBeatsTogether``
 
-Three jobs are bounded because their k-induction did not finish within
-five minutes: the two owner jobs and the R order task of ``io_order``.
-Their depths and the cases those depths reach are given below. The run time
-of every job is printed by ``make formal``.
+Only the two owner jobs are bounded. Their depths and the cases those
+depths reach are given below. The run time of every job is printed by
+``make formal``.
 
 ``buffer_lists`` and ``ingress_charges`` close by 1-induction on the
 Bitwuzla solver. Their induction steps did not finish in five minutes on
@@ -515,12 +514,38 @@ write order. Its covers show a B passing a waiting burst of another ID
 a done last line (step 6) and a push behind a tail that leaves in the same
 cycle (step 3).
 
-The R order proof would need the same chain invariants and more for the
-read pipeline, the burst lock and the held wrap line, which have not been
-written, so it stays bounded. Each further step of its bounded run costs
-about four times the one before. Depth 12 took up to 190 s beside the other
-tasks of the job, so depth 13 was not run. The times in the table are from
-two runs of ``make formal/io_order`` on a machine shared with other runs.
+The R order proof uses the same ghost numbers and chain invariants. A line
+that has left the order unit keeps its burst number through the head
+register, the line in flight and the two-line R queue, and the harness adds:
+
+* a line past the order unit holds the oldest burst of its ID not yet ended
+  on R, after the last lines ahead of it, and a line behind one that is not
+  last has the same ID;
+* the burst lock is set exactly while the youngest line past the order unit,
+  or else the R burst under way, is not last, and a chain head is marked
+  first unless its ID holds the lock;
+* an ID with no entries holds the lock exactly while its burst is still
+  being pushed;
+* a held wrap line is valid, first in the open burst and not yet freeing its
+  slot, and its second visit has the same ID, burst and slot;
+* a busy slot has one visit that frees it, or is being freed, beside at most
+  one held first visit, and its read data is requested once and stays in the
+  line store until the slot is pushed again;
+* a queued line carries the data and response of its burst.
+
+The R task runs on Bitwuzla with 3-bit burst numbers, enough at this size
+because at most 7 bursts of an ID can be outstanding. On Yices with 4-bit
+burst numbers the same step took 501 s. At 3 slots and 2 extra entries the R
+task also closes, but it took 265 s beside one other proof, which is more
+than a task is given in CI, so the job runs the smaller size.
+
+With the pick offered any ready first entry instead of the head of its ID,
+in a copy of ``rb_io_order``, the R task fails, and a bounded run from reset
+breaks the chain invariants at step 4. With those invariants left out, the
+bounded run sends an R line with the wrong burst at step 7.
+
+The times in the table are from runs of ``make formal/io_order`` on a
+machine shared with other runs.
 
 The two owner jobs are bounded because k-induction fails at once without
 invariants that tie the filter rows to the tracker pins. Tried by hand on
