@@ -329,8 +329,8 @@ missing data file, on a failed run that is not a known failure, and on a
 line of the data it cannot parse. Branches are the arms of every if, case
 and conditional operator.
 
-* The last run gave 99.7 % of lines (3490 of 3502) and 99.1 % of branches
-  (1511 of 1525). Every file is at 100 % of lines but ``rb_req_buffer``
+* The last run gave 99.7 % of lines (3551 of 3563) and 99.1 % of branches
+  (1542 of 1556). Every file is at 100 % of lines but ``rb_req_buffer``
   (96.1 %), and at 100 % of branches but ``rb_req_buffer`` and five tracker
   state machines. The lowest branch figure is ``rb_trk_copy_back`` at
   88.9 %.
