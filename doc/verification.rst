@@ -377,8 +377,7 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
        offer hand-offs and retries, and proves that every record in the
        replay queue and every replay commit carries the head of its owner's
        list. 4 entries, 2 trackers, 2 BI entries, 2 partitions.
-     - k-induction, depth 1, both tasks (68 s in ``make formal`` on a
-       loaded machine)
+     - k-induction, depth 1, both tasks
      - ``ListAnchorsListed``, ``LinkWriteListed``,
        ``ReplayRecordIsListHead``, ``CommitReplayIsListHead`` and the
        one-item-per-owner checks
@@ -391,8 +390,7 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
      - ``ReservedConserved``, ``SharedConserved``, ``PoolConserved``
    * - ``ingress_charges``
      - The same harness with each partition's charge and its cap.
-     - k-induction, depth 1 (51 s in ``make formal`` on a loaded
-       machine)
+     - k-induction, depth 1
      - ``ChargeConserved``, ``PoolIsSumOfCharges``, ``GrantUnderCap``,
        ``OpenUnderCap``
    * - ``replay_progress``
@@ -454,19 +452,26 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
    * - ``io_order``
      - ``rb_io_write_retire`` returns B in AXI order per ID, with the order
        chains well formed. 2 slots, 1 extra entry, 2 IDs.
-     - k-induction, depth 1, 111 to 284 s
+     - k-induction, depth 1
      - ``TakenInIdOrder``, ``OneHeadPerId``, ``EntriesInChains``,
        ``OneChainPerId``, ``ExtraInOneState``, ``ResponseRoomMatchesCount``,
        ``TailFollowsHead``
    * -
      - ``rb_io_read_out`` returns R in AXI order per ID, with each line's
        burst and a refused burst's SLVERR. 2 slots, 1 extra entry, 2 IDs.
-     - k-induction, depth 1, 14 to 22 s
+     - k-induction, depth 1
      - ``TakenInIdOrder``, ``OneHeadPerId``, ``BurstBeatsTogether``
 
+One run of ``make -j8 formal`` on an otherwise idle machine of 8 cores took
+69 s in all. The jobs took 69 s (``ingress_charges``), 68 s (``io_order``,
+its four tasks side by side), 51 s (``buffer_lists``), 28 s
+(``owner_rows``), 24 s (``owner_excl``), 23 s (``ingress_credits``), 8 s
+(``snoop_expansion``), 6 s (``snoop_answers``), 5 s (``replay_progress``),
+4 s each (``bi_owner``, ``arbiter_share`` and ``tracker_pool``) and 2 s
+(``line_cam``). ``make formal`` prints the run time of every job.
+
 Only the two owner jobs are bounded. Their depths and the cases those
-depths reach are given below. The run time of every job is printed by
-``make formal``.
+depths reach are given below.
 
 ``buffer_lists`` and ``ingress_charges`` close by 1-induction on the
 Bitwuzla solver. Their induction steps did not finish in five minutes on
