@@ -321,8 +321,9 @@ $(COV_TOP_RUNS): coverage-top/%: $(COV_DIR)/harness/$$(call test_build,$$*)/buil
 	build=$(call test_build,$*); args="$(TOP_ARGS_default)"; [ $$build = default ] || args="$(TOP_ARGS_other)"; \
 	$(call coverage_run,$(COV_DIR)/top/$*,$*,$(COV_DIR)/harness/$$build/V$(HARNESS_TOP) +test=$${name%@*} +seed=$$seed $$args)
 
-# The top-level runs come first, so that their long harness builds start first.
-coverage: $(COV_TOP_RUNS) $(COV_UNIT_RUNS)
+# The unit runs come first, because the longest single run (regs, about 14
+# minutes under coverage) must not be left to the end.
+coverage: $(COV_UNIT_RUNS) $(COV_TOP_RUNS)
 	@$(call tool_check,$(VERILATOR_COVERAGE),coverage)
 	@rm -f $(COV_DIR)/merged.dat $(COV_DIR)/merged.info $(COV_DIR)/report.txt; \
 	status=0; files=; \
