@@ -12,6 +12,13 @@ traffic in, and an APB slave holds the registers. Everything below is what
 can be seen at those ports. The unit structure behind them is described in
 the Riverbank-HN microarchitecture notes.
 
+A producer can also stash a line into the cache of a named agent, the
+target T, so that T's first read of the line hits in its own cache. A stash
+is a hint. The home or T may drop it, and a dropped stash leaves the line as
+the plain request would. Stashing is specified in this document but not
+built in this release, which treats its opcodes as not valid and has none of
+its fields, ports, registers or error code.
+
 The slice has one clock and one active-low asynchronous reset for all of its
 logic and every port. The target clock is 533 MHz.
 
@@ -77,6 +84,13 @@ read by the package. The others are fixed.
    * - ``TXN_W``
      - 8
      - Width of an agent transaction id.
+   * - ``STASH_TGT_W``
+     - 9
+     - Width of a stash target. It is the same at every build, so that a
+       target beyond the build's agents is seen as an error, not aliased.
+   * - ``IO_USER_W``
+     - 10
+     - Width of an I/O port's AWUSER, ``STASH_TGT_W`` + 1.
 
 We ship the default build and run the others in CI. Each has a file list in
 ``rtl/builds``.
@@ -380,6 +394,10 @@ Outputs end in ``_o`` and inputs in ``_i``. The I/O ports are packed arrays
      - in
      - [4] x 8, 48, 8, 3, 2, 1
      - I/O write address (``IO_ID_W`` = 8).
+   * - ``io_awuser_i``
+     - in
+     - [4] x ``IO_USER_W``
+     - Stash request of the write burst (see I/O ports).
    * - ``io_wvalid_i``, ``io_wready_o``
      - in, out
      - [4] x 1
@@ -484,6 +502,10 @@ Every flit the slice sends carries zero in the fields its message does not
 use. The slice ignores the unused fields of a flit it receives, and agents
 should send them as zero.
 
+The two stash fields (``stash_tgt`` and ``stash_accept``) take bits that the
+messages carrying them leave unused, so stashing changes no flit width. In
+``rb_pkg`` each is one view of a packed union over those bits.
+
 REQ flit (``rb_req_flit_t``, agent to home)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -541,6 +563,12 @@ REQ flit (``rb_req_flit_t``, agent to home)
      - [3:0]
      - [3:0]
      - Credits returned by a CreditReturn.
+   * - ``stash_tgt``
+     - 9
+     - [8:0]
+     - [8:0]
+     - Target T of a StashOnce. Shares its bits with ``atomic_op``,
+       ``atomic_size`` and ``count``.
 
 SNP flit (``rb_snp_flit_t``, home to agent)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -637,6 +665,12 @@ RSP flit (``rb_rsp_flit_t``, both directions)
      - [4]
      - [4]
      - Credit type of a CreditGrant, 1 for shared.
+   * - ``stash_accept``
+     - 1
+     - [4]
+     - [4]
+     - 1 in a SnpResp that accepts a stash offer. Shares its bit with
+       ``shared_credit``.
    * - ``count``
      - 4
      - [3:0]
@@ -740,9 +774,21 @@ Encodings
    * - 10
      - ``REQ_WRITE_UNIQUE_PTL``
      - I/O partial write with a byte mask, internal only.
+   * - 11
+     - ``REQ_STASH_ONCE_SHARED``
+     - StashOnceShared, place a shared copy in T's cache.
+   * - 12
+     - ``REQ_STASH_ONCE_UNIQUE``
+     - StashOnceUnique, place a unique copy in T's cache.
+   * - 13
+     - ``REQ_WRITE_UNIQUE_FULL_STASH``
+     - I/O full-line write stashed to T, internal only.
+   * - 14
+     - ``REQ_WRITE_UNIQUE_PTL_STASH``
+     - I/O partial write stashed to T, internal only.
 
-Codes 7 and 11 to 15, and the internal codes 8 to 10, are not valid on the
-mesh.
+Codes 7 and 15, and the internal codes 8 to 10, 13 and 14, are not valid on
+the mesh. A write stash's code is its plain write's code plus 4.
 
 .. list-table:: SNP opcodes (``rb_snp_op_e``)
    :header-rows: 1
@@ -766,6 +812,12 @@ mesh.
    * - 5
      - ``SNP_UNIQUE_DATA``
      - Invalidate, data to the home even if clean.
+   * - 6
+     - ``SNP_STASH_SHARED``
+     - SnpStashShared, offer of a StashOnceShared.
+   * - 7
+     - ``SNP_STASH_UNIQUE``
+     - SnpStashUnique, offer of a StashOnceUnique or a write stash.
 
 Code 0 (``SNP_NONE``) is never sent.
 
@@ -797,6 +849,10 @@ Code 0 (``SNP_NONE``) is never sent.
      - ``RSP_CREDIT_GRANT``
      - home to agent
      - CreditGrant of request credits.
+   * - 5
+     - ``RSP_STASH_DONE``
+     - home to agent
+     - StashDone, completion of a StashOnce. Grants nothing.
 
 .. list-table:: DAT opcodes (``rb_dat_op_e``)
    :header-rows: 1
@@ -883,7 +939,8 @@ Message set
 
 The table lists every message with the fields it uses. Other fields are zero
 as stated above. R is the requester, *h* the HTID the home gave the
-transaction, and *t* the requester's ``txn_id``.
+transaction, and *t* the requester's ``txn_id``. In a stash, T is the target
+and *u* the ``txn_id`` that T returns when it accepts the offer.
 
 .. list-table::
    :header-rows: 1
@@ -902,6 +959,11 @@ transaction, and *t* the requester's ``txn_id``.
      - R, home
      - as above, plus ``atomic_op``, ``atomic_size``, and ``addr[5:0]`` the
        byte offset
+   * - StashOnceShared, StashOnceUnique
+     - REQ
+     - R, home
+     - ``src`` = R, ``txn_id`` = t, ``addr``, ``shared_credit``, ``demand``,
+       ``stash_tgt`` = T
    * - CreditReturn
      - REQ
      - agent, home
@@ -916,6 +978,14 @@ transaction, and *t* the requester's ``txn_id``.
      - home, R
      - ``agent`` = R, ``htid`` = h, ``txn_id`` = t, ``state`` = grant,
        ``err``. An error Comp has ``htid`` 0 and state I
+   * - Stash offer (SnpStashShared, SnpStashUnique)
+     - SNP
+     - home, T
+     - ``tgt`` = T, ``htid`` = h, ``addr``
+   * - StashDone
+     - RSP
+     - home, R
+     - ``agent`` = R, ``htid`` = h, ``txn_id`` = t
    * - DataPull
      - RSP
      - home, R
@@ -933,6 +1003,11 @@ transaction, and *t* the requester's ``txn_id``.
      - holder, home
      - ``agent`` = holder, ``htid`` = snoop's HTID, ``state`` = holder's
        state after the snoop, ``fwd_failed``
+   * - SnpResp to a stash offer
+     - RSP
+     - T, home
+     - ``agent`` = T, ``htid`` = h, ``state`` = I, ``stash_accept``, and
+       ``txn_id`` = u when ``stash_accept`` is 1
    * - CompData from the home
      - DAT
      - home, R
@@ -958,6 +1033,14 @@ transaction, and *t* the requester's ``txn_id``.
      - DAT
      - R, home
      - ``agent`` = R, ``htid`` = h, ``txn_id`` = t, ``data`` = operand
+
+A stash that T accepts sends T a CompData from the home or by a forward, and
+T answers it with a CompAck. In these messages and in the forward's snoop, T
+takes R's place and *u* takes the place of *t*, so ``agent`` = T,
+``fwd_agent`` = T and ``txn_id`` or ``fwd_txn_id`` = u. The home cannot use
+R's *t* or its own HTID for this, because T may have a request of its own
+open with R's ``txn_id``, and an HTID is unique within one slice only while
+T may have offers from several slices open.
 
 HTIDs are the home's choice. Trackers use 0 to ``TRACKERS``-1 and
 back-invalidation entries use ``TRACKERS`` to ``TRACKERS`` +
@@ -1338,15 +1421,159 @@ I/O internal requests
        are merged over it (I/O bytes win) and the full line is written.
        Otherwise memory is written with the byte mask as WSTRB. New entry I.
 
+Stash requests
+^^^^^^^^^^^^^^
+
+A stash is decided in its line's arrival order like any request, with T as
+the grantee. The decision writes the new entry with T in it before T
+has seen the offer, so the filter is never written from a snoop answer. Four
+conditions, all read at the decision, drop a stash:
+
+* T's bit is already set. This applies to StashOnceShared and
+  StashOnceUnique only. A write stash snoops T as it snoops every other
+  holder.
+* T is R.
+* The entry is I and the set has no free way without a live transaction. A
+  stash never takes a victim, so one partition's stashes never
+  back-invalidate another partition's lines.
+* T is in a partition other than the requester's, and the requester's
+  partition has its bit in ``STASH_CROSS`` clear. Both partitions are read
+  from the map registers at the decision.
+
+A dropped stash runs as its plain form. A StashOnce gets its StashDone and
+nothing else, and a write stash is decided as a WriteUniqueFull or
+WriteUniquePtl, so the entry ends as the plain request leaves it. A stash
+that is not dropped sends T an offer, which T accepts or declines (see Agent
+rules and snoop answers).
+
+A StashOnceShared is decided as a ReadShared by T. T takes R's place in that
+table, including the pick of a sharer above T, and *others* is all of H
+because T's bit is clear. The offer is sent first, and the forward or the
+memory read is used only once T has accepted. The home may issue the memory
+read before the offer is answered and drops its data on a decline. R may be
+the sharer or owner that gets the forward.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 18 10 28
+
+   * - Entry
+     - Snoops after acceptance
+     - Data, fallback
+     - Grant to T
+     - New entry
+   * - I
+     - none
+     - memory
+     - E
+     - U(T)
+   * - S
+     - SnpSharedFwd to one sharer in H
+     - forwarded, memory
+     - S
+     - S(H + T)
+   * - O(P)
+     - SnpSharedFwd to P
+     - forwarded, memory
+     - S
+     - O(P)(H + T)
+   * - U(P)
+     - SnpSharedFwd to P
+     - forwarded, memory
+     - S
+     - O(P){P, T}
+
+A StashOnceUnique takes every copy away and gives T the only one. Its offer
+is sent once every snoop answer is in. Memory is read only when no dirty
+data arrived, and the read may be issued before the offer is answered.
+Dirty data goes to T in M and reaches memory only on a decline.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 18 10 28
+
+   * - Entry
+     - Snoops before the offer
+     - Data, fallback
+     - Grant to T
+     - New entry
+   * - I
+     - none
+     - memory
+     - E
+     - U(T)
+   * - S, O, U
+     - SnpUnique to every agent in H, R included when its bit is set
+     - dirty data from the answers, memory
+     - M if dirty data arrived, else E
+     - U(T)
+
+A write stash is decided as its plain write, and T gets the written line
+instead of memory. Its offer is sent once every snoop answer is in, so it
+never overtakes the SnpUnique to T, and once the whole line is at the home.
+A partial write stash without dirty data reads the rest of the line from
+memory for this. If that read fails, no offer is sent, the stash is handled
+as declined and the plain masked write is made.
+The new entry is U(T), and I once a decline has been replayed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 22 18 24
+
+   * - Request
+     - Snoops before the offer
+     - Line at the home
+     - Accepted
+     - Declined
+   * - WriteUniqueFullStash
+     - SnpUnique to every agent in H, T included
+     - the I/O data. Snoop data is dropped.
+     - CompData(M) to T. No memory write.
+     - full-line memory write
+   * - WriteUniquePtlStash
+     - SnpUnique to every agent in H, T included
+     - the I/O bytes merged over dirty snoop data, or over the line read
+       from memory when none arrived
+     - CompData(M) to T. No memory write.
+     - the full line when dirty data arrived, else the I/O bytes with the
+       byte mask as WSTRB
+
+Stash declines
+^^^^^^^^^^^^^^
+
+When T declines, the tracker replays the request once by its HTID before it
+finishes, which is the one case of a transaction decided twice. The second
+decision removes T from the entry as an Evict by T would, and a way whose
+entry becomes I is freed. The line stays with the stash's transaction until
+then, so no later request is decided on an entry that still holds T. Without the replay, a CleanUnique or WriteBack of T's waiting
+behind the stash would be answered as if T still held the line. A reference
+model removes T when it sees the decline, before it decides the next request
+for the line. The replay waits in the replay queue as a parked tracker's
+retry does, and the replay bound under Progress bounds covers it.
+
+A decline leaves memory as current as the plain request would. A
+StashOnceUnique writes the dirty data it collected as a full line, because
+the line ends in I, and a write stash makes the write given as declined in
+the table above. A StashOnceShared has moved no data and writes nothing.
+After the replay the entry is:
+
+* I for a StashOnceUnique, a write stash, and a StashOnceShared from I.
+* The entry before the stash for a StashOnceShared from S or O.
+* O(P){P} for a StashOnceShared from U(P). It holds the same agent as U(P)
+  but is decided by the O(P) rows, so a later ReadShared from P gets S.
+
+A partial write stash whose memory read failed is replayed in the same way.
+
 Allocation and back-invalidation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Only a ReadShared, ReadUnique or CleanUnique to a line in state I takes a
-new filter way. A way whose entry becomes I is freed. A new line takes the
-lowest free way with no live transaction. When there is none, the victim is
-the first valid way with no live transaction at or after a rotating pointer,
-counting up and wrapping. The filter has one pointer, which is 0 after reset
-and moves to the way after each victim. The victim's holders each get a
+Only a ReadShared, ReadUnique or CleanUnique to a line in state I, or a
+stash to such a line that is not dropped, takes a new filter way. A way whose
+entry becomes I is freed. A new line takes the lowest free way with no live
+transaction. When there is none, the victim is the first valid way with no
+live transaction at or after a rotating pointer, counting up and wrapping. A
+stash never takes a victim. The filter has one pointer, which is 0 after
+reset and moves to the way after each victim. The victim's holders each get a
 SnpUnique from a back-invalidation entry (HTID of ``TRACKERS`` or above),
 and dirty data is written to memory as a full line. Requests that arrive for
 the victim line meanwhile wait and are then served in arrival order. No
@@ -1364,13 +1591,17 @@ Agents must follow these rules, and the testbench's agent models do.
 * An agent has at most one request outstanding per line. It sends
   ReadShared or ReadUnique only for a line it holds in I, CleanUnique only
   from S or O, WriteBack only from M, O or E, and Evict only from S or E.
-  An Atomic may be sent from any state.
+  An Atomic or a StashOnce may be sent from any state.
 * A dirty line (M or O) leaves the cache only by WriteBack or by a snoop.
 * An agent answers every snoop, and never makes a snoop answer wait for one
   of its own requests. While its WriteBack waits, it answers from the
   written-back copy as if the line were still in its cache.
-* Every Comp and CompData is answered with a CompAck, except an error Comp.
-  A WriteBack's CopyBack takes the place of the CompAck.
+* Every Comp, StashDone and CompData is answered with a CompAck, except an
+  error Comp, which changes nothing at the agent. A WriteBack's CopyBack
+  takes the place of the CompAck.
+* StashDone grants nothing, so a StashOnce changes R's copy of the line
+  only through the snoops R receives, which can come before or after the
+  StashDone.
 * An agent keeps its copy while its CleanUnique waits and loses it only to
   a snoop. A silent drop would leave the agent's bit set, and the home would
   grant E or M for a copy that is gone.
@@ -1382,6 +1613,22 @@ Agents must follow these rules, and the testbench's agent models do.
   CompData comes from another agent.
 * An agent returns its unused shared credits once its request queue is
   empty.
+
+A stash offer always finds T in I, because T's bit was clear at the
+decision or T has just answered the transaction's own SnpUnique. T answers
+the offer at once and never makes the answer wait for anything. It may
+accept only when both of these hold, and may decline at any time for any
+reason:
+
+* T has no request of its own open for the line, a waiting WriteBack or
+  Evict included.
+* T has room for the line and a free ``txn_id``.
+
+An accepted stash is an open transaction of T's on the line, under the
+``txn_id`` *u* that T returned, until T's CompAck. T sends no request for the
+line and does not reuse *u* until then. When the CompData arrives, from the
+home or from a forwarding holder, T installs the line in the granted state
+and answers with CompAck.
 
 A snoop is answered according to the agent's state when it arrives.
 
@@ -1433,9 +1680,18 @@ A snoop is answered according to the agent's state when it arrives.
      - I
      - SnpResp(I)
      - I
+   * - SnpStashShared, SnpStashUnique
+     - I, accepting
+     - SnpResp(I) with ``stash_accept`` = 1 and ``txn_id`` = u
+     - I, then the grant of the CompData
+   * - SnpStashShared, SnpStashUnique
+     - I, declining
+     - SnpResp(I) with ``stash_accept`` = 0
+     - I
 
 A successful forward sends nothing to the home. The requester's CompAck,
-which carries the snoop's HTID, tells the home that the forward is done.
+which carries the snoop's HTID, tells the home that the forward is done. In
+a stash the requester of the forward is T.
 
 A ReadOnce returns the line as it was when the holder answered SnpOnce.
 Stores that the holder makes after its answer are not seen, and a test must
@@ -1531,6 +1787,52 @@ I/O requests are internal, so only their snoops and memory traffic appear on
 the slice's ports. A ReadOnce sends at most one SnpOnce, and a WriteUnique
 sends a SnpUnique to every holder and one AW/W to memory.
 
+Stashes
+^^^^^^^
+
+StashOnce:
+
+#. R sends StashOnceShared or StashOnceUnique with ``stash_tgt`` = T.
+#. The home decides the request and sends StashDone to R, which answers
+   with CompAck. This pair waits for none of the steps below, and the
+   StashDone can reach R before or after any snoop of the transaction.
+#. A StashOnceUnique sends SnpUnique to every holder and waits for every
+   answer.
+#. The home sends SnpStashShared or SnpStashUnique to T, and T answers with
+   SnpResp.
+#. On acceptance, the home sends CompData(grant) to T. A StashOnceShared
+   with a holder sends SnpSharedFwd to that holder instead, which sends
+   CompData(S) to T. T sends CompAck.
+#. On a decline, the home writes any dirty data it holds to memory and
+   replays the request to remove T.
+
+A dropped StashOnce ends after step 2. A forward to a holder that has
+dropped the line fails as for a read, and the home then reads memory and
+sends CompData(S) to T itself. A memory read error gives T a CompData with
+``poison`` = 1, as a read of T's own would get.
+
+Write stash:
+
+#. An I/O write burst arrives with the ``STASH`` bit of AWUSER set. Each
+   line it writes becomes a WriteUniqueFullStash or WriteUniquePtlStash to
+   T.
+#. The home sends SnpUnique to every holder, T included, and waits for
+   every answer.
+#. The I/O bytes land at the home. A partial line without dirty data is
+   completed by a memory read.
+#. The home sends SnpStashUnique to T, and T answers with SnpResp.
+#. On acceptance, the home sends CompData(M) to T and writes nothing to
+   memory. T sends CompAck.
+#. On a decline, the home makes the memory write of the plain write and
+   replays the request to remove T.
+
+A stash brings in these RSP flits: the SnpResp of every snooped holder that
+sends no data, the answer to the offer, T's CompAck when T accepted, R's
+CompAck for a StashOnce, and one SnpResp more when a forward fails. A
+transaction gets at most ``AGENTS`` + 1 snoop answers. That many come in a
+write stash to a line that every agent holds, because T answers both its
+SnpUnique and the offer.
+
 When a transaction finishes
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -1540,7 +1842,8 @@ finished. A transaction finishes when every message it expects has arrived
 been read out of the line buffer, and the memory port has taken every write
 it owes, which means the address has been accepted by the port's queue and
 the data read out of the line buffer. The memory write may still be
-outstanding on AXI.
+outstanding on AXI. A stash also waits for the answer to its offer, for T's
+CompAck when T accepted, and for the replay that removes T when T declined.
 
 
 Memory port
@@ -1576,6 +1879,14 @@ internal request per line it touches, in beat order.
   strobed by the burst becomes a WriteUniqueFull, and any other line a
   WriteUniquePtl with the burst's strobes as byte mask. A line with no
   strobed byte makes no request.
+* A write burst whose AWUSER has ``STASH`` set stashes every line it writes
+  to the agent in ``TARGET``. Those lines become WriteUniqueFullStash and
+  WriteUniquePtlStash requests, which are decided as described under Stash
+  requests. A burst with ``STASH`` clear ignores ``TARGET``.
+* A stash burst whose ``TARGET`` names no agent of the build (a value at or
+  above ``AGENTS``) is written as plain WriteUniqueFull and WriteUniquePtl
+  requests and gets OKAY. It is logged once per burst with
+  ``ERR_BAD_STASH``. A refused burst is not checked for this.
 * B is sent once every line write of the burst has finished at the home.
   After that, any request that reaches the slice sees the written data.
 * R and B keep AXI order per ID, and nothing more. Once a burst's own lines
@@ -1592,6 +1903,20 @@ internal request per line it touches, in beat order.
   ended. They draw request credits from the shared pool under their
   partition's cap, and a port that waits for credits or line buffers may
   hold its READY signals low for as long as it needs.
+
+.. list-table:: AWUSER fields (``io_awuser_i``)
+   :header-rows: 1
+   :widths: 16 12 72
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``STASH``
+     - [0]
+     - 1 asks for a write stash of every line of the burst.
+   * - ``TARGET``
+     - [9:1]
+     - Target agent T, ``STASH_TGT_W`` bits.
 
 Refused bursts get SLVERR, make no internal request and are logged as I/O
 errors. A refused write accepts and drops its data beats. A refused read
@@ -1656,9 +1981,11 @@ The cases below are where requests can meet on one line or one resource.
        outstanding at the memory port, so it returns the written data.
    * - CompAck rule
      - Once the home has answered R's request on a line, it sends R no snoop
-       for that line until R's CompAck (or CopyBack) arrives. The one
-       exception is the SnpUnique of R's own Atomic. Snoops that reach R
-       before its request is answered belong to earlier requests.
+       for that line until R's CompAck (or CopyBack) arrives. The
+       exceptions are the SnpUnique of R's own Atomic and the SnpSharedFwd
+       or SnpUnique of R's own StashOnce. Snoops that reach R before its
+       request is answered belong to earlier requests. Once T has accepted
+       an offer, the home sends T no snoop for that line until T's CompAck.
    * - Credit return racing a grant
      - No credit is lost. The late grant is returned by a further
        CreditReturn (see Request credits).
@@ -1669,10 +1996,51 @@ The cases below are where requests can meet on one line or one resource.
    * - Back-invalidation and a new request for the victim
      - The request waits until the back-invalidation has finished and is
        then served from state I.
+   * - Stash and a request of T's own for the line
+     - T declines an offer while its own request for the line is open, so
+       that request is decided after the decline replay, on an entry without
+       T. A ReadShared or ReadUnique is then served as usual. Behind a write
+       stash, whose SnpUnique took T's copy, a CleanUnique is served as a
+       ReadUnique with CompData, and a WriteBack or Evict gets Comp(I). A
+       WriteBack's dirty data has already reached the home in T's answer to
+       that SnpUnique. A StashOnce ahead of T's request is dropped when
+       T's bit is set and declined otherwise. A request that T sends after
+       its CompAck for an accepted stash is decided on the entry that holds
+       T.
+   * - Two stashes to one line
+     - Arrival order decides. After a placed stash T's bit is set, so a
+       later StashOnce to the same T is dropped, and a later write stash
+       snoops T and offers the line again. After a decline, the next stash
+       is decided on the entry that the replay left. Stashes to one T for
+       other lines, or from other slices, are independent, and T accepts
+       each under its own ``txn_id``.
+   * - Stash and an I/O read
+     - Arrival order decides. A ReadOnce behind a stash is decided on the
+       entry that the stash left, so it snoops T when that entry is U(T).
+   * - Stash and an Atomic
+     - Arrival order decides. An Atomic behind a placed stash snoops T with
+       the other holders and leaves the line I. A stash behind an Atomic is
+       decided from I. An Atomic of T's own makes T decline, as for any
+       request of T's.
+   * - Stash into a full set
+     - A stash to a line in I whose set has no free way without a live
+       transaction is dropped at its decision. It never parks, takes a
+       victim or starts a back-invalidation. A stash to a line that has an
+       entry uses that line's way, which is not a victim candidate while
+       the stash's transaction lives.
+   * - Stash and a back-invalidation of the line
+     - A stash that arrives while its line is being back-invalidated waits,
+       and is decided from I once the back-invalidation has finished. A
+       placed line can later be a victim like any other, and T then gets a
+       SnpUnique.
+   * - Stash and a write to the map or ``STASH_CROSS``
+     - The partition check reads the registers at the decision, so a write
+       applies to every stash decided after it, including one that arrived
+       earlier and waited behind other requests.
 
 Every credited request completes exactly once. The completion is the
-CompData or Comp to the requester, or for a WriteBack with r = 1 the
-DataPull that the CopyBack answers.
+CompData, Comp or StashDone to the requester, or for a WriteBack with r = 1
+the DataPull that the CopyBack answers.
 
 Progress bounds
 ^^^^^^^^^^^^^^^
@@ -1789,10 +2157,26 @@ A write takes effect in the cycle after its access phase.
      - ``IO_MAP``
      - RW
      - Partitions of the I/O ports.
+   * - 0x0C4
+     - ``STASH_CROSS``
+     - RW
+     - Cross-partition stash enable per partition.
    * - 0x100 + 16p
      - ``COUNTERS[p]``
      - RO
      - Completion and wait-cycle counters of partition p, four words.
+   * - 0x180 + 4p
+     - ``STASH_PLACED[p]``
+     - RO
+     - Stashes of partition p that T accepted.
+   * - 0x1A0 + 4p
+     - ``STASH_DECLINED[p]``
+     - RO
+     - Stashes of partition p that T declined.
+   * - 0x1C0 + 4p
+     - ``STASH_DROPPED[p]``
+     - RO
+     - Stashes of partition p that the home dropped.
 
 ``AGENT_MAP`` words for agents at or above ``AGENTS`` read 0 and ignore
 writes.
@@ -1827,6 +2211,11 @@ writes.
      - 0x0A
      - Bit c enables the interrupt for error code c. The reset value enables
        codes 2 and 4, so the register reads 0x0000_0014.
+   * - ``IRQ_ENABLE``
+     - [11]
+     - RW
+     - 0
+     - Enables the interrupt for code 11 (``ERR_BAD_STASH``).
    * - ``ERR_FIRST``
      - [31:28]
      - RO
@@ -1852,6 +2241,11 @@ writes.
      - W1C
      - 0
      - ``PENDING``, bit c is set when an error of code c is logged.
+   * - ``ERR_COUNT``
+     - [11]
+     - W1C
+     - 0
+     - ``PENDING`` bit of code 11 (``ERR_BAD_STASH``).
    * - ``ERR_COUNT``
      - [27:16]
      - RO
@@ -1931,6 +2325,27 @@ writes.
      - RO
      - 0
      - ``WAIT``, bits [47:32] as captured by the last read of + 0x8.
+   * - ``STASH_CROSS``
+     - [p]
+     - RW
+     - 0
+     - ``CROSS``, partition p may stash into agents of other partitions,
+       p = 0 to 7.
+   * - ``STASH_PLACED[p]``
+     - [31:0]
+     - RO
+     - 0
+     - ``COUNT``, stashes accepted by T.
+   * - ``STASH_DECLINED[p]``
+     - [31:0]
+     - RO
+     - 0
+     - ``COUNT``, stashes declined by T.
+   * - ``STASH_DROPPED[p]``
+     - [31:0]
+     - RO
+     - 0
+     - ``COUNT``, stashes dropped by the home.
 
 ``irq_o`` is 1 while any bit of ``PENDING`` is set whose bit in
 ``IRQ_ENABLE`` is also set. When several errors are logged in one cycle,
@@ -1944,6 +2359,14 @@ request that took a request-buffer entry. ``WAIT`` adds, every cycle, the
 number of request-buffer entries that the partition's requests hold, so
 ``WAIT`` / ``COMPLETIONS`` is the mean time a request waited for a tracker.
 Both are 48 bits and wrap.
+
+The stash counters count every stash request that reaches its decision
+exactly once, in the partition the request belongs to. A write stash counts
+once per line. ``STASH_PLACED`` counts an accepting answer to the offer and
+``STASH_DECLINED`` a declining one. ``STASH_DROPPED`` counts a stash dropped
+at its decision and a partial write stash whose memory read failed, neither
+of which sends an offer. A stash whose target names no agent is logged as an
+error and counted in none of them. The counters are 32 bits and wrap.
 
 A change to a weight or cap applies from the next arbitration or grant
 after the write. A map write takes effect as described under Request
@@ -1982,7 +2405,9 @@ information, and none stops the slice. The codes are those of ``rb_err_e``.
      - A memory read returned an error. The requester gets CompData with
        ``poison`` = 1, and an I/O read gets SLVERR on that line's beats. An
        Atomic whose read failed returns its CompData poisoned and does not
-       write the line.
+       write the line. A StashOnce's T gets its CompData poisoned. A
+       partial write stash makes the plain masked write, and its burst
+       gets OKAY.
      - [7:0] HTID of the reader
    * - 4
      - ``ERR_MEM_WRITE``
@@ -2028,6 +2453,14 @@ information, and none stops the slice. The codes are those of ``rb_err_e``.
      - ``ERR_IO``
      - A refused I/O burst (see I/O ports).
      - [1:0] port, [4:2] reason, [15:8] AXI ID, [16] 1 for a write
+   * - 11
+     - ``ERR_BAD_STASH``
+     - A stash target at or above ``AGENTS``. A StashOnce is handled as a
+       misaddressed request. It takes no entry, its credit goes back at
+       once, and R gets an error Comp. An I/O write burst is written
+       without stashing (see I/O ports).
+     - [7:0] agent or [1:0] port, [15:8] ``txn_id`` or AXI ID, [24:16]
+       target, [27] 1 for an I/O burst
 
 The channel bits of a link-credit error are bit 0 REQ, 1 RSP in, 2 DAT in,
 3 SNP, 4 RSP out and 5 DAT out. An unexpected REQ flit logs its agent and
@@ -2039,8 +2472,8 @@ precedence over a corrected one. Only the request that decoded the row read
 from the RAM logs it. A request that decides on a newer row forwarded from
 an older request logs nothing.
 
-Checks run in this order at the REQ input: credit, then opcode, then slice.
-A request that fails one check is not checked further.
+Checks run in this order at the REQ input: credit, then opcode, then slice,
+then stash target. A request that fails one check is not checked further.
 
 
 Performance test conditions
@@ -2090,3 +2523,6 @@ WriteBack or Evict is a second request on the REQ channel and in the
 pipeline, which takes one request per cycle. A back-invalidation adds the
 victim holder's SnpResp to the requester's CompAck on the inbound RSP
 channel. The miss-stream target does not apply to such a stream.
+
+Stashing has no throughput target. Its RSP flits per stash are listed under
+Transactions, Stashes.
