@@ -75,6 +75,20 @@ Units
    * - registers
      - APB block, error log, maps, weights, caps and counters.
 
+Stashing is specified in the interface but not built in this release. Beyond
+the package, it will touch these units:
+
+* ingress, for the new opcodes and the target check
+* filter, for the stash decisions, the rule that a stash takes no victim,
+  the partition check and the decline replay
+* trackers, with a state machine for StashOnce and an offer step in the I/O
+  write machine
+* snoop engine, for the offer, its accept bit and returned ``txn_id``, and
+  an answer count that can take two answers from T
+* mesh in and egress, for the stash fields and StashDone
+* I/O ports, for AWUSER and the per-burst target check
+* registers, for ``STASH_CROSS``, the stash counters and the new error code
+
 
 Request path
 ------------
