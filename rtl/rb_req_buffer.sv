@@ -675,6 +675,16 @@ module rb_req_buffer
   `RB_ASSERT_KNOWN(ReleaseValidKnown, release_valid_o)
   `RB_ASSERT_IMPL(ReplayHeadKnown, replay_valid_o, !$isunknown(replay_head))
 
+  // ENTRY INDEX RANGE
+  // Where REQ_ENTRIES is not a power of two, an ENTRY_W-bit index can name an
+  // entry that does not exist, and a read there is undefined in the netlist.
+  `RB_ASSERT_IMPL(AllocEntryInRange, i2_valid_q, int'(alloc_entry) < REQ_ENTRIES)
+  `RB_ASSERT_IMPL(CommitEntryInRange, commit_new || commit_replay, int'(commit_entry) < REQ_ENTRIES)
+  `RB_ASSERT_IMPL(QueuePopInRange, queue_pop_i, int'(queue_head_q[queue_pop_part_i]) < REQ_ENTRIES)
+  `RB_ASSERT_IMPL(LookupEntryInRange,
+                  queue_pop_i || (replay_pop_i && (replay_head.kind == PK_REPLAY)),
+                  int'(lookup_entry_i) < REQ_ENTRIES)
+
 `ifndef SYNTHESIS
   // ENTRY PARTITION TRACKING
   // Every entry is in exactly one place. The per-entry record below follows
