@@ -41,7 +41,9 @@ the listed modules from random two-state values.
      - Ingress, request buffer and arbiter: random traffic, weighted round
        robin, replay first, same-line order across partitions, commit races,
        credit overflow, wrong slice, caps and remap, tracker pressure,
-       handover and victim list moves, reset in mid-traffic.
+       handover and victim list moves, reset in mid-traffic, and a LINK to a
+       handover tracker in the cycle its list moves there, directed and in
+       random traffic.
    * - ``filter``
      - Filter pipeline against a row model: sweep and first access, random
        decisions, same-set hazards, single and double ECC errors, a full write

@@ -241,6 +241,7 @@ module tb_rb_req_side;
   int bi_life_min = 8;
   int bi_life_max = 40;
   int move_link_pct = 0;  // BI entries that wait for a LINK to move with
+  int move_ahead_pct = 0;  // BI entries that move ahead of a request for their line
   int move_wait = 16;  // longest such wait after the BI entry is done
 
   // REQUEST BOOKKEEPING
@@ -319,6 +320,7 @@ module tb_rb_req_side;
   int                           gift_from          [TRACKERS];  // giver promised to a parked tracker
   int                           gift_bi            [TRACKERS];
   bit                           moved_nonempty     [TRACKERS];
+  longint unsigned              moved_at           [TRACKERS];
 
   // BI ENTRY MODEL
   // A BI entry owns its victim line until it moves its pending list to its
@@ -334,6 +336,7 @@ module tb_rb_req_side;
   int                           bhand              [BI_ENTRIES];
   longint unsigned              bdone              [BI_ENTRIES];
   bit                           bwait_link         [BI_ENTRIES];
+  bit                           bmove_ahead        [BI_ENTRIES];
 
   assign retry_rd_req = treq[retry_rd_htid];
 
@@ -358,6 +361,7 @@ module tb_rb_req_side;
   int victim_commits = 0;
   int list_moves = 0;
   int moves_with_link = 0;  // LINK to the source list in the cycle of its move
+  int links_at_move = 0;  // LINK to the destination list in the cycle of its move
   int moves_then_handoff = 0;  // destination hands off in the next cycle
   int lists_moved = 0;  // moves and hand-overs that carried a non-empty list
   longint unsigned move_seen_at = 0;
@@ -674,6 +678,7 @@ module tb_rb_req_side;
     bhand[b] = handover;
     bdone[b] = bi_life();
     bwait_link[b] = (move_link_pct > 0) && ($urandom_range(99) < move_link_pct);
+    bmove_ahead[b] = (move_ahead_pct > 0) && ($urandom_range(99) < move_ahead_pct);
     tstate[handover] = T_HANDOVER;
   endfunction
 
@@ -805,6 +810,41 @@ module tb_rb_req_side;
     return c;
   endfunction
 
+  // BI ENTRY LIST MOVE
+  // Returns the entry that moves its list to its handover tracker in this
+  // cycle, or -1. An entry marked to move ahead is taken before the commit of
+  // the cycle is decided, and only with a request for its line at F4 (or after
+  // move_wait), so that request links to the new owner in the cycle of the
+  // move. Any other entry is taken after the decision.
+  function automatic int take_move(bit ahead, bit commit_next_valid, rb_commit_t commit_next);
+    for (int b = 0; b < BI_ENTRIES; b++) begin
+      if (bstate[b] == B_BUSY && now >= bdone[b] && bmove_ahead[b] == ahead) begin
+        int htid = TRACKERS + b;
+        int handover = bhand[b];
+        bit linked = commit_next_valid && commit_next.kind == PK_NEW &&
+            commit_next.action == ACT_LINK && int'(commit_next.htid) == htid;
+        bit due = now >= bdone[b] + longint'(move_wait);
+        bit ready;
+        if (ahead) begin
+          ready = due || (f4_stage.valid && f4_stage.tag.kind == PK_NEW &&
+                          f4_stage.req.line == bline[b]);
+        end else begin
+          ready = !bwait_link[b] || linked || due;
+        end
+        if (ready) begin
+          tline[handover] = bline[b];
+          tstate[handover] = T_MOVED;
+          moved_nonempty[handover] = list_nonempty[htid] || linked;
+          moved_at[handover] = now;
+          bstate[b] = B_FREE;
+          list_moves++;
+          return b;
+        end
+      end
+    end
+    return -1;
+  endfunction
+
   // PER-CYCLE MODEL
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -822,6 +862,7 @@ module tb_rb_req_side;
     end else begin
       rb_commit_t next_commit;
       bit         next_commit_valid;
+      int         moving;
       // OBSERVE
       if (req_lcrd) begin
         link_cred++;
@@ -921,6 +962,10 @@ module tb_rb_req_side;
             commit.htid == list_move_from) begin
           moves_with_link++;
         end
+        if (commit_valid && commit.kind == PK_NEW && commit.action == ACT_LINK &&
+            commit.htid == list_move_to) begin
+          links_at_move++;
+        end
       end
 
       if (walk_enable) walk_buffer();
@@ -944,6 +989,10 @@ module tb_rb_req_side;
           if (charge[p] > cap_max_seen[p]) cap_max_seen[p] = charge[p];
         end
       end
+
+      // BI ENTRIES AHEAD OF THE DECISION
+      list_move_valid <= 1'b0;
+      moving = take_move(1'b1, 1'b0, '0);
 
       // PIPELINE AND COMMIT
       next_commit_valid = f4_stage.valid;
@@ -994,12 +1043,16 @@ module tb_rb_req_side;
             end
           end
           T_MOVED: begin
-            if (moved_nonempty[t]) begin
-              tstate[t] = T_HANDOFF_REQ;
-              handoff_q.push_back(t);
-            end else begin
-              tstate[t] = T_LINGER;
-              tdone[t]  = now + LINGER;
+            // A list moved ahead of this cycle's decision reaches the buffer
+            // at the next edge, so the new owner acts a cycle later.
+            if (now != moved_at[t]) begin
+              if (moved_nonempty[t]) begin
+                tstate[t] = T_HANDOFF_REQ;
+                handoff_q.push_back(t);
+              end else begin
+                tstate[t] = T_LINGER;
+                tdone[t]  = now + LINGER;
+              end
             end
           end
           T_LINGER: begin
@@ -1023,25 +1076,11 @@ module tb_rb_req_side;
       // BI ENTRIES
       // One list move per cycle. A LINK commit issued at this edge to the
       // moving list reaches the buffer in the same cycle as the move.
-      list_move_valid <= 1'b0;
-      for (int b = 0; b < BI_ENTRIES; b++) begin
-        if (bstate[b] == B_BUSY && now >= bdone[b]) begin
-          automatic int htid = TRACKERS + b;
-          automatic int handover = bhand[b];
-          automatic bit linked = next_commit_valid && next_commit.kind == PK_NEW &&
-              next_commit.action == ACT_LINK && int'(next_commit.htid) == htid;
-          if (!bwait_link[b] || linked || now >= bdone[b] + longint'(move_wait)) begin
-            list_move_valid <= 1'b1;
-            list_move_from <= HTID_W'(htid);
-            list_move_to <= HTID_W'(handover);
-            tline[handover] = bline[b];
-            tstate[handover] = T_MOVED;
-            moved_nonempty[handover] = list_nonempty[htid] || linked;
-            bstate[b] = B_FREE;
-            list_moves++;
-            break;
-          end
-        end
+      if (moving < 0) moving = take_move(1'b0, next_commit_valid, next_commit);
+      if (moving >= 0) begin
+        list_move_valid <= 1'b1;
+        list_move_from  <= HTID_W'(TRACKERS + moving);
+        list_move_to    <= HTID_W'(bhand[moving]);
       end
 
       // DRIVE: MESH REQ
@@ -1187,6 +1226,7 @@ module tb_rb_req_side;
     bi_life_min        = 8;
     bi_life_max        = 40;
     move_link_pct      = 0;
+    move_ahead_pct     = 0;
     move_wait          = 16;
     watch_enable       = 0;
   endtask
@@ -1211,6 +1251,7 @@ module tb_rb_req_side;
     victim_commits = 0;
     list_moves = 0;
     moves_with_link = 0;
+    links_at_move = 0;
     moves_then_handoff = 0;
     lists_moved = 0;
     watch_served.delete();
@@ -1882,6 +1923,80 @@ module tb_rb_req_side;
     check_watched("victim move", 9);
   endtask
 
+  task automatic test_link_at_move();
+    localparam logic [LINE_W-1:0] LineE = LINE_W'(700);
+    localparam logic [LINE_W-1:0] LineF = LINE_W'(701);
+    int bi;
+    int bi_htid;
+    int handover;
+    start_test("request linking to the handover tracker in the cycle of the move");
+    life_min = 100000;
+    life_max = 100000;
+    bi_life_min = 100000;
+    bi_life_max = 100000;
+    watch_enable = 1;
+    watch_line = LineE;
+
+    // a request to line F evicts line E into a BI entry
+    victim_next = 1;
+    victim_next_line = LineE;
+    add_agent_job(0, LineF, REQ_READ_SHARED);
+    for (int c = 0; c < 400 && victim_commits == 0; c++) @(negedge clk);
+    bi = bi_of_line(LineE);
+    if (victim_commits != 1 || bi < 0) begin
+      fail("line E was not evicted");
+      return;
+    end
+    bi_htid  = TRACKERS + bi;
+    handover = bhand[bi];
+    bmove_ahead[bi] = 1;
+
+    // six requests wait behind the BI entry, which is done but keeps its list
+    send_requests(1, 6, LineE);
+    repeat (REQUESTERS + 40) @(negedge clk);
+    if (!list_nonempty[bi_htid] || list_nonempty[handover]) fail("line E list is not at the BI entry");
+    life_min = 30;
+    life_max = 30;
+    move_wait = 1000;
+    bdone[bi] = now;
+    repeat (20) @(negedge clk);
+    if (bstate[bi] != B_BUSY) fail("the BI entry moved its list before a request came");
+
+    // the seventh request links to the handover tracker in the cycle of the move
+    send_requests(7, 1, LineE);
+    for (int c = 0; c < 400 && bstate[bi] == B_BUSY; c++) @(negedge clk);
+    repeat (3) @(negedge clk);
+    if (list_moves != 1 || links_at_move != 1) begin
+      fail($sformatf("%0d moves, %0d with a LINK to the destination list, expected one each",
+                     list_moves, links_at_move));
+    end
+    if (list_nonempty[bi_htid] || !list_nonempty[handover]) begin
+      fail("the move did not take line E list to the handover tracker");
+    end
+
+    send_requests(8, 3, LineE);
+    repeat (REQUESTERS + 40) @(negedge clk);
+    end_long_lives();
+    drain_and_check("link at move", 20000);
+    check_watched("link at move", 10);
+  endtask
+
+  task automatic test_moves_ahead();
+    start_test("random traffic with list moves ahead of the decision");
+    hold_pct = 10;
+    park_pct = 5;
+    gift_pct = 30;
+    victim_pct = 10;
+    victim_lines = 16;
+    move_link_pct = 30;
+    move_ahead_pct = 50;
+    random_traffic(4000, 16, 12, 0);
+    drain_and_check("moves ahead", 20000);
+    $display("moves ahead: %0d list moves, %0d with a LINK to the source, %0d to the destination",
+             list_moves, moves_with_link, links_at_move);
+    if (links_at_move == 0) fail("moves ahead: no LINK reached a list in the cycle it moved there");
+  endtask
+
   // MAIN
   initial begin
     sweep_done = 1'b0;
@@ -1903,6 +2018,8 @@ module tb_rb_req_side;
     test_handover_move();
     test_victim_move();
     test_reset_mid_traffic();
+    test_link_at_move();
+    test_moves_ahead();
 
     if (source_rr_checks == 0) fail("no cycle had two request sources to arbitrate");
     if (demand_grant_checks == 0 || demand_clears == 0) fail("demand flags were not exercised");
