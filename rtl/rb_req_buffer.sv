@@ -658,6 +658,10 @@ module rb_req_buffer
                   ) && is_tracker(move_to))
   `RB_ASSERT_IMPL(VictimMoveSides, victim_move, is_tracker(victim_from) && !is_tracker(victim_to
                   ) && is_htid(victim_to))
+  // A way gift rides on the retry of a parked tracker, never the giver, so
+  // the victim arms of commit_owner and the owner read are never taken.
+  `RB_ASSERT_IMPL(VictimMoveOnRetry, victim_move, (commit_i.kind == PK_RETRY) && is_tracker(
+                  commit_i.htid) && (commit_i.htid != victim_from))
   `RB_ASSERT_IMPL(
       MovesDisjoint, move_valid && victim_move,
       (move_from != victim_from) && (move_to != victim_to) && (move_from != victim_to) && (move_to != victim_from))
