@@ -658,6 +658,10 @@ module rb_req_buffer
                   ) && is_tracker(move_to))
   `RB_ASSERT_IMPL(VictimMoveSides, victim_move, is_tracker(victim_from) && !is_tracker(victim_to
                   ) && is_htid(victim_to))
+  // A way gift rides on the retry of a parked tracker, never the giver, so
+  // the victim arms of commit_owner and the owner read are never taken.
+  `RB_ASSERT_IMPL(VictimMoveOnRetry, victim_move, (commit_i.kind == PK_RETRY) && is_tracker(
+                  commit_i.htid) && (commit_i.htid != victim_from))
   `RB_ASSERT_IMPL(
       MovesDisjoint, move_valid && victim_move,
       (move_from != victim_from) && (move_to != victim_to) && (move_from != victim_to) && (move_to != victim_from))
@@ -674,6 +678,16 @@ module rb_req_buffer
   `RB_ASSERT_KNOWN(ReplayValidKnown, replay_valid_o)
   `RB_ASSERT_KNOWN(ReleaseValidKnown, release_valid_o)
   `RB_ASSERT_IMPL(ReplayHeadKnown, replay_valid_o, !$isunknown(replay_head))
+
+  // ENTRY INDEX RANGE
+  // Where REQ_ENTRIES is not a power of two, an ENTRY_W-bit index can name an
+  // entry that does not exist, and a read there is undefined in the netlist.
+  `RB_ASSERT_IMPL(AllocEntryInRange, i2_valid_q, int'(alloc_entry) < REQ_ENTRIES)
+  `RB_ASSERT_IMPL(CommitEntryInRange, commit_new || commit_replay, int'(commit_entry) < REQ_ENTRIES)
+  `RB_ASSERT_IMPL(QueuePopInRange, queue_pop_i, int'(queue_head_q[queue_pop_part_i]) < REQ_ENTRIES)
+  `RB_ASSERT_IMPL(LookupEntryInRange,
+                  queue_pop_i || (replay_pop_i && (replay_head.kind == PK_REPLAY)),
+                  int'(lookup_entry_i) < REQ_ENTRIES)
 
 `ifndef SYNTHESIS
   // ENTRY PARTITION TRACKING
