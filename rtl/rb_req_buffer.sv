@@ -208,7 +208,6 @@ module rb_req_buffer
   logic [     BI_W-1:0] move_from_bi;
   logic [TRACKER_W-1:0] victim_from_tracker;
   logic                 move_hit;
-  logic                 victim_hit;
   logic [   HTID_W-1:0] commit_owner;
   logic [    HTIDS-1:0] owner_sel;
 
@@ -221,16 +220,11 @@ module rb_req_buffer
   assign move_from_bi = BI_W'(move_from - HTID_W'(TRACKERS));
   assign victim_from_tracker = TRACKER_W'(victim_from);
   assign move_hit = move_valid && (commit_i.htid == move_from);
-  assign victim_hit = victim_move && (commit_i.htid == victim_from);
 
-  always_comb begin
-    commit_owner = commit_i.htid;
-    if (move_hit) begin
-      commit_owner = move_to;
-    end else if (victim_hit) begin
-      commit_owner = victim_to;
-    end
-  end
+  // A victim move rides on the retry of a parked tracker, never on a commit
+  // aimed at the giver or at the BI entry, so only a hand-over redirects
+  // the commit (VictimMoveOnRetry).
+  assign commit_owner = move_hit ? move_to : commit_i.htid;
 
   // anchors carried by each move, read once and fanned out
   logic [  HTIDS-1:0] tail_is_entry;
@@ -312,11 +306,10 @@ module rb_req_buffer
         victim_in = victim_move && (victim_to == HTID_W'(h));
         emptied   = move_valid && (move_from == HTID_W'(h));
       end
-      owner_sel[h] = ((commit_i.htid == HTID_W'(h)) && !emptied) || (move_in && move_hit) ||
-          (victim_in && victim_hit);
+      owner_sel[h]   = ((commit_i.htid == HTID_W'(h)) && !emptied) || (move_in && move_hit);
       moved_valid[h] = list_valid_q[h] && !emptied;
-      moved_head[h] = list_head_now[h];
-      moved_tail[h] = list_tail_now[h];
+      moved_head[h]  = list_head_now[h];
+      moved_tail[h]  = list_tail_now[h];
       if (move_in) begin
         moved_valid[h] = move_listed;
         moved_head[h]  = move_head;
@@ -344,12 +337,6 @@ module rb_req_buffer
     owner_head   = list_head_padded[commit_i.htid];
     owner_tail   = list_tail_padded[commit_i.htid];
     owner_single = tail_is_entry_padded[commit_i.htid];
-    if (victim_move && (commit_i.htid == victim_to)) begin
-      owner_listed = victim_listed;
-      owner_head   = victim_head;
-      owner_tail   = victim_tail;
-      owner_single = victim_single;
-    end
     if (move_valid && (commit_i.htid == move_to)) begin
       owner_listed = move_listed;
       owner_head   = move_head;
@@ -659,7 +646,7 @@ module rb_req_buffer
   `RB_ASSERT_IMPL(VictimMoveSides, victim_move, is_tracker(victim_from) && !is_tracker(victim_to
                   ) && is_htid(victim_to))
   // A way gift rides on the retry of a parked tracker, never the giver, so
-  // the victim arms of commit_owner and the owner read are never taken.
+  // the commit owner and the owner read need no victim arm.
   `RB_ASSERT_IMPL(VictimMoveOnRetry, victim_move, (commit_i.kind == PK_RETRY) && is_tracker(
                   commit_i.htid) && (commit_i.htid != victim_from))
   `RB_ASSERT_IMPL(

@@ -433,6 +433,9 @@ module formal_buffer_lists
         assume (is_tracker(commit_i.victim_from_htid));
         assume (!is_tracker(commit_i.victim_bi) && in_range(commit_i.victim_bi));
         assume (!u_buffer.list_valid_q[commit_i.victim_bi]);
+        // a way gift rides on the retry of a parked tracker, never the giver
+        assume ((commit_i.kind == PK_RETRY) && is_tracker(commit_i.htid) &&
+                (commit_i.htid != commit_i.victim_from_htid));
       end
     end
 
