@@ -23,6 +23,7 @@ rtl/rb_filter_decide.sv
 rtl/rb_filter.sv
 rtl/rb_regs.sv
 rtl/rb_rr_arb.sv
+rtl/rb_group_arb.sv
 rtl/rb_trk_sched.sv
 rtl/rb_stream_merge.sv
 rtl/rb_tracker_pool.sv

@@ -67,12 +67,14 @@ module rb_trk_gift
   logic [    WAY_W-1:0] gift_deliver_way_q;
   logic                 gift_ok;
 
-  rb_rr_arb #(
+  // The pick of the last cycle is masked because its tracker drops the request only after
+  // seeing gift_pick_o.
+  rb_group_arb #(
       .N(TRACKERS)
   ) u_gift_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (gift_req_i),
+      .req_i    (gift_req_i & ~gift_pick_q),
       .advance_i(!gift_busy_q),
       .valid_o  (gift_arb_valid),
       .grant_o  (gift_arb_grant),

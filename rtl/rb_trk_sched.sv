@@ -38,13 +38,13 @@ module rb_trk_sched #(
 
   // PICK
   // The previous pick is masked because its requester drops only a cycle after its grant.
-  rb_rr_arb #(
+  rb_group_arb #(
       .N(N)
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (req_i & ~pick_grant_q),
-      .advance_i(pick),
+      .advance_i(space),
       .valid_o  (arb_valid),
       .grant_o  (arb_grant),
       .idx_o    ()
@@ -59,7 +59,7 @@ module rb_trk_sched #(
       pick_grant_q <= '0;
     end else begin
       pick_valid_q <= pick;
-      pick_grant_q <= pick ? arb_grant : '0;
+      pick_grant_q <= space ? arb_grant : '0;
     end
   end
 
