@@ -447,6 +447,24 @@ read, memory write, RSP out, DAT out, I/O data) through round-robin
 schedulers, one grant per resource per cycle. Snoops need no scheduler,
 because the job goes to the snoop engine with the START commit.
 
+Each scheduler picks in two levels, over groups of 16 trackers. The group is
+picked round robin from a registered flag per group, and the tracker is then
+picked round robin among the live requests of that group. The flags are known
+early in the cycle, so a request goes through a 16-way pick only. A flag is
+set when its group has a request left for the next cycle. The tracker granted
+in a cycle still shows its request in the next one, so it is left out, and a
+winning group keeps its flag only if it has a second request. A flag is
+therefore never stale, and a busy scheduler grants once per cycle.
+
+* While no flag is up, the lowest group with a request wins at once and the
+  pointers stay put. A request to an idle scheduler is picked in its first
+  cycle and granted in the next.
+* While other groups hold flags, a request in a group without one waits a
+  cycle for its flag. This changes the order of grants but not their rate.
+
+The way hand-over pick of ``rb_trk_gift`` uses the same arbiter. Builds with
+16 trackers or fewer pick in one level.
+
 A tracker that snoops waits for the engine's ``done`` and then reads its
 flags.
 
