@@ -13,7 +13,7 @@ namespace rb {
 namespace {
 
 // REGISTERS
-constexpr uint32_t REG_ERR_FIRST = 0x008, REG_ERR_INFO = 0x00C, REG_ERR_COUNT = 0x010;
+constexpr uint32_t REG_ERR_FIRST = 0x008, REG_ERR_INFO = 0x00C, REG_ERR_COUNT = 0x010, REG_COUNTERS = 0x100;
 constexpr unsigned ERR_CREDIT = 5, ERR_LINK_CREDIT = 6;
 constexpr uint32_t LINK_CHANNEL_REQ = 1;
 
@@ -117,6 +117,18 @@ IoBurst line_write(Random& random, unsigned id, uint64_t pa, bool full) {
   burst.data.push_back(data);
   burst.strobe.push_back(full ? ~0ULL : (random.next() | 1));
   return burst;
+}
+
+// COMPLETIONS summed over the partitions
+uint64_t all_completions(Testbench& bench) {
+  uint64_t sum = 0;
+  for (int partition = 0; partition < PARTITIONS; partition++) {
+    uint32_t base = REG_COUNTERS + 16 * uint32_t(partition);
+    uint64_t low = bench.apb_read(base);
+    uint64_t high = bench.apb_read(base + 4) & 0xffff;
+    sum += high << 32 | low;
+  }
+  return sum;
 }
 
 // The error log as read at one moment
@@ -298,6 +310,77 @@ bool done_burst(Testbench& bench, const Options& options) {
   }
   printf("short transactions completed in bursts: %ld agent requests and %d I/O writes\n", finished,
          rounds * IO_PORTS * 6);
+  return bench.drain();
+}
+
+// DONE WAIT
+// A finished tracker's done report can wait behind the reports of trackers that finished before it, one report a
+// cycle, while the tracker hands off and runs the request queued behind it. Trackers are taken lowest first and the
+// reports are granted round robin. The low trackers get Atomics of a bad size whose error Comps are held in the
+// outbound RSP channel, and the high ones get reads whose CompAcks are held in the inbound one. Behind each read
+// queues an I/O ReadOnce, whose SnpOnce the reader answers with data, or a read by the next agent, which the reader
+// serves by a forward. The RSP channels are released four cycles apart, so the bad Atomics' reports hold back
+// those of the reads while the requests behind the reads run and finish. The reference checks every completion and
+// read beat, and the completion counters must count each request once.
+bool done_wait(Testbench& bench, const Options& options) {
+  Lines lines(bench);
+  bench.configure(MeshConfig::plain(4));
+  fixed_memory(bench);
+  bench.reset();
+  if (!open_ports(bench)) return false;
+  const int rounds = int(options.cycles ? options.cycles : 4);
+  const int n = AGENTS;
+  const int per_port = 2 * n / IO_PORTS;
+
+  long finished = 0;
+  for (int round = 0; round < rounds; round++) {
+    std::vector<uint64_t> bad(2 * n), read(2 * n);
+    for (auto& line : bad) line = lines.next();
+    for (auto& line : read) line = lines.next();
+    long before = bench.reference().completions();
+    uint64_t counted = all_completions(bench);
+
+    // Atomics held at their error Comps, then reads held at their CompAcks
+    bench.hold_rsp_out(true);
+    for (int i = 0; i < 2 * n; i++) {
+      QueuedRequest request{bad[i], false, ReqOp::ATOMIC};
+      request.bad_atomic = true;
+      bench.agents[i / 2]->enqueue(request);
+    }
+    if (!bench.run(60)) return false;
+    bench.hold_rsp_in(true);
+    for (int i = 0; i < 2 * n; i++) bench.agents[i / 2]->enqueue(QueuedRequest{read[i], false, ReqOp::READ_SHARED});
+    if (!bench.run(150)) return false;
+
+    // A ReadOnce or a read by the next agent behind each read
+    for (int i = 0; i < 2 * n; i += 2)
+      bench.io[i / per_port]->submit(line_read(unsigned(i % per_port), pa_of(read[i], bench.slice()), 0));
+    for (int i = 1; i < 2 * n; i += 2)
+      bench.agents[(i / 2 + 1) % n]->enqueue(QueuedRequest{read[i], false, ReqOp::READ_SHARED});
+    if (!bench.run(150)) return false;
+    bench.hold_rsp_out(false);
+    if (!bench.run(4)) return false;
+    bench.hold_rsp_in(false);
+    if (!settle_all(bench, "the release of the held Atomics and reads")) return false;
+
+    long done = bench.reference().completions() - before;
+    if (done != 5L * n) checker().error("round %d: %ld agent requests completed, expected %d", round, done, 5 * n);
+    // Every agent request and every ReadOnce took a request-buffer entry, so each is counted once. The last done
+    // reports can still be queued when the agents go idle, so the counters are read 400 cycles later.
+    if (!bench.run(400)) return false;
+    counted = all_completions(bench) - counted;
+    if (counted != uint64_t(6 * n))
+      checker().error("round %d: COMPLETIONS grew by %llu over the partitions, expected %d", round,
+                      (unsigned long long)counted, 6 * n);
+    for (int i = 0; i < 2 * n; i += 2)
+      if (!expect_state(bench.agents[i / 2], read[i], Moesi::E, "after the ReadOnce")) return false;
+    for (int i = 1; i < 2 * n; i += 2)
+      if (!expect_state(bench.agents[i / 2], read[i], Moesi::S, "after the forwarded read") ||
+          !expect_state(bench.agents[(i / 2 + 1) % n], read[i], Moesi::S, "after the forwarded read"))
+        return false;
+    finished += done;
+  }
+  printf("done reports behind a burst: %ld agent requests and %d I/O reads\n", finished, rounds * n);
   return bench.drain();
 }
 

@@ -1873,6 +1873,7 @@ const Test tests[] = {
     {"io_write_stream", io_write_stream, false},
     {"req_link_overrun", req_link_overrun, false},
     {"done_burst", done_burst, false},
+    {"done_wait", done_wait, false},
     {"io_read_dropped_owner", io_read_dropped_owner, false},
     {"upgrade_sole_sharer", upgrade_sole_sharer, false},
 };
