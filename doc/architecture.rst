@@ -480,6 +480,16 @@ F1 to the commit. A finished tracker never becomes visible again except
 through such a LINK, which is why a gift is decided at finish and never
 while the tracker drains.
 
+Every finish also raises the tracker's done report, which feeds the
+completion counter of its partition. The reports are granted round robin,
+one a cycle, so a report can wait behind those of many trackers that
+finished at about the same time. The tracker does not wait for its report.
+After a handoff the next request can therefore start and finish before the
+earlier report is taken. Its state machine then waits in DONE, with the
+tracker still active and its handoff or drain not yet begun, until the
+report is taken and the second finish can be reported. The ``done_wait``
+test reaches this in the read and I/O machines.
+
 A new request may hit the way of a draining tracker and start a new tracker
 on it. Later requests see the new owner, because the pipeline is in order,
 so the draining tracker takes no further LINK.

@@ -184,8 +184,8 @@ module that holds them.
      - ``partition_order``, ``hot_line``, ``writeback_snoop``,
        ``upgrade_race``, ``upgrade_lost_copy``, ``victim_writeback``,
        ``io_partial_owned``, ``atomic_hot``, ``writeback_read``,
-       ``line_reuse``, ``drain_link``, ``drain_writeback``, ``done_burst``;
-       ``req_side``
+       ``line_reuse``, ``drain_link``, ``drain_writeback``, ``done_burst``,
+       ``done_wait``; ``req_side``
      - ``WritebackCrossesSharedSnoop``,
        ``WritebackCrossesInvalidatingSnoop``,
        ``WritebackCrossesBackInvalidation``,
@@ -338,6 +338,12 @@ and conditional operator.
   being replaced as a victim in the request buffer, and the tracker state
   machines waiting in DONE for their done report to be taken (see the known
   issues).
+* ``done_wait`` is newer than that run and has not yet run under coverage.
+  A temporary display in the simulator showed it taking the read and I/O
+  machines into DONE on seed 1 (42 and 210 cycles in DONE), but not the
+  copy-back, upgrade and atomic machines. Their next request must first send
+  a Comp or DataPull on RSP, which queues behind the bad Atomics' error
+  Comps for about as long as the done report waits.
 * ``dv/coverage/exclusions.txt`` lists what is left out, each row with its
   reason: the SRAM macro models, constant functions run only at
   elaboration, the arms of a case that returns from a function (which the
