@@ -316,13 +316,22 @@ bool done_burst(Testbench& bench, const Options& options) {
 // DONE WAIT
 // A finished tracker's done report can wait behind the reports of trackers that finished before it, one report a
 // cycle, while the tracker hands off and runs the request queued behind it. Trackers are taken lowest first and the
-// reports are granted round robin. The low trackers get Atomics of a bad size whose error Comps are held in the
-// outbound RSP channel, and the high ones get reads whose CompAcks are held in the inbound one. Behind each read
-// queues an I/O ReadOnce, whose SnpOnce the reader answers with data, or a read by the next agent, which the reader
-// serves by a forward. The RSP channels are released four cycles apart, so the bad Atomics' reports hold back
-// those of the reads while the requests behind the reads run and finish. The reference checks every completion and
-// read beat, and the completion counters must count each request once.
+// reports are granted round robin, so each round fills the low trackers with requests held at their last message
+// and the high ones with requests held at their CompAcks. Both groups are released four cycles apart, and the
+// reports of the low trackers hold back those of the high ones while the requests queued behind these run.
+//
+// The rounds take three kinds in turn:
+// - Atomics of a bad size, whose error Comps wait in the outbound RSP channel, then reads. Behind each read queues
+//   an I/O ReadOnce, whose SnpOnce the reader answers with data, or a read by the next agent, served by a forward.
+// - WriteBacks of clean lines, whose CopyBacks wait in the inbound DAT channel, then reads, each with the reader's
+//   Evict behind it.
+// - The same WriteBacks, then reads with Evicts behind them as before, alternating with Evicts of lines that the
+//   next agent shares, each with that agent's CleanUnique behind it, which finds the agent the only sharer.
+// The reference checks every completion and read beat, and the completion counters must count each request once.
 bool done_wait(Testbench& bench, const Options& options) {
+  enum Kind { BAD_ATOMICS, READ_EVICTS, SHARED_EVICTS };
+  // In a round of SHARED_EVICTS only the odd lines are shared
+  auto shared = [](Kind kind, int i) { return kind == SHARED_EVICTS && i % 2; };
   Lines lines(bench);
   bench.configure(MeshConfig::plain(4));
   fixed_memory(bench);
@@ -333,54 +342,98 @@ bool done_wait(Testbench& bench, const Options& options) {
   const int per_port = 2 * n / IO_PORTS;
 
   long finished = 0;
+  int io_reads = 0;
   for (int round = 0; round < rounds; round++) {
-    std::vector<uint64_t> bad(2 * n), read(2 * n);
-    for (auto& line : bad) line = lines.next();
-    for (auto& line : read) line = lines.next();
+    const Kind kind = Kind(round % 3);
+    std::vector<uint64_t> low(2 * n), high(2 * n);
+    for (auto& line : low) line = lines.next();
+    for (auto& line : high) line = lines.next();
+    auto next = [&](int i) { return bench.agents[(i / 2 + 1) % n]; };
+
+    // Clean lines to write back, and lines that two agents share
+    if (kind != BAD_ATOMICS) {
+      for (int i = 0; i < 2 * n; i++) bench.agents[i / 2]->enqueue(QueuedRequest{low[i], false, ReqOp::READ_SHARED});
+      for (int i = 1; i < 2 * n; i += 2)
+        if (shared(kind, i)) bench.agents[i / 2]->enqueue(QueuedRequest{high[i], false, ReqOp::READ_SHARED});
+      if (!settle_all(bench, "reading the lines to write back")) return false;
+      for (int i = 1; i < 2 * n; i += 2)
+        if (shared(kind, i)) next(i)->enqueue(QueuedRequest{high[i], false, ReqOp::READ_SHARED});
+      if (!settle_all(bench, "sharing the lines to evict")) return false;
+      for (int i = 0; i < 2 * n; i++)
+        if (!expect_state(bench.agents[i / 2], low[i], Moesi::E, "before the WriteBack")) return false;
+    }
     long before = bench.reference().completions();
     uint64_t counted = all_completions(bench);
 
-    // Atomics held at their error Comps, then reads held at their CompAcks
-    bench.hold_rsp_out(true);
-    for (int i = 0; i < 2 * n; i++) {
-      QueuedRequest request{bad[i], false, ReqOp::ATOMIC};
-      request.bad_atomic = true;
-      bench.agents[i / 2]->enqueue(request);
+    // Low trackers held at their last message, then high ones held at their CompAcks
+    if (kind == BAD_ATOMICS) {
+      bench.hold_rsp_out(true);
+      for (int i = 0; i < 2 * n; i++) {
+        QueuedRequest request{low[i], false, ReqOp::ATOMIC};
+        request.bad_atomic = true;
+        bench.agents[i / 2]->enqueue(request);
+      }
+    } else {
+      bench.hold_dat_in(true);
+      for (int i = 0; i < 2 * n; i++) bench.agents[i / 2]->enqueue(QueuedRequest{low[i], false, ReqOp::WRITE_BACK});
     }
     if (!bench.run(60)) return false;
     bench.hold_rsp_in(true);
-    for (int i = 0; i < 2 * n; i++) bench.agents[i / 2]->enqueue(QueuedRequest{read[i], false, ReqOp::READ_SHARED});
+    for (int i = 0; i < 2 * n; i++)
+      bench.agents[i / 2]->enqueue(QueuedRequest{high[i], false, shared(kind, i) ? ReqOp::EVICT : ReqOp::READ_SHARED});
     if (!bench.run(150)) return false;
 
-    // A ReadOnce or a read by the next agent behind each read
-    for (int i = 0; i < 2 * n; i += 2)
-      bench.io[i / per_port]->submit(line_read(unsigned(i % per_port), pa_of(read[i], bench.slice()), 0));
-    for (int i = 1; i < 2 * n; i += 2)
-      bench.agents[(i / 2 + 1) % n]->enqueue(QueuedRequest{read[i], false, ReqOp::READ_SHARED});
+    // Requests behind the high trackers
+    for (int i = 0; i < 2 * n; i++) {
+      if (shared(kind, i)) {
+        next(i)->enqueue(QueuedRequest{high[i], false, ReqOp::CLEAN_UNIQUE});
+      } else if (kind != BAD_ATOMICS) {
+        bench.agents[i / 2]->enqueue(QueuedRequest{high[i], false, ReqOp::EVICT});
+      } else if (i % 2) {
+        next(i)->enqueue(QueuedRequest{high[i], false, ReqOp::READ_SHARED});
+      } else {
+        bench.io[i / per_port]->submit(line_read(unsigned(i % per_port), pa_of(high[i], bench.slice()), 0));
+        io_reads++;
+      }
+    }
     if (!bench.run(150)) return false;
     bench.hold_rsp_out(false);
+    bench.hold_dat_in(false);
     if (!bench.run(4)) return false;
     bench.hold_rsp_in(false);
-    if (!settle_all(bench, "the release of the held Atomics and reads")) return false;
+    if (!settle_all(bench, "the release of the held requests")) return false;
 
-    long done = bench.reference().completions() - before;
-    if (done != 5L * n) checker().error("round %d: %ld agent requests completed, expected %d", round, done, 5 * n);
     // Every agent request and every ReadOnce took a request-buffer entry, so each is counted once. The last done
     // reports can still be queued when the agents go idle, so the counters are read 400 cycles later.
+    const long agent_requests = kind == BAD_ATOMICS ? 5L * n : 6L * n;
+    long done = bench.reference().completions() - before;
+    if (done != agent_requests)
+      checker().error("round %d: %ld agent requests completed, expected %ld", round, done, agent_requests);
     if (!bench.run(400)) return false;
     counted = all_completions(bench) - counted;
     if (counted != uint64_t(6 * n))
       checker().error("round %d: COMPLETIONS grew by %llu over the partitions, expected %d", round,
                       (unsigned long long)counted, 6 * n);
-    for (int i = 0; i < 2 * n; i += 2)
-      if (!expect_state(bench.agents[i / 2], read[i], Moesi::E, "after the ReadOnce")) return false;
-    for (int i = 1; i < 2 * n; i += 2)
-      if (!expect_state(bench.agents[i / 2], read[i], Moesi::S, "after the forwarded read") ||
-          !expect_state(bench.agents[(i / 2 + 1) % n], read[i], Moesi::S, "after the forwarded read"))
-        return false;
+
+    for (int i = 0; i < 2 * n; i++) {
+      Agent* agent = bench.agents[i / 2];
+      bool right = kind == BAD_ATOMICS || expect_state(agent, low[i], Moesi::I, "after the WriteBack");
+      if (shared(kind, i)) {
+        right = right && expect_state(agent, high[i], Moesi::I, "after the Evict of a shared line") &&
+                expect_state(next(i), high[i], Moesi::E, "after the CleanUnique");
+      } else if (kind != BAD_ATOMICS) {
+        right = right && expect_state(agent, high[i], Moesi::I, "after the Evict");
+      } else if (i % 2) {
+        right = expect_state(agent, high[i], Moesi::S, "after the forwarded read") &&
+                expect_state(next(i), high[i], Moesi::S, "after the forwarded read");
+      } else {
+        right = expect_state(agent, high[i], Moesi::E, "after the ReadOnce");
+      }
+      if (!right) return false;
+    }
     finished += done;
   }
-  printf("done reports behind a burst: %ld agent requests and %d I/O reads\n", finished, rounds * n);
+  printf("done reports behind a burst: %ld agent requests and %d I/O reads\n", finished, io_reads);
   return bench.drain();
 }
 
