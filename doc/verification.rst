@@ -339,11 +339,12 @@ and conditional operator.
   machines waiting in DONE for their done report to be taken (see the known
   issues).
 * ``done_wait`` is newer than that run and has not yet run under coverage.
-  A temporary display in the simulator showed it taking the read and I/O
-  machines into DONE on seed 1 (42 and 210 cycles in DONE), but not the
-  copy-back, upgrade and atomic machines. Their next request must first send
-  a Comp or DataPull on RSP, which queues behind the bad Atomics' error
-  Comps for about as long as the done report waits.
+  A temporary display in the simulator showed it taking the read, upgrade,
+  copy-back and I/O machines into DONE on seeds 1 and 2, but not the atomic
+  machine. Atomics queued behind the held reads were tried in earlier forms
+  of the test and never finished before the read's report was taken,
+  because an Atomic needs a DataPull, its AtomicData, the ALU and a memory
+  write before its CompData.
 * ``dv/coverage/exclusions.txt`` lists what is left out, each row with its
   reason: the SRAM macro models, constant functions run only at
   elaboration, the arms of a case that returns from a function (which the
