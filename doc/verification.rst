@@ -186,8 +186,8 @@ module that holds them.
      - ``partition_order``, ``hot_line``, ``writeback_snoop``,
        ``upgrade_race``, ``upgrade_lost_copy``, ``victim_writeback``,
        ``io_partial_owned``, ``atomic_hot``, ``writeback_read``,
-       ``line_reuse``, ``drain_link``, ``drain_writeback``, ``done_burst``;
-       ``req_side``
+       ``line_reuse``, ``drain_link``, ``drain_writeback``, ``done_burst``,
+       ``done_wait``; ``req_side``
      - ``WritebackCrossesSharedSnoop``,
        ``WritebackCrossesInvalidatingSnoop``,
        ``WritebackCrossesBackInvalidation``,
@@ -340,6 +340,13 @@ and conditional operator.
   being replaced as a victim in the request buffer, and the tracker state
   machines waiting in DONE for their done report to be taken (see the known
   issues).
+* ``done_wait`` is newer than that run and has not yet run under coverage.
+  A temporary display in the simulator showed it taking the read, upgrade,
+  copy-back and I/O machines into DONE on seeds 1 and 2, but not the atomic
+  machine. Atomics queued behind the held reads were tried in earlier forms
+  of the test and never finished before the read's report was taken,
+  because an Atomic needs a DataPull, its AtomicData, the ALU and a memory
+  write before its CompData.
 * ``dv/coverage/exclusions.txt`` lists what is left out, each row with its
   reason: the SRAM macro models, constant functions run only at
   elaboration, the arms of a case that returns from a function (which the
