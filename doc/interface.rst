@@ -2358,7 +2358,10 @@ A request belongs to the partition of its requester when it arrives.
 request that took a request-buffer entry. ``WAIT`` adds, every cycle, the
 number of request-buffer entries that the partition's requests hold, so
 ``WAIT`` / ``COMPLETIONS`` is the mean time a request waited for a tracker.
-Both are 48 bits and wrap.
+Both are 48 bits and wrap. A request is counted when the home takes the
+done report of its tracker, one report per cycle in round robin over the
+trackers, so the count can trail the request's last message by up to
+2 × ``TRACKERS`` cycles when many trackers finish together.
 
 The stash counters count every stash request that reaches its decision
 exactly once, in the partition the request belongs to. A write stash counts
