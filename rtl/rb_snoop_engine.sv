@@ -21,11 +21,15 @@ module rb_snoop_engine
     output rb_snp_flit_t snp_o,
 
     // answers, of which only the fields that decide a take are read
+    input  logic         rsp_next_valid_i,  // rsp_ev_i of the next cycle
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  rb_rsp_flit_t rsp_next_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic         rsp_ev_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  rb_rsp_flit_t rsp_ev_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic         rsp_take_o,
+    output logic         rsp_take_o,        // read only with rsp_ev_valid_i
     input  logic         dat_hdr_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input  rb_dat_hdr_t  dat_hdr_i,
@@ -250,38 +254,22 @@ module rb_snoop_engine
 
   assign dat_apply = dat_take_q && dat_ev_valid_i;
 
-  // JUDGEMENT
-  // Each HTID judges both answers against its own record, so an HTID beyond
-  // the last one matches nothing. The opcode checks are applied after the
-  // reduction to keep them off the long path to the take outputs.
-  //
+  // DAT JUDGEMENT
   // A data answer taken last cycle keeps its pending bit until its event, so a
   // second answer from that agent is refused. A SnpResp and a data header from
   // one agent for one HTID in the same cycle are one answer too many, and the
   // SnpResp is taken. For that HTID and agent a SnpResp without fwd_failed is
   // taken exactly when the header would be, so comparing the two flits stands
   // in for the SnpResp verdict.
-  logic              rsp_in_flight;
   logic              dat_in_flight;
-  logic              rsp_is_snoop;
-  logic              rsp_is_ack;
   logic              dat_is_snoop;
   logic              dat_beaten;
-  logic [ HTIDS-1:0] snoop_match;
-  logic [ HTIDS-1:0] ack_match;
   logic [ HTIDS-1:0] dat_match;
-  logic [ HTIDS-1:0] rsp_hit;
-  logic [AGENTS-1:0] rsp_agent_bit;
   logic [AGENTS-1:0] hdr_agent_bit;
 
-  assign rsp_agent_bit = AGENTS'(1) << rsp_ev_i.agent;
   assign hdr_agent_bit = AGENTS'(1) << dat_hdr_i.agent;
-  assign rsp_in_flight = dat_take_q && (dat_htid_q == rsp_ev_i.htid) &&
-      (dat_agent_q == rsp_ev_i.agent);
   assign dat_in_flight = dat_take_q && (dat_htid_q == dat_hdr_i.htid) &&
       (dat_agent_q == dat_hdr_i.agent);
-  assign rsp_is_snoop = rsp_ev_valid_i && (rsp_ev_i.opcode == RSP_SNP_RESP) && !rsp_in_flight;
-  assign rsp_is_ack = rsp_ev_valid_i && (rsp_ev_i.opcode == RSP_COMP_ACK);
   assign dat_is_snoop = dat_hdr_valid_i && (dat_hdr_i.opcode == DAT_SNP_RESP_DATA) &&
       !dat_in_flight;
   assign dat_beaten = rsp_ev_valid_i && (rsp_ev_i.opcode == RSP_SNP_RESP) &&
@@ -290,19 +278,11 @@ module rb_snoop_engine
 
   always_comb begin
     for (int h = 0; h < HTIDS; h++) begin
-      logic rsp_here;
-      logic dat_here;
-      rsp_here = (rsp_ev_i.htid == HTID_W'(h)) && busy_q[h];
-      dat_here = (dat_hdr_i.htid == HTID_W'(h)) && busy_q[h];
-      snoop_match[h] = rsp_here && (|(pending_q[h] & rsp_agent_bit)) &&
-          (rsp_ev_i.fwd_failed == forward_q[h]);
-      ack_match[h] = rsp_here && forward_q[h] && (rsp_ev_i.agent == requester_q[h]);
-      dat_match[h] = dat_here && !forward_q[h] && (|(pending_q[h] & hdr_agent_bit));
-      rsp_hit[h] = (rsp_is_snoop && snoop_match[h]) || (rsp_is_ack && ack_match[h]);
+      dat_match[h] = (dat_hdr_i.htid == HTID_W'(h)) && busy_q[h] && !forward_q[h] &&
+          (|(pending_q[h] & hdr_agent_bit));
     end
   end
 
-  assign rsp_take_o = (rsp_is_snoop && (|snoop_match)) || (rsp_is_ack && (|ack_match));
   assign dat_take_o = dat_is_snoop && !dat_beaten && (|dat_match);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -321,12 +301,18 @@ module rb_snoop_engine
   end
 
   // ANSWER ACCOUNTING
-  // The empty test is split around the RSP verdict, which arrives late: each
-  // HTID checks its vector without the answering agent's bit beforehand, and
-  // the verdict only picks the result. Tracker and BI jobs are decoded apart
-  // to keep the port select off the path into the vectors.
-  logic [AGENTS-1:0]             dat_agent_bit;
+  // The verdict on this cycle's RSP event was made a cycle ago. The empty
+  // test is split around it: each HTID checks its vector without the
+  // answering agent's bit, and the verdict only picks the result. Tracker and
+  // BI jobs are decoded apart to keep the port select off the path into the
+  // vectors.
+  logic                          rsp_take_q;
+  logic                          rsp_taken;
+  logic                          rsp_is_ack;
   logic                          rsp_sets_failed;
+  logic [AGENTS-1:0]             rsp_agent_bit;
+  logic [AGENTS-1:0]             dat_agent_bit;
+  logic [ HTIDS-1:0]             rsp_hit;
   logic [ HTIDS-1:0]             dat_hit;
   logic [ HTIDS-1:0]             tracker_hit;
   logic [ HTIDS-1:0]             bi_hit;
@@ -335,13 +321,17 @@ module rb_snoop_engine
   logic [ HTIDS-1:0][AGENTS-1:0] pending_d;
   logic [ HTIDS-1:0][AGENTS-1:0] after_dat;
 
+  assign rsp_taken       = rsp_take_q && rsp_ev_valid_i;
+  assign rsp_agent_bit   = AGENTS'(1) << rsp_ev_i.agent;
   assign dat_agent_bit   = AGENTS'(1) << dat_agent_q;
+  assign rsp_is_ack      = rsp_ev_i.opcode == RSP_COMP_ACK;
   assign rsp_sets_failed = (rsp_ev_i.opcode == RSP_SNP_RESP) && rsp_ev_i.fwd_failed;
 
   always_comb begin
     for (int h = 0; h < HTIDS; h++) begin
       logic rest_empty;
       logic rsp_empties;
+      rsp_hit[h] = rsp_taken && (rsp_ev_i.htid == HTID_W'(h));
       dat_hit[h] = dat_apply && (dat_htid_q == HTID_W'(h));
       tracker_hit[h] = job_valid_i && (job_i.htid == HTID_W'(h));
       bi_hit[h] = bi_take && (bi_job_i.htid == HTID_W'(h));
@@ -409,6 +399,72 @@ module rb_snoop_engine
     end
   end
 
+  // RSP JUDGEMENT
+  // The next RSP event is judged a cycle ahead, so rsp_take_o comes from a
+  // register. Each HTID judges it against its own record, so an HTID beyond
+  // the last one matches nothing. What changes the records in this cycle is
+  // then applied by comparing flits, which keeps the long reductions on
+  // registered state:
+  // - A data event removes its agent's bit.
+  // - A taken CompAck ends its HTID. A taken SnpResp removes its agent's bit,
+  //   and on a forward it also ends the HTID, whose only target it was.
+  // - A job starts an idle HTID.
+  // - A data header taken now refuses a SnpResp from its agent next cycle.
+  logic              next_is_snoop;
+  logic              next_is_ack;
+  logic              next_after_dat;
+  logic              next_after_rsp;
+  logic              next_same_rsp;
+  logic              next_job_here;
+  logic              next_in_flight;
+  logic              snoop_ok;
+  logic              ack_ok;
+  logic              rsp_take_d;
+  logic [ HTIDS-1:0] snoop_match;
+  logic [ HTIDS-1:0] ack_match;
+  logic [AGENTS-1:0] next_agent_bit;
+
+  assign next_agent_bit = AGENTS'(1) << rsp_next_i.agent;
+  assign next_is_snoop = rsp_next_valid_i && (rsp_next_i.opcode == RSP_SNP_RESP);
+  assign next_is_ack = rsp_next_valid_i && (rsp_next_i.opcode == RSP_COMP_ACK);
+
+  always_comb begin
+    for (int h = 0; h < HTIDS; h++) begin
+      logic next_here;
+      next_here = (rsp_next_i.htid == HTID_W'(h)) && busy_q[h];
+      snoop_match[h] = next_here && (|(pending_q[h] & next_agent_bit)) &&
+          (rsp_next_i.fwd_failed == forward_q[h]);
+      ack_match[h] = next_here && forward_q[h] && (rsp_next_i.agent == requester_q[h]);
+    end
+  end
+
+  assign next_after_dat = dat_apply && (dat_htid_q == rsp_next_i.htid) &&
+      (dat_agent_q == rsp_next_i.agent);
+  assign next_same_rsp = rsp_taken && (rsp_ev_i.htid == rsp_next_i.htid);
+  assign next_after_rsp = next_same_rsp && (rsp_is_ack || (rsp_ev_i.agent == rsp_next_i.agent));
+  assign next_job_here = take_job && (in_job.htid == rsp_next_i.htid);
+  assign next_in_flight = (dat_hdr_i.htid == rsp_next_i.htid) &&
+      (dat_hdr_i.agent == rsp_next_i.agent) && dat_take_o;
+
+  assign snoop_ok = ((|snoop_match) && !next_after_dat && !next_after_rsp) ||
+      (next_job_here && in_job.targets[rsp_next_i.agent] &&
+       (rsp_next_i.fwd_failed == is_forward(
+      in_job.op
+  )));
+  assign ack_ok = ((|ack_match) && !next_same_rsp) || (next_job_here && is_forward(
+      in_job.op
+  ) && (rsp_next_i.agent == in_job.fwd_agent));
+  assign rsp_take_d = (next_is_snoop && snoop_ok && !next_in_flight) || (next_is_ack && ack_ok);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_take_q <= 1'b0;
+    end else begin
+      rsp_take_q <= rsp_take_d;
+    end
+  end
+
+  assign rsp_take_o   = rsp_take_q;
   assign busy_o       = busy_q;
   assign done_o       = done_q;
   assign data_o       = data_q;
@@ -416,21 +472,44 @@ module rb_snoop_engine
   assign fwd_failed_o = failed_q;
 
   // CHECKS
+  // The checks judge this cycle's RSP event again from the records, which
+  // the verdict made a cycle ahead must match.
   logic [HTIDS-1:0] pending_any;
   logic [HTIDS-1:0] emptied;
+  logic [HTIDS-1:0] pending_one;
   logic             rsp_owed;
   logic             hdr_owed;
+  logic             rsp_in_flight;
+  logic             rsp_judged;
 
   always_comb begin
     for (int h = 0; h < HTIDS; h++) begin
       pending_any[h] = |pending_q[h];
+      pending_one[h] = (pending_q[h] & (pending_q[h] - 1)) == '0 && pending_q[h] != '0;
       emptied[h] = busy_q[h] && !job_hit[h] && (pending_d[h] == '0);
     end
   end
 
   assign rsp_owed = 32'(rsp_ev_i.htid) < HTIDS && |(pending_q[rsp_ev_i.htid] & rsp_agent_bit);
   assign hdr_owed = 32'(dat_hdr_i.htid) < HTIDS && |(pending_q[dat_hdr_i.htid] & hdr_agent_bit);
+  assign rsp_in_flight = dat_take_q && (dat_htid_q == rsp_ev_i.htid) &&
+      (dat_agent_q == rsp_ev_i.agent);
 
+  always_comb begin
+    rsp_judged = 1'b0;
+    for (int h = 0; h < HTIDS; h++) begin
+      if (rsp_ev_i.htid == HTID_W'(h) && busy_q[h]) begin
+        rsp_judged = (rsp_ev_i.opcode == RSP_SNP_RESP && |(pending_q[h] & rsp_agent_bit) &&
+                      !rsp_in_flight && rsp_ev_i.fwd_failed == forward_q[h]) ||
+            (rsp_is_ack && forward_q[h] && rsp_ev_i.agent == requester_q[h]);
+      end
+    end
+  end
+
+  `RB_ASSERT_IMPL(RspEventWasNext, rsp_ev_valid_i, $past(rsp_next_valid_i))
+  `RB_ASSERT_IMPL(RspEventFlit, rsp_ev_valid_i, rsp_ev_i == $past(rsp_next_i))
+  `RB_ASSERT_IMPL(RspVerdictMatches, rsp_ev_valid_i, rsp_take_o == rsp_judged)
+  `RB_ASSERT(ForwardOwesOne, (busy_q & forward_q & ~pending_one) == '0)
   `RB_ASSERT_HANDSHAKE(SnpStable, snp_valid_o, snp_ready_i, snp_o)
   `RB_ASSERT_KNOWN(SnpValidKnown, snp_valid_o)
   `RB_ASSERT_KNOWN(JobValidKnown, job_valid_i)
@@ -447,7 +526,7 @@ module rb_snoop_engine
   `RB_ASSERT(DoneEndsBusy, (done_q & busy_q) == '0)
   `RB_ASSERT(NoAnswerForNewJob, (job_hit & (rsp_hit | dat_hit)) == '0)
   `RB_ASSERT(DoneWhenAllAnswered, done_d == emptied)
-  `RB_ASSERT_IMPL(SnpRespTakenOnce, rsp_take_o && rsp_ev_i.opcode == RSP_SNP_RESP,
+  `RB_ASSERT_IMPL(SnpRespTakenOnce, rsp_take_o && rsp_ev_valid_i && rsp_ev_i.opcode == RSP_SNP_RESP,
                   rsp_owed && !rsp_in_flight)
   `RB_ASSERT_IMPL(DataTakenOnce, dat_take_o, hdr_owed && !dat_in_flight)
   `RB_ASSERT_IMPL(SnoopToRemainingTarget, current_valid_q, $onehot(grant) && |(grant & remaining_q))

@@ -21,6 +21,8 @@ module tb_rb_snoop_engine;
   logic                       snp_valid;
   logic                       snp_ready;
   rb_snp_flit_t               snp;
+  logic                       rsp_next_valid;
+  rb_rsp_flit_t               rsp_next;
   logic                       rsp_ev_valid;
   rb_rsp_flit_t               rsp_ev;
   logic                       rsp_take;
@@ -36,30 +38,32 @@ module tb_rb_snoop_engine;
   logic         [  HTIDS-1:0] fwd_failed;
 
   rb_snoop_engine u_dut (
-      .clk_i          (clk),
-      .rst_ni         (rst_n),
-      .slice_id_i     (slice_id),
-      .job_valid_i    (job_valid),
-      .job_i          (job),
-      .bi_job_valid_i (bi_job_valid),
-      .bi_job_ready_o (bi_job_ready),
-      .bi_job_i       (bi_job),
-      .snp_valid_o    (snp_valid),
-      .snp_ready_i    (snp_ready),
-      .snp_o          (snp),
-      .rsp_ev_valid_i (rsp_ev_valid),
-      .rsp_ev_i       (rsp_ev),
-      .rsp_take_o     (rsp_take),
-      .dat_hdr_valid_i(dat_hdr_valid),
-      .dat_hdr_i      (dat_hdr),
-      .dat_take_o     (dat_take),
-      .dat_ev_valid_i (dat_ev_valid),
-      .dat_ev_i       (dat_ev),
-      .busy_o         (busy),
-      .done_o         (done),
-      .data_o         (data),
-      .dirty_o        (dirty),
-      .fwd_failed_o   (fwd_failed)
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .slice_id_i      (slice_id),
+      .job_valid_i     (job_valid),
+      .job_i           (job),
+      .bi_job_valid_i  (bi_job_valid),
+      .bi_job_ready_o  (bi_job_ready),
+      .bi_job_i        (bi_job),
+      .snp_valid_o     (snp_valid),
+      .snp_ready_i     (snp_ready),
+      .snp_o           (snp),
+      .rsp_next_valid_i(rsp_next_valid),
+      .rsp_next_i      (rsp_next),
+      .rsp_ev_valid_i  (rsp_ev_valid),
+      .rsp_ev_i        (rsp_ev),
+      .rsp_take_o      (rsp_take),
+      .dat_hdr_valid_i (dat_hdr_valid),
+      .dat_hdr_i       (dat_hdr),
+      .dat_take_o      (dat_take),
+      .dat_ev_valid_i  (dat_ev_valid),
+      .dat_ev_i        (dat_ev),
+      .busy_o          (busy),
+      .done_o          (done),
+      .data_o          (data),
+      .dirty_o         (dirty),
+      .fwd_failed_o    (fwd_failed)
   );
 
   // MODEL STATE
@@ -123,6 +127,15 @@ module tb_rb_snoop_engine;
   int rsp_bad_kind;  // kind of unexpected answer on each lane, or -1
   int dat_bad_kind;
   bit rsp_collision;
+  bit collision_dat_valid;  // data header that meets this cycle's SnpResp
+  rb_dat_hdr_t collision_dat;
+
+  // The RSP lane is drawn a cycle ahead, because the engine sees each event
+  // on rsp_next a cycle before it arrives.
+  int next_bad_kind = -1;
+  bit next_collision = 1'b0;
+  bit next_collision_dat_valid = 1'b0;
+  rb_dat_hdr_t next_collision_dat;
   bit bi_accepted = 1'b0;
   int bi_wait = 0;
   bit held_valid = 1'b0;
@@ -428,21 +441,28 @@ module tb_rb_snoop_engine;
   // Inputs change at the falling edge; a BI job stays until it is taken.
   task automatic drive();
     int htid;
-    rsp_ev_valid  = 1'b0;
-    rsp_ev        = '0;
+    rsp_ev_valid = rsp_next_valid;
+    rsp_ev = rsp_next;
+    rsp_bad_kind = next_bad_kind;
+    rsp_collision = next_collision;
+    collision_dat_valid = next_collision_dat_valid;
+    collision_dat = next_collision_dat;
+    rsp_next_valid = 1'b0;
+    rsp_next = '0;
+    next_bad_kind = -1;
+    next_collision = 1'b0;
+    next_collision_dat_valid = 1'b0;
     dat_hdr_valid = 1'b0;
-    dat_hdr       = '0;
-    rsp_bad_kind  = -1;
-    dat_bad_kind  = -1;
-    rsp_collision = 1'b0;
+    dat_hdr = '0;
+    dat_bad_kind = -1;
 
     // data event of a header taken last cycle
-    dat_ev_valid  = claim_valid || other_event;
-    dat_ev        = dat_ev_valid ? event_hdr : rb_dat_hdr_t'($bits(rb_dat_hdr_t)'($urandom));
+    dat_ev_valid = claim_valid || other_event;
+    dat_ev = dat_ev_valid ? event_hdr : rb_dat_hdr_t'($bits(rb_dat_hdr_t)'($urandom));
 
     // tracker job
-    job_valid     = 1'b0;
-    job           = rb_snp_job_t'($bits(rb_snp_job_t)'({$urandom, $urandom, $urandom, $urandom}));
+    job_valid = 1'b0;
+    job = rb_snp_job_t'($bits(rb_snp_job_t)'({$urandom, $urandom, $urandom, $urandom}));
     if (forced_job_valid) begin
       job_valid        = 1'b1;
       job              = forced_job;
@@ -470,25 +490,42 @@ module tb_rb_snoop_engine;
 
     snp_ready = ($urandom_range(99) < ready_pct);
 
-    // RSP lane
+    // RSP lane of the next cycle
     if (forced_rsp_valid) begin
-      rsp_ev_valid     = 1'b1;
-      rsp_ev           = forced_rsp;
+      rsp_next_valid   = 1'b1;
+      rsp_next         = forced_rsp;
       forced_rsp_valid = 1'b0;
     end else if (answers_on) begin
       if ($urandom_range(99) < bad_pct) begin
         int kind = $urandom_range(8);
-        if (make_bad_rsp(kind, rsp_ev)) begin
-          rsp_ev_valid = 1'b1;
-          rsp_bad_kind = kind;
+        if (make_bad_rsp(kind, rsp_next)) begin
+          rsp_next_valid = 1'b1;
+          next_bad_kind  = kind;
         end
       end
-      if (!rsp_ev_valid) begin
+      if (!rsp_next_valid) begin
         foreach (answers[i]) begin
           if (!answers[i].is_dat && answers[i].due <= cycle) begin
-            rsp_ev_valid = 1'b1;
-            rsp_ev       = answers[i].rsp;
+            rsp_next_valid = 1'b1;
+            rsp_next       = answers[i].rsp;
             answers.delete(i);
+            break;
+          end
+        end
+      end
+      // a SnpResp from the same agent joins a data header in one cycle
+      if (!rsp_next_valid && $urandom_range(99) < 5) begin
+        foreach (answers[i]) begin
+          if (answers[i].is_dat && answers[i].due <= cycle + 1) begin
+            next_collision_dat_valid = 1'b1;
+            next_collision_dat       = answers[i].hdr;
+            answers.delete(i);
+            rsp_next_valid  = 1'b1;
+            rsp_next        = '0;
+            rsp_next.opcode = RSP_SNP_RESP;
+            rsp_next.agent  = next_collision_dat.agent;
+            rsp_next.htid   = next_collision_dat.htid;
+            next_collision  = 1'b1;
             break;
           end
         end
@@ -500,6 +537,9 @@ module tb_rb_snoop_engine;
       dat_hdr_valid    = 1'b1;
       dat_hdr          = forced_dat;
       forced_dat_valid = 1'b0;
+    end else if (collision_dat_valid) begin
+      dat_hdr_valid = 1'b1;
+      dat_hdr       = collision_dat;
     end else if (answers_on) begin
       if (rsp_ev_valid && rsp_bad_kind < 0 && rsp_ev.opcode == RSP_SNP_RESP &&
           !rsp_ev.fwd_failed && $urandom_range(
@@ -532,15 +572,6 @@ module tb_rb_snoop_engine;
             answers.delete(i);
             break;
           end
-        end
-        // a SnpResp from the same agent joins the data in one cycle
-        if (dat_hdr_valid && !rsp_ev_valid && $urandom_range(99) < 5) begin
-          rsp_ev_valid  = 1'b1;
-          rsp_ev        = '0;
-          rsp_ev.opcode = RSP_SNP_RESP;
-          rsp_ev.agent  = dat_hdr.agent;
-          rsp_ev.htid   = dat_hdr.htid;
-          rsp_collision = 1'b1;
         end
       end
     end
@@ -619,7 +650,9 @@ module tb_rb_snoop_engine;
            dat_hdr.htid
            ));
     end
-    if (rsp_bad_kind >= 0) begin
+    // An unexpected answer drawn a cycle ahead can turn expected on arrival,
+    // when a job starts on its HTID in between, and then counts as normal.
+    if (rsp_bad_kind >= 0 && !expect_rsp) begin
       bad_sent[rsp_bad_kind]++;
       if (!rsp_take) bad_refused[rsp_bad_kind]++;
     end
@@ -780,18 +813,22 @@ module tb_rb_snoop_engine;
     job_queue.delete();
     answers.delete();
     foreach (owed[h]) owed[h] = '0;
-    live             = '0;
-    forward          = '0;
-    flag_data        = '0;
-    flag_dirty       = '0;
-    flag_failed      = '0;
-    done_due         = '0;
-    start_agent      = 0;
-    claim_valid      = 1'b0;
-    other_event      = 1'b0;
-    forced_rsp_valid = 1'b0;
-    forced_dat_valid = 1'b0;
-    forced_job_valid = 1'b0;
+    live                     = '0;
+    forward                  = '0;
+    flag_data                = '0;
+    flag_dirty               = '0;
+    flag_failed              = '0;
+    done_due                 = '0;
+    start_agent              = 0;
+    claim_valid              = 1'b0;
+    other_event              = 1'b0;
+    forced_rsp_valid         = 1'b0;
+    forced_dat_valid         = 1'b0;
+    forced_job_valid         = 1'b0;
+    rsp_next_valid           = 1'b0;
+    next_bad_kind            = -1;
+    next_collision           = 1'b0;
+    next_collision_dat_valid = 1'b0;
   endtask
 
   // Reset asserted at a falling edge in the middle of whatever runs, then a
@@ -892,7 +929,8 @@ module tb_rb_snoop_engine;
     while (job_queue.size() != 0) tick();
     forget_answers(first);
     forget_answers(second);
-    // data header for the second, then its event beside the SnpResp of the first
+    // data header for the second, then its event beside the SnpResp of the
+    // first, which is drawn a cycle ahead of its arrival
     forced_dat = '{
         opcode: DAT_SNP_RESP_DATA,
         agent: AGENT_W'(5),
@@ -903,12 +941,12 @@ module tb_rb_snoop_engine;
         poison: 1'b0
     };
     forced_dat_valid = 1'b1;
-    tick();
     forced_rsp = '0;
     forced_rsp.opcode = RSP_SNP_RESP;
     forced_rsp.agent = AGENT_W'(3);
     forced_rsp.htid = HTID_W'(first);
     forced_rsp_valid = 1'b1;
+    tick();
     tick();
     tick();
     if (double_dones == earlier) fail("two HTIDs did not finish in one cycle");
@@ -949,12 +987,13 @@ module tb_rb_snoop_engine;
 
   // MAIN
   initial begin
-    job_valid     = 1'b0;
-    bi_job_valid  = 1'b0;
-    snp_ready     = 1'b0;
-    rsp_ev_valid  = 1'b0;
-    dat_hdr_valid = 1'b0;
-    dat_ev_valid  = 1'b0;
+    job_valid      = 1'b0;
+    bi_job_valid   = 1'b0;
+    snp_ready      = 1'b0;
+    rsp_next_valid = 1'b0;
+    rsp_ev_valid   = 1'b0;
+    dat_hdr_valid  = 1'b0;
+    dat_ev_valid   = 1'b0;
     foreach (bad_sent[i]) begin
       bad_sent[i]    = 0;
       bad_refused[i] = 0;

@@ -33,8 +33,8 @@ module formal_snoop_answers
   logic                            ack_answer;
   logic                            hdr_answer;
 
-  assign rsp_htid  = rsp_ev_i.htid;
-  assign rsp_agent = rsp_ev_i.agent;
+  assign rsp_htid  = rsp_ev.htid;
+  assign rsp_agent = rsp_ev.agent;
   assign hdr_htid  = dat_hdr_i.htid;
   assign hdr_agent = dat_hdr_i.agent;
   assign rsp_known = 32'(rsp_htid) < HTIDS;
@@ -44,11 +44,11 @@ module formal_snoop_answers
     rsp_answer = 1'b0;
     ack_answer = 1'b0;
     hdr_answer = 1'b0;
-    if (rsp_ev_valid_i && rsp_known && live_q[rsp_htid]) begin
-      rsp_answer = rsp_ev_i.opcode == RSP_SNP_RESP && owed_q[rsp_htid][rsp_agent] &&
-          rsp_ev_i.fwd_failed == forward_q[rsp_htid] &&
+    if (rsp_ev_valid && rsp_known && live_q[rsp_htid]) begin
+      rsp_answer = rsp_ev.opcode == RSP_SNP_RESP && owed_q[rsp_htid][rsp_agent] &&
+          rsp_ev.fwd_failed == forward_q[rsp_htid] &&
           !(header_q && header_htid_q == rsp_htid && header_agent_q == rsp_agent);
-      ack_answer = rsp_ev_i.opcode == RSP_COMP_ACK && forward_q[rsp_htid] &&
+      ack_answer = rsp_ev.opcode == RSP_COMP_ACK && forward_q[rsp_htid] &&
           rsp_agent == requester_q[rsp_htid];
     end
     if (dat_hdr_valid_i && hdr_known && live_q[hdr_htid]) begin
@@ -92,7 +92,7 @@ module formal_snoop_answers
         data_q[header_htid_q]  <= 1'b1;
         dirty_q[header_htid_q] <= dirty_q[header_htid_q] || dat_ev_i.dirty;
       end
-      if (rsp_answer && rsp_ev_i.fwd_failed) failed_q[rsp_htid] <= 1'b1;
+      if (rsp_answer && rsp_ev.fwd_failed) failed_q[rsp_htid] <= 1'b1;
       if (job_accept) begin
         live_q[job.htid]   <= 1'b1;
         owed_q[job.htid]   <= job.targets;

@@ -45,7 +45,7 @@ module formal_snoop_expansion
         if (is_forward(job.op)) assume ($countones(job.targets) == 1 && !job.data_valid);
         if (job.data_valid) assume (job.targets[job.data_agent]);
       end
-      assume (!rsp_ev_valid_i);
+      assume (!rsp_next_valid_i);
       assume (!dat_hdr_valid_i);
       assume (!dat_ev_valid_i);
     end
