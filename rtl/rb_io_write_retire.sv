@@ -112,27 +112,40 @@ module rb_io_write_retire
   assign freed_o = write_order_pick[IO_SLOTS-1:0];
 
   // B CHANNEL
-  // The room for a B is registered from the count the queue will hold in the
-  // next cycle, because it gates every entry of the pick.
-  localparam int RESPONSES = 2;
+  // A B picked from the order waits a cycle in a staging register before it
+  // joins the queue, which keeps the queue's write and count logic off the end
+  // of the pick. The room for a B is registered from what the stage and the
+  // queue will hold in the next cycle, because it gates every entry of the
+  // pick. Three places keep one B per cycle at full load.
+  localparam int RESPONSES = 3;
   localparam int RESPONSE_COUNT_W = $clog2(RESPONSES + 1);
 
-  logic [RESPONSE_COUNT_W-1:0] response_count;
-  logic [RESPONSE_COUNT_W-1:0] response_next;
-  logic                        response_push;
-  logic                        response_pop;
+  logic      [RESPONSE_COUNT_W-1:0] response_count;
+  logic      [RESPONSE_COUNT_W-1:0] response_held;
+  logic      [RESPONSE_COUNT_W-1:0] response_next;
+  logic                             response_push;
+  logic                             response_pop;
+  logic                             staged_q;
+  response_t                        staged_response_q;
 
   assign response_in = '{id: write_order_id, err: write_order_err};
-  assign response_push = write_order_last;
+  assign response_push = staged_q;
   assign response_pop = bvalid_o && bready_i;
-  assign response_next = response_count + RESPONSE_COUNT_W'(response_push) -
+  assign response_held = response_count + RESPONSE_COUNT_W'(staged_q);
+  assign response_next = response_held + RESPONSE_COUNT_W'(write_order_last) -
                          RESPONSE_COUNT_W'(response_pop);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      response_room_q <= 1'b1;
+      response_room_q   <= 1'b1;
+      staged_q          <= 1'b0;
+      staged_response_q <= '0;
     end else begin
       response_room_q <= (response_next < RESPONSE_COUNT_W'(RESPONSES));
+      staged_q        <= write_order_last;
+      if (write_order_last) begin
+        staged_response_q <= response_in;
+      end
     end
   end
 
@@ -143,7 +156,7 @@ module rb_io_write_retire
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .push_i     (response_push),
-      .push_data_i(response_in),
+      .push_data_i(staged_response_q),
       .full_o     (response_full),
       .pop_i      (response_pop),
       .pop_data_o (response_head),
@@ -161,6 +174,7 @@ module rb_io_write_retire
   `RB_ASSERT_IMPL(RetireOnlyDone, write_order_take,
                   (write_order_pick[IO_SLOTS-1:0] & ~done_q) == '0)
   `RB_ASSERT(ResponseRoomMatchesCount,
-             response_room_q == (response_count < RESPONSE_COUNT_W'(RESPONSES)))
+             response_room_q == (response_held < RESPONSE_COUNT_W'(RESPONSES)))
+  `RB_ASSERT_IMPL(PickWithinRoom, write_order_last, response_room_q)
 
 endmodule

@@ -893,7 +893,8 @@ module io_order_check
     localparam int ENTRIES = SLOTS + EXTRAS;
     localparam int INDEX_W = $clog2(ENTRIES);
     localparam int LINE_W = 3;  // line numbers per ID, more than there are entries
-    localparam int RESPONSES = 2;
+    localparam int RESPONSES = 3;
+    localparam int QUEUE_W = $clog2(RESPONSES);
 
     logic [            ENTRIES-1:0]              entry_valid;
     logic [            ENTRIES-1:0]              entry_head_q;
@@ -916,8 +917,11 @@ module io_order_check
     logic                                        response_room;
     logic                                        response_push;
     logic [$clog2(RESPONSES+1)-1:0]              response_count;
-    logic                                        response_head;
-    logic                                        response_tail;
+    logic [            QUEUE_W-1:0]              response_head;
+    logic [            QUEUE_W-1:0]              response_tail;
+    logic                                        staged;  // B between the pick and the queue
+    logic [            IO_ID_W-1:0]              staged_id;
+    logic                                        staged_err;
     logic [          RESPONSES-1:0][IO_ID_W-1:0] response_id;  // mirror of the queue
     logic [          RESPONSES-1:0]              response_err;
 
@@ -944,6 +948,9 @@ module io_order_check
     assign response_count  = u_write_retire.u_responses.count_q;
     assign response_head   = u_write_retire.u_responses.head_q;
     assign response_tail   = u_write_retire.u_responses.tail_q;
+    assign staged          = u_write_retire.staged_q;
+    assign staged_id       = u_write_retire.staged_response_q.id;
+    assign staged_err      = u_write_retire.staged_response_q.err;
 
     // The queue contents are mirrored in flops, which the solver handles
     // more easily than the memory of the queue.
@@ -959,6 +966,7 @@ module io_order_check
     logic [      IDS-1:0][LINE_W-1:0] lines_pushed_q;
     logic [      IDS-1:0][LINE_W-1:0] lines_taken_q;
     logic [RESPONSES-1:0][ SEQ_W-1:0] response_seq_q;  // by queue position
+    logic [    SEQ_W-1:0]             staged_seq_q;
     logic [    SEQ_W-1:0]             pick_seq;
 
     always_comb begin
@@ -977,6 +985,7 @@ module io_order_check
         response_seq_q <= '0;
         response_id    <= '0;
         response_err   <= '0;
+        staged_seq_q   <= '0;
       end else begin
         if (wr_push) begin
           entry_line_q[push_entry]        <= lines_pushed_q[wr_id[ID_W-1:0]];
@@ -986,10 +995,13 @@ module io_order_check
         if (pick_valid) begin
           lines_taken_q[pick_id[ID_W-1:0]] <= lines_taken_q[pick_id[ID_W-1:0]] + 1'b1;
         end
+        if (u_write_retire.write_order_last) begin
+          staged_seq_q <= pick_seq;
+        end
         if (response_push) begin
-          response_seq_q[response_tail] <= pick_seq;
-          response_id[response_tail]    <= u_write_retire.response_in.id;
-          response_err[response_tail]   <= u_write_retire.response_in.err;
+          response_seq_q[response_tail] <= staged_seq_q;
+          response_id[response_tail]    <= staged_id;
+          response_err[response_tail]   <= staged_err;
         end
       end
     end
@@ -1000,7 +1012,7 @@ module io_order_check
     logic [      IDS-1:0][       2:0] id_tails;
     logic [      IDS-1:0][ SEQ_W-1:0] id_head_seq;
     logic [      IDS-1:0][ SEQ_W-1:0] id_tail_seq;
-    logic [      IDS-1:0][       1:0] id_queued;  // Bs of the ID in the queue
+    logic [      IDS-1:0][       1:0] id_queued;  // Bs of the ID staged or in the queue
     logic [      IDS-1:0]             id_open;  // burst of the ID still being pushed
     logic [      IDS-1:0][ SEQ_W-1:0] id_unanswered;  // oldest burst without a queued B
     logic [  ENTRIES-1:0]             entry_head;
@@ -1008,7 +1020,9 @@ module io_order_check
     logic [  ENTRIES-1:0][LINE_W-1:0] entry_place;  // lines of its ID ahead of it
     logic [  ENTRIES-1:0][ SEQ_W-1:0] entry_age;  // bursts of its ID ahead of it without a B
     logic [RESPONSES-1:0]             queue_used;
-    logic [RESPONSES-1:0][       0:0] queue_slot;  // queue position, oldest first
+    logic [RESPONSES-1:0][QUEUE_W-1:0] queue_slot;  // queue position, oldest first
+    logic [RESPONSES-1:0][  SEQ_W-1:0] queue_ahead;  // older queued Bs of the same ID
+    logic [    SEQ_W-1:0]              staged_ahead;
 
     assign entry_head = entry_head_q | successor;
 
@@ -1021,7 +1035,8 @@ module io_order_check
       end
       for (int q = 0; q < RESPONSES; q++) begin
         queue_used[q] = 32'(response_count) > q;
-        queue_slot[q] = response_head ^ 1'(q);
+        queue_slot[q] = (32'(response_head) + q >= RESPONSES) ?
+            QUEUE_W'(32'(response_head) + q - RESPONSES) : QUEUE_W'(32'(response_head) + q);
       end
       for (int x = 0; x < IDS; x++) begin
         id_entries[x]  = '0;
@@ -1049,7 +1064,22 @@ module io_order_check
             id_queued[x] = id_queued[x] + 1'b1;
           end
         end
+        if (staged && staged_id == IO_ID_W'(x)) begin
+          id_queued[x] = id_queued[x] + 1'b1;
+        end
         id_unanswered[x] = wr_done_q[x] + SEQ_W'(id_queued[x]);
+      end
+      staged_ahead = '0;
+      for (int q = 0; q < RESPONSES; q++) begin
+        queue_ahead[q] = '0;
+        for (int p = 0; p < q; p++) begin
+          if (queue_used[p] && response_id[queue_slot[p]] == response_id[queue_slot[q]]) begin
+            queue_ahead[q] = queue_ahead[q] + 1'b1;
+          end
+        end
+        if (queue_used[q] && response_id[queue_slot[q]] == staged_id) begin
+          staged_ahead = staged_ahead + 1'b1;
+        end
       end
       for (int e = 0; e < ENTRIES; e++) begin
         entry_place[e] = entry_line_q[e] - lines_taken_q[entry_id[e][ID_W-1:0]];
@@ -1060,17 +1090,25 @@ module io_order_check
     always_comb begin
       if (rst_ni) begin
         // B queue
-        assert (32'(response_count) <= RESPONSES);
-        assert (response_tail == (response_head ^ (response_count == 1)));
-        assert (response_room == (32'(response_count) < RESPONSES));
+        assert (32'(response_count) + 32'(staged) <= RESPONSES);
+        assert (32'(response_head) < RESPONSES && 32'(response_tail) < RESPONSES);
+        assert (32'(response_tail) == (32'(response_head) + 32'(response_count)) % RESPONSES);
+        assert (response_room == (32'(response_count) + 32'(staged) < RESPONSES));
+        if (staged) begin
+          assert (staged_id < IO_ID_W'(IDS));
+          assert (staged_seq_q == wr_done_q[staged_id[ID_W-1:0]] + staged_ahead);
+          assert (staged_seq_q - wr_done_q[staged_id[ID_W-1:0]] <
+                  wr_pushed_q[staged_id[ID_W-1:0]] - wr_done_q[staged_id[ID_W-1:0]]);
+          assert (wr_closed_q[staged_id[ID_W-1:0]][staged_seq_q]);
+          assert (staged_err == wr_err_q[staged_id[ID_W-1:0]][staged_seq_q]);
+        end
         for (int q = 0; q < RESPONSES; q++) begin
           if (queue_used[q]) begin
             assert (response_stored[queue_slot[q]] ==
                     {response_id[queue_slot[q]], response_err[queue_slot[q]]});
             assert (response_id[queue_slot[q]] < IO_ID_W'(IDS));
             assert (response_seq_q[queue_slot[q]] ==
-                    wr_done_q[response_id[queue_slot[q]][ID_W-1:0]] + SEQ_W'(
-                    q == 1 && response_id[queue_slot[0]] == response_id[queue_slot[1]]));
+                    wr_done_q[response_id[queue_slot[q]][ID_W-1:0]] + queue_ahead[q]);
             assert (response_seq_q[queue_slot[q]] - wr_done_q[response_id[queue_slot[q]][ID_W-1:0]]
                     < wr_pushed_q[response_id[queue_slot[q]][ID_W-1:0]] -
                     wr_done_q[response_id[queue_slot[q]][ID_W-1:0]]);
