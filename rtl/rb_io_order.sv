@@ -141,6 +141,37 @@ module rb_io_order
   assign follow = follow_open & last_allowed;
   assign follow_any = last_ok_i ? |follow_open : |(follow_open & ~last_q);
 
+  // ENTRY FIELDS
+  // The pickers return the fields of their grant, each source reads its entry
+  // fields on its own, and use_follow and last_ok_i only choose between the
+  // results, which keeps both off the wide muxes.
+  typedef struct packed {
+    logic [IO_ID_W-1:0] id;
+    logic [DATA_W-1:0]  data;
+    logic               last;
+    logic               has_next;
+    logic [INDEX_W-1:0] next;
+  } fields_t;
+
+  fields_t [ENTRIES-1:0] entry_fields;
+  fields_t               with_last_fields;
+  fields_t               no_last_fields;
+  fields_t               follow_fields;
+  fields_t               arbiter_fields;
+  fields_t               pick_fields;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry_fields[e] = '{
+          id: id_q[e],
+          data: data_q[e],
+          last: last_q[e],
+          has_next: has_next_q[e],
+          next: next_q[e]
+      };
+    end
+  end
+
   // LAST ENTRY GATE
   // last_ok_i arrives late and would reach every request, so the pick is made
   // both with and without last entries and last_ok_i chooses the result. Each
@@ -148,30 +179,34 @@ module rb_io_order
   // leaves at once, so the arbiters can take the late pointer.
   assign no_last_req = with_last_req & ~last_q;
 
-  rb_rr_arb #(
-      .N           (ENTRIES),
-      .LATE_POINTER(1'b1)
+  rb_io_pick #(
+      .N      (ENTRIES),
+      .FIELD_W($bits(fields_t))
   ) u_pick (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (with_last_req),
+      .fields_i (entry_fields),
+      .taken_i  (taken),
       .advance_i(take_i && !use_follow && last_ok_i),
       .valid_o  (with_last_valid),
       .grant_o  (with_last_grant),
-      .idx_o    ()
+      .fields_o (with_last_fields)
   );
 
-  rb_rr_arb #(
-      .N           (ENTRIES),
-      .LATE_POINTER(1'b1)
+  rb_io_pick #(
+      .N      (ENTRIES),
+      .FIELD_W($bits(fields_t))
   ) u_pick_no_last (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .req_i    (no_last_req),
+      .fields_i (entry_fields),
+      .taken_i  (taken),
       .advance_i(take_i && !use_follow && !last_ok_i),
       .valid_o  (no_last_valid),
       .grant_o  (no_last_grant),
-      .idx_o    ()
+      .fields_o (no_last_fields)
   );
 
   assign arbiter_grant = last_ok_i ? with_last_grant : no_last_grant;
@@ -182,39 +217,11 @@ module rb_io_order
   // The pick is all zeros when there is none, so take_i need not wait for it.
   assign taken         = take_i ? pick_o : '0;
 
-  // Each source reads its entry fields on its own, and use_follow and
-  // last_ok_i only choose between the results, which keeps both off the wide
-  // muxes.
-  typedef struct packed {
-    logic [IO_ID_W-1:0] id;
-    logic [DATA_W-1:0]  data;
-    logic               last;
-    logic               has_next;
-    logic [INDEX_W-1:0] next;
-  } fields_t;
-
-  fields_t with_last_fields;
-  fields_t no_last_fields;
-  fields_t follow_fields;
-  fields_t arbiter_fields;
-  fields_t pick_fields;
-
   always_comb begin
-    with_last_fields = '0;
-    no_last_fields   = '0;
-    follow_fields    = '0;
+    follow_fields = '0;
     for (int e = 0; e < ENTRIES; e++) begin
-      if (with_last_grant[e]) begin
-        with_last_fields = with_last_fields | fields_t'({id_q[e], data_q[e], last_q[e],
-                                                         has_next_q[e], next_q[e]});
-      end
-      if (no_last_grant[e]) begin
-        no_last_fields = no_last_fields | fields_t'({id_q[e], data_q[e], last_q[e],
-                                                     has_next_q[e], next_q[e]});
-      end
       if (follow_open[e]) begin
-        follow_fields = follow_fields | fields_t'({id_q[e], data_q[e], last_q[e], has_next_q[e],
-                                                   next_q[e]});
+        follow_fields = follow_fields | entry_fields[e];
       end
     end
   end
@@ -327,6 +334,18 @@ module rb_io_order
                   hold_q[INDEX_W'(release_slot_i)] && valid_q[INDEX_W'(release_slot_i)])
 
 `ifndef SYNTHESIS
+  // FIELDS OF THE PICK
+  fields_t picked_fields;
+
+  always_comb begin
+    picked_fields = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (pick_o[e]) picked_fields = picked_fields | entry_fields[e];
+    end
+  end
+
+  `RB_ASSERT_IMPL(PickFieldsCurrent, pick_valid_o, pick_fields == picked_fields)
+
   // PER-ID ORDER
   // Every entry carries its number among the pushes of its ID, and entries of
   // one ID must be taken in that order.

@@ -43,6 +43,7 @@ rtl/rb_io_intake.sv
 rtl/rb_io_read.sv
 rtl/rb_io_write.sv
 rtl/rb_io_slot_pool.sv
+rtl/rb_io_pick.sv
 rtl/rb_io_order.sv
 rtl/rb_io_read_out.sv
 rtl/rb_io_line_store.sv

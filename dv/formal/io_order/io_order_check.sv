@@ -657,6 +657,18 @@ module io_order_check
         end
         assert ((successor & ~(entry_valid & ~entry_head_q)) == '0);
         assert (!successor_valid || 32'(successor_index) < ENTRIES);
+
+        // Pickers: an offered candidate is one requesting entry.
+        for (int e = 0; e < ENTRIES; e++) begin
+          if (u_read_out.u_read_order.u_pick.offered[0] && u_read_out.u_read_order.u_pick.candidate[0][e]) begin
+            assert (u_read_out.u_read_order.u_pick.candidate[0] == (16'(1) << e));
+            assert (u_read_out.u_read_order.with_last_req[e]);
+          end
+          if (u_read_out.u_read_order.u_pick_no_last.offered[0] && u_read_out.u_read_order.u_pick_no_last.candidate[0][e]) begin
+            assert (u_read_out.u_read_order.u_pick_no_last.candidate[0] == (16'(1) << e));
+            assert (u_read_out.u_read_order.no_last_req[e]);
+          end
+        end
         for (int e = 0; e < ENTRIES; e++) begin
           assert (!entry_head_q[e] || entry_valid[e]);
           assert (!entry_tail[e] || entry_valid[e]);
@@ -1139,6 +1151,18 @@ module io_order_check
         end
         assert ((successor & ~(entry_valid & ~entry_head_q)) == '0);
         assert (!successor_valid || 32'(successor_index) < ENTRIES);
+
+        // Pickers: an offered candidate is one requesting entry.
+        for (int e = 0; e < ENTRIES; e++) begin
+          if (u_write_retire.u_write_order.u_pick.offered[0] && u_write_retire.u_write_order.u_pick.candidate[0][e]) begin
+            assert (u_write_retire.u_write_order.u_pick.candidate[0] == (16'(1) << e));
+            assert (u_write_retire.u_write_order.with_last_req[e]);
+          end
+          if (u_write_retire.u_write_order.u_pick_no_last.offered[0] && u_write_retire.u_write_order.u_pick_no_last.candidate[0][e]) begin
+            assert (u_write_retire.u_write_order.u_pick_no_last.candidate[0] == (16'(1) << e));
+            assert (u_write_retire.u_write_order.no_last_req[e]);
+          end
+        end
         for (int e = 0; e < ENTRIES; e++) begin
           assert (!entry_head_q[e] || entry_valid[e]);
           assert (!entry_tail[e] || entry_valid[e]);

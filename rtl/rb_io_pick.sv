@@ -1,0 +1,218 @@
+// Two-level round-robin pick over an I/O port's order entries, with the fields of the winner.
+`include "rb_assert.svh"
+
+module rb_io_pick #(
+    parameter int N       = 132,
+    parameter int FIELD_W = 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic [N-1:0] req_i,
+    input logic [N-1:0][FIELD_W-1:0] fields_i,
+    input logic [N-1:0] taken_i,  // entries that leave this cycle
+    input logic advance_i,  // the grant of this cycle is used
+    output logic valid_o,
+    output logic [N-1:0] grant_o,
+    output logic [FIELD_W-1:0] fields_o  // zero without a grant
+);
+
+  // Each group of GROUP requesters registers its next two requesters in
+  // round-robin order, and the grant is a round-robin pick among the groups.
+  // The fields are read from the registered candidates, so they are current. A requester is thus offered a cycle after it appears.
+  // The only requester that can leave before its registered candidate is
+  // offered is the one taken in the last cycle, so a group offers its second
+  // candidate when its first has just left, and supplies a grant every cycle
+  // without taking the late take into its registers.
+  localparam int GROUP = 16;
+  localparam int GROUPS = (N + GROUP - 1) / GROUP;
+  localparam int PADDED = GROUPS * GROUP;
+  localparam logic [PADDED-1:0] IN_RANGE = PADDED'({N{1'b1}});
+
+  function automatic logic [GROUP-1:0] above_in_group(logic [GROUP-1:0] bits);
+    logic [GROUP-1:0] prefix;
+    prefix = bits << 1;
+    for (int shift = 1; shift < GROUP; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return prefix;
+  endfunction
+
+  function automatic logic [GROUPS-1:0] above_group(logic [GROUPS-1:0] bits);
+    logic [GROUPS-1:0] prefix;
+    prefix = bits << 1;
+    for (int shift = 1; shift < GROUPS; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return prefix;
+  endfunction
+
+  // Bits with two or more set bits strictly below them, as a log-depth prefix
+  // of saturating counts beside above_in_group.
+  function automatic logic [GROUP-1:0] two_below(logic [GROUP-1:0] bits);
+    logic [GROUP-1:0] one;
+    logic [GROUP-1:0] two;
+    one = bits << 1;
+    two = '0;
+    for (int shift = 1; shift < GROUP; shift = shift * 2) begin
+      two = two | (two << shift) | (one & (one << shift));
+      one = one | (one << shift);
+    end
+    return two;
+  endfunction
+
+  // GROUP CANDIDATES
+  logic [PADDED-1:0][FIELD_W-1:0] fields_padded;
+  logic [GROUPS-1:0][  GROUP-1:0] requests;
+  logic [GROUPS-1:0][  GROUP-1:0] above_q;  // within each group, after its last grant
+  logic [GROUPS-1:0][  GROUP-1:0] masked;
+  logic [GROUPS-1:0][  GROUP-1:0] unmasked;
+  logic [GROUPS-1:0][  GROUP-1:0] masked_one;  // a masked requester below
+  logic [GROUPS-1:0][  GROUP-1:0] masked_two;  // two masked requesters below
+  logic [GROUPS-1:0][  GROUP-1:0] all_one;
+  logic [GROUPS-1:0][  GROUP-1:0] all_two;
+  logic [GROUPS-1:0][  GROUP-1:0] unmasked_one;
+  logic [GROUPS-1:0][  GROUP-1:0] first;
+  logic [GROUPS-1:0][  GROUP-1:0] second;
+  logic [GROUPS-1:0][  GROUP-1:0] leaving;
+  logic [GROUPS-1:0][  GROUP-1:0] first_q;
+  logic [GROUPS-1:0][  GROUP-1:0] second_q;
+  logic [GROUPS-1:0]              first_left_q;  // the first candidate left in the last cycle
+  logic [GROUPS-1:0][  GROUP-1:0] left_q;  // entries that left in the last cycle
+  logic [GROUPS-1:0][  GROUP-1:0] candidate;
+  logic [GROUPS-1:0][FIELD_W-1:0] candidate_fields;
+  logic [GROUPS-1:0]              offered;
+
+  assign requests = PADDED'(req_i);
+  assign leaving  = PADDED'(taken_i);
+
+  always_comb begin
+    fields_padded = '0;
+    for (int i = 0; i < N; i++) begin
+      fields_padded[i] = fields_i[i];
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      // The order runs up from the pointer and then up from the bottom. All
+      // four cases are formed side by side and the masked count chooses.
+      masked[g] = requests[g] & above_q[g];
+      unmasked[g] = requests[g] & ~above_q[g];
+      masked_one[g] = above_in_group(masked[g]);
+      masked_two[g] = two_below(masked[g]);
+      all_one[g] = above_in_group(requests[g]);
+      all_two[g] = two_below(requests[g]);
+      unmasked_one[g] = above_in_group(unmasked[g]);
+      if (masked[g] == '0) begin
+        first[g]  = requests[g] & ~all_one[g];
+        second[g] = requests[g] & all_one[g] & ~all_two[g];
+      end else begin
+        first[g] = masked[g] & ~masked_one[g];
+        if ((masked[g] & masked_one[g]) != '0) begin
+          second[g] = masked[g] & masked_one[g] & ~masked_two[g];
+        end else begin
+          second[g] = unmasked[g] & ~unmasked_one[g];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q      <= '0;
+      second_q     <= '0;
+      first_left_q <= '0;
+      left_q       <= '0;
+    end else begin
+      first_q  <= first;
+      second_q <= second;
+      for (int g = 0; g < GROUPS; g++) begin
+        first_left_q[g] <= (first[g] & leaving[g]) != '0;
+      end
+      left_q <= leaving;
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      candidate[g] = (first_left_q[g] ? second_q[g] : first_q[g]) & IN_RANGE[g*GROUP+:GROUP];
+      offered[g] = candidate[g] != '0;
+      candidate_fields[g] = '0;
+      for (int i = 0; i < GROUP; i++) begin
+        if (candidate[g][i]) candidate_fields[g] = candidate_fields[g] | fields_padded[g*GROUP+i];
+      end
+    end
+  end
+
+  // GRANT
+  logic [GROUPS-1:0] group_above_q;  // groups after the last granted one
+  logic [GROUPS-1:0] group_masked;
+  logic [GROUPS-1:0] win;
+  // Bits past N in the last group are zero and dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [PADDED-1:0] grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign group_masked = offered & group_above_q;
+  assign win = (group_masked != '0) ? group_masked & ~above_group(
+      group_masked
+  ) : offered & ~above_group(
+      offered
+  );
+
+  always_comb begin
+    fields_o = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      grant[g*GROUP+:GROUP] = win[g] ? candidate[g] : '0;
+      if (win[g]) fields_o = fields_o | candidate_fields[g];
+    end
+  end
+
+  assign grant_o = grant[N-1:0];
+  assign valid_o = offered != '0;
+
+  // A group's pointer moves past an entry of the group that left, a cycle
+  // late, which the candidates already allow for. The group pointer moves
+  // past the granted group a cycle after a grant that was used, so advance_i
+  // drives one register instead of every pointer bit.
+  logic              advanced_q;
+  logic [GROUPS-1:0] win_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      above_q       <= '1;
+      group_above_q <= '1;
+      advanced_q    <= 1'b0;
+      win_q         <= '0;
+    end else begin
+      for (int g = 0; g < GROUPS; g++) begin
+        if (left_q[g] != '0) begin
+          above_q[g] <= above_in_group(left_q[g]);
+        end
+      end
+      advanced_q <= advance_i && valid_o;
+      win_q      <= win;
+      if (advanced_q) begin
+        group_above_q <= above_group(win_q);
+      end
+    end
+  end
+
+  // CHECKS
+`ifndef SYNTHESIS
+  logic [GROUPS-1:0] candidate_requests;
+
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      candidate_requests[g] = !offered[g] ||
+          ($onehot(candidate[g]) && ((candidate[g] & ~requests[g]) == '0));
+    end
+  end
+
+  `RB_ASSERT(GrantOneHot, $onehot0(grant_o))
+  `RB_ASSERT(GrantRequested, (grant_o & ~req_i) == '0)
+  `RB_ASSERT(OfferedCandidatesRequest, &candidate_requests)
+  `RB_ASSERT_IMPL(TakenIsGrant, advance_i && valid_o, (taken_i & ~grant_o) == '0)
+`endif
+
+endmodule
