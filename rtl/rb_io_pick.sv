@@ -16,13 +16,13 @@ module rb_io_pick #(
     output logic [FIELD_W-1:0] fields_o  // zero without a grant
 );
 
-  // Each group of GROUP requesters registers its next two requesters in
-  // round-robin order, and the grant is a round-robin pick among the groups.
-  // The fields are read from the registered candidates, so they are current. A requester is thus offered a cycle after it appears.
-  // The only requester that can leave before its registered candidate is
-  // offered is the one taken in the last cycle, so a group offers its second
-  // candidate when its first has just left, and supplies a grant every cycle
-  // without taking the late take into its registers.
+  // Each group of GROUP requesters registers one candidate, and the grant is
+  // a round-robin pick among the groups' candidates. A requester is thus
+  // offered a cycle after it appears. The group's next two requesters in
+  // round-robin order are found beside each other, and the late taken_i only
+  // chooses between them, so a group whose candidate leaves offers the next
+  // one at once and can supply a grant every cycle. The fields are read from
+  // the registered candidates, so they are current.
   localparam int GROUP = 16;
   localparam int GROUPS = (N + GROUP - 1) / GROUP;
   localparam int PADDED = GROUPS * GROUP;
@@ -74,9 +74,7 @@ module rb_io_pick #(
   logic [GROUPS-1:0][  GROUP-1:0] first;
   logic [GROUPS-1:0][  GROUP-1:0] second;
   logic [GROUPS-1:0][  GROUP-1:0] leaving;
-  logic [GROUPS-1:0][  GROUP-1:0] first_q;
-  logic [GROUPS-1:0][  GROUP-1:0] second_q;
-  logic [GROUPS-1:0]              first_left_q;  // the first candidate left in the last cycle
+  logic [GROUPS-1:0][  GROUP-1:0] candidate_q;
   logic [GROUPS-1:0][  GROUP-1:0] left_q;  // entries that left in the last cycle
   logic [GROUPS-1:0][  GROUP-1:0] candidate;
   logic [GROUPS-1:0][FIELD_W-1:0] candidate_fields;
@@ -119,15 +117,11 @@ module rb_io_pick #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      first_q      <= '0;
-      second_q     <= '0;
-      first_left_q <= '0;
-      left_q       <= '0;
+      candidate_q <= '0;
+      left_q      <= '0;
     end else begin
-      first_q  <= first;
-      second_q <= second;
       for (int g = 0; g < GROUPS; g++) begin
-        first_left_q[g] <= (first[g] & leaving[g]) != '0;
+        candidate_q[g] <= ((first[g] & leaving[g]) != '0) ? second[g] : first[g];
       end
       left_q <= leaving;
     end
@@ -135,7 +129,7 @@ module rb_io_pick #(
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      candidate[g] = (first_left_q[g] ? second_q[g] : first_q[g]) & IN_RANGE[g*GROUP+:GROUP];
+      candidate[g] = candidate_q[g] & IN_RANGE[g*GROUP+:GROUP];
       offered[g] = candidate[g] != '0;
       candidate_fields[g] = '0;
       for (int i = 0; i < GROUP; i++) begin
