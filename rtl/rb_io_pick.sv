@@ -9,6 +9,7 @@ module rb_io_pick #(
     input logic rst_ni,
     input logic [N-1:0] req_i,
     input logic [N-1:0][FIELD_W-1:0] fields_i,
+    input logic [N-1:0] granted_i,  // grants of this cycle, used or not
     input logic [N-1:0] taken_i,  // entries that leave this cycle
     input logic advance_i,  // the grant of this cycle is used
     output logic valid_o,
@@ -19,10 +20,12 @@ module rb_io_pick #(
   // Each group of GROUP requesters registers one candidate, and the grant is
   // a round-robin pick among the groups' candidates. A requester is thus
   // offered a cycle after it appears. The group's next two requesters in
-  // round-robin order are found beside each other, and the late taken_i only
-  // chooses between them, so a group whose candidate leaves offers the next
-  // one at once and can supply a grant every cycle. The fields are read from
-  // the registered candidates, so they are current.
+  // round-robin order are found beside each other, and the first one that no
+  // picker grants in this cycle becomes the candidate. Grants come early in
+  // the cycle, unlike the take, so a group whose candidate leaves offers the
+  // next one at once and can supply a grant every cycle. A grant that is not
+  // used only delays its entry by a cycle. The fields are read from the
+  // registered candidates, so they are current.
   localparam int GROUP = 16;
   localparam int GROUPS = (N + GROUP - 1) / GROUP;
   localparam int PADDED = GROUPS * GROUP;
@@ -74,6 +77,7 @@ module rb_io_pick #(
   logic [GROUPS-1:0][  GROUP-1:0] first;
   logic [GROUPS-1:0][  GROUP-1:0] second;
   logic [GROUPS-1:0][  GROUP-1:0] leaving;
+  logic [GROUPS-1:0][  GROUP-1:0] granted;
   logic [GROUPS-1:0][  GROUP-1:0] candidate_q;
   logic [GROUPS-1:0][  GROUP-1:0] left_q;  // entries that left in the last cycle
   logic [GROUPS-1:0][  GROUP-1:0] candidate;
@@ -82,6 +86,7 @@ module rb_io_pick #(
 
   assign requests = PADDED'(req_i);
   assign leaving  = PADDED'(taken_i);
+  assign granted  = PADDED'(granted_i);
 
   always_comb begin
     fields_padded = '0;
@@ -121,7 +126,13 @@ module rb_io_pick #(
       left_q      <= '0;
     end else begin
       for (int g = 0; g < GROUPS; g++) begin
-        candidate_q[g] <= ((first[g] & leaving[g]) != '0) ? second[g] : first[g];
+        if ((first[g] & granted[g]) == '0) begin
+          candidate_q[g] <= first[g];
+        end else if ((second[g] & granted[g]) == '0) begin
+          candidate_q[g] <= second[g];
+        end else begin
+          candidate_q[g] <= '0;
+        end
       end
       left_q <= leaving;
     end
@@ -207,6 +218,7 @@ module rb_io_pick #(
   `RB_ASSERT(GrantRequested, (grant_o & ~req_i) == '0)
   `RB_ASSERT(OfferedCandidatesRequest, &candidate_requests)
   `RB_ASSERT_IMPL(TakenIsGrant, advance_i && valid_o, (taken_i & ~grant_o) == '0)
+  `RB_ASSERT(OwnGrantCounted, (grant_o & ~granted_i) == '0)
 `endif
 
 endmodule
