@@ -5,27 +5,26 @@ module rb_io_pick #(
     parameter int N       = 132,
     parameter int FIELD_W = 1
 ) (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic [N-1:0] req_i,
-    input logic [N-1:0][FIELD_W-1:0] fields_i,
-    input logic [N-1:0] granted_i,  // grants of this cycle, used or not
-    input logic [N-1:0] taken_i,  // entries that leave this cycle
-    input logic advance_i,  // the grant of this cycle is used
-    output logic valid_o,
-    output logic [N-1:0] grant_o,
-    output logic [FIELD_W-1:0] fields_o  // zero without a grant
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic [      N-1:0]              req_i,
+    input  logic [      N-1:0][FIELD_W-1:0] fields_i,
+    input  logic [      N-1:0]              granted_i,  // grants of this cycle, used or not
+    input  logic [      N-1:0]              taken_i,    // entries that leave this cycle
+    input  logic                            advance_i,  // the grant of this cycle is used
+    output logic                            valid_o,
+    output logic [      N-1:0]              grant_o,
+    output logic [FIELD_W-1:0]              fields_o    // zero without a grant
 );
 
   // Each group of GROUP requesters registers one candidate, and the grant is
-  // a round-robin pick among the groups' candidates. A requester is thus
-  // offered a cycle after it appears. The group's next two requesters in
-  // round-robin order are found beside each other, and the first one that no
-  // picker grants in this cycle becomes the candidate. Grants come early in
-  // the cycle, unlike the take, so a group whose candidate leaves offers the
-  // next one at once and can supply a grant every cycle. A grant that is not
-  // used only delays its entry by a cycle. The fields are read from the
-  // registered candidates, so they are current.
+  // a round-robin pick among the groups' candidates, whose fields are then
+  // read from the entries. A requester is thus offered a cycle after it
+  // appears. The next candidate of a group is its first requester in
+  // round-robin order that no picker grants in this cycle. Grants come early
+  // in the cycle, unlike the take, and only a granted entry can leave, so a
+  // group can supply a grant every cycle. A grant that is not used only delays
+  // its entry by a cycle.
   localparam int GROUP = 16;
   localparam int GROUPS = (N + GROUP - 1) / GROUP;
   localparam int PADDED = GROUPS * GROUP;
@@ -49,74 +48,31 @@ module rb_io_pick #(
     return prefix;
   endfunction
 
-  // Bits with two or more set bits strictly below them, as a log-depth prefix
-  // of saturating counts beside above_in_group.
-  function automatic logic [GROUP-1:0] two_below(logic [GROUP-1:0] bits);
-    logic [GROUP-1:0] one;
-    logic [GROUP-1:0] two;
-    one = bits << 1;
-    two = '0;
-    for (int shift = 1; shift < GROUP; shift = shift * 2) begin
-      two = two | (two << shift) | (one & (one << shift));
-      one = one | (one << shift);
-    end
-    return two;
+  // lowest set bit above the pointer, else the lowest set bit
+  function automatic logic [GROUP-1:0] pick_in_group(logic [GROUP-1:0] bits,
+                                                     logic [GROUP-1:0] above);
+    logic [GROUP-1:0] masked;
+    masked = bits & above;
+    if (masked != '0) return masked & ~above_in_group(masked);
+    return bits & ~above_in_group(bits);
   endfunction
 
   // GROUP CANDIDATES
   logic [PADDED-1:0][FIELD_W-1:0] fields_padded;
-  logic [GROUPS-1:0][  GROUP-1:0] requests;
-  logic [GROUPS-1:0][  GROUP-1:0] above_q;  // within each group, after its last grant
-  logic [GROUPS-1:0][  GROUP-1:0] masked;
-  logic [GROUPS-1:0][  GROUP-1:0] unmasked;
-  logic [GROUPS-1:0][  GROUP-1:0] masked_one;  // a masked requester below
-  logic [GROUPS-1:0][  GROUP-1:0] masked_two;  // two masked requesters below
-  logic [GROUPS-1:0][  GROUP-1:0] all_one;
-  logic [GROUPS-1:0][  GROUP-1:0] all_two;
-  logic [GROUPS-1:0][  GROUP-1:0] unmasked_one;
-  logic [GROUPS-1:0][  GROUP-1:0] first;
-  logic [GROUPS-1:0][  GROUP-1:0] second;
-  logic [GROUPS-1:0][  GROUP-1:0] leaving;
-  logic [GROUPS-1:0][  GROUP-1:0] granted;
+  logic [GROUPS-1:0][  GROUP-1:0] open_requests;  // requests not granted this cycle
+  logic [GROUPS-1:0][  GROUP-1:0] above_q;  // within each group, after its last leaver
   logic [GROUPS-1:0][  GROUP-1:0] candidate_q;
   logic [GROUPS-1:0][  GROUP-1:0] left_q;  // entries that left in the last cycle
   logic [GROUPS-1:0][  GROUP-1:0] candidate;
   logic [GROUPS-1:0][FIELD_W-1:0] candidate_fields;
   logic [GROUPS-1:0]              offered;
 
-  assign requests = PADDED'(req_i);
-  assign leaving  = PADDED'(taken_i);
-  assign granted  = PADDED'(granted_i);
+  assign open_requests = PADDED'(req_i) & ~PADDED'(granted_i);
 
   always_comb begin
     fields_padded = '0;
     for (int i = 0; i < N; i++) begin
       fields_padded[i] = fields_i[i];
-    end
-  end
-
-  always_comb begin
-    for (int g = 0; g < GROUPS; g++) begin
-      // The order runs up from the pointer and then up from the bottom. All
-      // four cases are formed side by side and the masked count chooses.
-      masked[g] = requests[g] & above_q[g];
-      unmasked[g] = requests[g] & ~above_q[g];
-      masked_one[g] = above_in_group(masked[g]);
-      masked_two[g] = two_below(masked[g]);
-      all_one[g] = above_in_group(requests[g]);
-      all_two[g] = two_below(requests[g]);
-      unmasked_one[g] = above_in_group(unmasked[g]);
-      if (masked[g] == '0) begin
-        first[g]  = requests[g] & ~all_one[g];
-        second[g] = requests[g] & all_one[g] & ~all_two[g];
-      end else begin
-        first[g] = masked[g] & ~masked_one[g];
-        if ((masked[g] & masked_one[g]) != '0) begin
-          second[g] = masked[g] & masked_one[g] & ~masked_two[g];
-        end else begin
-          second[g] = unmasked[g] & ~unmasked_one[g];
-        end
-      end
     end
   end
 
@@ -126,18 +82,13 @@ module rb_io_pick #(
       left_q      <= '0;
     end else begin
       for (int g = 0; g < GROUPS; g++) begin
-        if ((first[g] & granted[g]) == '0) begin
-          candidate_q[g] <= first[g];
-        end else if ((second[g] & granted[g]) == '0) begin
-          candidate_q[g] <= second[g];
-        end else begin
-          candidate_q[g] <= '0;
-        end
+        candidate_q[g] <= pick_in_group(open_requests[g], above_q[g]);
       end
-      left_q <= leaving;
+      left_q <= PADDED'(taken_i);
     end
   end
 
+  // Padding bits are masked so that a candidate is always an entry.
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
       candidate[g] = candidate_q[g] & IN_RANGE[g*GROUP+:GROUP];
@@ -153,6 +104,7 @@ module rb_io_pick #(
   logic [GROUPS-1:0] group_above_q;  // groups after the last granted one
   logic [GROUPS-1:0] group_masked;
   logic [GROUPS-1:0] win;
+
   // Bits past N in the last group are zero and dropped.
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PADDED-1:0] grant;
@@ -176,10 +128,11 @@ module rb_io_pick #(
   assign grant_o = grant[N-1:0];
   assign valid_o = offered != '0;
 
+  // POINTERS
   // A group's pointer moves past an entry of the group that left, a cycle
-  // late, which the candidates already allow for. The group pointer moves
-  // past the granted group a cycle after a grant that was used, so advance_i
-  // drives one register instead of every pointer bit.
+  // late. The group pointer moves past the granted group a cycle after a
+  // grant that was used, so advance_i drives one register instead of every
+  // pointer bit.
   logic              advanced_q;
   logic [GROUPS-1:0] win_q;
 
@@ -205,7 +158,10 @@ module rb_io_pick #(
 
   // CHECKS
 `ifndef SYNTHESIS
-  logic [GROUPS-1:0] candidate_requests;
+  logic [GROUPS-1:0]            candidate_requests;
+  logic [GROUPS-1:0][GROUP-1:0] requests;
+
+  assign requests = PADDED'(req_i);
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
