@@ -613,8 +613,28 @@ A few finer points of the accounting:
 The engine judges a DAT flit on its header a cycle before the flit's event,
 in the cycle its data is presented to the data buffer. The mesh inbound unit
 writes the data only when the engine or a tracker takes the flit, so an
-unexpected flit never overwrites a line in use. RSP flits are judged on their
-event.
+unexpected flit never overwrites a line in use.
+
+RSP flits are judged a cycle before their event too, from the flit that is
+entering the mesh inbound register (``rsp_next``), and the verdict is
+registered as ``rsp_take``. The judgement reads the records as they stand in
+that cycle and corrects them for what changes before the event arrives, by
+comparing flits rather than by reading the updated vectors:
+
+* a data event of the same HTID and agent removes that agent's bit;
+* a CompAck taken for the same HTID ends the HTID, and a SnpResp taken for
+  it removes its agent's bit (on a forward it also ends the HTID, whose only
+  target it was);
+* a job taken for the HTID starts it with the job's targets;
+* a data header taken from the same agent for the same HTID refuses the
+  SnpResp, as above.
+
+We judge a cycle early because the take went from the RSP event through
+every HTID's record to the tracker logic within one cycle, and that path
+missed the clock. The verdict is the one the engine would make on the event
+itself, and an assertion checks this in every simulation. An RSP flit is
+still taken in the cycle of its event, one per cycle, so responses stay
+always sinkable and no answer is delayed.
 
 Snoop data always lands in the owner's data-buffer line. Memory is read
 only after the done pulse shows that no data came, so snoop data and memory
@@ -633,8 +653,11 @@ data of one transaction are never in flight together.
    * - ``snp_valid``, ``snp_ready``, ``snp``
      - Snoop flit to the egress, which takes it while the SNP link has a
        credit.
+   * - ``rsp_next``
+     - The RSP flit that the mesh inbound unit registers in this cycle.
    * - ``rsp_ev``, ``rsp_take``
-     - Inbound RSP event and, in the same cycle, whether the engine takes it.
+     - Inbound RSP event and, in the same cycle and from a register, whether
+       the engine takes it. ``rsp_take`` is read only with ``rsp_ev_valid``.
    * - ``dat_hdr``, ``dat_take``
      - Header of an inbound DAT flit a cycle before its event, and in the same
        cycle whether the engine takes it.
@@ -856,7 +879,8 @@ The port is built from these modules:
      - Write burst state, beat lanes, line gather and segment register,
        write refusal log.
    * - ``rb_io_slot_pool``
-     - Free slots and the pick made a cycle ahead.
+     - Free slots, a candidate register and two reserve registers, one of
+       which is offered.
    * - ``rb_io_order``
      - Line entries chained per ID, the extra entries and the pick of ready
        chain heads. The read and write sides each have one.
@@ -868,8 +892,8 @@ The port is built from these modules:
      - Line and mask stores, the store read turn, ``wdata_cmd`` and the
        copies on ``buf_wr``.
    * - ``rb_io_write_retire``
-     - Write order (``rb_io_order``), ``wdone`` flags per slot and the
-       two-entry B queue.
+     - Write order (``rb_io_order``), ``wdone`` flags per slot, the B staging
+       register and the three-entry B queue.
 
 ``rb_io_port`` itself holds the segment turn, the request queue and the
 merge of slot frees and refusal reports. The request queue has three
@@ -901,7 +925,8 @@ to three addresses, one in the register and two in the queue.
   slot.
 * B. Write lines retire one per cycle, each once its ``wdone`` has arrived
   and every older line of its ID has retired. The last line of a burst, or a
-  slotless entry for a burst that ended with no request, queues its B.
+  slotless entry for a burst that ended with no request, queues its B
+  through a staging register, which adds a cycle before the B is offered.
 * Refusals. A refused burst takes no slot. Its write beats are accepted and
   dropped, and a refused read sends ``len`` + 1 zero beats with SLVERR. The
   ERR_IO report is registered, and the write side's goes first when both
@@ -933,6 +958,18 @@ the write segment checks reached the data-buffer read address too late. R lines 
 to the data buffer share the read port under a second turn bit. Frees reach
 the slot pool a cycle late, which keeps the 128-entry pick out of the
 retire paths.
+
+The slot pool searches its free set for the lowest free slot in groups of
+16 and across the groups, and the result goes into a candidate register.
+From there a slot moves into one of two reserve registers, and one reserve
+register is offered as the pick. An allocation only moves the offer to the
+other reserve register, which the late segment decision can drive in time.
+The emptied register is refilled from the candidate in the next cycle and
+the candidate from the free set in the same cycle, so the port can still
+take a slot every cycle. The cost is latency when the pool has run dry: a
+freed slot is offered three cycles after its free instead of two. No target
+depends on it, because a port that waits for slots is limited by its
+outstanding lines, not by that cycle.
 
 ``IO_SLOTS`` is 128. A read holds its slot from its request to its R line,
 about 140 cycles of memory and internal latency, so one line per cycle would
@@ -1077,12 +1114,25 @@ Entries of one ID form a chain in push order:
   arbiter over the other heads, and a turn bit alternates the two when both
   have one. One ID can therefore leave an entry per cycle, and the arbiter's
   grant never reaches the head flags.
+* The arbiter (``rb_io_pick``) picks in two levels. Each group of 16
+  entries registers one candidate, and the grant is a round-robin pick among
+  the groups' candidates, whose fields are then read from the entries. The
+  next candidate of a group is the first of its next two requesters in
+  round-robin order that neither arbiter grants in the cycle, so a group can
+  supply a grant every cycle. A grant that is not used (because the
+  successor went instead) only delays its entry by a cycle. A ready head
+  therefore waits one cycle longer for the arbiter than before, while the
+  successor register still hands one ID an entry per cycle.
 * A burst's lines are pushed back to back, so they are consecutive in their
   ID's chain.
 
 The write side takes any ready head, and the last line of a burst queues its
-B. A last line is offered only while a register says the two-entry B queue
-will have room, so the queue count stays out of the pick. The pick is made
+B. The B waits a cycle in a staging register before it enters the B queue,
+which keeps the queue's write and count logic off the end of the pick. A
+last line is offered only while a register says the staging register and
+the three-entry B queue together will have room, so the queue count stays
+out of the pick. Three entries keep one B per cycle at full load with the
+staging register in front. The pick is made
 twice, with and without last lines, by two arbiters with pointers of their
 own, and that register only chooses between the results, so it reaches no
 request. Each arbiter loads its pointer a cycle after a pick, from the
