@@ -111,6 +111,8 @@ module rb_io_order
   logic               with_last_valid;
   logic [ENTRIES-1:0] no_last_req;
   logic [ENTRIES-1:0] no_last_grant;
+  logic [ENTRIES-1:0] with_last_candidates;
+  logic [ENTRIES-1:0] no_last_candidates;
   logic               no_last_valid;
   logic [ENTRIES-1:0] arbiter_grant;
   logic               arbiter_valid;
@@ -183,32 +185,36 @@ module rb_io_order
       .N      (ENTRIES),
       .FIELD_W($bits(fields_t))
   ) u_pick (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (with_last_req),
-      .fields_i (entry_fields),
-      .granted_i(with_last_grant | no_last_grant),
-      .taken_i  (taken),
-      .advance_i(take_i && !use_follow && last_ok_i),
-      .valid_o  (with_last_valid),
-      .grant_o  (with_last_grant),
-      .fields_o (with_last_fields)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (with_last_req),
+      .fields_i    (entry_fields),
+      .others_i    (no_last_candidates),
+      .granted_i   (with_last_grant | no_last_grant),
+      .taken_i     (taken),
+      .advance_i   (take_i && !use_follow && last_ok_i),
+      .valid_o     (with_last_valid),
+      .grant_o     (with_last_grant),
+      .candidates_o(with_last_candidates),
+      .fields_o    (with_last_fields)
   );
 
   rb_io_pick #(
       .N      (ENTRIES),
       .FIELD_W($bits(fields_t))
   ) u_pick_no_last (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (no_last_req),
-      .fields_i (entry_fields),
-      .granted_i(with_last_grant | no_last_grant),
-      .taken_i  (taken),
-      .advance_i(take_i && !use_follow && !last_ok_i),
-      .valid_o  (no_last_valid),
-      .grant_o  (no_last_grant),
-      .fields_o (no_last_fields)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (no_last_req),
+      .fields_i    (entry_fields),
+      .others_i    (with_last_candidates),
+      .granted_i   (with_last_grant | no_last_grant),
+      .taken_i     (taken),
+      .advance_i   (take_i && !use_follow && !last_ok_i),
+      .valid_o     (no_last_valid),
+      .grant_o     (no_last_grant),
+      .candidates_o(no_last_candidates),
+      .fields_o    (no_last_fields)
   );
 
   assign arbiter_grant = last_ok_i ? with_last_grant : no_last_grant;

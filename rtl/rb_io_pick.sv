@@ -9,22 +9,26 @@ module rb_io_pick #(
     input  logic                            rst_ni,
     input  logic [      N-1:0]              req_i,
     input  logic [      N-1:0][FIELD_W-1:0] fields_i,
-    input  logic [      N-1:0]              granted_i,  // grants of this cycle, used or not
-    input  logic [      N-1:0]              taken_i,    // entries that leave this cycle
-    input  logic                            advance_i,  // the grant of this cycle is used
+    input  logic [      N-1:0]              others_i,      // candidates of the other picker
+    input  logic [      N-1:0]              granted_i,     // grants of this cycle, used or not
+    input  logic [      N-1:0]              taken_i,       // entries that leave this cycle
+    input  logic                            advance_i,     // the grant of this cycle is used
     output logic                            valid_o,
     output logic [      N-1:0]              grant_o,
-    output logic [FIELD_W-1:0]              fields_o    // zero without a grant
+    output logic [      N-1:0]              candidates_o,
+    output logic [FIELD_W-1:0]              fields_o       // zero without a grant
 );
 
   // Each group of GROUP requesters registers one candidate, and the grant is
   // a round-robin pick among the groups' candidates, whose fields are then
   // read from the entries. A requester is thus offered a cycle after it
   // appears. The next candidate of a group is its first requester in
-  // round-robin order that no picker grants in this cycle. Grants come early
-  // in the cycle, unlike the take, and only a granted entry can leave, so a
-  // group can supply a grant every cycle. A grant that is not used only delays
-  // its entry by a cycle.
+  // round-robin order that no picker grants in this cycle. Only a granted
+  // entry can leave, so a group can supply a grant every cycle. A grant that
+  // is not used only delays its entry by a cycle. The only entries of a group
+  // that can be granted are its own candidate and the other picker's, so the
+  // search is made four times beside each other, without either, without one
+  // or without both, and the grants only choose the result.
   localparam int GROUP = 16;
   localparam int GROUPS = (N + GROUP - 1) / GROUP;
   localparam int PADDED = GROUPS * GROUP;
@@ -59,7 +63,9 @@ module rb_io_pick #(
 
   // GROUP CANDIDATES
   logic [PADDED-1:0][FIELD_W-1:0] fields_padded;
-  logic [GROUPS-1:0][  GROUP-1:0] open_requests;  // requests not granted this cycle
+  logic [GROUPS-1:0][  GROUP-1:0] requests;
+  logic [GROUPS-1:0][  GROUP-1:0] others;
+  logic [GROUPS-1:0][  GROUP-1:0] granted;
   logic [GROUPS-1:0][  GROUP-1:0] above_q;  // within each group, after its last leaver
   logic [GROUPS-1:0][  GROUP-1:0] candidate_q;
   logic [GROUPS-1:0][  GROUP-1:0] left_q;  // entries that left in the last cycle
@@ -67,7 +73,9 @@ module rb_io_pick #(
   logic [GROUPS-1:0][FIELD_W-1:0] candidate_fields;
   logic [GROUPS-1:0]              offered;
 
-  assign open_requests = PADDED'(req_i) & ~PADDED'(granted_i);
+  assign requests = PADDED'(req_i);
+  assign others   = PADDED'(others_i);
+  assign granted  = PADDED'(granted_i);
 
   always_comb begin
     fields_padded = '0;
@@ -82,7 +90,19 @@ module rb_io_pick #(
       left_q      <= '0;
     end else begin
       for (int g = 0; g < GROUPS; g++) begin
-        candidate_q[g] <= pick_in_group(open_requests[g], above_q[g]);
+        logic own_granted;
+        logic other_granted;
+        own_granted   = (candidate[g] & granted[g]) != '0;
+        other_granted = (others[g] & granted[g]) != '0;
+        if (own_granted && other_granted) begin
+          candidate_q[g] <= pick_in_group(requests[g] & ~candidate[g] & ~others[g], above_q[g]);
+        end else if (own_granted) begin
+          candidate_q[g] <= pick_in_group(requests[g] & ~candidate[g], above_q[g]);
+        end else if (other_granted) begin
+          candidate_q[g] <= pick_in_group(requests[g] & ~others[g], above_q[g]);
+        end else begin
+          candidate_q[g] <= pick_in_group(requests[g], above_q[g]);
+        end
       end
       left_q <= PADDED'(taken_i);
     end
@@ -126,6 +146,7 @@ module rb_io_pick #(
   end
 
   assign grant_o = grant[N-1:0];
+  assign candidates_o = N'(candidate);
   assign valid_o = offered != '0;
 
   // POINTERS
@@ -158,10 +179,7 @@ module rb_io_pick #(
 
   // CHECKS
 `ifndef SYNTHESIS
-  logic [GROUPS-1:0]            candidate_requests;
-  logic [GROUPS-1:0][GROUP-1:0] requests;
-
-  assign requests = PADDED'(req_i);
+  logic [GROUPS-1:0] candidate_requests;
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
@@ -175,6 +193,7 @@ module rb_io_pick #(
   `RB_ASSERT(OfferedCandidatesRequest, &candidate_requests)
   `RB_ASSERT_IMPL(TakenIsGrant, advance_i && valid_o, (taken_i & ~grant_o) == '0)
   `RB_ASSERT(OwnGrantCounted, (grant_o & ~granted_i) == '0)
+  `RB_ASSERT(GrantsAmongCandidates, (granted_i & ~(candidates_o | others_i)) == '0)
 `endif
 
 endmodule
