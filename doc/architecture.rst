@@ -1088,9 +1088,9 @@ order, and resets the port in mid-traffic. We measured these results.
    * - 256 reads against 130 cycles of home latency
      - 266 cycles from first to last request (the test requires at most 301)
    * - Synthesis at 1.876 ns, default build
-     - 57,839 cells, 12,859 registers, 11,384 um\ :sup:`2` with the nine
-       register-file macros, netlist wns +50.9 ps, estimate +13.7 ps
-       (``make synth UNIT=rb_io_port``)
+     - 71,238 cells, 13,475 registers, 12,767 um\ :sup:`2` with the nine
+       register-file macros, netlist wns -14.6 ps (missed, inside the order
+       pick), estimate +2.2 ps (``make synth UNIT=rb_io_port``)
 
 
 I/O order per ID
@@ -1117,12 +1117,14 @@ Entries of one ID form a chain in push order:
 * The arbiter (``rb_io_pick``) picks in two levels. Each group of 16
   entries registers one candidate, and the grant is a round-robin pick among
   the groups' candidates, whose fields are then read from the entries. The
-  next candidate of a group is the first of its next two requesters in
-  round-robin order that neither arbiter grants in the cycle, so a group can
-  supply a grant every cycle. A grant that is not used (because the
-  successor went instead) only delays its entry by a cycle. A ready head
-  therefore waits one cycle longer for the arbiter than before, while the
-  successor register still hands one ID an entry per cycle.
+  next candidate of a group is its first requester in round-robin order that
+  neither arbiter grants in the cycle, so a group can supply a grant every
+  cycle. Only the group's own candidate and the other arbiter's can be
+  granted, so the search is made four ways side by side and the grants only
+  choose the result. A grant that is not used (because the successor went
+  instead) only delays its entry by a cycle. A ready head therefore waits
+  one cycle longer for the arbiter than before, while the successor register
+  still hands one ID an entry per cycle.
 * A burst's lines are pushed back to back, so they are consecutive in their
   ID's chain.
 
