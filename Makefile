@@ -382,6 +382,7 @@ $(FORMAL_RUNS): formal/%:
 model:
 	dv/murphi/run_model.sh protocol
 	dv/murphi/run_model.sh pipeline
+	dv/murphi/run_model.sh stash
 
 mutants:
 	dv/mutants/run.sh
