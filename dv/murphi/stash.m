@@ -1024,6 +1024,8 @@ begin
       agent.busy & StashOnce(agent.opcode);
     cover "dirty StashOnce requester snooped before its completion"
       agent.busy & StashOnce(agent.opcode) & Dirty(holder);
+    cover "StashOnce requester snooped with its next WriteBack waiting"
+      fromBuffer & tracker[l].busy & StashOnce(tracker[l].opcode) & tracker[l].who.agent = a;
     assert !(agent.busy & StashFill(agent.opcode)) "snoop to a target whose stash is open";
 
     switch message.opcode
