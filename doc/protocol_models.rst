@@ -1,8 +1,8 @@
 Protocol models
 ===============
 
-We model-check the coherence protocol and the filter pipeline in Murphi
-before their RTL is written. Both models are checked with rumur. ``make
+We model-check the coherence protocol, the filter pipeline and stashing in
+Murphi before their RTL is written. The models are checked with rumur. ``make
 model`` runs them through ``dv/murphi/run_model.sh NAME``, which translates
 ``dv/murphi/NAME.m``, compiles the verifier with ``cc -O2 -mcx16 -pthread``,
 runs it and prints the state count. The script fails when rumur is missing,
@@ -619,3 +619,274 @@ from the last cycle a request could have matched, which is what the restart
 rule of the linger gave. A draining tracker hands no way over, and a freed
 tracker wakes every way-wait tracker of its set instead. The model now
 follows these rules.
+
+Stashing model
+--------------
+
+``dv/murphi/stash.m`` checks stashing into a named agent's cache, the first
+feature planned after release 1.0, before its RTL is written. It carries
+the protocol model's rules for one line and adds the three stash requests,
+the offer to the target and the home's drop and decline rules. A producer R
+names a target agent T. The home decides the stash once, with T as the
+grantee, and offers the line to T with SnpStash. T answers with SnpResp and
+an accept bit, at once.
+
+Normal operation runs as follows.
+
+* StashOnceShared and StashOnceUnique come from an agent in any state, with
+  a target. The home sends R a Comp with no grant at the decision. R's
+  state changes only by snoops, and R may be snooped for the line while its
+  request is open, before or after its Comp.
+* A StashOnceShared is decided as a ReadShared by T. Its offer goes at the
+  decision, and only once T has accepted does the home send the forward
+  (SnpSharedFwd with T as forward target) or read memory. T's CompAck
+  retires the forward.
+* A StashOnceUnique sends SnpUnique to every holder, R included, and
+  collects the data at home. The new entry is U(T). Once every answer is
+  in, the offer goes, and an accepting T gets CompData(M) with dirty data
+  that came home, else CompData(E) from memory.
+* The I/O requester sends WriteUniqueFullStash and WriteUniquePtlStash.
+  Every holder, T included, gets SnpUnique. Once every answer is in, the
+  line is whole at home and the offer goes. An accepted write stash sends
+  CompData(M) to T and writes no memory.
+* T accepts only with the line in I and no request of its own open for the
+  line, a waiting WriteBack included, and it may always decline. From its
+  accepting answer until its CompAck, the stash is an open request of T's,
+  so T sends no request for the line and gets no snoop for it.
+* On a decline the home makes memory current (the dirty data of a
+  StashOnceUnique, the line of a write stash). A replay step of the tracker
+  then removes T from the entry as an Evict by T would. The tracker keeps
+  the line until that step.
+* A StashOnce is dropped when T is R or T's bit is already set. The home
+  may also drop any stash at its decision, which stands for a set with no
+  free way and for a target outside R's partition. A dropped StashOnce is
+  its Comp alone, and a dropped write stash runs as the plain WriteUnique.
+
+The transaction finishes on R's CompAck, the offer's answer, T's CompAck
+when T accepted, the replay when T declined, and every snoop answer.
+
+Size and what the model leaves out
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The model has three agents, the I/O requester and one line. That is the
+smallest size at which a stash from R meets both a third holder and a
+request of T's own, such as a ReadShared, CleanUnique or WriteBack of T's
+that waits behind the open stash. To finish within five minutes the model leaves
+out the following, which the protocol model checks without stashing.
+
+* Atomic, ReadOnce and the plain I/O writes. A plain WriteUnique is run only
+  as a dropped write stash.
+* ReadUnique from an agent. Its decision rows are still reached by a
+  CleanUnique whose copy was invalidated in flight.
+* Back-invalidation.
+* More than one stash per line. A stash is sent only while no other stash
+  is queued or open on the line, so T never declines because a stash of
+  its own waits.
+
+It also leaves out what needs more than one slice, or registers.
+
+* ``txn_id`` values are not modeled, so the home's use of the ``txn_id``
+  that T returns when it accepts is not checked. A mix-up needs offers from
+  two slices, or a forward whose ``txn_id`` equals one of T's own, and the
+  testbench covers it.
+* Sets, partitions and the cross-partition stash bit are only the free drop
+  above. The counters are not modeled.
+* A failed memory read in a partial write stash, a target that names no
+  agent, and the other error cases.
+
+Checks
+^^^^^^
+
+The model keeps every invariant and deadlock check of the protocol model:
+one writer or many readers, at most one dirty copy, every copy equal to the
+golden value, every holder in the filter or in a live transaction, a well
+formed entry, memory current when the line has no owner, completions in
+arrival order and exactly once, and no transaction or request that no
+message in flight will move. Stashing adds these checks.
+
+* An agent with an accepted stash is the target of the live transaction,
+  and has accepted its offer.
+* The replay after a decline is the one step a tracker takes with no
+  message in flight, and the deadlock invariant allows for it.
+* R's Comp carries no grant. T's CompData grants S or E for a shared offer
+  and E or M for a unique one, and it finds T in I.
+* No snoop reaches T while its stash is open.
+* The offer and its answer use T's snoop and snoop-answer slots, so an
+  offer sent while a snoop to T or T's answer is in flight is an error.
+
+The cover points below must all be hit.
+
+* A StashOnceShared placed from memory and one forwarded by its own
+  requester. A stash forward to a holder that dropped the line, and one
+  retired by T's CompAck.
+* A StashOnceUnique that snoops its own requester, one that places dirty
+  data, and a declined one that writes dirty data to memory.
+* A full and a partial write stash placed, a partial one merged over dirty
+  data, and a write stash to a target that holds the line.
+* Each drop: T is R, T's bit is set, and the home's free drop of a StashOnce
+  and of a write stash.
+* A StashOnce requester snooped before its Comp, in a dirty state too, and
+  one snooped after its Comp while its next request, a WriteBack, waits.
+* T declining with its own ReadShared, CleanUnique or WriteBack waiting.
+* A decline replay that leaves the line with an O owner.
+
+The cover points of the protocol model that the model still reaches are
+kept.
+
+Results
+^^^^^^^
+
+The model was run by ``make model`` with ``MODEL_THREADS=2`` while other
+jobs loaded the machine (load average about 15 to 20). The time is the
+verifier's own run time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Configuration
+     - States
+     - Rules fired
+     - Time
+   * - 3 agents, I/O requester, 1 line
+     - 2,839,452
+     - 7,910,368
+     - 120 s
+
+No invariant failed, no deadlock was found and every cover point was hit.
+
+Review findings checked
+^^^^^^^^^^^^^^^^^^^^^^^
+
+For each serious finding of the stashing review that a one-slice model can
+show, we took the fix out of a copy of the model and ran the copy. The
+copies are not kept. Each fault was found, in under half a minute. The
+finding that T could not match the stash CompData by HTID needs ``txn_id``
+values and two slices, so this model cannot show it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 18 38
+
+   * - Fix taken out
+     - Change to the copy
+     - Found as
+     - Trace
+   * - The decline replay removes T
+     - The replay step leaves the entry as it is.
+     - Comp for an upgrade that lost its copy (577,198 states)
+     - A0 and A1 share the line. A write stash names A1, and A1's
+       CleanUnique waits behind it. The stash snoops A0 and A1, and A1
+       declines the offer because its CleanUnique waits. The entry stays
+       U(A1), so the CleanUnique is decided with r = 1 and A1 gets Comp(E)
+       for a copy it has lost.
+   * - The offer waits for every snoop answer
+     - The offer goes as soon as the line is whole. A full write is whole
+       at the decision.
+     - second snoop in flight (1,471 states)
+     - A1 holds E and a write stash names A1. The decision sends A1 both
+       its SnpUnique and the offer.
+   * - The same, with the offer in a slot of its own
+     -
+     - every copy holds the golden value (2,127 states)
+     - A1 holds E and a write stash names A2. A2 accepts the offer and
+       takes CompData(M) with the I/O data while A1's SnpUnique is still
+       in flight, so A1 still holds the old line.
+   * - The StashOnce completion carries no grant
+     - The Comp grants I and R takes that state.
+     - memory read returns stale data (43,202 states)
+     - A1 reads the line and stores, so it holds M. A1 sends a StashOnce
+       that the home drops, and drops its dirty copy on the Comp(I). A1's
+       next ReadShared is served from stale memory. With the home's free
+       drop removed, the same happens to a StashOnce that names A1 itself
+       (15,011 states).
+
+The copy with the offer in a slot of its own was also run with the copy
+checks of the agents left out and the offer's answer in a slot of its own,
+to see the data go wrong. A2 holds M, and A0's StashOnceUnique names A1. A1
+accepts before A2 has answered its SnpUnique, and the home reads stale
+memory for A1 (8,371 states). With StashOnce requests left out as well, a
+write stash naming A2 while A1 holds M gives A2 CompData(M) before A1 is
+invalidated, and two dirty copies exist (1,288 states).
+
+The review's own trace for the last finding, a Comp(I) that passes the
+SnpSharedFwd of a placed stash, is a longer path to the same error.
+
+Decisions
+^^^^^^^^^
+
+The architecture notes leave these points open, and the model fixes them.
+
+* The home sends R's Comp at the decision, so it may pass the stash's
+  snoops of R, and R's CompAck may arrive before the offer is answered.
+  R may then send its next request for the line, which waits behind the
+  stash. A WriteBack sent that way answers the stash's snoop from the
+  writeback buffer.
+* R must ignore the state field of a StashOnce's Comp and change its state
+  only by snoops. The completion of a dropped StashOnce is the same Comp.
+* A StashOnceShared has no snoop before its offer, so the offer goes at the
+  decision. The forward or the memory read follows the accepting answer.
+* The forward of a StashOnceShared may go to R itself, when R is the owner
+  or the chosen sharer. Under S the sharer is chosen as for a ReadShared,
+  with T in R's place. The model tries every sharer.
+* From its accepting SnpResp until it has sent its CompAck, T treats the
+  stash as an open request on the line. It sends no request for the line,
+  and the home sends it no snoop for the line.
+* The decline replay removes T as an Evict by T would, so a declined
+  StashOnceShared from U(P) leaves O(P) with P alone, not U(P). An Evict
+  leaves the same entry.
+* A declined StashOnceShared has moved no data and writes nothing to
+  memory. A declined StashOnceUnique writes the dirty data that came home,
+  and a declined write stash writes its line.
+* A declined partial write stash writes the whole merged line, which the
+  home already holds. Memory ends as the masked write of the plain
+  WriteUniquePtl would leave it.
+* The offer and T's answer to it use T's SNP and RSP paths like any snoop.
+  Because the offer waits for every other answer, T never has another snoop
+  or answer of the same line in flight.
+* An I/O write stash is finished, and its B may be sent, once T's CompAck
+  has arrived or the decline replay has been made.
+
+Cases found
+^^^^^^^^^^^
+
+The model found no fault in the stashing rules. Its first run stopped on an
+invariant of the model that was written too tightly: an agent that has
+accepted an offer was required to be the accepted target while its
+accepting answer was still in flight. The invariant now allows for that
+answer.
+
+The traces of the review findings above become directed top-level tests
+when the stashing RTL is written. None of them exists yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Stimulus
+     - Expected outcome
+   * - A0 and A1 share the line. An I/O write stash names A1, and A1 sends
+       CleanUnique right after it, so that it arrives behind the stash.
+     - A1 declines the offer. A1's CleanUnique is served as a ReadUnique
+       with CompData(E) holding the I/O data, and A1 never gets a Comp for
+       it. Memory holds the I/O data.
+   * - A1 holds E. An I/O write stash names A1, with the SNP path to A1
+       slow.
+     - The offer reaches A1 only after A1's SnpResp to the SnpUnique. A1
+       may accept and then holds M with the I/O data.
+   * - A2 holds M. A0 sends StashOnceUnique naming A1, with A2's snoop
+       answer held back.
+     - The offer reaches A1 only after A2's SnpRespData. An accepting A1
+       gets CompData(M) with A2's data, and memory is not read.
+   * - A1 holds M. An I/O write stash names A2, with A1's snoop answer held
+       back.
+     - The offer reaches A2 only after A1's answer. An accepting A2 gets
+       CompData(M) with the I/O data, and A1 ends in I.
+   * - A1 holds M and sends a StashOnce that the home drops (naming A1
+       itself, or naming an agent outside its partition).
+     - A1 gets a Comp, keeps M and its data, and a later ReadShared from
+       A0 gets A1's data by a forward.
+   * - A1 holds M and sends StashOnceShared naming A2, with the SNP path to
+       A1 slow, so that the Comp reaches A1 first.
+     - A1 keeps M until the SnpSharedFwd, then forwards to A2 and holds O.
+       A2 gets CompData(S) with A1's data.
