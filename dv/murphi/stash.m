@@ -588,6 +588,7 @@ begin
   alias t: tracker[l] do
     switch t.opcode
     case STASH_ONCE_SHARED:
+      -- No data has moved.
     case STASH_ONCE_UNIQUE:
       cover "declined StashOnceUnique writes dirty data" t.hasData & t.dirty;
       if t.hasData & t.dirty then
