@@ -752,8 +752,26 @@ verifier's own run time.
      - 2,839,452
      - 7,910,368
      - 120 s
+   * - The same, with back-invalidation and agent ReadUnique, by hand
+     - 8,564,844
+     - 24,402,016
+     - 401 s
+   * - The first, with more than one stash per line, by hand
+     - over 37,600,000
+     -
+     - stopped after 1,200 s
 
 No invariant failed, no deadlock was found and every cover point was hit.
+The second run was made by hand on a copy of the model with
+back-invalidation and agent ReadUnique put back. It found no invariant
+failure or deadlock either. Only the cover points of ReadOnce, Atomic and a
+second stash, all still left out, were not hit. The run is not part of
+``make model`` because it takes longer than five minutes.
+
+The third run was also made by hand, on a copy that lets any number of
+stashes wait on the line, so that T can decline because a stash of its own
+waits. It was stopped after 20 minutes with over 6 million states still
+queued and the queue growing, and it had found no error up to there.
 
 Review findings checked
 ^^^^^^^^^^^^^^^^^^^^^^^
