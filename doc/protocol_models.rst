@@ -761,8 +761,8 @@ verifier's own run time.
      -
      - stopped after 1,200 s
 
-No invariant failed, no deadlock was found and every cover point was hit.
-The second run was made by hand on a copy of the model with
+In the first run no invariant failed, no deadlock was found and every
+cover point was hit. The second run was made by hand on a copy of the model with
 back-invalidation and agent ReadUnique put back. It found no invariant
 failure or deadlock either. Only the cover points of ReadOnce, Atomic and a
 second stash, all still left out, were not hit. The run is not part of
