@@ -36,6 +36,16 @@ ifneq ($(filter $(DESIGN_NAME),$(PIN_LIMITED_UNITS)),)
 export CORE_UTILIZATION = 25
 endif
 
+# MACRO PLACEMENT
+# The router reached many register-file pins of these units through vias
+# whose M4 enclosure lands too close to the macros' own supply stripes. The
+# script places the macros in back-to-back pairs facing open channels and
+# blocks the via layer over the strip behind each pin edge.
+MACRO_GRID_UNITS = rb_data_buffer rb_io_port
+ifneq ($(filter $(DESIGN_NAME),$(MACRO_GRID_UNITS)),)
+export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
+endif
+
 # REPORTS
 # The sign-off check reads the slack of each corner and the routed state from
 # the report that this hook writes after the flow's own final report.
