@@ -235,7 +235,6 @@ module rb_req_buffer
   logic               victim_listed;
   logic [ENTRY_W-1:0] victim_head;
   logic [ENTRY_W-1:0] victim_tail;
-  logic               victim_single;
 
   always_comb begin
     for (int h = 0; h < HTIDS; h++) begin
@@ -264,23 +263,20 @@ module rb_req_buffer
     logic [  TRACKERS-1:0]              tracker_valid;
     logic [  TRACKERS-1:0][ENTRY_W-1:0] tracker_head;
     logic [  TRACKERS-1:0][ENTRY_W-1:0] tracker_tail;
-    logic [  TRACKERS-1:0]              tracker_single;
-    bi_valid       = list_valid_q[HTIDS-1:TRACKERS];
-    bi_head        = list_head_now[HTIDS-1:TRACKERS];
-    bi_tail        = list_tail_now[HTIDS-1:TRACKERS];
-    bi_single      = tail_is_entry[HTIDS-1:TRACKERS];
-    tracker_valid  = list_valid_q[TRACKERS-1:0];
-    tracker_head   = list_head_now[TRACKERS-1:0];
-    tracker_tail   = list_tail_now[TRACKERS-1:0];
-    tracker_single = tail_is_entry[TRACKERS-1:0];
-    move_listed    = bi_valid[move_from_bi];
-    move_head      = bi_head[move_from_bi];
-    move_tail      = bi_tail[move_from_bi];
-    move_single    = bi_single[move_from_bi];
-    victim_listed  = tracker_valid[victim_from_tracker];
-    victim_head    = tracker_head[victim_from_tracker];
-    victim_tail    = tracker_tail[victim_from_tracker];
-    victim_single  = tracker_single[victim_from_tracker];
+    bi_valid      = list_valid_q[HTIDS-1:TRACKERS];
+    bi_head       = list_head_now[HTIDS-1:TRACKERS];
+    bi_tail       = list_tail_now[HTIDS-1:TRACKERS];
+    bi_single     = tail_is_entry[HTIDS-1:TRACKERS];
+    tracker_valid = list_valid_q[TRACKERS-1:0];
+    tracker_head  = list_head_now[TRACKERS-1:0];
+    tracker_tail  = list_tail_now[TRACKERS-1:0];
+    move_listed   = bi_valid[move_from_bi];
+    move_head     = bi_head[move_from_bi];
+    move_tail     = bi_tail[move_from_bi];
+    move_single   = bi_single[move_from_bi];
+    victim_listed = tracker_valid[victim_from_tracker];
+    victim_head   = tracker_head[victim_from_tracker];
+    victim_tail   = tracker_tail[victim_from_tracker];
   end
 
   logic [HTIDS-1:0]              moved_valid;
