@@ -41,7 +41,7 @@ endif
 # whose M4 enclosure lands too close to the macros' own supply stripes. The
 # script places the macros in back-to-back pairs facing open channels and
 # blocks the via layer over the strip behind each pin edge.
-MACRO_GRID_UNITS = rb_data_buffer rb_io_port
+MACRO_GRID_UNITS = rb_data_buffer rb_io_port rb_req_buffer
 ifneq ($(filter $(DESIGN_NAME),$(MACRO_GRID_UNITS)),)
 export MACRO_PLACEMENT_TCL = $(dir $(DESIGN_CONFIG))macro_place.tcl
 endif
