@@ -385,7 +385,9 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
        a replay commit name any list head. Task ``replay`` has the owners
        offer hand-offs and retries, and proves that every record in the
        replay queue and every replay commit carries the head of its owner's
-       list. 4 entries, 2 trackers, 2 BI entries, 2 partitions.
+       list. A victim list moves only with the retry of a parked tracker
+       other than the giver, as a way gift does in the slice. 4 entries,
+       2 trackers, 2 BI entries, 2 partitions.
      - k-induction, depth 1, both tasks
      - ``ListAnchorsListed``, ``LinkWriteListed``,
        ``ReplayRecordIsListHead``, ``CommitReplayIsListHead`` and the
@@ -515,8 +517,9 @@ flags relate to them:
   older line number never has a younger burst;
 * the head holds the oldest burst without a queued B, and the tail the
   youngest burst begun;
-* the B queue holds bursts in order, each closed, with the error flag of
-  its burst;
+* the B staging register and the three-entry B queue hold bursts in order,
+  each closed, with the error flag of its burst;
+* an offered candidate of each order arbiter is one requesting entry;
 * a slot is busy exactly while its entry is valid or being freed, and each
   extra entry is valid, on its way back or free.
 
@@ -608,9 +611,11 @@ What the proofs leave out:
 Protocol models
 ---------------
 
-``make model`` runs the two Murphi models described in the protocol models
-notes: the message protocol with three agents and one line, and the filter
-pipeline cycle by cycle. Each counterexample they found is kept as a
+``make model`` runs the three Murphi models described in the protocol models
+notes: the message protocol with three agents and one line, the filter
+pipeline cycle by cycle, and stashing with the offer to a named target. The
+stashing model's counterexamples become top-level tests when the stashing
+RTL is written. Each counterexample of the other two is kept as a
 top-level test (``upgrade_lost_copy``, ``atomic_self_snoop``,
 ``read_once_store``, ``same_set_commit``, ``drain_link``,
 ``drain_writeback``, ``way_wait_wake``, ``drain_free_way``).

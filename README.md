@@ -64,7 +64,7 @@ test plan with its cover points in `doc/verification.rst`.
 | `make lint` | Verilator `-Wall` and slang on every shipped build |
 | `make elab` | Synthesis lint with chip rules (no latch, loop, undriven or multiply driven net) |
 | `make formal` | Runs every proof under `dv/formal` at small sizes, one PASS or FAIL line each |
-| `make model` | Runs the two Murphi models (outside CI) |
+| `make model` | Runs the three Murphi models: protocol, pipeline and stashing (outside CI) |
 | `make format-check` | Checks that every RTL file is formatted as Verible formats it |
 | `make mutants` | Runs every planted test bug of the mutant table against its test |
 | `make synth` | Synthesis and timing of one unit or of the slice |
