@@ -187,7 +187,7 @@ module that holds them.
        ``upgrade_race``, ``upgrade_lost_copy``, ``victim_writeback``,
        ``io_partial_owned``, ``atomic_hot``, ``writeback_read``,
        ``line_reuse``, ``drain_link``, ``drain_writeback``, ``done_burst``,
-       ``done_wait``; ``req_side``
+       ``done_wait``, ``done_wait_atomic``; ``req_side``
      - ``WritebackCrossesSharedSnoop``,
        ``WritebackCrossesInvalidatingSnoop``,
        ``WritebackCrossesBackInvalidation``,

@@ -437,6 +437,108 @@ bool done_wait(Testbench& bench, const Options& options) {
   return bench.drain();
 }
 
+// DONE WAIT ON ATOMICS
+// An Atomic queued behind a held request can finish while that request's done report is still queued, so its
+// tracker waits in DONE. The trackers are held on three channels: WriteBacks of clean lines at their CopyBacks in
+// the inbound DAT channel, Atomics of a bad size at their error Comps in the outbound RSP channel, and reads at
+// their CompAcks in the inbound RSP channel. All three are released in the same cycle, so up to three trackers
+// finish a cycle while one report a cycle is granted.
+//
+// Trackers are taken lowest first, so the WriteBacks hold the lowest ones. The error Comps that leave before the
+// channel stops are reported before the release, which leaves the round robin among the bad Atomics' trackers, and
+// the reports of the last WriteBacks come near the end of the burst. The next agent queues an Atomic behind each of
+// the last three WriteBacks. No agent holds these lines afterwards, so the Atomics need no snoop, and with a fast
+// mesh and memory they finish before those reports are taken. The reference checks every completion and the
+// completion counters must count each request once.
+bool done_wait_atomic(Testbench& bench, const Options& options) {
+  Lines lines(bench);
+  bench.configure(MeshConfig::plain(1));
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.fixed = true;
+  bench.memory.config.fixed_latency = 2;
+  bench.memory.config.write_latency_min = 1;
+  bench.memory.config.write_latency_max = 1;
+  bench.reset();
+  if (!open_ports(bench)) return false;
+  const int rounds = int(options.cycles ? options.cycles : 4);
+  const int n = AGENTS;
+  const int heads = 3;
+  auto agent = [&](size_t i) { return bench.agents[i % size_t(n)]; };
+
+  long finished = 0, atomics = 0;
+  for (int round = 0; round < rounds; round++) {
+    // The first LINK_CREDITS error Comps leave before the channel stops, so as many more bad Atomics fill their
+    // trackers. The agents take the requests of all three groups in turn.
+    std::vector<uint64_t> writeback(44), bad(32 + LINK_CREDITS), read(36);
+    for (auto& line : writeback) line = lines.next();
+    for (auto& line : bad) line = lines.next();
+    for (auto& line : read) line = lines.next();
+    const size_t first_head = writeback.size() - heads;
+    auto bad_agent = [&](size_t i) { return agent(writeback.size() + i); };
+    auto read_agent = [&](size_t i) { return agent(writeback.size() + bad.size() + i); };
+
+    // Clean lines to write back
+    for (size_t i = 0; i < writeback.size(); i++)
+      agent(i)->enqueue(QueuedRequest{writeback[i], false, ReqOp::READ_SHARED});
+    if (!settle_all(bench, "reading the lines to write back")) return false;
+    for (size_t i = 0; i < writeback.size(); i++)
+      if (!expect_state(agent(i), writeback[i], Moesi::E, "before the WriteBack")) return false;
+    long before = bench.reference().completions();
+    uint64_t counted = all_completions(bench);
+
+    // WriteBacks held at their CopyBacks, and Atomics behind the last of them. The Atomics go before outbound RSP
+    // stops, because an agent past its reserved credits waits for a shared credit grant on that channel.
+    bench.hold_dat_in(true);
+    for (size_t i = 0; i < writeback.size(); i++)
+      agent(i)->enqueue(QueuedRequest{writeback[i], false, ReqOp::WRITE_BACK});
+    if (!bench.run(60)) return false;
+    for (size_t i = first_head; i < writeback.size(); i++)
+      agent(i + 1)->enqueue(QueuedRequest{writeback[i], false, ReqOp::ATOMIC});
+    if (!bench.run(60)) return false;
+
+    // Bad Atomics held at their Comps, and reads held at their CompAcks
+    bench.hold_rsp_out(true);
+    for (size_t i = 0; i < bad.size(); i++) {
+      QueuedRequest request{bad[i], false, ReqOp::ATOMIC};
+      request.bad_atomic = true;
+      bad_agent(i)->enqueue(request);
+    }
+    if (!bench.run(60)) return false;
+    bench.hold_rsp_in(true);
+    for (size_t i = 0; i < read.size(); i++)
+      read_agent(i)->enqueue(QueuedRequest{read[i], false, ReqOp::READ_SHARED});
+    if (!bench.run(100)) return false;
+
+    // Every held tracker is released in the same cycle
+    bench.hold_dat_in(false);
+    bench.hold_rsp_out(false);
+    bench.hold_rsp_in(false);
+    if (!settle_all(bench, "the release of the held requests")) return false;
+
+    const long agent_requests = long(writeback.size() + bad.size() + read.size()) + heads;
+    long done = bench.reference().completions() - before;
+    if (done != agent_requests)
+      checker().error("round %d: %ld agent requests completed, expected %ld", round, done, agent_requests);
+    if (!bench.run(400)) return false;
+    counted = all_completions(bench) - counted;
+    if (counted != uint64_t(agent_requests))
+      checker().error("round %d: COMPLETIONS grew by %llu over the partitions, expected %ld", round,
+                      (unsigned long long)counted, agent_requests);
+
+    for (size_t i = 0; i < writeback.size(); i++) {
+      if (!expect_state(agent(i), writeback[i], Moesi::I, "after the WriteBack")) return false;
+      if (i >= first_head && !expect_state(agent(i + 1), writeback[i], Moesi::I, "after the Atomic")) return false;
+    }
+    for (size_t i = 0; i < read.size(); i++)
+      if (!expect_state(read_agent(i), read[i], Moesi::E, "after the read")) return false;
+    finished += done;
+    atomics += heads;
+  }
+  printf("done reports behind a burst: %ld agent requests, %ld of them Atomics behind held WriteBacks\n", finished,
+         atomics);
+  return bench.drain();
+}
+
 // I/O READ OF A DROPPED LINE
 // An agent owns a clean line (U, or O beside a sharer) and drops it without notice. An I/O ReadOnce must send
 // exactly one SnpOnce, to the owner, which answers without data, and must then return the line from memory. Half

@@ -1874,6 +1874,7 @@ const Test tests[] = {
     {"req_link_overrun", req_link_overrun, false},
     {"done_burst", done_burst, false},
     {"done_wait", done_wait, false},
+    {"done_wait_atomic", done_wait_atomic, false},
     {"io_read_dropped_owner", io_read_dropped_owner, false},
     {"upgrade_sole_sharer", upgrade_sole_sharer, false},
 };
