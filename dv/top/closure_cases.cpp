@@ -468,8 +468,10 @@ bool done_wait_atomic(Testbench& bench, const Options& options) {
   long finished = 0, atomics = 0;
   for (int round = 0; round < rounds; round++) {
     // The first LINK_CREDITS error Comps leave before the channel stops, so as many more bad Atomics fill their
-    // trackers. The agents take the requests of all three groups in turn.
-    std::vector<uint64_t> writeback(44), bad(32 + LINK_CREDITS), read(36);
+    // trackers. Even rounds move eight trackers from the reads to the bad Atomics. The agents take the requests of
+    // all three groups in turn.
+    const size_t moved = round % 2 ? 0 : 8;
+    std::vector<uint64_t> writeback(44), bad(32 + LINK_CREDITS + moved), read(36 - moved);
     for (auto& line : writeback) line = lines.next();
     for (auto& line : bad) line = lines.next();
     for (auto& line : read) line = lines.next();
