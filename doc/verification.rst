@@ -340,13 +340,34 @@ and conditional operator.
   being replaced as a victim in the request buffer, and the tracker state
   machines waiting in DONE for their done report to be taken (see the known
   issues).
-* ``done_wait`` is newer than that run and has not yet run under coverage.
-  A temporary display in the simulator showed it taking the read, upgrade,
-  copy-back and I/O machines into DONE on seeds 1 and 2, but not the atomic
-  machine. Atomics queued behind the held reads were tried in earlier forms
-  of the test and never finished before the read's report was taken,
-  because an Atomic needs a DataPull, its AtomicData, the ALU and a memory
-  write before its CompData.
+* ``done_wait`` and ``done_wait_atomic`` are newer than that run. Each was
+  run alone under coverage on seed 1, and the table gives the count of the
+  DONE arm of each tracker state machine over the 128 trackers, which is the
+  number of cycles spent there. In ``done_wait_atomic`` one Atomic waits four
+  cycles in DONE. Neither test reaches DONE in the I/O machine, and
+  ``done_wait`` gave the same counts on seed 2.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Machine
+       - ``done_wait``
+       - ``done_wait_atomic``
+     * - ``rb_trk_read``
+       - 711
+       - 0
+     * - ``rb_trk_upgrade``
+       - 136
+       - 0
+     * - ``rb_trk_copy_back``
+       - 174
+       - 0
+     * - ``rb_trk_atomic``
+       - 0
+       - 4
+     * - ``rb_trk_io``
+       - 0
+       - 0
 * ``dv/coverage/exclusions.txt`` lists what is left out, each row with its
   reason: the SRAM macro models, constant functions run only at
   elaboration, the arms of a case that returns from a function (which the
