@@ -541,6 +541,140 @@ bool done_wait_atomic(Testbench& bench, const Options& options) {
   return bench.drain();
 }
 
+// DONE WAIT ON I/O REQUESTS
+// The same burst as in done_wait_atomic, with I/O requests in place of the Atomics. Each request behind one of the
+// last WriteBacks is an I/O ReadOnce or a full-line I/O write (a WriteUniqueFull, which reads no memory), each on
+// a port of its own. No agent holds these lines afterwards, so neither sends a snoop. The ports always take R and
+// B at once, because a ReadOnce finishes only when its port has read the line out.
+//
+// The number of I/O requests and the split between bad Atomics and reads change from round to round, which moves
+// the WriteBacks' reports within the burst. The reference checks every completion, R beat and written line, the
+// ports check RRESP, BRESP and ID order, and the completion counters must count every request once.
+bool done_wait_io(Testbench& bench, const Options& options) {
+  Lines lines(bench);
+  bench.configure(MeshConfig::plain(1));
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.fixed = true;
+  bench.memory.config.fixed_latency = 2;
+  bench.memory.config.write_latency_min = 1;
+  bench.memory.config.write_latency_max = 1;
+  for (IoMaster* port : bench.io) port->ready_chance = 1.0;
+  bench.reset();
+  if (!open_ports(bench)) return false;
+  const int rounds = int(options.cycles ? options.cycles : 6);
+  const int n = AGENTS;
+  auto agent = [&](size_t i) { return bench.agents[i % size_t(n)]; };
+
+  long finished = 0, io_reads = 0, io_writes = 0;
+  for (int round = 0; round < rounds; round++) {
+    const size_t heads = size_t(2 + round % 3);
+    const size_t moved = size_t(4 * (round % 3));
+    std::vector<uint64_t> writeback(44), bad(32 + LINK_CREDITS + moved), read(36 - moved);
+    for (auto& line : writeback) line = lines.next();
+    for (auto& line : bad) line = lines.next();
+    for (auto& line : read) line = lines.next();
+    const size_t first_head = writeback.size() - heads;
+    auto bad_agent = [&](size_t i) { return agent(writeback.size() + i); };
+    auto read_agent = [&](size_t i) { return agent(writeback.size() + bad.size() + i); };
+    auto is_write = [&](size_t i) { return (i + size_t(round)) % 2 == 0; };
+
+    // Clean lines to write back
+    for (size_t i = 0; i < writeback.size(); i++)
+      agent(i)->enqueue(QueuedRequest{writeback[i], false, ReqOp::READ_SHARED});
+    if (!settle_all(bench, "reading the lines to write back")) return false;
+    for (size_t i = 0; i < writeback.size(); i++)
+      if (!expect_state(agent(i), writeback[i], Moesi::E, "before the WriteBack")) return false;
+    long before = bench.reference().completions();
+    uint64_t counted = all_completions(bench);
+    std::vector<long> reads_before, writes_before;
+    for (IoMaster* port : bench.io) {
+      reads_before.push_back(port->reads_done);
+      writes_before.push_back(port->writes_done);
+    }
+
+    // WriteBacks held at their CopyBacks, and I/O requests behind the last of them
+    bench.hold_dat_in(true);
+    for (size_t i = 0; i < writeback.size(); i++)
+      agent(i)->enqueue(QueuedRequest{writeback[i], false, ReqOp::WRITE_BACK});
+    if (!bench.run(60)) return false;
+    std::vector<LineData> written(writeback.size());
+    long round_reads = 0, round_writes = 0;
+    for (size_t i = first_head; i < writeback.size(); i++) {
+      const size_t slot = i - first_head;
+      IoMaster* port = bench.io[slot % IO_PORTS];
+      const uint64_t pa = pa_of(writeback[i], bench.slice());
+      if (is_write(i)) {
+        IoBurst burst = line_write(bench.random(), unsigned(slot), pa, true);
+        written[i] = burst.data[0];
+        port->submit(burst);
+        round_writes++;
+      } else {
+        port->submit(line_read(unsigned(slot), pa, 0));
+        round_reads++;
+      }
+    }
+    if (!bench.run(60)) return false;
+
+    // Bad Atomics held at their Comps, and reads held at their CompAcks
+    bench.hold_rsp_out(true);
+    for (size_t i = 0; i < bad.size(); i++) {
+      QueuedRequest request{bad[i], false, ReqOp::ATOMIC};
+      request.bad_atomic = true;
+      bad_agent(i)->enqueue(request);
+    }
+    if (!bench.run(60)) return false;
+    bench.hold_rsp_in(true);
+    for (size_t i = 0; i < read.size(); i++)
+      read_agent(i)->enqueue(QueuedRequest{read[i], false, ReqOp::READ_SHARED});
+    if (!bench.run(100)) return false;
+
+    // Every held tracker is released in the same cycle
+    bench.hold_dat_in(false);
+    bench.hold_rsp_out(false);
+    bench.hold_rsp_in(false);
+    if (!settle_all(bench, "the release of the held requests")) return false;
+
+    const long agent_requests = long(writeback.size() + bad.size() + read.size());
+    long done = bench.reference().completions() - before;
+    if (done != agent_requests)
+      checker().error("round %d: %ld agent requests completed, expected %ld", round, done, agent_requests);
+    long reads_done = 0, writes_done = 0;
+    for (size_t port = 0; port < bench.io.size(); port++) {
+      reads_done += bench.io[port]->reads_done - reads_before[port];
+      writes_done += bench.io[port]->writes_done - writes_before[port];
+    }
+    if (reads_done != round_reads || writes_done != round_writes)
+      checker().error("round %d: %ld I/O reads and %ld I/O writes answered, expected %ld and %ld", round, reads_done,
+                      writes_done, round_reads, round_writes);
+    if (!bench.run(400)) return false;
+    counted = all_completions(bench) - counted;
+    const long requests = agent_requests + round_reads + round_writes;
+    if (counted != uint64_t(requests))
+      checker().error("round %d: COMPLETIONS grew by %llu over the partitions, expected %ld", round,
+                      (unsigned long long)counted, requests);
+
+    for (size_t i = 0; i < writeback.size(); i++) {
+      if (!expect_state(agent(i), writeback[i], Moesi::I, "after the WriteBack")) return false;
+      if (i < first_head || !is_write(i)) continue;
+      const uint64_t pa = pa_of(writeback[i], bench.slice());
+      if (bench.memory.read_line(pa) != written[i])
+        checker().error("round %d: memory holds %s after the I/O write of %012llx, expected %s", round,
+                        hex(bench.memory.read_line(pa)).c_str(), (unsigned long long)pa, hex(written[i]).c_str());
+    }
+    for (size_t i = 0; i < read.size(); i++)
+      if (!expect_state(read_agent(i), read[i], Moesi::E, "after the read")) return false;
+    if (checker().failed()) return false;
+    finished += done;
+    io_reads += round_reads;
+    io_writes += round_writes;
+  }
+  for (IoMaster* port : bench.io) port->ready_chance = 0.7;
+  printf("done reports behind a burst: %ld agent requests, and %ld I/O reads and %ld I/O writes behind held "
+         "WriteBacks\n",
+         finished, io_reads, io_writes);
+  return bench.drain();
+}
+
 // I/O READ OF A DROPPED LINE
 // An agent owns a clean line (U, or O beside a sharer) and drops it without notice. An I/O ReadOnce must send
 // exactly one SnpOnce, to the owner, which answers without data, and must then return the line from memory. Half

@@ -1875,6 +1875,7 @@ const Test tests[] = {
     {"done_burst", done_burst, false},
     {"done_wait", done_wait, false},
     {"done_wait_atomic", done_wait_atomic, false},
+    {"done_wait_io", done_wait_io, false},
     {"io_read_dropped_owner", io_read_dropped_owner, false},
     {"upgrade_sole_sharer", upgrade_sole_sharer, false},
 };
