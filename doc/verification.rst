@@ -187,7 +187,7 @@ module that holds them.
        ``upgrade_race``, ``upgrade_lost_copy``, ``victim_writeback``,
        ``io_partial_owned``, ``atomic_hot``, ``writeback_read``,
        ``line_reuse``, ``drain_link``, ``drain_writeback``, ``done_burst``,
-       ``done_wait``, ``done_wait_atomic``; ``req_side``
+       ``done_wait``, ``done_wait_atomic``, ``done_wait_io``; ``req_side``
      - ``WritebackCrossesSharedSnoop``,
        ``WritebackCrossesInvalidatingSnoop``,
        ``WritebackCrossesBackInvalidation``,
@@ -340,12 +340,14 @@ and conditional operator.
   being replaced as a victim in the request buffer, and the tracker state
   machines waiting in DONE for their done report to be taken (see the known
   issues).
-* ``done_wait`` and ``done_wait_atomic`` are newer than that run. Each was
-  run alone under coverage on seed 1, and the table gives the count of the
-  DONE arm of each tracker state machine over the 128 trackers, which is the
-  number of cycles spent there. In ``done_wait_atomic`` one Atomic waits four
-  cycles in DONE. Neither test reaches DONE in the I/O machine, and
-  ``done_wait`` gave the same counts on seed 2.
+* ``done_wait``, ``done_wait_atomic`` and ``done_wait_io`` are newer than
+  that run. Each was run alone under coverage on seed 1, and the table gives
+  the count of the DONE arm of each tracker state machine over the 128
+  trackers, which is the number of cycles spent there. In
+  ``done_wait_atomic`` one Atomic waits four cycles in DONE. In
+  ``done_wait_io`` every one of its 18 I/O requests (nine ReadOnce and nine
+  WriteUniqueFull) finishes into DONE and leaves it when its report is
+  taken. ``done_wait`` and ``done_wait_io`` gave the same counts on seed 2.
 
   .. list-table::
      :header-rows: 1
@@ -353,21 +355,27 @@ and conditional operator.
      * - Machine
        - ``done_wait``
        - ``done_wait_atomic``
+       - ``done_wait_io``
      * - ``rb_trk_read``
        - 711
+       - 0
        - 0
      * - ``rb_trk_upgrade``
        - 136
        - 0
+       - 0
      * - ``rb_trk_copy_back``
        - 174
+       - 0
        - 0
      * - ``rb_trk_atomic``
        - 0
        - 4
+       - 0
      * - ``rb_trk_io``
        - 0
        - 0
+       - 807
 * ``dv/coverage/exclusions.txt`` lists what is left out, each row with its
   reason: the SRAM macro models, constant functions run only at
   elaboration, the arms of a case that returns from a function (which the
