@@ -520,8 +520,9 @@ After a handoff the next request can therefore start and finish before the
 earlier report is taken. Its state machine then waits in DONE, with the
 tracker still active and its handoff or drain not yet begun, until the
 report is taken and the second finish can be reported. The ``done_wait``
-test reaches this in the read, upgrade and copy-back machines, and
-``done_wait_atomic`` in the atomic machine.
+test reaches this in the read, upgrade and copy-back machines,
+``done_wait_atomic`` in the atomic machine and ``done_wait_io`` in the I/O
+machine.
 
 A new request may hit the way of a draining tracker and start a new tracker
 on it. Later requests see the new owner, because the pipeline is in order,
