@@ -129,42 +129,42 @@ for every line. The miss-stream target is therefore measured on lines
 that fit in the agents' caches and the filter.
 
 Synthesis at the slow corner and 1.876 ns gives the slack below for each
-unit at the default build (`make NPROC=3 synth-units`, which runs `make
-synth` on every unit, with the I/O units and the slice run again by `make
-synth` after the last I/O order change). `rb_ingress` and `rb_mem_port`
-were synthesized again by `make synth` after the I/O credit change and the
-memory port's three-line W stage, and `rb_io_order`, `rb_io_port`,
-`rb_io_ports` and the slice after the order pick was split by the B room
-flag. The estimate counts the buffering
-that layout adds, and the netlist figure is the bare netlist before it. A
-negative figure is a miss, and each one is listed in the known issues.
+unit at the default build, all from one run of `make NPROC=1 synth-units`
+on the RTL of this release (`syn/README.rst` lists every module). The
+estimate counts the buffering that layout adds, and the netlist figure is
+the bare netlist before it. A negative figure is a miss, and each one is
+listed in the known issues.
 
 | Unit | Cells | Estimate (ps) | Netlist wns (ps) |
 | --- | ---: | ---: | ---: |
-| `rb_ingress` | 12,389 | 6.1 | 15.9 |
-| `rb_req_buffer` | 131,030 | 1.1 | 24.1 |
+| `rb_ingress` | 12,368 | 2.2 | 19.3 |
+| `rb_req_buffer` | 130,910 | 16.8 | 11.1 |
 | `rb_arbiter` | 963 | 31.3 | 88.7 |
-| `rb_filter` | 165,727 | 13.6 | 62.9 |
-| `rb_filter_wq` | 72,861 | 11.4 | 129.0 |
-| `rb_filter_decide` | 3,450 | 1.0 | 74.4 |
+| `rb_filter` | 165,711 | 50.7 | -5.0 |
+| `rb_filter_wq` | 72,856 | 4.4 | 131.5 |
+| `rb_filter_decide` | 3,374 | 0.9 | 68.4 |
 | `rb_line_cam` | 7,944 | 494.9 | 569.1 |
-| `rb_tracker` | 181,748 | 18.9 | 20.2 |
+| `rb_tracker` | 178,179 | 15.1 | 16.9 |
 | `rb_trk_park` | 26,310 | 4.7 | 84.9 |
-| `rb_trk_resources` | 41,924 | 5.5 | -275.9 |
-| `rb_trk_gift` | 7,498 | 5.6 | -62.9 |
+| `rb_trk_resources` | 40,725 | 71.8 | 105.2 |
+| `rb_trk_gift` | 7,463 | 8.5 | 97.8 |
+| `rb_group_arb` | 1,698 | 2.9 | 66.3 |
 | `rb_tracker_pool` | 5,757 | 60.3 | 51.1 |
-| `rb_snoop_engine` | 39,056 | -0.7 | 41.6 |
-| `rb_bi_engine` | 8,277 | 222.2 | 114.2 |
+| `rb_snoop_engine` | 38,988 | 6.7 | 36.6 |
+| `rb_bi_engine` | 8,319 | 175.1 | 69.1 |
 | `rb_atomic` | 16,997 | 15.1 | 0.1 |
 | `rb_atomic_alu` | 8,215 | 82.5 | 49.6 |
 | `rb_data_buffer` | 2,860 | 97.3 | 304.6 |
 | `rb_mem_port` | 17,859 | 24.4 | 35.4 |
 | `rb_mesh_in` | 2,001 | 191.2 | 514.5 |
 | `rb_egress` | 2,151 | 456.1 | 479.5 |
-| `rb_io_port` | 60,519 | 13.5 | -11.1 |
-| `rb_io_ports` | 256,234 | 3.4 | -27.8 |
+| `rb_io_slot_pool` | 1,612 | 425.0 | 432.7 |
+| `rb_io_order` | 24,700 | 34.6 | 155.5 |
+| `rb_io_write_retire` | 24,134 | 7.4 | 94.9 |
+| `rb_io_port` | 71,238 | 2.2 | -14.6 |
+| `rb_io_ports` | 296,426 | 29.6 | -12.2 |
 | `rb_regs` | 6,079 | 117.8 | 82.4 |
-| `rb_home_slice` | 832,033 | 57.8 | -158.3 |
+| `rb_home_slice` | 868,067 | 39.5 | -98.7 |
 
 The full-size slice is synthesized by `make synth`.
 
@@ -172,7 +172,7 @@ The full-size slice is synthesized by `make synth`.
 
 Layout runs at the trackers32_ways8 build (32 agents, 32 trackers, 4 BI
 entries, 256 request-buffer entries, a filter of 256 sets by 8 ways). Even
-there the slice has 475,983 cells after synthesis, so `make pnr` lays out the
+there the slice has 600,944 cells after synthesis, so `make pnr` lays out the
 units below the slice one by one, from one flow configuration and one SDC
 (see `syn/README.rst`). The four I/O ports are copies of `rb_io_port`, which
 is laid out once. The glue logic of `rb_io_ports` and of the slice's top
