@@ -18,13 +18,15 @@ module rb_fifo #(
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int CNT_W = $clog2(DEPTH + 1);
+  localparam int SPAN = 2 ** PTR_W;
 
-  logic [WIDTH-1:0] store_q [DEPTH];
-  logic [PTR_W-1:0] head_q;
-  logic [PTR_W-1:0] tail_q;
-  logic [CNT_W-1:0] count_q;
-  logic             push;
-  logic             pop;
+  logic [WIDTH-1:0]            store_q      [DEPTH];
+  logic [ SPAN-1:0][WIDTH-1:0] store_padded;
+  logic [PTR_W-1:0]            head_q;
+  logic [PTR_W-1:0]            tail_q;
+  logic [CNT_W-1:0]            count_q;
+  logic                        push;
+  logic                        pop;
 
   assign push       = push_i && !full_o;
   assign pop        = pop_i && !empty_o;
@@ -32,7 +34,17 @@ module rb_fifo #(
   assign full_o     = (count_q == CNT_W'(DEPTH));
   assign empty_o    = (count_q == '0);
   assign count_o    = count_q;
-  assign pop_data_o = store_q[head_q];
+  assign pop_data_o = store_padded[head_q];
+
+  // Entries padded with zeros to every pointer value, so that no read passes
+  // the end at a depth that is not a power of two. The past-end read was x in
+  // the RTL, which left the equivalence check without an answer.
+  always_comb begin
+    store_padded = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      store_padded[i] = store_q[i];
+    end
+  end
 
   function automatic logic [PTR_W-1:0] advance(logic [PTR_W-1:0] ptr);
     return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -58,6 +70,7 @@ module rb_fifo #(
   `RB_ASSERT(NoPushWhenFull, !(push_i && full_o))
   `RB_ASSERT(NoPopWhenEmpty, !(pop_i && empty_o))
   `RB_ASSERT(CountWithinDepth, 32'(count_q) <= DEPTH)
+  `RB_ASSERT(HeadWithinDepth, 32'(head_q) < DEPTH)
 
 `ifndef SYNTHESIS
   logic [31:0] tail_from_count;
