@@ -18,6 +18,14 @@ Failing tests
   BI entries instead of 16 the stream completed 4,999 lines in the 10,000
   cycles, one short of the threshold.
 
+Features not yet built
+----------------------
+
+* Stashing into a named agent's cache is specified in the interface and
+  checked by its protocol model, but not built in this release. The slice
+  treats its REQ opcodes as not valid and has no AWUSER port, stash
+  registers or stash error code.
+
 Targets with little margin
 --------------------------
 
@@ -27,98 +35,65 @@ Targets with little margin
 Timing
 ------
 
-Every unit and the slice were synthesized with all features in
-(``make synth-units``, default build, slow corner, 1.876 ns), after two
-passes of RTL fixes on the paths that missed. The I/O units and the slice
-were run again after the last I/O changes (the two-credit handshake and the
-order pick split by the B room flag). The estimate, which counts the
-buffering that layout adds, meets the clock on every unit and on the slice
-(+57.8 ps in the last run) except ``rb_snoop_engine``, by 0.7 ps on a path
-from the RSP event input to ``rsp_take_o`` that sees only the port budgets
-on both sides. Timed as a bare netlist before buffering, these still miss:
+Every unit was synthesized on the final RTL by ``make NPROC=1 synth-units``
+(default build, slow corner, 1.876 ns), and the slice again by ``make
+synth``. The estimate, which counts the buffering that layout adds, meets
+the clock on every unit and on the slice. Timed as a bare netlist before
+buffering, these still miss:
 
-* The slice by 158.3 ps (``make synth`` on the merged RTL), from the I/O
-  state of a tracker entry into the round-robin pointer of the tracker's
-  memory-write scheduler (depth 33), the path on which ``rb_trk_resources``
-  misses alone (below). Earlier runs of the slice missed by 56.6 ps inside
-  the ingress (``part_open_q`` into ``unused_q``), by 399.0 ps in the write
-  order pick of an I/O port (before that pick was split by the B room
-  flag) and by 48.4 ps in the atomic ALU, so the worst path moves between
-  runs.
-* ``rb_io_ports`` by 27.8 ps (``make synth UNIT=rb_io_ports``, estimate
-  +3.4 ps), inside the slot pool of a port (``pick_q`` into ``pick_q``,
-  depth 28), and ``rb_io_port`` by 11.1 ps (``make synth UNIT=rb_io_port``,
-  estimate +13.5 ps), from the valid flags of the write order into the B
-  queue (depth 29). Before the split of the order pick ``rb_io_ports``
-  missed by 160.4 ps on the B room path and ``rb_io_port`` met the clock.
-* ``rb_trk_resources`` by 275.9 ps, from its ``old_req_i`` input into the
-  pointer register of a wide scheduler, and ``rb_trk_gift`` by 62.9 ps, from
-  its ``gift_req_i`` input into ``gift_pick_idx_q``. Both modules were split
-  out of ``rb_tracker``, where these inputs come straight from registers.
-  Timed alone, each input carries the port budget of 30 % of the period
-  ahead of a 128-way round-robin pick. ``rb_tracker``, which contains both,
-  met the clock on the netlist (+20.2 ps), but the last run of the slice
-  misses on the same scheduler. Reading the hand-over's pick from the
-  registered one-hot grant brought ``rb_trk_gift`` to -5.5 ps, but moved
-  ``rb_tracker`` onto a back-invalidation path from ``commit_valid_i`` that
-  missed by 69.2 ps, so we took it back. A round-robin pointer that follows
-  its grant a cycle late brought ``rb_trk_resources`` only to -188.2 ps.
-  Registering the requests would add a cycle to every pick.
+* The slice by {SLICE_WNS} ps ({SLICE_NOTE}). Its worst path moves between
+  runs and between RTL versions of the same depth: the run before the last
+  change to the request buffer missed by 98.7 ps in the read order pick of
+  an I/O port, and a run in between by 113.7 ps from the request buffer's
+  arrival-queue flag into ``queue_head_q``.
+* ``rb_io_port`` by 14.6 ps and ``rb_io_ports`` by 12.2 ps, inside the
+  two-level order pick of the write order (a group's candidate register
+  through the grant into the next candidate, depth about 30). This is the
+  second pass on this path. The first split the pick by the B room flag and
+  left ``rb_io_ports`` at -27.8 ps on the slot pool, which now meets.
+* ``rb_filter`` by 5.0 ps, from the rotation register of the write queue
+  into ``f5_row_q``. Its RTL has not changed since the run of +62.9 ps,
+  which was made on an earlier version of the write queue's forwarding.
 
-The third pass split the I/O order pick. The pick is now made twice, with
-and without last lines, and the late B room flag only chooses between the
-two results, with round-robin pointers that follow their grants a cycle
-late. This pass also tried registering the ingress grant gates a cycle
-ahead, with a copy of the partition flags for each group of six requesters
-and pool room freed a cycle later. That brought the ingress path inside the
-slice from -56.6 ps to -7.9 ps, but it cost a cycle of pool room after
-every return and the slice as a whole did not improve, so it was not taken.
+Two passes were also made on the ingress path of the slice, from the REQ
+link head into the partition charge registers. The first registered the
+grant gates a cycle ahead and cost a cycle of pool room after every return.
+The second held the link head in a register of its own and gave each
+requester its own copy of the cap test. It closed the charge path but left
+the grant pick into the per-requester copies at -51.8 ps in the slice and
+``rb_ingress`` alone at -39.7 ps on the netlist, against +19.3 ps before,
+so neither was taken.
 
-The second pass closed these paths:
+The tracker's schedulers and its way hand-over now pick in two levels from
+registered group flags, which closed ``rb_trk_resources`` (+105.2 ps, was
+-275.9 ps) and ``rb_trk_gift`` (+97.8 ps, was -62.9 ps). The snoop engine
+judges each RSP event a cycle ahead, so ``rsp_take_o`` comes from a register
+and no path crosses the unit from its RSP input. The netlist figures move by
+tens of picoseconds with changes elsewhere in a unit, because synthesis
+trades estimated slack for area, so a unit within about 30 ps of zero can
+change sign between runs.
 
-* ``rb_trk_park`` (-55.2 ps before, +84.9 ps now), from ``commit_i`` into
-  ``park_full_q``. An unpark now reaches the park limit a cycle after its
-  commit, with the tracker's partition read from the commit register.
-* The path into A1 of the slice (-2.4 ps before, +290.1 ps in the last run
-  by ``stages.rpt``), from the request buffer's queue count into the arbiter's
-  tag register. Each arrival queue's non-empty flag is now a register.
-* The slice's path from an I/O port's write refusal flag into the read
-  address of a data-buffer macro (-78.5 ps before), which no longer appears
-  among the worst paths.
-
-No unit warns of a read past the end of an array at the default build. At
-the agents64 build, whose request buffer has 384 entries, ``make elab``
-warns that five array reads in ``rb_req_buffer`` (``next_q``,
-``queue_next_q``, ``line_q``, ``entry_part_q`` and ``entry_shared_q``) can
-pass the end, because their 9-bit indices reach 511. The indices come from
-the buffer's own lists, which hand out entries 0 to 383 only, so the reads
-were left as they are. No assertion checks these indices directly. Note that the netlist
-figures move by tens of picoseconds with changes elsewhere in a unit, because
-synthesis trades any estimated slack for area. The sign-off figures of the
-layout are given in the README.
+At the agents64 build, whose request buffer has 384 entries, ``make elab``
+warns that eight array reads in ``rb_req_buffer`` can pass the end, because
+their 9-bit indices reach 511. The indices come from the buffer's own lists,
+which hand out entries 0 to 383 only. The assertions ``AllocEntryInRange``,
+``CommitEntryInRange``, ``QueuePopInRange`` and ``LookupEntryInRange``
+check every such index in simulation.
 
 Layout
 ------
 
 ``make pnr`` lays out the units one by one at the trackers32_ways8 build.
-It fails on two of the three units that hold ``fakeregfile_128x64`` macros
-(``rb_req_buffer``, with 4 of them, routes clean):
+{LAYOUT_SUMMARY}
 
-* ``rb_data_buffer``: 728 violations left by the router (8 macros).
-* ``rb_io_port``: 441 violations left by the router (9 macros).
+The register files of ``rb_data_buffer``, ``rb_io_port`` and
+``rb_req_buffer`` are placed by a script, with the via layer above their
+pins blocked over the strip behind each pin edge. Without it the router
+reached pins through vias whose M4 enclosure lands within spacing of the
+macros' own supply stripes. ``rb_req_buffer`` had routed clean without the
+script until its last RTL change, and then left 276 such violations.
 
-Nearly all the violations lie on M4 and M5 at the pin edges of the
-register-file macros.
-The macro's pins sit 0.024 um from the ends of its own M4 supply stripes,
-and its M4 blockage starts 0.1 um inside the pin edge, so the router puts
-metal into that strip, next to the supply stripes. We tried, by hand on
-copies of the ``rb_data_buffer`` run, a utilization of 25 %, a macro halo of
-6 um, routing off the tracks and M4 blockages over the strip (from 0.024,
-0.048 or 0.072 um inside the edge). Each left more violations, not fewer,
-so none of them is in the configuration. The flow's extraction refuses a
-layout with shorts, so these units get no final timing, although their
-routed netlists are written and checked by ``make pnr-equiv``. The
-``fakeram7_256x256`` macros of the filter route clean.
+{EQUIV_NOTE}
 
 The slice is not laid out as a whole, so the paths between units, the
 arbitration of ``rb_io_ports`` between its four ports and the small amount
@@ -127,28 +102,26 @@ of logic in ``rb_home_slice`` itself are timed only by synthesis.
 Coverage
 --------
 
-* ``make coverage`` passes with 99.7 % of lines and 99.1 % of branches over
-  ``rtl/`` and every one of the 160 cover points reached. The 12 lines and
-  14 branches it misses are listed below and in ``misses.txt`` of its build
-  folder. They lie in ``rb_req_buffer`` and five tracker state machines.
-* The tracker state machines (read, upgrade, copy-back, atomic and I/O)
-  never wait in their DONE state, which takes a tracker whose done report
-  is not granted in the cycle it finishes. ``done_burst`` finishes 192
-  agent requests of five kinds and 24 I/O writes in each of its rounds, in
-  bursts with the inbound RSP and DAT channels held and then released, the
-  outbound ones short of link credits, and in every other round with the
-  Atomics and reads parked for ways in four crowded sets. In its coverage
-  data the arm of each state machine that would enter DONE was taken 0
-  times, against 96 to 128 times for the other arm of the same branch. These
-  11 branches stay missed, and we found no stimulus at the ports that delays
-  the report.
-* ``req_side`` passes under Verilator now and is part of the coverage run,
-  but the owner and pending-list bypass of a tracker that is moving or being
-  replaced as a victim in the request buffer (12 lines and 3 branches of
-  ``rb_req_buffer``) is still not reached there on seed 1.
+* ``make coverage`` passes with {COV_LINES} of lines and {COV_BRANCHES} of
+  branches over ``rtl/`` and every one of the {COV_POINTS} cover points
+  reached. What it misses is listed in ``misses.txt`` of its build folder.
+{COV_MISS_NOTE}
+* A tracker state machine waits in DONE when it finishes while the done
+  report of the tracker's previous request has not yet been granted.
+  ``done_wait`` takes the read, upgrade and copy-back machines there,
+  ``done_wait_atomic`` the atomic machine and ``done_wait_io`` the I/O
+  machine. Each holds about 128 trackers on three channels and releases
+  them in one cycle, so that reports queue while the requests behind them
+  finish. The atomic case is narrow: one Atomic waits four cycles in DONE
+  on seed 1, and the result moved with the position of its tracker in the
+  round robin.
+* The victim arms of the request buffer's commit owner and owner read were
+  removed, because a way gift rides only on the retry of a parked tracker,
+  never on a commit aimed at the giver or at the BI entry that takes its
+  list. ``VictimMoveOnRetry`` asserts this in every simulation, and
+  ``buffer_lists`` assumes it.
 * The ``tracker`` unit test is left out of ``make coverage``, because
-  Verilator takes about 17 minutes to translate its testbench. One run with
-  it took 19 m 51 s and gave the same figures.
+  Verilator takes about 17 minutes to translate its testbench.
 * The cover point ``c_list_from_link`` of the BI engine is reached once,
   by the ``bi_engine`` unit test alone.
 * Under coverage the unit tests start from zeros instead of random state,
@@ -162,17 +135,16 @@ Coverage
 Limits
 ------
 
-* One I/O port streams reads of idle lines at 0.870 lines per cycle
+* One I/O port streams reads of idle lines at {IO_READ} lines per cycle
   (``io_stream``). A read holds its port slot from its request until its
   line leaves for R, about 147 cycles against the 120-cycle memory, and a
   port has 128 slots, as the slice has 128 trackers. With 8 bursts open
   instead of 16, the master's own window set the rate to 0.776. Before the
   I/O credit change a port held one credit and streamed 0.500.
-* One I/O port streams whole-line writes at 0.728 lines per cycle
+* One I/O port streams whole-line writes at {IO_WRITE} lines per cycle
   (``io_write_stream``). The memory port keeps at most 16 writes
   outstanding, as the interface allows, and the memory model answers each
-  after 2 to 30 cycles, so each write holds its slot for about 22 cycles
-  (16 / 0.728). A run by hand with a 2-cycle write latency streamed 1.003 lines
+  after 2 to 30 cycles, so each write holds its slot for about 22 cycles. A run by hand with a 2-cycle write latency streamed 1.003 lines
   per cycle over 3,000 cycles. Before the memory port's W stage grew from
   two lines to three, the stream was 0.650 lines per cycle, because the
   stage took two writes in three cycles.
@@ -188,8 +160,10 @@ Limits
   the port holds none.
 * R and B order per ID of an I/O port are proved unbounded, but at 2 slots,
   1 extra entry and 2 IDs. At 3 slots and 2 extra entries the B induction
-  step had not finished after 25 minutes, and the R step took 265 s, more
-  than a task is given in CI.
+  step had not finished after 25 minutes, and the R step took 265 s. Since
+  the order pick became a two-level pick, the job takes about 8 minutes on
+  an idle core, so it is given 30 minutes instead of the 10 of the other
+  proofs and starts first in CI.
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
 * The snoop engine counts a SnpResp from any target still owed, so an answer
@@ -200,6 +174,12 @@ Limits
   two-line run was stopped after five minutes at 1.63 million states with
   0.39 million queued, because the two lines share no state and the run is
   the product of two one-line runs of 4.9 million states each.
+* The stashing model leaves out Atomic, ReadOnce, plain I/O writes,
+  back-invalidation, agent ReadUnique and more than one stash per line, to
+  finish within five minutes. A run by hand with back-invalidation and agent
+  ReadUnique found no error in 401 s, and a run with several stashes per line
+  was stopped after 20 minutes with no error found. Matching stash txn_ids
+  across slices lies outside a model of one slice.
 * ``make model`` runs the pipeline model with a drain of 4 cycles and a
   commit window of 3, the shortest its pipeline allows, not the RTL's 6 and
   6; a run by hand with 6 and 6 found no error in 568 s. At its
@@ -212,8 +192,9 @@ Limits of the proofs
 * The request-buffer proof (``buffer_lists``) is unbounded at 4 entries, 2
   trackers and 2 BI entries only. Its replay task moves a BI entry's list
   only in the cycle of the replay commit that takes the line over and gifts
-  only the list of an owner with nothing in the replay queue, so a tracker
-  side that broke these rules would not be caught by it.
+  only the list of an owner with nothing in the replay queue, and moves a
+  victim list only with the retry of a parked tracker other than the giver,
+  so a tracker side that broke these rules would not be caught by it.
 * The ingress proofs let at most one flit wait in the REQ link buffer and
   use two agents, one I/O port and two partitions.
 * The free FIFO's RAM bound in ``buffer_lists`` (fewer words than entries)

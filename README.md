@@ -116,9 +116,9 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 99.7 % of lines (3551 of 3563), 99.1 % of branches (1542 of 1556), 160 of 160 cover points, from the top-level tests of the default and ways8 builds and 10 of the 11 unit tests | `make coverage` |
 | Proofs at small sizes | every proof decided | 13 proofs pass: 11 unbounded, `io_order` among them at 2 slots, and the owner view bounded at 12 cycles on the real filter and 11 with ideal filter rows; 7 cover jobs reach their cases | `make formal` |
 | Planted faults | every one caught | 48 of 48 killed | `make mutants` |
-| Layout of the units at trackers32_ways8, both corners, 1.876 ns | every net routed, no DRC, no negative setup or hold slack | 11 of 13 units meet every criterion; `rb_data_buffer` and `rb_io_port` keep router DRC violations at the register-file macro pins (see the layout table); run before the last I/O changes | `make pnr` |
-| Routed netlists against RTL | proved equal | 13 of 13 proved, before the last I/O changes | `make pnr-equiv` |
-| Synthesized slice of trackers32_ways8 | passes a top-level test; every control output known after reset from X | `random_main` (4000 cycles) passes; every control output known; run before the last I/O changes | `make gl-test`, `make gl-reset` |
+| Layout of the units at trackers32_ways8, both corners, 1.876 ns | every net routed, no DRC, no negative setup or hold slack | 13 of 13 units meet every criterion (see the layout table) | `make pnr` |
+| Routed netlists against RTL | proved equal | 13 of 13 proved | `make pnr-equiv` |
+| Synthesized slice of trackers32_ways8, 603,330 cells | passes a top-level test; every control output known after reset from X | `random_main` (4000 cycles) passes; every control output known | `make gl-test`, `make gl-reset` |
 | Slice synthesis, slow corner, 1.876 ns, 832,033 cells | no negative slack | estimate +57.8 ps; netlist before buffering -158.3 ps (missed) | `make synth` |
 
 A sustained stream in which every miss also evicts a line costs two requests
@@ -172,7 +172,7 @@ The full-size slice is synthesized by `make synth`.
 
 Layout runs at the trackers32_ways8 build (32 agents, 32 trackers, 4 BI
 entries, 256 request-buffer entries, a filter of 256 sets by 8 ways). Even
-there the slice has 600,944 cells after synthesis, so `make pnr` lays out the
+there the slice has 603,330 cells after synthesis, so `make pnr` lays out the
 units below the slice one by one, from one flow configuration and one SDC
 (see `syn/README.rst`). The four I/O ports are copies of `rb_io_port`, which
 is laid out once. The glue logic of `rb_io_ports` and of the slice's top
@@ -181,40 +181,36 @@ corners at 1.876 ns, with minimum and maximum delays on every port.
 
 The table gives the figures of `make pnr` (cells and area without fill and
 tap cells, macros included; worst slack in ps) and the result of
-`make pnr-equiv` for the routed netlist. The rows of `rb_ingress`,
-`rb_io_port` and `rb_mem_port` were measured before the I/O credit change,
-the memory port's W stage change, the split of the I/O order pick and the
-fix of the REQ link-credit error code, and have not been run again. The
-other units have changed since only in assertions, which synthesis leaves
-out.
+`make pnr-equiv` for the routed netlist, all on the RTL of this release.
+Each unit was run by `make pnr-unit/<unit>` and the whole set checked by the
+same check that ends `make pnr`. No unit's sources changed after its run.
 
 | Unit | Cells | Area (um²) | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `rb_ingress` | 13,850 | 1,907.4 | 0 | 380.6 | 31.8 | 566.5 | 38.2 | proved |
-| `rb_req_buffer` | 127,042 | 18,043.7 | 0 | 18.4 | 75.7 | 403.7 | 34.7 | proved |
+| `rb_ingress` | 13,929 | 1,900.2 | 0 | 247.2 | 29.4 | 497.5 | 37.1 | proved |
+| `rb_req_buffer` | 124,555 | 17,776.5 | 0 | 86.7 | 62.4 | 405.8 | 32.6 | proved |
 | `rb_arbiter` | 1,495 | 179.1 | 0 | 130.4 | 35.5 | 450.4 | 40.3 | proved |
-| `rb_filter` | 77,488 | 43,237.0 | 0 | 130.3 | 56.5 | 459.0 | 24.7 | proved |
-| `rb_tracker` | 61,865 | 8,004.6 | 0 | 197.4 | 39.7 | 482.5 | 22.6 | proved |
-| `rb_snoop_engine` | 25,816 | 3,730.7 | 0 | 42.4 | 35.3 | 384.0 | 33.4 | proved |
-| `rb_data_buffer` | - | - | 728 | - | - | - | - | proved |
+| `rb_filter` | 76,757 | 43,171.9 | 0 | 247.5 | 57.2 | 502.5 | 24.3 | proved |
+| `rb_tracker` | 62,328 | 8,058.8 | 0 | 195.3 | 25.6 | 481.1 | 28.8 | proved |
+| `rb_snoop_engine` | 26,298 | 3,742.7 | 0 | 113.7 | 51.5 | 427.4 | 33.3 | proved |
+| `rb_data_buffer` | 7,771 | 3,054.4 | 0 | 537.3 | 28.9 | 638.7 | 16.5 | proved |
 | `rb_atomic` | 20,073 | 2,736.8 | 0 | 201.7 | 38.0 | 712.5 | 22.8 | proved |
-| `rb_mem_port` | 21,283 | 2,805.5 | 0 | 440.9 | 41.1 | 660.7 | 34.9 | proved |
+| `rb_mem_port` | 24,644 | 3,165.2 | 0 | 398.5 | 40.6 | 688.2 | 34.0 | proved |
 | `rb_mesh_in` | 3,257 | 395.1 | 0 | 625.2 | 32.0 | 687.4 | 32.1 | proved |
 | `rb_egress` | 3,546 | 429.5 | 0 | 614.8 | 32.5 | 683.3 | 37.5 | proved |
-| `rb_io_port` | - | - | 441 | - | - | - | - | proved |
+| `rb_io_port` | 90,670 | 14,514.3 | 0 | 220.5 | 14.4 | 747.4 | 16.8 | proved |
 | `rb_regs` | 8,008 | 1,294.8 | 0 | 370.4 | 32.2 | 1005.1 | 31.8 | proved |
 
-Eleven units meet every criterion. `make pnr` fails on `rb_data_buffer` and
-`rb_io_port`, where the router leaves violations at the pins of the
-`fakeregfile_128x64` macros, so the flow stops before the final timing; the
-known issues give the details. With two threads on a shared machine the
-largest unit, `rb_req_buffer`, took about 24 minutes.
+Every unit meets every criterion. The register files of `rb_data_buffer`,
+`rb_io_port` and `rb_req_buffer` are placed by a script, with the via layer
+above their pins blocked over the strip behind each pin edge (see
+`syn/README.rst`). With two to four threads on a shared machine the largest
+unit, `rb_req_buffer`, took about 40 minutes.
 
 The synthesized slice of trackers32_ways8 also passes `random_main`
 (`+cycles=4000`) in the C++ harness with the kit's cell models
 (`make gl-test`), and reset from X leaves every control output known
-(`make gl-reset`). Both were run on the RTL before the same four changes
-and have not been run again.
+(`make gl-reset`). Both were run on the RTL of this release.
 
 ## Known issues
 
