@@ -36,24 +36,29 @@ Timing
 ------
 
 Every unit was synthesized on the final RTL by ``make NPROC=1 synth-units``
-(default build, slow corner, 1.876 ns), and the slice again by ``make
-synth``. The estimate, which counts the buffering that layout adds, meets
-the clock on every unit and on the slice. Timed as a bare netlist before
-buffering, these still miss:
+(default build, slow corner, 1.876 ns), and every module that holds a FIFO,
+the slice among them, again after the FIFO's last change. The estimate,
+which counts the buffering that layout adds, meets the clock on every unit
+and on the slice. Timed as a bare netlist before buffering, these still
+miss:
 
-* The slice by {SLICE_WNS} ps ({SLICE_NOTE}). Its worst path moves between
-  runs and between RTL versions of the same depth: the run before the last
-  change to the request buffer missed by 98.7 ps in the read order pick of
-  an I/O port, and a run in between by 113.7 ps from the request buffer's
-  arrival-queue flag into ``queue_head_q``.
-* ``rb_io_port`` by 14.6 ps and ``rb_io_ports`` by 12.2 ps, inside the
-  two-level order pick of the write order (a group's candidate register
-  through the grant into the next candidate, depth about 30). This is the
-  second pass on this path. The first split the pick by the B room flag and
-  left ``rb_io_ports`` at -27.8 ps on the slot pool, which now meets.
+* The slice by 264.7 ps (``make synth``, estimate +80.5 ps), from the DAT
+  input register of the mesh inbound unit into the data register of the
+  atomic unit (depth 25). Its worst path moves between runs and between RTL
+  versions of the same depth: the run before the FIFO change, whose RTL
+  differed only in the three-entry FIFOs, missed by 98.7 ps in the read
+  order pick of an I/O port, and a run in between by 113.7 ps from the
+  request buffer's arrival-queue flag into ``queue_head_q``. ``rb_atomic``
+  alone meets by 0.1 ps.
+* ``rb_io_ports`` by 69.2 ps, inside the two-level order pick of a port's
+  write order (a group's candidate register through the grant into the next
+  candidate, depth 30). ``rb_io_port`` alone meets by 37.3 ps, and missed by
+  14.6 ps before the FIFO change. This is the second pass on this path. The
+  first split the pick by the B room flag and left ``rb_io_ports`` at
+  -27.8 ps on the slot pool, which now meets.
 * ``rb_filter`` by 5.0 ps, from the rotation register of the write queue
-  into ``f5_row_q``. Its RTL has not changed since the run of +62.9 ps,
-  which was made on an earlier version of the write queue's forwarding.
+  into ``f5_row_q``. The earlier figure of +62.9 ps came from an older
+  version of the filter RTL, and no pass was made on this path.
 
 Two passes were also made on the ingress path of the slice, from the REQ
 link head into the partition charge registers. The first registered the
@@ -84,7 +89,9 @@ Layout
 ------
 
 ``make pnr`` lays out the units one by one at the trackers32_ways8 build.
-{LAYOUT_SUMMARY}
+Every unit routes clean, with no DRC violation and no negative setup or
+hold slack at either corner, and ``make pnr-equiv`` proves every routed
+netlist equal to its RTL. The figures are in the README.
 
 The register files of ``rb_data_buffer``, ``rb_io_port`` and
 ``rb_req_buffer`` are placed by a script, with the via layer above their
@@ -93,7 +100,10 @@ reached pins through vias whose M4 enclosure lands within spacing of the
 macros' own supply stripes. ``rb_req_buffer`` had routed clean without the
 script until its last RTL change, and then left 276 such violations.
 
-{EQUIV_NOTE}
+The equivalence check of ``rb_io_port`` and ``rb_mem_port`` gave no answer
+while their three-entry FIFOs read past their last entry, which the RTL left
+as x. The FIFO now pads its entries with zeros to every head value, and both
+prove.
 
 The slice is not laid out as a whole, so the paths between units, the
 arbitration of ``rb_io_ports`` between its four ports and the small amount
@@ -135,13 +145,13 @@ Coverage
 Limits
 ------
 
-* One I/O port streams reads of idle lines at {IO_READ} lines per cycle
+* One I/O port streams reads of idle lines at 0.864 lines per cycle
   (``io_stream``). A read holds its port slot from its request until its
   line leaves for R, about 147 cycles against the 120-cycle memory, and a
   port has 128 slots, as the slice has 128 trackers. With 8 bursts open
   instead of 16, the master's own window set the rate to 0.776. Before the
   I/O credit change a port held one credit and streamed 0.500.
-* One I/O port streams whole-line writes at {IO_WRITE} lines per cycle
+* One I/O port streams whole-line writes at 0.726 lines per cycle
   (``io_write_stream``). The memory port keeps at most 16 writes
   outstanding, as the interface allows, and the memory model answers each
   after 2 to 30 cycles, so each write holds its slot for about 22 cycles. A run by hand with a 2-cycle write latency streamed 1.003 lines

@@ -8,10 +8,18 @@ or retries a credited request and serves the requests for each line in the
 order they arrived. It is written in SystemVerilog for one 533 MHz clock on
 ASAP7.
 
-This is release 1.0. Every feature of the interface specification is built,
-and the open points (missed timing and layout figures, one failing
-throughput test and the limits of the proofs) are listed in
-`doc/known_issues.rst`. None of them is a known data corruption or hang.
+This is the candidate for release 1.0. Every feature of the interface
+specification for this release is built, every unit routes clean at both
+corners with its routed netlist proved equal to the RTL, and the synthesized
+slice passes its gate-level checks. Release 1.0 is not signed off, because
+the full-size slice still misses the clock on its bare synthesized netlist
+(by 264.7 ps, although the estimate with the buffering of layout meets it),
+as do `rb_io_ports` by 69.2 ps and `rb_filter` by 5.0 ps.
+These and the other open points (one failing throughput test and the limits
+of the proofs) are listed in `doc/known_issues.rst`. None of them is a known
+data corruption or hang. Stashing into a named agent's cache, the first
+feature after the release, is specified in the interface and checked by a
+protocol model, but not built.
 
 ```
  mesh REQ ──► ingress ──► request buffer ──► arbiter ──► filter pipeline ──► trackers ──┬──► egress ──► mesh SNP/RSP/DAT
@@ -108,10 +116,10 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Partition B against partition A | ≥ 90 % of the smaller of its demand and its weighted share | 100 % in both runs (B saturated: 2045 lines for a share of 2045; B below its share: 1021 lines for a demand of 1018) | `make test` (`partitions`) |
 | Filter-hit reads | ≥ 0.9 accepted per cycle | 1.000 | `make test` (`filter_hit`) |
 | Hot line, 32 agents | each agent within 5 % of the mean, completions in arrival order | 22 to 23 per agent (mean 22.3), 714 completions, home share 14 cycles | `make test` (`hot_line`) |
-| Partition B against partition A's misses into one filter set | ≥ 90 % of the smaller of its demand and its weighted share | 346 % when saturated (6448 lines for a share of 1864); 100 % below its share (201 lines for a demand of 200) | `make test` (`partition_conflict`) |
+| Partition B against partition A's misses into one filter set | ≥ 90 % of the smaller of its demand and its weighted share | 346 % when saturated (6434 lines for a share of 1860); 101 % below its share (186 lines for a demand of 185) | `make test` (`partition_conflict`) |
 | Miss stream into a full filter, every miss back-invalidating, ways8 build | 0.5 lines per cycle | 0.495 (a known failure) | `make test` (`evict_stream@ways8`) |
-| I/O read stream, one port, 16-line bursts of idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.870 lines per cycle | `make test` (`io_stream`) |
-| I/O write stream, one port, 16-line bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.728 lines per cycle | `make test` (`io_write_stream`) |
+| I/O read stream, one port, 16-line bursts of idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.864 lines per cycle | `make test` (`io_stream`) |
+| I/O write stream, one port, 16-line bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.726 lines per cycle | `make test` (`io_write_stream`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
 | Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 99.7 % of lines (3551 of 3563), 99.1 % of branches (1542 of 1556), 160 of 160 cover points, from the top-level tests of the default and ways8 builds and 10 of the 11 unit tests | `make coverage` |
 | Proofs at small sizes | every proof decided | 13 proofs pass: 11 unbounded, `io_order` among them at 2 slots, and the owner view bounded at 12 cycles on the real filter and 11 with ideal filter rows; 7 cover jobs reach their cases | `make formal` |
@@ -119,7 +127,7 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Layout of the units at trackers32_ways8, both corners, 1.876 ns | every net routed, no DRC, no negative setup or hold slack | 13 of 13 units meet every criterion (see the layout table) | `make pnr` |
 | Routed netlists against RTL | proved equal | 13 of 13 proved | `make pnr-equiv` |
 | Synthesized slice of trackers32_ways8, 603,330 cells | passes a top-level test; every control output known after reset from X | `random_main` (4000 cycles) passes; every control output known | `make gl-test`, `make gl-reset` |
-| Slice synthesis, slow corner, 1.876 ns, 832,033 cells | no negative slack | estimate +57.8 ps; netlist before buffering -158.3 ps (missed) | `make synth` |
+| Slice synthesis, slow corner, 1.876 ns, 868,141 cells | no negative slack | estimate +80.5 ps; netlist before buffering -264.7 ps (missed) | `make synth` |
 
 A sustained stream in which every miss also evicts a line costs two requests
 per line, so the one-request-per-cycle pipeline and REQ channel limit it to
@@ -129,8 +137,10 @@ for every line. The miss-stream target is therefore measured on lines
 that fit in the agents' caches and the filter.
 
 Synthesis at the slow corner and 1.876 ns gives the slack below for each
-unit at the default build, all from one run of `make NPROC=1 synth-units`
-on the RTL of this release (`syn/README.rst` lists every module). The
+unit at the default build, from one run of `make NPROC=1 synth-units` on
+the RTL of this release, with every module that holds a FIFO run again by
+`make synth-unit/<unit>` after the FIFO's last change (`syn/README.rst`
+lists every module). The
 estimate counts the buffering that layout adds, and the netlist figure is
 the bare netlist before it. A negative figure is a miss, and each one is
 listed in the known issues.
@@ -155,16 +165,16 @@ listed in the known issues.
 | `rb_atomic` | 16,997 | 15.1 | 0.1 |
 | `rb_atomic_alu` | 8,215 | 82.5 | 49.6 |
 | `rb_data_buffer` | 2,860 | 97.3 | 304.6 |
-| `rb_mem_port` | 17,859 | 24.4 | 35.4 |
+| `rb_mem_port` | 18,209 | 64.9 | 35.5 |
 | `rb_mesh_in` | 2,001 | 191.2 | 514.5 |
 | `rb_egress` | 2,151 | 456.1 | 479.5 |
 | `rb_io_slot_pool` | 1,612 | 425.0 | 432.7 |
 | `rb_io_order` | 24,700 | 34.6 | 155.5 |
-| `rb_io_write_retire` | 24,134 | 7.4 | 94.9 |
-| `rb_io_port` | 71,238 | 2.2 | -14.6 |
-| `rb_io_ports` | 296,426 | 29.6 | -12.2 |
+| `rb_io_write_retire` | 24,113 | 1.0 | 87.5 |
+| `rb_io_port` | 71,158 | 1.1 | 37.3 |
+| `rb_io_ports` | 296,255 | 0.9 | -69.2 |
 | `rb_regs` | 6,079 | 117.8 | 82.4 |
-| `rb_home_slice` | 868,067 | 39.5 | -98.7 |
+| `rb_home_slice` | 868,141 | 80.5 | -264.7 |
 
 The full-size slice is synthesized by `make synth`.
 
