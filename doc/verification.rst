@@ -502,13 +502,15 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
      - k-induction, depth 1
      - ``TakenInIdOrder``, ``OneHeadPerId``, ``BurstBeatsTogether``
 
-One run of ``make -j8 formal`` on an otherwise idle machine of 8 cores took
-69 s in all. The jobs took 69 s (``ingress_charges``), 68 s (``io_order``,
-its four tasks side by side), 51 s (``buffer_lists``), 28 s
-(``owner_rows``), 24 s (``owner_excl``), 23 s (``ingress_credits``), 8 s
-(``snoop_expansion``), 6 s (``snoop_answers``), 5 s (``replay_progress``),
-4 s each (``bi_owner``, ``arbiter_share`` and ``tracker_pool``) and 2 s
-(``line_cam``). ``make formal`` prints the run time of every job.
+In one CI run, where the proofs shared 8 cores with the coverage runs and
+the tests, the jobs took 524 s (``io_order``, its four tasks side by side),
+123 s (``ingress_charges``), 101 s (``buffer_lists``), 30 to 32 s
+(``owner_excl``, ``owner_rows`` and ``ingress_credits``), and 9 s or less
+each for the others. The B task of ``io_order`` took most of its time in
+the induction step since the order pick became a two-level pick, so that
+job is given 30 minutes and starts first. The ``bi_owner`` jobs were run
+again after their file list gained the two-level arbiter, in 3 s and 5 s.
+``make formal`` prints the run time of every job.
 
 Only the two owner jobs are bounded. Their depths and the cases those
 depths reach are given below.
