@@ -74,9 +74,9 @@ registered group flags, which closed ``rb_trk_resources`` (+105.2 ps, was
 -275.9 ps) and ``rb_trk_gift`` (+97.8 ps, was -62.9 ps). The snoop engine
 judges each RSP event a cycle ahead, so ``rsp_take_o`` comes from a register
 and no path crosses the unit from its RSP input. The netlist figures move by
-tens of picoseconds with changes elsewhere in a unit, because synthesis
-trades estimated slack for area, so a unit within about 30 ps of zero can
-change sign between runs.
+tens of picoseconds with changes elsewhere in a unit, and the slice's by
+more than a hundred, because synthesis trades estimated slack for area, so
+a unit within about 30 ps of zero can change sign between runs.
 
 At the agents64 build, whose request buffer has 384 entries, ``make elab``
 warns that eight array reads in ``rb_req_buffer`` can pass the end, because
@@ -112,10 +112,16 @@ of logic in ``rb_home_slice`` itself are timed only by synthesis.
 Coverage
 --------
 
-* ``make coverage`` passes with {COV_LINES} of lines and {COV_BRANCHES} of
-  branches over ``rtl/`` and every one of the {COV_POINTS} cover points
+* ``make coverage`` passes with 100.0 % (3695 of 3696) of lines and 99.8 % (1587 of 1590) of
+  branches over ``rtl/`` and every one of the 160 cover points
   reached. What it misses is listed in ``misses.txt`` of its build folder.
-{COV_MISS_NOTE}
+* Two arms of the copy-back machine into DONE stay missed: from its wait
+  for a clean CopyBack and from its wait for the memory port to take a
+  dirty one. Its DONE state is reached from the wait for CompAck.
+* Line 60 of ``rb_io_pick`` (the pick above the group's pointer) is
+  reported as never run, although the pointer is all ones after reset and
+  every pick with a request passes that line. We did not find why the
+  coverage data shows it at zero.
 * A tracker state machine waits in DONE when it finishes while the done
   report of the tracker's previous request has not yet been granted.
   ``done_wait`` takes the read, upgrade and copy-back machines there,

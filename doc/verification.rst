@@ -331,17 +331,11 @@ missing data file, on a failed run that is not a known failure, and on a
 line of the data it cannot parse. Branches are the arms of every if, case
 and conditional operator.
 
-* The last run gave 99.7 % of lines (3551 of 3563) and 99.1 % of branches
-  (1542 of 1556). Every file is at 100 % of lines but ``rb_req_buffer``
-  (96.1 %), and at 100 % of branches but ``rb_req_buffer`` and five tracker
-  state machines. The lowest branch figure is ``rb_trk_copy_back`` at
-  88.9 %.
-* The misses are the owner and list bypass of a tracker that is moving or
-  being replaced as a victim in the request buffer, and the tracker state
-  machines waiting in DONE for their done report to be taken (see the known
-  issues).
-* ``done_wait``, ``done_wait_atomic`` and ``done_wait_io`` are newer than
-  that run. Each was run alone under coverage on seed 1, and the table gives
+* The last run gave 100.0 % of lines (3695 of 3696) and 99.8 % of branches
+  (1587 of 1590). The misses are two arms of the copy-back machine into
+  DONE and one line and branch of ``rb_io_pick`` (see the known issues).
+* ``done_wait``, ``done_wait_atomic`` and ``done_wait_io`` were each run
+  alone under coverage on seed 1 before the last run, and the table gives
   the count of the DONE arm of each tracker state machine over the 128
   trackers, which is the number of cycles spent there. In
   ``done_wait_atomic`` one Atomic waits four cycles in DONE. In
