@@ -358,9 +358,6 @@ FORMAL_JOBS    := $(sort $(wildcard dv/formal/*/*.sby))
 FORMAL_PROOFS  := $(basename $(notdir $(FORMAL_JOBS)))
 FORMAL_RUNS    := $(addprefix formal/,$(FORMAL_PROOFS))
 FORMAL_TIMEOUT ?= 600
-# The I/O order induction takes about 8 minutes on an idle core, so it gets
-# more time than the others and starts first in CI's job pool.
-FORMAL_TIMEOUT_io_order ?= 1800
 .PHONY: $(FORMAL_RUNS)
 
 formal: $(FORMAL_RUNS)
@@ -378,7 +375,7 @@ formal: $(FORMAL_RUNS)
 
 $(FORMAL_RUNS): formal/%:
 	@mkdir -p $(BUILD_DIR)/formal; \
-	dv/formal/run.sh $(filter %/$*.sby,$(FORMAL_JOBS)) $(or $(FORMAL_TIMEOUT_$*),$(FORMAL_TIMEOUT)) \
+	dv/formal/run.sh $(filter %/$*.sby,$(FORMAL_JOBS)) $(FORMAL_TIMEOUT) \
 	  | tee $(BUILD_DIR)/formal/$*.result
 
 # MODELS AND MUTANTS

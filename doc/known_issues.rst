@@ -176,10 +176,7 @@ Limits
   the port holds none.
 * R and B order per ID of an I/O port are proved unbounded, but at 2 slots,
   1 extra entry and 2 IDs. At 3 slots and 2 extra entries the B induction
-  step had not finished after 25 minutes, and the R step took 265 s. Since
-  the order pick became a two-level pick, the job takes about 8 minutes on
-  an idle core, so it is given 30 minutes instead of the 10 of the other
-  proofs and starts first in CI.
+  step had not finished after 25 minutes, and the R step took 265 s.
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
 * The snoop engine counts a SnpResp from any target still owed, so an answer

@@ -497,13 +497,14 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
      - ``TakenInIdOrder``, ``OneHeadPerId``, ``BurstBeatsTogether``
 
 In one CI run, where the proofs shared 8 cores with the coverage runs and
-the tests, the jobs took 524 s (``io_order``, its four tasks side by side),
-123 s (``ingress_charges``), 101 s (``buffer_lists``), 30 to 32 s
-(``owner_excl``, ``owner_rows`` and ``ingress_credits``), and 9 s or less
-each for the others. The B task of ``io_order`` took most of its time in
-the induction step since the order pick became a two-level pick, so that
-job is given 30 minutes and starts first. The ``bi_owner`` jobs were run
-again after their file list gained the two-level arbiter, in 3 s and 5 s.
+the tests, the jobs took 123 s (``ingress_charges``), 101 s
+(``buffer_lists``), 30 to 32 s (``owner_excl``, ``owner_rows`` and
+``ingress_credits``), and 9 s or less each for the others. ``io_order``
+took 524 s there, nearly all in the induction step of its B task on Yices,
+since the order pick became a two-level pick. That task now runs on
+Bitwuzla, and the whole job took 18 s alone. The ``bi_owner`` jobs were
+run again after their file list gained the two-level arbiter, in 3 s and
+5 s.
 ``make formal`` prints the run time of every job.
 
 Only the two owner jobs are bounded. Their depths and the cases those

@@ -12,7 +12,7 @@ cover: depth 30
 
 [engines]
 read_prove: smtbmc bitwuzla
-write_prove: smtbmc yices
+write_prove: smtbmc bitwuzla
 cover: smtbmc
 
 [script]

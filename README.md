@@ -83,11 +83,11 @@ test plan with its cover points in `doc/verification.rst`.
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`
 and `make format-check`, then `make harness`, then `make coverage`, `make
-formal`, `make test` and `make elab` in one call with one job per core (the
-I/O order proof, the longest job, first), and last `make mutants`, which
-runs the planted faults side by side. The last such run on a fresh clone
-took 35 minutes, with layout runs sharing the machine for its first
-quarter. A top-level test named `NAME+N` in
+formal`, `make test` and `make elab` in one call with one job per core,
+and last `make mutants`, which runs the planted faults side by side. The
+last such run on a fresh clone took 35 minutes, with layout runs sharing
+the machine for its first quarter and 9 minutes of it spent on the I/O
+order proof, which now closes in under 20 seconds. A top-level test named `NAME+N` in
 the Makefile runs on seed N, to keep a seed that once found a fault. The tools
 behind each step, their versions and their make variables are described in
 `tools/README.rst`.
