@@ -504,7 +504,8 @@ should send them as zero.
 
 The two stash fields (``stash_tgt`` and ``stash_accept``) take bits that the
 messages carrying them leave unused, so stashing changes no flit width. In
-``rb_pkg`` each is one view of a packed union over those bits.
+``rb_pkg`` they are read through functions over those bits
+(``req_stash_tgt`` and ``rsp_stash_accept``).
 
 REQ flit (``rb_req_flit_t``, agent to home)
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

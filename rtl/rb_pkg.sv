@@ -78,6 +78,7 @@ package rb_pkg;
   localparam int IO_W = $clog2(IO_PORTS);
   localparam int REQUESTERS = AGENTS + IO_PORTS;
   localparam int COUNT_W = 4;  // credit count in grant and return flits
+  localparam int STASH_TGT_W = 9;  // stash target field, the same at every build
 
   // AXI
   localparam int AXI_ADDR_W = PA_W;
@@ -85,6 +86,7 @@ package rb_pkg;
   localparam int AXI_STRB_W = LINE_BYTES;
   localparam int MEM_ID_W = HTID_W;
   localparam int IO_ID_W = 8;
+  localparam int IO_USER_W = STASH_TGT_W + 1;  // AWUSER: {TARGET, STASH}
 
   // APB
   localparam int APB_ADDR_W = 12;
@@ -130,17 +132,22 @@ package rb_pkg;
 
   // MESH REQ CHANNEL (agent to home)
   typedef enum logic [3:0] {
-    REQ_READ_SHARED       = 4'd0,
-    REQ_READ_UNIQUE       = 4'd1,
-    REQ_CLEAN_UNIQUE      = 4'd2,
-    REQ_WRITE_BACK        = 4'd3,
-    REQ_EVICT             = 4'd4,
-    REQ_ATOMIC            = 4'd5,
-    REQ_CREDIT_RETURN     = 4'd6,
+    REQ_READ_SHARED             = 4'd0,
+    REQ_READ_UNIQUE             = 4'd1,
+    REQ_CLEAN_UNIQUE            = 4'd2,
+    REQ_WRITE_BACK              = 4'd3,
+    REQ_EVICT                   = 4'd4,
+    REQ_ATOMIC                  = 4'd5,
+    REQ_CREDIT_RETURN           = 4'd6,
     // internal requests of the I/O ports, never on the mesh
-    REQ_READ_ONCE         = 4'd8,
-    REQ_WRITE_UNIQUE_FULL = 4'd9,
-    REQ_WRITE_UNIQUE_PTL  = 4'd10
+    REQ_READ_ONCE               = 4'd8,
+    REQ_WRITE_UNIQUE_FULL       = 4'd9,
+    REQ_WRITE_UNIQUE_PTL        = 4'd10,
+    // stashes; a write stash is its plain write plus 4
+    REQ_STASH_ONCE_SHARED       = 4'd11,
+    REQ_STASH_ONCE_UNIQUE       = 4'd12,
+    REQ_WRITE_UNIQUE_FULL_STASH = 4'd13,
+    REQ_WRITE_UNIQUE_PTL_STASH  = 4'd14
   } rb_req_op_e;
 
   typedef enum logic [2:0] {
@@ -167,12 +174,14 @@ package rb_pkg;
 
   // MESH SNP CHANNEL (home to agent)
   typedef enum logic [2:0] {
-    SNP_NONE        = 3'd0,
-    SNP_SHARED_FWD  = 3'd1,
-    SNP_UNIQUE_FWD  = 3'd2,
-    SNP_ONCE        = 3'd3,
-    SNP_UNIQUE      = 3'd4,
-    SNP_UNIQUE_DATA = 3'd5
+    SNP_NONE         = 3'd0,
+    SNP_SHARED_FWD   = 3'd1,
+    SNP_UNIQUE_FWD   = 3'd2,
+    SNP_ONCE         = 3'd3,
+    SNP_UNIQUE       = 3'd4,
+    SNP_UNIQUE_DATA  = 3'd5,
+    SNP_STASH_SHARED = 3'd6,  // stash offers
+    SNP_STASH_UNIQUE = 3'd7
   } rb_snp_op_e;
 
   typedef struct packed {
@@ -190,7 +199,8 @@ package rb_pkg;
     RSP_SNP_RESP     = 3'd1,  // agent to home, no data
     RSP_COMP         = 3'd2,  // home to agent
     RSP_DATA_PULL    = 3'd3,  // home to agent
-    RSP_CREDIT_GRANT = 3'd4   // home to agent
+    RSP_CREDIT_GRANT = 3'd4,  // home to agent
+    RSP_STASH_DONE   = 3'd5   // home to agent, grants nothing
   } rb_rsp_op_e;
 
   typedef struct packed {
@@ -250,13 +260,15 @@ package rb_pkg;
     logic [OFFSET_W-1:0] offset;
     rb_atomic_op_e       atomic_op;
     logic [1:0]          atomic_size;
+    logic [AGENT_W-1:0]  stash_tgt;    // target T of a stash
   } rb_req_t;
 
   // PIPELINE REQUEST (request side to filter)
   typedef enum logic [1:0] {
     PK_NEW    = 2'd0,  // queued head from a partition queue
     PK_REPLAY = 2'd1,  // pending-list head taking over its owner
-    PK_RETRY  = 2'd2   // parked tracker, replayed by HTID
+    PK_RETRY  = 2'd2,  // parked tracker, replayed by HTID
+    PK_DECLINE = 2'd3  // declined stash, replayed by HTID to take T out of the entry
   } rb_pipe_kind_e;
 
   typedef struct packed {
@@ -277,7 +289,8 @@ package rb_pkg;
     TXN_ATOMIC      = 4'd5,
     TXN_IO_READ     = 4'd6,
     TXN_IO_WRITE    = 4'd7,
-    TXN_ERROR       = 4'd8   // completed with an error Comp
+    TXN_ERROR       = 4'd8,  // completed with an error Comp
+    TXN_STASH       = 4'd9   // StashOnceShared, StashOnceUnique
   } rb_txn_e;
 
   typedef struct packed {
@@ -292,6 +305,9 @@ package rb_pkg;
     rb_moesi_e          grant;             // S or E; M where dirty data or state O decides
     logic               grant_m_if_dirty;
     logic               req_bit;           // requester's sharer bit at decision
+    logic               stash;             // offer the line to T, else the stash was dropped
+    logic               stash_fwd;         // StashOnceShared: forward from stash_fwd_agent
+    logic [AGENT_W-1:0] stash_fwd_agent;
   } rb_plan_t;
 
   typedef enum logic [1:0] {
@@ -367,7 +383,11 @@ package rb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_PART_CAP = 12'h060;  // 8 words
   localparam logic [APB_ADDR_W-1:0] REG_AGENT_MAP = 12'h080;  // 4 bits per agent, 8 per word
   localparam logic [APB_ADDR_W-1:0] REG_IO_MAP = 12'h0C0;
+  localparam logic [APB_ADDR_W-1:0] REG_STASH_CROSS = 12'h0C4;
   localparam logic [APB_ADDR_W-1:0] REG_COUNTERS = 12'h100;  // per partition, 4 words each
+  localparam logic [APB_ADDR_W-1:0] REG_STASH_PLACED = 12'h180;  // 8 words
+  localparam logic [APB_ADDR_W-1:0] REG_STASH_DECLINED = 12'h1A0;  // 8 words
+  localparam logic [APB_ADDR_W-1:0] REG_STASH_DROPPED = 12'h1C0;  // 8 words
 
   // ERROR CODES (error log)
   typedef enum logic [3:0] {
@@ -376,12 +396,13 @@ package rb_pkg;
     ERR_ECC_FATAL     = 4'd2,
     ERR_MEM_READ      = 4'd3,
     ERR_MEM_WRITE     = 4'd4,
-    ERR_CREDIT        = 4'd5,  // request without a credit
-    ERR_LINK_CREDIT   = 4'd6,  // credit beyond the link's count
-    ERR_UNEXPECTED    = 4'd7,  // bad HTID or a message no tracker waits for
+    ERR_CREDIT        = 4'd5,   // request without a credit
+    ERR_LINK_CREDIT   = 4'd6,   // credit beyond the link's count
+    ERR_UNEXPECTED    = 4'd7,   // bad HTID or a message no tracker waits for
     ERR_WRONG_SLICE   = 4'd8,
     ERR_BAD_ATOMIC    = 4'd9,
-    ERR_IO            = 4'd10
+    ERR_IO            = 4'd10,
+    ERR_BAD_STASH     = 4'd11
   } rb_err_e;
 
   typedef struct packed {
@@ -422,6 +443,29 @@ package rb_pkg;
 
   function automatic logic is_tracker(logic [HTID_W-1:0] htid);
     return htid < HTID_W'(TRACKERS);
+  endfunction
+
+  // STASH HELPERS
+  // The stash fields sit in bits that their messages leave unused: the target over
+  // atomic_op, atomic_size and count of REQ, the accept bit over shared_credit of RSP.
+  function automatic logic [STASH_TGT_W-1:0] req_stash_tgt(rb_req_flit_t flit);
+    return {flit.atomic_op, flit.atomic_size, flit.count};
+  endfunction
+
+  function automatic logic rsp_stash_accept(rb_rsp_flit_t flit);
+    return flit.shared_credit;
+  endfunction
+
+  function automatic logic is_stash_once(rb_req_op_e op);
+    return op inside {REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE};
+  endfunction
+
+  function automatic logic is_write_stash(rb_req_op_e op);
+    return op inside {REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH};
+  endfunction
+
+  function automatic logic is_stash(rb_req_op_e op);
+    return is_stash_once(op) || is_write_stash(op);
   endfunction
 
   // Compared at 32 bits, because HTIDS does not fit in an HTID when it is a
