@@ -13,10 +13,14 @@ Bits ReqFlit::pack() const {
       .put(txn_id, TXN_W)
       .put(addr, PA_W)
       .put(shared_credit, 1)
-      .put(demand, 1)
-      .put(unsigned(atomic_op), 3)
-      .put(atomic_size, 2)
-      .put(count, COUNT_W);
+      .put(demand, 1);
+  if (is_stash_once(opcode)) {
+    bits.set(0, STASH_TGT_W, stash_tgt);
+  } else {
+    bits.set(COUNT_W + 2, 3, unsigned(atomic_op));
+    bits.set(COUNT_W, 2, atomic_size);
+    bits.set(0, COUNT_W, count);
+  }
   return bits;
 }
 
@@ -29,23 +33,29 @@ ReqFlit ReqFlit::unpack(const Bits& bits) {
   flit.addr = in.take(PA_W);
   flit.shared_credit = in.take(1);
   flit.demand = in.take(1);
-  flit.atomic_op = AtomicOp(in.take(3));
-  flit.atomic_size = unsigned(in.take(2));
-  flit.count = unsigned(in.take(COUNT_W));
+  if (is_stash_once(flit.opcode)) {
+    flit.stash_tgt = unsigned(in.take(STASH_TGT_W));
+  } else {
+    flit.atomic_op = AtomicOp(in.take(3));
+    flit.atomic_size = unsigned(in.take(2));
+    flit.count = unsigned(in.take(COUNT_W));
+  }
   return flit;
 }
 
 bool ReqFlit::operator==(const ReqFlit& o) const {
   return opcode == o.opcode && src == o.src && txn_id == o.txn_id && addr == o.addr &&
          shared_credit == o.shared_credit && demand == o.demand && atomic_op == o.atomic_op &&
-         atomic_size == o.atomic_size && count == o.count;
+         atomic_size == o.atomic_size && count == o.count && stash_tgt == o.stash_tgt;
 }
 
 std::string ReqFlit::str() const {
   char text[200];
   snprintf(text, sizeof(text), "%s src=%u txn=%u addr=%012llx %s demand=%d count=%u", name(opcode), src, txn_id,
            (unsigned long long)addr, shared_credit ? "shared" : "reserved", demand, count);
-  return text;
+  std::string result = text;
+  if (is_stash_once(opcode)) result += " target=" + std::to_string(stash_tgt);
+  return result;
 }
 
 // SNP
@@ -96,7 +106,7 @@ Bits RspFlit::pack() const {
       .put(unsigned(state), 3)
       .put(fwd_failed, 1)
       .put(err, 1)
-      .put(shared_credit, 1)
+      .put(opcode == RspOp::SNP_RESP ? stash_accept : shared_credit, 1)
       .put(count, COUNT_W);
   return bits;
 }
@@ -111,21 +121,27 @@ RspFlit RspFlit::unpack(const Bits& bits) {
   flit.state = Moesi(in.take(3));
   flit.fwd_failed = in.take(1);
   flit.err = in.take(1);
-  flit.shared_credit = in.take(1);
+  if (flit.opcode == RspOp::SNP_RESP) {
+    flit.stash_accept = in.take(1);
+  } else {
+    flit.shared_credit = in.take(1);
+  }
   flit.count = unsigned(in.take(COUNT_W));
   return flit;
 }
 
 bool RspFlit::operator==(const RspFlit& o) const {
   return opcode == o.opcode && agent == o.agent && htid == o.htid && txn_id == o.txn_id && state == o.state &&
-         fwd_failed == o.fwd_failed && err == o.err && shared_credit == o.shared_credit && count == o.count;
+         fwd_failed == o.fwd_failed && err == o.err && shared_credit == o.shared_credit &&
+         stash_accept == o.stash_accept && count == o.count;
 }
 
 std::string RspFlit::str() const {
   char text[200];
+  const char* credit = opcode == RspOp::SNP_RESP ? (stash_accept ? "accept" : "")
+                                                 : (shared_credit ? "shared" : "reserved");
   snprintf(text, sizeof(text), "%s agent=%u htid=%u txn=%u state=%s fwd_failed=%d err=%d %s count=%u",
-           name(opcode), agent, htid, txn_id, name(state), fwd_failed, err, shared_credit ? "shared" : "reserved",
-           count);
+           name(opcode), agent, htid, txn_id, name(state), fwd_failed, err, credit, count);
   return text;
 }
 
@@ -178,19 +194,22 @@ const char* name(Moesi state) {
 }
 
 const char* name(ReqOp op) {
-  static const char* names[] = {"ReadShared", "ReadUnique", "CleanUnique", "WriteBack",
-                                "Evict",      "Atomic",     "CreditReturn"};
-  return unsigned(op) < 7 ? names[unsigned(op)] : "ReqOp?";
+  static const char* names[] = {"ReadShared",      "ReadUnique",      "CleanUnique",        "WriteBack",
+                                "Evict",           "Atomic",          "CreditReturn",       "ReqOp7",
+                                "ReadOnce",        "WriteUniqueFull", "WriteUniquePtl",     "StashOnceShared",
+                                "StashOnceUnique", "WriteUniqueFullStash", "WriteUniquePtlStash"};
+  return unsigned(op) < 15 ? names[unsigned(op)] : "ReqOp?";
 }
 
 const char* name(SnpOp op) {
-  static const char* names[] = {"SnpNone", "SnpSharedFwd", "SnpUniqueFwd", "SnpOnce", "SnpUnique", "SnpUniqueData"};
-  return unsigned(op) < 6 ? names[unsigned(op)] : "SnpOp?";
+  static const char* names[] = {"SnpNone",   "SnpSharedFwd",  "SnpUniqueFwd",   "SnpOnce",
+                                "SnpUnique", "SnpUniqueData", "SnpStashShared", "SnpStashUnique"};
+  return unsigned(op) < 8 ? names[unsigned(op)] : "SnpOp?";
 }
 
 const char* name(RspOp op) {
-  static const char* names[] = {"CompAck", "SnpResp", "Comp", "DataPull", "CreditGrant"};
-  return unsigned(op) < 5 ? names[unsigned(op)] : "RspOp?";
+  static const char* names[] = {"CompAck", "SnpResp", "Comp", "DataPull", "CreditGrant", "StashDone"};
+  return unsigned(op) < 6 ? names[unsigned(op)] : "RspOp?";
 }
 
 const char* name(DatOp op) {

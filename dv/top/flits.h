@@ -22,7 +22,16 @@ enum class ReqOp : unsigned {
   EVICT = 4,
   ATOMIC = 5,
   CREDIT_RETURN = 6,
+  READ_ONCE = 8,
+  WRITE_UNIQUE_FULL = 9,
+  WRITE_UNIQUE_PTL = 10,
+  STASH_ONCE_SHARED = 11,
+  STASH_ONCE_UNIQUE = 12,
+  WRITE_UNIQUE_FULL_STASH = 13,
+  WRITE_UNIQUE_PTL_STASH = 14,
 };
+
+inline bool is_stash_once(ReqOp op) { return op == ReqOp::STASH_ONCE_SHARED || op == ReqOp::STASH_ONCE_UNIQUE; }
 
 enum class AtomicOp : unsigned { ADD = 0, SMIN = 1, SMAX = 2, UMIN = 3, UMAX = 4, SWAP = 5, CAS = 6 };
 
@@ -33,13 +42,21 @@ enum class SnpOp : unsigned {
   ONCE = 3,
   UNIQUE = 4,
   UNIQUE_DATA = 5,
+  STASH_SHARED = 6,
+  STASH_UNIQUE = 7,
 };
 
-enum class RspOp : unsigned { COMP_ACK = 0, SNP_RESP = 1, COMP = 2, DATA_PULL = 3, CREDIT_GRANT = 4 };
+inline bool is_offer(SnpOp op) { return op == SnpOp::STASH_SHARED || op == SnpOp::STASH_UNIQUE; }
+
+enum class RspOp : unsigned { COMP_ACK = 0, SNP_RESP = 1, COMP = 2, DATA_PULL = 3, CREDIT_GRANT = 4, STASH_DONE = 5 };
 
 enum class DatOp : unsigned { COMP_DATA = 0, COPY_BACK = 1, SNP_RESP_DATA = 2, ATOMIC_DATA = 3 };
 
+constexpr int STASH_TGT_W = 9;
+constexpr int IO_USER_W = STASH_TGT_W + 1;  // AWUSER {TARGET, STASH}
+
 // FLITS
+// The stash fields share bits with fields their messages leave unused, so each flit packs the view its opcode uses
 struct ReqFlit {
   ReqOp opcode = ReqOp::READ_SHARED;
   unsigned src = 0;
@@ -50,6 +67,7 @@ struct ReqFlit {
   AtomicOp atomic_op = AtomicOp::ADD;
   unsigned atomic_size = 0;
   unsigned count = 0;
+  unsigned stash_tgt = 0;  // over atomic_op, atomic_size and count
 
   static constexpr int WIDTH = 4 + AGENT_W + TXN_W + PA_W + 1 + 1 + 3 + 2 + COUNT_W;
   Bits pack() const;
@@ -82,6 +100,7 @@ struct RspFlit {
   bool fwd_failed = false;
   bool err = false;
   bool shared_credit = false;
+  bool stash_accept = false;  // over shared_credit, in a SnpResp
   unsigned count = 0;
 
   static constexpr int WIDTH = 3 + AGENT_W + HTID_W + TXN_W + 3 + 1 + 1 + 1 + COUNT_W;

@@ -55,15 +55,24 @@ int main(int argc, char** argv) {
     req.atomic_op = AtomicOp(field(random, 3));
     req.atomic_size = unsigned(field(random, 2));
     req.count = unsigned(field(random, COUNT_W));
+    // A StashOnce carries its target over the atomic and count bits, so the probe gets them from the target
+    if (is_stash_once(req.opcode) || random.chance(0.1)) {
+      req.opcode = random.chance(0.5) ? ReqOp::STASH_ONCE_SHARED : ReqOp::STASH_ONCE_UNIQUE;
+      req.stash_tgt = unsigned(field(random, STASH_TGT_W));
+      req.atomic_op = AtomicOp::ADD;
+      req.atomic_size = req.count = 0;
+    }
+    const unsigned low_bits = is_stash_once(req.opcode) ? req.stash_tgt
+                                                        : (unsigned(req.atomic_op) << 6) | (req.atomic_size << 4) | req.count;
     probe.req_opcode_i = unsigned(req.opcode);
     probe.req_src_i = req.src;
     probe.req_txn_id_i = req.txn_id;
     probe.req_addr_i = req.addr;
     probe.req_shared_credit_i = req.shared_credit;
     probe.req_demand_i = req.demand;
-    probe.req_atomic_op_i = unsigned(req.atomic_op);
-    probe.req_atomic_size_i = req.atomic_size;
-    probe.req_count_i = req.count;
+    probe.req_atomic_op_i = (low_bits >> 6) & 7;
+    probe.req_atomic_size_i = (low_bits >> 4) & 3;
+    probe.req_count_i = low_bits & 15;
 
     SnpFlit snp;
     snp.opcode = SnpOp(field(random, 3));
@@ -87,7 +96,10 @@ int main(int argc, char** argv) {
     rsp.state = Moesi(field(random, 3));
     rsp.fwd_failed = field(random, 1);
     rsp.err = field(random, 1);
-    rsp.shared_credit = field(random, 1);
+    if (rsp.opcode == RspOp::SNP_RESP)
+      rsp.stash_accept = field(random, 1);
+    else
+      rsp.shared_credit = field(random, 1);
     rsp.count = unsigned(field(random, COUNT_W));
     probe.rsp_opcode_i = unsigned(rsp.opcode);
     probe.rsp_agent_i = rsp.agent;
@@ -96,7 +108,7 @@ int main(int argc, char** argv) {
     probe.rsp_state_i = unsigned(rsp.state);
     probe.rsp_fwd_failed_i = rsp.fwd_failed;
     probe.rsp_err_i = rsp.err;
-    probe.rsp_shared_credit_i = rsp.shared_credit;
+    probe.rsp_shared_credit_i = rsp.shared_credit || rsp.stash_accept;
     probe.rsp_count_i = rsp.count;
 
     DatFlit dat;
@@ -124,6 +136,12 @@ int main(int argc, char** argv) {
     compare("SNP", snp, from_port(probe.snp_o), SnpFlit::WIDTH, round);
     compare("RSP", rsp, from_port(probe.rsp_o), RspFlit::WIDTH, round);
     compare("DAT", dat, from_port(probe.dat_o), DatFlit::WIDTH, round);
+    if (is_stash_once(req.opcode) && probe.req_stash_tgt_o != req.stash_tgt)
+      checker().error("REQ flit %ld: req_stash_tgt gives %u, the testbench packed target %u", round,
+                      unsigned(probe.req_stash_tgt_o), req.stash_tgt);
+    if (rsp.opcode == RspOp::SNP_RESP && bool(probe.rsp_stash_accept_o) != rsp.stash_accept)
+      checker().error("RSP flit %ld: rsp_stash_accept gives %u, the testbench packed %d", round,
+                      unsigned(probe.rsp_stash_accept_o), rsp.stash_accept);
   }
   probe.final();
   bool pass = !checker().failed();

@@ -13,6 +13,7 @@ module rb_layout_probe
   input  logic [1:0]           req_atomic_size_i,
   input  logic [COUNT_W-1:0]   req_count_i,
   output rb_req_flit_t         req_o,
+  output logic [STASH_TGT_W-1:0] req_stash_tgt_o,
 
   // SNP
   input  logic [2:0]           snp_opcode_i,
@@ -34,6 +35,7 @@ module rb_layout_probe
   input  logic                 rsp_shared_credit_i,
   input  logic [COUNT_W-1:0]   rsp_count_i,
   output rb_rsp_flit_t         rsp_o,
+  output logic                 rsp_stash_accept_o,
 
   // DAT
   input  logic [1:0]           dat_opcode_i,
@@ -82,6 +84,10 @@ module rb_layout_probe
     rsp_o.shared_credit = rsp_shared_credit_i;
     rsp_o.count         = rsp_count_i;
   end
+
+  // Stash fields through the package's own accessors
+  assign req_stash_tgt_o    = req_stash_tgt(req_o);
+  assign rsp_stash_accept_o = rsp_stash_accept(rsp_o);
 
   always_comb begin
     dat_o            = '0;
