@@ -13,6 +13,7 @@
 #include "io_cases.h"
 #include "model_cases.h"
 #include "options.h"
+#include "stash_cases.h"
 #include "testbench.h"
 
 #if VM_COVERAGE
@@ -1878,6 +1879,26 @@ const Test tests[] = {
     {"done_wait_io", done_wait_io, false},
     {"io_read_dropped_owner", io_read_dropped_owner, false},
     {"upgrade_sole_sharer", upgrade_sole_sharer, false},
+    {"stash_decline_upgrade", stash_decline_upgrade, false},
+    {"stash_decline_dirty_owner", stash_decline_dirty_owner, false},
+    {"stash_two_slices", stash_two_slices, false},
+    {"stash_forward_txn", stash_forward_txn, false},
+    {"stash_write_stale_target", stash_write_stale_target, false},
+    {"stash_from_owner", stash_from_owner, false},
+    {"stash_cross_partition", stash_cross_partition, false},
+    {"stash_self_target", stash_self_target, false},
+    {"stash_read_error", stash_read_error, false},
+    {"stash_write_slow_holder", stash_write_slow_holder, false},
+    {"stash_unique_held_owner", stash_unique_held_owner, false},
+    {"stash_write_held_owner", stash_write_held_owner, false},
+    {"stash_dropped_owner", stash_dropped_owner, false},
+    {"stash_shared_owner_slow", stash_shared_owner_slow, false},
+    {"stash_full_set", stash_full_set, false},
+    {"stash_bad_target", stash_bad_target, false},
+    {"stash_io_partial_dirty", stash_io_partial_dirty, false},
+    {"stash_reset", stash_reset, false},
+    {"stash_counters", stash_counters, false},
+    {"io_stash_stream", io_stash_stream, false},
 };
 
 }  // namespace
