@@ -45,7 +45,12 @@ module rb_filter
     output logic                                    ecc_inject_done_o,
     // errors
     output logic                                    err_valid_o,
-    output rb_err_t                                 err_o
+    output rb_err_t                                 err_o,
+
+    // partition map for the stash check
+    input logic [    AGENTS-1:0][PART_W-1:0] agent_part_i,
+    input logic [  IO_PORTS-1:0][PART_W-1:0] io_part_i,
+    input logic [PARTITIONS-1:0]             stash_cross_i
 );
 
   // Lines an older decision gave an owner
@@ -495,29 +500,45 @@ module rb_filter
   logic                         f4_gift_line_f5_q;
   logic       [     AGENTS-1:0] f4_requester_q;
   logic       [     AGENTS-1:0] f4_above_src_q;
+  logic       [     AGENTS-1:0] f4_target_q;
+  logic       [     AGENTS-1:0] f4_above_tgt_q;
+  logic                         f4_stash_self_q;
+  logic                         f4_stash_part_ok_q;
+
+  // The map and STASH_CROSS are read a cycle ahead of the decision, because
+  // the two map selects and the compare do not fit in front of it.
+  logic       [     PART_W-1:0] f3_req_part;
+  logic       [     PART_W-1:0] f3_tgt_part;
+
+  assign f3_req_part = f3_req_q.io ? io_part_i[IO_W'(f3_req_q.src)] : agent_part_i[f3_req_q.src];
+  assign f3_tgt_part = agent_part_i[f3_req_q.stash_tgt];
 
   always_ff @(posedge clk_i) begin
     f4_requester_q <= f3_req_q.io ? '0 : (AGENTS'(1) << f3_req_q.src);
     for (int a = 0; a < AGENTS; a++) begin
       f4_above_src_q[a] <= AGENT_W'(a) > f3_req_q.src;
+      f4_above_tgt_q[a] <= AGENT_W'(a) > f3_req_q.stash_tgt;
     end
-    f4_tag_q          <= f3_tag_q;
-    f4_req_q          <= f3_req_q;
-    f4_row_q          <= f3_row;
-    f4_owner_q        <= f3_owner;
-    f4_busy_q         <= f3_busy;
-    f4_ecc_q          <= f3_ecc;
-    f4_hit_q          <= f3_hit;
-    f4_hit_way_q      <= f3_hit_way;
-    f4_hit_entry_q    <= f3_row[f3_hit_way];
-    f4_valid_ways_q   <= f3_valid_ways;
-    f4_gift_valid_q   <= f3_gift_valid;
-    f4_gift_way_q     <= f3_gift_way;
-    f4_gift_from_q    <= f3_gift_from;
-    f4_gift_line_q    <= f3_gift_line;
-    f4_same_f5_q      <= f3_same_f4;
-    f4_line_f5_q      <= f3_line_f4;
-    f4_gift_line_f5_q <= f3_gift_line_f4;
+    f4_target_q        <= AGENTS'(1) << f3_req_q.stash_tgt;
+    f4_stash_self_q    <= !f3_req_q.io && (f3_req_q.stash_tgt == f3_req_q.src);
+    f4_stash_part_ok_q <= (f3_req_part == f3_tgt_part) || stash_cross_i[f3_req_part];
+    f4_tag_q           <= f3_tag_q;
+    f4_req_q           <= f3_req_q;
+    f4_row_q           <= f3_row;
+    f4_owner_q         <= f3_owner;
+    f4_busy_q          <= f3_busy;
+    f4_ecc_q           <= f3_ecc;
+    f4_hit_q           <= f3_hit;
+    f4_hit_way_q       <= f3_hit_way;
+    f4_hit_entry_q     <= f3_row[f3_hit_way];
+    f4_valid_ways_q    <= f3_valid_ways;
+    f4_gift_valid_q    <= f3_gift_valid;
+    f4_gift_way_q      <= f3_gift_way;
+    f4_gift_from_q     <= f3_gift_from;
+    f4_gift_line_q     <= f3_gift_line;
+    f4_same_f5_q       <= f3_same_f4;
+    f4_line_f5_q       <= f3_line_f4;
+    f4_gift_line_f5_q  <= f3_gift_line_f4;
   end
 
   // F4: LAST FORWARDING STEP
@@ -640,6 +661,11 @@ module rb_filter
         .src_i              (f4_req_q.src),
         .requester_i        (f4_requester_q),
         .above_src_i        (f4_above_src_q),
+        .stash_tgt_i        (f4_req_q.stash_tgt),
+        .target_i           (f4_target_q),
+        .above_tgt_i        (f4_above_tgt_q),
+        .stash_self_i       (f4_stash_self_q),
+        .stash_part_ok_i    (f4_stash_part_ok_q),
         .offset_i           (f4_req_q.offset),
         .atomic_op_i        (f4_req_q.atomic_op),
         .atomic_size_i      (f4_req_q.atomic_size),

@@ -16,6 +16,11 @@ module rb_filter_decide
     input  logic          [    AGENT_W-1:0] src_i,
     input  logic          [     AGENTS-1:0] requester_i,          // src_i one-hot, none for I/O
     input  logic          [     AGENTS-1:0] above_src_i,          // agents numbered above src_i
+    input  logic          [    AGENT_W-1:0] stash_tgt_i,
+    input  logic          [     AGENTS-1:0] target_i,             // stash_tgt_i one-hot
+    input  logic          [     AGENTS-1:0] above_tgt_i,          // agents above stash_tgt_i
+    input  logic                            stash_self_i,         // agent is its own target
+    input  logic                            stash_part_ok_i,      // partition check passed
     input  logic          [   OFFSET_W-1:0] offset_i,
     input  rb_atomic_op_e                   atomic_op_i,
     input  logic          [            1:0] atomic_size_i,
@@ -78,6 +83,15 @@ module rb_filter_decide
   logic                         owner_is_requester;
   logic                         atomic_bad;
   logic                         allocating;
+  logic                         read_places;
+  logic                         stash_places;
+  logic                         stash_once;
+  logic                         stash_blocked;
+  logic                         stash_drop;
+  logic                         target_bit;
+  logic       [     AGENTS-1:0] target_onehot;
+  logic       [    AGENT_W-1:0] target_pick;
+  rb_fentry_t                   target_entry;
   logic                         free_found;
   logic       [      WAY_W-1:0] free_way;
   logic       [FILTER_WAYS-1:0] free_onehot;
@@ -124,6 +138,39 @@ module rb_filter_decide
     end
     sharer_onehot = hit_i ? hit_onehot : '0;
     sharer_pick   = hit_i ? hit_pick : '0;
+  end
+
+  // STASH VIEW
+  // T stands in the requester's place. T's bit is clear in every entry that
+  // places a stash, so every sharer is a candidate for the forward.
+  always_comb begin
+    logic [AGENTS-1:0] above;
+    above = hit_entry_i.sharers & above_tgt_i;
+    target_onehot = (|above) ? lowest_agent(above) : lowest_agent(hit_entry_i.sharers);
+    target_pick = '0;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (target_onehot[a]) begin
+        target_pick = target_pick | AGENT_W'(a);
+      end
+    end
+  end
+
+  assign stash_once = is_stash_once(op_i);
+  assign target_bit = |(entry.sharers & target_i);
+
+  // Drops known before the row is read: the partition check, and a StashOnce
+  // naming its own requester
+  assign stash_blocked = !stash_part_ok_i || (stash_once && stash_self_i);
+
+  // A stash never takes a victim, so a miss without a free way drops it.
+  assign stash_drop = stash_blocked || (stash_once && target_bit) || (!hit_i && !free_found);
+
+  always_comb begin
+    target_entry = '0;
+    target_entry.tag = tag_of(line_i);
+    target_entry.state = FS_U;
+    target_entry.owner = stash_tgt_i;
+    target_entry.sharers = target_i;
   end
 
   assign atomic_bad = (atomic_op_i > AOP_CAS) ||
@@ -248,15 +295,63 @@ module rb_filter_decide
         plan.snp_targets = entry.sharers;
         next_entry = '0;
       end
+      REQ_STASH_ONCE_SHARED: begin
+        plan.txn = TXN_STASH;
+        if (!stash_drop) begin
+          plan.stash = 1'b1;
+          plan.snp_op = SNP_STASH_SHARED;
+          plan.snp_targets = target_i;
+          plan.grant = hit_i ? ST_S : ST_E;
+          plan.stash_fwd = hit_i;
+          plan.stash_fwd_agent = (entry.state == FS_S) ? target_pick : entry.owner;
+          next_entry.sharers = entry.sharers | target_i;
+          if (entry.state == FS_U) begin
+            next_entry.state = FS_O;
+          end
+          if (!hit_i) begin
+            next_entry = target_entry;
+          end
+        end
+      end
+      REQ_STASH_ONCE_UNIQUE: begin
+        plan.txn = TXN_STASH;
+        if (!stash_drop) begin
+          plan.stash = 1'b1;
+          plan.grant = ST_E;
+          next_entry = target_entry;
+          if (hit_i) begin
+            plan.snp_op = SNP_UNIQUE;
+            plan.snp_targets = entry.sharers;
+            plan.grant_m_if_dirty = 1'b1;
+          end else begin
+            plan.snp_op = SNP_STASH_UNIQUE;
+            plan.snp_targets = target_i;
+          end
+        end
+      end
+      REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH: begin
+        plan.txn = TXN_IO_WRITE;
+        plan.snp_op = (entry.sharers != '0) ? SNP_UNIQUE : SNP_NONE;
+        plan.snp_targets = entry.sharers;
+        next_entry = '0;
+        if (!stash_drop) begin
+          plan.stash = 1'b1;
+          plan.grant = ST_M;
+          next_entry = target_entry;
+        end
+      end
       default: begin
         plan.txn = TXN_ERROR;
       end
     endcase
   end
 
-  // Only the read opcodes place a line on a miss. The test is made on the
-  // opcode rather than on next_entry, which settles too late for the way choice.
-  assign allocating = !hit_i && (op_i inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE});
+  // Only the read opcodes and a stash with a free way place a line on a miss.
+  // The test is made on the opcode rather than on next_entry, which settles
+  // too late for the way choice.
+  assign read_places  = op_i inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE};
+  assign stash_places = is_stash(op_i) && !stash_blocked && free_found;
+  assign allocating   = !hit_i && (read_places || stash_places);
 
   // WAY CHOICE
   rb_filter_victim u_victim (
@@ -379,8 +474,16 @@ module rb_filter_decide
   `RB_ASSERT_IMPL(GiftOnlyOnRetry, valid_i && gift_valid_i, kind_i == PK_RETRY)
   `RB_ASSERT_IMPL(VictimWasValid, valid_i && victim_valid_o && !victim_from_valid_o,
                   victim_entry_o.state != FS_I)
-  `RB_ASSERT_IMPL(IoOpsOnly, valid_i && io_i,
+  `RB_ASSERT_IMPL(IoOpsOnly, valid_i && io_i && !is_write_stash(op_i),
                   op_i inside {REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL})
+  `RB_ASSERT_IMPL(WriteStashFromIo, valid_i && is_write_stash(op_i), io_i)
+  `RB_ASSERT_IMPL(TargetMatchesStash, valid_i, target_i == (AGENTS'(1) << stash_tgt_i))
+  `RB_ASSERT_IMPL(AboveMatchesTarget, valid_i,
+                  above_tgt_i == ~((AGENTS'(2) << stash_tgt_i) - AGENTS'(1)))
+  `RB_ASSERT_IMPL(SelfMatchesStash, valid_i, stash_self_i == (!io_i && stash_tgt_i == src_i))
+  `RB_ASSERT_IMPL(StashNeverEvicts, valid_i && is_stash(op_i),
+                  !victim_valid_o && !take_handover_o && !take_bi_o && action_o != ACT_PARK)
+  `RB_ASSERT_IMPL(PlacedStashHoldsTarget, valid_i && plan.stash, |(next_entry.sharers & target_i))
   `RB_ASSERT_IMPL(OneResourceAction, valid_i, $onehot0({take_alloc_o, drop_reservation_o}))
   `RB_ASSERT_IMPL(RequesterMatchesSource, valid_i,
                   requester_i == (io_i ? '0 : (AGENTS'(1) << src_i)))

@@ -42,6 +42,9 @@ module tb_rb_filter;
   logic                                    bi_free_ok_i;
   logic         [  HTID_W-1:0]             bi_free_id_i;
   logic                                    take_bi_o;
+  logic         [  AGENTS-1:0][PART_W-1:0] agent_part_i;
+  logic         [IO_PORTS-1:0][PART_W-1:0] io_part_i;
+  logic         [PARTITIONS-1:0]           stash_cross_i;
   logic                                    commit_valid_o;
   rb_commit_t                              commit_o;
   logic                                    commit_pin_o;
@@ -77,6 +80,9 @@ module tb_rb_filter;
       .bi_free_ok_i      (bi_free_ok_i),
       .bi_free_id_i      (bi_free_id_i),
       .take_bi_o         (take_bi_o),
+      .agent_part_i      (agent_part_i),
+      .io_part_i         (io_part_i),
+      .stash_cross_i     (stash_cross_i),
       .commit_valid_o    (commit_valid_o),
       .commit_o          (commit_o),
       .commit_pin_o      (commit_pin_o),
@@ -185,6 +191,9 @@ module tb_rb_filter;
   int inject_bit;
   int inject_set;
   int op_mode = 0;  // 0 any, 1 ReadShared only
+  int map_agent[AGENTS];  // partition map registers
+  int map_io[IO_PORTS];
+  bit map_cross[PARTITIONS];
   int fixed_tags[$];  // when not empty, new requests cycle through these tags
 
   // decisions seen per request opcode and filter state
@@ -1061,6 +1070,9 @@ module tb_rb_filter;
     handover_ok_i <= (free_count() - reserved) >= 1;
     bi_free_ok_i <= !bi_block && bi_low >= 0;
     bi_free_id_i <= HTID_W'(TRACKERS + ((bi_low < 0) ? 0 : bi_low));
+    for (int a = 0; a < AGENTS; a++) agent_part_i[a] <= PART_W'(map_agent[a]);
+    for (int p = 0; p < IO_PORTS; p++) io_part_i[p] <= PART_W'(map_io[p]);
+    for (int p = 0; p < PARTITIONS; p++) stash_cross_i[p] <= map_cross[p];
   endtask
 
   task automatic cycle();

@@ -17,7 +17,12 @@ module formal_owner_excl
     // entry events chosen freely
     input logic         [ HTIDS-1:0] finish_i,         // transaction or BI flow ends
     input logic         [ HTIDS-1:0] keep_i,           // it ends with a pending list
-    input logic         [ HTIDS-1:0] release_i         // free grant after the drain
+    input logic         [ HTIDS-1:0] release_i,        // free grant after the drain
+
+    // partition map and cross-partition stash bits, free
+    input logic [    AGENTS-1:0][PART_W-1:0] agent_part_i,
+    input logic [  IO_PORTS-1:0][PART_W-1:0] io_part_i,
+    input logic [PARTITIONS-1:0]             stash_cross_i
 );
 
   // FILTER
@@ -73,7 +78,10 @@ module formal_owner_excl
       .ecc_inject_mask_i ('0),
       .ecc_inject_done_o (inject_done),
       .err_valid_o       (err_valid),
-      .err_o             (err)
+      .err_o             (err),
+      .agent_part_i      (agent_part_i),
+      .io_part_i         (io_part_i),
+      .stash_cross_i     (stash_cross_i)
   );
 
   // RESET
