@@ -142,12 +142,18 @@ module rb_arbiter
 
   rb_pipe_tag_t grant_tag;
 
+  // A parked tracker's retry and a declined stash carry no entry, so their
+  // request is read from the tracker by HTID.
+  function automatic logic by_htid(rb_pipe_kind_e kind);
+    return kind inside {PK_RETRY, PK_DECLINE};
+  endfunction
+
   always_comb begin
     grant_tag = '0;
     if (replay_valid_i) begin
       grant_tag.kind = replay_kind_i;
       grant_tag.htid = replay_htid_i;
-      if (replay_kind_i == PK_RETRY) begin
+      if (by_htid(replay_kind_i)) begin
         grant_tag.line = retry_rd_req_i.line;
       end else begin
         grant_tag.entry     = replay_entry_i;
@@ -192,17 +198,17 @@ module rb_arbiter
           a1_tag_q <= grant_tag;
         end
         f1_valid_q <= a1_valid_q;
-        f1_retry_q <= a1_valid_q && (a1_tag_q.kind == PK_RETRY);
+        f1_retry_q <= a1_valid_q && by_htid(a1_tag_q.kind);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!hold_i) begin
-      if (grant_replay && (replay_kind_i == PK_RETRY)) begin
+      if (grant_replay && by_htid(replay_kind_i)) begin
         a1_retry_req_q <= retry_rd_req_i;
       end
-      if (a1_valid_q && (a1_tag_q.kind == PK_RETRY)) begin
+      if (a1_valid_q && by_htid(a1_tag_q.kind)) begin
         f1_retry_req_q <= a1_retry_req_q;
       end
     end
@@ -210,7 +216,7 @@ module rb_arbiter
 
   // The payload RAM output holds while nothing is read, which keeps f1_req
   // stable through a hold.
-  assign payload_re_o = !hold_i && a1_valid_q && (a1_tag_q.kind != PK_RETRY);
+  assign payload_re_o = !hold_i && a1_valid_q && !by_htid(a1_tag_q.kind);
   assign payload_raddr_o = a1_tag_q.entry;
   assign a1_valid_o = a1_valid_q;
   assign a1_tag_o = a1_tag_q;

@@ -856,6 +856,7 @@ module rb_filter
   `RB_ASSERT_IMPL(SameLineIsSameSet, f4_valid_q && f4_line_f5_q, f4_same_f5_q)
   `RB_ASSERT_IMPL(GiftLineIsSameSet, f4_valid_q && f4_gift_line_f5_q, f4_same_f5_q)
   `RB_ASSERT_IMPL(RetryNeverHits, f4_valid_q && f4_tag_q.kind == PK_RETRY, !f4_hit)
+  `RB_ASSERT_IMPL(DeclineNeverGifted, f3_valid_q && f3_tag_q.kind == PK_DECLINE, !f3_gift_valid)
 `ifndef SYNTHESIS
   // A tracker that has stopped owning its line keeps its pin while it drains,
   // so a new hit may land on that way. Only a way pinned by an owner is wrong.

@@ -89,9 +89,11 @@ module rb_filter_decide
   logic                         stash_blocked;
   logic                         stash_drop;
   logic                         target_bit;
+  logic                         target_owns;
   logic       [     AGENTS-1:0] target_onehot;
   logic       [    AGENT_W-1:0] target_pick;
   rb_fentry_t                   target_entry;
+  rb_fentry_t                   removed_entry;
   logic                         free_found;
   logic       [      WAY_W-1:0] free_way;
   logic       [FILTER_WAYS-1:0] free_onehot;
@@ -157,6 +159,7 @@ module rb_filter_decide
 
   assign stash_once = is_stash_once(op_i);
   assign target_bit = |(entry.sharers & target_i);
+  assign target_owns = (entry.owner == stash_tgt_i);
 
   // Drops known before the row is read: the partition check, and a StashOnce
   // naming its own requester
@@ -171,6 +174,20 @@ module rb_filter_decide
     target_entry.state = FS_U;
     target_entry.owner = stash_tgt_i;
     target_entry.sharers = target_i;
+  end
+
+  // A declined stash takes T out as an Evict by T would.
+  always_comb begin
+    removed_entry = entry;
+    removed_entry.sharers = entry.sharers & ~target_i;
+    if (!target_bit) begin
+      removed_entry = entry;
+    end else if (removed_entry.sharers == '0) begin
+      removed_entry = '0;
+    end else if (entry.state == FS_O && target_owns) begin
+      removed_entry.state = FS_S;
+      removed_entry.owner = '0;
+    end
   end
 
   assign atomic_bad = (atomic_op_i > AOP_CAS) ||
@@ -344,6 +361,13 @@ module rb_filter_decide
         plan.txn = TXN_ERROR;
       end
     endcase
+
+    // The decline replay only takes T out of the entry.
+    if (kind_i == PK_DECLINE) begin
+      plan = '0;
+      plan.txn = is_write_stash(op_i) ? TXN_IO_WRITE : TXN_STASH;
+      next_entry = removed_entry;
+    end
   end
 
   // Only the read opcodes and a stash with a free way place a line on a miss.
@@ -351,7 +375,7 @@ module rb_filter_decide
   // too late for the way choice.
   assign read_places  = op_i inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE};
   assign stash_places = is_stash(op_i) && !stash_blocked && free_found;
-  assign allocating   = !hit_i && (read_places || stash_places);
+  assign allocating   = !hit_i && (kind_i != PK_DECLINE) && (read_places || stash_places);
 
   // WAY CHOICE
   rb_filter_victim u_victim (
@@ -483,7 +507,13 @@ module rb_filter_decide
   `RB_ASSERT_IMPL(SelfMatchesStash, valid_i, stash_self_i == (!io_i && stash_tgt_i == src_i))
   `RB_ASSERT_IMPL(StashNeverEvicts, valid_i && is_stash(op_i),
                   !victim_valid_o && !take_handover_o && !take_bi_o && action_o != ACT_PARK)
-  `RB_ASSERT_IMPL(PlacedStashHoldsTarget, valid_i && plan.stash, |(next_entry.sharers & target_i))
+  `RB_ASSERT_IMPL(DeclineIsStash, valid_i && kind_i == PK_DECLINE, is_stash(op_i))
+  `RB_ASSERT_IMPL(DeclineStartsOnHitWay, valid_i && kind_i == PK_DECLINE,
+                  action_o == ACT_START && htid_o == tag_htid_i && pin_o == hit_i)
+  `RB_ASSERT_IMPL(DeclineTakesNothing, valid_i && kind_i == PK_DECLINE,
+                  !take_alloc_o && !drop_reservation_o && !rotate_o)
+  `RB_ASSERT_IMPL(PlacedStashHoldsTarget, valid_i && kind_i != PK_DECLINE && plan.stash,
+                  |(next_entry.sharers & target_i))
   `RB_ASSERT_IMPL(OneResourceAction, valid_i, $onehot0({take_alloc_o, drop_reservation_o}))
   `RB_ASSERT_IMPL(RequesterMatchesSource, valid_i,
                   requester_i == (io_i ? '0 : (AGENTS'(1) << src_i)))

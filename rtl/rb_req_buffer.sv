@@ -57,6 +57,7 @@ module rb_req_buffer
     output logic              handoff_ready_o,
     input  logic              retry_valid_i,
     input  logic [HTID_W-1:0] retry_htid_i,
+    input  logic              retry_decline_i,    // replay of a declined stash
     output logic              retry_ready_o,
     input  logic              list_move_valid_i,
     input  logic [HTID_W-1:0] list_move_from_i,
@@ -465,7 +466,11 @@ module rb_req_buffer
         htid: handoff_htid_i
     };
     if (pick_retry) begin
-      replay_push_data = '{kind: PK_RETRY, entry: '0, htid: retry_htid_i};
+      replay_push_data = '{
+          kind: retry_decline_i ? PK_DECLINE : PK_RETRY,
+          entry: '0,
+          htid: retry_htid_i
+      };
     end
   end
 
@@ -656,10 +661,11 @@ module rb_req_buffer
       ReplayRecordIsListHead, replay_head_valid && (replay_head.kind == PK_REPLAY),
       list_valid_q[replay_head.htid] && (list_head_now[replay_head.htid] == replay_head.entry))
   `RB_ASSERT_HANDSHAKE(HandoffHeld, handoff_valid_i, handoff_ready_o, handoff_htid_i)
-  `RB_ASSERT_HANDSHAKE(RetryHeld, retry_valid_i, retry_ready_o, retry_htid_i)
+  `RB_ASSERT_HANDSHAKE(RetryHeld, retry_valid_i, retry_ready_o, {retry_decline_i, retry_htid_i})
   `RB_ASSERT_KNOWN(ListNonemptyKnown, list_nonempty_o)
   `RB_ASSERT_KNOWN(ReplayValidKnown, replay_valid_o)
   `RB_ASSERT_KNOWN(ReleaseValidKnown, release_valid_o)
+  `RB_ASSERT_IMPL(RetryDeclineKnown, retry_valid_i, !$isunknown(retry_decline_i))
   `RB_ASSERT_IMPL(ReplayHeadKnown, replay_valid_o, !$isunknown(replay_head))
 
   // ENTRY INDEX RANGE

@@ -169,6 +169,7 @@ module tb_rb_req_side;
       .handoff_ready_o  (handoff_ready),
       .retry_valid_i    (retry_valid),
       .retry_htid_i     (retry_htid),
+      .retry_decline_i  (1'b0),
       .retry_ready_o    (retry_ready),
       .list_move_valid_i(list_move_valid),
       .list_move_from_i (list_move_from),

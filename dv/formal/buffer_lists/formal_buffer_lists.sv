@@ -24,6 +24,7 @@ module formal_buffer_lists
     input logic      [HTID_W-1:0] handoff_htid_i,
     input logic                   retry_valid_i,
     input logic      [HTID_W-1:0] retry_htid_i,
+    input logic                   retry_decline_i,
     input logic                   replay_pop_i
 );
 
@@ -48,6 +49,7 @@ module formal_buffer_lists
   logic                               handoff_ready;
   logic                               retry_valid;
   logic [ HTID_W-1:0]                 retry_htid;
+  logic                               retry_decline;
   logic                               replay_pop;
   logic                               retry_ready;
   logic                               replay_valid;
@@ -60,12 +62,14 @@ module formal_buffer_lists
   assign handoff_htid  = handoff_htid_i;
   assign retry_valid   = retry_valid_i;
   assign retry_htid    = retry_htid_i;
+  assign retry_decline = retry_decline_i;
   assign replay_pop    = replay_pop_i;
 `else
   assign handoff_valid = 1'b0;
   assign handoff_htid  = '0;
   assign retry_valid   = 1'b0;
   assign retry_htid    = '0;
+  assign retry_decline = 1'b0;
   assign replay_pop    = 1'b0;
 `endif
 
@@ -104,6 +108,7 @@ module formal_buffer_lists
       .handoff_ready_o  (handoff_ready),
       .retry_valid_i    (retry_valid),
       .retry_htid_i     (retry_htid),
+      .retry_decline_i  (retry_decline),
       .retry_ready_o    (retry_ready),
       .list_move_valid_i(list_move_valid_i),
       .list_move_from_i (list_move_from_i),
@@ -341,6 +346,7 @@ module formal_buffer_lists
   logic    [ HTID_W-1:0]            handoff_wait_htid_q;
   logic                             retry_wait_q;
   logic    [ HTID_W-1:0]            retry_wait_htid_q;
+  logic                             retry_wait_decline_q;
   logic                             handoff_push;
   logic                             retry_push;
 
@@ -353,10 +359,11 @@ module formal_buffer_lists
       handoff_wait_q <= 1'b0;
       retry_wait_q   <= 1'b0;
     end else begin
-      handoff_wait_q      <= handoff_valid && !handoff_ready;
-      handoff_wait_htid_q <= handoff_htid;
-      retry_wait_q        <= retry_valid && !retry_ready;
-      retry_wait_htid_q   <= retry_htid;
+      handoff_wait_q       <= handoff_valid && !handoff_ready;
+      handoff_wait_htid_q  <= handoff_htid;
+      retry_wait_q         <= retry_valid && !retry_ready;
+      retry_wait_htid_q    <= retry_htid;
+      retry_wait_decline_q <= retry_decline;
       for (int h = 0; h < HTIDS; h++) begin
         if (replay_pop && (replay_htid == HTID_W'(h))) begin
           replay_q[h]     <= (replay_kind == PK_REPLAY) ? R_PIPE : R_IDLE;
@@ -406,7 +413,10 @@ module formal_buffer_lists
 
     // commits
     if (commit_valid_i) begin
-      assume (commit_i.kind != 2'd3);
+      // a decline replay's commit moves no way and no list
+      if (commit_i.kind == PK_DECLINE) begin
+        assume (!commit_i.victim_valid);
+      end
       assume (in_range(commit_i.htid));
       if (commit_i.kind == PK_NEW) begin
         assume (place_q[commit_entry] == G_FLIGHT);
@@ -464,6 +474,7 @@ module formal_buffer_lists
     end
     if (retry_wait_q) begin
       assume (retry_valid && (retry_htid == retry_wait_htid_q));
+      assume (retry_decline == retry_wait_decline_q);
     end
     if (handoff_valid) begin
       assume (in_range(handoff_htid) && (replay_q[handoff_htid] == R_IDLE));
@@ -718,7 +729,7 @@ module formal_buffer_lists
       assert ((HTID_W + 1)'(u_buffer.u_replay.count_q) == queued_owners);
       for (int k = 0; k < HTIDS; k++) begin
         if (record_valid[k]) begin
-          assert (record_kind[k] inside {PK_REPLAY, PK_RETRY});
+          assert (record_kind[k] inside {PK_REPLAY, PK_RETRY, PK_DECLINE});
           assert (replay_q[record_htid[k]] == R_QUEUED);
           if (record_kind[k] == PK_REPLAY) begin
             assert (u_buffer.list_valid_q[record_htid[k]]);

@@ -14,6 +14,7 @@ module formal_replay_progress
     input logic [HTID_W-1:0] handoff_htid_i,
     input logic              retry_valid_i,
     input logic [HTID_W-1:0] retry_htid_i,
+    input logic              retry_decline_i,
 
     // NEW TRAFFIC AND PIPELINE
     input logic                                           hold_i,
@@ -86,6 +87,7 @@ module formal_replay_progress
       .handoff_ready_o  (handoff_ready),
       .retry_valid_i    (retry_valid_i),
       .retry_htid_i     (retry_htid_i),
+      .retry_decline_i  (retry_decline_i),
       .retry_ready_o    (retry_ready),
       .list_move_valid_i(1'b0),
       .list_move_from_i ('0),
@@ -154,12 +156,14 @@ module formal_replay_progress
   logic [HTID_W-1:0] handoff_htid_q;
   logic              retry_held_q;
   logic [HTID_W-1:0] retry_htid_q;
+  logic              retry_decline_q;
 
   always_ff @(posedge clk_i) begin
-    handoff_held_q <= rst_ni && handoff_valid_i && !handoff_ready;
-    handoff_htid_q <= handoff_htid_i;
-    retry_held_q   <= rst_ni && retry_valid_i && !retry_ready;
-    retry_htid_q   <= retry_htid_i;
+    handoff_held_q  <= rst_ni && handoff_valid_i && !handoff_ready;
+    handoff_htid_q  <= handoff_htid_i;
+    retry_held_q    <= rst_ni && retry_valid_i && !retry_ready;
+    retry_htid_q    <= retry_htid_i;
+    retry_decline_q <= retry_decline_i;
   end
 
   always_comb begin
@@ -172,6 +176,7 @@ module formal_replay_progress
     end
     if (retry_held_q) begin
       assume (retry_valid_i && (retry_htid_i == retry_htid_q));
+      assume (retry_decline_i == retry_decline_q);
     end
     if (handoff_valid_i) begin
       assume (handoff_htid_i < HTID_W'(HTIDS));
