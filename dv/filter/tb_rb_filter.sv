@@ -124,7 +124,8 @@ module tb_rb_filter;
     O_HANDOFF,
     O_GIFTING,
     O_DRAIN,     // finished with an empty list, out of the view, still pinned
-    O_HANDOVER
+    O_HANDOVER,
+    O_DECLINE    // declined stash waiting for its replay
   } owner_state_e;
 
   // How an older decision named the owner of a line
@@ -134,6 +135,13 @@ module tb_rb_filter;
     FROM_VICTIM,     // the line was evicted into a BI entry
     FROM_GIFT        // the line's way was given to a parked request
   } origin_e;
+
+  // Drop reasons in the order the specification lists them
+  localparam int DROP_HELD = 0;  // T already holds the line
+  localparam int DROP_SELF = 1;  // T is the requester
+  localparam int DROP_FULL = 2;  // miss and no free way
+  localparam int DROP_PART = 3;  // T in another partition, no cross bit
+  localparam int DROP_REASONS = 4;
 
   localparam int ORIGINS = 4;
   localparam int FORWARD_DEPTH = 4;  // commits back that reach a request before the view does
@@ -162,6 +170,7 @@ module tb_rb_filter;
     bit         drop;
     bit         rotate;
     int         line_owner;
+    logic [DROP_REASONS-1:0] why;  // drop reasons of a stash
   } expect_t;
 
   // TEST CONTROL
@@ -194,6 +203,9 @@ module tb_rb_filter;
   int map_agent[AGENTS];  // partition map registers
   int map_io[IO_PORTS];
   bit map_cross[PARTITIONS];
+  int stash_mix = 0;  // percent of new requests that are stashes
+  int decline_rate = 50;  // percent of placed stashes that T declines
+  int map_churn = 0;  // percent of cycles that rewrite one map register
   int fixed_tags[$];  // when not empty, new requests cycle through these tags
 
   // decisions seen per request opcode and filter state
@@ -215,11 +227,23 @@ module tb_rb_filter;
   int n_drain_link;  // LINKs taken by an owner that had left the view
   int n_hold, n_err_corrected, n_err_fatal, n_inject;
 
+  // stash decisions: placed by opcode and state, dropped by sole reason,
+  // declines replayed by opcode and state at the replay
+  int n_stash_placed[16][4];
+  int n_stash_dropped;
+  int n_stash_drop_only[DROP_REASONS];
+  int n_stash_cross;  // placed across partitions under the cross bit
+  int n_decline[16][4];
+  int n_decline_miss;
+
   // requests whose owner came from an older decision still in flight, by
   // request kind, origin and distance in commits, and those among them whose
   // owner differs from the view at F1
-  int forward_seen[3][ORIGINS][FORWARD_DEPTH+1];
-  int forward_changed[3][ORIGINS][FORWARD_DEPTH+1];
+  int forward_seen[4][ORIGINS][FORWARD_DEPTH+1];
+  int forward_changed[4][ORIGINS][FORWARD_DEPTH+1];
+
+  // last plan decided for each line, for directed checks
+  rb_plan_t last_plan[logic [LINE_W-1:0]];
 
   // MODEL STATE
   rb_frow_t                                model_row     [FILTER_SETS];
@@ -242,6 +266,7 @@ module tb_rb_filter;
   rb_req_t                                 oreq          [      HTIDS];
   item_t                                   olist         [      HTIDS] [$];
   bit                                      oqueued       [      HTIDS];
+  bit                                      odecline      [      HTIDS];  // T will decline
   bit                                      gift_v        [   TRACKERS];
   int                                      gift_w        [   TRACKERS];
   int                                      gift_f        [   TRACKERS];
@@ -272,6 +297,9 @@ module tb_rb_filter;
   logic         [  HTID_W-1:0]             h_bi_id       [    HISTORY];
   logic         [         3:0]             h_takes       [    HISTORY];
   logic                                    h_f4_owned    [    HISTORY];
+  int                                      h_agent_part  [    HISTORY] [AGENTS];
+  int                                      h_io_part     [    HISTORY] [IO_PORTS];
+  bit                                      h_cross       [    HISTORY] [PARTITIONS];
   logic         [  HTID_W-1:0]             h_f4_owner    [    HISTORY];
 
   function automatic int slot(longint cycle);
@@ -338,16 +366,37 @@ module tb_rb_filter;
     return 0;
   endfunction
 
+  function automatic int onehot_index(logic [AGENTS-1:0] mask);
+    for (int a = 0; a < AGENTS; a++) if (mask[a]) return a;
+    return 0;
+  endfunction
+
+  // A stash is read with the reasons that drop it: room says the set has a
+  // free way for a miss, and part_ok that the partition check passes.
   function automatic void table_lookup(input rb_req_t q, input rb_fentry_t e, input bit hit,
-                                       output rb_plan_t p, output rb_fentry_t n);
+                                       input bit room, input bit part_ok, output rb_plan_t p,
+                                       output rb_fentry_t n, output logic [DROP_REASONS-1:0] why);
     logic [AGENTS-1:0] me = q.io ? '0 : AGENTS'(1) << q.src;
     logic [AGENTS-1:0] rest = hit ? e.sharers & ~me : '0;
     bit mine = hit && (e.sharers & me) != 0;
     bit i_own = hit && !q.io && e.owner == q.src;
     int count = $countones(rest);
+    bit once = q.op inside {REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE};
     rb_fentry_t unique_r;
+    rb_fentry_t unique_t;
     rb_fentry_t gone;
     unique_r = '{tag: tag_of(q.line), state: FS_U, owner: q.src, sharers: me};
+    unique_t = '{
+        tag: tag_of(q.line),
+        state: FS_U,
+        owner: q.stash_tgt,
+        sharers: AGENTS'(1) << q.stash_tgt
+    };
+    why = '0;
+    why[DROP_HELD] = once && hit && e.sharers[q.stash_tgt];
+    why[DROP_SELF] = !q.io && q.stash_tgt == q.src;
+    why[DROP_FULL] = !hit && !room;
+    why[DROP_PART] = !part_ok;
     gone = e;
     gone.sharers = rest;
     if (rest == 0) gone = '0;
@@ -444,6 +493,55 @@ module tb_rb_filter;
         p.snp_targets = hit ? e.sharers : '0;
         n = '0;
       end
+      // T takes R's place in the ReadShared table. The offer goes first and
+      // the forward, if any, waits for T's answer.
+      REQ_STASH_ONCE_SHARED: begin
+        p.txn = TXN_STASH;
+        if (why == 0) begin
+          rb_req_t by_t = q;
+          rb_plan_t read;
+          rb_fentry_t read_n;
+          logic [DROP_REASONS-1:0] unused;
+          by_t.op  = REQ_READ_SHARED;
+          by_t.io  = 0;
+          by_t.src = q.stash_tgt;
+          table_lookup(by_t, e, hit, 1, 1, read, read_n, unused);
+          p.stash = 1;
+          p.snp_op = SNP_STASH_SHARED;
+          p.snp_targets = AGENTS'(1) << q.stash_tgt;
+          p.grant = read.grant;
+          p.stash_fwd = read.snp_op == SNP_SHARED_FWD;
+          if (p.stash_fwd) p.stash_fwd_agent = AGENT_W'(onehot_index(read.snp_targets));
+          n = read_n;
+        end
+      end
+      REQ_STASH_ONCE_UNIQUE: begin
+        p.txn = TXN_STASH;
+        if (why == 0) begin
+          p.stash = 1;
+          p.grant = ST_E;
+          n = unique_t;
+          if (hit) begin
+            p.snp_op = SNP_UNIQUE;
+            p.snp_targets = e.sharers;
+            p.grant_m_if_dirty = 1;
+          end else begin
+            p.snp_op = SNP_STASH_UNIQUE;
+            p.snp_targets = AGENTS'(1) << q.stash_tgt;
+          end
+        end
+      end
+      REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH: begin
+        p.txn = TXN_IO_WRITE;
+        if (hit && e.sharers != 0) p.snp_op = SNP_UNIQUE;
+        p.snp_targets = hit ? e.sharers : '0;
+        n = '0;
+        if (why == 0) begin
+          p.stash = 1;
+          p.grant = ST_M;
+          n = unique_t;
+        end
+      end
       default: p.txn = TXN_ERROR;
     endcase
   endfunction
@@ -452,7 +550,8 @@ module tb_rb_filter;
       input item_t it, input rb_frow_t row, input bit owned, input int owner,
       input logic [FILTER_WAYS-1:0] busy, input bit gift, input int gift_way, input int gift_from,
       input logic [LINE_W-1:0] gift_line, input int alloc, input bit handover_ok,
-      input int handover, input bit bi_ok, input int bi_id, output expect_t ex);
+      input int handover, input bit bi_ok, input int bi_id, input bit part_ok,
+      output expect_t ex);
     int set = set_of(it.req.line);
     int hit_way = -1;
     int free_way = -1;
@@ -464,7 +563,21 @@ module tb_rb_filter;
     for (int w = 0; w < FILTER_WAYS; w++)
     if (row[w].state != FS_I && row[w].tag == tag_of(it.req.line)) hit_way = w;
     e = (hit_way >= 0) ? row[hit_way] : '0;
-    table_lookup(it.req, e, hit_way >= 0, plan, n);
+    for (int w = FILTER_WAYS - 1; w >= 0; w--) if (!busy[w] && row[w].state == FS_I) free_way = w;
+    table_lookup(it.req, e, hit_way >= 0, free_way >= 0, part_ok, plan, n, ex.why);
+    // The decline replay takes T out as an Evict by T would, and plans nothing.
+    if (it.kind == PK_DECLINE) begin
+      rb_req_t by_t = it.req;
+      rb_plan_t evict;
+      logic [DROP_REASONS-1:0] unused;
+      by_t.op  = REQ_EVICT;
+      by_t.io  = 0;
+      by_t.src = it.req.stash_tgt;
+      table_lookup(by_t, e, hit_way >= 0, 1, 1, evict, n, unused);
+      plan = '0;
+      plan.txn = (it.req.op inside {REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE}) ?
+          TXN_STASH : TXN_IO_WRITE;
+    end
     ex.commit = '0;
     ex.pin = 0;
     ex.take_alloc = 0;
@@ -496,7 +609,6 @@ module tb_rb_filter;
     end
     ex.commit.htid = HTID_W'((it.kind == PK_NEW) ? alloc : it.htid);
     ex.take_alloc  = (it.kind == PK_NEW);
-    for (int w = FILTER_WAYS - 1; w >= 0; w--) if (!busy[w] && row[w].state == FS_I) free_way = w;
     for (int k = FILTER_WAYS - 1; k >= 0; k--) begin
       int w = (model_rotate + k) % FILTER_WAYS;
       if (!busy[w] && row[w].state != FS_I) victim_way = w;
@@ -579,6 +691,17 @@ module tb_rb_filter;
     q.atomic_op = rb_atomic_op_e'(random_range(0, 6));
     q.offset = OFFSET_W'(random_range(0, 63)) & ~((OFFSET_W'(1) << q.atomic_size) - OFFSET_W'(1));
     if (op_mode == 1) pick = 0;
+    if (stash_mix > 0 && random_range(1, 100) <= stash_mix) begin
+      int kind = random_range(0, 3);
+      q.stash_tgt = AGENT_W'(random_range(0, agent_count - 1));
+      q.op = (kind == 0) ? REQ_STASH_ONCE_SHARED : (kind == 1) ? REQ_STASH_ONCE_UNIQUE :
+          (kind == 2) ? REQ_WRITE_UNIQUE_FULL_STASH : REQ_WRITE_UNIQUE_PTL_STASH;
+      if (kind >= 2) begin
+        q.io  = 1;
+        q.src = AGENT_W'(random_range(0, IO_PORTS - 1));
+      end
+      return q;
+    end
     if (pick < 30) q.op = REQ_READ_SHARED;
     else if (pick < 45) q.op = REQ_READ_UNIQUE;
     else if (pick < 55) q.op = REQ_CLEAN_UNIQUE;
@@ -605,7 +728,7 @@ module tb_rb_filter;
   endfunction
 
   function automatic bit is_owner_state(owner_state_e state);
-    return state inside {O_LIVE, O_PARKED, O_HANDOFF, O_GIFTING};
+    return state inside {O_LIVE, O_PARKED, O_HANDOFF, O_GIFTING, O_DECLINE};
   endfunction
 
   function automatic void push_replay(int htid);
@@ -628,9 +751,36 @@ module tb_rb_filter;
     oqueued[htid] = 1;
   endfunction
 
+  function automatic void push_decline(int htid);
+    item_t it;
+    it = blank_item();
+    it.kind = PK_DECLINE;
+    it.htid = htid;
+    it.req = oreq[htid];
+    replay_q.push_back(it);
+    oqueued[htid] = 1;
+    odecline[htid] = 0;
+    ost[htid] = O_DECLINE;
+  endfunction
+
   function automatic void fail(string what);
     errors++;
     $error("[%0s] cycle %0d: %0s", test_name, now, what);
+  endfunction
+
+  // Register writes under traffic move one agent or port, or flip one cross bit.
+  function automatic void churn_map();
+    case (random_range(0, 2))
+      0: map_agent[random_range(0, agent_count - 1)] = random_range(0, 2);
+      1: map_io[random_range(0, IO_PORTS - 1)] = random_range(0, 2);
+      default: map_cross[random_range(0, 2)] ^= 1'b1;
+    endcase
+  endfunction
+
+  function automatic void clear_map();
+    foreach (map_agent[a]) map_agent[a] = 0;
+    foreach (map_io[p]) map_io[p] = 0;
+    foreach (map_cross[p]) map_cross[p] = 0;
   endfunction
 
   function automatic void reset_model();
@@ -653,6 +803,7 @@ module tb_rb_filter;
       otimer[h] = 0;
       olist[h].delete();
       oqueued[h] = 0;
+      odecline[h] = 0;
       model_handover[h] = 0;
     end
     for (int t = 0; t < TRACKERS; t++) begin
@@ -714,6 +865,8 @@ module tb_rb_filter;
     int distance = 0;  // commits back to the newest older decision naming the line
     origin_e origin = FROM_REQUEST;
     string forward = "";
+    bit part_ok;
+    bit cross_used;
 
     if (pipe_q.size() == 0) begin
       fail("commit with no request in flight");
@@ -804,9 +957,18 @@ module tb_rb_filter;
       end
     end
 
+    // The filter reads the map and the cross bits as the request leaves F3.
+    begin
+      int map = slot(t - 2);
+      int req_part = it.req.io ? h_io_part[map][it.req.src % IO_PORTS] :
+          h_agent_part[map][it.req.src];
+      part_ok = req_part == h_agent_part[map][it.req.stash_tgt] || h_cross[map][req_part];
+      cross_used = part_ok && req_part != h_agent_part[map][it.req.stash_tgt];
+    end
+
     model_decide(it, row, owned, owner, busy, gift, gift_way, gift_from, gift_line,
                  int'(h_alloc[slot(t-1)]), h_handover_ok[slot(t-1)], int'(h_handover[slot(t-1)]),
-                 h_bi_ok[slot(t-1)], int'(h_bi_id[slot(t-1)]), ex);
+                 h_bi_ok[slot(t-1)], int'(h_bi_id[slot(t-1)]), part_ok, ex);
 
     if (got !== ex.commit) begin
       fail($sformatf(
@@ -877,9 +1039,30 @@ module tb_rb_filter;
     n_commit++;
     if (ex.commit.action != ACT_LINK) begin
       int state = 0;
-      for (int w = 0; w < FILTER_WAYS; w++)
-      if (row[w].state != FS_I && row[w].tag == tag_of(line)) state = int'(row[w].state);
-      table_seen[int'(it.req.op)][state]++;
+      bit hit = 0;
+      for (int w = 0; w < FILTER_WAYS; w++) begin
+        if (row[w].state != FS_I && row[w].tag == tag_of(line)) begin
+          state = int'(row[w].state);
+          hit   = 1;
+        end
+      end
+      if (it.kind == PK_DECLINE) begin
+        n_decline[int'(it.req.op)][state]++;
+        if (!hit) n_decline_miss++;
+      end else begin
+        table_seen[int'(it.req.op)][state]++;
+        if (ex.commit.plan.stash) begin
+          n_stash_placed[int'(it.req.op)][state]++;
+          if (cross_used) n_stash_cross++;
+        end else if (it.req.op inside {REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE,
+                                       REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH}) begin
+          n_stash_dropped++;
+          if ($onehot(ex.why)) begin
+            for (int r = 0; r < DROP_REASONS; r++) if (ex.why[r]) n_stash_drop_only[r]++;
+          end
+        end
+      end
+      if (it.kind != PK_DECLINE) last_plan[line] = ex.commit.plan;
     end
     if (ex.commit.action == ACT_LINK) n_link++;
     if (ex.commit.park == PARK_WAY) n_park_way++;
@@ -918,6 +1101,13 @@ module tb_rb_filter;
         fail($sformatf("link to idle owner %0d", h));
       return;
     end
+    if (it.kind == PK_DECLINE) begin
+      if (ost[h] != O_DECLINE) fail($sformatf("decline replay of %0d that did not decline", h));
+      oqueued[h] = 0;
+      ost[h] = O_LIVE;
+      otimer[h] = random_range(1, 4);
+      return;
+    end
     if (it.kind == PK_REPLAY) begin
       item_t head = olist[h].pop_front();
       if (head.entry != it.entry) fail("replay is not the head of its list");
@@ -942,6 +1132,7 @@ module tb_rb_filter;
     opark[tracker] = ex.commit.park;
     oreq[tracker] = it.req;
     otimer[tracker] = start ? random_range(life_min, life_max) : random_range(retry_min, retry_max);
+    odecline[tracker] = start && ex.commit.plan.stash && random_range(1, 100) <= decline_rate;
     if (ex.commit.victim_valid) begin
       int b = int'(ex.commit.victim_bi);
       ost[b] = O_LIVE;
@@ -988,7 +1179,10 @@ module tb_rb_filter;
         if (otimer[h] > 0) otimer[h]--;
         if (otimer[h] == 0) begin
           case (ost[h])
-            O_LIVE:  finish_owner(h);
+            O_LIVE: begin
+              if (odecline[h]) push_decline(h);
+              else finish_owner(h);
+            end
             O_PARKED: begin
               if (!oqueued[h]) push_retry(h);
               otimer[h] = random_range(retry_min, retry_max);
@@ -1047,7 +1241,7 @@ module tb_rb_filter;
       ol[h] = oline[h];
     end
     for (int t = 0; t < TRACKERS; t++) begin
-      pv[t] = opin[t] && (ost[t] inside {O_LIVE, O_HANDOFF, O_GIFTING, O_DRAIN});
+      pv[t] = opin[t] && (ost[t] inside {O_LIVE, O_HANDOFF, O_GIFTING, O_DRAIN, O_DECLINE});
       pw[t] = WAY_W'(oway[t]);
       gv[t] = gift_v[t];
       gw[t] = WAY_W'(gift_w[t]);
@@ -1094,6 +1288,9 @@ module tb_rb_filter;
     h_takes[slot(now)] = {take_alloc_o, take_handover_o, take_bi_o, drop_reservation_o};
     h_f4_owned[slot(now)] = u_dut.f4_owner.valid;
     h_f4_owner[slot(now)] = u_dut.f4_owner.htid;
+    for (int a = 0; a < AGENTS; a++) h_agent_part[slot(now)][a] = int'(agent_part_i[a]);
+    for (int p = 0; p < IO_PORTS; p++) h_io_part[slot(now)][p] = int'(io_part_i[p]);
+    for (int p = 0; p < PARTITIONS; p++) h_cross[slot(now)][p] = stash_cross_i[p];
 
     // sweep
     if (since_reset < ROWS_PER_BANK) begin
@@ -1215,6 +1412,7 @@ module tb_rb_filter;
         line: a1_item.req.line
     };
     f1_req_i <= f1_busy ? f1_item.req : rb_req_t'({$urandom, $urandom, $urandom});
+    if (map_churn > 0 && random_range(1, 100) <= map_churn) churn_map();
     drive_views();
     if (now > CYCLE_LIMIT) $fatal(1, "FAIL tb_filter: cycle watchdog at %0d cycles", now);
     now++;
@@ -1246,6 +1444,17 @@ module tb_rb_filter;
     n_err_corrected = 0;
     n_err_fatal = 0;
     n_inject = 0;
+    for (int op = 0; op < 16; op++) begin
+      for (int state = 0; state < 4; state++) begin
+        n_stash_placed[op][state] = 0;
+        n_decline[op][state] = 0;
+      end
+    end
+    foreach (n_stash_drop_only[r]) n_stash_drop_only[r] = 0;
+    n_stash_dropped = 0;
+    n_stash_cross = 0;
+    n_decline_miss = 0;
+    last_plan.delete();
     foreach (forward_seen[kind, origin, distance]) begin
       forward_seen[kind][origin][distance] = 0;
       forward_changed[kind][origin][distance] = 0;
@@ -1291,13 +1500,19 @@ module tb_rb_filter;
     next_entry = (next_entry + 1) % REQ_ENTRIES;
     it.req.op = op;
     it.req.src = AGENT_W'(agent);
-    if (op inside {REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL}) begin
+    if (op inside {REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
+                   REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH}) begin
       it.req.io  = 1;
       it.req.src = AGENT_W'(agent % IO_PORTS);
     end
     it.req.line = {TAG_W'(tag), SET_W'(set)};
     reserved++;
     replay_q.push_back(it);
+  endtask
+
+  task automatic issue_stash(rb_req_op_e op, logic [LINE_W-1:0] line, int agent, int target);
+    issue(op, set_of(line), int'(tag_of(line)), agent);
+    replay_q[replay_q.size()-1].req.stash_tgt = AGENT_W'(target);
   endtask
 
   // Requests queued at a falling edge enter A1 at the next rising edge, one
@@ -1687,6 +1902,350 @@ module tb_rb_filter;
     end
   endtask
 
+  // STASH TESTS
+  function automatic int table_total(int counts[16][4]);
+    int total = 0;
+    for (int op = 0; op < 16; op++) for (int state = 0; state < 4; state++) total += counts[op][state];
+    return total;
+  endfunction
+
+  function automatic logic [AGENTS-1:0] agent_set(int members[$]);
+    logic [AGENTS-1:0] mask = '0;
+    foreach (members[i]) mask[members[i]] = 1'b1;
+    return mask;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] line_at(int set, int tag);
+    return {TAG_W'(tag), SET_W'(set)};
+  endfunction
+
+  int none[$];  // no agent
+
+  // The model's entry for a line, which every bank write is checked against
+  function automatic void expect_entry(string what, logic [LINE_W-1:0] line, rb_fstate_e state,
+                                       int owner, int members[$]);
+    int set = set_of(line);
+    rb_fentry_t got = '0;
+    rb_fentry_t want = '0;
+    for (int w = 0; w < FILTER_WAYS; w++)
+    if (model_row[set][w].state != FS_I && model_row[set][w].tag == tag_of(line))
+      got = model_row[set][w];
+    if (state != FS_I) begin
+      want.tag = tag_of(line);
+      want.state = state;
+      want.owner = (state inside {FS_O, FS_U}) ? AGENT_W'(owner) : '0;
+      want.sharers = agent_set(members);
+    end
+    if (got !== want) fail($sformatf("%0s: entry %p, want %p", what, got, want));
+  endfunction
+
+  function automatic void expect_plan(string what, logic [LINE_W-1:0] line, bit stash,
+                                      rb_snp_op_e snp_op, int targets[$], rb_moesi_e grant,
+                                      bit if_dirty, bit forward, int forward_agent);
+    rb_plan_t got;
+    if (!last_plan.exists(line)) begin
+      fail($sformatf("%0s: no decision seen", what));
+      return;
+    end
+    got = last_plan[line];
+    if (got.stash !== stash || got.snp_op !== snp_op || got.snp_targets !== agent_set(targets) ||
+        got.grant !== grant || got.grant_m_if_dirty !== if_dirty || got.stash_fwd !== forward ||
+        got.stash_fwd_agent !== AGENT_W'(forward_agent) || got.mem_read !== 1'b0 ||
+        got.comp_data !== 1'b0)
+      fail($sformatf("%0s: plan %p", what, got));
+  endfunction
+
+  // Builds one entry shape on a line: I, S{2,3}, S{2,7}, S{2,5}, O(1){1,2},
+  // U(1) or U(6).
+  task automatic build_entry(logic [LINE_W-1:0] line, string shape);
+    case (shape)
+      "I": ;
+      "S23", "S27", "S25": begin
+        issue_line(REQ_READ_SHARED, line, 1);
+        issue_line(REQ_READ_SHARED, line, 2);
+        issue_line(REQ_WRITE_BACK, line, 1);
+        issue_line(REQ_READ_SHARED, line, (shape == "S23") ? 3 : (shape == "S27") ? 7 : 5);
+      end
+      "O12": begin
+        issue_line(REQ_READ_SHARED, line, 1);
+        issue_line(REQ_READ_SHARED, line, 2);
+      end
+      "U1": issue_line(REQ_READ_SHARED, line, 1);
+      "U6": issue_line(REQ_READ_SHARED, line, 6);
+      default: fail($sformatf("unknown entry shape %0s", shape));
+    endcase
+  endtask
+
+  // Every row of the stash tables, with T = 5 and R = 6, first accepted and
+  // then declined. After a decline the replay has taken T out again.
+  task automatic test_stash_rows();
+    string shapes[7] = '{"I", "S23", "S27", "O12", "U1", "U6", "S25"};
+    int set = 60;
+    life_min = 2;
+    life_max = 6;
+    reset_dut();
+    wait_sweep();
+    for (int pass = 0; pass < 2; pass++) begin
+      int base = pass * 40;
+      decline_rate = (pass == 0) ? 0 : 100;
+      foreach (shapes[i]) begin
+        build_entry(line_at(set, base + i), shapes[i]);
+        build_entry(line_at(set + 1, base + i), shapes[i]);
+        build_entry(line_at(set + 2, base + i), shapes[i]);
+        build_entry(line_at(set + 3, base + i), shapes[i]);
+      end
+      quiesce();
+      expect_entry("built S{2,3}", line_at(set, base + 1), FS_S, 0, '{2, 3});
+      expect_entry("built O(1){1,2}", line_at(set, base + 3), FS_O, 1, '{1, 2});
+      expect_entry("built U(1)", line_at(set, base + 4), FS_U, 1, '{1});
+      for (int i = 0; i < 6; i++) begin
+        issue_stash(REQ_STASH_ONCE_SHARED, line_at(set, base + i), 6, 5);
+        issue_stash(REQ_STASH_ONCE_UNIQUE, line_at(set + 1, base + i), 6, 5);
+      end
+      issue_stash(REQ_WRITE_UNIQUE_FULL_STASH, line_at(set + 2, base + 0), 0, 5);
+      issue_stash(REQ_WRITE_UNIQUE_PTL_STASH, line_at(set + 2, base + 6), 1, 5);
+      issue_stash(REQ_WRITE_UNIQUE_FULL_STASH, line_at(set + 2, base + 3), 2, 5);
+      issue_stash(REQ_WRITE_UNIQUE_PTL_STASH, line_at(set + 2, base + 4), 3, 5);
+      issue_stash(REQ_WRITE_UNIQUE_PTL_STASH, line_at(set + 3, base + 0), 0, 5);
+      issue_stash(REQ_WRITE_UNIQUE_FULL_STASH, line_at(set + 3, base + 6), 1, 5);
+      issue_stash(REQ_WRITE_UNIQUE_PTL_STASH, line_at(set + 3, base + 3), 2, 5);
+      issue_stash(REQ_WRITE_UNIQUE_FULL_STASH, line_at(set + 3, base + 4), 3, 5);
+      quiesce();
+
+      // StashOnceShared, decided as a ReadShared by T
+      expect_plan("StashOnceShared on I", line_at(set, base + 0), 1, SNP_STASH_SHARED, '{5}, ST_E,
+                  0, 0, 0);
+      expect_plan("StashOnceShared on S{2,3}", line_at(set, base + 1), 1, SNP_STASH_SHARED, '{5},
+                  ST_S, 0, 1, 2);
+      expect_plan("StashOnceShared on S{2,7}", line_at(set, base + 2), 1, SNP_STASH_SHARED, '{5},
+                  ST_S, 0, 1, 7);
+      expect_plan("StashOnceShared on O(1)", line_at(set, base + 3), 1, SNP_STASH_SHARED, '{5},
+                  ST_S, 0, 1, 1);
+      expect_plan("StashOnceShared on U(1)", line_at(set, base + 4), 1, SNP_STASH_SHARED, '{5},
+                  ST_S, 0, 1, 1);
+      expect_plan("StashOnceShared on U(R)", line_at(set, base + 5), 1, SNP_STASH_SHARED, '{5},
+                  ST_S, 0, 1, 6);
+
+      // StashOnceUnique
+      expect_plan("StashOnceUnique on I", line_at(set + 1, base + 0), 1, SNP_STASH_UNIQUE, '{5},
+                  ST_E, 0, 0, 0);
+      expect_plan("StashOnceUnique on S{2,3}", line_at(set + 1, base + 1), 1, SNP_UNIQUE, '{2, 3},
+                  ST_E, 1, 0, 0);
+      expect_plan("StashOnceUnique on O(1)", line_at(set + 1, base + 3), 1, SNP_UNIQUE, '{1, 2},
+                  ST_E, 1, 0, 0);
+      expect_plan("StashOnceUnique on U(1)", line_at(set + 1, base + 4), 1, SNP_UNIQUE, '{1},
+                  ST_E, 1, 0, 0);
+      expect_plan("StashOnceUnique on U(R)", line_at(set + 1, base + 5), 1, SNP_UNIQUE, '{6},
+                  ST_E, 1, 0, 0);
+
+      // write stashes snoop T with the other holders
+      expect_plan("WriteUniqueFullStash on I", line_at(set + 2, base + 0), 1, SNP_NONE, none, ST_M,
+                  0, 0, 0);
+      expect_plan("WriteUniquePtlStash on S{2,5}", line_at(set + 2, base + 6), 1, SNP_UNIQUE,
+                  '{2, 5}, ST_M, 0, 0, 0);
+      expect_plan("WriteUniqueFullStash on O(1)", line_at(set + 2, base + 3), 1, SNP_UNIQUE,
+                  '{1, 2}, ST_M, 0, 0, 0);
+      expect_plan("WriteUniquePtlStash on U(1)", line_at(set + 2, base + 4), 1, SNP_UNIQUE, '{1},
+                  ST_M, 0, 0, 0);
+
+      if (pass == 0) begin
+        expect_entry("StashOnceShared on I", line_at(set, base + 0), FS_U, 5, '{5});
+        expect_entry("StashOnceShared on S", line_at(set, base + 1), FS_S, 0, '{2, 3, 5});
+        expect_entry("StashOnceShared on O", line_at(set, base + 3), FS_O, 1, '{1, 2, 5});
+        expect_entry("StashOnceShared on U", line_at(set, base + 4), FS_O, 1, '{1, 5});
+        for (int i = 0; i < 6; i++)
+        expect_entry("StashOnceUnique", line_at(set + 1, base + i), FS_U, 5, '{5});
+        foreach (shapes[i]) begin
+          if (i inside {0, 3, 4, 6}) begin
+            expect_entry("full write stash", line_at(set + 2, base + i), FS_U, 5, '{5});
+            expect_entry("partial write stash", line_at(set + 3, base + i), FS_U, 5, '{5});
+          end
+        end
+      end else begin
+        expect_entry("declined StashOnceShared from I", line_at(set, base + 0), FS_I, 0, none);
+        expect_entry("declined StashOnceShared from S", line_at(set, base + 1), FS_S, 0, '{2, 3});
+        expect_entry("declined StashOnceShared from O", line_at(set, base + 3), FS_O, 1, '{1, 2});
+        expect_entry("declined StashOnceShared from U", line_at(set, base + 4), FS_O, 1, '{1});
+        for (int i = 0; i < 6; i++)
+        expect_entry("declined StashOnceUnique", line_at(set + 1, base + i), FS_I, 0, none);
+        foreach (shapes[i]) begin
+          if (i inside {0, 3, 4, 6}) begin
+            expect_entry("declined write stash", line_at(set + 2, base + i), FS_I, 0, none);
+            expect_entry("declined write stash", line_at(set + 3, base + i), FS_I, 0, none);
+          end
+        end
+      end
+    end
+    check_rows();
+    foreach (n_stash_placed[op, state]) begin
+      rb_req_op_e code = rb_req_op_e'(op);
+      if (code inside {REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE, REQ_WRITE_UNIQUE_FULL_STASH,
+                       REQ_WRITE_UNIQUE_PTL_STASH}) begin
+        expect_count($sformatf("%s placed on state %0d", code.name(), state),
+                     n_stash_placed[op][state], 1);
+      end
+    end
+    expect_count("StashOnceShared declines on U", n_decline[REQ_STASH_ONCE_SHARED][FS_U], 1);
+    expect_count("StashOnceShared declines on S", n_decline[REQ_STASH_ONCE_SHARED][FS_S], 1);
+    expect_count("StashOnceShared declines on O", n_decline[REQ_STASH_ONCE_SHARED][FS_O], 1);
+    expect_count("StashOnceUnique declines", n_decline[REQ_STASH_ONCE_UNIQUE][FS_U], 1);
+    expect_count("full write stash declines", n_decline[REQ_WRITE_UNIQUE_FULL_STASH][FS_U], 1);
+    expect_count("partial write stash declines", n_decline[REQ_WRITE_UNIQUE_PTL_STASH][FS_U], 1);
+    if (n_stash_dropped != 0) fail($sformatf("%0d stashes dropped", n_stash_dropped));
+  endtask
+
+  // Each drop reason alone: T holds the line, T is R, and a partition check
+  // that only the requester's cross bit passes.
+  task automatic test_stash_drops();
+    int set = 64;
+    life_min = 2;
+    life_max = 6;
+    reset_dut();
+    wait_sweep();
+    build_entry(line_at(set, 0), "S25");
+    build_entry(line_at(set, 1), "S25");
+    quiesce();
+
+    issue_stash(REQ_STASH_ONCE_SHARED, line_at(set, 0), 6, 5);
+    issue_stash(REQ_STASH_ONCE_UNIQUE, line_at(set, 1), 6, 5);
+    issue_stash(REQ_STASH_ONCE_SHARED, line_at(set, 2), 5, 5);
+    issue_stash(REQ_STASH_ONCE_UNIQUE, line_at(set, 3), 5, 5);
+    quiesce();
+    expect_entry("StashOnceShared to a holder", line_at(set, 0), FS_S, 0, '{2, 5});
+    expect_entry("StashOnceUnique to a holder", line_at(set, 1), FS_S, 0, '{2, 5});
+    expect_entry("StashOnceShared to itself", line_at(set, 2), FS_I, 0, none);
+    expect_entry("StashOnceUnique to itself", line_at(set, 3), FS_I, 0, none);
+    for (int tag = 0; tag < 4; tag++)
+    expect_plan("dropped StashOnce", line_at(set, tag), 0, SNP_NONE, none, ST_I, 0, 0, 0);
+    if (last_plan[line_at(set, 0)].txn !== TXN_STASH) fail("dropped StashOnce is not TXN_STASH");
+
+    // Requester in partition 1, T in partition 2, I/O port 0 in partition 3
+    map_agent[6] = 1;
+    map_agent[5] = 2;
+    map_io[0] = 3;
+    map_cross[2] = 1;
+    repeat (4) @(posedge clk_i);
+    issue_stash(REQ_STASH_ONCE_SHARED, line_at(set, 4), 6, 5);
+    issue_stash(REQ_WRITE_UNIQUE_FULL_STASH, line_at(set, 5), 0, 5);
+    quiesce();
+    expect_entry("StashOnceShared across partitions", line_at(set, 4), FS_I, 0, none);
+    expect_entry("write stash across partitions", line_at(set, 5), FS_I, 0, none);
+    expect_plan("dropped write stash", line_at(set, 5), 0, SNP_NONE, none, ST_I, 0, 0, 0);
+    if (last_plan[line_at(set, 5)].txn !== TXN_IO_WRITE) fail("dropped write stash is not a write");
+    map_cross[1] = 1;
+    map_cross[3] = 1;
+    repeat (4) @(posedge clk_i);
+    issue_stash(REQ_STASH_ONCE_SHARED, line_at(set, 4), 6, 5);
+    issue_stash(REQ_WRITE_UNIQUE_FULL_STASH, line_at(set, 5), 0, 5);
+    quiesce();
+    check_rows();
+    expect_count("held drops", n_stash_drop_only[DROP_HELD], 2);
+    expect_count("self drops", n_stash_drop_only[DROP_SELF], 2);
+    expect_count("partition drops", n_stash_drop_only[DROP_PART], 2);
+    expect_count("stashes across partitions", n_stash_cross, 2);
+  endtask
+
+  // A stash that misses in a set without a free way is dropped, whether the
+  // ways hold idle lines or live transactions. It takes no victim and never
+  // parks. A stash to a line of the full set uses that line's way.
+  task automatic test_stash_full_set();
+    int set = 70;
+    life_min = 2;
+    life_max = 6;
+    decline_rate = 0;
+    reset_dut();
+    wait_sweep();
+    for (int way = 0; way < FILTER_WAYS; way++) issue(REQ_READ_SHARED, set, way, 1 + way % 4);
+    quiesce();
+    issue_stash(REQ_STASH_ONCE_SHARED, line_at(set, 100), 6, 5);
+    issue_stash(REQ_STASH_ONCE_UNIQUE, line_at(set, 101), 6, 5);
+    issue_stash(REQ_WRITE_UNIQUE_FULL_STASH, line_at(set, 102), 0, 5);
+    issue_stash(REQ_WRITE_UNIQUE_PTL_STASH, line_at(set, 103), 1, 5);
+    quiesce();
+    for (int tag = 100; tag < 104; tag++)
+    expect_entry("stash into a full set", line_at(set, tag), FS_I, 0, none);
+    issue_stash(REQ_STASH_ONCE_UNIQUE, line_at(set, 3), 6, 5);
+    quiesce();
+    expect_entry("stash to a line of a full set", line_at(set, 3), FS_U, 5, '{5});
+
+    // every way pinned by a live transaction
+    set = 71;
+    life_min = 200;
+    life_max = 200;
+    for (int way = 0; way < FILTER_WAYS; way++) issue(REQ_READ_SHARED, set, way, 1 + way % 4);
+    wait_idle_pipe();
+    issue_stash(REQ_STASH_ONCE_SHARED, line_at(set, 100), 6, 5);
+    issue_stash(REQ_WRITE_UNIQUE_PTL_STASH, line_at(set, 101), 2, 5);
+    wait_idle_pipe();
+    life_min = 2;
+    life_max = 6;
+    finish_all();
+    quiesce();
+    check_rows();
+    expect_count("full-set drops", n_stash_drop_only[DROP_FULL], 6);
+    if (n_victim != 0 || n_park_way != 0 || n_park_bi != 0)
+      fail($sformatf("%0d victims and %0d parks in a stash test", n_victim, n_park_way + n_park_bi));
+  endtask
+
+  // The row a stash placed is lost to an uncorrectable error before T
+  // declines, so the replay misses and changes nothing.
+  task automatic test_stash_decline_lost();
+    int set = 80;
+    life_min = 30;
+    life_max = 30;
+    decline_rate = 100;
+    reset_dut();
+    wait_sweep();
+    issue(REQ_READ_SHARED, set, 0, 1);
+    quiesce();
+    inject(set, 2, FCODE_W + 20);
+    issue_stash(REQ_STASH_ONCE_SHARED, line_at(set, 1), 6, 5);
+    quiesce();
+    check_rows();
+    if (n_inject != 1) fail("injection not applied");
+    expect_count("decline replays that missed", n_decline_miss, 1);
+    expect_entry("line lost before the decline", line_at(set, 1), FS_I, 0, none);
+    expect_entry("other line of the set", line_at(set, 0), FS_U, 1, '{1});
+  endtask
+
+  // Stashes among random traffic, with full sets, declines and map writes.
+  task automatic test_stash_random(int cycles);
+    hot_sets  = '{90, 91, 98, 106};
+    tag_count = 22;
+    life_min  = 2;
+    life_max  = 40;
+    stash_mix = 35;
+    decline_rate = 50;
+    reset_dut();
+    wait_sweep();
+    foreach (map_agent[a]) map_agent[a] = random_range(0, 2);
+    foreach (map_io[p]) map_io[p] = random_range(0, 2);
+    map_cross[0] = 1;
+    gen_on   = 1;
+    gen_rate = 80;
+    map_churn = 2;
+    repeat (cycles) @(posedge clk_i);
+    map_churn = 0;
+    quiesce();
+    check_rows();
+    for (int r = 0; r < DROP_REASONS; r++)
+    expect_count($sformatf("drops for reason %0d alone", r), n_stash_drop_only[r], 1);
+    expect_count("stashes across partitions", n_stash_cross, 1);
+    // Clean shared lines are rare in random traffic, so the rows on S are
+    // left to the directed test.
+    foreach (n_stash_placed[op, state]) begin
+      rb_req_op_e code = rb_req_op_e'(op);
+      if (state != FS_S && code inside {REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE,
+                                        REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH})
+        expect_count($sformatf("%s placed on state %0d", code.name(), state),
+                     n_stash_placed[op][state], 1);
+    end
+    expect_count("StashOnceShared declines on O", n_decline[REQ_STASH_ONCE_SHARED][FS_O], 1);
+    expect_count("StashOnceShared declines on U", n_decline[REQ_STASH_ONCE_SHARED][FS_U], 1);
+    expect_count("StashOnceUnique declines", n_decline[REQ_STASH_ONCE_UNIQUE][FS_U], 1);
+    expect_count("write stash declines", n_decline[REQ_WRITE_UNIQUE_PTL_STASH][FS_U], 1);
+  endtask
+
   task automatic run(string name);
     int errors_before = errors;
     test_name = name;
@@ -1702,6 +2261,10 @@ module tb_rb_filter;
     bi_life_min = 10;
     bi_life_max = 40;
     fixed_tags.delete();
+    stash_mix = 0;
+    decline_rate = 50;
+    map_churn = 0;
+    clear_map();
     case (name)
       "sweep_first_cycle": test_sweep_first_cycle();
       "random": test_random(6000);
@@ -1713,8 +2276,20 @@ module tb_rb_filter;
       "bi_wait": test_bi_wait();
       "reset_mid_traffic": test_reset_mid_traffic();
       "same_line": test_same_line();
+      "stash_rows": test_stash_rows();
+      "stash_drops": test_stash_drops();
+      "stash_full_set": test_stash_full_set();
+      "stash_decline_lost": test_stash_decline_lost();
+      "stash_random": test_stash_random(6000);
       default: fail("unknown test");
     endcase
+    if (table_total(n_stash_placed) > 0 || n_stash_dropped > 0)
+      $display(
+          "[%0s] stashes placed %0d dropped %0d (held %0d, self %0d, full %0d, partition %0d alone) across partitions %0d declines %0d (%0d missed)",
+          name, table_total(n_stash_placed), n_stash_dropped,
+          n_stash_drop_only[DROP_HELD], n_stash_drop_only[DROP_SELF], n_stash_drop_only[DROP_FULL],
+          n_stash_drop_only[DROP_PART], n_stash_cross, table_total(n_decline),
+          n_decline_miss);
     $display(
         "[%0s] commits %0d links %0d (%0d in a drain) victims %0d gifts %0d parks way %0d bi %0d replays %0d retries %0d holds %0d ecc %0d/%0d",
         name, n_commit, n_link, n_drain_link, n_victim, n_gift, n_park_way, n_park_bi, n_replay,
@@ -1744,6 +2319,11 @@ module tb_rb_filter;
       run("random");
       run("reset_mid_traffic");
       run("same_line");
+      run("stash_rows");
+      run("stash_drops");
+      run("stash_full_set");
+      run("stash_decline_lost");
+      run("stash_random");
     end
     $display("%0d passed, %0d failed in %0d cycles", passed, failed, now);
     if (failed > 0 || errors > 0) $fatal(1, "tb_filter: %0d errors", errors);
