@@ -1994,6 +1994,7 @@ module tb_rb_filter;
         build_entry(line_at(set + 2, base + i), shapes[i]);
         build_entry(line_at(set + 3, base + i), shapes[i]);
       end
+      build_entry(line_at(set, base + 7), "S27");
       quiesce();
       expect_entry("built S{2,3}", line_at(set, base + 1), FS_S, 0, '{2, 3});
       expect_entry("built O(1){1,2}", line_at(set, base + 3), FS_O, 1, '{1, 2});
@@ -2002,6 +2003,8 @@ module tb_rb_filter;
         issue_stash(REQ_STASH_ONCE_SHARED, line_at(set, base + i), 6, 5);
         issue_stash(REQ_STASH_ONCE_UNIQUE, line_at(set + 1, base + i), 6, 5);
       end
+      // the sharer picked above T differs from the one above R
+      issue_stash(REQ_STASH_ONCE_SHARED, line_at(set, base + 7), 1, 5);
       issue_stash(REQ_WRITE_UNIQUE_FULL_STASH, line_at(set + 2, base + 0), 0, 5);
       issue_stash(REQ_WRITE_UNIQUE_PTL_STASH, line_at(set + 2, base + 6), 1, 5);
       issue_stash(REQ_WRITE_UNIQUE_FULL_STASH, line_at(set + 2, base + 3), 2, 5);
@@ -2019,6 +2022,8 @@ module tb_rb_filter;
                   ST_S, 0, 1, 2);
       expect_plan("StashOnceShared on S{2,7}", line_at(set, base + 2), 1, SNP_STASH_SHARED, '{5},
                   ST_S, 0, 1, 7);
+      expect_plan("StashOnceShared from 1 on S{2,7}", line_at(set, base + 7), 1, SNP_STASH_SHARED,
+                  '{5}, ST_S, 0, 1, 7);
       expect_plan("StashOnceShared on O(1)", line_at(set, base + 3), 1, SNP_STASH_SHARED, '{5},
                   ST_S, 0, 1, 1);
       expect_plan("StashOnceShared on U(1)", line_at(set, base + 4), 1, SNP_STASH_SHARED, '{5},
@@ -2051,6 +2056,7 @@ module tb_rb_filter;
       if (pass == 0) begin
         expect_entry("StashOnceShared on I", line_at(set, base + 0), FS_U, 5, '{5});
         expect_entry("StashOnceShared on S", line_at(set, base + 1), FS_S, 0, '{2, 3, 5});
+        expect_entry("StashOnceShared on S", line_at(set, base + 7), FS_S, 0, '{2, 5, 7});
         expect_entry("StashOnceShared on O", line_at(set, base + 3), FS_O, 1, '{1, 2, 5});
         expect_entry("StashOnceShared on U", line_at(set, base + 4), FS_O, 1, '{1, 5});
         for (int i = 0; i < 6; i++)
@@ -2064,6 +2070,7 @@ module tb_rb_filter;
       end else begin
         expect_entry("declined StashOnceShared from I", line_at(set, base + 0), FS_I, 0, none);
         expect_entry("declined StashOnceShared from S", line_at(set, base + 1), FS_S, 0, '{2, 3});
+        expect_entry("declined StashOnceShared from S", line_at(set, base + 7), FS_S, 0, '{2, 7});
         expect_entry("declined StashOnceShared from O", line_at(set, base + 3), FS_O, 1, '{1, 2});
         expect_entry("declined StashOnceShared from U", line_at(set, base + 4), FS_O, 1, '{1});
         for (int i = 0; i < 6; i++)
