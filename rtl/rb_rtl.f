@@ -32,6 +32,7 @@ rtl/rb_trk_upgrade.sv
 rtl/rb_trk_copy_back.sv
 rtl/rb_trk_error.sv
 rtl/rb_trk_io.sv
+rtl/rb_trk_stash.sv
 rtl/rb_trk_atomic.sv
 rtl/rb_trk_entry.sv
 rtl/rb_trk_park.sv

@@ -24,6 +24,7 @@ module rb_trk_entry
     input logic snp_fwd_failed_i,
     // events
     input logic ack_i,
+    input logic [AGENT_W-1:0] ack_agent_i,  // sender of ack_i
     input logic copy_back_i,
     input logic copy_back_dirty_i,
     input logic mrd_done_i,
@@ -36,6 +37,11 @@ module rb_trk_entry
     input logic slot_done_i,
     input logic line_done_i,
     input logic old_done_i,
+    // stash offers, the answer fields broadcast
+    input logic offer_answer_i,  // a SnpResp for this HTID taken by the snoop engine
+    input logic offer_accept_i,
+    input logic [TXN_W-1:0] offer_txn_id_i,
+    input logic decline_done_i,  // the decline replay of this tracker committed
     // grants
     input logic mrd_grant_i,
     input logic mwr_grant_i,
@@ -49,6 +55,9 @@ module rb_trk_entry
     input logic slot_grant_i,
     input logic run_grant_i,
     input logic old_grant_i,
+    input logic late_job_grant_i,
+    input logic wdone_grant_i,
+    input logic decline_grant_i,
     // way hand-over
     input logic gift_given_i,  // this tracker's way went to a parked one
     input logic gift_none_i,  // no parked tracker took it
@@ -78,6 +87,14 @@ module rb_trk_entry
     output rb_atomic_run_t run_o,
     output logic old_req_o,
     output logic old_write_o,
+    output logic late_job_req_o,
+    output rb_snp_job_t late_job_o,
+    output logic wdone_req_o,  // an accepted write stash lets B go without a memory write
+    output logic decline_req_o,
+    // stash events
+    output logic stash_answer_o,
+    output logic stash_accepted_o,
+    output logic stash_failed_o,
     // record
     output logic owner_o,
     output logic pin_o,
@@ -210,16 +227,60 @@ module rb_trk_entry
                         L_DRAIN};
   endfunction
 
+  logic                     life_cmt;
+  logic                     stash_start;
+  logic                     req_ack;
+  logic                     tgt_ack;
+  logic                     io_late_job_req;
+  logic                     io_dat_req;
+  logic       [  TXN_W-1:0] io_txn_id;
+  logic                     io_wdone_req;
+  logic                     io_decline_req;
+  logic                     io_answer;
+  logic                     io_accepted;
+  logic                     io_wait_ack;
+  logic                     io_wait_sent;
+  logic                     st_rsp_req;
+  logic                     st_late_job_req;
+  rb_snp_op_e               st_late_job_op;
+  logic       [AGENT_W-1:0] st_late_job_agent;
+  logic                     st_mrd_req;
+  logic                     st_dat_req;
+  rb_moesi_e                st_dat_state;
+  logic                     st_dat_poison;
+  logic       [  TXN_W-1:0] st_txn_id;
+  logic                     st_mwr_req;
+  logic                     st_decline_req;
+  logic                     st_answer;
+  logic                     st_accepted;
+  logic                     st_wait_ack;
+  logic                     st_wait_mrd;
+  logic                     st_wait_taken;
+  logic                     st_wait_sent;
+  logic                     st_snoop_wait;
+  logic                     st_busy;
+  logic                     st_done;
+  logic                     stash_wait_ack;
+  logic                     stash_snoop_wait;
+
   // TRANSACTION TYPE
-  assign start           = cmt_i && (commit_i.action == ACT_START);
+  // The decline replay of a stash commits as a START of this tracker, but its transaction is
+  // still running, so it reaches only the stash machines.
+  assign life_cmt        = cmt_i && (commit_i.kind != PK_DECLINE);
+  assign start           = life_cmt && (commit_i.action == ACT_START);
   assign read_start      = start && (commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE});
   assign upgrade_start   = start && (commit_i.plan.txn == TXN_UPGRADE);
   assign copy_back_start = start && (commit_i.plan.txn inside {TXN_COPY_BACK, TXN_EVICT});
   assign error_start     = start && (commit_i.plan.txn == TXN_ERROR);
   assign io_start        = start && (commit_i.plan.txn inside {TXN_IO_READ, TXN_IO_WRITE});
   assign atomic_start    = start && (commit_i.plan.txn == TXN_ATOMIC);
+  assign stash_start     = start && (commit_i.plan.txn == TXN_STASH);
   assign done_ready      = (life_q == L_ACTIVE) && !done_pending_q;
-  assign txn_done        = rd_done || up_done || cb_done || er_done || at_done || io_done;
+  assign txn_done        = |{rd_done, up_done, cb_done, er_done, at_done, io_done, st_done};
+
+  // The requester and the stash target both send CompAck with this HTID.
+  assign req_ack         = ack_i && (ack_agent_i == req_q.src);
+  assign tgt_ack         = ack_i && (ack_agent_i == req_q.stash_tgt);
 
   rb_trk_read u_read (
       .clk_i           (clk_i),
@@ -300,36 +361,56 @@ module rb_trk_entry
   );
 
   rb_trk_io u_io (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .start_i        (io_start),
-      .plan_i         (commit_i.plan),
-      .partial_i      (commit_i.req.op == REQ_WRITE_UNIQUE_PTL),
-      .snp_done_i     (snp_done_i),
-      .snp_data_i     (snp_data_i),
-      .mrd_grant_i    (mrd_grant_i && io_mrd_req),
-      .mrd_done_i     (mrd_done_i),
-      .mrd_err_i      (mrd_err_i),
-      .cmd_grant_i    (io_cmd_grant_i),
-      .read_out_i     (io_read_out_i),
-      .landed_i       (io_landed_i),
-      .mwr_grant_i    (mwr_grant_i && io_mwr_req),
-      .mwr_taken_i    (mwr_taken_i),
-      .done_ready_i   (done_ready),
-      .mrd_req_o      (io_mrd_req),
-      .cmd_req_o      (io_cmd_req_o),
-      .cmd_write_o    (io_cmd_write),
-      .cmd_err_o      (io_cmd_err),
-      .mwr_req_o      (io_mwr_req),
-      .mwr_masked_o   (mwr_masked_o),
-      .write_o        (io_write_o),
-      .wait_mrd_o     (io_wait_mrd),
-      .wait_taken_o   (io_wait_taken),
-      .wait_read_out_o(io_wait_read_out),
-      .wait_landed_o  (io_wait_landed),
-      .snoop_wait_o   (io_snoop_wait),
-      .busy_o         (io_busy),
-      .done_o         (io_done)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (io_start),
+      .plan_i          (commit_i.plan),
+      .partial_i       (commit_i.req.op inside {REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_PTL_STASH}),
+      .snp_done_i      (snp_done_i),
+      .snp_data_i      (snp_data_i),
+      .mrd_grant_i     (mrd_grant_i && io_mrd_req),
+      .mrd_done_i      (mrd_done_i),
+      .mrd_err_i       (mrd_err_i),
+      .cmd_grant_i     (io_cmd_grant_i),
+      .read_out_i      (io_read_out_i),
+      .landed_i        (io_landed_i),
+      .mwr_grant_i     (mwr_grant_i && io_mwr_req),
+      .mwr_taken_i     (mwr_taken_i),
+      .offer_answer_i  (offer_answer_i),
+      .offer_accept_i  (offer_accept_i),
+      .offer_txn_id_i  (offer_txn_id_i),
+      .tgt_ack_i       (tgt_ack),
+      .late_job_grant_i(late_job_grant_i && io_late_job_req),
+      .dat_grant_i     (dat_grant_i && io_dat_req),
+      .dat_sent_i      (dat_sent_i),
+      .wdone_grant_i   (wdone_grant_i),
+      .decline_grant_i (decline_grant_i && io_decline_req),
+      .decline_done_i  (decline_done_i && io_busy),
+      .done_ready_i    (done_ready),
+      .mrd_req_o       (io_mrd_req),
+      .cmd_req_o       (io_cmd_req_o),
+      .cmd_write_o     (io_cmd_write),
+      .cmd_err_o       (io_cmd_err),
+      .mwr_req_o       (io_mwr_req),
+      .mwr_masked_o    (mwr_masked_o),
+      .write_o         (io_write_o),
+      .late_job_req_o  (io_late_job_req),
+      .dat_req_o       (io_dat_req),
+      .txn_id_o        (io_txn_id),
+      .wdone_req_o     (io_wdone_req),
+      .decline_req_o   (io_decline_req),
+      .answer_o        (io_answer),
+      .accepted_o      (io_accepted),
+      .failed_o        (stash_failed_o),
+      .wait_ack_o      (io_wait_ack),
+      .wait_mrd_o      (io_wait_mrd),
+      .wait_taken_o    (io_wait_taken),
+      .wait_sent_o     (io_wait_sent),
+      .wait_read_out_o (io_wait_read_out),
+      .wait_landed_o   (io_wait_landed),
+      .snoop_wait_o    (io_snoop_wait),
+      .busy_o          (io_busy),
+      .done_o          (io_done)
   );
 
   rb_trk_atomic u_atomic (
@@ -376,6 +457,54 @@ module rb_trk_entry
       .done_o        (at_done)
   );
 
+  rb_trk_stash u_stash (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (stash_start),
+      .plan_i          (commit_i.plan),
+      .snp_done_i      (snp_done_i),
+      .snp_data_i      (snp_data_i),
+      .snp_dirty_i     (snp_dirty_i),
+      .snp_fwd_failed_i(snp_fwd_failed_i),
+      .offer_answer_i  (offer_answer_i),
+      .offer_accept_i  (offer_accept_i),
+      .offer_txn_id_i  (offer_txn_id_i),
+      .req_ack_i       (req_ack),
+      .tgt_ack_i       (tgt_ack),
+      .rsp_grant_i     (rsp_grant_i && st_rsp_req),
+      .late_job_grant_i(late_job_grant_i && st_late_job_req),
+      .mrd_grant_i     (mrd_grant_i && st_mrd_req),
+      .mrd_done_i      (mrd_done_i),
+      .mrd_err_i       (mrd_err_i),
+      .dat_grant_i     (dat_grant_i && st_dat_req),
+      .dat_sent_i      (dat_sent_i),
+      .mwr_grant_i     (mwr_grant_i && st_mwr_req),
+      .mwr_taken_i     (mwr_taken_i),
+      .decline_grant_i (decline_grant_i && st_decline_req),
+      .decline_done_i  (decline_done_i && st_busy),
+      .done_ready_i    (done_ready),
+      .rsp_req_o       (st_rsp_req),
+      .late_job_req_o  (st_late_job_req),
+      .late_job_op_o   (st_late_job_op),
+      .late_job_agent_o(st_late_job_agent),
+      .mrd_req_o       (st_mrd_req),
+      .dat_req_o       (st_dat_req),
+      .dat_state_o     (st_dat_state),
+      .dat_poison_o    (st_dat_poison),
+      .txn_id_o        (st_txn_id),
+      .mwr_req_o       (st_mwr_req),
+      .decline_req_o   (st_decline_req),
+      .answer_o        (st_answer),
+      .accepted_o      (st_accepted),
+      .wait_ack_o      (st_wait_ack),
+      .wait_mrd_o      (st_wait_mrd),
+      .wait_taken_o    (st_wait_taken),
+      .wait_sent_o     (st_wait_sent),
+      .snoop_wait_o    (st_snoop_wait),
+      .busy_o          (st_busy),
+      .done_o          (st_done)
+  );
+
   // LIFE
   // A finished tracker stops owning its line at once and only drains, because a request can
   // link to it only if its CAM compare saw it as owner. The way hand-over is therefore decided
@@ -393,7 +522,7 @@ module rb_trk_entry
     drain_d = drain_q;
     case (life_q)
       L_IDLE, L_RESERVED, L_PARKED, L_HANDOFF: begin
-        if (cmt_i) life_d = start ? L_ACTIVE : L_PARKED;
+        if (life_cmt) life_d = start ? L_ACTIVE : L_PARKED;
         else if (handover_i) life_d = L_RESERVED;
         else if (unreserve_i) life_d = L_IDLE;
       end
@@ -434,8 +563,8 @@ module rb_trk_entry
       life_q  <= life_d;
       drain_q <= drain_d;
       owner_q <= owns_line(life_d);
-      pin_q   <= pins_way(life_d) && (cmt_i ? cmt_pin_i : has_way_q);
-      if (cmt_i) has_way_q <= cmt_pin_i;
+      pin_q   <= pins_way(life_d) && (life_cmt ? cmt_pin_i : has_way_q);
+      if (life_cmt) has_way_q <= cmt_pin_i;
       else if (handover_i) has_way_q <= 1'b0;
       if (life_q == L_ACTIVE && txn_done && !done_pending_q) done_pending_q <= 1'b1;
       else if (done_grant_i) done_pending_q <= 1'b0;
@@ -446,7 +575,7 @@ module rb_trk_entry
 
   // RECORD
   always_ff @(posedge clk_i) begin
-    if (cmt_i) begin
+    if (life_cmt) begin
       if (commit_i.kind != PK_RETRY) begin
         req_q       <= commit_i.req;
         partition_q <= commit_i.partition;
@@ -461,10 +590,10 @@ module rb_trk_entry
   end
 
   // REQUESTS
-  assign mrd_req_o = rd_mrd_req || at_mrd_req || io_mrd_req;
+  assign mrd_req_o = rd_mrd_req || at_mrd_req || io_mrd_req || st_mrd_req;
   assign mrd_o = '{htid: HTID_W'(IDX), line: req_q.line};
   assign mwr_o = '{htid: HTID_W'(IDX), line: req_q.line, strb: '1};
-  assign mwr_req_o = cb_mwr_req || at_mwr_req || io_mwr_req;
+  assign mwr_req_o = cb_mwr_req || at_mwr_req || io_mwr_req || st_mwr_req;
 
   assign run_o = '{
           htid: HTID_W'(IDX),
@@ -473,7 +602,7 @@ module rb_trk_entry
           offset: req_q.offset
       };
 
-  assign rsp_req_o = up_rsp_req || cb_rsp_req || er_rsp_req || at_rsp_req;
+  assign rsp_req_o = up_rsp_req || cb_rsp_req || er_rsp_req || at_rsp_req || st_rsp_req;
   always_comb begin
     rsp_o        = '0;
     rsp_o.opcode = (cb_rsp_pull || at_rsp_req) ? RSP_DATA_PULL : RSP_COMP;
@@ -483,6 +612,7 @@ module rb_trk_entry
     rsp_o.txn_id = req_q.txn_id;
     rsp_o.state  = up_rsp_req ? up_rsp_state : ST_I;
     rsp_o.err    = er_rsp_req;
+    if (st_rsp_req) rsp_o.opcode = RSP_STASH_DONE;
   end
 
   // An I/O port slot is the request's txn_id, and the port is in the low bits of src.
@@ -495,18 +625,62 @@ module rb_trk_entry
     io_cmd_o.err   = io_cmd_err;
   end
 
-  assign dat_req_o = rd_dat_req || at_dat_req;
+  // A stash sends its CompData to the target under the txn_id that the target chose.
+  assign dat_req_o = rd_dat_req || at_dat_req || st_dat_req || io_dat_req;
   always_comb begin
     dat_o        = '0;
     dat_o.opcode = DAT_COMP_DATA;
     dat_o.agent  = req_q.src;
     dat_o.htid   = HTID_W'(IDX);
     dat_o.txn_id = req_q.txn_id;
-    // an Atomic always leaves the requester in I
-    dat_o.state  = at_busy ? ST_I : rd_dat_state;
-    dat_o.dirty  = !at_busy && rd_dat_state == ST_M;
-    dat_o.poison = at_busy ? at_dat_poison : rd_dat_poison;
+    dat_o.state  = rd_dat_state;
+    dat_o.poison = rd_dat_poison;
+    if (at_busy) begin
+      // an Atomic always leaves the requester in I
+      dat_o.state  = ST_I;
+      dat_o.poison = at_dat_poison;
+    end else if (st_busy) begin
+      dat_o.agent  = req_q.stash_tgt;
+      dat_o.txn_id = st_txn_id;
+      dat_o.state  = st_dat_state;
+      dat_o.poison = st_dat_poison;
+    end else if (io_busy) begin
+      dat_o.agent  = req_q.stash_tgt;
+      dat_o.txn_id = io_txn_id;
+      dat_o.state  = ST_M;
+      dat_o.poison = 1'b0;
+    end
+    dat_o.dirty = dat_o.state == ST_M;
   end
+
+  // LATER SNOOP JOBS
+  // An offer goes to the target, and the forward after an accepted StashOnceShared goes to its
+  // holder with the target as the requester.
+  logic               late_forward;
+  logic [AGENT_W-1:0] late_agent;
+
+  assign late_forward   = st_late_job_req && (st_late_job_op == SNP_SHARED_FWD);
+  assign late_agent     = late_forward ? st_late_job_agent : req_q.stash_tgt;
+  assign late_job_req_o = st_late_job_req || io_late_job_req;
+
+  always_comb begin
+    late_job_o         = '0;
+    late_job_o.htid    = HTID_W'(IDX);
+    late_job_o.op      = st_late_job_req ? st_late_job_op : SNP_STASH_UNIQUE;
+    late_job_o.targets = AGENTS'(1) << late_agent;
+    late_job_o.line    = req_q.line;
+    if (late_forward) begin
+      late_job_o.fwd_agent  = req_q.stash_tgt;
+      late_job_o.fwd_txn_id = st_txn_id;
+    end
+  end
+
+  assign wdone_req_o      = io_wdone_req;
+  assign decline_req_o    = st_decline_req || io_decline_req;
+  assign stash_answer_o   = st_answer || io_answer;
+  assign stash_accepted_o = st_accepted || io_accepted;
+  assign stash_wait_ack   = st_wait_ack || io_wait_ack;
+  assign stash_snoop_wait = st_snoop_wait || io_snoop_wait;
 
   assign handoff_req_o    = life_q == L_HANDOFF_REQ;
   assign free_req_o       = life_q == L_FREE_REQ;
@@ -529,20 +703,35 @@ module rb_trk_entry
   assign takes_link_o     = owns_line(life_q) || (life_q == L_DRAIN);
   assign takes_replay_o   = (life_q == L_HANDOFF) || (life_q == L_RESERVED);
   assign takes_handover_o = (life_q == L_IDLE) || (life_q == L_GIFT);
-  assign wait_ack_o       = rd_wait_ack || up_wait_ack || cb_wait_ack || at_wait_ack;
-  assign wait_mrd_o       = rd_wait_mrd || at_wait_mrd || io_wait_mrd;
-  assign wait_taken_o     = cb_wait_taken || at_wait_taken || io_wait_taken;
-  assign wait_sent_o      = rd_wait_sent || at_wait_sent;
-  assign snoop_wait_o     = rd_snoop_wait || up_snoop_wait || at_snoop_wait || io_snoop_wait;
+  assign wait_ack_o       = |{rd_wait_ack, up_wait_ack, cb_wait_ack, at_wait_ack, stash_wait_ack};
+  assign wait_mrd_o       = rd_wait_mrd || at_wait_mrd || io_wait_mrd || st_wait_mrd;
+  assign wait_taken_o     = cb_wait_taken || at_wait_taken || io_wait_taken || st_wait_taken;
+  assign wait_sent_o      = rd_wait_sent || at_wait_sent || st_wait_sent || io_wait_sent;
+  assign snoop_wait_o     = |{rd_snoop_wait, up_snoop_wait, at_snoop_wait, stash_snoop_wait};
 
   `include "rb_assert.svh"
-  `RB_ASSERT_IMPL(a_one_type_busy, life_q == L_ACTIVE, $onehot0({rd_busy, up_busy, cb_busy,
-                                                                 er_busy, at_busy, io_busy}))
+  `RB_ASSERT_IMPL(a_one_type_busy, life_q == L_ACTIVE,
+                  $onehot0({rd_busy, up_busy, cb_busy, er_busy, at_busy, io_busy, st_busy}))
   `RB_ASSERT_IMPL(a_busy_only_active, life_q != L_ACTIVE,
-                  !(rd_busy || up_busy || cb_busy || er_busy || at_busy || io_busy))
-  `RB_ASSERT_IMPL(a_start_runs_one_type, start, $onehot({read_start, upgrade_start, copy_back_start,
-                                                         error_start, atomic_start, io_start}))
-  `RB_ASSERT_IMPL(a_commit_expected, cmt_i, life_q inside {L_IDLE, L_RESERVED, L_PARKED, L_HANDOFF})
+                  !(rd_busy || up_busy || cb_busy || er_busy || at_busy || io_busy || st_busy))
+  `RB_ASSERT_IMPL(a_start_runs_one_type, start, $onehot({read_start, upgrade_start,
+                                                         copy_back_start, error_start,
+                                                         atomic_start, io_start, stash_start}))
+  `RB_ASSERT_IMPL(a_commit_expected, life_cmt,
+                  life_q inside {L_IDLE, L_RESERVED, L_PARKED, L_HANDOFF})
+  `RB_ASSERT_IMPL(a_decline_commit_active, cmt_i && commit_i.kind == PK_DECLINE,
+                  life_q == L_ACTIVE && (st_busy || io_busy))
+  `RB_ASSERT_IMPL(a_decline_done_waited, decline_done_i, st_busy || io_busy)
+  `RB_ASSERT_IMPL(a_offer_answer_waited, offer_answer_i, snoop_wait_o)
+  `RB_ASSERT_IMPL(a_answer_one_machine, stash_answer_o, !(st_answer && io_answer))
+  `RB_ASSERT_IMPL(a_late_job_one_machine, late_job_req_o, !(st_late_job_req && io_late_job_req))
+  `RB_ASSERT_IMPL(a_late_job_not_snooping, late_job_req_o, !snoop_wait_o)
+  `RB_ASSERT_IMPL(a_late_job_grant_requested, late_job_grant_i, late_job_req_o)
+  `RB_ASSERT_IMPL(a_wdone_grant_requested, wdone_grant_i, wdone_req_o)
+  `RB_ASSERT_IMPL(a_decline_grant_requested, decline_grant_i, decline_req_o)
+  `RB_ASSERT_IMPL(a_stash_target_agent, late_job_req_o || st_dat_req || io_dat_req,
+                  req_q.stash_tgt != req_q.src || req_q.io)
+  `RB_ASSERT_IMPL(a_failed_only_io_write, stash_failed_o, io_write_o)
   `RB_ASSERT_IMPL(a_handover_expected, handover_i, life_q inside {L_IDLE, L_GIFT, L_GIFT_WAIT})
   `RB_ASSERT_IMPL(a_unreserve_expected, unreserve_i, life_q == L_RESERVED && !cmt_i && !handover_i)
   `RB_ASSERT_IMPL(a_link_expected, link_i, owns_line(life_q) || life_q == L_DRAIN)
@@ -552,7 +741,7 @@ module rb_trk_entry
   `RB_ASSERT_IMPL(a_done_grant_pending, done_grant_i, done_pending_q)
   `RB_ASSERT_IMPL(a_snoop_done_waited, snp_done_i, snoop_wait_o)
   `RB_ASSERT_IMPL(a_snoop_plan_type, start && commit_i.plan.snp_op != SNP_NONE,
-                  read_start || upgrade_start || atomic_start || io_start)
+                  read_start || upgrade_start || atomic_start || io_start || stash_start)
   `RB_ASSERT_IMPL(a_read_out_waited, io_read_out_i, io_wait_read_out)
   `RB_ASSERT_IMPL(a_landed_waited, io_landed_i, io_wait_landed)
   `RB_ASSERT_IMPL(a_masked_only_io_write, mwr_masked_o, io_mwr_req)
