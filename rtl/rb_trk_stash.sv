@@ -244,7 +244,7 @@ module rb_trk_stash
   `RB_ASSERT_IMPL(a_decline_done_waited, decline_done_i, state_q == ST_DECLINE_WAIT)
   `RB_ASSERT_IMPL(a_offer_answered_once, offer_answer, !answered_q)
   `RB_ASSERT_IMPL(a_forward_gives_no_data, forward_end, !snp_data_i)
-  `RB_ASSERT_IMPL(a_failed_only_forward, snp_done_i && snp_fwd_failed_i, state_q == ST_FWD)
+  `RB_ASSERT(a_failed_only_forward, !((offer_end || snoop_end) && snp_fwd_failed_i))
   `RB_ASSERT_IMPL(a_shared_sends_clean, dat_req_o && forward_q, grant_q == ST_S)
 
 endmodule
