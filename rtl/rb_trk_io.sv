@@ -251,4 +251,9 @@ module rb_trk_io
   `RB_ASSERT_IMPL(a_offer_answered_once, offer_answer, !answered_q)
   `RB_ASSERT_IMPL(a_offer_only_stash, state_q == IO_OFFER_REQ, stash_q && !failed_q && write_q)
 
+
+  `RB_COVER(c_offer_accepted, offer_end && accept)
+  `RB_COVER(c_offer_declined_merged, offer_end && !accept && merged_q)
+  `RB_COVER(c_stash_read_failed, failed_o)
+  `RB_COVER(c_stash_line_read, state_q == IO_MEM_REQ && stash_q)
 endmodule

@@ -247,4 +247,9 @@ module rb_trk_stash
   `RB_ASSERT(a_failed_only_forward, !((offer_end || snoop_end) && snp_fwd_failed_i))
   `RB_ASSERT_IMPL(a_shared_sends_clean, dat_req_o && forward_q, grant_q == ST_S)
 
+  `RB_COVER(c_forward_served, forward_end && !snp_fwd_failed_i)
+  `RB_COVER(c_forward_failed, forward_end && snp_fwd_failed_i)
+  `RB_COVER(c_dirty_to_target, dat_grant_i && grant_q == ST_M)
+  `RB_COVER(c_dirty_declined, mwr_grant_i)
+  `RB_COVER(c_requester_acks_last, state_q == ST_END && rsp_sent_q && !req_acked)
 endmodule
