@@ -14,6 +14,9 @@ module rb_snoop_engine
     input  logic        bi_job_valid_i,
     output logic        bi_job_ready_o,
     input  rb_snp_job_t bi_job_i,
+    input  logic        late_job_valid_i,
+    output logic        late_job_ready_o,
+    input  rb_snp_job_t late_job_i,
 
     // snoop flits to the egress
     output logic         snp_valid_o,
@@ -99,24 +102,48 @@ module rb_snoop_engine
     return (op == SNP_SHARED_FWD) || (op == SNP_UNIQUE_FWD);
   endfunction
 
+  function automatic logic is_offer(rb_snp_op_e op);
+    return (op == SNP_STASH_SHARED) || (op == SNP_STASH_UNIQUE);
+  endfunction
+
   // JOB INTAKE
-  // BI jobs wait for a cycle without a tracker job, and for the first cycle
-  // after reset, so that the port never accepts while the engine is in reset.
+  // BI and late jobs wait for a cycle without a tracker job, and for the first
+  // cycle after reset, so that neither port accepts while the engine is in
+  // reset. When both wait they take turns.
   logic        running_q;
+  logic        late_turn_q;
+  logic        bi_turn;
+  logic        late_turn;
   logic        bi_take;
+  logic        late_take;
+  logic        side_take;
   logic        take_job;
+  rb_snp_job_t side_job;
   rb_snp_job_t in_job;
 
-  assign bi_job_ready_o = running_q && !job_valid_i;
+  // Neither ready reads its own valid.
+  assign bi_turn = !(late_job_valid_i && late_turn_q);
+  assign late_turn = !(bi_job_valid_i && !late_turn_q);
+  assign bi_job_ready_o = running_q && !job_valid_i && bi_turn;
+  assign late_job_ready_o = running_q && !job_valid_i && late_turn;
   assign bi_take = bi_job_valid_i && bi_job_ready_o;
-  assign take_job = job_valid_i || bi_take;
-  assign in_job = job_valid_i ? job_i : bi_job_i;
+  assign late_take = late_job_valid_i && late_job_ready_o;
+  assign side_take = bi_take || late_take;
+  assign side_job = late_take ? late_job_i : bi_job_i;
+  assign take_job = job_valid_i || side_take;
+  assign in_job = job_valid_i ? job_i : side_job;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      running_q <= 1'b0;
+      running_q   <= 1'b0;
+      late_turn_q <= 1'b0;
     end else begin
       running_q <= 1'b1;
+      if (bi_take) begin
+        late_turn_q <= 1'b1;
+      end else if (late_take) begin
+        late_turn_q <= 1'b0;
+      end
     end
   end
 
@@ -240,6 +267,7 @@ module rb_snoop_engine
   logic [  HTIDS-1:0][ AGENTS-1:0] pending_q;
   logic [  HTIDS-1:0]              busy_q;
   logic [  HTIDS-1:0]              forward_q;
+  logic [  HTIDS-1:0]              offer_q;  // answered by SnpResp only
   logic [  HTIDS-1:0][AGENT_W-1:0] requester_q;  // CompAck sender of a forward
   logic [  HTIDS-1:0]              done_q;
   logic [  HTIDS-1:0]              data_q;
@@ -260,7 +288,8 @@ module rb_snoop_engine
   // one agent for one HTID in the same cycle are one answer too many, and the
   // SnpResp is taken. For that HTID and agent a SnpResp without fwd_failed is
   // taken exactly when the header would be, so comparing the two flits stands
-  // in for the SnpResp verdict.
+  // in for the SnpResp verdict. An offer is answered by a SnpResp alone, so
+  // data to an offer is refused and logged as unexpected.
   logic              dat_in_flight;
   logic              dat_is_snoop;
   logic              dat_beaten;
@@ -279,7 +308,7 @@ module rb_snoop_engine
   always_comb begin
     for (int h = 0; h < HTIDS; h++) begin
       dat_match[h] = (dat_hdr_i.htid == HTID_W'(h)) && busy_q[h] && !forward_q[h] &&
-          (|(pending_q[h] & hdr_agent_bit));
+          !offer_q[h] && (|(pending_q[h] & hdr_agent_bit));
     end
   end
 
@@ -304,8 +333,8 @@ module rb_snoop_engine
   // The verdict on this cycle's RSP event was made a cycle ago. The empty
   // test is split around it: each HTID checks its vector without the
   // answering agent's bit, and the verdict only picks the result. Tracker and
-  // BI jobs are decoded apart to keep the port select off the path into the
-  // vectors.
+  // BI and late jobs are decoded apart to keep the port select off the path
+  // into the vectors.
   logic                          rsp_take_q;
   logic                          rsp_taken;
   logic                          rsp_is_ack;
@@ -315,7 +344,7 @@ module rb_snoop_engine
   logic [ HTIDS-1:0]             rsp_hit;
   logic [ HTIDS-1:0]             dat_hit;
   logic [ HTIDS-1:0]             tracker_hit;
-  logic [ HTIDS-1:0]             bi_hit;
+  logic [ HTIDS-1:0]             side_hit;
   logic [ HTIDS-1:0]             job_hit;
   logic [ HTIDS-1:0]             done_d;
   logic [ HTIDS-1:0][AGENTS-1:0] pending_d;
@@ -334,16 +363,16 @@ module rb_snoop_engine
       rsp_hit[h] = rsp_taken && (rsp_ev_i.htid == HTID_W'(h));
       dat_hit[h] = dat_apply && (dat_htid_q == HTID_W'(h));
       tracker_hit[h] = job_valid_i && (job_i.htid == HTID_W'(h));
-      bi_hit[h] = bi_take && (bi_job_i.htid == HTID_W'(h));
-      job_hit[h] = tracker_hit[h] || bi_hit[h];
+      side_hit[h] = side_take && (side_job.htid == HTID_W'(h));
+      job_hit[h] = tracker_hit[h] || side_hit[h];
       after_dat[h] = dat_hit[h] ? pending_q[h] & ~dat_agent_bit : pending_q[h];
       rest_empty = (after_dat[h] & ~rsp_agent_bit) == '0;
       rsp_empties = rsp_is_ack || rest_empty;
       done_d[h] = busy_q[h] && (rsp_hit[h] ? rsp_empties : dat_hit[h] && (after_dat[h] == '0));
       if (tracker_hit[h]) begin
         pending_d[h] = job_i.targets;
-      end else if (bi_hit[h]) begin
-        pending_d[h] = bi_job_i.targets;
+      end else if (side_hit[h]) begin
+        pending_d[h] = side_job.targets;
       end else if (rsp_hit[h]) begin
         pending_d[h] = rsp_is_ack ? '0 : after_dat[h] & ~rsp_agent_bit;
       end else begin
@@ -361,6 +390,7 @@ module rb_snoop_engine
       end
       busy_q    <= '0;
       forward_q <= '0;
+      offer_q   <= '0;
       done_q    <= '0;
       data_q    <= '0;
       dirty_q   <= '0;
@@ -371,7 +401,8 @@ module rb_snoop_engine
       for (int h = 0; h < HTIDS; h++) begin
         if (job_hit[h]) begin
           busy_q[h]    <= 1'b1;
-          forward_q[h] <= tracker_hit[h] ? is_forward(job_i.op) : is_forward(bi_job_i.op);
+          forward_q[h] <= tracker_hit[h] ? is_forward(job_i.op) : is_forward(side_job.op);
+          offer_q[h]   <= tracker_hit[h] ? is_offer(job_i.op) : is_offer(side_job.op);
           data_q[h]    <= 1'b0;
           dirty_q[h]   <= 1'b0;
           failed_q[h]  <= 1'b0;
@@ -394,7 +425,7 @@ module rb_snoop_engine
   always_ff @(posedge clk_i) begin
     for (int h = 0; h < HTIDS; h++) begin
       if (job_hit[h]) begin
-        requester_q[h] <= tracker_hit[h] ? job_i.fwd_agent : bi_job_i.fwd_agent;
+        requester_q[h] <= tracker_hit[h] ? job_i.fwd_agent : side_job.fwd_agent;
       end
     end
   end
@@ -520,6 +551,13 @@ module rb_snoop_engine
   `RB_ASSERT_IMPL(ForwardHasOneTarget, take_job && is_forward(in_job.op), $onehot(in_job.targets))
   `RB_ASSERT_IMPL(ForwardHasNoDataAgent, take_job && is_forward(in_job.op), !in_job.data_valid)
   `RB_ASSERT_IMPL(DataInTargets, take_job && in_job.data_valid, in_job.targets[in_job.data_agent])
+  `RB_ASSERT_IMPL(OfferHasOneTarget, take_job && is_offer(in_job.op), $onehot(in_job.targets)
+                  && !in_job.data_valid)
+  `RB_ASSERT_IMPL(LateJobToTracker, late_job_valid_i, 32'(late_job_i.htid) < TRACKERS)
+  `RB_ASSERT_IMPL(LateJobOneTarget, late_job_valid_i, $onehot(late_job_i.targets))
+  `RB_ASSERT_HANDSHAKE(LateJobHeld, late_job_valid_i, late_job_ready_o, late_job_i)
+  `RB_ASSERT(OneSideJob, !(bi_take && late_take))
+  `RB_ASSERT_KNOWN(LateJobValidKnown, late_job_valid_i)
   `RB_ASSERT(QueueNoOverflow, !(queue_push && queue_full))
   `RB_ASSERT(PendingOnlyWhenBusy, pending_any == busy_q)
   `RB_ASSERT(DoneOnlyAfterBusy, (done_q & ~$past(busy_q)) == '0)
@@ -529,6 +567,7 @@ module rb_snoop_engine
   `RB_ASSERT_IMPL(SnpRespTakenOnce, rsp_take_o && rsp_ev_valid_i && rsp_ev_i.opcode == RSP_SNP_RESP,
                   rsp_owed && !rsp_in_flight)
   `RB_ASSERT_IMPL(DataTakenOnce, dat_take_o, hdr_owed && !dat_in_flight)
+  `RB_ASSERT_IMPL(OfferTakesNoData, dat_take_o, !offer_q[dat_hdr_i.htid])
   `RB_ASSERT_IMPL(SnoopToRemainingTarget, current_valid_q, $onehot(grant) && |(grant & remaining_q))
   `RB_ASSERT_IMPL(OneLeftMatches, current_valid_q, one_left_q == (left_count == 2'd1))
   `RB_ASSERT_IMPL(ExpansionHasTargets, current_valid_q, remaining_q != '0)
@@ -537,5 +576,6 @@ module rb_snoop_engine
   `RB_ASSERT_IMPL(DataEventAgent, dat_take_q, dat_ev_i.agent == dat_agent_q)
   `RB_ASSERT_IMPL(DataEventOpcode, dat_take_q, dat_ev_i.opcode == DAT_SNP_RESP_DATA)
   `RB_ASSERT(StartMaskNotEmpty, start_mask_q != '0)
+  `RB_COVER(SideJobsBothWait, bi_job_valid_i && late_job_valid_i && !job_valid_i)
 
 endmodule

@@ -18,6 +18,9 @@ module tb_rb_snoop_engine;
   logic                       bi_job_valid;
   logic                       bi_job_ready;
   rb_snp_job_t                bi_job;
+  logic                       late_job_valid;
+  logic                       late_job_ready;
+  rb_snp_job_t                late_job;
   logic                       snp_valid;
   logic                       snp_ready;
   rb_snp_flit_t               snp;
@@ -46,6 +49,9 @@ module tb_rb_snoop_engine;
       .bi_job_valid_i  (bi_job_valid),
       .bi_job_ready_o  (bi_job_ready),
       .bi_job_i        (bi_job),
+      .late_job_valid_i(late_job_valid),
+      .late_job_ready_o(late_job_ready),
+      .late_job_i      (late_job),
       .snp_valid_o     (snp_valid),
       .snp_ready_i     (snp_ready),
       .snp_o           (snp),
@@ -83,9 +89,11 @@ module tb_rb_snoop_engine;
   answer_t answers[$];
   logic [AGENTS-1:0] owed[HTIDS];
   int requester[HTIDS];
+  bit requester_is_late[HTIDS];  // a late forward, retired by T's CompAck
 
   logic [HTIDS-1:0] live;
   logic [HTIDS-1:0] forward;
+  logic [HTIDS-1:0] offer;
   logic [HTIDS-1:0] flag_data;
   logic [HTIDS-1:0] flag_dirty;
   logic [HTIDS-1:0] flag_failed;
@@ -105,6 +113,7 @@ module tb_rb_snoop_engine;
   bit in_reset = 1'b1;
   int job_pct = 40;
   int bi_pct = 10;
+  int late_pct = 10;
   int ready_pct = 100;
   int bad_pct = 8;
   int max_latency = 20;
@@ -138,6 +147,8 @@ module tb_rb_snoop_engine;
   rb_dat_hdr_t next_collision_dat;
   bit bi_accepted = 1'b0;
   int bi_wait = 0;
+  bit late_accepted = 1'b0;
+  int late_wait = 0;
   bit held_valid = 1'b0;
   rb_snp_flit_t held_flit;
 
@@ -147,6 +158,12 @@ module tb_rb_snoop_engine;
   int flits = 0;
   int jobs_taken = 0;
   int bi_taken = 0;
+  int late_taken = 0;
+  int late_forwards = 0;  // late forwards served by the holder, retired by T's CompAck
+  int offers_sent = 0;
+  int offers_answered = 0;
+  int offers_accepted = 0;
+  int side_both = 0;  // cycles in which a BI and a late job both waited
   int dones = 0;
   int double_dones = 0;
   int rsp_taken = 0;
@@ -154,8 +171,8 @@ module tb_rb_snoop_engine;
   int dirty_answers = 0;
   int fwd_successes = 0;
   int fwd_failures = 0;
-  int bad_sent[16];
-  int bad_refused[16];
+  int bad_sent[20];
+  int bad_refused[20];
   int collisions = 0;
   int other_events = 0;
   int idle_starts = 0;
@@ -170,6 +187,10 @@ module tb_rb_snoop_engine;
 
   function automatic bit is_forward(rb_snp_op_e op);
     return (op == SNP_SHARED_FWD) || (op == SNP_UNIQUE_FWD);
+  endfunction
+
+  function automatic bit is_offer(rb_snp_op_e op);
+    return (op == SNP_STASH_SHARED) || (op == SNP_STASH_UNIQUE);
   endfunction
 
   function automatic int random_agent();
@@ -213,9 +234,11 @@ module tb_rb_snoop_engine;
     choice            = from_bi ? 99 : $urandom_range(99);
     if (choice < 20) result.op = SNP_SHARED_FWD;
     else if (choice < 40) result.op = SNP_UNIQUE_FWD;
-    else if (choice < 52) result.op = SNP_ONCE;
+    else if (choice < 50) result.op = SNP_ONCE;
+    else if (choice < 55) result.op = SNP_STASH_SHARED;
+    else if (choice < 60) result.op = SNP_STASH_UNIQUE;
     else result.op = SNP_UNIQUE;
-    if (is_forward(result.op) || result.op == SNP_ONCE || single_only) begin
+    if (is_forward(result.op) || is_offer(result.op) || result.op == SNP_ONCE || single_only) begin
       count = 1;
     end else begin
       choice = $urandom_range(99);
@@ -232,6 +255,27 @@ module tb_rb_snoop_engine;
     if (result.op == SNP_UNIQUE && !from_bi && $urandom_range(99) < 40) begin
       result.data_valid = 1'b1;
       do result.data_agent = AGENT_W'(random_agent()); while (!result.targets[result.data_agent]);
+    end
+    return result;
+  endfunction
+
+  // A late job names one target of a tracker: an offer to T, or a SnpSharedFwd
+  // to a holder P that serves T, whose CompAck retires it.
+  function automatic rb_snp_job_t make_late_job(int htid);
+    rb_snp_job_t result;
+    int          choice = $urandom_range(99);
+    result                         = '0;
+    result.htid                    = HTID_W'(htid);
+    result.line                    = {$urandom, $urandom};
+    result.targets[random_agent()] = 1'b1;
+    if (choice < 35) begin
+      result.op = SNP_STASH_SHARED;
+    end else if (choice < 70) begin
+      result.op = SNP_STASH_UNIQUE;
+    end else begin
+      result.op         = SNP_SHARED_FWD;
+      result.fwd_txn_id = TXN_W'($urandom);
+      do result.fwd_agent = AGENT_W'(random_agent()); while (result.targets[result.fwd_agent]);
     end
     return result;
   endfunction
@@ -275,6 +319,10 @@ module tb_rb_snoop_engine;
           answer.rsp.fwd_failed = 1'b1;
         end
       end
+      SNP_STASH_SHARED, SNP_STASH_UNIQUE: begin
+        answer.rsp.shared_credit = (choice < 50);  // stash_accept
+        offers_sent++;
+      end
       SNP_ONCE:        answer.is_dat = (choice < 70);
       SNP_UNIQUE_DATA: answer.is_dat = (choice < 80);
       default:         answer.is_dat = (choice < 50);
@@ -288,6 +336,13 @@ module tb_rb_snoop_engine;
         answers.delete(i);
       end
     end
+  endfunction
+
+  function automatic int busy_offer();
+    int candidates[$];
+    for (int h = 0; h < HTIDS; h++) if (live[h] && offer[h]) candidates.push_back(h);
+    if (candidates.size() == 0) return -1;
+    return candidates[$urandom_range(candidates.size()-1)];
   endfunction
 
   // Picks a busy HTID matching the wish for a forward job, or -1.
@@ -322,7 +377,7 @@ module tb_rb_snoop_engine;
     return htid;
   endfunction
 
-  // Builds an RSP flit that the engine must refuse, of kind 0 to 8, or
+  // Builds an RSP flit that the engine must refuse, of kind 0 to 9, or
   // returns 0 when the model state allows none of that kind now.
   function automatic bit make_bad_rsp(int kind, output rb_rsp_flit_t flit);
     int htid = -1;
@@ -379,11 +434,17 @@ module tb_rb_snoop_engine;
         endcase
         flit.fwd_failed = $urandom_range(1);
       end
-      default: begin  // SnpResp from the agent whose data is in flight
+      8: begin  // SnpResp from the agent whose data is in flight
         if (claim_valid) begin
           htid  = claim_htid;
           agent = claim_agent;
         end
+      end
+      default: begin  // SnpResp with fwd_failed from the target of an offer
+        htid = busy_offer();
+        if (htid >= 0) agent = owed_agent(htid);
+        flit.fwd_failed    = 1'b1;
+        flit.shared_credit = $urandom_range(1);
       end
     endcase
     if (htid < 0 || agent < 0) return 1'b0;
@@ -392,7 +453,7 @@ module tb_rb_snoop_engine;
     return 1'b1;
   endfunction
 
-  // Builds a DAT header that the engine must refuse, of kind 0 to 4.
+  // Builds a DAT header that the engine must refuse, of kind 0 to 5.
   function automatic bit make_bad_dat(int kind, output rb_dat_hdr_t hdr);
     int htid = -1;
     int agent = -1;
@@ -424,11 +485,15 @@ module tb_rb_snoop_engine;
           default: hdr.opcode = DAT_ATOMIC_DATA;
         endcase
       end
-      default: begin  // a second answer from the agent whose data is in flight
+      4: begin  // a second answer from the agent whose data is in flight
         if (claim_valid) begin
           htid  = claim_htid;
           agent = claim_agent;
         end
+      end
+      default: begin  // data from the target of an offer
+        htid = busy_offer();
+        if (htid >= 0) agent = owed_agent(htid);
       end
     endcase
     if (htid < 0 || agent < 0) return 1'b0;
@@ -468,7 +533,7 @@ module tb_rb_snoop_engine;
       job              = forced_job;
       forced_job_valid = 1'b0;
     end else if (first_job || (jobs_on && $urandom_range(99) < job_pct)) begin
-      htid = free_htid(0, TRACKERS - 1, -1);
+      htid = free_htid(0, TRACKERS - 1, late_job_valid ? int'(late_job.htid) : -1);
       if (htid >= 0) begin
         job_valid = 1'b1;
         job       = make_job(htid, 1'b0);
@@ -488,6 +553,17 @@ module tb_rb_snoop_engine;
       end
     end
 
+    // late job, held until taken, on a tracker HTID that has no job
+    if (late_accepted) late_job_valid = 1'b0;
+    late_accepted = 1'b0;
+    if (!late_job_valid && jobs_on && $urandom_range(99) < late_pct) begin
+      htid = free_htid(0, TRACKERS - 1, job_valid ? int'(job.htid) : -1);
+      if (htid >= 0) begin
+        late_job_valid = 1'b1;
+        late_job       = make_late_job(htid);
+      end
+    end
+
     snp_ready = ($urandom_range(99) < ready_pct);
 
     // RSP lane of the next cycle
@@ -497,7 +573,7 @@ module tb_rb_snoop_engine;
       forced_rsp_valid = 1'b0;
     end else if (answers_on) begin
       if ($urandom_range(99) < bad_pct) begin
-        int kind = $urandom_range(8);
+        int kind = $urandom_range(9);
         if (make_bad_rsp(kind, rsp_next)) begin
           rsp_next_valid = 1'b1;
           next_bad_kind  = kind;
@@ -558,7 +634,7 @@ module tb_rb_snoop_engine;
         };
         rsp_collision = 1'b1;
       end else if ($urandom_range(99) < bad_pct) begin
-        int kind = $urandom_range(4);
+        int kind = $urandom_range(5);
         if (make_bad_dat(kind, dat_hdr)) begin
           dat_hdr_valid = 1'b1;
           dat_bad_kind  = kind;
@@ -592,7 +668,8 @@ module tb_rb_snoop_engine;
     int htid = int'(dat_hdr.htid);
     int agent = int'(dat_hdr.agent);
     if (!dat_hdr_valid || htid >= HTIDS || !live[htid]) return 1'b0;
-    if (dat_hdr.opcode != DAT_SNP_RESP_DATA || forward[htid] || !owes(htid, agent)) return 1'b0;
+    if (dat_hdr.opcode != DAT_SNP_RESP_DATA || forward[htid] || offer[htid] || !owes(htid, agent))
+      return 1'b0;
     // a SnpResp from the same agent in the same cycle is taken first
     if (rsp_taken && rsp_ev.htid == dat_hdr.htid && rsp_ev.agent == dat_hdr.agent) return 1'b0;
     return 1'b1;
@@ -611,6 +688,7 @@ module tb_rb_snoop_engine;
     if (in_reset) begin
       if (snp_valid !== 1'b0) fail("snoop flit offered in reset");
       if (bi_job_ready !== 1'b0) fail("BI job port ready in reset");
+      if (late_job_ready !== 1'b0) fail("late job port ready in reset");
       return;
     end
 
@@ -621,10 +699,24 @@ module tb_rb_snoop_engine;
     if (bi_job_ready !== ready_before) fail("BI ready depends on BI valid");
     bi_job_valid = !bi_job_valid;
     #0.01;
+    ready_before   = late_job_ready;
+    late_job_valid = !late_job_valid;
+    #0.01;
+    if (late_job_ready !== ready_before) fail("late ready depends on late valid");
+    late_job_valid = !late_job_valid;
+    #0.01;
     if (job_valid && bi_job_ready) fail("BI job port ready beside a tracker job");
+    if (job_valid && late_job_ready) fail("late job port ready beside a tracker job");
+    if (bi_job_valid && bi_job_ready && late_job_valid && late_job_ready) begin
+      fail("BI and late jobs taken in one cycle");
+    end
+    if (bi_job_valid && late_job_valid && !job_valid) side_both++;
     if (bi_job_valid && !job_valid && !bi_job_ready) bi_wait++;
     else bi_wait = 0;
-    if (bi_wait > 16) fail("BI job left waiting with no tracker job");
+    if (bi_wait > 1) fail("BI job left waiting with no tracker job");
+    if (late_job_valid && !job_valid && !late_job_ready) late_wait++;
+    else late_wait = 0;
+    if (late_wait > 1) fail("late job left waiting with no tracker job");
 
     // answers
     expect_rsp = expect_rsp_take();
@@ -657,8 +749,8 @@ module tb_rb_snoop_engine;
       if (!rsp_take) bad_refused[rsp_bad_kind]++;
     end
     if (dat_bad_kind >= 0) begin
-      bad_sent[9+dat_bad_kind]++;
-      if (!dat_take) bad_refused[9+dat_bad_kind]++;
+      bad_sent[10+dat_bad_kind]++;
+      if (!dat_take) bad_refused[10+dat_bad_kind]++;
     end
     if (rsp_collision && expect_rsp && dat_hdr_valid && !expect_dat &&
         rsp_ev.htid == dat_hdr.htid && rsp_ev.agent == dat_hdr.agent) begin
@@ -681,7 +773,12 @@ module tb_rb_snoop_engine;
       if (rsp_ev.opcode == RSP_COMP_ACK) begin
         owed[htid] = '0;
         fwd_successes++;
+        if (htid < TRACKERS && offer[htid] == 1'b0 && requester_is_late[htid]) late_forwards++;
       end else begin
+        if (offer[htid]) begin
+          offers_answered++;
+          if (rsp_ev.shared_credit) offers_accepted++;
+        end
         owed[htid][rsp_ev.agent] = 1'b0;
         if (rsp_ev.fwd_failed) begin
           flag_failed[htid] = 1'b1;
@@ -760,18 +857,25 @@ module tb_rb_snoop_engine;
       job_in      = 1'b1;
       bi_accepted = 1'b1;
       bi_taken++;
+    end else if (late_job_valid && late_job_ready) begin
+      taken_job     = late_job;
+      job_in        = 1'b1;
+      late_accepted = 1'b1;
+      late_taken++;
     end
     if (job_in) begin
       int htid = int'(taken_job.htid);
       if (live[htid]) fail($sformatf("test chose busy HTID %0d", htid));
       if (job_queue.size() == 0) idle_starts++;
-      owed[htid]        = taken_job.targets;
-      live[htid]        = 1'b1;
-      forward[htid]     = is_forward(taken_job.op);
-      requester[htid]   = int'(taken_job.fwd_agent);
-      flag_data[htid]   = 1'b0;
-      flag_dirty[htid]  = 1'b0;
-      flag_failed[htid] = 1'b0;
+      owed[htid]              = taken_job.targets;
+      live[htid]              = 1'b1;
+      forward[htid]           = is_forward(taken_job.op);
+      offer[htid]             = is_offer(taken_job.op);
+      requester_is_late[htid] = late_accepted && is_forward(taken_job.op);
+      requester[htid]         = int'(taken_job.fwd_agent);
+      flag_data[htid]         = 1'b0;
+      flag_dirty[htid]        = 1'b0;
+      flag_failed[htid]       = 1'b0;
       job_queue.push_back('{job: taken_job, left: taken_job.targets});
       jobs_taken++;
     end
@@ -815,6 +919,7 @@ module tb_rb_snoop_engine;
     foreach (owed[h]) owed[h] = '0;
     live                     = '0;
     forward                  = '0;
+    offer                    = '0;
     flag_data                = '0;
     flag_dirty               = '0;
     flag_failed              = '0;
@@ -834,11 +939,13 @@ module tb_rb_snoop_engine;
   // Reset asserted at a falling edge in the middle of whatever runs, then a
   // job in the first cycle after it.
   task automatic reset_dut(int cycles);
-    rst_n        = 1'b0;
-    in_reset     = 1'b1;
-    job_valid    = 1'b0;
-    bi_job_valid = 1'b0;
-    bi_accepted  = 1'b0;
+    rst_n          = 1'b0;
+    in_reset       = 1'b1;
+    job_valid      = 1'b0;
+    bi_job_valid   = 1'b0;
+    bi_accepted    = 1'b0;
+    late_job_valid = 1'b0;
+    late_accepted  = 1'b0;
     abandoned += $countones(live) + $countones(done_due);
     rsp_ev_valid  = 1'b0;
     dat_hdr_valid = 1'b0;
@@ -863,7 +970,8 @@ module tb_rb_snoop_engine;
     int limit = 0;
     bit saved = jobs_on;
     jobs_on = 1'b0;
-    while ((live != '0 || job_queue.size() != 0 || (bi_job_valid && !bi_accepted)) &&
+    while ((live != '0 || job_queue.size() != 0 || (bi_job_valid && !bi_accepted) ||
+            (late_job_valid && !late_accepted)) &&
            limit < 5000) begin
       tick();
       limit++;
@@ -966,6 +1074,7 @@ module tb_rb_snoop_engine;
     single_only = 1'b1;
     bad_pct     = 0;
     bi_pct      = 0;
+    late_pct    = 0;
     job_pct     = 100;
     ready_pct   = 100;
     max_latency = 6;
@@ -981,6 +1090,7 @@ module tb_rb_snoop_engine;
     single_only = 1'b0;
     bad_pct     = 8;
     bi_pct      = 10;
+    late_pct    = 10;
     job_pct     = 40;
     max_latency = 20;
   endtask
@@ -989,6 +1099,8 @@ module tb_rb_snoop_engine;
   initial begin
     job_valid      = 1'b0;
     bi_job_valid   = 1'b0;
+    late_job_valid = 1'b0;
+    late_job       = '0;
     snp_ready      = 1'b0;
     rsp_next_valid = 1'b0;
     rsp_ev_valid   = 1'b0;
@@ -1022,6 +1134,21 @@ module tb_rb_snoop_engine;
         test_stream();
         ready_pct = 60;
         run(4000);
+        // BI and late jobs waiting side by side, with no tracker job to take the cycle
+        job_pct     = 0;
+        bi_pct      = 100;
+        late_pct    = 100;
+        max_latency = 3;
+        ready_pct   = 100;
+        max_targets = 2;
+        run(3000);
+        ready_pct   = 60;
+        max_targets = AGENTS;
+        job_pct     = 40;
+        bi_pct      = 10;
+        late_pct    = 10;
+        max_latency = 20;
+        run(2000);
         drain();
         jobs_on = 1'b0;
         run(5);
@@ -1052,7 +1179,7 @@ module tb_rb_snoop_engine;
            collisions
            ));
     end
-    for (int kind = 0; kind < 14; kind++) begin
+    for (int kind = 0; kind < 16; kind++) begin
       if (bad_sent[kind] < 20)
         fail($sformatf("unexpected answer kind %0d sent only %0d times", kind, bad_sent[kind]));
       if (bad_refused[kind] != bad_sent[kind]) begin
@@ -1060,6 +1187,17 @@ module tb_rb_snoop_engine;
              "unexpected answer kind %0d taken %0d times", kind, bad_sent[kind] - bad_refused[kind]
              ));
       end
+    end
+    if (late_taken < 500 || offers_answered < 200 || offers_accepted < 50 ||
+        offers_answered - offers_accepted < 50 || late_forwards < 50 || side_both < 200) begin
+      fail($sformatf(
+           "late jobs: %0d taken, %0d offers answered, %0d accepted, %0d forwards served, %0d both waiting",
+           late_taken,
+           offers_answered,
+           offers_accepted,
+           late_forwards,
+           side_both
+           ));
     end
     if (double_dones < 2 || other_events < 50 || resets < 2 || first_jobs != resets) begin
       fail($sformatf(
@@ -1078,6 +1216,9 @@ module tb_rb_snoop_engine;
     $display("%0d SnpResp or CompAck taken, %0d cycles with two completions, %0d double answers",
              rsp_taken, double_dones, collisions);
     $display("%0d jobs found the engine idle, %0d resets", idle_starts, resets);
+    $display(
+        "%0d late jobs, %0d offers answered (%0d accepted), %0d late forwards served, %0d cycles with BI and late jobs both waiting",
+        late_taken, offers_answered, offers_accepted, late_forwards, side_both);
     $display(
         "throughput %.3f flits per cycle on single-target jobs, first flit %0d cycle after an idle job",
         throughput, latency_max);

@@ -8,6 +8,7 @@ module formal_snoop_answers
   logic [  HTIDS-1:0]              live_q;
   logic [  HTIDS-1:0][ AGENTS-1:0] owed_q;
   logic [  HTIDS-1:0]              forward_q;
+  logic [  HTIDS-1:0]              offer_q;
   logic [  HTIDS-1:0][AGENT_W-1:0] requester_q;
   logic [  HTIDS-1:0]              done_q;
   logic [  HTIDS-1:0]              data_q;
@@ -21,8 +22,8 @@ module formal_snoop_answers
   // A SnpResp or data header counts when it comes from a target still owed
   // on a live job of that HTID and no data of that agent is in flight. A
   // forward job counts a failed SnpResp from its target or the requester's
-  // CompAck. A SnpResp and a header of one agent in one cycle count once, as
-  // the SnpResp.
+  // CompAck. An offer counts only a SnpResp without fwd_failed. A SnpResp
+  // and a header of one agent in one cycle count once, as the SnpResp.
   logic [ HTID_W-1:0]              rsp_htid;
   logic [AGENT_W-1:0]              rsp_agent;
   logic [ HTID_W-1:0]              hdr_htid;
@@ -53,7 +54,7 @@ module formal_snoop_answers
     end
     if (dat_hdr_valid_i && hdr_known && live_q[hdr_htid]) begin
       hdr_answer = dat_hdr_i.opcode == DAT_SNP_RESP_DATA && !forward_q[hdr_htid] &&
-          owed_q[hdr_htid][hdr_agent] &&
+          !offer_q[hdr_htid] && owed_q[hdr_htid][hdr_agent] &&
           !(header_q && header_htid_q == hdr_htid && header_agent_q == hdr_agent) &&
           !(rsp_answer && rsp_htid == hdr_htid && rsp_agent == hdr_agent);
     end
@@ -108,6 +109,7 @@ module formal_snoop_answers
     header_agent_q <= hdr_agent;
     if (job_accept) begin
       forward_q[job.htid]   <= is_forward(job.op);
+      offer_q[job.htid]     <= is_offer(job.op);
       requester_q[job.htid] <= job.fwd_agent;
     end
   end
@@ -121,9 +123,12 @@ module formal_snoop_answers
       if (job_accept) begin
         assume (32'(job.htid) < HTIDS);
         assume (!live_q[job.htid]);
-        assume (job.op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_ONCE, SNP_UNIQUE});
+        assume (job.op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_ONCE, SNP_UNIQUE,
+                               SNP_STASH_SHARED, SNP_STASH_UNIQUE});
         assume (job.targets != '0);
-        if (is_forward(job.op)) assume ($countones(job.targets) == 1 && !job.data_valid);
+        if (is_forward(job.op) || is_offer(job.op)) begin
+          assume ($countones(job.targets) == 1 && !job.data_valid);
+        end
         if (job.data_valid) assume (job.targets[job.data_agent]);
       end
       if (header_q) begin
@@ -148,6 +153,11 @@ module formal_snoop_answers
       assert (data == data_q);
       assert (dirty == dirty_q);
       assert (fwd_failed == failed_q);
+
+      // BI and late jobs are taken one at a time, and each waits at most one
+      // cycle free of tracker jobs
+      assert (!(bi_accept && late_accept));
+      assert (bi_wait_q <= 2'd1 && late_wait_q <= 2'd1);
     end
   end
 
@@ -162,13 +172,17 @@ module formal_snoop_answers
         assert (u_engine.dat_agent_q == header_agent_q);
         assert (32'(header_htid_q) < HTIDS);
         assert (live_q[header_htid_q] && owed_q[header_htid_q][header_agent_q]);
-        assert (!forward_q[header_htid_q]);
+        assert (!forward_q[header_htid_q] && !offer_q[header_htid_q]);
       end
+      if (bi_wait_q != '0) assert (!u_engine.late_turn_q);
+      if (late_wait_q != '0) assert (u_engine.late_turn_q);
       for (int h = 0; h < HTIDS; h++) begin
         assert (u_engine.pending_q[h] == owed_q[h]);
         assert (live_q[h] == (owed_q[h] != '0));
         if (live_q[h]) begin
           assert (u_engine.forward_q[h] == forward_q[h]);
+          assert (u_engine.offer_q[h] == offer_q[h]);
+          if (offer_q[h]) assert ($countones(owed_q[h]) == 1);
           if (forward_q[h]) begin
             assert (u_engine.requester_q[h] == requester_q[h]);
             assert ($countones(owed_q[h]) == 1);
@@ -184,6 +198,9 @@ module formal_snoop_answers
       cover (done[0] && dirty[0]);
       cover (done[HTIDS-1] && fwd_failed[HTIDS-1]);
       cover (done[1] && !data[1] && !fwd_failed[1]);
+      cover (done[2] && offer_q[2]);
+      cover (late_accept && bi_job_valid_i);
+      cover (bi_accept && late_job_valid_i);
     end
   end
 

@@ -40,9 +40,12 @@ module formal_snoop_expansion
       if (job_accept) begin
         assume (32'(job.htid) < HTIDS);
         assume (unsent_q[job.htid] == '0);
-        assume (job.op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_ONCE, SNP_UNIQUE});
+        assume (job.op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD, SNP_ONCE, SNP_UNIQUE,
+                               SNP_STASH_SHARED, SNP_STASH_UNIQUE});
         assume (job.targets != '0);
-        if (is_forward(job.op)) assume ($countones(job.targets) == 1 && !job.data_valid);
+        if (is_forward(job.op) || is_offer(job.op)) begin
+          assume ($countones(job.targets) == 1 && !job.data_valid);
+        end
         if (job.data_valid) assume (job.targets[job.data_agent]);
       end
       assume (!rsp_next_valid_i);
