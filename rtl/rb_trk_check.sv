@@ -23,7 +23,7 @@ module rb_trk_check
     input logic [TRACKERS-1:0] wait_copy_back_i,
     input logic [TRACKERS-1:0] wait_operand_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input rb_req_t [TRACKERS-1:0] req_i,  // record bus, only the requester read
+    input rb_req_t [TRACKERS-1:0] req_i,  // record bus, only the requester and stash fields read
     /* verilator lint_on UNUSEDSIGNAL */
 
     // commits
@@ -58,13 +58,24 @@ module rb_trk_check
   logic    operand_now;
   logic    copy_back_accept;
   logic    operand_accept;
+  logic    ack_party;
+  /* verilator lint_off UNUSEDSIGNAL */
+  rb_req_t ack_req;  // only the requester and stash fields read
+  /* verilator lint_on UNUSEDSIGNAL */
   rb_err_t rsp_err;
+
+  // A stash owes CompAcks to two agents, R and T, so only those two may close one. An I/O
+  // requester sends none.
+  assign ack_req = req_i[slot_of(rsp_ev_i.htid)];
+  assign ack_party = !is_stash(
+      ack_req.op
+  ) || (!ack_req.io && rsp_ev_i.agent == ack_req.src) || rsp_ev_i.agent == ack_req.stash_tgt;
 
   assign rsp_expected = rsp_take_i || (rsp_ev_i.opcode == RSP_COMP_ACK && in_trackers(
       rsp_ev_i.htid
   ) && wait_ack_i[slot_of(
       rsp_ev_i.htid
-  )]);
+  )] && ack_party);
 
   assign copy_back_now = dat_ev_valid_i && dat_ev_i.opcode == DAT_COPY_BACK
                       && dat_ev_i.htid == dat_hdr_i.htid;
@@ -115,9 +126,11 @@ module rb_trk_check
   end
 
   `include "rb_assert.svh"
+  // T's CompAck that ends a stash forward goes to the engine while R's may still be owed.
   `RB_ASSERT_IMPL(a_ack_one_owner,
                   rsp_take_i && rsp_ev_valid_i && rsp_ev_i.opcode == RSP_COMP_ACK && in_trackers(
-                  rsp_ev_i.htid), !wait_ack_i[slot_of(rsp_ev_i.htid)])
+                  rsp_ev_i.htid), is_stash(ack_req.op
+                  ) ? rsp_ev_i.agent == ack_req.stash_tgt : !wait_ack_i[slot_of(rsp_ev_i.htid)])
   `RB_ASSERT_IMPL(a_copy_back_waited, dat_ev_valid_i && dat_ev_i.opcode == DAT_COPY_BACK,
                   in_trackers(dat_ev_i.htid) && wait_copy_back_i[slot_of(dat_ev_i.htid)])
   `RB_ASSERT_IMPL(a_operand_waited, dat_ev_valid_i && dat_ev_i.opcode == DAT_ATOMIC_DATA,
