@@ -28,6 +28,10 @@ module rb_trk_resources
     input logic [TRACKERS-1:0] old_req_i,
     input logic [TRACKERS-1:0] old_write_i,
     input logic [TRACKERS-1:0] io_write_i,
+    input logic [TRACKERS-1:0] late_job_req_i,
+    input rb_snp_job_t [TRACKERS-1:0] late_job_i,
+    input logic [TRACKERS-1:0] decline_req_i,
+    input logic [TRACKERS-1:0] wdone_req_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input rb_req_t [TRACKERS-1:0] req_i,  // record bus, only the I/O port and slot read
     /* verilator lint_on UNUSEDSIGNAL */
@@ -50,6 +54,9 @@ module rb_trk_resources
     output logic [TRACKERS-1:0] slot_grant_o,
     output logic [TRACKERS-1:0] run_grant_o,
     output logic [TRACKERS-1:0] old_grant_o,
+    output logic [TRACKERS-1:0] late_job_grant_o,
+    output logic [TRACKERS-1:0] decline_grant_o,
+    output logic [TRACKERS-1:0] wdone_grant_o,
 
     // back-invalidation engine
     input  logic                    bi_mwr_valid_i,
@@ -62,6 +69,9 @@ module rb_trk_resources
     // snoop engine
     output logic snp_job_valid_o,
     output rb_snp_job_t snp_job_o,
+    output logic late_job_valid_o,
+    output rb_snp_job_t late_job_o,
+    input logic late_job_ready_i,
 
     // memory port
     output logic mrd_valid_o,
@@ -93,6 +103,13 @@ module rb_trk_resources
     output logic [TXN_W-1:0] io_wdone_slot_o,
 
     // replay queue and pool
+    input logic park_retry_valid_i,
+    output logic park_retry_ready_o,
+    input logic [HTID_W-1:0] park_retry_htid_i,
+    output logic retry_valid_o,
+    output logic [HTID_W-1:0] retry_htid_o,
+    output logic retry_decline_o,
+    input logic retry_ready_i,
     output logic handoff_valid_o,
     output logic [HTID_W-1:0] handoff_htid_o,
     input logic handoff_ready_i,
@@ -122,6 +139,8 @@ module rb_trk_resources
   localparam int FREE_W = HTID_W + SET_W;
   localparam int RUN_W = $bits(rb_atomic_run_t);
   localparam int OLD_W = HTID_W + 1;
+  localparam int JOB_W = $bits(rb_snp_job_t);
+  localparam int WDONE_W = IO_W + TXN_W;
 
   function automatic logic in_trackers(logic [HTID_W-1:0] htid);
     return htid < HTID_W'(TRACKERS);
@@ -139,13 +158,17 @@ module rb_trk_resources
   logic [TRACKERS-1:0][HTID_W-1:0] htid_data;
   logic [TRACKERS-1:0][FREE_W-1:0] free_data;
   logic [TRACKERS-1:0][OLD_W-1:0] old_data;
+  logic [TRACKERS-1:0][WDONE_W-1:0] wdone_data;
+  logic [TRACKERS-1:0] io_request;
 
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      mwr_data[t]  = {mwr_masked_i[t], mwr_i[t]};
-      htid_data[t] = HTID_W'(t);
-      free_data[t] = {HTID_W'(t), set_i[t]};
-      old_data[t]  = {HTID_W'(t), old_write_i[t]};
+      mwr_data[t]   = {mwr_masked_i[t], mwr_i[t]};
+      htid_data[t]  = HTID_W'(t);
+      free_data[t]  = {HTID_W'(t), set_i[t]};
+      old_data[t]   = {HTID_W'(t), old_write_i[t]};
+      wdone_data[t] = {req_i[t].src[IO_W-1:0], req_i[t].txn_id};
+      io_request[t] = req_i[t].io;
     end
   end
 
@@ -167,6 +190,21 @@ module rb_trk_resources
       snp_job_o.fwd_txn_id = commit_i.req.txn_id;
     end
   end
+
+  // Offers and stash forwards go once the tracker's previous job is done, so they queue here.
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(JOB_W)
+  ) u_late_job_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (late_job_req_i),
+      .data_i (late_job_i),
+      .grant_o(late_job_grant_o),
+      .valid_o(late_job_valid_o),
+      .data_o (late_job_o),
+      .ready_i(late_job_ready_i)
+  );
 
   // MEMORY READS
   rb_trk_sched #(
@@ -254,20 +292,47 @@ module rb_trk_resources
       .ready_i(io_cmd_ready_i)
   );
 
-  // The port learns that a line write has finished once the memory port has taken it.
+  // The port learns that a line write has finished once the memory port has taken it, or,
+  // for an accepted write stash, once T has the line.
+  logic               taken_wdone;
+  logic               stash_wdone_valid;
+  logic [WDONE_W-1:0] stash_wdone;
+
+  // A memory port take cannot wait, so it goes first. The port's write queue bounds how long
+  // takes can follow each other, so a stash's done still leaves.
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(WDONE_W)
+  ) u_wdone_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (wdone_req_i),
+      .data_i (wdone_data),
+      .grant_o(wdone_grant_o),
+      .valid_o(stash_wdone_valid),
+      .data_o (stash_wdone),
+      .ready_i(!taken_wdone)
+  );
+
+  assign taken_wdone = mwr_taken_valid_i && in_trackers(
+      mwr_taken_htid_i
+  ) && io_write_i[slot_of(
+      mwr_taken_htid_i
+  )];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       io_wdone_valid_o <= 1'b0;
       io_wdone_port_o  <= '0;
       io_wdone_slot_o  <= '0;
     end else begin
-      io_wdone_valid_o <= mwr_taken_valid_i && in_trackers(
-          mwr_taken_htid_i
-      ) && io_write_i[slot_of(
-          mwr_taken_htid_i
-      )];
-      io_wdone_port_o <= req_i[slot_of(mwr_taken_htid_i)].src[IO_W-1:0];
-      io_wdone_slot_o <= req_i[slot_of(mwr_taken_htid_i)].txn_id;
+      io_wdone_valid_o <= taken_wdone || stash_wdone_valid;
+      if (taken_wdone) begin
+        io_wdone_port_o <= req_i[slot_of(mwr_taken_htid_i)].src[IO_W-1:0];
+        io_wdone_slot_o <= req_i[slot_of(mwr_taken_htid_i)].txn_id;
+      end else begin
+        {io_wdone_port_o, io_wdone_slot_o} <= stash_wdone;
+      end
     end
   end
 
@@ -299,6 +364,42 @@ module rb_trk_resources
       .valid_o(dat_valid_o),
       .data_o (dat_o),
       .ready_i(dat_ready_i)
+  );
+
+  // RETRIES AND DECLINE REPLAYS
+  // Both replay a tracker by its HTID through one port, taking turns when both wait.
+  logic              decline_valid;
+  logic              decline_ready;
+  logic [HTID_W-1:0] decline_htid;
+
+  rb_trk_sched #(
+      .N(TRACKERS),
+      .W(HTID_W)
+  ) u_decline_sched (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (decline_req_i),
+      .data_i (htid_data),
+      .grant_o(decline_grant_o),
+      .valid_o(decline_valid),
+      .data_o (decline_htid),
+      .ready_i(decline_ready)
+  );
+
+  rb_stream_merge #(
+      .W(HTID_W + 1)
+  ) u_retry_merge (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .a_valid_i(park_retry_valid_i),
+      .a_ready_o(park_retry_ready_o),
+      .a_data_i ({1'b0, park_retry_htid_i}),
+      .b_valid_i(decline_valid),
+      .b_ready_o(decline_ready),
+      .b_data_i ({1'b1, decline_htid}),
+      .valid_o  (retry_valid_o),
+      .ready_i  (retry_ready_i),
+      .data_o   ({retry_decline_o, retry_htid_o})
   );
 
   // HANDOFF, FREE AND DONE
@@ -413,15 +514,16 @@ module rb_trk_resources
   `include "rb_assert.svh"
   `RB_ASSERT_IMPL(
       a_snoop_plan_txn, snp_job_valid_o,
-      commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_ATOMIC, TXN_IO_READ, TXN_IO_WRITE})
+      commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_ATOMIC, TXN_IO_READ, TXN_IO_WRITE, TXN_STASH})
   `RB_ASSERT_IMPL(a_snoop_has_targets, snp_job_valid_o, commit_i.plan.snp_targets != '0)
   `RB_ASSERT_IMPL(a_forward_one_target,
                   snp_job_valid_o && snp_job_o.op inside {SNP_SHARED_FWD, SNP_UNIQUE_FWD}, $onehot
                   (commit_i.plan.snp_targets) && !commit_i.plan.snp_data_valid)
-  // An Atomic also snoops its own requester, to collect a dirty copy.
-  `RB_ASSERT_IMPL(a_snoop_not_requester,
-                  snp_job_valid_o && !commit_i.req.io && commit_i.plan.txn != TXN_ATOMIC,
-                  !commit_i.plan.snp_targets[commit_i.req.src])
+  // An Atomic or StashOnceUnique also snoops its own requester, to collect a dirty copy.
+  `RB_ASSERT_IMPL(
+      a_snoop_not_requester,
+      snp_job_valid_o && !commit_i.req.io && !(commit_i.plan.txn inside {TXN_ATOMIC, TXN_STASH}),
+      !commit_i.plan.snp_targets[commit_i.req.src])
 
   // A requester holds its request until the grant arrives.
   `RB_ASSERT(a_mrd_grant_requested, (mrd_grant_o & ~mrd_req_i) == '0)
@@ -435,8 +537,13 @@ module rb_trk_resources
   `RB_ASSERT(a_slot_grant_requested, (slot_grant_o & ~slot_req_i) == '0)
   `RB_ASSERT(a_run_grant_requested, (run_grant_o & ~run_req_i) == '0)
   `RB_ASSERT(a_old_grant_requested, (old_grant_o & ~old_req_i) == '0)
+  `RB_ASSERT(a_late_job_grant_requested, (late_job_grant_o & ~late_job_req_i) == '0)
+  `RB_ASSERT(a_decline_grant_requested, (decline_grant_o & ~decline_req_i) == '0)
+  `RB_ASSERT(a_wdone_grant_requested, (wdone_grant_o & ~wdone_req_i) == '0)
+  `RB_ASSERT(a_stash_wdone_io, (wdone_req_i & ~io_request) == '0)
 
   `RB_ASSERT_IMPL(a_mwr_taken_in_range, mwr_taken_valid_i, is_htid(mwr_taken_htid_i))
-  `RB_ASSERT_KNOWN(a_outputs_known, {free_valid_o, done_valid_o, io_wdone_valid_o})
+  `RB_ASSERT_KNOWN(a_outputs_known, {free_valid_o, done_valid_o, io_wdone_valid_o,
+                                     late_job_valid_o, retry_valid_o})
 
 endmodule
