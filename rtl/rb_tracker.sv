@@ -40,6 +40,7 @@ module rb_tracker
     input logic handoff_ready_i,
     output logic retry_valid_o,
     output logic [HTID_W-1:0] retry_htid_o,
+    output logic retry_decline_o,  // the retry replays a declined stash
     input logic retry_ready_i,
     output logic [PARTITIONS-1:0] park_full_o,
     output logic list_move_valid_o,
@@ -101,6 +102,9 @@ module rb_tracker
     output logic bi_job_valid_o,
     input logic bi_job_ready_i,
     output rb_snp_job_t bi_job_o,
+    output logic late_job_valid_o,
+    output rb_snp_job_t late_job_o,
+    input logic late_job_ready_i,
     input logic [HTIDS-1:0] snp_done_i,
     input logic [HTIDS-1:0] snp_dirty_i,
     // BI entries never ask for data or a forward, so these bits are read for trackers only.
@@ -123,6 +127,11 @@ module rb_tracker
     // completions and errors
     output logic done_valid_o,
     output logic [PART_W-1:0] done_partition_o,
+    output logic stash_placed_valid_o,
+    output logic stash_declined_valid_o,
+    output logic [PART_W-1:0] stash_answer_part_o,
+    output logic stash_failed_valid_o,  // partial write stash whose memory read failed
+    output logic [PART_W-1:0] stash_failed_part_o,
     output logic err_valid_o,
     output rb_err_t err_o,
     output logic bad_atomic_valid_o,
@@ -135,6 +144,7 @@ module rb_tracker
   localparam int IO_CMD_W = $bits(rb_io_cmd_t);
   localparam int FREE_W = HTID_W + SET_W;
   localparam int RUN_W = $bits(rb_atomic_run_t);
+  localparam int JOB_W = $bits(rb_snp_job_t);
 
   function automatic logic in_trackers(logic [HTID_W-1:0] htid);
     return htid < HTID_W'(TRACKERS);
@@ -189,6 +199,11 @@ module rb_tracker
   logic       [TRACKERS-1:0]               gift_set;
   logic       [TRACKERS-1:0]               gift_release;
   logic       [TRACKERS-1:0]               set_parked;
+  logic       [TRACKERS-1:0]               offer_answer;
+  logic       [TRACKERS-1:0]               decline_done;
+  logic       [TRACKERS-1:0]               late_job_grant;
+  logic       [TRACKERS-1:0]               decline_grant;
+  logic       [TRACKERS-1:0]               wdone_grant;
 
   logic       [TRACKERS-1:0]               mrd_req;
   logic       [TRACKERS-1:0][   MRD_W-1:0] mrd_data;
@@ -224,10 +239,18 @@ module rb_tracker
   logic       [TRACKERS-1:0]               wait_taken;
   logic       [TRACKERS-1:0]               wait_sent;
   logic       [TRACKERS-1:0]               snoop_wait;
+  logic       [TRACKERS-1:0]               late_job_req;
+  logic       [TRACKERS-1:0][   JOB_W-1:0] late_job;
+  logic       [TRACKERS-1:0]               decline_req;
+  logic       [TRACKERS-1:0]               wdone_req;
+  logic       [TRACKERS-1:0]               stash_answer;
+  logic       [TRACKERS-1:0]               stash_accepted;
+  logic       [TRACKERS-1:0]               stash_failed;
 
   logic                                    free_valid;
   logic       [  FREE_W-1:0]               free_out;
   logic                                    commit_start;
+  logic                                    commit_decline;
   logic       [  HTID_W-1:0]               gift_deliver_from;
   logic       [   WAY_W-1:0]               gift_deliver_way;
   logic                                    commit_park;
@@ -249,26 +272,41 @@ module rb_tracker
     owner_commit.htid = commit_owner_i;
   end
 
-  assign commit_start    = commit_valid_i && commit_i.action == ACT_START;
+  // A decline replay only takes T out of the entry. Its tracker is still running, so the commit
+  // is no start for the trackers, the pool or the way hand-over.
+  assign commit_decline  = commit_valid_i && commit_i.kind == PK_DECLINE;
+  assign commit_start    = commit_valid_i && commit_i.action == ACT_START && !commit_decline;
   assign commit_park     = commit_valid_i && commit_i.action == ACT_PARK;
   assign commit_link     = commit_valid_i && commit_i.action == ACT_LINK;
   assign victim_handover = commit_valid_i && commit_i.victim_valid;
 
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      cmt[t]       = (commit_start || commit_park) && owner_commit.htid == HTID_W'(t);
-      link[t]      = commit_link && commit_i.htid == HTID_W'(t);
-      handover[t]  = victim_handover && commit_i.handover_htid == HTID_W'(t);
-      unreserve[t] = bi_free_valid && bi_free_htid == HTID_W'(t);
+      cmt[t]          = (commit_start || commit_park) && owner_commit.htid == HTID_W'(t);
+      link[t]         = commit_link && commit_i.htid == HTID_W'(t);
+      handover[t]     = victim_handover && commit_i.handover_htid == HTID_W'(t);
+      unreserve[t]    = bi_free_valid && bi_free_htid == HTID_W'(t);
+      decline_done[t] = commit_decline && owner_commit.htid == HTID_W'(t);
     end
   end
 
   // INBOUND EVENT DECODE
   // A CompAck that retires a forward also reaches its tracker, which is still snooping and ignores
-  // it, so the engine's late take is kept off this path.
+  // it, so the engine's late take is kept off this path. An offer answer is a SnpResp that the
+  // engine takes, and its accept bit, txn_id and sender are read by the tracker waiting for it.
+  logic               offer_accept;
+  logic [  TXN_W-1:0] offer_txn_id;
+  logic [AGENT_W-1:0] ack_agent;
+
+  assign offer_accept = rsp_stash_accept(rsp_ev_i);
+  assign offer_txn_id = rsp_ev_i.txn_id;
+  assign ack_agent    = rsp_ev_i.agent;
+
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
       ack[t] = rsp_ev_valid_i && rsp_ev_i.opcode == RSP_COMP_ACK && rsp_ev_i.htid == HTID_W'(t);
+      offer_answer[t] = rsp_ev_valid_i && rsp_take_i && rsp_ev_i.opcode == RSP_SNP_RESP
+                     && rsp_ev_i.htid == HTID_W'(t);
       copy_back[t] = dat_ev_valid_i && dat_ev_i.opcode == DAT_COPY_BACK
                   && dat_ev_i.htid == HTID_W'(t);
       mrd_done[t] = mrd_done_valid_i && mrd_done_htid_i == HTID_W'(t);
@@ -334,6 +372,14 @@ module rb_tracker
         .gift_way_i       (gift_deliver_way),
         .gift_from_i      (gift_deliver_from),
         .gift_release_i   (gift_release[t]),
+        .offer_answer_i   (offer_answer[t]),
+        .offer_accept_i   (offer_accept),
+        .offer_txn_id_i   (offer_txn_id),
+        .ack_agent_i      (ack_agent),
+        .decline_done_i   (decline_done[t]),
+        .late_job_grant_i (late_job_grant[t]),
+        .decline_grant_i  (decline_grant[t]),
+        .wdone_grant_i    (wdone_grant[t]),
         .mrd_req_o        (mrd_req[t]),
         .mrd_o            (mrd_data[t]),
         .mwr_req_o        (mwr_req[t]),
@@ -376,7 +422,14 @@ module rb_tracker
         .wait_taken_o     (wait_taken[t]),
         .wait_sent_o      (wait_sent[t]),
         .wait_operand_o   (wait_operand[t]),
-        .snoop_wait_o     (snoop_wait[t])
+        .snoop_wait_o     (snoop_wait[t]),
+        .late_job_req_o   (late_job_req[t]),
+        .late_job_o       (late_job[t]),
+        .decline_req_o    (decline_req[t]),
+        .wdone_req_o      (wdone_req[t]),
+        .stash_answer_o   (stash_answer[t]),
+        .stash_accepted_o (stash_accepted[t]),
+        .stash_failed_o   (stash_failed[t])
     );
   end
 
@@ -446,6 +499,10 @@ module rb_tracker
   assign list_move_to_o    = bi_move_to;
 
   // RESOURCE SCHEDULERS
+  logic              park_retry_valid;
+  logic              park_retry_ready;
+  logic [HTID_W-1:0] park_retry_htid;
+
   rb_trk_resources u_resources (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -471,6 +528,10 @@ module rb_tracker
       .old_req_i         (old_req),
       .old_write_i       (old_write),
       .io_write_i        (io_write),
+      .late_job_req_i    (late_job_req),
+      .late_job_i        (late_job),
+      .decline_req_i     (decline_req),
+      .wdone_req_i       (wdone_req),
       .req_i             (req),
       .commit_start_i    (commit_start),
       .commit_i          (owner_commit),
@@ -485,6 +546,9 @@ module rb_tracker
       .slot_grant_o      (slot_grant),
       .run_grant_o       (run_grant),
       .old_grant_o       (old_grant),
+      .late_job_grant_o  (late_job_grant),
+      .decline_grant_o   (decline_grant),
+      .wdone_grant_o     (wdone_grant),
       .bi_mwr_valid_i    (bi_mwr_valid),
       .bi_mwr_ready_o    (bi_mwr_ready),
       .bi_mwr_i          (bi_mwr),
@@ -493,6 +557,9 @@ module rb_tracker
       .bi_handoff_htid_i (bi_handoff_htid),
       .snp_job_valid_o   (snp_job_valid_o),
       .snp_job_o         (snp_job_o),
+      .late_job_valid_o  (late_job_valid_o),
+      .late_job_o        (late_job_o),
+      .late_job_ready_i  (late_job_ready_i),
       .mrd_valid_o       (mrd_valid_o),
       .mrd_o             (mrd_o),
       .mrd_ready_i       (mrd_ready_i),
@@ -516,6 +583,13 @@ module rb_tracker
       .io_wdone_valid_o  (io_wdone_valid_o),
       .io_wdone_port_o   (io_wdone_port_o),
       .io_wdone_slot_o   (io_wdone_slot_o),
+      .park_retry_valid_i(park_retry_valid),
+      .park_retry_ready_o(park_retry_ready),
+      .park_retry_htid_i (park_retry_htid),
+      .retry_valid_o     (retry_valid_o),
+      .retry_htid_o      (retry_htid_o),
+      .retry_decline_o   (retry_decline_o),
+      .retry_ready_i     (retry_ready_i),
       .handoff_valid_o   (handoff_valid_o),
       .handoff_htid_o    (handoff_htid_o),
       .handoff_ready_i   (handoff_ready_i),
@@ -558,9 +632,9 @@ module rb_tracker
       .bi_ready_i      (bi_free_ok_o && handover_ok_o),
       .bi_free_soon_i  (bi_free_soon),
       .bi_wait_o       (bi_wait_o),
-      .retry_valid_o   (retry_valid_o),
-      .retry_htid_o    (retry_htid_o),
-      .retry_ready_i   (retry_ready_i),
+      .retry_valid_o   (park_retry_valid),
+      .retry_htid_o    (park_retry_htid),
+      .retry_ready_i   (park_retry_ready),
       .park_full_o     (park_full_o)
   );
 
@@ -618,6 +692,37 @@ module rb_tracker
       .bad_atomic_o      (bad_atomic_o)
   );
 
+  // STASH COUNTER EVENTS
+  // One RSP event per cycle, so at most one offer is answered in a cycle. A failed read is
+  // reported on its read's done, also one per cycle.
+  logic [PART_W-1:0] answer_part;
+  logic [PART_W-1:0] failed_part;
+
+  always_comb begin
+    answer_part = '0;
+    failed_part = '0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      answer_part |= stash_answer[t] ? partition[t] : '0;
+      failed_part |= stash_failed[t] ? partition[t] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stash_placed_valid_o   <= 1'b0;
+      stash_declined_valid_o <= 1'b0;
+      stash_answer_part_o    <= '0;
+      stash_failed_valid_o   <= 1'b0;
+      stash_failed_part_o    <= '0;
+    end else begin
+      stash_placed_valid_o   <= |(stash_answer & stash_accepted);
+      stash_declined_valid_o <= |(stash_answer & ~stash_accepted);
+      stash_answer_part_o    <= answer_part;
+      stash_failed_valid_o   <= |stash_failed;
+      stash_failed_part_o    <= failed_part;
+    end
+  end
+
   // RETRY READ PORT
   // Read at A0, so the arbiter has the line for the bank address at A1.
   assign retry_rd_req_o = req[slot_of(retry_rd_htid_i)];
@@ -662,12 +767,26 @@ module rb_tracker
                   commit_i.victim_valid && commit_i.victim_from_htid == commit_i.handover_htid)
   `RB_ASSERT_IMPL(
       a_txn_supported, commit_start,
-      commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_COPY_BACK, TXN_EVICT, TXN_ATOMIC, TXN_ERROR, TXN_IO_READ, TXN_IO_WRITE})
+      commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE, TXN_UPGRADE, TXN_COPY_BACK, TXN_EVICT, TXN_ATOMIC, TXN_ERROR, TXN_IO_READ, TXN_IO_WRITE, TXN_STASH})
+  // A decline replay names its own running tracker and changes nothing but the entry.
+  `RB_ASSERT_IMPL(a_decline_own_tracker, commit_decline,
+                  commit_i.action == ACT_START && in_trackers(owner_commit.htid) && !idle[slot_of(
+                  owner_commit.htid)])
+  `RB_ASSERT_IMPL(a_decline_changes_entry_only, commit_decline,
+                  !commit_i.victim_valid && commit_i.plan.snp_op == SNP_NONE && is_stash(
+                  commit_i.req.op))
 
   // SNOOPS
   `RB_ASSERT_IMPL(a_snoop_done_waited, |snp_done_i[TRACKERS-1:0],
                   (snp_done_i[TRACKERS-1:0] & ~snoop_wait) == '0)
   `RB_ASSERT_IMPL(a_snoop_job_idle_htid, snp_job_valid_o, !snoop_wait[slot_of(owner_commit.htid)])
+
+  `RB_ASSERT_IMPL(a_late_job_tracker, late_job_valid_o, in_trackers(late_job_o.htid))
+
+  // STASHES
+  `RB_ASSERT(a_one_offer_answer, $onehot0(stash_answer))
+  `RB_ASSERT(a_answer_is_offer, (stash_answer & ~offer_answer) == '0)
+  `RB_ASSERT(a_one_failed_read, $onehot0(stash_failed))
 
   `RB_ASSERT_IMPL(a_slot_done_expected, atm_slot_done_valid_i, in_trackers(atm_slot_done_htid_i))
   `RB_ASSERT_IMPL(a_line_done_expected, atm_line_done_valid_i, in_trackers(atm_line_done_htid_i))
@@ -688,7 +807,8 @@ module rb_tracker
                                      snp_job_valid_o, dat_accept_o, handoff_valid_o, retry_valid_o,
                                      done_valid_o, atm_slot_valid_o, atm_run_valid_o,
                                      atm_old_valid_o, err_valid_o, can_reserve_o, handover_ok_o,
-                                     bi_free_ok_o})
+                                     bi_free_ok_o, late_job_valid_o, stash_placed_valid_o,
+                                     stash_declined_valid_o, stash_failed_valid_o})
   `RB_ASSERT_KNOWN(a_owner_known, {owner_valid_o, pin_valid_o, gift_valid_o})
 
 endmodule
