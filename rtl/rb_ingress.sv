@@ -249,24 +249,29 @@ module rb_ingress
   end
 
   // MESH FLIT CHECKS
-  logic                take_mesh;
-  logic [IO_PORTS-1:0] take_io;
-  logic [ AGENT_W-1:0] mesh_src;
-  logic                mesh_return;
-  logic                mesh_bad_op;
-  logic [ COUNT_W-1:0] mesh_held_shared;
-  logic                mesh_has_credit;
-  logic                mesh_return_ok;
-  logic                mesh_wrong_slice;
-  logic                mesh_no_credit;  // credit overflow, flit dropped
-  logic                mesh_refused;  // credit given back with an error Comp
-  logic                mesh_accept;
-  logic                mesh_return_take;
+  logic                   take_mesh;
+  logic [   IO_PORTS-1:0] take_io;
+  logic [    AGENT_W-1:0] mesh_src;
+  logic                   mesh_return;
+  logic                   mesh_bad_op;
+  logic [    COUNT_W-1:0] mesh_held_shared;
+  logic                   mesh_has_credit;
+  logic                   mesh_return_ok;
+  logic                   mesh_wrong_slice;
+  logic                   mesh_stash;
+  logic [STASH_TGT_W-1:0] mesh_stash_tgt;
+  logic                   mesh_bad_stash;
+  logic                   mesh_flit_bad;
+  logic                   mesh_no_credit;  // credit overflow, flit dropped
+  logic                   mesh_refused;  // credit given back with an error Comp
+  logic                   mesh_accept;
+  logic                   mesh_return_take;
 
   assign take_mesh = source_any && (source_sel == '0);
   assign mesh_src = link_head.src;
   assign mesh_return = (link_head.opcode == REQ_CREDIT_RETURN);
-  assign mesh_bad_op = !mesh_return && (link_head.opcode > REQ_ATOMIC);
+  assign mesh_stash = is_stash_once(link_head.opcode);
+  assign mesh_bad_op = !mesh_return && (link_head.opcode > REQ_ATOMIC) && !mesh_stash;
   // Credits still waiting in a grant are not yet the agent's to spend.
   assign mesh_held_shared = unused_q[mesh_src] - grant_shared_q[mesh_src];
   assign mesh_has_credit = link_head.shared_credit ? (mesh_held_shared != '0) :
@@ -275,11 +280,15 @@ module rb_ingress
   assign mesh_return_ok = (link_head.count != '0) && (link_head.count <= mesh_held_shared);
   assign mesh_wrong_slice = slice_of(link_head.addr) != slice_id_i;
 
+  // The target is compared in parallel with the other checks, so only the
+  // error code follows the check order.
+  assign mesh_stash_tgt = req_stash_tgt(link_head);
+  assign mesh_bad_stash = mesh_stash && (mesh_stash_tgt >= STASH_TGT_W'(AGENTS));
+  assign mesh_flit_bad = mesh_bad_op || mesh_wrong_slice || mesh_bad_stash;
+
   assign mesh_no_credit = take_mesh && (mesh_return ? !mesh_return_ok : !mesh_has_credit);
-  assign mesh_refused = take_mesh && !mesh_return && mesh_has_credit &&
-      (mesh_bad_op || mesh_wrong_slice);
-  assign mesh_accept = take_mesh && !mesh_return && mesh_has_credit && !mesh_bad_op &&
-      !mesh_wrong_slice;
+  assign mesh_refused = take_mesh && !mesh_return && mesh_has_credit && mesh_flit_bad;
+  assign mesh_accept = take_mesh && !mesh_return && mesh_has_credit && !mesh_flit_bad;
   assign mesh_return_take = take_mesh && mesh_return && mesh_return_ok;
 
   assign link_pop = take_mesh;
@@ -578,6 +587,7 @@ module rb_ingress
     mesh_req.offset      = link_head.addr[OFFSET_W-1:0];
     mesh_req.atomic_op   = link_head.atomic_op;
     mesh_req.atomic_size = link_head.atomic_size;
+    mesh_req.stash_tgt   = mesh_stash ? mesh_stash_tgt[AGENT_W-1:0] : '0;
 
     io_req_sel           = io_req_i[0];
     io_part_sel          = part_q[AGENTS];
@@ -592,8 +602,13 @@ module rb_ingress
   end
 
   // ERRORS
-  logic    new_err_valid;
-  rb_err_t new_err;
+  logic           new_err_valid;
+  rb_err_t        new_err;
+  logic    [27:0] unexpected_info;
+  logic    [27:0] bad_stash_info;
+
+  assign unexpected_info = 28'(mesh_src);
+  assign bad_stash_info  = {3'd0, mesh_stash_tgt, link_head.txn_id, 8'(mesh_src)};
 
   always_comb begin
     new_err_valid = 1'b0;
@@ -601,9 +616,15 @@ module rb_ingress
     if (mesh_no_credit) begin
       new_err_valid = 1'b1;
       new_err       = '{code: ERR_CREDIT, info: 28'(mesh_src)};
+    end else if (mesh_refused && mesh_bad_op) begin
+      new_err_valid = 1'b1;
+      new_err       = '{code: ERR_UNEXPECTED, info: unexpected_info};
+    end else if (mesh_refused && mesh_wrong_slice) begin
+      new_err_valid = 1'b1;
+      new_err       = '{code: ERR_WRONG_SLICE, info: 28'(mesh_src)};
     end else if (mesh_refused) begin
       new_err_valid = 1'b1;
-      new_err       = '{code: mesh_bad_op ? ERR_UNEXPECTED : ERR_WRONG_SLICE, info: 28'(mesh_src)};
+      new_err       = '{code: ERR_BAD_STASH, info: bad_stash_info};
     end else if (link_err_pending_q) begin
       new_err_valid = 1'b1;
       new_err       = '{code: ERR_LINK_CREDIT, info: LINK_ERR_REQ};
