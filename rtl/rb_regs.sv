@@ -42,24 +42,32 @@ module rb_regs
     output logic [PARTITIONS-1:0][   CAP_W-1:0] part_cap_o,
     output logic [    AGENTS-1:0][  PART_W-1:0] agent_part_o,
     output logic [  IO_PORTS-1:0][  PART_W-1:0] io_part_o,
+    output logic [PARTITIONS-1:0]               stash_cross_o,
 
     // COUNTER EVENTS
     input logic                                   done_valid_i,
     input logic [    PART_W-1:0]                  done_partition_i,
-    input logic [PARTITIONS-1:0][OCCUPANCY_W-1:0] part_occupancy_i
+    input logic [PARTITIONS-1:0][OCCUPANCY_W-1:0] part_occupancy_i,
+
+    // STASH EVENTS
+    input logic                          stash_placed_valid_i,
+    input logic                          stash_declined_valid_i,
+    input logic [PART_W-1:0]             stash_answer_part_i,
+    input logic [       1:0]             stash_dropped_valid_i,   // decision, failed memory read
+    input logic [       1:0][PART_W-1:0] stash_dropped_part_i
 );
 
   // REGISTER LAYOUT
   localparam int BYTE_W = 2;
   localparam int CODE_LOW = int'(ERR_ECC_CORRECTED);
-  localparam int CODE_HIGH = int'(ERR_IO);
+  localparam int CODE_HIGH = int'(ERR_BAD_STASH);
   localparam int SOURCE_W = $clog2(ERR_SOURCES + 1);
 
   localparam int STATUS_SWEEP_DONE = 0;
   localparam int STATUS_IRQ = 1;
   localparam int STATUS_SLICE_LSB = 4;
 
-  localparam logic [CODE_HIGH:CODE_LOW] IRQ_ENABLE_RESET = 10'h00A;  // codes 2 and 4
+  localparam logic [CODE_HIGH:CODE_LOW] IRQ_ENABLE_RESET = 11'h00A;  // codes 2 and 4
 
   localparam int ERR_COUNT_W = 12;
   localparam int ERR_COUNT_LSB = 16;
@@ -86,6 +94,13 @@ module rb_regs
   localparam int STAT_W = $clog2(STAT_COUNTERS);
   localparam int KIND_WAIT = 1;
 
+  localparam int STASH_KINDS = 3;  // placed, declined, dropped
+  localparam int STASH_COUNTERS = STASH_KINDS * PARTITIONS;
+  localparam int STASH_W = 32;
+  localparam int KIND_PLACED = 0;
+  localparam int KIND_DECLINED = 1;
+  localparam int KIND_DROPPED = 2;
+
   // block decode compares the address above the block's own index bits
   localparam int ARRAY_LSB = BYTE_W + PART_W;
   localparam int MAP_LSB = BYTE_W + MAP_WORD_W;
@@ -106,6 +121,10 @@ module rb_regs
   logic                  sel_agent_map;
   logic                  sel_io_map;
   logic                  sel_counter;
+  logic                  sel_stash_cross;
+  logic                  sel_stash_placed;
+  logic                  sel_stash_declined;
+  logic                  sel_stash_dropped;
   logic                  mapped;
   logic [    PART_W-1:0] array_index;
   logic [MAP_WORD_W-1:0] map_index;
@@ -128,9 +147,17 @@ module rb_regs
   assign sel_io_map = aligned && apb_paddr_i == REG_IO_MAP;
   assign sel_counter = aligned &&
       apb_paddr_i[APB_ADDR_W-1:COUNTER_BLOCK_LSB] == REG_COUNTERS[APB_ADDR_W-1:COUNTER_BLOCK_LSB];
+  assign sel_stash_cross = aligned && apb_paddr_i == REG_STASH_CROSS;
+  assign sel_stash_placed = aligned &&
+      apb_paddr_i[APB_ADDR_W-1:ARRAY_LSB] == REG_STASH_PLACED[APB_ADDR_W-1:ARRAY_LSB];
+  assign sel_stash_declined = aligned &&
+      apb_paddr_i[APB_ADDR_W-1:ARRAY_LSB] == REG_STASH_DECLINED[APB_ADDR_W-1:ARRAY_LSB];
+  assign sel_stash_dropped = aligned &&
+      apb_paddr_i[APB_ADDR_W-1:ARRAY_LSB] == REG_STASH_DROPPED[APB_ADDR_W-1:ARRAY_LSB];
 
   assign mapped = sel_status || sel_irq_enable || sel_err_first || sel_err_info || sel_err_count
-      || sel_ecc_inject || sel_weight || sel_cap || sel_agent_map || sel_io_map || sel_counter;
+      || sel_ecc_inject || sel_weight || sel_cap || sel_agent_map || sel_io_map || sel_counter
+      || sel_stash_cross || sel_stash_placed || sel_stash_declined || sel_stash_dropped;
 
   assign array_index = apb_paddr_i[BYTE_W+:PART_W];
   assign map_index = apb_paddr_i[BYTE_W+:MAP_WORD_W];
@@ -154,6 +181,7 @@ module rb_regs
   logic                  write_cap_q;
   logic                  write_agent_map_q;
   logic                  write_io_map_q;
+  logic                  write_stash_cross_q;
   logic [MAP_WORD_W-1:0] write_index_q;
 
   assign read_sample  = apb_psel_i && (!apb_penable_i || !ready_q);
@@ -162,30 +190,32 @@ module rb_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q            <= 1'b0;
-      read_data_q        <= '0;
-      slverr_q           <= 1'b0;
-      write_irq_enable_q <= 1'b0;
-      write_err_count_q  <= 1'b0;
-      write_ecc_inject_q <= 1'b0;
-      write_weight_q     <= 1'b0;
-      write_cap_q        <= 1'b0;
-      write_agent_map_q  <= 1'b0;
-      write_io_map_q     <= 1'b0;
-      write_index_q      <= '0;
+      ready_q             <= 1'b0;
+      read_data_q         <= '0;
+      slverr_q            <= 1'b0;
+      write_irq_enable_q  <= 1'b0;
+      write_err_count_q   <= 1'b0;
+      write_ecc_inject_q  <= 1'b0;
+      write_weight_q      <= 1'b0;
+      write_cap_q         <= 1'b0;
+      write_agent_map_q   <= 1'b0;
+      write_io_map_q      <= 1'b0;
+      write_stash_cross_q <= 1'b0;
+      write_index_q       <= '0;
     end else begin
       ready_q <= 1'b1;
       if (read_sample) begin
-        read_data_q        <= apb_pwrite_i ? '0 : read_value;
-        slverr_q           <= !mapped;
-        write_irq_enable_q <= apb_pwrite_i && sel_irq_enable;
-        write_err_count_q  <= apb_pwrite_i && sel_err_count;
-        write_ecc_inject_q <= apb_pwrite_i && sel_ecc_inject;
-        write_weight_q     <= apb_pwrite_i && sel_weight;
-        write_cap_q        <= apb_pwrite_i && sel_cap;
-        write_agent_map_q  <= apb_pwrite_i && sel_agent_map;
-        write_io_map_q     <= apb_pwrite_i && sel_io_map;
-        write_index_q      <= map_index;
+        read_data_q         <= apb_pwrite_i ? '0 : read_value;
+        slverr_q            <= !mapped;
+        write_irq_enable_q  <= apb_pwrite_i && sel_irq_enable;
+        write_err_count_q   <= apb_pwrite_i && sel_err_count;
+        write_ecc_inject_q  <= apb_pwrite_i && sel_ecc_inject;
+        write_weight_q      <= apb_pwrite_i && sel_weight;
+        write_cap_q         <= apb_pwrite_i && sel_cap;
+        write_agent_map_q   <= apb_pwrite_i && sel_agent_map;
+        write_io_map_q      <= apb_pwrite_i && sel_io_map;
+        write_stash_cross_q <= apb_pwrite_i && sel_stash_cross;
+        write_index_q       <= map_index;
       end else if (access_done) begin
         read_data_q <= '0;
         slverr_q    <= 1'b0;
@@ -363,6 +393,7 @@ module rb_regs
   logic [PARTITIONS-1:0][   CAP_W-1:0] cap_q;
   logic [    AGENTS-1:0][  PART_W-1:0] agent_part_q;
   logic [  IO_PORTS-1:0][  PART_W-1:0] io_part_q;
+  logic [PARTITIONS-1:0]               stash_cross_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -372,6 +403,7 @@ module rb_regs
       end
       agent_part_q <= '0;
       io_part_q    <= '0;
+      stash_cross_q <= '0;
     end else if (write_access) begin
       for (int p = 0; p < PARTITIONS; p++) begin
         if (write_weight_q && write_index_q == MAP_WORD_W'(p)) begin
@@ -387,6 +419,7 @@ module rb_regs
       if (write_io_map_q) begin
         for (int i = 0; i < IO_PORTS; i++) io_part_q[i] <= apb_pwdata_i[i*MAP_SLOT_W+:PART_W];
       end
+      if (write_stash_cross_q) stash_cross_q <= apb_pwdata_i[PARTITIONS-1:0];
     end
   end
 
@@ -394,6 +427,7 @@ module rb_regs
   assign part_cap_o    = cap_q;
   assign agent_part_o  = agent_part_q;
   assign io_part_o     = io_part_q;
+  assign stash_cross_o = stash_cross_q;
 
   // COUNTERS
   // Counter c is partition c / 2, completions when c is even and wait cycles
@@ -458,6 +492,33 @@ module rb_regs
 `endif
   end
 
+  // STASH COUNTERS
+  // Counter k * PARTITIONS + p is kind k of partition p, in address order.
+  // Events are registered first, and the two drop sources may name one
+  // partition in the same cycle, so the increment is up to two.
+  logic [STASH_COUNTERS-1:0][1:0] stash_increment_q;
+  logic [STASH_COUNTERS-1:0][STASH_W-1:0] stash_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stash_increment_q <= '0;
+      stash_count_q     <= '0;
+    end else begin
+      for (int p = 0; p < PARTITIONS; p++) begin
+        stash_increment_q[KIND_PLACED*PARTITIONS+p] <=
+            2'(stash_placed_valid_i && stash_answer_part_i == PART_W'(p));
+        stash_increment_q[KIND_DECLINED*PARTITIONS+p] <=
+            2'(stash_declined_valid_i && stash_answer_part_i == PART_W'(p));
+        stash_increment_q[KIND_DROPPED*PARTITIONS+p] <=
+            2'(stash_dropped_valid_i[0] && stash_dropped_part_i[0] == PART_W'(p)) +
+            2'(stash_dropped_valid_i[1] && stash_dropped_part_i[1] == PART_W'(p));
+      end
+      for (int c = 0; c < STASH_COUNTERS; c++) begin
+        stash_count_q[c] <= stash_count_q[c] + STASH_W'(stash_increment_q[c]);
+      end
+    end
+  end
+
   // READ MUX
   logic [APB_DATA_W-1:0] status_word;
   logic [APB_DATA_W-1:0] irq_enable_word;
@@ -468,6 +529,10 @@ module rb_regs
   logic [APB_DATA_W-1:0] agent_map_word;
   logic [APB_DATA_W-1:0] io_map_word;
   logic [APB_DATA_W-1:0] counter_word;
+  logic [APB_DATA_W-1:0] stash_cross_word;
+  logic [APB_DATA_W-1:0] stash_placed_word;
+  logic [APB_DATA_W-1:0] stash_declined_word;
+  logic [APB_DATA_W-1:0] stash_dropped_word;
 
   always_comb begin
     status_word = '0;
@@ -503,6 +568,11 @@ module rb_regs
     for (int i = 0; i < IO_PORTS; i++) io_map_word[i*MAP_SLOT_W+:PART_W] = io_part_q[i];
 
     counter_word = counter_high ? APB_DATA_W'(snapshot_q[counter_index]) : low_q[counter_index];
+
+    stash_cross_word = APB_DATA_W'(stash_cross_q);
+    stash_placed_word = stash_count_q[KIND_PLACED*PARTITIONS+int'(array_index)];
+    stash_declined_word = stash_count_q[KIND_DECLINED*PARTITIONS+int'(array_index)];
+    stash_dropped_word = stash_count_q[KIND_DROPPED*PARTITIONS+int'(array_index)];
   end
 
   assign read_value = ({APB_DATA_W{sel_status}} & status_word)
@@ -515,7 +585,11 @@ module rb_regs
       | ({APB_DATA_W{sel_cap}} & cap_word)
       | ({APB_DATA_W{sel_agent_map}} & agent_map_word)
       | ({APB_DATA_W{sel_io_map}} & io_map_word)
-      | ({APB_DATA_W{sel_counter}} & counter_word);
+      | ({APB_DATA_W{sel_counter}} & counter_word)
+      | ({APB_DATA_W{sel_stash_cross}} & stash_cross_word)
+      | ({APB_DATA_W{sel_stash_placed}} & stash_placed_word)
+      | ({APB_DATA_W{sel_stash_declined}} & stash_declined_word)
+      | ({APB_DATA_W{sel_stash_dropped}} & stash_dropped_word);
 
   // APB HANDSHAKE
   `RB_ASSERT_KNOWN(ApbControlKnown, {apb_psel_i, apb_penable_i})
@@ -532,7 +606,7 @@ module rb_regs
   `RB_ASSERT_KNOWN(ErrValidKnown, err_valid_i)
   for (genvar s = 0; s < ERR_SOURCES; s++) begin : g_err_check
     `RB_ASSERT_IMPL(ErrCodeDefined, err_valid_i[s],
-                    err_i[s].code >= ERR_ECC_CORRECTED && err_i[s].code <= ERR_IO)
+                    err_i[s].code >= ERR_ECC_CORRECTED && err_i[s].code <= ERR_BAD_STASH)
   end
   `RB_ASSERT(OneErrorPicked, $onehot0(err_wins) && (|err_wins == |err_valid_q))
   `RB_ASSERT_IMPL(EmptyLogReadsZero, err_count_q == '0, err_first_q == '0 && err_latest_q == '0)
@@ -544,6 +618,18 @@ module rb_regs
   `RB_ASSERT_KNOWN(DoneValidKnown, done_valid_i)
   `RB_ASSERT_IMPL(DonePartitionKnown, done_valid_i, !$isunknown(done_partition_i))
   `RB_ASSERT_KNOWN(OccupancyKnown, part_occupancy_i)
+
+  // STASH EVENT INPUTS
+  // One offer answer per cycle, so an answer is placed or declined, never both.
+  `RB_ASSERT_KNOWN(StashEventsKnown, {stash_placed_valid_i, stash_declined_valid_i,
+                                      stash_dropped_valid_i})
+  `RB_ASSERT(OneStashAnswer, !(stash_placed_valid_i && stash_declined_valid_i))
+  `RB_ASSERT_IMPL(StashAnswerPartitionKnown, stash_placed_valid_i || stash_declined_valid_i,
+                  !$isunknown(stash_answer_part_i))
+  `RB_ASSERT_IMPL(StashDropPartitionKnown, stash_dropped_valid_i[0], !$isunknown
+                  (stash_dropped_part_i[0]))
+  `RB_ASSERT_IMPL(StashFailPartitionKnown, stash_dropped_valid_i[1], !$isunknown
+                  (stash_dropped_part_i[1]))
 
 `ifndef SYNTHESIS
   int occupancy_total;

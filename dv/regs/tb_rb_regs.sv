@@ -23,7 +23,16 @@ module tb_rb_regs;
   localparam logic [11:0] PART_CAP = 12'h060;
   localparam logic [11:0] AGENT_MAP = 12'h080;
   localparam logic [11:0] IO_MAP = 12'h0C0;
+  localparam logic [11:0] STASH_CROSS = 12'h0C4;
   localparam logic [11:0] COUNTERS = 12'h100;
+  localparam logic [11:0] STASH_PLACED = 12'h180;
+  localparam logic [11:0] STASH_DECLINED = 12'h1A0;
+  localparam logic [11:0] STASH_DROPPED = 12'h1C0;
+  localparam int STASH_KINDS = 3;  // placed, declined, dropped, in address order
+  localparam int STASH_COUNTERS = STASH_KINDS * PARTITIONS;
+  localparam int CODE_HIGH = 11;  // ERR_BAD_STASH
+  localparam logic [31:0] PENDING_ALL = 32'h0000_0FFE;
+  localparam int MAPPED_WORDS = 88;
   localparam logic [31:0] CLEAR = 32'h8000_0000;
   localparam logic [31:0] IRQ_ENABLE_RESET = 32'h0000_0014;
   localparam logic [31:0] ECC_INJECT_FIELDS = 32'h07FF_7FF3;
@@ -58,37 +67,49 @@ module tb_rb_regs;
   logic                                       done_valid = 1'b0;
   logic    [     PART_W-1:0]                  done_partition = '0;
   logic    [ PARTITIONS-1:0][OCCUPANCY_W-1:0] occupancy = '0;
+  logic    [ PARTITIONS-1:0]                  stash_cross;
+  logic                                       stash_placed = 1'b0;
+  logic                                       stash_declined = 1'b0;
+  logic    [     PART_W-1:0]                  stash_answer_part = '0;
+  logic    [            1:0]                  stash_dropped = '0;
+  logic    [            1:0][     PART_W-1:0] stash_dropped_part = '0;
 
   rb_regs #(
       .ERR_SOURCES(ERR_SOURCES)
   ) u_dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .slice_id_i        (slice_id),
-      .sweep_done_i      (sweep_done),
-      .apb_psel_i        (psel),
-      .apb_penable_i     (penable),
-      .apb_pwrite_i      (pwrite),
-      .apb_paddr_i       (paddr),
-      .apb_pwdata_i      (pwdata),
-      .apb_prdata_o      (prdata),
-      .apb_pready_o      (pready),
-      .apb_pslverr_o     (pslverr),
-      .err_valid_i       (err_valid),
-      .err_i             (err),
-      .irq_o             (irq),
-      .ecc_inject_valid_o(inject_valid),
-      .ecc_inject_set_o  (inject_set),
-      .ecc_inject_way_o  (inject_way),
-      .ecc_inject_mask_o (inject_mask),
-      .ecc_inject_done_i (inject_done),
-      .part_weight_o     (part_weight),
-      .part_cap_o        (part_cap),
-      .agent_part_o      (agent_part),
-      .io_part_o         (io_part),
-      .done_valid_i      (done_valid),
-      .done_partition_i  (done_partition),
-      .part_occupancy_i  (occupancy)
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .slice_id_i            (slice_id),
+      .sweep_done_i          (sweep_done),
+      .apb_psel_i            (psel),
+      .apb_penable_i         (penable),
+      .apb_pwrite_i          (pwrite),
+      .apb_paddr_i           (paddr),
+      .apb_pwdata_i          (pwdata),
+      .apb_prdata_o          (prdata),
+      .apb_pready_o          (pready),
+      .apb_pslverr_o         (pslverr),
+      .err_valid_i           (err_valid),
+      .err_i                 (err),
+      .irq_o                 (irq),
+      .ecc_inject_valid_o    (inject_valid),
+      .ecc_inject_set_o      (inject_set),
+      .ecc_inject_way_o      (inject_way),
+      .ecc_inject_mask_o     (inject_mask),
+      .ecc_inject_done_i     (inject_done),
+      .part_weight_o         (part_weight),
+      .part_cap_o            (part_cap),
+      .agent_part_o          (agent_part),
+      .io_part_o             (io_part),
+      .stash_cross_o         (stash_cross),
+      .done_valid_i          (done_valid),
+      .done_partition_i      (done_partition),
+      .part_occupancy_i      (occupancy),
+      .stash_placed_valid_i  (stash_placed),
+      .stash_declined_valid_i(stash_declined),
+      .stash_answer_part_i   (stash_answer_part),
+      .stash_dropped_valid_i (stash_dropped),
+      .stash_dropped_part_i  (stash_dropped_part)
   );
 
   // CHECKING
@@ -118,7 +139,7 @@ module tb_rb_regs;
   function automatic void build_table();
     logic [31:0] map_mask;
     add_reg(STATUS, {24'h0, slice_id, 4'h0}, '0, "STATUS");
-    add_reg(IRQ_ENABLE, IRQ_ENABLE_RESET, 32'h0000_07FE, "IRQ_ENABLE");
+    add_reg(IRQ_ENABLE, IRQ_ENABLE_RESET, PENDING_ALL, "IRQ_ENABLE");
     add_reg(ERR_FIRST, '0, '0, "ERR_FIRST");
     add_reg(ERR_INFO, '0, '0, "ERR_INFO");
     add_reg(ERR_COUNT, '0, '0, "ERR_COUNT");
@@ -134,10 +155,16 @@ module tb_rb_regs;
       add_reg(AGENT_MAP + 12'(4 * w), '0, map_mask, $sformatf("AGENT_MAP[%0d]", w));
     end
     add_reg(IO_MAP, '0, 32'h0000_7777, "IO_MAP");
+    add_reg(STASH_CROSS, '0, 32'h0000_00FF, "STASH_CROSS");
     for (int p = 0; p < 8; p++) begin
       for (int j = 0; j < 4; j++) begin
         add_reg(COUNTERS + 12'(16 * p + 4 * j), '0, '0, $sformatf("COUNTERS[%0d]+0x%0h", p, 4 * j));
       end
+    end
+    for (int p = 0; p < 8; p++) begin
+      add_reg(STASH_PLACED + 12'(4 * p), '0, '0, $sformatf("STASH_PLACED[%0d]", p));
+      add_reg(STASH_DECLINED + 12'(4 * p), '0, '0, $sformatf("STASH_DECLINED[%0d]", p));
+      add_reg(STASH_DROPPED + 12'(4 * p), '0, '0, $sformatf("STASH_DROPPED[%0d]", p));
     end
   endfunction
 
@@ -150,10 +177,21 @@ module tb_rb_regs;
   endfunction
 
   // PARTITION OUTPUTS
-  typedef logic [$bits(part_weight)+$bits(part_cap)+$bits(agent_part)+$bits(io_part)-1:0] setup_t;
+  typedef logic [$bits(
+part_weight
+)+$bits(
+part_cap
+)+$bits(
+agent_part
+)+$bits(
+io_part
+)+
+      $bits(
+stash_cross
+)-1:0] setup_t;
 
   function automatic setup_t setup_seen();
-    return {part_weight, part_cap, agent_part, io_part};
+    return {part_weight, part_cap, agent_part, io_part, stash_cross};
   endfunction
 
   function automatic setup_t setup_expected();
@@ -167,7 +205,7 @@ module tb_rb_regs;
     end
     for (int a = 0; a < AGENTS; a++) agent[a] = shadow[AGENT_MAP+4*(a/8)][4*(a%8)+:PART_W];
     for (int i = 0; i < IO_PORTS; i++) port[i] = shadow[IO_MAP][4*i+:PART_W];
-    return {weight, cap, agent, port};
+    return {weight, cap, agent, port, shadow[STASH_CROSS][PARTITIONS-1:0]};
   endfunction
 
   // APB MASTER
@@ -260,7 +298,7 @@ module tb_rb_regs;
   endtask
 
   task automatic empty_log();
-    reg_write(ERR_COUNT, CLEAR | 32'h0000_07FE);
+    reg_write(ERR_COUNT, CLEAR | PENDING_ALL);
     expect_read(ERR_COUNT, '0, "log after CLEAR and W1C of every pending bit");
   endtask
 
@@ -326,6 +364,76 @@ module tb_rb_regs;
     end
   endtask
 
+  // STASH COUNTER MODEL
+  // Counter k * PARTITIONS + p is kind k of partition p. Both drop sources
+  // may name one partition in a cycle, which counts two.
+  bit stash_random = 1'b0;
+  bit [31:0] stash_model[STASH_COUNTERS];
+  bit [31:0] stash_history[int][STASH_COUNTERS];
+  int stash_double_drops = 0;  // cycles with both drops in one partition
+  logic [STASH_COUNTERS-1:0][31:0] stash_preset;  // forced into the counters by the wrap test
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (stash_placed) stash_model[0*PARTITIONS+int'(stash_answer_part)]++;
+      if (stash_declined) stash_model[1*PARTITIONS+int'(stash_answer_part)]++;
+      for (int d = 0; d < 2; d++) begin
+        if (stash_dropped[d]) stash_model[2*PARTITIONS+int'(stash_dropped_part[d])]++;
+      end
+      if (stash_dropped == 2'b11 && stash_dropped_part[0] == stash_dropped_part[1]) begin
+        stash_double_drops++;
+      end
+      if (keep_history) stash_history[rising_edges] = stash_model;
+    end
+  end
+
+  always @(negedge rst_n) begin
+    foreach (stash_model[c]) stash_model[c] = 0;
+  end
+
+  // One offer answer at most per cycle, placed or declined.
+  always @(negedge clk) begin
+    if (stash_random && rst_n) begin
+      automatic int answer = $urandom_range(2);
+      stash_placed = (answer == 1);
+      stash_declined = (answer == 2);
+      stash_answer_part = PART_W'($urandom());
+      stash_dropped = 2'($urandom());
+      stash_dropped_part[0] = PART_W'($urandom());
+      stash_dropped_part[1] = ($urandom_range(2) == 0) ? stash_dropped_part[0] :
+          PART_W'($urandom());
+    end
+  end
+
+  function automatic void stash_events_idle();
+    stash_placed   = 1'b0;
+    stash_declined = 1'b0;
+    stash_dropped  = '0;
+  endfunction
+
+  function automatic logic [11:0] stash_addr(int counter);
+    return STASH_PLACED + 12'(4 * counter);
+  endfunction
+
+  task automatic expect_stash_exact(input string what);
+    for (int c = 0; c < STASH_COUNTERS; c++) begin
+      expect_read(stash_addr(c), stash_model[c], $sformatf("%s: stash counter %0d", what, c));
+    end
+  endtask
+
+  // Drives one cycle of stash events from the falling edge this is called at.
+  task automatic pulse_stash(input bit placed, input bit declined, input int answer_part,
+                             input logic [1:0] dropped, input int drop_part0, input int drop_part1);
+    stash_placed = placed;
+    stash_declined = declined;
+    stash_answer_part = PART_W'(answer_part);
+    stash_dropped = dropped;
+    stash_dropped_part[0] = PART_W'(drop_part0);
+    stash_dropped_part[1] = PART_W'(drop_part1);
+    @(negedge clk);
+    stash_events_idle();
+  endtask
+
   // RESET CHECKS
   task automatic check_in_reset(input string what);
     check(pready === 1'b0, {what, ": PREADY is not 0 in reset"});
@@ -389,8 +497,8 @@ module tb_rb_regs;
         check(error, $sformatf("unmapped or misaligned write of 0x%03h without PSLVERR", a));
       end
     end
-    check(unmapped == 4096 - 63, $sformatf(
-          "%0d unmapped addresses, expected %0d", unmapped, 4096 - 63));
+    check(unmapped == 4096 - MAPPED_WORDS, $sformatf(
+          "%0d unmapped addresses, expected %0d", unmapped, 4096 - MAPPED_WORDS));
     expect_all_registers("after writes to unmapped addresses");
     check(setup_seen() === setup_expected(), "unmapped writes changed a partition output");
     check(inject_valid === 1'b0, "unmapped writes armed the injection");
@@ -424,11 +532,12 @@ module tb_rb_regs;
     setup_t outputs_before;
     for (int n = 0; n < 300; n++) begin
       case ($urandom_range(
-          3
+          4
       ))
         0: addr = PART_WEIGHT + 12'(4 * $urandom_range(7));
         1: addr = PART_CAP + 12'(4 * $urandom_range(7));
         2: addr = AGENT_MAP + 12'(4 * $urandom_range(7));
+        3: addr = STASH_CROSS;
         default: addr = IO_MAP;
       endcase
       data = $urandom();
@@ -481,7 +590,7 @@ module tb_rb_regs;
     check(irq_at_access && !irq, "disabling the pending code did not drop irq_o");
     reg_write(IRQ_ENABLE, 32'hFFFF_FFFF);
     check(irq, "irq_o low with every code enabled");
-    expect_read(IRQ_ENABLE, 32'h0000_07FE, "IRQ_ENABLE reserved bits");
+    expect_read(IRQ_ENABLE, PENDING_ALL, "IRQ_ENABLE reserved bits");
     reg_write(ERR_COUNT, 32'h0000_0002);
     check(!irq, "irq_o high with nothing pending");
     reg_write(IRQ_ENABLE, IRQ_ENABLE_RESET);
@@ -575,7 +684,7 @@ module tb_rb_regs;
   task automatic test_random_errors(input int cycles, input int percent, input string what);
     rb_err_t values[ERR_SOURCES];
     logic [ERR_SOURCES-1:0] valid;
-    logic [10:1] pending = '0;
+    logic [CODE_HIGH:1] pending = '0;
     int count = 0;
     int first_code = 0;
     int latest_code = 0;
@@ -587,7 +696,7 @@ module tb_rb_regs;
       logic [27:0] infos[$];
       for (int s = 0; s < ERR_SOURCES; s++) begin
         valid[s]  = $urandom_range(99) < percent;
-        values[s] = make_err($urandom_range(10, 1), 28'($urandom()));
+        values[s] = make_err($urandom_range(CODE_HIGH, 1), 28'($urandom()));
         if (valid[s] && values[s].code < low) low = values[s].code;
       end
       foreach (values[s]) if (valid[s] && values[s].code == low) infos.push_back(values[s].info);
@@ -608,8 +717,9 @@ module tb_rb_regs;
     err_valid = '0;
     idle(MAX_LATENCY);
     if (count > 4095) count = 4095;
-    expect_read(ERR_COUNT, {4'h0, 12'(count), 5'h0, pending, 1'b0}, {what, " ERR_COUNT"});
-    check(irq == |(pending & IRQ_ENABLE_RESET[10:1]), {what, ": irq_o differs from PENDING"});
+    expect_read(ERR_COUNT, {4'h0, 12'(count), 4'h0, pending, 1'b0}, {what, " ERR_COUNT"});
+    check(irq == |(pending & IRQ_ENABLE_RESET[CODE_HIGH:1]), {what, ": irq_o differs from PENDING"
+          });
     reg_read(ERR_FIRST, data);
     check(data[31:28] == 4'(first_code) && data[27:0] inside {first_infos}, $sformatf(
           "%s: ERR_FIRST 0x%08h, expected code %0d", what, data, first_code));
@@ -779,14 +889,136 @@ module tb_rb_regs;
     expect_counters_exact("after the wrap");
   endtask
 
+  // The STASH_CROSS output and the three counters of each partition, counted
+  // against fixed values first, then against the model under random events.
+  task automatic test_stash_counters();
+    logic [31:0] data;
+    logic [31:0] expected[STASH_COUNTERS];
+    int cycle;
+
+    reg_write(STASH_CROSS, 32'hFFFF_FF5A);
+    check(stash_cross == 8'h5A, $sformatf("stash_cross_o %02h after writing 0x5A", stash_cross));
+    expect_read(STASH_CROSS, 32'h0000_005A, "STASH_CROSS reserved bits");
+
+    // one event of each kind, then two drops in one cycle for one partition
+    foreach (expected[c]) expected[c] = 0;
+    pulse_stash(1'b1, 1'b0, 3, 2'b00, 0, 0);
+    pulse_stash(1'b0, 1'b1, 7, 2'b01, 4, 1);
+    pulse_stash(1'b0, 1'b0, 0, 2'b10, 6, 2);
+    pulse_stash(1'b0, 1'b0, 0, 2'b11, 5, 5);
+    pulse_stash(1'b0, 1'b0, 0, 2'b11, 0, 1);
+    expected[0*PARTITIONS+3] = 1;
+    expected[1*PARTITIONS+7] = 1;
+    expected[2*PARTITIONS+4] = 1;
+    expected[2*PARTITIONS+2] = 1;
+    expected[2*PARTITIONS+5] = 2;
+    expected[2*PARTITIONS+0] = 1;
+    expected[2*PARTITIONS+1] = 1;
+    idle(MAX_LATENCY);
+    for (int c = 0; c < STASH_COUNTERS; c++) begin
+      expect_read(stash_addr(c), expected[c], $sformatf("stash counter %0d, directed events", c));
+    end
+    expect_stash_exact("directed stash events");
+
+    // random events, each read within the window of the model
+    keep_history = 1'b1;
+    stash_random = 1'b1;
+    idle(MAX_LATENCY + 2);
+    for (int n = 0; n < 300; n++) begin
+      int counter = $urandom_range(STASH_COUNTERS - 1);
+      reg_read(stash_addr(counter), data);
+      cycle = setup_cycle;
+      check(
+          data >= stash_history[cycle-MAX_LATENCY][counter] &&
+                data <= stash_history[cycle+1][counter],
+          $sformatf(
+          "stash counter %0d read %0d outside [%0d, %0d]",
+          counter,
+          data,
+          stash_history[cycle-MAX_LATENCY][counter],
+          stash_history[cycle+1][counter]
+          ));
+    end
+    stash_random = 1'b0;
+    stash_events_idle();
+    keep_history = 1'b0;
+    stash_history.delete();
+    idle(MAX_LATENCY);
+    expect_stash_exact("after random stash events");
+    check(stash_double_drops != 0, "no cycle with two drops for one partition");
+    $display("stash events: %0d cycles with two drops in one partition", stash_double_drops);
+  endtask
+
+  // The counters are 32 bits and wrap. Each is brought next to the wrap by a
+  // forced value, since events arrive at two per cycle at most.
+  task automatic test_stash_wrap();
+    localparam int PLACED2 = 0 * PARTITIONS + 2;
+    localparam int DECLINED4 = 1 * PARTITIONS + 4;
+    localparam int DROPPED6 = 2 * PARTITIONS + 6;
+    localparam int DROPPED7 = 2 * PARTITIONS + 7;
+    idle(MAX_LATENCY);
+    stash_model[PLACED2]   = 32'hFFFF_FFFF;
+    stash_model[DECLINED4] = 32'hFFFF_FFFF;
+    stash_model[DROPPED6]  = 32'hFFFF_FFFE;
+    stash_model[DROPPED7]  = 32'hFFFF_FFFF;
+    for (int c = 0; c < STASH_COUNTERS; c++) stash_preset[c] = stash_model[c];
+    force u_dut.stash_count_q = stash_preset;
+    @(negedge clk);
+    release u_dut.stash_count_q;
+    expect_read(stash_addr(PLACED2), 32'hFFFF_FFFF, "STASH_PLACED[2] before the wrap");
+    expect_read(stash_addr(DROPPED6), 32'hFFFF_FFFE, "STASH_DROPPED[6] before the wrap");
+
+    pulse_stash(1'b1, 1'b0, 2, 2'b11, 6, 7);
+    pulse_stash(1'b0, 1'b1, 4, 2'b11, 6, 6);
+    pulse_stash(1'b0, 1'b0, 0, 2'b11, 7, 7);
+    idle(MAX_LATENCY);
+    expect_read(stash_addr(PLACED2), 32'h0000_0000, "STASH_PLACED[2] after one event past the top");
+    expect_read(stash_addr(DECLINED4), 32'h0000_0000, "STASH_DECLINED[4] after the wrap");
+    expect_read(stash_addr(DROPPED6), 32'h0000_0001, "STASH_DROPPED[6] after three drops from -2");
+    expect_read(stash_addr(DROPPED7), 32'h0000_0002, "STASH_DROPPED[7] after three drops from -1");
+    expect_stash_exact("after the stash counter wrap");
+  endtask
+
+  // Code 11 pends in bit 11, is not enabled at reset, and has its own enable.
+  task automatic test_bad_stash_code();
+    rb_err_t values[ERR_SOURCES];
+    empty_log();
+    pulse_one_error(6, ERR_BAD_STASH, 28'h805_1203);
+    idle(MAX_LATENCY);
+    check(!irq, "ERR_BAD_STASH raised irq_o with its enable at the reset value");
+    expect_read(ERR_COUNT, 32'h0001_0800, "PENDING[11] after a bad stash");
+    expect_read(ERR_FIRST, 32'hB805_1203, "ERR_FIRST of a bad stash");
+    expect_read(ERR_INFO, 32'hB805_1203, "ERR_INFO of a bad stash");
+    reg_write(IRQ_ENABLE, IRQ_ENABLE_RESET | 32'h0000_0800);
+    check(!irq_at_access && irq, "enabling code 11 did not raise irq_o in the next cycle");
+    expect_read(IRQ_ENABLE, 32'h0000_0814, "IRQ_ENABLE with bit 11");
+    reg_write(ERR_COUNT, 32'h0000_0800);
+    check(irq_at_access && !irq, "W1C of PENDING[11] did not drop irq_o in the next cycle");
+    expect_read(ERR_COUNT, 32'h0001_0000, "after W1C of PENDING[11]");
+    reg_write(IRQ_ENABLE, IRQ_ENABLE_RESET);
+
+    // with ERR_IO in the same cycle, the lower code is logged
+    foreach (values[s]) values[s] = '0;
+    values[1] = make_err(ERR_BAD_STASH, 28'h01F_4000);
+    values[5] = make_err(ERR_IO, 28'h001_4213);
+    pulse_errors(8'b0010_0010, values);
+    idle(MAX_LATENCY);
+    check(!irq, "codes 10 and 11 raised irq_o with their enables at the reset value");
+    expect_read(ERR_COUNT, 32'h0003_0C00, "codes 10 and 11 in one cycle");
+    expect_read(ERR_INFO, 32'hA001_4213, "ERR_INFO takes code 10 over code 11");
+    empty_log();
+  endtask
+
   task automatic test_reset_in_traffic();
     rb_err_t values[ERR_SOURCES];
     setup_t outputs_before;
     reg_write(PART_WEIGHT + 12'h8, 32'h33);
-    reg_write(IRQ_ENABLE, 32'h7FE);
+    reg_write(IRQ_ENABLE, PENDING_ALL);
     reg_write(ECC_INJECT, 32'h0005_0301);
+    reg_write(STASH_CROSS, 32'h0000_00A5);
     traffic_random = 1'b1;
-    foreach (values[s]) values[s] = make_err($urandom_range(10, 1), 28'($urandom()));
+    stash_random   = 1'b1;
+    foreach (values[s]) values[s] = make_err($urandom_range(CODE_HIGH, 1), 28'($urandom()));
     for (int s = 0; s < ERR_SOURCES; s++) err[s] = values[s];
     err_valid = '1;
     idle(20);
@@ -798,6 +1030,8 @@ module tb_rb_regs;
     pwrite = 1'b0;
     #2 rst_n = 1'b0;
     traffic_random = 1'b0;
+    stash_random   = 1'b0;
+    stash_events_idle();
     err_valid = '0;
     done_valid = 1'b0;
     occupancy = '0;
@@ -817,6 +1051,7 @@ module tb_rb_regs;
           "first write after reset not on its output in the cycle after its access phase");
     expect_all_registers("after reset in traffic");
     expect_counters_exact("after reset in traffic");
+    expect_stash_exact("after reset in traffic");
   endtask
 
   initial begin
@@ -836,6 +1071,9 @@ module tb_rb_regs;
     test_ecc_injection();
     test_counters_under_traffic();
     test_counter_wrap();
+    test_bad_stash_code();
+    test_stash_counters();
+    test_stash_wrap();
     test_reset_in_traffic();
 
     if (failures == 0) begin
