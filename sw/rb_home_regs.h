@@ -12,10 +12,14 @@
 #define RB_HOME_PART_CAP(p)      (0x060u + 4u * (p))
 #define RB_HOME_AGENT_MAP(w)     (0x080u + 4u * (w))
 #define RB_HOME_IO_MAP           0x0C0u
+#define RB_HOME_STASH_CROSS      0x0C4u
 #define RB_HOME_COMPLETIONS_LO(p) (0x100u + 16u * (p))
 #define RB_HOME_COMPLETIONS_HI(p) (0x104u + 16u * (p))
 #define RB_HOME_WAIT_LO(p)       (0x108u + 16u * (p))
 #define RB_HOME_WAIT_HI(p)       (0x10Cu + 16u * (p))
+#define RB_HOME_STASH_PLACED(p)   (0x180u + 4u * (p))
+#define RB_HOME_STASH_DECLINED(p) (0x1A0u + 4u * (p))
+#define RB_HOME_STASH_DROPPED(p)  (0x1C0u + 4u * (p))
 
 #define RB_HOME_PARTITIONS       8u
 #define RB_HOME_AGENT_MAP_WORDS  8u
@@ -31,7 +35,7 @@
 
 /* IRQ_ENABLE, one bit per error code */
 #define RB_HOME_ERR_CODE_BIT(code)      (1u << (code))
-#define RB_HOME_IRQ_ENABLE_MASK         0x000007FEu
+#define RB_HOME_IRQ_ENABLE_MASK         0x00000FFEu
 #define RB_HOME_IRQ_ENABLE_RESET        0x00000014u
 
 /* ERR_FIRST AND ERR_INFO */
@@ -42,7 +46,7 @@
 
 /* ERR_COUNT */
 #define RB_HOME_ERR_COUNT_PENDING_SHIFT 1
-#define RB_HOME_ERR_COUNT_PENDING_MASK  0x000007FEu
+#define RB_HOME_ERR_COUNT_PENDING_MASK  0x00000FFEu
 #define RB_HOME_ERR_COUNT_COUNT_SHIFT   16
 #define RB_HOME_ERR_COUNT_COUNT_MASK    0x0FFF0000u
 #define RB_HOME_ERR_COUNT_COUNT_MAX     4095u
@@ -75,9 +79,14 @@
 #define RB_HOME_AGENT_MAP_WORD(agent)   ((agent) / 8u)
 #define RB_HOME_AGENT_MAP_SLOT(agent)   ((agent) % 8u)
 
+/* STASH_CROSS, one bit per partition */
+#define RB_HOME_STASH_CROSS_BIT(p)      (1u << (p))
+#define RB_HOME_STASH_CROSS_MASK        0x000000FFu
+
 /* COUNTERS */
 /* Read the low word first. That read captures bits [47:32], which the high word then returns. */
 #define RB_HOME_COUNTER_HI_MASK         0x0000FFFFu
+/* The stash counters are single 32-bit words that wrap. */
 
 /* ERROR CODES */
 #define RB_HOME_ERR_NONE                0u
@@ -91,6 +100,7 @@
 #define RB_HOME_ERR_WRONG_SLICE         8u
 #define RB_HOME_ERR_BAD_ATOMIC          9u
 #define RB_HOME_ERR_IO                  10u
+#define RB_HOME_ERR_BAD_STASH           11u
 
 /* INFO FIELDS */
 #define RB_HOME_INFO_ECC_SET_MASK       0x0000FFFFu
@@ -112,6 +122,13 @@
 #define RB_HOME_INFO_IO_ID_SHIFT        8
 #define RB_HOME_INFO_IO_ID_MASK         0x0000FF00u
 #define RB_HOME_INFO_IO_WRITE_MASK      0x00010000u
+#define RB_HOME_INFO_BAD_STASH_AGENT_MASK    0x000000FFu
+#define RB_HOME_INFO_BAD_STASH_PORT_MASK     0x00000003u
+#define RB_HOME_INFO_BAD_STASH_ID_SHIFT      8
+#define RB_HOME_INFO_BAD_STASH_ID_MASK       0x0000FF00u
+#define RB_HOME_INFO_BAD_STASH_TARGET_SHIFT  16
+#define RB_HOME_INFO_BAD_STASH_TARGET_MASK   0x01FF0000u
+#define RB_HOME_INFO_BAD_STASH_IO_MASK       0x08000000u
 
 /* link-credit error channels */
 #define RB_HOME_CHANNEL_REQ             0x01u
