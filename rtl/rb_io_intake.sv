@@ -17,6 +17,7 @@ module rb_io_intake
     input  logic [           7:0] len_i,
     input  logic [           2:0] size_i,
     input  logic [           1:0] burst_i,
+    input  logic [ IO_USER_W-1:0] user_i,   // AWUSER, zero on the read side
 
     // checked burst at the queue head
     output logic                   head_valid_o,
@@ -30,8 +31,14 @@ module rb_io_intake
     output logic                   head_wrap_o,
     output logic [           11:0] head_wrap_mask_o,
     output logic                   head_single_o,     // every beat falls in the start line
-    output logic [            5:0] head_visit_o       // beats of the first line visit, minus one
+    output logic [            5:0] head_visit_o,      // beats of the first line visit, minus one
+    output logic                   head_stash_o,      // stash to an agent of the build
+    output logic                   head_bad_stash_o,  // stash to a target beyond the agents
+    output logic [STASH_TGT_W-1:0] head_target_o
 );
+
+  localparam int USER_STASH = 0;
+  localparam int USER_TARGET_LSB = 1;
 
   // INTAKE REGISTER
   // The address is registered before the check because the inputs arrive late
@@ -43,6 +50,7 @@ module rb_io_intake
   logic [           7:0] len_q;
   logic [           2:0] size_q;
   logic [           1:0] burst_q;
+  logic [ IO_USER_W-1:0] user_q;
   logic                  queue_full;
   logic                  queue_empty;
   logic                  push;
@@ -69,6 +77,7 @@ module rb_io_intake
       len_q   <= len_i;
       size_q  <= size_i;
       burst_q <= burst_i;
+      user_q  <= user_i;
     end
   end
 
@@ -92,6 +101,13 @@ module rb_io_intake
       .wrap_mask_o  (wrap_mask),
       .single_line_o(single)
   );
+
+  // STASH REQUEST
+  logic [STASH_TGT_W-1:0] target;
+  logic                   target_in_range;
+
+  assign target          = user_q[USER_TARGET_LSB+:STASH_TGT_W];
+  assign target_in_range = target < STASH_TGT_W'(AGENTS);
 
   // FIRST VISIT
   // The first visit runs from the start lanes to the line end, and every later
@@ -117,6 +133,9 @@ module rb_io_intake
     logic [11:0]            wrap_mask;
     logic                   single;
     logic [5:0]             visit;
+    logic                   stash;
+    logic                   bad_stash;
+    logic [STASH_TGT_W-1:0] target;
   } address_t;
 
   address_t entry;
@@ -133,6 +152,9 @@ module rb_io_intake
     entry.wrap_mask = wrap_mask;
     entry.single    = single;
     entry.visit     = visit;
+    entry.stash     = user_q[USER_STASH] && target_in_range;
+    entry.bad_stash = user_q[USER_STASH] && !target_in_range;
+    entry.target    = target;
   end
 
   rb_fifo #(
@@ -161,10 +183,15 @@ module rb_io_intake
   assign head_wrap_mask_o = head.wrap_mask;
   assign head_single_o    = head.single;
   assign head_visit_o     = head.visit;
+  assign head_stash_o     = head.stash;
+  assign head_bad_stash_o = head.bad_stash;
+  assign head_target_o    = head.target;
 
   // CHECKS
   `RB_ASSERT_IMPL(NoReadyBeforeOpen, !open_i, !ready_o)
   `RB_ASSERT_IMPL(PopOnlyWhenValid, head_pop_i, head_valid_o)
-  `RB_ASSERT_HANDSHAKE(IntakeHeld, valid_q, !queue_full, {id_q, addr_q, len_q, size_q, burst_q})
+  `RB_ASSERT_HANDSHAKE(IntakeHeld, valid_q, !queue_full, {id_q, addr_q, len_q, size_q, burst_q,
+                                                          user_q})
+  `RB_ASSERT_IMPL(UserKnown, valid_q, !$isunknown(user_q))
 
 endmodule

@@ -20,6 +20,7 @@ module rb_io_port
     input  logic [           7:0] awlen_i,
     input  logic [           2:0] awsize_i,
     input  logic [           1:0] awburst_i,
+    input  logic [ IO_USER_W-1:0] awuser_i,   // {TARGET, STASH}
     // Exclusive accesses are done as normal ones, so the lock bits are not read.
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                  awlock_i,
@@ -90,7 +91,7 @@ module rb_io_port
     input logic             wdone_valid_i,
     input logic [TXN_W-1:0] wdone_slot_i,
 
-    // refused bursts
+    // refused bursts and bad stash targets
     output logic    err_valid_o,
     output rb_err_t err_o
 );
@@ -166,6 +167,8 @@ module rb_io_port
   logic                     wr_refused;
   logic                     wr_keep;
   logic                     wr_again;
+  logic                     wr_stash;
+  logic    [   AGENT_W-1:0] wr_target;
   logic                     write_err_valid;
   rb_err_t                  write_err;
   logic                     write_err_taken;
@@ -184,6 +187,7 @@ module rb_io_port
       .awlen_i          (awlen_i),
       .awsize_i         (awsize_i),
       .awburst_i        (awburst_i),
+      .awuser_i         (awuser_i),
       .wvalid_i         (wvalid_i),
       .wready_o         (wready_o),
       .wdata_i          (wdata_i),
@@ -199,6 +203,8 @@ module rb_io_port
       .segment_refused_o(wr_refused),
       .segment_keep_o   (wr_keep),
       .segment_again_o  (wr_again),
+      .segment_stash_o  (wr_stash),
+      .segment_target_o (wr_target),
       .err_valid_o      (write_err_valid),
       .err_o            (write_err),
       .err_taken_i      (write_err_taken)
@@ -325,9 +331,14 @@ module rb_io_port
     req_in.txn_id = TXN_W'(pick);
     req_in.line   = rd_line;
     if (!(rd_go && rd_new)) begin
-      req_in.op     = (wr_mask == '1) ? REQ_WRITE_UNIQUE_FULL : REQ_WRITE_UNIQUE_PTL;
-      req_in.txn_id = TXN_W'(wr_slot);
-      req_in.line   = wr_line;
+      if (wr_stash) begin
+        req_in.op = (wr_mask == '1) ? REQ_WRITE_UNIQUE_FULL_STASH : REQ_WRITE_UNIQUE_PTL_STASH;
+      end else begin
+        req_in.op = (wr_mask == '1) ? REQ_WRITE_UNIQUE_FULL : REQ_WRITE_UNIQUE_PTL;
+      end
+      req_in.txn_id    = TXN_W'(wr_slot);
+      req_in.line      = wr_line;
+      req_in.stash_tgt = wr_stash ? wr_target : '0;
     end
   end
 

@@ -16,6 +16,7 @@ module rb_io_ports
     input  logic [IO_PORTS-1:0][           2:0] awsize_i,
     input  logic [IO_PORTS-1:0][           1:0] awburst_i,
     input  logic [IO_PORTS-1:0]                 awlock_i,
+    input  logic [IO_PORTS-1:0][ IO_USER_W-1:0] awuser_i,
     input  logic [IO_PORTS-1:0]                 wvalid_i,
     output logic [IO_PORTS-1:0]                 wready_o,
     input  logic [IO_PORTS-1:0][AXI_DATA_W-1:0] wdata_i,
@@ -72,7 +73,7 @@ module rb_io_ports
     output logic                  read_out_valid_o,
     output logic [    HTID_W-1:0] read_out_htid_o,
 
-    // refused bursts
+    // refused bursts and bad stash targets
     output logic    [IO_PORTS-1:0] err_valid_o,
     output rb_err_t [IO_PORTS-1:0] err_o
 );
@@ -121,6 +122,7 @@ module rb_io_ports
         .awsize_i         (awsize_i[p]),
         .awburst_i        (awburst_i[p]),
         .awlock_i         (awlock_i[p]),
+        .awuser_i         (awuser_i[p]),
         .wvalid_i         (wvalid_i[p]),
         .wready_o         (wready_o[p]),
         .wdata_i          (wdata_i[p]),

@@ -65,6 +65,7 @@ module rb_io_read
       .len_i           (arlen_i),
       .size_i          (arsize_i),
       .burst_i         (arburst_i),
+      .user_i          ('0),
       .head_valid_o    (head_valid),
       .head_pop_i      (head_pop),
       .head_id_o       (head_id),
@@ -76,7 +77,10 @@ module rb_io_read
       .head_wrap_o     (head_wrap),
       .head_wrap_mask_o(head_wrap_mask),
       .head_single_o   (head_single),
-      .head_visit_o    (head_visit)
+      .head_visit_o    (head_visit),
+      .head_stash_o    (),
+      .head_bad_stash_o(),
+      .head_target_o   ()
   );
 
   // BURST STATE

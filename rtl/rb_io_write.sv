@@ -19,6 +19,7 @@ module rb_io_write
     input  logic [           7:0] awlen_i,
     input  logic [           2:0] awsize_i,
     input  logic [           1:0] awburst_i,
+    input  logic [ IO_USER_W-1:0] awuser_i,
     input  logic                  wvalid_i,
     output logic                  wready_o,
     input  logic [AXI_DATA_W-1:0] wdata_i,
@@ -36,8 +37,10 @@ module rb_io_write
     output logic segment_refused_o,  // a refused burst has only its last segment
     output logic segment_keep_o,  // start line of a wrap, visited again at the end
     output logic segment_again_o,  // that second visit
+    output logic segment_stash_o,  // the burst stashes its lines to segment_target_o
+    output logic [AGENT_W-1:0] segment_target_o,
 
-    // refusal log
+    // refusal and bad-stash log
     output logic    err_valid_o,
     output rb_err_t err_o,
     input  logic    err_taken_i
@@ -47,17 +50,20 @@ module rb_io_write
   localparam int BYTE_W = 8;
 
   // ADDRESS INTAKE
-  logic               head_valid;
-  logic               head_pop;
-  logic [IO_ID_W-1:0] head_id;
-  logic [UPPER_W-1:0] head_upper;
-  logic [       11:0] head_low;
-  logic [        7:0] head_len;
-  logic [        2:0] head_size;
-  logic [        2:0] head_reason;
-  logic               head_wrap;
-  logic [       11:0] head_wrap_mask;
-  logic               head_single;
+  logic                   head_valid;
+  logic                   head_pop;
+  logic [    IO_ID_W-1:0] head_id;
+  logic [    UPPER_W-1:0] head_upper;
+  logic [           11:0] head_low;
+  logic [            7:0] head_len;
+  logic [            2:0] head_size;
+  logic [            2:0] head_reason;
+  logic                   head_wrap;
+  logic [           11:0] head_wrap_mask;
+  logic                   head_single;
+  logic                   head_stash;
+  logic                   head_bad_stash;
+  logic [STASH_TGT_W-1:0] head_target;
 
   rb_io_intake u_intake (
       .clk_i           (clk_i),
@@ -71,6 +77,7 @@ module rb_io_write
       .len_i           (awlen_i),
       .size_i          (awsize_i),
       .burst_i         (awburst_i),
+      .user_i          (awuser_i),
       .head_valid_o    (head_valid),
       .head_pop_i      (head_pop),
       .head_id_o       (head_id),
@@ -82,7 +89,10 @@ module rb_io_write
       .head_wrap_o     (head_wrap),
       .head_wrap_mask_o(head_wrap_mask),
       .head_single_o   (head_single),
-      .head_visit_o    ()
+      .head_visit_o    (),
+      .head_stash_o    (head_stash),
+      .head_bad_stash_o(head_bad_stash),
+      .head_target_o   (head_target)
   );
 
   // BURST STATE
@@ -97,6 +107,8 @@ module rb_io_write
   logic                     single_q;
   logic                     revisit_q;  // wrap that starts inside a line and ends in it again
   logic                     first_q;  // next beat is in the first segment
+  logic                     stash_q;
+  logic    [   AGENT_W-1:0] target_q;
   logic                     err_q;
   rb_err_t                  err_info_q;
 
@@ -142,10 +154,12 @@ module rb_io_write
   logic load_room;
   logic load;
   logic head_refused;
+  logic head_logged;  // refused, or a good burst with a bad stash target
 
   assign head_refused = (head_reason != '0);
+  assign head_logged  = head_refused || head_bad_stash;
   assign load_room    = !busy_q || (beat_fire && beat_last);
-  assign load         = load_room && head_valid && !(head_refused && err_q && !err_taken_i);
+  assign load         = load_room && head_valid && !(head_logged && err_q && !err_taken_i);
   assign head_pop     = load;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -161,6 +175,8 @@ module rb_io_write
       single_q    <= 1'b0;
       revisit_q   <= 1'b0;
       first_q     <= 1'b0;
+      stash_q     <= 1'b0;
+      target_q    <= '0;
     end else if (load) begin
       busy_q      <= 1'b1;
       refused_q   <= head_refused;
@@ -173,6 +189,8 @@ module rb_io_write
       single_q    <= head_single;
       revisit_q   <= !head_refused && head_wrap && !head_single && (head_low[OFFSET_W-1:0] != '0);
       first_q     <= 1'b1;
+      stash_q     <= head_stash;
+      target_q    <= head_target[AGENT_W-1:0];
     end else if (beat_fire) begin
       if (beat_last) begin
         busy_q <= 1'b0;
@@ -223,6 +241,8 @@ module rb_io_write
   logic                  segment_again_q;
   logic [ LINE_BITS-1:0] segment_data_q;
   logic [LINE_BYTES-1:0] segment_strb_q;
+  logic                  segment_stash_q;
+  logic [   AGENT_W-1:0] segment_target_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -234,6 +254,8 @@ module rb_io_write
       segment_keep_q    <= 1'b0;
       segment_again_q   <= 1'b0;
       segment_strb_q    <= '0;
+      segment_stash_q   <= 1'b0;
+      segment_target_q  <= '0;
     end else if (segment_load) begin
       segment_valid_q   <= 1'b1;
       segment_line_q    <= {upper_q, addr_q[11:OFFSET_W]};
@@ -243,6 +265,8 @@ module rb_io_write
       segment_keep_q    <= revisit_q && first_q;
       segment_again_q   <= revisit_q && beat_last;
       segment_strb_q    <= refused_q ? '0 : merged_strb;
+      segment_stash_q   <= stash_q;
+      segment_target_q  <= target_q;
     end else if (segment_ready_i) begin
       segment_valid_q <= 1'b0;
     end
@@ -263,23 +287,31 @@ module rb_io_write
   assign segment_refused_o = segment_refused_q;
   assign segment_keep_o    = segment_keep_q;
   assign segment_again_o   = segment_again_q;
+  assign segment_stash_o   = segment_stash_q;
+  assign segment_target_o  = segment_target_q;
 
-  // REFUSAL LOG
+  // REFUSAL AND BAD-STASH LOG
   // The entry follows the queue head while the log is free, so the burst load
   // drives only the valid bit and the handshake stays off the entry's enables.
+  // A refused burst is logged for its refusal alone.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_q      <= 1'b0;
       err_info_q <= '0;
     end else begin
-      if (load && head_refused) begin
+      if (load && head_logged) begin
         err_q <= 1'b1;
       end else if (err_taken_i) begin
         err_q <= 1'b0;
       end
       if (head_valid && (!err_q || err_taken_i)) begin
-        err_info_q.code <= ERR_IO;
-        err_info_q.info <= {11'd0, 1'b1, head_id, 3'd0, head_reason, 2'(PORT)};
+        if (head_refused) begin
+          err_info_q.code <= ERR_IO;
+          err_info_q.info <= {11'd0, 1'b1, head_id, 3'd0, head_reason, 2'(PORT)};
+        end else begin
+          err_info_q.code <= ERR_BAD_STASH;
+          err_info_q.info <= {1'b1, 2'd0, head_target, head_id, 6'd0, 2'(PORT)};
+        end
       end
     end
   end
@@ -290,7 +322,7 @@ module rb_io_write
   // CHECKS
   `RB_ASSERT_HANDSHAKE(SegmentHeld, segment_valid_o, segment_ready_i, {
                        segment_line_o, segment_id_o, segment_strb_o, segment_last_o,
-                       segment_refused_o})
+                       segment_refused_o, segment_stash_o, segment_target_o})
   `RB_ASSERT_IMPL(TakenOnlyWhenValid, err_taken_i, err_q)
   `RB_ASSERT_IMPL(NoReadyBeforeOpen, !open_i, !awready_o && !wready_o)
   `RB_ASSERT_IMPL(LastMatchesLength, beat_fire, wlast_i == beat_last)

@@ -40,6 +40,7 @@ module tb_rb_io_port;
   logic    [           2:0] awsize = '0;
   logic    [           1:0] awburst = '0;
   logic                     awlock = 1'b0;
+  logic    [ IO_USER_W-1:0] awuser = '0;
   logic                     wvalid = 1'b0;
   logic                     wready;
   logic    [AXI_DATA_W-1:0] wdata = '0;
@@ -106,6 +107,7 @@ module tb_rb_io_port;
       .awsize_i         (awsize),
       .awburst_i        (awburst),
       .awlock_i         (awlock),
+      .awuser_i         (awuser),
       .wvalid_i         (wvalid),
       .wready_o         (wready),
       .wdata_i          (wdata),
@@ -168,6 +170,8 @@ module tb_rb_io_port;
     int size;
     bit [1:0] kind;
     bit lock;
+    bit stash;  // AWUSER.STASH
+    int target;  // AWUSER.TARGET
     int reason;
     bit [47:0] beat_addr[];
     bit [63:0] beat_lanes[];
@@ -185,6 +189,7 @@ module tb_rb_io_port;
 
   class Record;
     bit                      read;
+    int                      stash_tgt;
     bit         [LINE_W-1:0] line;
     int                      slot;
     rb_req_op_e              op;
@@ -277,6 +282,11 @@ module tb_rb_io_port;
   bit req_next_seen = 1'b0;  // req_next and the request handshake at the last sample
   bit req_taken_seen = 1'b0;
   int cover_lock = 0;
+  int cover_stash_full = 0;
+  int cover_stash_partial = 0;
+  int cover_bad_stash = 0;
+  int cover_refused_bad_target = 0;  // refused stash burst whose target is also bad
+  int cover_plain_with_target = 0;  // STASH clear, TARGET not zero
 
   function automatic void fail(string text);
     errors++;
@@ -303,6 +313,16 @@ module tb_rb_io_port;
     if (b.kind == INCR && start + (b.len + 1) * bytes > PAGE) return REASON_PAGE;
     if (b.addr[15:12] != SLICE) return REASON_SLICE;
     return 0;
+  endfunction
+
+  // A write stash needs a good burst and a target of the build. A good stash
+  // burst to any other target is written plainly and logged once.
+  function automatic bit stashes(Burst b);
+    return b.write && b.reason == 0 && b.stash && b.target < AGENTS;
+  endfunction
+
+  function automatic bit bad_stash(Burst b);
+    return b.write && b.reason == 0 && b.stash && b.target >= AGENTS;
   endfunction
 
   function automatic bit [LINE_W-1:0] line_of_pa(bit [47:0] pa);
@@ -367,6 +387,16 @@ module tb_rb_io_port;
     return pa;
   endfunction
 
+  // AWUSER: a third of the bursts stash, one in eight of those to a target
+  // beyond the build. TARGET is random whether or not STASH is set.
+  int stash_percent = 33;
+
+  function automatic void random_user(Burst b);
+    b.stash = ($urandom % 100 < stash_percent);
+    if ($urandom % 8 == 0) b.target = AGENTS + int'($urandom % (512 - AGENTS));
+    else b.target = int'($urandom % AGENTS);
+  endfunction
+
   function automatic Burst good_burst(bit write);
     Burst b = new();
     int   bytes;
@@ -375,6 +405,7 @@ module tb_rb_io_port;
     b.write = write;
     b.id = ($urandom % 8 == 0) ? 8'($urandom) : 8'($urandom % 4);
     b.lock = ($urandom % 8 == 0);
+    random_user(b);
     b.size = ($urandom % 5 < 2) ? 6 : int'($urandom % 6);
     bytes = 1 << b.size;
     b.addr = random_pa(SLICE);
@@ -591,8 +622,21 @@ module tb_rb_io_port;
       int k = write_lines_index.pop_front();
       check(r.line == b.lines[k], $sformatf("write request line %h, expected %h", r.line, b.lines[k]
             ));
-      check(r.op == ((b.mask[k] == '1) ? REQ_WRITE_UNIQUE_FULL : REQ_WRITE_UNIQUE_PTL), $sformatf(
-            "write request op %s for line %h with mask %h", r.op.name(), r.line, b.mask[k]));
+      if (stashes(b)) begin
+        check(r.op == ((b.mask[k] == '1) ? REQ_WRITE_UNIQUE_FULL_STASH :
+                                          REQ_WRITE_UNIQUE_PTL_STASH), $sformatf(
+              "stash write request op %s for line %h with mask %h", r.op.name(), r.line, b.mask[k]
+              ));
+        check(r.stash_tgt == b.target, $sformatf(
+              "stash write of line %h to target %0d, expected %0d", r.line, r.stash_tgt, b.target));
+        if (b.mask[k] == '1) cover_stash_full++;
+        else cover_stash_partial++;
+      end else begin
+        check(r.op == ((b.mask[k] == '1) ? REQ_WRITE_UNIQUE_FULL : REQ_WRITE_UNIQUE_PTL), $sformatf(
+              "write request op %s for line %h with mask %h", r.op.name(), r.line, b.mask[k]));
+        check(r.stash_tgt == 0, $sformatf(
+              "plain write of line %h with stash target %0d", r.line, r.stash_tgt));
+      end
       r.matched  = 1'b1;
       r.exp_mask = b.mask[k];
       r.exp_data = b.data[k];
@@ -621,12 +665,26 @@ module tb_rb_io_port;
     if (!open) check(!awready && !wready && !arready, "READY high before open");
 
     // error log
-    if (err_valid) begin
+    // Writes log in AW order, refusals and bad stash targets alike.
+    if (err_valid && err.code == ERR_BAD_STASH) begin
+      Burst b;
+      check(err.info[26:25] == '0 && err.info[7:2] == '0, "unused bad-stash INFO bits set");
+      check(err.info[27] && err.info[1:0] == 2'(PORT), $sformatf(
+            "bad-stash INFO %h without the I/O bit or port %0d", err.info, PORT));
+      if (err_writes.size() == 0 || !bad_stash(err_writes[0])) begin
+        fail($sformatf("unexpected bad-stash log INFO %h", err.info));
+      end else begin
+        b = err_writes.pop_front();
+        check(err.info[24:16] == 9'(b.target) && err.info[15:8] == b.id, $sformatf(
+              "bad-stash INFO %h, expected target %0d id %h", err.info, b.target, b.id));
+      end
+    end else if (err_valid) begin
       Burst b;
       check(err.code == ERR_IO, $sformatf("error code %s", err.code.name()));
       check(err.info[27:17] == '0 && err.info[7:5] == '0, "unused INFO bits set");
       check(err.info[1:0] == 2'(PORT), "INFO port");
-      if (err.info[16] ? err_writes.size() == 0 : err_reads.size() == 0) begin
+      if (err.info[16] ? err_writes.size() == 0 || err_writes[0].reason == 0 :
+          err_reads.size() == 0) begin
         fail($sformatf("unexpected I/O error INFO %h", err.info));
       end else begin
         b = err.info[16] ? err_writes.pop_front() : err_reads.pop_front();
@@ -655,7 +713,10 @@ module tb_rb_io_port;
       end
       w_open.push_back(b);
       writes_out.push_back(b);
-      if (b.reason != 0) err_writes.push_back(b);
+      if (b.reason != 0 || bad_stash(b)) err_writes.push_back(b);
+      if (bad_stash(b)) cover_bad_stash++;
+      if (b.reason != 0 && b.stash && b.target >= AGENTS) cover_refused_bad_target++;
+      if (b.reason == 0 && !b.stash && b.target != 0) cover_plain_with_target++;
     end
 
     // W
@@ -735,8 +796,10 @@ module tb_rb_io_port;
       check(req.offset == '0 && req.atomic_op == AOP_ADD && req.atomic_size == '0,
             "request offset or atomic fields set");
       check(r.slot < IO_SLOTS, $sformatf("slot %0d out of range", r.slot));
-      check(req.op inside {REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL}, $sformatf(
+      check(req.op inside {REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
+                           REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH}, $sformatf(
             "request op %s", req.op.name()));
+      r.stash_tgt = int'(req.stash_tgt);
       if (r.slot < IO_SLOTS) begin
         old = slot_record[r.slot];
         if (old != null) begin
@@ -753,6 +816,8 @@ module tb_rb_io_port;
           int   k = read_lines_index.pop_front();
           check(r.line == b.lines[k], $sformatf("ReadOnce line %h, expected %h", r.line, b.lines[k]
                 ));
+          check(r.stash_tgt == 0, $sformatf("ReadOnce of line %h with stash target %0d", r.line,
+                                             r.stash_tgt));
           b.records.push_back(r);
           for (int w = 0; w < 16; w++) r.data[w*32+:32] = $urandom;
           r.err = ($urandom % 100 < err_percent);
@@ -910,6 +975,7 @@ module tb_rb_io_port;
         awsize  <= 3'(b.size);
         awburst <= b.kind;
         awlock  <= b.lock;
+        awuser  <= {9'(b.target), b.stash};
       end
     end
     // W, which may run ahead of AW
@@ -1090,6 +1156,39 @@ module tb_rb_io_port;
     end
     run_until_idle(20000);
 
+    // WRITE STASHES
+    // Good targets at both ends of the range, targets just past the agents and
+    // at the top of the field, a four-line burst that logs once, a refused
+    // burst with a bad target that logs only its refusal, and TARGET without
+    // STASH.
+    begin
+      automatic int targets[6] = '{0, AGENTS - 1, AGENTS, 511, AGENTS + 1, 7};
+      automatic bit flags[6] = '{1, 1, 1, 1, 1, 0};
+      for (int n = 0; n < 6; n++) begin
+        for (int full = 0; full < 2; full++) begin
+          automatic Burst b = new();
+          b.write = 1'b1;
+          b.id = 8'h50 + 8'(n);
+          b.size = 6;
+          b.len = (n == 4) ? 3 : 0;
+          b.kind = INCR;
+          b.addr = random_pa(SLICE);
+          b.addr[11:0] = '0;
+          b.stash = flags[n];
+          b.target = targets[n];
+          queue_burst(b);
+          foreach (b.wstrb[k]) b.wstrb[k] = full ? '1 : 64'h00FF_0000_FFFF_00F0;
+        end
+      end
+      for (int reason = REASON_TYPE; reason <= REASON_SLICE; reason++) begin
+        automatic Burst b = refused_burst(1'b1, reason);
+        b.stash  = 1'b1;
+        b.target = AGENTS + int'($urandom % (512 - AGENTS));
+        queue_burst(b);
+      end
+    end
+    run_until_idle(20000);
+
     // WRAPS THAT VISIT THEIR FIRST LINE TWICE
     for (int offset = 8; offset < 128; offset += 40) begin
       queue_burst(wrap_burst(1'b1, offset));
@@ -1224,6 +1323,12 @@ module tb_rb_io_port;
           "no read error line, narrow write or exclusive access");
     check(cover_slots_out != 0 && cover_request_wait != 0 && cover_request_next != 0,
           "slots never ran out, requests never waited or never had a second one behind");
+    check(cover_stash_full != 0 && cover_stash_partial != 0, "no full or no partial stash line");
+    check(cover_bad_stash != 0 && cover_refused_bad_target != 0 && cover_plain_with_target != 0,
+          "no bad stash target, refused burst with one, or plain burst with TARGET set");
+    $display("cover: stash lines full %0d partial %0d, bad targets %0d, refused with bad target %0d, plain with TARGET %0d",
+             cover_stash_full, cover_stash_partial, cover_bad_stash, cover_refused_bad_target,
+             cover_plain_with_target);
     $display("cover: refused reads %p writes %p, wraps %p, lines empty %0d full %0d partial %0d",
              cover_refused[0], cover_refused[1], cover_revisit, cover_empty_line, cover_full,
              cover_partial);
