@@ -4,16 +4,18 @@ set -euo pipefail
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
 seed=riverbank
+since=
 
 while [[ $# -gt 0 && $1 == --* ]]; do
   case $1 in
     --table) table=$2; shift 2 ;;
     --seed) seed=$2; shift 2 ;;
+    --since) since=$2; shift 2 ;;
     *) echo "draw.sh: unknown option $1" >&2; exit 2 ;;
   esac
 done
 if [[ $# -ne 3 ]]; then
-  echo "usage: draw.sh [--table FILE] [--seed WORD] UNIT COUNT TEST" >&2
+  echo "usage: draw.sh [--table FILE] [--seed WORD] [--since COMMIT] UNIT COUNT TEST" >&2
   exit 2
 fi
 unit=$1
@@ -123,6 +125,24 @@ trap 'rm -rf "$work"' EXIT
 for file in "${files[@]}"; do
   classify "$file"
 done > "$work/lines"
+
+# With --since, only lines added or changed after that commit are drawn.
+if [[ -n $since ]]; then
+  git rev-parse --verify --quiet "$since^{commit}" > /dev/null ||
+    { echo "draw.sh: no commit $since" >&2; exit 1; }
+  for file in "${files[@]}"; do
+    git diff -U0 "$since" -- "$file" | awk -v file="$file" '
+      /^@@/ {
+        split($3, range, ",")
+        first = substr(range[1], 2) + 0
+        n = (2 in range) ? range[2] + 0 : 1
+        for (k = 0; k < n; k++) print file "\t" first + k
+      }'
+  done > "$work/changed"
+  awk -F '\t' 'NR == FNR { changed[$1 "\t" $2] = 1; next } ($1 "\t" $2) in changed' \
+    "$work/changed" "$work/lines" > "$work/lines.changed"
+  mv "$work/lines.changed" "$work/lines"
+fi
 
 # Keep lines that are not in the table yet and that some operator changes.
 : > "$work/candidates"
