@@ -17,8 +17,10 @@ void Agent::reset() {
   backlog.clear();
   free_txn_.clear();
   for (int txn = 0; txn < (1 << TXN_W); txn++) free_txn_.push_back(unsigned(txn));
+  held_snoops_.clear();
   dropped_ = 0;
   reserved_ = shared_ = 0;
+  offers_accepted = offers_declined = stashes_installed = 0;
   first_grant = 0;
   reserved_granted = 0;
   completed = 0;
@@ -30,6 +32,20 @@ Moesi Agent::state(uint64_t line) const {
   if (found != cache_.end()) return found->second.state;
   found = writeback_.find(line);
   return found != writeback_.end() ? found->second.state : Moesi::I;
+}
+
+LineData Agent::data(uint64_t line) const {
+  auto found = cache_.find(line);
+  if (found != cache_.end()) return found->second.data;
+  found = writeback_.find(line);
+  return found != writeback_.end() ? found->second.data : LineData{};
+}
+
+bool Agent::stash_open(uint64_t line) const {
+  auto found = by_line_.find(line);
+  if (found == by_line_.end()) return false;
+  auto outstanding = by_txn_.find(found->second);
+  return outstanding != by_txn_.end() && outstanding->second.stash_target;
 }
 
 // The reference sees one state per line, from the cache or else the writeback buffer
@@ -97,17 +113,19 @@ void Agent::local_actions() {
 }
 
 // ISSUE
-bool Agent::choose(const QueuedRequest& request, ReqOp& op) {
+bool Agent::choose(const QueuedRequest& request, ReqOp& op, unsigned& target) {
   Moesi now = state(request.line);
+  Random& random = host_.random();
   if (!request.automatic) {
     op = request.op;
+    target = request.stash_target;
+    if (is_stash_once(op)) return true;
     if ((op == ReqOp::WRITE_BACK || op == ReqOp::EVICT) && !valid(now)) return false;
     if (op == ReqOp::EVICT && dirty(now)) return false;
     if (op == ReqOp::CLEAN_UNIQUE && !(now == Moesi::S || now == Moesi::O)) op = ReqOp::READ_UNIQUE;
     if ((op == ReqOp::READ_SHARED || op == ReqOp::READ_UNIQUE) && valid(now)) return false;
     return true;
   }
-  Random& random = host_.random();
   auto pick = [&](std::initializer_list<std::pair<ReqOp, int>> choices) {
     int total = 0;
     for (auto& choice : choices) total += choice.second;
@@ -124,6 +142,13 @@ bool Agent::choose(const QueuedRequest& request, ReqOp& op) {
   };
   if (random.range(0, 99) < config.weight_atomic) {
     op = ReqOp::ATOMIC;
+    return true;
+  }
+  if (config.weight_stash > 0 && random.range(0, 99) < config.weight_stash) {
+    op = random.chance(config.stash_unique) ? ReqOp::STASH_ONCE_UNIQUE : ReqOp::STASH_ONCE_SHARED;
+    const std::vector<unsigned>& targets = config.stash_targets;
+    target = targets.empty() ? unsigned(random.range(0, AGENTS - 1))
+                             : targets[size_t(random.range(0, long(targets.size()) - 1))];
     return true;
   }
   switch (now) {
@@ -157,9 +182,10 @@ bool Agent::issue() {
       return false;
     }
     ReqOp op;
+    unsigned target = 0;
     queue_.pop_front();
     queued_lines_.erase(request.line);
-    if (!choose(request, op)) continue;
+    if (!choose(request, op, target)) continue;
     if (free_txn_.empty()) {
       checker().error("agent %d: out of transaction ids", id_);
       return false;
@@ -203,6 +229,7 @@ bool Agent::issue() {
       flit.atomic_size = unsigned(__builtin_ctz(unsigned(atomic.size)));
       flit.addr += unsigned(atomic.offset);
     }
+    if (is_stash_once(op)) flit.stash_tgt = target;
     flit.shared_credit = shared_credit;
     flit.demand = hold_shared || !queue_.empty() || !backlog.empty();
 
@@ -217,7 +244,8 @@ bool Agent::issue() {
     outstanding.op = op;
     outstanding.txn = flit.txn_id;
     outstanding.line = request.line;
-    outstanding.refused = request.wrong_slice || request.bad_atomic;
+    outstanding.refused =
+        request.wrong_slice || request.bad_atomic || (is_stash_once(op) && target >= unsigned(AGENTS));
     outstanding.credited = request.credited;
     outstanding.atomic = atomic;
     outstanding.compare_matches = host_.random().chance(0.5);
@@ -267,6 +295,11 @@ std::string Agent::describe() const {
 }
 
 void Agent::tick() {
+  while (!hold_snoops && !held_snoops_.empty()) {
+    SnpFlit flit = held_snoops_.front();
+    held_snoops_.pop_front();
+    process_snoop(flit);
+  }
   local_actions();
   while (!backlog.empty() && int(queue_.size()) < config.queue_limit) {
     enqueue(backlog.front());
@@ -325,7 +358,7 @@ void Agent::receive_rsp(const RspFlit& flit, const Meta& meta) {
     }
     return;
   }
-  if (flit.opcode != RspOp::COMP && flit.opcode != RspOp::DATA_PULL) {
+  if (flit.opcode != RspOp::COMP && flit.opcode != RspOp::DATA_PULL && flit.opcode != RspOp::STASH_DONE) {
     checker().error("agent %d: unexpected %s from the home", id_, flit.str().c_str());
     return;
   }
@@ -337,12 +370,23 @@ void Agent::receive_rsp(const RspFlit& flit, const Meta& meta) {
   Outstanding outstanding = found->second;
   Reference& reference = host_.reference();
   Answer answer;
-  answer.kind = flit.opcode == RspOp::COMP ? Response::COMP : Response::DATA_PULL;
+  answer.kind = flit.opcode == RspOp::COMP         ? Response::COMP
+                : flit.opcode == RspOp::STASH_DONE ? Response::STASH_DONE
+                                                   : Response::DATA_PULL;
   answer.state = flit.state;
   answer.err = flit.err;
   answer.htid = flit.htid;
   answer.emitted = meta.emitted;
   reference.response(id_, outstanding.request, answer, host_.now());
+
+  // StashDone grants nothing, so the copy stays as the snoops leave it
+  if (flit.opcode == RspOp::STASH_DONE) {
+    if (!is_stash_once(outstanding.op))
+      checker().error("agent %d: StashDone for %s txn %u", id_, name(outstanding.op), outstanding.txn);
+    send_ack(outstanding, flit.htid);
+    finish(outstanding);
+    return;
+  }
 
   if (flit.opcode == RspOp::COMP) {
     if (outstanding.refused || !outstanding.credited) {
@@ -426,6 +470,34 @@ void Agent::receive_dat(const DatFlit& flit, const Meta& meta) {
     return;
   }
   Outstanding outstanding = found->second;
+  if (outstanding.stash_target) {
+    Answer answer;
+    answer.kind = Response::COMP_DATA;
+    answer.state = flit.state;
+    answer.htid = flit.htid;
+    answer.data = &flit;
+    answer.source = meta.src;
+    answer.emitted = meta.emitted;
+    host_.reference().stash_data(id_, outstanding.line, answer, host_.now());
+    bool grant = flit.state == Moesi::S || flit.state == Moesi::E || flit.state == Moesi::M;
+    set_copy(outstanding.line, grant && !flit.poison ? flit.state : Moesi::I, &flit.data);
+    stashes_installed += grant && !flit.poison;
+    RspFlit ack;
+    ack.opcode = RspOp::COMP_ACK;
+    ack.agent = unsigned(id_);
+    ack.htid = flit.htid;
+    ack.txn_id = outstanding.txn;
+    Meta out;
+    out.line = outstanding.line;
+    out.stash_target = true;
+    host_.send_rsp(id_, ack, out);
+    host_.reference().stash_ack_sent(id_, outstanding.line);
+    by_txn_.erase(outstanding.txn);
+    by_line_.erase(outstanding.line);
+    free_txn_.push_back(outstanding.txn);
+    host_.progress();
+    return;
+  }
   Answer answer;
   answer.kind = Response::COMP_DATA;
   answer.state = flit.state;
@@ -447,6 +519,53 @@ void Agent::receive_dat(const DatFlit& flit, const Meta& meta) {
 // SNOOPS
 void Agent::receive_snoop(const SnpFlit& flit, const Meta& meta) {
   (void)meta;
+  if (hold_snoops || !held_snoops_.empty()) {
+    held_snoops_.push_back(flit);
+    return;
+  }
+  process_snoop(flit);
+}
+
+// An offer finds T in I. T accepts only with no request of its own open on the line and a free txn_id, and
+// answers at once either way
+void Agent::answer_offer(const SnpFlit& flit, uint64_t line) {
+  Moesi held = state(line);
+  if (held != Moesi::I)
+    checker().error("agent %d: %s for line %010llx, which it holds in %s", id_, name(flit.opcode),
+                    (unsigned long long)line, name(held));
+  bool allowed = !by_line_.count(line) && !free_txn_.empty() && held == Moesi::I;
+  bool accept = allowed && offer_policy != OfferPolicy::DECLINE;
+  if (accept && offer_policy == OfferPolicy::RANDOM && config.decline_rate > 0)
+    accept = !host_.random().chance(config.decline_rate);
+
+  RspFlit rsp;
+  rsp.opcode = RspOp::SNP_RESP;
+  rsp.agent = unsigned(id_);
+  rsp.htid = flit.htid;
+  rsp.state = Moesi::I;
+  rsp.stash_accept = accept;
+  if (accept) {
+    Outstanding outstanding;
+    outstanding.op = flit.opcode == SnpOp::STASH_SHARED ? ReqOp::STASH_ONCE_SHARED : ReqOp::STASH_ONCE_UNIQUE;
+    outstanding.txn = free_txn_.front();
+    outstanding.line = line;
+    outstanding.stash_target = true;
+    free_txn_.pop_front();
+    by_txn_[outstanding.txn] = outstanding;
+    by_line_[line] = outstanding.txn;
+    rsp.txn_id = outstanding.txn;
+    offers_accepted++;
+  } else {
+    offers_declined++;
+  }
+  Meta out;
+  out.line = line;
+  out.offer = true;
+  host_.send_rsp(id_, rsp, out);
+  host_.reference().offer_answered(id_, line, flit.htid, accept, rsp.txn_id);
+}
+
+void Agent::process_snoop(const SnpFlit& flit) {
   uint64_t line = line_of(flit.addr << OFFSET_W);
   bool in_cache = cache_.count(line) > 0;
   Copy* copy = in_cache ? &cache_[line] : (writeback_.count(line) ? &writeback_[line] : nullptr);
@@ -500,6 +619,10 @@ void Agent::receive_snoop(const SnpFlit& flit, const Meta& meta) {
   };
 
   switch (flit.opcode) {
+    case SnpOp::STASH_SHARED:
+    case SnpOp::STASH_UNIQUE:
+      answer_offer(flit, line);
+      return;
     case SnpOp::SHARED_FWD:
       if (!valid(held)) {
         respond(Moesi::I, true);

@@ -23,7 +23,14 @@ struct AgentConfig {
   int weight_evict = 1;
   int weight_atomic = 0;    // from any state
   bool counter_atomics = false;  // every Atomic adds a small operand to the line's first 8 bytes
+  int weight_stash = 0;     // percent of requests that are a StashOnce, from any state
+  double stash_unique = 0.5;       // share of StashOnceUnique among them
+  std::vector<unsigned> stash_targets;  // targets to pick from, every agent when empty
+  double decline_rate = 0;  // chance of declining an offer that may be accepted
 };
+
+// How an agent answers stash offers. A forced accept still declines where the agent rules say it must
+enum class OfferPolicy { RANDOM, ACCEPT, DECLINE };
 
 struct QueuedRequest {
   uint64_t line = 0;
@@ -34,6 +41,7 @@ struct QueuedRequest {
   bool bad_atomic = false;    // Atomic with operation 7 or a misaligned offset
   bool claims_reserved = false;  // uncredited request that names a reserved credit
   bool past_link_credit = false; // offered by the mesh with no REQ link credit
+  unsigned stash_target = 0;     // T of a StashOnce, which may name no agent
 };
 
 // Services the testbench gives its agents
@@ -59,6 +67,8 @@ class Agent {
   std::vector<uint64_t> lines;          // working set of random traffic
   std::deque<QueuedRequest> backlog;    // moves into the queue as room allows
   bool hold_shared = false;             // keeps granted shared credits and signals demand
+  OfferPolicy offer_policy = OfferPolicy::RANDOM;
+  bool hold_snoops = false;             // snoops wait in arrival order until this is cleared
 
   void reset();
   void tick();
@@ -71,6 +81,9 @@ class Agent {
   int id() const { return id_; }
   std::string describe() const;
   Moesi state(uint64_t line) const;
+  LineData data(uint64_t line) const;   // the held copy, or the written-back one while its WriteBack waits
+  bool stash_open(uint64_t line) const; // an accepted stash that has not had its CompData
+  size_t held_snoops() const { return held_snoops_.size(); }
   bool busy(uint64_t line) const { return queued_lines_.count(line) || by_line_.count(line); }
   size_t queued() const { return queue_.size() + backlog.size(); }
   size_t outstanding() const { return by_txn_.size() - dropped_; }
@@ -82,6 +95,9 @@ class Agent {
   long reserved_granted = 0;
   long issued = 0;
   uint64_t first_grant = 0;
+  long offers_accepted = 0;
+  long offers_declined = 0;
+  long stashes_installed = 0;
 
  private:
   struct Copy {
@@ -97,12 +113,15 @@ class Agent {
     bool credited = true;
     AtomicOperand atomic;
     bool compare_matches = false;  // CAS compare taken from the line when pulled
+    bool stash_target = false;     // accepted offer, keyed by the txn_id returned with it
   };
 
   void set_copy(uint64_t line, Moesi state, const LineData* data);
   void set_writeback(uint64_t line, Moesi state, const LineData* data);
   void notify(uint64_t line);
-  bool choose(const QueuedRequest& request, ReqOp& op);
+  bool choose(const QueuedRequest& request, ReqOp& op, unsigned& target);
+  void process_snoop(const SnpFlit& flit);
+  void answer_offer(const SnpFlit& flit, uint64_t line);
   bool issue();
   void finish(const Outstanding& outstanding);
   void send_ack(const Outstanding& outstanding, unsigned htid);
@@ -117,6 +136,7 @@ class Agent {
   std::deque<QueuedRequest> queue_;
   std::unordered_set<uint64_t> queued_lines_;
   std::deque<unsigned> free_txn_;  // oldest first, so an id is reused as late as possible
+  std::deque<SnpFlit> held_snoops_;
   size_t dropped_ = 0;
   int reserved_ = 0;
   int shared_ = 0;

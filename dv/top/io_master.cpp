@@ -30,6 +30,32 @@ std::set<uint64_t> IoMaster::lines_of(const IoBurst& burst) {
   return lines;
 }
 
+std::map<uint64_t, std::pair<uint64_t, LineData>> IoMaster::line_bytes(const IoBurst& burst) {
+  std::map<uint64_t, std::pair<uint64_t, LineData>> lines;
+  for (unsigned beat = 0; beat <= burst.len; beat++) {
+    uint64_t pa = beat_address(burst, int(beat));
+    auto& entry = lines[pa & ~uint64_t(LINE_BYTES - 1)];
+    uint64_t strobe = burst.strobe[beat];
+    entry.first |= strobe;
+    for (int byte = 0; byte < LINE_BYTES; byte++) {
+      if (!((strobe >> byte) & 1)) continue;
+      int word = byte / 8, shift = 8 * (byte % 8);
+      entry.second[word] = (entry.second[word] & ~(0xffULL << shift)) | (burst.data[beat][word] & (0xffULL << shift));
+    }
+  }
+  return lines;
+}
+
+void IoMaster::submit(const IoBurst& burst) {
+  waiting_.push_back(burst);
+  IoBurst& added = waiting_.back();
+  if (added.write && !added.stash && !added.refused && stash_rate > 0 && random_.chance(stash_rate)) {
+    added.stash = true;
+    added.target = stash_targets.empty() ? unsigned(random_.range(0, AGENTS - 1))
+                                         : stash_targets[size_t(random_.range(0, long(stash_targets.size()) - 1))];
+  }
+}
+
 std::set<uint64_t> IoMaster::lines_in_use() const {
   std::set<uint64_t> lines;
   auto add = [&](const IoBurst& burst) {
@@ -82,6 +108,7 @@ const IoMaster::Drive& IoMaster::drive() {
     drive_.awsize = burst.size;
     drive_.awburst = burst.burst;
     drive_.awlock = burst.lock;
+    drive_.awuser = (burst.target << 1) | unsigned(burst.stash);
   }
   drive_.wvalid = !w_.empty();
   if (drive_.wvalid) {
@@ -103,6 +130,7 @@ void IoMaster::step(const Sample& in) {
   }
   if (drive_.awvalid && in.awready) {
     aw_taken++;
+    if (on_write_issued && !aw_.front()->refused) on_write_issued(port_, *aw_.front(), line_bytes(*aw_.front()));
     aw_.front()->address_done = true;
     aw_.pop_front();
   }
@@ -173,21 +201,7 @@ void IoMaster::step(const Sample& in) {
       if (in.bresp != expected)
         checker().error("I/O port %d: BRESP %u for a write of %012llx, expected %u", port_, in.bresp,
                         (unsigned long long)found->addr, expected);
-      if (!found->refused && on_write_done) {
-        std::map<uint64_t, std::pair<uint64_t, LineData>> lines;
-        for (unsigned beat = 0; beat <= found->len; beat++) {
-          uint64_t pa = beat_address(*found, beat);
-          auto& entry = lines[pa & ~uint64_t(LINE_BYTES - 1)];
-          uint64_t strobe = found->strobe[beat];
-          entry.first |= strobe;
-          for (int byte = 0; byte < LINE_BYTES; byte++) {
-            if (!((strobe >> byte) & 1)) continue;
-            int word = byte / 8, shift = 8 * (byte % 8);
-            entry.second[word] = (entry.second[word] & ~(0xffULL << shift)) | (found->data[beat][word] & (0xffULL << shift));
-          }
-        }
-        on_write_done(port_, lines);
-      }
+      if (!found->refused && on_write_done) on_write_done(port_, line_bytes(*found));
       writes_done++;
       if (found->refused) refused_done++;
       if (on_burst_done) on_burst_done(port_, *found);

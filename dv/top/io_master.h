@@ -23,6 +23,8 @@ struct IoBurst {
   unsigned size = 6; // log2 of bytes per beat
   unsigned burst = AXI_INCR;
   bool lock = false;
+  bool stash = false;            // AWUSER STASH, every line of the write goes to target
+  unsigned target = 0;           // AWUSER TARGET, which may name no agent
   bool refused = false;          // the slice must answer SLVERR and touch nothing
   std::vector<LineData> data;    // write beats, on their byte lanes
   std::vector<uint64_t> strobe;
@@ -38,6 +40,7 @@ class IoMaster {
     bool awvalid = false, wvalid = false, bready = false, arvalid = false, rready = false;
     unsigned awid = 0, awlen = 0, awsize = 0, awburst = 0, arid = 0, arlen = 0, arsize = 0, arburst = 0;
     bool awlock = false, arlock = false, wlast = false;
+    unsigned awuser = 0;  // {TARGET, STASH}
     uint64_t awaddr = 0, araddr = 0, wstrb = 0;
     LineData wdata{};
   };
@@ -48,15 +51,20 @@ class IoMaster {
   };
 
   double ready_chance = 0.7;  // RREADY and BREADY
+  double stash_rate = 0;      // chance that a submitted write burst without a stash of its own becomes one
+  std::vector<unsigned> stash_targets;  // targets to pick from, every agent when empty
   // Reference hooks: a read beat's bytes, and a finished write burst's bytes per line
   std::function<void(int port, uint64_t pa, int bytes, const LineData& data, bool first)> on_read_beat;
   std::function<void(int port, const std::map<uint64_t, std::pair<uint64_t, LineData>>& lines)> on_write_done;
   // The last R beat or the B of a burst, refused ones included
   std::function<void(int port, const IoBurst& burst)> on_burst_done;
+  // A write burst's address taken, with its bytes per line
+  std::function<void(int port, const IoBurst& burst, const std::map<uint64_t, std::pair<uint64_t, LineData>>& lines)>
+      on_write_issued;
 
   IoMaster(int port, Random& random) : port_(port), random_(random) {}
   void reset();
-  void submit(const IoBurst& burst) { waiting_.push_back(burst); }
+  void submit(const IoBurst& burst);
   const Drive& drive();
   void step(const Sample& sample);
   int port() const { return port_; }
@@ -69,6 +77,8 @@ class IoMaster {
 
   static uint64_t beat_address(const IoBurst& burst, int beat);
   static std::set<uint64_t> lines_of(const IoBurst& burst);
+  // Strobe mask and bytes per line address
+  static std::map<uint64_t, std::pair<uint64_t, LineData>> line_bytes(const IoBurst& burst);
 
  private:
   int port_;

@@ -23,6 +23,8 @@ struct Meta {
   bool credited = true;
   bool ignored = false;   // a CreditReturn that the home must log and ignore
   bool past_link_credit = false;  // offered with no link credit, for the home to drop
+  bool offer = false;         // SnpResp answering a stash offer
+  bool stash_target = false;  // CompAck of T for an accepted stash
 };
 
 template <class F>

@@ -14,6 +14,7 @@ static const char* name(Response kind) {
     case Response::COMP: return "Comp";
     case Response::COMP_DATA: return "CompData";
     case Response::DATA_PULL: return "DataPull";
+    case Response::STASH_DONE: return "StashDone";
   }
   return "?";
 }
@@ -69,6 +70,11 @@ void Reference::reset() {
   }
   lines_.clear();
   live_.clear();
+  io_writes_.clear();
+  agent_part_.fill(0);
+  io_part_.fill(0);
+  stash_cross_ = 0;
+  for (auto& counts : stash_counts_) counts.fill(0);
   coherent_.clear();
   golden_.clear();
   for (auto& [pa, data] : memory_.contents()) {
@@ -396,9 +402,20 @@ void Reference::response(int agent, long id, const Answer& answer, uint64_t now)
                     name(request.flit.opcode));
     return;
   }
+  if (is_stash_once(request.flit.opcode) || kind == Response::STASH_DONE) {
+    stash_done(agent, request, answer, now);
+    return;
+  }
 
   // Per-line order
   RefLine& state_of_line = line(request.line);
+  if (state_of_line.stash.active && !resolve_room(state_of_line, request.line, now)) {
+    const StashTxn& stash = state_of_line.stash;
+    checker().error("line %010llx: %s to agent %d for %s while the %s to agent %d (htid %u) holds the line",
+                    (unsigned long long)request.line, name(kind), agent, name(request.flit.opcode), name(stash.op),
+                    stash.target, stash.htid);
+    return;
+  }
   if (state_of_line.queue.empty() || state_of_line.queue.front() != id) {
     const RefRequest* head = state_of_line.queue.empty() ? nullptr : &requests_[state_of_line.queue.front()];
     checker().error("line %010llx: %s of agent %d (arrived %llu) completes ahead of %s of agent %d (arrived %llu)",
@@ -476,6 +493,12 @@ void Reference::close_arrived(long id, uint64_t now) {
   if (found == requests_.end()) return;
   RefRequest& request = found->second;
   RefLine& state = line(request.line);
+  if (state.stash.active && state.stash.request == id) {
+    state.stash.requester_acked = true;
+    state.stash.acked_at = now;
+    maybe_finish(state, request.line, now);
+    return;
+  }
   if (state.open != id) {
     checker().error("line %010llx: close of %s from agent %d reaches the home with no open transaction",
                     (unsigned long long)request.line, name(request.flit.opcode), request.agent);
@@ -492,6 +515,14 @@ void Reference::snoop_emitted(const SnpFlit& flit, uint64_t now) {
   if (slice_of(pa) != slice_) checker().error("snoop for another slice's address: %s", flit.str().c_str());
   RefLine& state = line(address);
 
+  if (state.stash.active && (flit.htid >= unsigned(TRACKERS) || flit.htid != state.stash.htid) &&
+      !resolve_room(state, address, now)) {
+    checker().error("line %010llx: %s to agent %u with htid %u while the %s to agent %d (htid %u) holds the line",
+                    (unsigned long long)address, name(flit.opcode), flit.tgt, flit.htid, name(state.stash.op),
+                    state.stash.target, state.stash.htid);
+    return;
+  }
+
   if (flit.htid >= unsigned(TRACKERS)) {
     if (flit.opcode != SnpOp::UNIQUE) checker().error("back-invalidation with %s", name(flit.opcode));
     if (!(state.invalidating & bit(flit.tgt))) {
@@ -504,6 +535,31 @@ void Reference::snoop_emitted(const SnpFlit& flit, uint64_t now) {
       state.filter = remove_holder(state.filter, flit.tgt);
       state.invalidating |= bit(flit.tgt);
     }
+    return;
+  }
+
+  // Stash snoops: the offer, SnpUnique before it, and the forward after acceptance
+  if (state.stash.active) {
+    stash_snoop(state, address, flit);
+    return;
+  }
+  if (state.open < 0 && !state.queue.empty()) {
+    RefRequest& head = requests_[state.queue.front()];
+    if (is_stash_once(head.flit.opcode) && head.arrived) {
+      activate_once(state, address, head, flit.htid);
+      stash_snoop(state, address, flit);
+      return;
+    }
+  }
+  auto write = io_writes_.find(address);
+  if (state.open < 0 && state.queue.empty() && write != io_writes_.end() && write->second.stash &&
+      !write->second.decided && decide_io(state, address, write->second, flit.htid, true)) {
+    stash_snoop(state, address, flit);
+    return;
+  }
+  if (is_offer(flit.opcode)) {
+    checker().error("line %010llx: %s to agent %u with no stash to offer (filter %s)", (unsigned long long)address,
+                    name(flit.opcode), flit.tgt, describe(state.filter).c_str());
     return;
   }
 
@@ -526,6 +582,7 @@ void Reference::snoop_emitted(const SnpFlit& flit, uint64_t now) {
 
 void Reference::snoop_answered(int agent, uint64_t address, unsigned htid, Moesi before) {
   RefLine& state = line(address);
+  if (stash_snoop_answered(state, address, agent, htid, before)) return;
   if (htid >= unsigned(TRACKERS)) {
     state.invalidating &= ~bit(agent);
   } else if (before == Moesi::M || before == Moesi::O) {
@@ -584,8 +641,10 @@ void Reference::check_holders(uint64_t address, const RefLine& entry) {
                     list.c_str());
   }
 
+  uint64_t removing = entry.stash.active ? entry.stash.removing : 0;
   for (auto& [holder, held] : entry.holders) {
-    if (!(entry.filter.sharers & bit(holder)) && !live(holder, address) && !(entry.invalidating & bit(holder)))
+    if (!(entry.filter.sharers & bit(holder)) && !live(holder, address) && !(entry.invalidating & bit(holder)) &&
+        !(removing & bit(holder)))
       checker().error("line %010llx: agent %d holds %s but the home records neither its bit nor a transaction",
                       (unsigned long long)address, holder, name(held));
   }
@@ -616,8 +675,8 @@ long Reference::waiting(int agent, bool shared_credit) const {
 }
 
 void Reference::check_filter_removal(uint64_t address, const FilterEntry& before, const FilterEntry& after) {
-  uint64_t removed = before.sharers & ~after.sharers;
   RefLine& entry = line(address);
+  uint64_t removed = before.sharers & ~after.sharers & ~(entry.stash.active ? entry.stash.removing : 0);
   while (removed) {
     int agent = lowest(removed);
     removed &= removed - 1;
@@ -673,6 +732,49 @@ void Reference::io_write_done(const std::map<uint64_t, std::pair<uint64_t, LineD
   for (auto& [pa, bytes] : written) {
     uint64_t address = line_of(pa);
     RefLine& state = line(address);
+    auto write = io_writes_.find(address);
+    IoWrite issued;
+    if (write != io_writes_.end()) {
+      issued = write->second;
+      io_writes_.erase(write);
+    }
+    if (issued.stash && bytes.first != 0) {
+      if (issued.finished) continue;
+      StashTxn& stash = state.stash;
+      if (stash.active && stash.port == issued.port && !stash.offer_sent && state.read_error) {
+        // The partial line could not be completed from memory, so no offer went and the plain write was made
+        tally(StashCount::DROPPED, stash.partition);
+        drop_reasons_["failed memory read"]++;
+        state.read_error = false;
+        stash.active = false;
+        state.filter = FilterEntry();
+        state.snoops.clear();
+        plain_write(state, address, bytes.first, bytes.second);
+        continue;
+      }
+      if (stash.active && stash.port == issued.port) {
+        checker().error("line %010llx: B for a write stash to agent %d before its %s", (unsigned long long)address,
+                        stash.target, stash.offer_sent ? "transaction finished" : "offer");
+        stash.active = false;
+        continue;
+      }
+      if (!issued.decided) {
+        // No snoop and no offer went, so the stash had to be dropped at its decision
+        decide_io(state, address, issued, 0, false);
+        if (state.stash.active) {
+          state.stash.active = false;
+          if (state.read_error) {
+            tally(StashCount::DROPPED, state.stash.partition);
+            drop_reasons_["failed memory read"]++;
+            state.read_error = false;
+          } else {
+            checker().error("line %010llx: write stash to agent %d from filter %s got no offer",
+                            (unsigned long long)address, state.stash.target, describe(state.stash.before).c_str());
+          }
+          state.filter = state.stash.before;
+        }
+      }
+    }
     if (bytes.first == 0) {
       if (!state.snoops.empty())
         checker().error("line %010llx: snoops for an I/O write with no strobed byte:%s", (unsigned long long)address,
@@ -691,20 +793,25 @@ void Reference::io_write_done(const std::map<uint64_t, std::pair<uint64_t, LineD
     if (!good || seen != state.filter.sharers)
       checker().error("line %010llx: I/O write expected SnpUnique to %016llx, home sent:%s", (unsigned long long)address,
                       (unsigned long long)state.filter.sharers, snoop_list(state.snoops).c_str());
-    LineData data = coherent(address);
-    for (int byte = 0; byte < LINE_BYTES; byte++) {
-      if (!((bytes.first >> byte) & 1)) continue;
-      int word = byte / 8, shift = 8 * (byte % 8);
-      data[word] = (data[word] & ~(0xffULL << shift)) | (bytes.second[word] & (0xffULL << shift));
-    }
-    coherent_[address] = data;
-    golden_[address] = data;
-    FilterEntry before = state.filter;
-    state.filter = FilterEntry();
-    check_filter_removal(address, before, state.filter);
-    state.snoops.clear();
-    state.snooped_dirty = false;
+    plain_write(state, address, bytes.first, bytes.second);
   }
+}
+
+// The write bytes land over the line as it stands, memory gets the whole line and the entry ends I
+void Reference::plain_write(RefLine& state, uint64_t address, uint64_t mask, const LineData& bytes) {
+  LineData data = coherent(address);
+  for (int byte = 0; byte < LINE_BYTES; byte++) {
+    if (!((mask >> byte) & 1)) continue;
+    int word = byte / 8, shift = 8 * (byte % 8);
+    data[word] = (data[word] & ~(0xffULL << shift)) | (bytes[word] & (0xffULL << shift));
+  }
+  coherent_[address] = data;
+  golden_[address] = data;
+  FilterEntry before = state.filter;
+  state.filter = FilterEntry();
+  check_filter_removal(address, before, state.filter);
+  state.snoops.clear();
+  state.snooped_dirty = false;
 }
 
 // MEMORY
@@ -736,13 +843,24 @@ void Reference::entry_lost(uint64_t address) {
 std::vector<int> Reference::filter_load() const {
   std::vector<int> load(FILTER_SETS, 0);
   for (auto& [address, state] : lines_)
-    if (state.filter.state != FState::I || state.invalidating || state.open >= 0 || !state.queue.empty())
+    if (state.filter.state != FState::I || state.invalidating || state.open >= 0 || !state.queue.empty() ||
+        state.stash.active || io_writes_.count(address))
       load[set_of(address)]++;
   return load;
 }
 
 void Reference::final_checks() {
   int reported = 0;
+  for (auto& [address, state] : lines_) {
+    if (state.stash.active && !resolve_room(state, address, 0) && reported++ < 5)
+      checker().error("line %010llx: %s to agent %d (htid %u) never finished: offer %s, %s", (unsigned long long)address,
+                      name(state.stash.op), state.stash.target, state.stash.htid,
+                      state.stash.offer_sent ? (state.stash.offer_arrived ? "answered" : "sent") : "not sent",
+                      state.stash.requester_acked ? "R acknowledged" : "R not acknowledged");
+  }
+  for (auto& [address, write] : io_writes_)
+    if (reported++ < 5)
+      checker().error("line %010llx: I/O write from port %d never answered", (unsigned long long)address, write.port);
   for (auto& [id, request] : requests_) {
     if (request.credited && !request.completed && reported++ < 5)
       checker().error("%s txn %u of agent %d (line %010llx, sent %llu) never completed", name(request.flit.opcode),
@@ -763,6 +881,412 @@ void Reference::final_checks() {
                       (unsigned long long)address);
     if (state.open >= 0 && reported++ < 10)
       checker().error("line %010llx: transaction still open at the end", (unsigned long long)address);
+  }
+}
+
+// STASHES
+long Reference::stash_total(StashCount kind) const {
+  long total = 0;
+  for (long value : stash_counts_[int(kind)]) total += value;
+  return total;
+}
+
+long Reference::stash_reason(const std::string& reason) const {
+  auto found = drop_reasons_.find(reason);
+  return found == drop_reasons_.end() ? 0 : found->second;
+}
+
+bool Reference::stash_active(uint64_t address) const {
+  auto found = lines_.find(address);
+  return found != lines_.end() && found->second.stash.active;
+}
+
+// A way is free when it is invalid and no live transaction holds it. Lines of the set that the reference has not
+// seen finish may hold a way it cannot see, so those leave the answer open
+Reference::Room Reference::room(uint64_t address) const {
+  const unsigned set = set_of(address);
+  int valid = 0, busy = 0;
+  for (auto& [other, state] : lines_) {
+    if (other == address || set_of(other) != set) continue;
+    // An I/O write may have freed its way before its B
+    if (io_writes_.count(other))
+      busy++;
+    else if (state.filter.state != FState::I)
+      valid++;
+    else if (!state.queue.empty() || state.open >= 0 || state.invalidating || state.stash.active)
+      busy++;
+  }
+  for (auto& [other, write] : io_writes_)
+    if (other != address && set_of(other) == set && !lines_.count(other)) busy++;
+  if (valid >= FILTER_WAYS) return Room::FULL;
+  return valid + busy < FILTER_WAYS ? Room::FREE : Room::UNKNOWN;
+}
+
+// The drop rules and the placed entry, read from the entry and the registers at the decision
+void Reference::decide_stash(RefLine& state, uint64_t address) {
+  StashTxn& stash = state.stash;
+  const FilterEntry entry = state.filter;
+  const bool once = is_stash_once(stash.op);
+  const int target = stash.target;
+  stash.before = entry;
+  std::string reason;
+  if (once && (entry.sharers & bit(target))) {
+    reason = "target holds the line";
+  } else if (once && target == stash.requester) {
+    reason = "target is the requester";
+  } else if (agent_part_[target] != stash.partition && !((stash_cross_ >> stash.partition) & 1)) {
+    reason = "target in another partition";
+  } else if (entry.state == FState::I) {
+    Room free = room(address);
+    if (free == Room::FULL) reason = "no free way";
+    stash.room_unknown = free == Room::UNKNOWN;
+  }
+  if (!reason.empty()) {
+    stash.dropped = true;
+    stash.reason = reason;
+    stash.placed = entry;
+    tally(StashCount::DROPPED, stash.partition);
+    drop_reasons_[reason]++;
+    return;
+  }
+
+  FilterEntry placed = entry;
+  if (stash.op == ReqOp::STASH_ONCE_SHARED) {
+    if (entry.state == FState::I) {
+      stash.grant = Moesi::E;
+      placed = unique(target);
+    } else {
+      stash.grant = Moesi::S;
+      stash.forward = entry.state == FState::S ? first_above(entry.sharers, target) : entry.owner;
+      placed.sharers |= bit(target);
+      if (entry.state == FState::U) placed.state = FState::O;
+    }
+  } else {
+    stash.grant = stash.op == ReqOp::STASH_ONCE_UNIQUE ? Moesi::E : Moesi::M;
+    stash.snoop_targets = entry.sharers;
+    placed = unique(target);
+  }
+  stash.placed = placed;
+  stash.removing = stash.snoop_targets;
+  state.filter = placed;
+  check_filter_removal(address, entry, placed);
+}
+
+void Reference::activate_once(RefLine& state, uint64_t address, RefRequest& request, unsigned htid) {
+  StashTxn& stash = state.stash;
+  stash = StashTxn();
+  stash.active = true;
+  stash.request = request.id;
+  stash.op = request.flit.opcode;
+  stash.requester = request.agent;
+  stash.target = int(request.flit.stash_tgt);
+  stash.partition = agent_part_[request.agent];
+  stash.htid = htid;
+  state.queue.pop_front();
+  state.open = request.id;
+  decide_stash(state, address);
+}
+
+// A write stash is decided at its first snoop or offer, or at its B when the home sent neither
+bool Reference::decide_io(RefLine& state, uint64_t address, IoWrite& write, unsigned htid, bool seen) {
+  write.decided = true;
+  StashTxn& stash = state.stash;
+  stash = StashTxn();
+  stash.active = true;
+  stash.op = write.mask == ~0ULL ? ReqOp::WRITE_UNIQUE_FULL_STASH : ReqOp::WRITE_UNIQUE_PTL_STASH;
+  stash.port = write.port;
+  stash.target = int(write.target);
+  stash.partition = io_part_[write.port];
+  stash.htid = htid;
+  decide_stash(state, address);
+  if (stash.room_unknown) {
+    stash.room_unknown = false;
+    if (!seen) {
+      stash.dropped = true;
+      stash.reason = "no free way";
+      tally(StashCount::DROPPED, stash.partition);
+      drop_reasons_[stash.reason]++;
+      state.filter = stash.before;
+    }
+  }
+  if (stash.dropped) stash.active = false;
+  return stash.active;
+}
+
+// A miss whose room was open counts as dropped once R is done and no offer came before another transaction
+bool Reference::resolve_room(RefLine& state, uint64_t address, uint64_t now) {
+  (void)address;
+  (void)now;
+  StashTxn& stash = state.stash;
+  if (!stash.active || !stash.room_unknown || stash.offer_sent || !stash.requester_acked) return false;
+  stash.dropped = true;
+  stash.room_unknown = false;
+  stash.reason = "no free way";
+  tally(StashCount::DROPPED, stash.partition);
+  drop_reasons_[stash.reason]++;
+  state.filter = stash.before;
+  stash.active = false;
+  state.open = -1;
+  state.closed_at = stash.acked_at;
+  return true;
+}
+
+void Reference::stash_snoop(RefLine& state, uint64_t address, const SnpFlit& flit) {
+  StashTxn& stash = state.stash;
+  auto fail = [&](const std::string& what) {
+    checker().error("line %010llx: %s to agent %d from filter %s: %s [%s]", (unsigned long long)address,
+                    name(stash.op), stash.target, describe(stash.before).c_str(), what.c_str(), flit.str().c_str());
+  };
+  const uint64_t target_bit = bit(int(flit.tgt));
+  if (flit.htid != stash.htid) {
+    fail("snoop with htid " + std::to_string(flit.htid) + ", the stash has " + std::to_string(stash.htid));
+    return;
+  }
+  if (stash.dropped) {
+    fail("snoop for a stash dropped because its " + stash.reason);
+    return;
+  }
+  if (is_offer(flit.opcode)) {
+    SnpOp expected = stash.op == ReqOp::STASH_ONCE_SHARED ? SnpOp::STASH_SHARED : SnpOp::STASH_UNIQUE;
+    if (flit.opcode != expected)
+      fail(std::string("offer should be ") + name(expected));
+    else if (int(flit.tgt) != stash.target)
+      fail("offer to an agent other than the target");
+    else if (stash.offer_sent)
+      fail("second offer");
+    else if (stash.snoop_targets & ~stash.answered)
+      fail("offer before every holder answered its SnpUnique");
+    stash.offer_sent = true;
+    stash.room_unknown = false;
+
+    // The written line is whole at the home once the offer goes
+    if (stash.requester < 0) {
+      auto write = io_writes_.find(address);
+      LineData data = coherent(address);
+      if (write != io_writes_.end()) {
+        for (int byte = 0; byte < LINE_BYTES; byte++) {
+          if (!((write->second.mask >> byte) & 1)) continue;
+          int word = byte / 8, shift = 8 * (byte % 8);
+          data[word] = (data[word] & ~(0xffULL << shift)) | (write->second.data[word] & (0xffULL << shift));
+        }
+      }
+      coherent_[address] = data;
+      stash.home_data = data;
+    }
+    return;
+  }
+  if (stash.accepted && !stash.target_acked && int(flit.tgt) == stash.target)
+    fail("snoop to the target between its acceptance and its CompAck");
+  switch (flit.opcode) {
+    case SnpOp::UNIQUE:
+      if (stash.op == ReqOp::STASH_ONCE_SHARED)
+        fail("SnpUnique in a StashOnceShared");
+      else if (!(stash.snoop_targets & target_bit))
+        fail("SnpUnique to an agent outside the entry");
+      else if (stash.snooped & target_bit)
+        fail("second SnpUnique to one agent");
+      else if (stash.offer_sent)
+        fail("SnpUnique after the offer");
+      stash.snooped |= target_bit;
+      break;
+    case SnpOp::SHARED_FWD:
+      if (stash.op != ReqOp::STASH_ONCE_SHARED || stash.forward < 0)
+        fail("forward with no holder to forward from");
+      else if (!stash.accepted)
+        fail("forward before the target accepted");
+      else if (int(flit.tgt) != stash.forward)
+        fail("forward should go to agent " + std::to_string(stash.forward));
+      else if (int(flit.fwd_agent) != stash.target || flit.fwd_txn_id != stash.txn)
+        fail("forward should name the target and txn_id " + std::to_string(stash.txn));
+      else if (stash.forward_sent)
+        fail("second forward");
+      stash.forward_sent = true;
+      break;
+    default:
+      fail("snoop the stash does not send");
+      break;
+  }
+}
+
+bool Reference::stash_snoop_answered(RefLine& state, uint64_t address, int agent, unsigned htid, Moesi before) {
+  StashTxn& stash = state.stash;
+  if (!stash.active || htid >= unsigned(TRACKERS) || htid != stash.htid) return false;
+  if (stash.op == ReqOp::STASH_ONCE_SHARED) {
+    if (agent == stash.forward && stash.forward_sent && before == Moesi::I) stash.forward_failed = true;
+    return true;
+  }
+  if (stash.snooped & bit(agent)) {
+    stash.answered |= bit(agent);
+    stash.removing &= ~bit(agent);
+    if (before == Moesi::M || before == Moesi::O) {
+      stash.dirty = true;
+      stash.home_data = coherent(address);
+    }
+  }
+  return true;
+}
+
+void Reference::stash_done(int agent, RefRequest& request, const Answer& answer, uint64_t now) {
+  RefLine& state = line(request.line);
+  if (answer.kind != Response::STASH_DONE || !is_stash_once(request.flit.opcode)) {
+    checker().error("line %010llx: %s of agent %d answered with %s", (unsigned long long)request.line,
+                    name(request.flit.opcode), agent, name(answer.kind));
+    return;
+  }
+  if (answer.state != Moesi::I)
+    checker().error("line %010llx: StashDone to agent %d carries state %s", (unsigned long long)request.line, agent,
+                    name(answer.state));
+  StashTxn& stash = state.stash;
+  if (!(stash.active && stash.request == request.id)) {
+    if (stash.active && !resolve_room(state, request.line, now)) {
+      checker().error("line %010llx: StashDone to agent %d while the %s to agent %d (htid %u) holds the line",
+                      (unsigned long long)request.line, agent, name(stash.op), stash.target, stash.htid);
+      return;
+    }
+    if (state.queue.empty() || state.queue.front() != request.id) {
+      const RefRequest* head = state.queue.empty() ? nullptr : &requests_[state.queue.front()];
+      checker().error("line %010llx: %s of agent %d (arrived %llu) completes ahead of %s of agent %d",
+                      (unsigned long long)request.line, name(request.flit.opcode), agent,
+                      (unsigned long long)request.arrival, head ? name(head->flit.opcode) : "nothing",
+                      head ? head->agent : -1);
+      return;
+    }
+    if (state.open >= 0) {
+      const RefRequest& open = requests_[state.open];
+      checker().error("line %010llx: StashDone to agent %d sent before the home had the close of %s of agent %d",
+                      (unsigned long long)request.line, agent, name(open.flit.opcode), open.agent);
+    } else if (answer.emitted <= state.closed_at) {
+      checker().error("line %010llx: StashDone to agent %d sent in cycle %llu, not after the previous close in "
+                      "cycle %llu", (unsigned long long)request.line, agent, (unsigned long long)answer.emitted,
+                      (unsigned long long)state.closed_at);
+    }
+    activate_once(state, request.line, request, answer.htid);
+  } else if (stash.htid != answer.htid) {
+    checker().error("line %010llx: StashDone to agent %d carries htid %u, its snoops carried %u",
+                    (unsigned long long)request.line, agent, answer.htid, stash.htid);
+  }
+  request.completed = true;
+  request.needs_close = true;
+  request.completion = now;
+  request.emitted = answer.emitted;
+  outstanding_--;
+  completions_++;
+}
+
+void Reference::offer_answered(int target, uint64_t address, unsigned htid, bool accept, unsigned txn) {
+  RefLine& state = line(address);
+  StashTxn& stash = state.stash;
+  if (!stash.active || stash.htid != htid || stash.target != target || !stash.offer_sent || stash.offer_answered) {
+    checker().error("line %010llx: agent %d answers an offer with htid %u that the reference did not expect",
+                    (unsigned long long)address, target, htid);
+    return;
+  }
+  stash.offer_answered = true;
+  stash.accepted = accept;
+  stash.txn = txn;
+  tally(accept ? StashCount::PLACED : StashCount::DECLINED, stash.partition);
+  if (accept) {
+    live_[{target, address}] = -2;
+    return;
+  }
+
+  // Memory ends as the plain request leaves it, and the replay takes T out of the entry
+  if (stash.requester < 0 || (stash.op == ReqOp::STASH_ONCE_UNIQUE && stash.dirty))
+    golden_[address] = stash.home_data;
+  state.filter = remove_holder(state.filter, target);
+}
+
+void Reference::offer_arrived(int target, uint64_t address, uint64_t now) {
+  RefLine& state = line(address);
+  StashTxn& stash = state.stash;
+  if (!stash.active || stash.target != target || !stash.offer_answered) return;
+  stash.offer_arrived = true;
+  maybe_finish(state, address, now);
+}
+
+void Reference::stash_data(int target, uint64_t address, const Answer& answer, uint64_t now) {
+  (void)now;
+  RefLine& state = line(address);
+  StashTxn& stash = state.stash;
+  if (!stash.active || stash.target != target || !stash.accepted || stash.data_seen) {
+    checker().error("line %010llx: CompData to agent %d for a stash it did not accept or already received",
+                    (unsigned long long)address, target);
+    return;
+  }
+  stash.data_seen = true;
+  const DatFlit& flit = *answer.data;
+  auto fail = [&](const std::string& what) {
+    checker().error("line %010llx: %s to agent %d from filter %s: %s [%s]", (unsigned long long)address,
+                    name(stash.op), target, describe(stash.before).c_str(), what.c_str(), flit.str().c_str());
+  };
+  Moesi grant = stash.op == ReqOp::STASH_ONCE_UNIQUE && stash.dirty ? Moesi::M : stash.grant;
+  if (answer.htid != stash.htid) fail("CompData with htid " + std::to_string(answer.htid));
+  if (flit.state != grant) fail(std::string("CompData should grant ") + name(grant));
+  if (flit.dirty != (flit.state == Moesi::M)) fail("dirty does not match the grant");
+  if (answer.source != HOME) {
+    if (answer.source != stash.forward || stash.forward_failed)
+      fail("CompData from agent " + std::to_string(answer.source) + ", which had no forward to serve");
+  } else if (stash.forward >= 0 && !stash.forward_failed) {
+    fail("CompData from the home while the forward from agent " + std::to_string(stash.forward) + " had not failed");
+  }
+  bool read_error = answer.source == HOME && state.read_error;
+  if (answer.source == HOME) state.read_error = false;
+  if (flit.poison != read_error) {
+    fail(read_error ? "no poison after a failed memory read" : "poison with no failed memory read");
+    return;
+  }
+  LineData expected = stash.requester < 0 ? stash.home_data : coherent(address);
+  if (!flit.poison && !state.unknown && flit.data != expected)
+    fail("data " + hex(flit.data) + ", expected " + hex(expected));
+}
+
+void Reference::stash_ack_sent(int target, uint64_t address) {
+  auto found = live_.find({target, address});
+  if (found != live_.end() && found->second == -2) live_.erase(found);
+}
+
+void Reference::stash_ack_arrived(int target, uint64_t address, uint64_t now) {
+  RefLine& state = line(address);
+  StashTxn& stash = state.stash;
+  if (!stash.active || stash.target != target || !stash.data_seen) {
+    checker().error("line %010llx: CompAck of agent %d for a stash with no CompData", (unsigned long long)address,
+                    target);
+    return;
+  }
+  stash.target_acked = true;
+  maybe_finish(state, address, now);
+}
+
+// Done once every message the stash expects has reached the home. A decline replay follows, which the
+// reference has already applied
+void Reference::maybe_finish(RefLine& state, uint64_t address, uint64_t now) {
+  StashTxn& stash = state.stash;
+  if (!stash.active) return;
+  if (is_stash_once(stash.op) && !stash.requester_acked) return;
+  if (stash.snoop_targets & ~stash.answered) return;
+  if (!stash.dropped && !stash.offer_arrived) return;
+  if (!stash.dropped && stash.accepted && !stash.target_acked) return;
+  stash.active = false;
+  state.open = -1;
+  state.closed_at = now;
+  state.read_error = false;
+  if (stash.requester < 0) {
+    auto write = io_writes_.find(address);
+    if (write != io_writes_.end()) write->second.finished = true;
+  }
+}
+
+void Reference::io_write_issued(int port, const std::map<uint64_t, std::pair<uint64_t, LineData>>& lines, bool stash,
+                                unsigned target) {
+  for (auto& [pa, bytes] : lines) {
+    if (bytes.first == 0) continue;
+    IoWrite write;
+    write.port = port;
+    write.stash = stash && target < unsigned(AGENTS);
+    write.target = target;
+    write.mask = bytes.first;
+    write.data = bytes.second;
+    io_writes_[line_of(pa)] = write;
   }
 }
 

@@ -1,5 +1,6 @@
 #pragma once
 
+#include <array>
 #include <deque>
 #include <map>
 #include <unordered_map>
@@ -21,7 +22,7 @@ struct FilterEntry {
   uint64_t sharers = 0;  // every holder, owner included
 };
 
-enum class Response { COMP, COMP_DATA, DATA_PULL };
+enum class Response { COMP, COMP_DATA, DATA_PULL, STASH_DONE };
 
 // One answer from the home, or a forwarded CompData, as the requester sees it
 struct Answer {
@@ -73,6 +74,55 @@ struct RefRequest {
   uint64_t emitted = 0;         // cycle the home sent the completion
 };
 
+// A stash from its decision until the home can have finished it. The decision writes the entry with T in it
+struct StashTxn {
+  bool active = false;
+  long request = -1;        // the StashOnce, or -1 for a write stash
+  ReqOp op = ReqOp::STASH_ONCE_SHARED;
+  int requester = -1;       // R, or -1 for an I/O port
+  int port = -1;
+  int target = 0;
+  int partition = 0;
+  unsigned htid = 0;
+  bool dropped = false;
+  std::string reason;       // why it was dropped
+  bool room_unknown = false;  // miss whose set may or may not have had a free way at the decision
+  FilterEntry before;
+  FilterEntry placed;
+  Moesi grant = Moesi::I;
+  int forward = -1;         // holder that forwards to T after acceptance
+  uint64_t snoop_targets = 0; // SnpUnique before the offer
+  uint64_t snooped = 0;
+  uint64_t answered = 0;
+  uint64_t removing = 0;    // holders whose copies the stash's snoops are taking
+  bool dirty = false;       // dirty data came home
+  LineData home_data{};     // dirty data, or the written line of a write stash
+  bool offer_sent = false;
+  bool offer_answered = false;
+  bool offer_arrived = false;
+  bool accepted = false;
+  unsigned txn = 0;         // u, returned by T with its acceptance
+  bool forward_sent = false;
+  bool forward_failed = false;
+  bool data_seen = false;
+  bool target_acked = false;
+  bool requester_acked = false;
+  uint64_t acked_at = 0;    // R's CompAck at the home
+};
+
+// An I/O line write from its AW until its B
+struct IoWrite {
+  int port = 0;
+  bool stash = false;
+  unsigned target = 0;
+  uint64_t mask = 0;
+  LineData data{};
+  bool decided = false;
+  bool finished = false;    // placed stash that has finished at the home
+};
+
+enum class StashCount { PLACED, DECLINED, DROPPED };
+
 struct SnoopRecord {
   SnpFlit flit;
   uint64_t emitted;
@@ -93,6 +143,7 @@ struct RefLine {
   LineData once_data{};         // the line as the holder answered it
   LineData io_expected{};       // what the current I/O read returns
   std::map<int, Moesi> holders; // agents' own states, cache and writeback buffer
+  StashTxn stash;
 };
 
 class Reference {
@@ -121,6 +172,23 @@ class Reference {
   // I/O ports, seen as their read beats and their finished write bursts
   void io_read_beat(uint64_t pa, int bytes, const LineData& data, bool first);
   void io_write_done(const std::map<uint64_t, std::pair<uint64_t, LineData>>& lines);
+
+  // Stashes, as T answers the offer and takes the line, and the registers the decision reads
+  void offer_answered(int target, uint64_t line, unsigned htid, bool accept, unsigned txn);
+  void offer_arrived(int target, uint64_t line, uint64_t now);
+  void stash_data(int target, uint64_t line, const Answer& answer, uint64_t now);
+  void stash_ack_sent(int target, uint64_t line);
+  void stash_ack_arrived(int target, uint64_t line, uint64_t now);
+  void io_write_issued(int port, const std::map<uint64_t, std::pair<uint64_t, LineData>>& lines, bool stash,
+                       unsigned target);
+  void agent_partition(int agent, int partition) { agent_part_[agent] = partition; }
+  void io_partition(int port, int partition) { io_part_[port] = partition; }
+  void stash_cross(uint32_t mask) { stash_cross_ = mask & ((1u << PARTITIONS) - 1); }
+  int partition_of(int agent) const { return agent_part_[agent]; }
+  long stash_count(StashCount kind, int partition) const { return stash_counts_[int(kind)][partition]; }
+  long stash_total(StashCount kind) const;
+  long stash_reason(const std::string& reason) const;  // drops for one reason
+  bool stash_active(uint64_t line) const;
 
   // Memory
   void memory_read(uint64_t pa);
@@ -159,6 +227,20 @@ class Reference {
   void check_holders(uint64_t address, const RefLine& entry);
   RefLine& line(uint64_t line) { return lines_[line]; }
 
+  // Stashes
+  enum class Room { FREE, FULL, UNKNOWN };
+  Room room(uint64_t line) const;
+  void decide_stash(RefLine& state, uint64_t line);
+  void activate_once(RefLine& state, uint64_t line, RefRequest& request, unsigned htid);
+  bool decide_io(RefLine& state, uint64_t line, IoWrite& write, unsigned htid, bool seen);
+  void stash_snoop(RefLine& state, uint64_t line, const SnpFlit& flit);
+  bool stash_snoop_answered(RefLine& state, uint64_t line, int agent, unsigned htid, Moesi before);
+  void stash_done(int agent, RefRequest& request, const Answer& answer, uint64_t now);
+  void maybe_finish(RefLine& state, uint64_t line, uint64_t now);
+  bool resolve_room(RefLine& state, uint64_t line, uint64_t now);
+  void tally(StashCount kind, int partition) { stash_counts_[int(kind)][partition]++; }
+  void plain_write(RefLine& state, uint64_t line, uint64_t mask, const LineData& bytes);
+
   AxiMemory& memory_;
   std::vector<Agent*>& agents_;
   unsigned slice_;
@@ -167,6 +249,12 @@ class Reference {
   std::map<std::pair<int, uint64_t>, long> live_;  // (agent, line) to open request
   std::unordered_map<uint64_t, LineData> coherent_;
   std::unordered_map<uint64_t, LineData> golden_;
+  std::unordered_map<uint64_t, IoWrite> io_writes_;
+  std::array<int, AGENTS> agent_part_{};
+  std::array<int, IO_PORTS> io_part_{};
+  uint32_t stash_cross_ = 0;
+  std::array<std::array<long, PARTITIONS>, 3> stash_counts_{};
+  std::map<std::string, long> drop_reasons_;
   long next_id_ = 0;
   long outstanding_ = 0;
   long completions_ = 0;

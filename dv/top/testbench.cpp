@@ -7,6 +7,14 @@ Checker& checker() {
   return instance;
 }
 
+// AWUSER is driven where the design has the port
+template <class T>
+auto drive_awuser(T& dut, const Bits& bits, int) -> decltype(dut.io_awuser_i, void()) {
+  to_port(dut.io_awuser_i, bits, IO_PORTS * IO_USER_W);
+}
+template <class T>
+void drive_awuser(T&, const Bits&, long) {}
+
 // Verilator gives a port of W bits the smallest of 8, 16, 32 or 64 bits, or 32-bit words
 constexpr int expected_capacity(int width) {
   return width <= 8 ? 8 : width <= 16 ? 16 : width <= 32 ? 32 : width <= 64 ? 64 : 32 * ((width + 31) / 32);
@@ -53,6 +61,10 @@ Testbench::Testbench(VerilatedContext* context, uint64_t seed, unsigned slice)
     master->on_write_done = [this](int, const std::map<uint64_t, std::pair<uint64_t, LineData>>& lines) {
       reference_->io_write_done(lines);
     };
+    master->on_write_issued = [this](int port, const IoBurst& burst,
+                                     const std::map<uint64_t, std::pair<uint64_t, LineData>>& lines) {
+      reference_->io_write_issued(port, lines, burst.stash, burst.target);
+    };
     io.push_back(master);
   }
   reserved_requests_in_mesh_.assign(AGENTS, 0);
@@ -91,7 +103,12 @@ Testbench::Testbench(VerilatedContext* context, uint64_t seed, unsigned slice)
   };
   rsp_in_.on_deliver = [this](const Packet<RspFlit>& packet, uint64_t now) {
     checker().note("RSP in: %s", packet.flit.str().c_str());
-    if (packet.flit.opcode == RspOp::COMP_ACK) reference_->close_arrived(packet.meta.request, now);
+    if (packet.flit.opcode == RspOp::COMP_ACK && packet.meta.stash_target)
+      reference_->stash_ack_arrived(packet.meta.src, packet.meta.line, now);
+    else if (packet.flit.opcode == RspOp::COMP_ACK)
+      reference_->close_arrived(packet.meta.request, now);
+    if (packet.flit.opcode == RspOp::SNP_RESP && packet.meta.offer)
+      reference_->offer_arrived(packet.meta.src, packet.meta.line, now);
   };
   dat_in_.on_deliver = [this](const Packet<DatFlit>& packet, uint64_t now) {
     checker().note("DAT in: %s line %010llx", packet.flit.str().c_str(), (unsigned long long)packet.meta.line);
@@ -265,7 +282,7 @@ void Testbench::drive() {
   dut.mem_bresp_i = memory_drive.bresp;
 
   // I/O masters
-  Bits aw_id, aw_addr, aw_len, aw_size, aw_burst, w_data, w_strb, ar_id, ar_addr, ar_len, ar_size, ar_burst;
+  Bits aw_id, aw_addr, aw_len, aw_size, aw_burst, aw_user, w_data, w_strb, ar_id, ar_addr, ar_len, ar_size, ar_burst;
   unsigned aw_valid = 0, aw_lock = 0, w_valid = 0, w_last = 0, b_ready = 0, ar_valid = 0, ar_lock = 0, r_ready = 0;
   for (int port = 0; port < IO_PORTS && !in_reset_; port++) {
     const IoMaster::Drive& master = io[port]->drive();
@@ -282,6 +299,7 @@ void Testbench::drive() {
     aw_len.set(port * 8, 8, master.awlen);
     aw_size.set(port * 3, 3, master.awsize);
     aw_burst.set(port * 2, 2, master.awburst);
+    aw_user.set(port * IO_USER_W, IO_USER_W, master.awuser);
     w_data.set_words(port * LINE_BITS, master.wdata.data(), LINE_WORDS);
     w_strb.set(port * LINE_BYTES, LINE_BYTES, master.wstrb);
     ar_id.set(port * IO_ID_W, IO_ID_W, master.arid);
@@ -303,6 +321,7 @@ void Testbench::drive() {
   to_port(dut.io_awlen_i, aw_len, IO_PORTS * 8);
   to_port(dut.io_awsize_i, aw_size, IO_PORTS * 3);
   to_port(dut.io_awburst_i, aw_burst, IO_PORTS * 2);
+  drive_awuser(dut, aw_user, 0);
   to_port(dut.io_wdata_i, w_data, IO_PORTS * LINE_BITS);
   to_port(dut.io_wstrb_i, w_strb, IO_PORTS * LINE_BYTES);
   to_port(dut.io_arid_i, ar_id, IO_PORTS * IO_ID_W);
@@ -472,7 +491,7 @@ void Testbench::sample_and_step() {
           reserved_grants_in_mesh_[rsp.agent] += rsp.count;
         }
       }
-    } else if (rsp.opcode != RspOp::COMP && rsp.opcode != RspOp::DATA_PULL) {
+    } else if (rsp.opcode != RspOp::COMP && rsp.opcode != RspOp::DATA_PULL && rsp.opcode != RspOp::STASH_DONE) {
       checker().error("RSP out carries %s", rsp.str().c_str());
     }
   }
@@ -529,7 +548,7 @@ void Testbench::check_unused_fields(bool snp_valid, const SnpFlit& snp, bool rsp
                                     bool dat_valid, const DatFlit& dat) {
   if (snp_valid) {
     bool forward = snp.opcode == SnpOp::SHARED_FWD || snp.opcode == SnpOp::UNIQUE_FWD;
-    if (snp.opcode == SnpOp::NONE || unsigned(snp.opcode) > unsigned(SnpOp::UNIQUE_DATA))
+    if (snp.opcode == SnpOp::NONE)
       checker().error("SNP with opcode %u", unsigned(snp.opcode));
     if (!forward && (snp.fwd_agent || snp.fwd_txn_id)) checker().error("non-forward snoop with forward fields: %s", snp.str().c_str());
   }
@@ -538,6 +557,9 @@ void Testbench::check_unused_fields(bool snp_valid, const SnpFlit& snp, bool rsp
     switch (rsp.opcode) {
       case RspOp::COMP: bad = rsp.fwd_failed || rsp.shared_credit || rsp.count; break;
       case RspOp::DATA_PULL: bad = rsp.state != Moesi::I || rsp.fwd_failed || rsp.err || rsp.shared_credit || rsp.count; break;
+      case RspOp::STASH_DONE:
+        bad = rsp.state != Moesi::I || rsp.fwd_failed || rsp.err || rsp.shared_credit || rsp.count;
+        break;
       case RspOp::CREDIT_GRANT:
         bad = rsp.htid || rsp.txn_id || rsp.state != Moesi::I || rsp.fwd_failed || rsp.err || rsp.count == 0;
         break;
@@ -677,7 +699,7 @@ uint64_t Testbench::fresh_line(std::vector<int>& load, std::set<uint64_t>& taken
 // none. Raising each cap to 2 must then grant every probe agent exactly one more, which shows that its demand was
 // seen. Maps and caps are restored afterwards.
 bool Testbench::port_credits(int& held) {
-  constexpr uint32_t REG_PART_CAP = 0x060, REG_AGENT_MAP = 0x080, REG_IO_MAP = 0x0C0;
+  constexpr uint32_t REG_PART_CAP = 0x060;
   const int first_partition = PARTITIONS - IO_PORTS;
   const int map_words = (AGENTS + 7) / 8;
   static_assert(IO_PORTS <= 8 && AGENTS >= IO_PORTS, "the probe agents sit in the first map word");
@@ -863,7 +885,38 @@ bool Testbench::fill_pool(int expected) {
 void Testbench::apb_write(uint32_t address, uint32_t data) {
   apb_ = ApbState{true, false, true, address, data, 0, false};
   run_until([this] { return !apb_.busy; }, 100, "APB write");
-  if (apb_.error) checker().error("APB write to %03x answered with PSLVERR", address);
+  if (apb_.error) {
+    checker().error("APB write to %03x answered with PSLVERR", address);
+    return;
+  }
+
+  // The reference's copy of the registers that stash decisions read
+  if (address >= REG_AGENT_MAP && address < REG_AGENT_MAP + 4 * 8 && address % 4 == 0) {
+    for (int k = 0; k < 8; k++) {
+      int agent = int(address - REG_AGENT_MAP) / 4 * 8 + k;
+      if (agent < AGENTS) reference_->agent_partition(agent, int((data >> (4 * k)) & 7));
+    }
+  } else if (address == REG_IO_MAP) {
+    for (int port = 0; port < IO_PORTS; port++) reference_->io_partition(port, int((data >> (4 * port)) & 7));
+  } else if (address == REG_STASH_CROSS) {
+    reference_->stash_cross(data);
+  }
+}
+
+bool Testbench::check_stash_counters() {
+  const std::pair<StashCount, uint32_t> counters[] = {{StashCount::PLACED, REG_STASH_PLACED},
+                                                      {StashCount::DECLINED, REG_STASH_DECLINED},
+                                                      {StashCount::DROPPED, REG_STASH_DROPPED}};
+  const char* names[] = {"STASH_PLACED", "STASH_DECLINED", "STASH_DROPPED"};
+  for (auto& [kind, base] : counters) {
+    for (int partition = 0; partition < PARTITIONS; partition++) {
+      uint32_t read = apb_read(base + 4 * partition);
+      uint32_t expected = uint32_t(reference_->stash_count(kind, partition));
+      if (read != expected)
+        checker().error("%s[%d] reads %u, expected %u", names[int(kind)], partition, read, expected);
+    }
+  }
+  return !checker().failed();
 }
 
 uint32_t Testbench::apb_read(uint32_t address) {

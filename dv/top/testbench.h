@@ -54,8 +54,12 @@ class Testbench : public AgentHost {
   long req_overruns() const { return req_.overruns(); }
 
   // Registers
+  static constexpr uint32_t REG_AGENT_MAP = 0x080, REG_IO_MAP = 0x0C0, REG_STASH_CROSS = 0x0C4,
+                            REG_STASH_PLACED = 0x180, REG_STASH_DECLINED = 0x1A0, REG_STASH_DROPPED = 0x1C0;
   void apb_write(uint32_t address, uint32_t data);
   uint32_t apb_read(uint32_t address);
+  // STASH_PLACED, STASH_DECLINED and STASH_DROPPED of every partition against the reference, once it is quiet
+  bool check_stash_counters();
 
   // AgentHost
   uint64_t now() const override { return now_; }

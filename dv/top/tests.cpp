@@ -971,6 +971,128 @@ bool io_coherent(Testbench& bench, const Options& options) {
   return bench.drain() && enough(bench, 500);
 }
 
+// STASHING
+// Agents stash into each other over shared and private lines, and I/O write bursts stash into agents while the
+// agents are quiet. Agent a sits in partition a % 4 and port p in partition p, and only partitions 0 and 1 may
+// stash across, so stashes are dropped for a target in another partition as well as for a target that holds
+// the line or is the requester. A last phase fills one filter set and stashes new lines into it.
+bool random_stash(Testbench& bench, const Options& options) {
+  Random& random = bench.random();
+  bench.configure(MeshConfig::congested(4));
+  random_memory(bench);
+  bench.reset();
+  for (int word = 0; word < (AGENTS + 7) / 8; word++) {
+    uint32_t map = 0;
+    for (int k = 0; k < 8; k++) map |= uint32_t((8 * word + k) % 4) << (4 * k);
+    bench.apb_write(REG_AGENT_MAP + 4 * word, map);
+  }
+  bench.apb_write(Testbench::REG_IO_MAP, 0x3210);
+  bench.apb_write(Testbench::REG_STASH_CROSS, 0x03);
+
+  // The full set stays out of every other line's way
+  const unsigned full_set = unsigned(random.range(0, FILTER_SETS - 1));
+  const uint64_t block_mask = uint64_t(FILTER_SETS - 1) & ~uint64_t(63);
+  std::vector<uint64_t> granules, pool;
+  while (granules.size() < 4) {
+    uint64_t high = random.next() & ((1ULL << (LINE_W - 6)) - 1);
+    if (((high << 6) & block_mask) == (full_set & block_mask)) continue;
+    granules.push_back(high);
+    for (uint64_t line = 0; line < 64; line++) pool.push_back((high << 6) | line);
+  }
+  LineSource source(random);
+  for (Agent* agent : bench.agents) {
+    agent->lines = pool;
+    while (int(agent->lines.size()) < int(pool.size()) + fitting_lines(16)) {
+      uint64_t line = source.next();
+      if (set_of(line) != full_set) agent->lines.push_back(line);
+    }
+  }
+  bench.agents[3 % AGENTS]->offer_policy = OfferPolicy::DECLINE;
+  bench.agents[5 % AGENTS]->offer_policy = OfferPolicy::ACCEPT;
+  for (IoMaster* master : bench.io) master->stash_rate = 0.4;
+
+  const int rounds = options.cycles ? std::max(1, int(options.cycles / 3000)) : 4;
+  for (int round = 0; round < rounds; round++) {
+    // Agents with StashOnce among their requests
+    for (Agent* agent : bench.agents) {
+      agent->config = AgentConfig();
+      agent->config.request_rate = 0.05;
+      agent->config.store_rate = 0.05;
+      agent->config.drop_rate = 0.01;
+      agent->config.queue_limit = 6;
+      agent->config.weight_stash = 12;
+      agent->config.decline_rate = 0.2;
+    }
+    if (!bench.run(3000)) return false;
+    bench.stop_traffic();
+    for (Agent* agent : bench.agents) agent->config.store_rate = agent->config.drop_rate = 0;
+    if (!bench.run_until([&] { return agents_idle(bench); }, 20000, "agents going quiet")) return false;
+
+    // Write bursts, many of them stashes, while agents only answer snoops and offers
+    for (uint64_t cycle = 0; cycle < 2000 && !checker().failed(); cycle++) {
+      for (IoMaster* master : bench.io) {
+        if (master->busy() >= 4 || !random.chance(0.2)) continue;
+        std::set<uint64_t> busy;
+        for (IoMaster* other : bench.io)
+          for (uint64_t line : other->lines_in_use()) busy.insert(line);
+        IoBurst burst;
+        if (!random_burst(bench, granules, busy, burst)) continue;
+        master->submit(burst);
+      }
+      bench.cycle();
+    }
+    if (!bench.run_until(
+            [&] {
+              for (IoMaster* master : bench.io)
+                if (master->busy()) return false;
+              return agents_idle(bench);
+            },
+            20000, "I/O bursts finishing"))
+      return false;
+  }
+
+  // One agent fills a set, then stashes to new lines of it are dropped with no victim taken
+  Agent* holder = bench.agents[0];
+  holder->config = AgentConfig();
+  for (int way = 0; way < FILTER_WAYS; way++)
+    holder->enqueue(QueuedRequest{source.in_set(full_set), false, ReqOp::READ_SHARED});
+  if (!settle(bench, "filling one set")) return false;
+  const int same = 4 % AGENTS;  // partition 0, as agent 0
+  for (int i = 0; i < 4; i++) {
+    QueuedRequest stash{source.in_set(full_set), false, i % 2 ? ReqOp::STASH_ONCE_UNIQUE : ReqOp::STASH_ONCE_SHARED};
+    stash.stash_target = unsigned(same);
+    holder->enqueue(stash);
+  }
+  IoBurst burst;
+  burst.write = true;
+  burst.addr = pa_of(source.in_set(full_set), bench.slice());
+  burst.stash = true;
+  burst.target = unsigned(same);
+  LineData data;
+  for (auto& word : data) word = random.next();
+  burst.data.push_back(data);
+  burst.strobe.push_back(~0ULL);
+  bench.io[0]->submit(burst);
+  if (!bench.run_until(
+          [&] { return agents_idle(bench) && !bench.io[0]->busy(); }, 20000, "stashes into a full set finishing"))
+    return false;
+
+  // Every drop reason, acceptance and decline occurred, and the counters agree
+  Reference& reference = bench.reference();
+  const char* reasons[] = {"target holds the line", "target is the requester", "target in another partition",
+                           "no free way"};
+  printf("stashes: %ld placed, %ld declined, %ld dropped (", reference.stash_total(StashCount::PLACED),
+         reference.stash_total(StashCount::DECLINED), reference.stash_total(StashCount::DROPPED));
+  for (const char* reason : reasons) printf("%s%s %ld", reason == reasons[0] ? "" : ", ", reason, reference.stash_reason(reason));
+  printf(")\n");
+  for (const char* reason : reasons)
+    if (reference.stash_reason(reason) == 0) checker().error("no stash was dropped because its %s", reason);
+  if (reference.stash_total(StashCount::PLACED) == 0) checker().error("no stash was placed");
+  if (reference.stash_total(StashCount::DECLINED) == 0) checker().error("no stash was declined");
+  if (checker().failed() || !bench.check_stash_counters()) return false;
+  return bench.drain() && enough(bench, 500);
+}
+
 // Lines crowd a few sets, so victims are back-invalidated while requests for them arrive and snoop answers are slow
 bool full_sets(Testbench& bench, const Options& options) {
   LineSource source(bench.random());
@@ -1837,6 +1959,7 @@ const Test tests[] = {
     {"bad_atomic", bad_atomic, false},
     {"partitions", partitions, false},
     {"io_coherent", io_coherent, true},
+    {"random_stash", random_stash, false},
     {"full_sets", full_sets, true},
     {"hot_set", hot_set, true},
     {"partition_order", partition_order, false},
