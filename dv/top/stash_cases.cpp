@@ -105,6 +105,18 @@ class SnoopLog {
   }
   size_t total(size_t from) const { return seen_.size() - from; }
 
+  // The line's snoops since mark, for error messages
+  std::string list(uint64_t line, size_t from) const {
+    std::string text;
+    for (const Seen& seen : any(line, from)) {
+      char item[80];
+      snprintf(item, sizeof(item), "%s%s to %d at %llu (htid %u)", text.empty() ? "" : ", ", name(seen.op),
+               seen.target, (unsigned long long)seen.cycle, seen.htid);
+      text += item;
+    }
+    return text.empty() ? "no snoop" : text;
+  }
+
   std::function<void(const Seen&)> on_each;
 
  private:
@@ -155,9 +167,18 @@ bool ports_idle(Testbench& bench) {
   return true;
 }
 
-// Every agent, port, channel and memory access idle, so every stash has finished
+// Every agent, port, channel and memory access idle for a while, so every stash has finished. A stash is quiet at
+// the ports between its last snoop answer and its offer, and after R's CompAck the testbench counts nothing open, so
+// one quiet cycle is not enough.
 bool settle_all(Testbench& bench, const char* what, uint64_t limit = 5000) {
-  return bench.run_until([&] { return bench.quiet(); }, limit, what);
+  constexpr uint64_t quiet_cycles = 100;
+  uint64_t since = 0;
+  return bench.run_until(
+      [&] {
+        since = bench.quiet() ? since + 1 : 0;
+        return since > quiet_cycles;
+      },
+      limit, what);
 }
 
 bool directed(Testbench& bench, Agent* agent, uint64_t line, ReqOp op, const char* what) {
@@ -234,8 +255,8 @@ bool expect_offers(const SnoopLog& snoops, uint64_t line, size_t from, Agent* ta
   size_t to_target = snoops.offers(line, from, target->id()).size();
   size_t all = snoops.offers(line, from).size();
   if (to_target != expected || all != expected)
-    checker().error("%s: %zu offers of line %010llx to agent %d and %zu in all, expected %zu", when, to_target,
-                    (unsigned long long)line, target->id(), all, expected);
+    checker().error("%s: %zu offers of line %010llx to agent %d and %zu in all, expected %zu (%s)", when, to_target,
+                    (unsigned long long)line, target->id(), all, expected, snoops.list(line, from).c_str());
   return !checker().failed();
 }
 
@@ -447,43 +468,58 @@ bool stash_decline_dirty_owner(Testbench& bench, const Options& options) {
   return bench.drain();
 }
 
-// OFFERS FROM TWO SLICES
-// The testbench drives one slice. A second slice is stood in for by offers that the target's model receives with
-// the same HTIDs as the slice's own, for other lines, while the slice's offers are open. T must keep each accepted
-// stash under the txn_id it returned, and the slice's CompData must carry that txn_id.
-bool stash_two_slices(Testbench& bench, const Options& options) {
+// SEVERAL OFFERS OPEN AT ONE TARGET
+// The testbench drives one slice, so offers from a second slice cannot be made. Four stashes from different
+// requesters name one T while T's snoops are held, so T has four offers open under four HTIDs and accepts them back
+// to back. Each accepted stash must be completed under the txn_id that T returned with it. The agent model matches
+// CompData by txn_id only, so a CompData that carries an HTID or another stash's txn_id is caught there.
+bool stash_open_offers(Testbench& bench, const Options& options) {
   (void)options;
   if (!start(bench)) return false;
   SnoopLog snoops(bench);
+  constexpr int stashes = 4;
 
   Agent* target = bench.agents[9];
   answer_offers(target, Offer::ACCEPT);
   for (int round = 0; round < 6; round++) {
-    Agent* requester = bench.agents[(11 + round) % AGENTS];
-    uint64_t line = fresh_line(bench, unsigned(80 + round));
-    uint64_t other = fresh_line(bench, unsigned(90 + round));
+    StashCounts counts = read_counts(bench, 0);
+    long accepted = target->offers_accepted;
     size_t mark = snoops.mark();
+    std::vector<uint64_t> lines;
+    std::vector<LineData> expected;
 
-    // The other slice's offer goes in when the slice's own reaches the SNP channel, with the same HTID
-    bool injected = false;
-    snoops.on_each = [&](const Seen& seen) {
-      if (!injected && seen.line == line && is_offer(seen.op)) {
-        bench.foreign_offer(target->id(), other, seen.op, seen.htid);
-        injected = true;
-      }
-    };
-    queue_stash(requester, line, round % 2 ? ReqOp::STASH_ONCE_UNIQUE : ReqOp::STASH_ONCE_SHARED,
-                unsigned(target->id()));
-    bool done = settle_all(bench, "a stash with another slice's offer open at the target");
-    snoops.on_each = nullptr;
-    if (!done) return false;
-    if (!injected) {
-      checker().error("round %d: the slice sent no offer, so the other slice's offer was not injected", round);
-      return false;
+    // The second requester holds its line in E, so its StashOnceUnique snoops it before the offer
+    hold_snoops(bench, target, true);
+    for (int i = 0; i < stashes; i++) {
+      Agent* requester = bench.agents[(11 + stashes * round + i) % AGENTS];
+      uint64_t line = fresh_line(bench, unsigned(80 + stashes * round + i));
+      ReqOp kind = i % 2 ? ReqOp::STASH_ONCE_UNIQUE : ReqOp::STASH_ONCE_SHARED;
+      if (i == 1 && !directed(bench, requester, line, ReqOp::READ_SHARED, "a read by the requester")) return false;
+      lines.push_back(line);
+      expected.push_back(bench.memory.read_line(pa(bench, line)));
+      queue_stash(requester, line, kind, unsigned(target->id()));
     }
-    if (!expect_offers(snoops, line, mark, target, 1, "stash with another slice's offer open")) return false;
-    if (!expect_holding(target, line, Moesi::E, bench.memory.read_line(pa(bench, line)), "after the stash"))
+    if (!bench.run_until([&] { return target->held_snoops() == size_t(stashes); }, 2000,
+                         "every offer waiting at the target"))
       return false;
+
+    std::set<unsigned> htids;
+    for (uint64_t line : lines)
+      for (const Seen& seen : snoops.offers(line, mark)) htids.insert(seen.htid);
+    if (htids.size() != size_t(stashes))
+      checker().error("round %d: %zu distinct HTIDs among the open offers, expected %d", round, htids.size(),
+                      stashes);
+    hold_snoops(bench, target, false);
+    if (!settle_all(bench, "several stashes to one target")) return false;
+
+    for (int i = 0; i < stashes; i++) {
+      if (!expect_offers(snoops, lines[i], mark, target, 1, "several offers open at one target")) return false;
+      if (!expect_holding(target, lines[i], Moesi::E, expected[i], "after several stashes to one target"))
+        return false;
+    }
+    if (!expect_count(target->offers_accepted - accepted, stashes, "offers accepted", "several offers open"))
+      return false;
+    if (!expect_counts(bench, 0, counts, stashes, 0, 0, "after several stashes to one target")) return false;
   }
   return bench.drain();
 }
