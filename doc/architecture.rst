@@ -75,32 +75,17 @@ Units
    * - registers
      - APB block, error log, maps, weights, caps and counters.
 
-Stashing is specified in the interface but not built in this release. Beyond
-the package, it will touch these units:
-
-* ingress, for the new opcodes and the target check
-* filter, for the stash decisions, the rule that a stash takes no victim,
-  the partition check and the decline replay
-* trackers, with a state machine for StashOnce and an offer step in the I/O
-  write machine
-* snoop engine, for the offer, its accept bit and returned ``txn_id``, and
-  an answer count that can take two answers from T
-* mesh in and egress, for the stash fields and StashDone
-* I/O ports, for AWUSER and the per-burst target check
-* registers, for ``STASH_CROSS``, the stash counters and the new error code
-
-
 Request path
 ------------
 
 The ingress takes one request per cycle, from mesh REQ or from one of the
 four I/O ports in round robin. It checks the credit the request spends, its
-opcode and its slice, then writes the payload into a free request-buffer
+opcode, its slice and the target of a StashOnce, then writes the payload into a free request-buffer
 entry and charges the entry as reserved or shared. Arrival order is fixed
 when the ingress registers the request (I1). The entry is written a cycle
 later (I2), so allocation takes two cycles. A request without a credit is
-dropped and logged. A misaddressed one takes no entry and is answered with
-an error Comp.
+dropped and logged. A misaddressed one, or a StashOnce whose target names no
+agent of the build, takes no entry and is answered with an error Comp.
 
 The ingress also fixes line order. A CAM over the line addresses of queued
 chain heads (requests that have not yet committed at F5) finds an older
@@ -196,8 +181,8 @@ Arbiter
 
 The arbiter issues one request per cycle at A0. The replay queue always goes
 first. It holds entry ids (a pending-list head that takes over its owner)
-and HTIDs (a parked tracker to retry, which has no entry and replays from
-its own copy of the request). New traffic comes from the eight partition
+and HTIDs (a parked tracker to retry, or a declined stash to decide again).
+These have no entry and replay from the tracker's own copy of the request. New traffic comes from the eight partition
 arrival queues by weighted round robin with the weights of the registers.
 A turn that is cut short leaves no grants over for the next round. Within a
 partition the queue is in arrival order, which is the limit case of
@@ -454,12 +439,13 @@ Trackers, pending lists and handoff
 
 A tracker holds its line, its pinned way, a copy of the request, the
 transaction type and a state machine per type (read, read-unique and
-upgrade, copy-back and evict, atomic, I/O read, I/O write). Its HTID indexes
+upgrade, copy-back and evict, atomic, I/O read and write, stash). Its HTID indexes
 its data-buffer line, its snoop counter and its memory read ID. BI entries
 take the HTIDs above the trackers. Trackers ask for shared resources (memory
 read, memory write, RSP out, DAT out, I/O data) through round-robin
 schedulers, one grant per resource per cycle. Snoops need no scheduler,
-because the job goes to the snoop engine with the START commit.
+because the job goes to the snoop engine with the START commit. Only a
+stash asks for a snoop later (see Stashing).
 
 Each scheduler picks in two levels, over groups of 16 trackers. The group is
 picked round robin from a registered flag per group, and the tracker is then
@@ -610,11 +596,12 @@ target vector, an optional agent that gets SnpUniqueData instead, the line,
 and for a forward the requester and its ``txn_id``.
 
 Trackers hand over a job in the cycle of the START commit whose plan
-snoops, so a tracker never asks for a snoop later and needs no copy of the
-target vector. These jobs are never refused. Each HTID has at most one job
-at a time, so a queue of ``HTIDS`` jobs cannot overflow. BI entries hand
-over their jobs through a second port with a ready, and wait while the queue
-is busy.
+snoops, so a tracker needs no copy of the target vector. These jobs are
+never refused. Each HTID has at most one job at a time, so a queue of
+``HTIDS`` jobs cannot overflow. BI entries hand over their jobs through a
+second port with a ready, and wait while the queue is busy. A third port
+with a ready takes the late jobs of stashes, which are single-target jobs
+that a tracker sends after its first job has finished.
 
 The job at the head of the queue is expanded into unicast flits, one per
 cycle while the SNP link has a credit. Targets go out in increasing agent
@@ -646,8 +633,10 @@ A few finer points of the accounting:
   in the same cycle, the SnpResp is taken and the data is refused. A second
   answer from an agent whose data header was taken in the previous cycle is
   refused too, although its pending bit clears only at the data's event.
-* Tracker jobs win over BI jobs. ``bi_job_ready`` is low while a tracker job
-  is presented and in the first cycle after reset. Jobs from both ports are
+* Tracker jobs win over BI and late jobs. ``bi_job_ready`` and
+  ``late_job_ready`` are low while a tracker job is presented and in the
+  first cycle after reset. When a BI job and a late job both wait, they take
+  turns. Neither ready reads its own valid. Jobs from every port are
   expanded in the order they were taken, and the start agent is 0 after
   reset.
 * The pending vectors are flops although they hold more than 4,096 bits
@@ -694,6 +683,8 @@ data of one transaction are never in flight together.
      - Job from a tracker's START commit. Never refused.
    * - ``bi_job_valid``, ``bi_job_ready``, ``bi_job``
      - Job from a BI entry.
+   * - ``late_job_valid``, ``late_job_ready``, ``late_job``
+     - Offer or stash forward from a tracker, one target, held until taken.
    * - ``snp_valid``, ``snp_ready``, ``snp``
      - Snoop flit to the egress, which takes it while the SNP link has a
        credit.
@@ -1038,7 +1029,8 @@ the slice as follows:
   the trackers. A data-buffer line read for an I/O read may be reused once
   its ``buf_rd`` handshake has happened, and a copied write line is in the
   buffer the cycle after its ``buf_wr`` handshake.
-* Each port logs its refusals through its own error source.
+* Each port logs its refusals and its bad stash targets through its own
+  error source.
 * ``open_i`` is the filter's ``sweep_done``, so READY stays low until the
   sweep ends.
 
@@ -1113,7 +1105,8 @@ the slice as follows:
      - The slot's line write has finished at the home.
    * - ``err_valid_o``, ``err_o``
      - out
-     - ERR_IO report of a refused burst, at most one per cycle.
+     - ERR_IO report of a refused burst, or ERR_BAD_STASH of a stash burst
+       whose target names no agent, at most one per cycle.
 
 The unit test (``io_port``) drives random INCR and WRAP bursts of every size
 and refused bursts of every reason against a home model that answers in any
@@ -1201,6 +1194,233 @@ picked until the second visit has been pushed. Without this, R could commit
 to the burst while its remaining lines wait for slots that only older bursts
 of other IDs hold, and the port would deadlock.
 
+Stashing
+--------
+
+A stash is one transaction in one tracker. It is decided once at F4 with the
+target T in the requester's place, and the commit writes the new entry with
+T in it before T has seen the offer. The tracker then offers the line to T.
+On an accept it sends T the line, and on a decline it replays itself once to
+take T out of the entry. No unit writes the filter from a snoop answer.
+
+Ingress and I/O ports
+^^^^^^^^^^^^^^^^^^^^^
+
+The ingress takes StashOnceShared and StashOnceUnique from REQ and reads the
+target through ``req_stash_tgt``. The target is compared with ``AGENTS`` in
+parallel with the credit, opcode and slice checks, and only the error code
+follows their order. A target out of range refuses the request as a
+misaddressed one is refused: no entry, the credit back at once, an error
+Comp, and ERR_BAD_STASH with agent, ``txn_id`` and target. An accepted
+StashOnce carries T in ``rb_req_t.stash_tgt``, which is zero for every other
+mesh request.
+
+An I/O port registers AWUSER with the write address. The intake decodes it
+into two flags per burst, a stash to an agent of the build or a bad target,
+and keeps the target in the address queue.
+
+* Every line of a stash burst becomes a WriteUniqueFullStash or
+  WriteUniquePtlStash, by the same full-mask test as the plain writes, with
+  T in ``stash_tgt``.
+* A burst with a bad target is written as plain lines and logged once as
+  ERR_BAD_STASH, through the same log register as the refusals.
+* A refused burst is logged for its refusal alone.
+
+The read side ties its AWUSER input to zero.
+
+Decision
+^^^^^^^^
+
+As a request leaves F3, the filter registers T's one-hot bit, the mask of
+agents above T, whether T is the requester, and the partition check. The
+check passes when the requester's partition (from ``AGENT_MAP`` or
+``IO_MAP``) equals T's, or when the requester's partition has its bit in
+``STASH_CROSS``. It reads the map and ``STASH_CROSS`` a cycle ahead of the
+decision, because the two map selects and the compare did not fit in front
+of F4.
+
+At F4 a stash is dropped when any of these holds:
+
+* the partition check failed,
+* a StashOnce names its own requester,
+* a StashOnce finds T's bit set,
+* the line misses and the set has no free way.
+
+A dropped StashOnce starts a tracker of type ``TXN_STASH`` with
+``plan.stash`` clear, and a dropped write stash is planned as its plain
+write. A stash never takes a victim, never parks and never claims a BI entry
+(``StashNeverEvicts``). A stash that misses with a free way takes that way
+as a read does. The rows placed are these, where H is the entry's sharers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 34 22 24
+
+   * - Request
+     - Snoop job with the START commit
+     - Grant
+     - New entry
+   * - StashOnceShared
+     - SnpStashShared to T. On a hit, the plan also names the holder of the
+       later forward: the owner under O or U, under S the sharer picked
+       above T as for a ReadShared.
+     - S on a hit, E on a miss
+     - T added, U becomes O, U(T) on a miss
+   * - StashOnceUnique
+     - SnpUnique to H, the requester too when its bit is set, or on a miss
+       SnpStashUnique to T
+     - E, or M when dirty data comes
+     - U(T)
+   * - Write stash
+     - SnpUnique to H, T included
+     - M
+     - U(T)
+
+The plan carries the stash in three fields: ``stash`` (the offer is made),
+``stash_fwd`` and ``stash_fwd_agent`` (the forward after an accepted
+StashOnceShared and its holder).
+
+A decline replay enters as ``PK_DECLINE`` with the tracker's HTID and reads
+its request from the tracker table, as a retry does. At F4 it plans nothing
+and rewrites the entry with T's bit cleared, as an Evict by T would. An
+entry left without sharers becomes I and frees its way, and an O entry whose
+owner is T becomes S. The commit starts the same HTID on the pinned way and
+takes no tracker, reservation, victim or way gift. An entry that no longer
+holds T, which only an uncorrectable ECC error can cause, is left as it is.
+
+Tracker machines
+^^^^^^^^^^^^^^^^
+
+``rb_trk_stash`` runs StashOnceShared and StashOnceUnique.
+
+#. StashDone is requested at START, for a placed and a dropped stash alike,
+   and R's CompAck counts only once the StashDone has been sent. A dropped
+   StashOnce waits for that CompAck alone.
+#. A StashOnceUnique with holders waits for the snoop engine's ``done``,
+   keeps the data and dirty flags (the engine clears its own when the next
+   job starts), and asks for the offer as a late job. Every other placed
+   StashOnce sent its offer with the START commit.
+#. On an accept, a StashOnceShared with a holder sends the forward as a
+   late job (SnpSharedFwd with T as ``fwd_agent`` and T's returned
+   ``txn_id`` as ``fwd_txn_id``). A served forward ends at the engine's
+   ``done``, which T's CompAck gives. A failed forward, or a stash with no
+   forward and no snoop data, reads memory. The tracker then sends
+   CompData to T under T's ``txn_id``, poisoned if the read failed, and
+   waits for T's CompAck and for the data to leave the buffer.
+#. On a decline, a StashOnceUnique with dirty data writes it as a full
+   line. The tracker then asks for the decline replay and waits for its
+   commit.
+#. The tracker finishes when T's side is over and R's CompAck is in.
+
+Memory is read only after the accept, so no read data is thrown away on a
+decline.
+
+The I/O write machine ``rb_trk_io`` takes the write stashes with an offer
+step.
+
+* The snoops and the landing of the I/O bytes are those of the plain write.
+  A partial write stash without snoop data first reads memory into its
+  buffer line, so the bytes land over the whole line.
+* Once the bytes have landed, the tracker asks for SnpStashUnique as a late
+  job and waits for the answer.
+* On an accept it sends CompData(M) to T, waits for T's CompAck and for the
+  data to leave the buffer, and asks for the port's ``wdone`` through a
+  scheduler of its own. Memory is not written.
+* On a decline it makes the write of the plain request (the full line when
+  snoop data came, else under the byte mask) and then asks for the decline
+  replay. The ``wdone`` follows the memory port's take, as for a plain
+  write, so the port's B can leave before the replay commits.
+* If the memory read of a partial write stash fails, the tracker sends no
+  offer, makes the masked write, reports the failure for the counters and
+  replays as on a decline.
+
+A decline commit reaches only the stash machines, so the tracker stays
+active, keeps its pin and keeps its record. R and T both answer with the
+tracker's HTID, and the entry tells their CompAcks apart by sender.
+``rb_trk_check`` accepts a CompAck for a stash only from R or T.
+
+Decline replays and parked retries reach the request buffer through one
+port and take turns when both wait. A running tracker has nothing else in
+the replay queue, so each owner still has at most one record there. Offers
+and forwards go to the snoop engine through the late-job scheduler, and the
+``wdone`` of an accepted write stash waits for a cycle in which the memory
+port reports no take.
+
+Snoop engine
+^^^^^^^^^^^^
+
+A late job names a tracker HTID and one target: an offer to T, or the
+forward to the holder with T as requester. The engine marks an offer so
+that only a SnpResp answers it, and refuses data to an offer as unexpected.
+The tracker waiting for the offer reads the accept bit and ``txn_id`` from
+the RSP event that the engine takes. A stash forward is retired by T's
+CompAck, because T is the job's requester.
+
+Each job counts the answers of one HTID, and the offer is a job of its own
+after the snoops' job has finished. A pending vector therefore never needs
+more than ``AGENTS`` bits, although a write stash to a line that every agent
+holds gets ``AGENTS`` + 1 answers, two of them from T.
+
+Counters and errors
+^^^^^^^^^^^^^^^^^^^
+
+The registers hold ``STASH_CROSS``, the three counters per partition and the
+enable and pending bits of code 11. Every stash event is counted in the
+partition that the request had at arrival.
+
+* Placed and declined are counted from the offer answer. Only one RSP event
+  arrives per cycle, so the tracker array reports at most one answer per
+  cycle, with its tracker's partition, from a register.
+* Dropped is counted from two sources: the START commit of a stash with
+  ``plan.stash`` clear, taken in the top module, and the failed read of a
+  partial write stash, reported by its tracker. Both may name one partition
+  in one cycle, so a counter can step by two.
+* A decline replay is not counted again, and a bad target is counted
+  nowhere.
+
+.. list-table:: Stash signals between units
+   :header-rows: 1
+   :widths: 32 20 48
+
+   * - Signal
+     - From, to
+     - Meaning
+   * - ``io_awuser``
+     - slice port, I/O write side
+     - AWUSER (``IO_USER_W`` bits): ``STASH`` in bit 0 and ``TARGET`` above
+       it, registered with the address.
+   * - ``segment_stash``, ``segment_target``
+     - ``rb_io_write``, ``rb_io_port``
+     - The line belongs to a stash burst with a good target, and that
+       target.
+   * - ``req.stash_tgt``
+     - ingress and I/O ports, request buffer and trackers
+     - T of a stash, ``AGENT_W`` bits.
+   * - ``agent_part``, ``io_part``, ``stash_cross``
+     - registers, filter
+     - Maps and cross bits for the partition check, read as a request
+       leaves F3.
+   * - ``commit.kind`` = ``PK_DECLINE``
+     - filter, request buffer, trackers
+     - Commit of a decline replay (see Commit kinds).
+   * - ``retry_decline``
+     - trackers, request buffer
+     - With ``retry_valid``, the record is a decline replay.
+   * - ``late_job_valid``, ``late_job_ready``, ``late_job``
+     - trackers, snoop engine
+     - Offer or stash forward (``rb_snp_job_t``, one target).
+   * - ``stash_placed_valid``, ``stash_declined_valid``,
+       ``stash_answer_part``
+     - trackers, registers
+     - One offer answer, accepted or declined, and its partition.
+   * - ``stash_dropped_valid[0]``, ``stash_dropped_part[0]``
+     - top module, registers
+     - A stash dropped at its decision.
+   * - ``stash_dropped_valid[1]``, ``stash_dropped_part[1]``
+     - trackers, registers
+     - The memory read of a partial write stash failed.
+
+
 Unit interfaces
 ---------------
 
@@ -1253,6 +1473,10 @@ valid/ready unless the table says otherwise.
        and it takes over ``htid``.
    * - retry, START or PARK
      - A parked tracker tries again. No entry is involved.
+   * - decline, START
+     - The running tracker ``htid`` of a declined stash rewrites the entry
+       without T. No entry, reservation or way changes hands, and the
+       tracker machines other than the stash machines ignore it.
    * - ``victim_valid``
      - BI entry ``victim_bi`` takes ``victim_line`` and ``victim_entry``
        with ``handover_htid`` reserved. With ``victim_from_valid``, the list
@@ -1291,8 +1515,9 @@ compare and its own F4.
        shows in the cycle after its commit.
    * - ``handoff_valid``, ``handoff_htid``
      - Push the head of ``htid``'s list onto the replay queue.
-   * - ``retry_valid``, ``retry_htid``
-     - Push a retry of a parked tracker onto the replay queue.
+   * - ``retry_valid``, ``retry_htid``, ``retry_decline``
+     - Push a retry of a parked tracker, or with ``retry_decline`` the
+       decline replay of a stash, onto the replay queue.
    * - ``list_move_valid``, ``list_move_from``, ``list_move_to``
      - A BI handover moves the list anchors.
    * - ``park_full``
