@@ -247,3 +247,92 @@ rows below are the cases that could have.
      - The ports hold at most eight credits of the pool between them, and
        the grant stays one per cycle, round robin over every requester.
      - ``io_coherent``, ``io_stream``, ``io_write_stream``
+
+Stashing
+--------
+
+Stashing changes the architecture, so its plan was reviewed in the same way
+before its RTL was written, with cases of ordinary operation, limits and
+budgets together. The review found four serious faults and four minor ones,
+and every row below was taken into the plan. Tests named ``stash_*`` and
+``random_stash`` run at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - A write stash to S{T} snoops T, and T's CleanUnique links behind it.
+       T declines, the CleanUnique replays on U(T) and T gets Comp(E) for a
+       copy it has lost. Its later WriteBack overwrites the I/O data. In the
+       same way a StashOnceShared from U(Q), with Q dirty, leaves O(Q){Q,T},
+       and T's CleanUnique then drops Q's dirty data.
+     - serious
+     - On a decline the tracker replays the stash once by its HTID before it
+       finishes, and that decision takes T out of the entry as an Evict by
+       T would.
+     - ``stash_decline_upgrade`` (write stash, full and partial, T's upgrade
+       served as a ReadUnique); ``stash_decline_dirty_owner`` (entry
+       O(Q){Q} after the replay, T's upgrade forwarded by Q); every stash
+       row declined in the filter test; stashing model
+   * - HTIDs are unique within one slice only, and a forward carries R's
+       ``txn_id``, which can equal the ``txn_id`` of a request that T has
+       open. T cannot match the stash CompData.
+     - serious
+     - T takes a ``txn_id`` of its own when it accepts and returns it in the
+       accepting SnpResp. The home uses it in the CompData and as
+       ``fwd_txn_id`` of the forward.
+     - ``stash_open_offers`` (four offers open at one T under four HTIDs,
+       matched by ``txn_id`` in the agent model); ``stash_forward_txn`` (a
+       forward to T while T's own read with R's ``txn_id`` is open). Offers
+       from two slices are not tested, because the testbench drives one
+       slice.
+   * - T drops a clean copy silently and accepts the offer of a write stash
+       before the stash's SnpUnique reaches it. T gets CompData(M) and memory
+       is not written. T then answers the late SnpUnique with the dirty data,
+       which WriteUniqueFull drops, so the I/O data is lost.
+     - serious
+     - The offer goes only after every snoop answer of the transaction is
+       in, and the answer count covers the offer.
+     - ``stash_write_stale_target`` and ``stash_write_slow_holder`` (T's
+       snoops held, no offer until T has answered); ``stash_write_held_owner``
+       and ``stash_unique_held_owner`` (an M holder's answer held); stashing
+       model
+   * - R holds M and stashes shared to T. A Comp(I) to R overtakes the
+       SnpSharedFwd, R drops its M copy, and T gets stale data from memory.
+     - serious
+     - The StashOnce completion (StashDone) grants nothing. R changes state
+       only by snoops, and the CompAck rule lets the stash snoop R.
+     - ``stash_from_owner`` (both kinds from M, accepted and declined, R's
+       state checked); ``stash_shared_owner_slow`` (StashDone reaches R
+       before the snoop); ``stash_dropped_owner``; stashing model
+   * - The partition check at the ingress misses a register change made while
+       the stash waits behind other requests for its line.
+     - minor
+     - The check reads the map and ``STASH_CROSS`` at the decision.
+     - ``stash_cross_partition`` (the bit cleared and set while a stash waits
+       behind a held read); the map writes under traffic in the filter test
+   * - A stash whose target is its own requester has no defined outcome.
+     - minor
+     - It is dropped.
+     - ``stash_self_target`` (both kinds from every state);
+       ``stash_counters``
+   * - The memory read that completes a partial write stash fails, and the
+       plan has no line to offer.
+     - minor
+     - No offer is sent. The stash is handled as declined and the plain
+       masked write is made.
+     - ``stash_read_error``; ``stash_counters``
+   * - The inbound RSP budget per stash left out the offer's answer and the
+       CompAcks of T and R. A write stash to a line that every agent holds
+       gets ``AGENTS`` + 1 answers, two of them from T.
+     - minor
+     - The budget counts the holders' answers, the offer's answer and both
+       CompAcks, and one more for a failed forward. The snoop engine counts
+       the offer as a job of its own after the snoops, so no pending vector
+       needs more than ``AGENTS`` bits.
+     - ``stash_write_slow_holder`` (T answers its SnpUnique and the offer);
+       the late jobs of the ``snoop_engine`` test
