@@ -48,18 +48,26 @@ the listed modules from random two-state values.
      - Filter pipeline against a row model: sweep and first access, random
        decisions, same-set hazards, single and double ECC errors, a full write
        queue, way-wait and BI-wait parking, reset in mid-traffic, and
-       requests to one line at every owner forwarding distance.
+       requests to one line at every owner forwarding distance. Every row of
+       the stash tables accepted and then declined with its replay, each
+       drop reason alone, stashes into full sets, a decline replay that
+       misses after an uncorrectable error, and stashes in random traffic
+       with map and ``STASH_CROSS`` writes.
    * - ``regs``
      - Register file: reset values and decode, access types, partition set-up,
        interrupt latency and W1C, simultaneous errors, clear races, ECC
-       injection, counters under traffic and at wrap, reset under traffic.
+       injection, counters under traffic and at wrap, reset under traffic,
+       ``STASH_CROSS``, the stash counters against a model under random
+       events and at wrap, two drops in one cycle, and code 11.
    * - ``tracker``
      - Tracker array with a decision model: random transactions,
        write-then-read, handoff chains, the drain race, parking, BI handover,
        the tracker pool, unexpected answers, I/O transactions.
    * - ``snoop_engine``
      - Snoop fan-out and answer counting: latency, two transactions finishing
-       together, long streams.
+       together, long streams, late jobs beside BI jobs, offers answered,
+       accepted and declined, stash forwards retired by T's CompAck, and data
+       or a failed answer to an offer refused.
    * - ``atomic_alu``
      - Every operation and size at every offset, edge operand pairs, random
        operands.
@@ -68,7 +76,9 @@ the listed modules from random two-state values.
        operations, stalled writes.
    * - ``io_port``
      - One I/O port against an AXI master model: first access after reset and
-       random bursts.
+       random bursts, a third of the writes with a stash request, some to
+       targets beyond the build, and directed AWUSER cases at both ends of
+       the target range.
    * - ``bi_engine``
      - Back-invalidation entries: random victims, concurrent entries, LINKs
        late in the drain window, reset in mid-traffic.
@@ -100,6 +110,12 @@ and agent state change, and checks the following:
 * Credits are conserved every cycle: the shared pool, unused and in-flight
   shared credits and shared entries add up to ``SHARED_POOL``, and each
   agent's reserved credits to four.
+* A stash is decided on the entry that the reference holds at its
+  decision, with the drop rules and the partition check read from the
+  registers the model has seen written. R's state changes only by the
+  stash's snoops, T gets the grant and data of the table, and a decline
+  leaves the entry and memory as the specification gives them. Tests that
+  check the stash counters compare them with the model's own count.
 * No request waits longer than an age limit (20,000 cycles by default), and
   the harness fails if no completion happens for 4,000 cycles while requests
   wait.
@@ -203,22 +219,32 @@ module that holds them.
        ``QueuedRowOverlaysRead``, ``SameSetRowsMerged``,
        ``MergeIntoDrainingRow``, ``DrainWaitsForBankRead``,
        ``SeveralBanksDrainAtOnce``, ``QueueFull``, ``QueueFullHoldsPipeline``
+   * - Stashing
+     - The stash tests below, ``random_stash`` on four builds; ``filter``,
+       ``snoop_engine``, ``io_port``, ``regs``
+     - ``StashOnceSharedOnI`` to ``WriteUniquePtlStashOnU``, one per stash
+       request and filter state when placed, the drop and decline points
+       of ``rb_cover_stash_filter``, and the stash machine points (see
+       Stash tests)
    * - Reset
      - ``random_init``, ``first_access``, ``reset_traffic``, ``reset_snoop``,
-       ``io_reset``; a reset case in most unit tests
+       ``io_reset``, ``stash_reset``; a reset case in most unit tests
      - none
    * - Registers
-     - ``counters``, ``remap``, ``ecc_inject``, ``partitions``; ``regs``
+     - ``counters``, ``remap``, ``ecc_inject``, ``partitions``,
+       ``stash_counters``, ``stash_cross_partition``; ``regs``
      - none beyond the error log points
    * - Errors
      - ``read_error``, ``write_error``, ``credit_overflow``, ``wrong_slice``,
        ``link_credit_error``, ``req_link_overrun``, ``stray_answers``,
-       ``bad_atomic``, ``ecc_inject``, ``io_refusals``, ``bad_credit_return``
-     - ``LoggedEccCorrected`` to ``LoggedIo``, one per error code,
+       ``bad_atomic``, ``ecc_inject``, ``io_refusals``, ``bad_credit_return``,
+       ``stash_bad_target``, ``stash_read_error``
+     - ``LoggedEccCorrected`` to ``LoggedIo``, one per error code up to 10,
        ``CorrectedErrorUnderSameSetUpdate``, ``UncorrectableError``
    * - Performance targets
      - ``filter_hit``, ``miss_stream``, ``hot_line``, ``partitions``,
-       ``partition_conflict``, ``evict_stream@ways8``, ``stale_hit``
+       ``partition_conflict``, ``evict_stream@ways8``, ``stale_hit``;
+       ``io_stash_stream`` reports an informative rate
      - none
 
 Corner cases of the requirements
@@ -257,6 +283,126 @@ Corner cases of the requirements
      - ``ecc_inject``
      - ``CorrectedErrorUnderSameSetUpdate``, ``LoggedEccCorrected``
 
+Stash tests
+^^^^^^^^^^^
+
+The directed stash tests run on the default build with a plain mesh and a
+fixed memory latency of 20 cycles, unless the table says otherwise. The
+target answers an offer by the agent rules, or always accepts or always
+declines where the case needs it. Most of the tests also check that the
+stash counters of their partitions step exactly as the case requires.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Case and expected outcome
+   * - ``stash_decline_upgrade``
+     - Two agents share a line and an I/O write stash, full or partial,
+       names one of them (T). T sends CleanUnique when the stash's SnpUnique
+       reaches it and declines the offer. The upgrade is served as a
+       ReadUnique with CompData(E) holding the I/O data, and memory holds
+       the I/O data.
+   * - ``stash_decline_dirty_owner``
+     - Q and T share a line. Q upgrades and stores, a StashOnceShared to T
+       follows, and T's CleanUnique waits behind it. T declines, no forward
+       is sent, and T's upgrade is forwarded by Q in M with Q's data. Memory
+       is not written.
+   * - ``stash_open_offers``
+     - Four stashes name one T while T's snoops are held, so four offers are
+       open under four HTIDs. Every line is placed in E with its data.
+   * - ``stash_forward_txn``
+     - R and T have the same next ``txn_id``. T's own read waits on a
+       1,500-cycle memory while R's StashOnceShared is forwarded to T by a
+       holder in E, S or M. The forward names T and a ``txn_id`` other than
+       R's.
+   * - ``stash_write_slow_holder``, ``stash_write_stale_target``
+     - T holds the line in E, or has dropped it silently. A write stash names
+       T while T's snoops are held for 300 cycles. No offer leaves before T
+       has answered its SnpUnique. T ends in M with the written line and
+       memory is not written.
+   * - ``stash_from_owner``
+     - R holds M and stashes shared or unique, and T accepts or declines. R
+       changes state only by the stash's snoops (O after a forward, M after
+       a declined shared stash, I after a unique one), and the dirty data
+       reaches T, or memory on a declined unique stash.
+   * - ``stash_cross_partition``
+     - R and T are in different partitions. R's StashOnceShared waits behind
+       a read whose forward is held, and ``STASH_CROSS`` is cleared or set
+       meanwhile. The stash follows the bit as it is at the decision.
+   * - ``stash_self_target``
+     - Both StashOnce kinds name their requester, from I, S, E, O and M.
+       StashDone only, no snoop, and no state changes.
+   * - ``stash_read_error``
+     - The memory read of a partial write stash fails. No offer is sent,
+       memory holds the masked write, ``ERR_MEM_READ`` is logged once, and
+       the stash counts as dropped.
+   * - ``stash_unique_held_owner``
+     - A2 holds M and A0's StashOnceUnique names A1 while A2's snoops are
+       held. R's StashDone comes meanwhile and no offer leaves before A2's
+       answer. A1 gets CompData(M) with A2's data, or on a decline memory
+       gets it. Memory is not read.
+   * - ``stash_write_held_owner``
+     - A1 holds M and a write stash names A2 while A1's snoops are held. No
+       offer leaves before A1's answer. A2 ends in M with the I/O bytes over
+       A1's data, and memory is neither read nor written.
+   * - ``stash_dropped_owner``
+     - A1 holds M and sends a StashOnce naming itself, or an agent of another
+       partition with ``STASH_CROSS`` clear. A1 keeps M, and a later read is
+       forwarded by A1.
+   * - ``stash_shared_owner_slow``
+     - A1 holds M and stashes to A2 while A1's snoops are held, so the
+       StashDone arrives first. A1 keeps M until the snoop, then ends in O
+       (shared) or I (unique).
+   * - ``stash_full_set``
+     - Every way of a set holds a line. StashOnce of both kinds and full and
+       partial write stashes to new lines of the set are dropped, with no
+       snoop and no back-invalidation, and the writes reach memory. After an
+       Evict frees a way, a stash takes it. Needs ``AGENTS`` of at least
+       ``FILTER_WAYS`` + 3.
+   * - ``stash_bad_target``
+     - StashOnce targets at ``AGENTS``, at ``AGENTS`` + 37 and at 511 get an
+       error Comp, return the credit and log ``ERR_BAD_STASH`` with the
+       ``INFO`` fields of the specification. Write bursts naming no agent
+       are written plainly and logged once per burst, a burst with
+       ``STASH`` clear logs nothing, and a refused one logs ``ERR_IO``
+       only. The interrupt follows code 11 once it is enabled. Nothing is
+       counted.
+   * - ``stash_io_partial_dirty``
+     - A partial write stash to a line in M or O. The I/O bytes are merged
+       over the owner's data and go to T in M, or to memory as a full line
+       on a decline. Memory is not read.
+   * - ``stash_reset``
+     - Three resets in the middle of a mix of stashes with held snoops, on a
+       memory with random latency.
+       ``STASH_CROSS`` and the counters read 0 after each, and stashes
+       queued before the ports open are placed.
+   * - ``stash_counters``
+     - A known mix in four partitions: placed, declined, each drop reason,
+       a bad target, write bursts with and without the cross bit and a
+       failed partial write. Every counter matches, writes to the counters
+       are ignored, and ``STASH_CROSS`` keeps only its eight bits.
+   * - ``io_stash_stream``
+     - One port streams 16-line write stashes of idle lines under four IDs
+       against a 120-cycle memory. The rate is informative. The counters
+       add up to one per line, and every line read back matches.
+   * - ``random_stash``, on the default, agents8, ways8 and
+       trackers32_ways8 builds
+     - Agents in four partitions stash into each other among their own
+       traffic, with the cross bit set for two partitions, and I/O bursts
+       stash at random while the agents are quiet. One agent always
+       declines and one always accepts. A last phase fills one set and
+       stashes into it. Every drop reason, an accept and a decline must
+       occur, and the counters must equal the model's.
+
+The stash machines carry cover points of their own in the RTL:
+``c_forward_served``, ``c_forward_failed``, ``c_dirty_to_target``,
+``c_dirty_declined`` and ``c_requester_acks_last`` in ``rb_trk_stash``,
+``c_offer_accepted``, ``c_offer_declined_merged``, ``c_stash_read_failed``
+and ``c_stash_line_read`` in ``rb_trk_io``, and ``SideJobsBothWait`` in the
+snoop engine.
+
 Cover points
 ------------
 
@@ -288,6 +434,12 @@ top-level test of the default build.
    * - ``rb_cover_atomic_alu``
      - ``rb_atomic_alu``
      - Every operation at every size, CAS matching and not
+   * - ``rb_cover_stash_filter``
+     - ``rb_filter``
+     - Stash request against filter state when placed, each drop reason
+       alone, a forward from the requester, a write stash that snoops T,
+       a stash across partitions, and decline replays by state, by kind,
+       freeing a way or keeping an O owner
    * - ``rb_cover_slice``
      - ``rb_home_slice``
      - Snoop answers by kind, snoops crossing undecided WriteBacks and
@@ -640,9 +792,11 @@ Protocol models
 ``make model`` runs the three Murphi models described in the protocol models
 notes: the message protocol with three agents and one line, the filter
 pipeline cycle by cycle, and stashing with the offer to a named target. The
-stashing model's counterexamples become top-level tests when the stashing
-RTL is written. Each counterexample of the other two is kept as a
-top-level test (``upgrade_lost_copy``, ``atomic_self_snoop``,
+traces of the stashing model are kept as ``stash_decline_upgrade``,
+``stash_write_slow_holder``, ``stash_unique_held_owner``,
+``stash_write_held_owner``, ``stash_dropped_owner`` and
+``stash_shared_owner_slow``. Each counterexample of the other two is kept
+as a top-level test (``upgrade_lost_copy``, ``atomic_self_snoop``,
 ``read_once_store``, ``same_set_commit``, ``drain_link``,
 ``drain_writeback``, ``way_wait_wake``, ``drain_free_way``).
 
@@ -680,3 +834,10 @@ What is not covered
   shorter drain and commit window than the RTL (see the known issues).
 * Reset is tested for the whole slice only, because the slice has one clock
   domain and one reset.
+* Offers from two slices to one agent are not tested, because the testbench
+  drives one slice. ``stash_open_offers`` holds several offers open at one
+  agent within the slice instead.
+* ``ERR_BAD_STASH`` has no cover point. ``stash_bad_target`` checks its
+  logging.
+* ``stash_full_set`` runs on the default build only, because it needs more
+  agents than a set has ways.
