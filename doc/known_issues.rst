@@ -18,14 +18,6 @@ Failing tests
   BI entries instead of 16 the stream completed 4,999 lines in the 10,000
   cycles, one short of the threshold.
 
-Features not yet built
-----------------------
-
-* Stashing into a named agent's cache is specified in the interface and
-  checked by its protocol model, but not built in this release. The slice
-  treats its REQ opcodes as not valid and has no AWUSER port, stash
-  registers or stash error code.
-
 Targets with little margin
 --------------------------
 
@@ -182,6 +174,9 @@ Limits
 * The snoop engine counts a SnpResp from any target still owed, so an answer
   that comes before its snoop has left is taken. This relies on the rule
   that an agent answers only a snoop it has received.
+* Stash offers from two slices to one agent are not tested, because the
+  testbench drives one slice. ``stash_open_offers`` holds several offers
+  open at one agent within the slice instead.
 * The protocol model checks one line, not the two that the requirements
   ask for. With symmetry over agents and lines and packed states, a
   two-line run was stopped after five minutes at 1.63 million states with
