@@ -18,8 +18,7 @@ as do `rb_io_ports` by 69.2 ps and `rb_filter` by 5.0 ps.
 These and the other open points (one failing throughput test and the limits
 of the proofs) are listed in `doc/known_issues.rst`. None of them is a known
 data corruption or hang. Stashing into a named agent's cache, the first
-feature after the release, is specified in the interface and checked by a
-protocol model, but not built.
+feature after the release, is now built on top of it.
 
 ```
  mesh REQ ──► ingress ──► request buffer ──► arbiter ──► filter pipeline ──► trackers ──┬──► egress ──► mesh SNP/RSP/DAT
@@ -57,6 +56,17 @@ protocol model, but not built.
   refuse illegal bursts with SLVERR.
 - APB registers for partition weights and caps, the error log and
   per-partition counters.
+- Stashing into a named agent's cache. Agents send StashOnceShared and
+  StashOnceUnique with a target, and an I/O write burst whose AWUSER asks
+  for a stash turns each of its lines into a write stash. The home offers
+  the line to the target, which may accept or decline, and places it only
+  on an accept.
+- A stash is dropped at its decision when the target already holds the
+  line, is the requester or sits in another partition without the
+  cross-partition bit, or when the line would need a victim. A declined
+  stash is decided a second time to take the target out of the filter.
+- Per-partition counters of placed, declined and dropped stashes, and an
+  error code for a target that names no agent.
 
 The interface, the decision table and every error case are specified in
 `doc/interface.rst`. The microarchitecture notes are in
@@ -111,7 +121,9 @@ The builds with 32 trackers have 4 BI entries instead of 16. Layout
 
 Each figure comes from the make target named beside it, at the default build
 and seed 1. The target tests run with a one-way mesh latency of 4 cycles and
-an agent turnaround of 1 cycle, as the specification sets out.
+an agent turnaround of 1 cycle, as the specification sets out. The figures
+other than the stash row were measured on the RTL of release 1.0, before
+stashing was added.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -123,6 +135,7 @@ an agent turnaround of 1 cycle, as the specification sets out.
 | Miss stream into a full filter, every miss back-invalidating, ways8 build | 0.5 lines per cycle | 0.495 (a known failure) | `make test` (`evict_stream@ways8`) |
 | I/O read stream, one port, 16-line bursts of idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.864 lines per cycle | `make test` (`io_stream`) |
 | I/O write stream, one port, 16-line bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.726 lines per cycle | `make test` (`io_write_stream`) |
+| I/O write-stash stream, one port, 16-line stash bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | not measured | `make test` (`io_stash_stream`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
 | Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 100.0 % of lines (3695 of 3696), 99.8 % of branches (1587 of 1590), 160 of 160 cover points, from the top-level tests of the default and ways8 builds and 10 of the 11 unit tests | `make coverage` |
 | Proofs at small sizes | every proof decided | 13 proofs pass: 11 unbounded, `io_order` among them at 2 slots, and the owner view bounded at 12 cycles on the real filter and 11 with ideal filter rows; 7 cover jobs reach their cases | `make formal` |
