@@ -1286,7 +1286,7 @@ and rewrites the entry with T's bit cleared, as an Evict by T would. An
 entry left without sharers becomes I and frees its way, and an O entry whose
 owner is T becomes S. The commit starts the same HTID on the pinned way and
 takes no tracker, reservation, victim or way gift. An entry that no longer
-holds T, which only an uncorrectable ECC error can cause, is left as it is.
+holds T, as after an uncorrectable ECC error, is left as it is.
 
 Tracker machines
 ^^^^^^^^^^^^^^^^
