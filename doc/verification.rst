@@ -36,14 +36,18 @@ the listed modules from random two-state values.
    * - ``mem_side``
      - Memory port, data buffer, mesh inbound and egress: random traffic,
        writes held off before reads of the same line, memory errors, the read
-       limit, link credits on every outbound channel and overflow.
+       limit, link credits on every outbound channel and overflow, and the
+       stash fields of StashDone, offers, forwards and SnpResps compared bit
+       for bit through the egress and the mesh input.
    * - ``req_side``
      - Ingress, request buffer and arbiter: random traffic, weighted round
        robin, replay first, same-line order across partitions, commit races,
        credit overflow, wrong slice, caps and remap, tracker pressure,
        handover and victim list moves, reset in mid-traffic, and a LINK to a
        handover tracker in the cycle its list moves there, directed and in
-       random traffic.
+       random traffic. StashOnce targets of the build and beyond it, a bad
+       target hidden by a failed credit or slice check, write-stash codes
+       refused on the mesh, and stashes in random traffic.
    * - ``filter``
      - Filter pipeline against a row model: sweep and first access, random
        decisions, same-set hazards, single and double ECC errors, a full write
@@ -77,8 +81,8 @@ the listed modules from random two-state values.
    * - ``io_port``
      - One I/O port against an AXI master model: first access after reset and
        random bursts, a third of the writes with a stash request, some to
-       targets beyond the build, and directed AWUSER cases at both ends of
-       the target range.
+       targets beyond the build, directed AWUSER cases at both ends of the
+       target range, and stash bursts that cross lines, wrap or stream.
    * - ``bi_engine``
      - Back-invalidation entries: random victims, concurrent entries, LINKs
        late in the drain window, reset in mid-traffic.
