@@ -15,9 +15,7 @@ the Riverbank-HN microarchitecture notes.
 A producer can also stash a line into the cache of a named agent, the
 target T, so that T's first read of the line hits in its own cache. A stash
 is a hint. The home or T may drop it, and a dropped stash leaves the line as
-the plain request would. Stashing is specified in this document but not
-built in this release, which treats its opcodes as not valid and has none of
-its fields, ports, registers or error code.
+the plain request would.
 
 The slice has one clock and one active-low asynchronous reset for all of its
 logic and every port. The target clock is 533 MHz.
@@ -1441,6 +1439,10 @@ conditions, all read at the decision, drop a stash:
   partition has its bit in ``STASH_CROSS`` clear. Both partitions are read
   from the map registers at the decision.
 
+The partition registers are sampled one cycle ahead of the decision, as the
+request enters it. A register write that completes in the cycle before a
+stash's decision is therefore not yet seen by that stash.
+
 A dropped stash runs as its plain form. A StashOnce gets its StashDone and
 nothing else, and a write stash is decided as a WriteUniqueFull or
 WriteUniquePtl, so the entry ends as the plain request leaves it. A stash
@@ -1564,6 +1566,11 @@ After the replay the entry is:
   but is decided by the O(P) rows, so a later ReadShared from P gets S.
 
 A partial write stash whose memory read failed is replayed in the same way.
+
+The B of a declined write stash can be sent as soon as memory has taken its
+line write, before the replay. The line stays with the stash's transaction
+until the replay, so a request that arrives after the B waits for the replay
+and then sees the written data.
 
 Allocation and back-invalidation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2036,8 +2043,8 @@ The cases below are where requests can meet on one line or one resource.
        SnpUnique.
    * - Stash and a write to the map or ``STASH_CROSS``
      - The partition check reads the registers at the decision, so a write
-       applies to every stash decided after it, including one that arrived
-       earlier and waited behind other requests.
+       applies to every stash decided from the second cycle after it,
+       including one that arrived earlier and waited behind other requests.
 
 Every credited request completes exactly once. The completion is the
 CompData, Comp or StashDone to the requester, or for a WriteBack with r = 1

@@ -634,9 +634,9 @@ an accept bit, at once.
 Normal operation runs as follows.
 
 * StashOnceShared and StashOnceUnique come from an agent in any state, with
-  a target. The home sends R a Comp with no grant at the decision. R's
-  state changes only by snoops, and R may be snooped for the line while its
-  request is open, before or after its Comp.
+  a target. The home sends R a StashDone, which grants nothing, at the
+  decision. R's state changes only by snoops, and R may be snooped for the
+  line while its request is open, before or after its StashDone.
 * A StashOnceShared is decided as a ReadShared by T. Its offer goes at the
   decision, and only once T has accepted does the home send the forward
   (SnpSharedFwd with T as forward target) or read memory. T's CompAck
@@ -660,7 +660,8 @@ Normal operation runs as follows.
 * A StashOnce is dropped when T is R or T's bit is already set. The home
   may also drop any stash at its decision, which stands for a set with no
   free way and for a target outside R's partition. A dropped StashOnce is
-  its Comp alone, and a dropped write stash runs as the plain WriteUnique.
+  its StashDone alone, and a dropped write stash runs as the plain
+  WriteUnique.
 
 The transaction finishes on R's CompAck, the offer's answer, T's CompAck
 when T accepted, the replay when T declined, and every snoop answer.
@@ -708,7 +709,7 @@ message in flight will move. Stashing adds these checks.
   and has accepted its offer.
 * The replay after a decline is the one step a tracker takes with no
   message in flight, and the deadlock invariant allows for it.
-* R's Comp carries no grant. T's CompData grants S or E for a shared offer
+* R's StashDone carries no grant. T's CompData grants S or E for a shared offer
   and E or M for a unique one, and it finds T in I.
 * No snoop reaches T while its stash is open.
 * The offer and its answer use T's snoop and snoop-answer slots, so an
@@ -725,8 +726,9 @@ The cover points below must all be hit.
   data, and a write stash to a target that holds the line.
 * Each drop: T is R, T's bit is set, and the home's free drop of a StashOnce
   and of a write stash.
-* A StashOnce requester snooped before its Comp, in a dirty state too, and
-  one snooped after its Comp while its next request, a WriteBack, waits.
+* A StashOnce requester snooped before its StashDone, in a dirty state too,
+  and one snooped after its StashDone while its next request, a WriteBack,
+  waits.
 * T declining with its own ReadShared, CleanUnique or WriteBack waiting.
 * A decline replay that leaves the line with an O owner.
 
@@ -835,13 +837,14 @@ Decisions
 
 The architecture notes leave these points open, and the model fixes them.
 
-* The home sends R's Comp at the decision, so it may pass the stash's
+* The home sends R's StashDone at the decision, so it may pass the stash's
   snoops of R, and R's CompAck may arrive before the offer is answered.
   R may then send its next request for the line, which waits behind the
   stash. A WriteBack sent that way answers the stash's snoop from the
   writeback buffer.
-* R must ignore the state field of a StashOnce's Comp and change its state
-  only by snoops. The completion of a dropped StashOnce is the same Comp.
+* R must ignore the state field of a StashOnce's StashDone and change its
+  state only by snoops. The completion of a dropped StashOnce is the same
+  StashDone.
 * A StashOnceShared has no snoop before its offer, so the offer goes at the
   decision. The forward or the memory read follows the accepting answer.
 * The forward of a StashOnceShared may go to R itself, when R is the owner
@@ -863,7 +866,10 @@ The architecture notes leave these points open, and the model fixes them.
   Because the offer waits for every other answer, T never has another snoop
   or answer of the same line in flight.
 * An I/O write stash is finished, and its B may be sent, once T's CompAck
-  has arrived or the decline replay has been made.
+  has arrived or the decline replay has been made. The slice sends the B of
+  a declined write stash earlier, once memory has taken the line write,
+  which the model does not check. The line stays with the transaction until
+  the replay, so no request is decided between that B and the replay.
 
 Cases found
 ^^^^^^^^^^^
