@@ -43,6 +43,7 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   io_partial_owned io_full_held io_id_order io_id_overtake io_stream io_refusals io_credit_wait io_reset \
   partition_caps random_main@trackers32_ways8 \
   full_sets+3 full_sets+5 full_sets@ways8+7 \
+  random_stash random_stash@agents8 random_stash@trackers32_ways8 random_stash@ways8 \
   io_write_stream req_link_overrun done_burst done_wait done_wait_atomic done_wait_io io_read_dropped_owner upgrade_sole_sharer \
   $(addprefix layout@,$(BUILDS))
 
