@@ -268,6 +268,14 @@ bool expect_no_snoop(const SnoopLog& snoops, uint64_t line, size_t from, const c
   return !checker().failed();
 }
 
+bool expect_completed(Testbench& bench, long from, Agent* requester, uint64_t line, const char* when) {
+  const RefRequest* request = find_request(bench, from, requester->id(), line);
+  if (!request || !request->completed)
+    checker().error("%s: agent %d's request for line %010llx did not complete", when, requester->id(),
+                    (unsigned long long)line);
+  return !checker().failed();
+}
+
 bool expect_count(long seen, long expected, const char* what, const char* when) {
   if (seen != expected) checker().error("%s: %ld %s, expected %ld", when, seen, what, expected);
   return !checker().failed();
@@ -484,8 +492,11 @@ bool stash_open_offers(Testbench& bench, const Options& options) {
   for (int round = 0; round < 6; round++) {
     StashCounts counts = read_counts(bench, 0);
     long accepted = target->offers_accepted;
+    long writes = bench.memory.writes;
+    long requests = next_request(bench);
     size_t mark = snoops.mark();
     std::vector<uint64_t> lines;
+    std::vector<Agent*> requesters;
     std::vector<LineData> expected;
 
     // The second requester holds its line in E, so its StashOnceUnique snoops it before the offer
@@ -496,6 +507,7 @@ bool stash_open_offers(Testbench& bench, const Options& options) {
       ReqOp kind = i % 2 ? ReqOp::STASH_ONCE_UNIQUE : ReqOp::STASH_ONCE_SHARED;
       if (i == 1 && !directed(bench, requester, line, ReqOp::READ_SHARED, "a read by the requester")) return false;
       lines.push_back(line);
+      requesters.push_back(requester);
       expected.push_back(bench.memory.read_line(pa(bench, line)));
       queue_stash(requester, line, kind, unsigned(target->id()));
     }
@@ -514,9 +526,12 @@ bool stash_open_offers(Testbench& bench, const Options& options) {
 
     for (int i = 0; i < stashes; i++) {
       if (!expect_offers(snoops, lines[i], mark, target, 1, "several offers open at one target")) return false;
-      if (!expect_holding(target, lines[i], Moesi::E, expected[i], "after several stashes to one target"))
+      if (!expect_holding(target, lines[i], Moesi::E, expected[i], "after several stashes to one target") ||
+          !expect_completed(bench, requests, requesters[i], lines[i], "after several stashes to one target"))
         return false;
     }
+    if (!expect_count(bench.memory.writes - writes, 0, "memory writes", "after several stashes to one target"))
+      return false;
     if (!expect_count(target->offers_accepted - accepted, stashes, "offers accepted", "several offers open"))
       return false;
     if (!expect_counts(bench, 0, counts, stashes, 0, 0, "after several stashes to one target")) return false;
@@ -556,6 +571,7 @@ bool stash_forward_txn(Testbench& bench, const Options& options) {
 
     // T's own read waits on memory for 1,500 cycles
     answer_offers(target, Offer::RULES);
+    StashCounts counts = read_counts(bench, 0);
     fixed_memory(bench, 1500);
     long requests = next_request(bench);
     target->enqueue(QueuedRequest{read_line, false, ReqOp::READ_SHARED});
@@ -589,6 +605,8 @@ bool stash_forward_txn(Testbench& bench, const Options& options) {
     if (!settle_all(bench, "T's slow read", 4000)) return false;
     fixed_memory(bench);
     if (!read->completed) checker().error("round %d: T's read never completed", round);
+    if (!stash->completed) checker().error("round %d: R's stash never completed", round);
+    if (!expect_counts(bench, 0, counts, 1, 0, 0, "after a forwarded stash")) return false;
     if (!expect_state(target, read_line, Moesi::E, "after T's own read")) return false;
     round++;
   }
@@ -690,12 +708,14 @@ bool stash_from_owner(Testbench& bench, const Options& options) {
     answer_offers(target, accept ? Offer::ACCEPT : Offer::DECLINE);
     StashCounts counts = read_counts(bench, 0);
     long writes = bench.memory.writes, reads = bench.memory.reads;
+    long requests = next_request(bench);
     size_t mark = snoops.mark();
     queue_stash(requester, line, kind, unsigned(target->id()));
     if (!settle_all(bench, "a StashOnce from an M holder")) return false;
 
     char when[96];
     snprintf(when, sizeof(when), "after a %s from M that T %s", kind_name(kind), accept ? "accepted" : "declined");
+    if (!expect_completed(bench, requests, requester, line, when)) return false;
     if (!expect_offers(snoops, line, mark, target, 1, when)) return false;
     if (kind == ReqOp::STASH_ONCE_SHARED) {
       std::vector<Seen> forwards = snoops.find(line, mark, SnpOp::SHARED_FWD, requester->id());
@@ -758,6 +778,7 @@ bool stash_cross_partition(Testbench& bench, const Options& options) {
     bench.apb_write(REG_STASH_CROSS, set_at_arrival ? 1u << requester_partition : 0);
     answer_offers(target, Offer::ACCEPT);
     StashCounts counts = read_counts(bench, requester_partition);
+    long writes = bench.memory.writes;
 
     // The line stays busy while the owner's snoops are held
     size_t mark = snoops.mark();
@@ -794,6 +815,8 @@ bool stash_cross_partition(Testbench& bench, const Options& options) {
       if (!expect_counts(bench, requester_partition, counts, 1, 0, 0, when)) return false;
     }
     if (!expect_holding(owner, line, Moesi::O, data, when)) return false;
+    if (!expect_completed(bench, requests, requester, line, when)) return false;
+    if (!expect_count(bench.memory.writes - writes, 0, "memory writes", when)) return false;
     StashCounts other = read_counts(bench, target_partition);
     if (other.placed || other.declined || other.dropped)
       checker().error("%s: the target's partition counted stashes", when);
@@ -1077,6 +1100,8 @@ bool stash_shared_owner_slow(Testbench& bench, const Options& options) {
     LineData data;
     if (!make_dirty(bench, owner, line, data)) return false;
     answer_offers(target, Offer::RULES);
+    StashCounts counts = read_counts(bench, 0);
+    long writes = bench.memory.writes;
 
     size_t mark = snoops.mark();
     hold_snoops(bench, owner, true);
@@ -1101,6 +1126,8 @@ bool stash_shared_owner_slow(Testbench& bench, const Options& options) {
       if (!expect_state(owner, line, Moesi::I, when) || !expect_holding(target, line, Moesi::M, data, when))
         return false;
     }
+    if (!expect_count(bench.memory.writes - writes, 0, "memory writes", when)) return false;
+    if (!expect_counts(bench, 0, counts, 1, 0, 0, when)) return false;
   }
   return bench.drain();
 }
@@ -1589,7 +1616,9 @@ bool io_stash_stream(Testbench& bench, const Options& options) {
   port->on_write_done = reference_done;
   if (written != requested) checker().error("%ld of the %ld lines written were answered", written, requested);
   StashCounts counts = read_counts(bench, 0);
-  printf("stashes placed %ld, declined %ld, dropped %ld\n", counts.placed, counts.declined, counts.dropped);
+  printf("stashes placed %ld, declined %ld, dropped %ld (%ld for no free way)\n", counts.placed, counts.declined,
+         counts.dropped, bench.reference().stash_reason("no free way"));
+  if (!bench.check_stash_counters()) return false;
   if (counts.placed + counts.declined + counts.dropped != requested)
     checker().error("the stash counters add up to %ld, expected one per line (%ld)",
                     counts.placed + counts.declined + counts.dropped, requested);
