@@ -147,12 +147,14 @@ uint64_t fresh_line(Testbench& bench, unsigned set) {
   }
 }
 
-// The first of count consecutive unused lines in one 4 KiB granule, for bursts over several lines
+// The first of count consecutive unused lines in one 4 KiB granule, for bursts over several lines. The run starts
+// anywhere in the granule so that long streams spread over every filter set.
 uint64_t fresh_run(Testbench& bench, int count) {
   constexpr int granule_w = SLICE_LSB - OFFSET_W;
   for (;;) {
     uint64_t granule = bench.random().next() & ((1ULL << (LINE_W - granule_w)) - 1);
-    uint64_t first = granule << granule_w;
+    uint64_t offset = uint64_t(bench.random().range(0, (1L << granule_w) - count));
+    uint64_t first = (granule << granule_w) + offset;
     bool used = false;
     for (int i = 0; i < count; i++) used |= bench.reference().known(first + uint64_t(i));
     if (!used) return first;
