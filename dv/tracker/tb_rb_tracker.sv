@@ -21,10 +21,16 @@ module tb_rb_tracker;
     T_IO_WFULL,      // WriteUniqueFull with no holder
     T_IO_WFULL_SNP,  // WriteUniqueFull, SnpUnique to every holder
     T_IO_WPTL,       // WriteUniquePtl with no holder
-    T_IO_WPTL_SNP    // WriteUniquePtl, SnpUnique to every holder
+    T_IO_WPTL_SNP,   // WriteUniquePtl, SnpUnique to every holder
+    T_SO_SHARED,     // StashOnceShared to T
+    T_SO_UNIQUE,     // StashOnceUnique to T
+    T_WS_FULL,       // WriteUniqueFullStash
+    T_WS_PTL         // WriteUniquePtlStash
   } ttype_e;
 
+  // Random traffic draws the first TTYPES types. Stashes are drawn by their own test.
   localparam int TTYPES = 18;
+  localparam int STASH_WDONE_LIMIT = 16;  // write-done of an accepted write stash after T's CompAck
   localparam int IO_SLOTS = 128;
   localparam int WDONE_LIMIT = 1;  // the write-done follows the memory port's take by a cycle
 
@@ -67,6 +73,23 @@ module tb_rb_tracker;
     bit                read_out;
     bit                wdone;
     int                taken_cycle;
+    int                tgt;              // stash target T
+    bit                placed;           // the stash was not dropped
+    bit                accept;           // T accepts the offer
+    int                u_txn;            // T's txn_id for the stash
+    bit                fwd;              // a StashOnceShared served by a holder's forward
+    int                holder;
+    int                phase;            // stash snoop job open: 1 holders, 2 offer, 3 forward
+    bit                offer_seen;
+    bit                answered;
+    bit                fwd_seen;
+    bit                fwd_ok;           // the holder served T, and T's CompAck retired it
+    bit                stash_done_seen;  // StashDone to R
+    bit                r_acked;
+    bit                t_acked;
+    bit                decline_seen;     // decline replay taken from the retry port
+    bit                decline_done;     // and committed
+    bit                wdone_queued;
   } rec_t;
 
   typedef struct {
@@ -98,11 +121,27 @@ module tb_rb_tracker;
     bit err;
   } ev_t;
 
+  // Stash roles of an inbound RSP flit
+  localparam int ROLE_NONE = 0;
+  localparam int ROLE_OFFER = 1;  // T's answer to the offer
+  localparam int ROLE_R_ACK = 2;  // R's CompAck for the StashDone
+  localparam int ROLE_T_ACK = 3;  // T's CompAck for the home's CompData
+  localparam int ROLE_FWD = 4;  // T's CompAck for a forward, or the holder's failed SnpResp
+
   typedef struct {
     int           due;
     rb_rsp_flit_t flit;
     bit           take;  // answer that the snoop engine takes
+    int           role;
+    int           sid;   // stash request of a stash role
   } rsp_item_t;
+
+  // A stash counter event: 0 placed, 1 declined, 2 failed read
+  typedef struct {
+    int kind;
+    int partition;
+    int due;
+  } stash_ev_t;
 
   typedef struct {
     int due;
@@ -161,6 +200,7 @@ module tb_rb_tracker;
   logic                                      handoff_ready;
   logic                                      retry_valid;
   logic         [    HTID_W-1:0]             retry_htid;
+  logic                                      retry_decline;
   logic                                      retry_ready;
   logic         [PARTITIONS-1:0]             park_full;
   logic                                      list_move_valid;
@@ -201,6 +241,14 @@ module tb_rb_tracker;
   logic                                      bi_job_valid;
   logic                                      bi_job_ready;
   rb_snp_job_t                               bi_job;
+  logic                                      late_job_valid;
+  rb_snp_job_t                               late_job;
+  logic                                      late_job_ready;
+  logic                                      stash_placed_valid;
+  logic                                      stash_declined_valid;
+  logic         [    PART_W-1:0]             stash_answer_part;
+  logic                                      stash_failed_valid;
+  logic         [    PART_W-1:0]             stash_failed_part;
   logic         [    HTID_W-1:0]             commit_owner;
   logic         [     HTIDS-1:0]             snp_done;
   logic         [     HTIDS-1:0]             snp_data;
@@ -253,6 +301,7 @@ module tb_rb_tracker;
       .handoff_ready_i   (handoff_ready),
       .retry_valid_o     (retry_valid),
       .retry_htid_o      (retry_htid),
+      .retry_decline_o   (retry_decline),
       .retry_ready_i     (retry_ready),
       .park_full_o       (park_full),
       .list_move_valid_o (list_move_valid),
@@ -309,6 +358,9 @@ module tb_rb_tracker;
       .bi_job_valid_o    (bi_job_valid),
       .bi_job_ready_i    (bi_job_ready),
       .bi_job_o          (bi_job),
+      .late_job_valid_o  (late_job_valid),
+      .late_job_o        (late_job),
+      .late_job_ready_i  (late_job_ready),
       .snp_done_i        (snp_done),
       .snp_data_i        (snp_data),
       .snp_dirty_i       (snp_dirty),
@@ -323,6 +375,11 @@ module tb_rb_tracker;
       .dat_accept_o      (dat_accept),
       .done_valid_o      (done_valid),
       .done_partition_o  (done_partition),
+      .stash_placed_valid_o(stash_placed_valid),
+      .stash_declined_valid_o(stash_declined_valid),
+      .stash_answer_part_o(stash_answer_part),
+      .stash_failed_valid_o(stash_failed_valid),
+      .stash_failed_part_o(stash_failed_part),
       .err_valid_o       (err_valid),
       .err_o             (err),
       .bad_atomic_valid_o(),
@@ -400,6 +457,13 @@ module tb_rb_tracker;
   int        expect_move_to;
   int        bi_moves;
   int        bi_jobs;
+  stash_ev_t stash_ev_q       [         $];
+  int        stash_events     [3];  // placed, declined and failed events seen
+  int        stash_forwards;  // forwards served by the holder
+  int        stash_fwd_fails;
+  int        stash_late_jobs;
+  int        stash_declines;  // decline replays taken from the retry port
+  int        late_pct;
 
   // HELPERS
   function automatic bit chance(int percent);
@@ -470,6 +534,32 @@ module tb_rb_tracker;
         plan.snp_op      = SNP_UNIQUE;
         plan.snp_targets = r.targets;
       end
+      // A placed StashOnceShared and a StashOnceUnique from I start with the offer to T. A
+      // StashOnceUnique from S, O or U snoops the holders first.
+      T_SO_SHARED, T_SO_UNIQUE: begin
+        plan.txn   = TXN_STASH;
+        plan.stash = r.placed;
+        if (r.placed && (r.ttype == T_SO_SHARED || r.targets == '0)) begin
+          plan.snp_op      = (r.ttype == T_SO_SHARED) ? SNP_STASH_SHARED : SNP_STASH_UNIQUE;
+          plan.snp_targets = AGENTS'(1) << r.tgt;
+        end else if (r.placed) begin
+          plan.snp_op           = SNP_UNIQUE;
+          plan.snp_targets      = r.targets;
+          plan.grant_m_if_dirty = 1'b1;
+        end
+        if (r.fwd) begin
+          plan.stash_fwd       = 1'b1;
+          plan.stash_fwd_agent = AGENT_W'(r.holder);
+        end
+      end
+      T_WS_FULL, T_WS_PTL: begin
+        plan.txn   = TXN_IO_WRITE;
+        plan.stash = r.placed;
+        if (r.targets != '0) begin
+          plan.snp_op      = SNP_UNIQUE;
+          plan.snp_targets = r.targets;
+        end
+      end
       default: plan.txn = TXN_ERROR;
     endcase
     plan.grant = r.plan_grant;
@@ -488,6 +578,10 @@ module tb_rb_tracker;
       T_IO_READ, T_IO_READ_SNP: return REQ_READ_ONCE;
       T_IO_WFULL, T_IO_WFULL_SNP: return REQ_WRITE_UNIQUE_FULL;
       T_IO_WPTL, T_IO_WPTL_SNP: return REQ_WRITE_UNIQUE_PTL;
+      T_SO_SHARED: return REQ_STASH_ONCE_SHARED;
+      T_SO_UNIQUE: return REQ_STASH_ONCE_UNIQUE;
+      T_WS_FULL: return REQ_WRITE_UNIQUE_FULL_STASH;
+      T_WS_PTL: return REQ_WRITE_UNIQUE_PTL_STASH;
       default: return REQ_ATOMIC;
     endcase
   endfunction
@@ -506,7 +600,7 @@ module tb_rb_tracker;
   endfunction
 
   function automatic bit io_write(ttype_e ttype);
-    return ttype inside {T_IO_WFULL, T_IO_WFULL_SNP, T_IO_WPTL, T_IO_WPTL_SNP};
+    return ttype inside {T_IO_WFULL, T_IO_WFULL_SNP, T_IO_WPTL, T_IO_WPTL_SNP, T_WS_FULL, T_WS_PTL};
   endfunction
 
   function automatic bit is_io(ttype_e ttype);
@@ -514,7 +608,7 @@ module tb_rb_tracker;
   endfunction
 
   function automatic bit partial(ttype_e ttype);
-    return ttype inside {T_IO_WPTL, T_IO_WPTL_SNP};
+    return ttype inside {T_IO_WPTL, T_IO_WPTL_SNP, T_WS_PTL};
   endfunction
 
   // A WriteUniquePtl goes to memory under its byte mask unless snoop data came, in which case
@@ -527,8 +621,63 @@ module tb_rb_tracker;
     return ttype inside {T_RS_FWD, T_RU_FWD};
   endfunction
 
+  function automatic bit stash_once(ttype_e ttype);
+    return ttype inside {T_SO_SHARED, T_SO_UNIQUE};
+  endfunction
+
+  function automatic bit write_stash(ttype_e ttype);
+    return ttype inside {T_WS_FULL, T_WS_PTL};
+  endfunction
+
+  function automatic bit any_stash(ttype_e ttype);
+    return stash_once(ttype) || write_stash(ttype);
+  endfunction
+
+  // Data that T must get from memory: a StashOnce accepted with no forward that serves T and
+  // no dirty data collected, and a partial write stash without snoop data, whose line is
+  // completed from memory before the offer.
+  function automatic bit stash_reads_memory(rec_t r);
+    if (!r.placed) return 1'b0;
+    unique case (r.ttype)
+      T_SO_SHARED: return r.accept && (!r.fwd || r.snp_fail);
+      T_SO_UNIQUE: return r.accept && !r.snp_data;
+      T_WS_PTL: return !r.snp_data;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // A StashOnce may also read memory before the offer is answered, and drops the data on a
+  // decline. A StashOnceUnique reads only once its holders' answers brought no dirty data.
+  function automatic bit stash_may_read(rec_t r);
+    if (!r.placed) return 1'b0;
+    unique case (r.ttype)
+      T_SO_SHARED: return 1'b1;
+      T_SO_UNIQUE, T_WS_PTL: return !r.snp_data && (r.targets == '0 || r.snp_done);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic rb_moesi_e stash_grant(rec_t r);
+    unique case (r.ttype)
+      T_SO_SHARED: return r.fwd ? ST_S : ST_E;
+      T_SO_UNIQUE: return r.snp_data ? ST_M : ST_E;
+      default: return ST_M;
+    endcase
+  endfunction
+
+  // The memory write that a declined stash owes: the collected dirty data of a
+  // StashOnceUnique, or the plain write of a write stash.
+  function automatic bit stash_writes(rec_t r);
+    return write_stash(r.ttype) || (r.ttype == T_SO_UNIQUE && r.snp_data);
+  endfunction
+
+  function automatic bit read_failed(rec_t r);
+    return r.ttype == T_WS_PTL && r.placed && r.mem_err;
+  endfunction
+
   // A read goes to memory when nothing snoops, a forward fails, or no snoop data came.
   function automatic bit reads_memory(rec_t r);
+    if (any_stash(r.ttype)) return stash_reads_memory(r);
     if (io_read(r.ttype)) return r.ttype == T_IO_READ || !r.snp_data;
     if (!is_read(r.ttype)) return 1'b0;
     if (forwards(r.ttype)) return r.snp_fail;
@@ -607,6 +756,60 @@ module tb_rb_tracker;
     return recs.size() - 1;
   endfunction
 
+  // R is an agent for a StashOnce and a port for a write stash. A placed StashOnceShared with
+  // snooped set forwards from a holder, which may be R. A StashOnceUnique snoops holders other
+  // than T, R among them, and a write stash snoops any holder, T among them. Data under a
+  // SnpUnique is always dirty.
+  function automatic int add_stash(ttype_e ttype, logic [LINE_W-1:0] line, int agent, int tgt,
+                                   int partition, bit placed, bit accept, bit snooped, bit data,
+                                   bit mem_err);
+    int id;
+    id = add_request(ttype, line, agent, partition, 1'b0, 1'b0);
+    recs[id].tgt    = tgt;
+    recs[id].placed = placed;
+    recs[id].accept = accept && placed;
+    recs[id].u_txn  = $urandom_range(255);
+    recs[id].holder = -1;
+    if (snooped) begin
+      unique case (ttype)
+        T_SO_SHARED: begin
+          if (placed) begin
+            recs[id].fwd = 1'b1;
+            do recs[id].holder = $urandom_range(AGENTS - 1); while (recs[id].holder == tgt);
+            recs[id].snp_fail = chance(40);
+          end
+        end
+        T_SO_UNIQUE: begin
+          int first;
+          do first = $urandom_range(AGENTS - 1); while (first == tgt);
+          recs[id].targets[first] = 1'b1;
+          for (int a = 0; a < AGENTS; a++) if (a != tgt && chance(10)) recs[id].targets[a] = 1'b1;
+          if (chance(30)) recs[id].targets[agent] = 1'b1;
+          recs[id].targets[tgt] = 1'b0;
+        end
+        default: begin
+          recs[id].targets[$urandom_range(AGENTS - 1)] = 1'b1;
+          if (chance(50)) recs[id].targets[tgt] = 1'b1;
+          for (int a = 0; a < AGENTS; a++) if (chance(8)) recs[id].targets[a] = 1'b1;
+        end
+      endcase
+      if (ttype != T_SO_SHARED && recs[id].targets != '0) begin
+        recs[id].snp_data  = data;
+        recs[id].snp_dirty = data;
+      end
+    end
+    unique case (ttype)
+      T_SO_SHARED: recs[id].grant = recs[id].fwd ? ST_S : ST_E;
+      T_SO_UNIQUE: recs[id].grant = ST_E;
+      default: recs[id].grant = ST_M;
+    endcase
+    if (!placed && write_stash(ttype)) recs[id].grant = ST_I;
+    if (!placed && stash_once(ttype)) recs[id].grant = ST_I;
+    recs[id].plan_grant = recs[id].grant;
+    recs[id].mem_err = mem_err && stash_reads_memory(recs[id]);
+    return id;
+  endfunction
+
   function automatic rb_commit_t base_commit(int id, rb_pipe_kind_e kind, rb_action_e action,
                                              int htid);
     rb_commit_t c;
@@ -623,6 +826,7 @@ module tb_rb_tracker;
     c.req.src    = AGENT_W'(r.agent);
     c.req.txn_id = TXN_W'(r.txn);
     c.req.line   = r.line;
+    c.req.stash_tgt = any_stash(r.ttype) ? AGENT_W'(r.tgt) : '0;
     c.set        = set_of(r.line);
     c.way        = WAY_W'($urandom_range(FILTER_WAYS - 1));
     c.plan       = plan_of(r);
@@ -668,6 +872,254 @@ module tb_rb_tracker;
     end
   endtask
 
+  // STASH MODEL
+  // A stash finishes once R has its StashDone and has acknowledged it (StashOnce), T has
+  // answered the offer, and then either T has its line and has acknowledged it, a holder's
+  // forward has served T, or the declined stash has made its memory write and its decline
+  // replay has committed. A partial write stash whose read failed sends no offer and is
+  // replayed as a decline.
+  task automatic stash_check_end(int id);
+    rec_t r;
+    bit   over;
+    r = recs[id];
+    if (r.complete || !r.started) return;
+    if (write_stash(r.ttype) && r.accept && r.data_seen && r.sent && r.t_acked
+        && !r.wdone_queued) begin
+      recs[id].wdone_queued = 1'b1;
+      recs[id].taken_cycle  = cycle;
+      wdone_wait.push_back(id);
+    end
+    over = 1'b1;
+    if (stash_once(r.ttype)) over &= r.stash_done_seen && r.r_acked;
+    if (!r.placed) begin
+      if (write_stash(r.ttype)) over &= r.taken;
+    end else if (read_failed(r)) begin
+      over &= r.taken && r.decline_done;
+    end else begin
+      over &= r.answered && r.phase == 0;
+      if (r.accept) begin
+        if (!r.fwd_ok) over &= r.data_seen && r.sent && r.t_acked;
+      end else begin
+        if (stash_writes(r)) over &= r.taken;
+        over &= r.decline_done;
+      end
+    end
+    if (over) complete(id);
+  endtask
+
+  task automatic schedule_offer_answer(int id);
+    rsp_item_t answer;
+    rec_t      r;
+    r                  = recs[id];
+    answer.due         = cycle + $urandom_range(6, 24);
+    answer.take        = 1'b1;
+    answer.role        = ROLE_OFFER;
+    answer.sid         = id;
+    answer.flit        = '0;
+    answer.flit.opcode = RSP_SNP_RESP;
+    answer.flit.agent  = AGENT_W'(r.tgt);
+    answer.flit.htid   = HTID_W'(r.htid);
+    answer.flit.state  = ST_I;
+    answer.flit.txn_id = r.accept ? TXN_W'(r.u_txn) : TXN_W'($urandom);
+    answer.flit.shared_credit = r.accept;  // stash_accept
+    agent_rsp_q.push_back(answer);
+  endtask
+
+  task automatic stash_start_job(int id);
+    rec_t        r;
+    rb_plan_t    plan;
+    rb_snp_job_t want;
+    r    = recs[id];
+    plan = plan_of(r);
+    if (plan.snp_op == SNP_NONE || r.job_seen || r.phase != 0) begin
+      fail($sformatf("unexpected snoop job for stash %0d", id));
+      return;
+    end
+    recs[id].job_seen = 1'b1;
+    snoop_jobs++;
+    want         = '0;
+    want.htid    = HTID_W'(r.htid);
+    want.op      = plan.snp_op;
+    want.targets = plan.snp_targets;
+    want.line    = r.line;
+    if (snp_job != want) fail($sformatf("stash snoop job %p, expected %p", snp_job, want));
+    snp_data[r.htid]       = 1'b0;
+    snp_dirty[r.htid]      = 1'b0;
+    snp_fwd_failed[r.htid] = 1'b0;
+    if (want.op inside {SNP_STASH_SHARED, SNP_STASH_UNIQUE}) begin
+      recs[id].offer_seen = 1'b1;
+      recs[id].phase      = 2;
+      schedule_offer_answer(id);
+    end else begin
+      recs[id].phase = 1;
+      snp_q.push_back('{due: cycle + $urandom_range(6, 30), htid: r.htid, data: r.snp_data,
+                        dirty: r.snp_dirty, failed: 1'b0});
+    end
+  endtask
+
+  // Offers after the holders' answers (and for a write stash after the whole line is at the
+  // home), and the forward to the holder once T has accepted.
+  task automatic check_late_job();
+    int          id;
+    rec_t        r;
+    rb_snp_job_t want;
+    id = (late_job.htid < TRACKERS) ? trk_req[late_job.htid] : -1;
+    if (id < 0 || !any_stash(recs[id].ttype) || !recs[id].placed) begin
+      fail($sformatf("late snoop job for tracker %0d, which runs no placed stash", late_job.htid));
+      return;
+    end
+    r = recs[id];
+    if (r.phase != 0) fail($sformatf("late job of stash %0d while its last job is open", id));
+    stash_late_jobs++;
+    want      = '0;
+    want.htid = HTID_W'(r.htid);
+    want.line = r.line;
+    if (!r.offer_seen) begin
+      if (r.ttype == T_SO_SHARED || (r.targets != '0 && !r.snp_done)
+          || (write_stash(r.ttype) && !r.landed) || read_failed(r)
+          || (stash_reads_memory(r) && write_stash(r.ttype) && !r.mrd_done)) begin
+        fail($sformatf("offer of stash %0d before its line is ready", id));
+      end
+      want.op             = SNP_STASH_UNIQUE;
+      want.targets        = AGENTS'(1) << r.tgt;
+      recs[id].offer_seen = 1'b1;
+      recs[id].phase      = 2;
+      schedule_offer_answer(id);
+    end else begin
+      rsp_item_t answer;
+      if (r.ttype != T_SO_SHARED || !r.fwd || !r.answered || !r.accept || r.fwd_seen) begin
+        fail($sformatf("unexpected forward for stash %0d", id));
+      end
+      want.op           = SNP_SHARED_FWD;
+      want.targets      = AGENTS'(1) << r.holder;
+      want.fwd_agent    = AGENT_W'(r.tgt);
+      want.fwd_txn_id   = TXN_W'(r.u_txn);
+      recs[id].fwd_seen = 1'b1;
+      recs[id].phase    = 3;
+      answer.due        = cycle + $urandom_range(6, 24);
+      answer.take       = 1'b1;
+      answer.role       = ROLE_FWD;
+      answer.sid        = id;
+      answer.flit       = '0;
+      answer.flit.htid  = HTID_W'(r.htid);
+      if (r.snp_fail) begin
+        answer.flit.opcode     = RSP_SNP_RESP;
+        answer.flit.agent      = AGENT_W'(r.holder);
+        answer.flit.fwd_failed = 1'b1;
+      end else begin
+        answer.flit.opcode = RSP_COMP_ACK;
+        answer.flit.agent  = AGENT_W'(r.tgt);
+        answer.flit.txn_id = TXN_W'(r.u_txn);
+      end
+      agent_rsp_q.push_back(answer);
+    end
+    if (late_job != want) fail($sformatf("late job %p, expected %p", late_job, want));
+    snp_data[r.htid]       = 1'b0;
+    snp_dirty[r.htid]      = 1'b0;
+    snp_fwd_failed[r.htid] = 1'b0;
+  endtask
+
+  task automatic stash_job_done(int id, bit failed);
+    unique case (recs[id].phase)
+      1: recs[id].snp_done = 1'b1;
+      2: ;
+      3: begin
+        recs[id].fwd_ok = !failed;
+        if (failed) stash_fwd_fails++;
+        else stash_forwards++;
+      end
+      default: fail($sformatf("snoop done for stash %0d with no job open", id));
+    endcase
+    recs[id].phase = 0;
+    stash_check_end(id);
+  endtask
+
+  task automatic stash_rsp_event(rsp_item_t item);
+    int id;
+    id = item.sid;
+    unique case (item.role)
+      ROLE_OFFER: begin
+        recs[id].answered = 1'b1;
+        stash_ev_q.push_back('{kind: recs[id].accept ? 0 : 1, partition: recs[id].partition,
+                               due: cycle + 1});
+      end
+      ROLE_R_ACK: recs[id].r_acked = 1'b1;
+      ROLE_T_ACK: recs[id].t_acked = 1'b1;
+      default: ;
+    endcase
+    stash_check_end(id);
+  endtask
+
+  // CompData to T under T's own txn_id and the tracker's HTID, in the granted state.
+  task automatic stash_comp_data(int id);
+    rec_t      r;
+    rsp_item_t ack;
+    ev_t       sent;
+    rb_moesi_e want;
+    bit        from_memory;
+    r           = recs[id];
+    want        = stash_grant(r);
+    from_memory = stash_reads_memory(r);
+    if (!r.placed || !r.answered || !r.accept || r.data_seen || r.phase != 0
+        || (r.fwd && !(r.fwd_seen && r.snp_fail)) || (from_memory && !r.mrd_done)
+        || (write_stash(r.ttype) && !r.landed)) begin
+      fail($sformatf("unexpected CompData for stash %0d", id));
+    end
+    if (dat.opcode != DAT_COMP_DATA || dat.state != want || dat.dirty != (want == ST_M)
+        || dat.poison != (from_memory && r.mem_err) || dat.agent != AGENT_W'(r.tgt)
+        || dat.txn_id != TXN_W'(r.u_txn)) begin
+      fail($sformatf("CompData fields wrong for stash %0d: %p", id, dat));
+    end
+    recs[id].data_seen = 1'b1;
+    sent.due = cycle + $urandom_range(1, 4);
+    sent.htid = dat.htid;
+    sent.err = 1'b0;
+    sent_q.push_back(sent);
+    ack.due         = cycle + $urandom_range(3, 10);
+    ack.take        = 1'b0;
+    ack.role        = ROLE_T_ACK;
+    ack.sid         = id;
+    ack.flit        = '0;
+    ack.flit.opcode = RSP_COMP_ACK;
+    ack.flit.agent  = dat.agent;
+    ack.flit.htid   = dat.htid;
+    ack.flit.txn_id = dat.txn_id;
+    agent_rsp_q.push_back(ack);
+  endtask
+
+  // The decline replay goes once T has declined (or the read failed) and any memory write
+  // owed is taken.
+  task automatic commit_decline(int id);
+    pitem_t item;
+    item           = '{kind: PK_NEW, action: ACT_START, park: PARK_NONE, default: 0};
+    item.kind      = PK_DECLINE;
+    item.id        = id;
+    item.htid      = recs[id].htid;
+    item.cam_owner = -1;
+    item.way       = -1;
+    replay_q.push_back(item);
+  endtask
+
+  task automatic stash_decline_retry(int htid);
+    int   id;
+    rec_t r;
+    id = (htid < TRACKERS) ? trk_req[htid] : -1;
+    if (id < 0 || !any_stash(recs[id].ttype) || !recs[id].placed || recs[id].decline_seen) begin
+      fail($sformatf("decline replay of tracker %0d, which has no stash to replay", htid));
+      return;
+    end
+    r = recs[id];
+    if (!(read_failed(r) && r.mrd_done) && !(r.answered && !r.accept)) begin
+      fail($sformatf("decline replay of stash %0d, which T did not decline", id));
+    end
+    if ((stash_writes(r) || read_failed(r)) && !r.taken) begin
+      fail($sformatf("decline replay of stash %0d before its memory write was taken", id));
+    end
+    recs[id].decline_seen = 1'b1;
+    stash_declines++;
+    commit_decline(id);
+  endtask
+
   // EGRESS AND MEMORY MODELS
   task automatic egress_step();
     rsp_ready = chance(rsp_pct);
@@ -675,6 +1127,8 @@ module tb_rb_tracker;
     mrd_ready = chance(mrd_pct);
     mwr_ready = chance(mwr_pct);
     io_cmd_ready = chance(io_pct);
+    late_job_ready = chance(late_pct);
+    if (late_job_valid && late_job_ready) check_late_job();
 
     if (rsp_valid && rsp_ready) begin
       int id;
@@ -693,7 +1147,23 @@ module tb_rb_tracker;
         if (rsp.agent != AGENT_W'(r.agent) || rsp.txn_id != TXN_W'(r.txn)) begin
           fail($sformatf("RSP of request %0d names the wrong agent or id", id));
         end
-        if (rsp.opcode == RSP_COMP) begin
+        if (rsp.opcode == RSP_STASH_DONE) begin
+          rsp_item_t ack;
+          if (!stash_once(r.ttype) || r.stash_done_seen || rsp.err || rsp.state != ST_I) begin
+            fail($sformatf("unexpected StashDone for request %0d", id));
+          end
+          recs[id].stash_done_seen = 1'b1;
+          ack.due         = r.hold_ack ? NEVER : cycle + $urandom_range(2, 9);
+          ack.take        = 1'b0;
+          ack.role        = ROLE_R_ACK;
+          ack.sid         = id;
+          ack.flit        = '0;
+          ack.flit.opcode = RSP_COMP_ACK;
+          ack.flit.agent  = rsp.agent;
+          ack.flit.htid   = rsp.htid;
+          ack.flit.txn_id = rsp.txn_id;
+          agent_rsp_q.push_back(ack);
+        end else if (rsp.opcode == RSP_COMP) begin
           if (r.comp_seen) fail($sformatf("second Comp for request %0d", id));
           recs[id].comp_seen = 1'b1;
           if (snoops(r.ttype) && !r.snp_done) fail($sformatf("Comp before the snoops of %0d", id));
@@ -745,6 +1215,8 @@ module tb_rb_tracker;
       id = (dat.htid < TRACKERS) ? trk_req[dat.htid] : -1;
       if (id < 0) begin
         fail($sformatf("DAT for tracker %0d with no request", dat.htid));
+      end else if (any_stash(recs[id].ttype)) begin
+        stash_comp_data(id);
       end else begin
         rec_t r;
         rsp_item_t ack;
@@ -777,8 +1249,9 @@ module tb_rb_tracker;
     if (mrd_valid && mrd_ready) begin
       int id;
       id = (mrd.htid < TRACKERS) ? trk_req[mrd.htid] : -1;
-      if (id < 0 || !reads_memory(recs[id]) || recs[id].mrd_seen || recs[id].line != mrd.line
-          || (snoops(recs[id].ttype) && !recs[id].snp_done)) begin
+      if (id < 0 || recs[id].mrd_seen || recs[id].line != mrd.line
+          || (any_stash(recs[id].ttype) ? !stash_may_read(recs[id]) :
+              (!reads_memory(recs[id]) || (snoops(recs[id].ttype) && !recs[id].snp_done)))) begin
         fail($sformatf("unexpected memory read for tracker %0d", mrd.htid));
       end else begin
         ev_t ev;
@@ -809,7 +1282,7 @@ module tb_rb_tracker;
         want.htid  = HTID_W'(r.htid);
         want.err   = io_read(r.ttype) && r.mem_err;
         if (io_cmd != want) fail($sformatf("I/O command %p, expected %p", io_cmd, want));
-        if (io_write(r.ttype) ? (snoops(r.ttype) && !r.snp_done)
+        if (io_write(r.ttype) ? ((snoops(r.ttype) || r.targets != '0) && !r.snp_done)
             : (reads_memory(r) ? !r.mrd_done : !r.snp_done)) begin
           fail($sformatf("I/O command for request %0d before its snoops or data", id));
         end
@@ -835,6 +1308,9 @@ module tb_rb_tracker;
       id = trk_req[mwr.htid];
       if (!recs[id].landed || recs[id].mwr_seen || recs[id].line != mwr.line) begin
         fail($sformatf("unexpected memory write for I/O request %0d", id));
+      end else if (write_stash(recs[id].ttype) && recs[id].placed && !read_failed(recs[id])
+                   && !(recs[id].answered && !recs[id].accept)) begin
+        fail($sformatf("memory write for write stash %0d, which T did not decline", id));
       end else begin
         ev_t ev;
         if (mwr.strb != io_strobes(recs[id])) begin
@@ -845,6 +1321,21 @@ module tb_rb_tracker;
           if (recs[id].snp_data) io_merged++;
           else io_masked++;
         end
+        recs[id].mwr_seen = 1'b1;
+        ev.due = cycle + $urandom_range(2, 10);
+        ev.htid = mwr.htid;
+        ev.err = 1'b0;
+        taken_q.push_back(ev);
+      end
+    end else if (mwr_valid && mwr_ready && mwr.htid < TRACKERS && trk_req[mwr.htid] >= 0
+                 && stash_once(recs[trk_req[mwr.htid]].ttype)) begin
+      int id;
+      id = trk_req[mwr.htid];
+      if (!stash_writes(recs[id]) || !recs[id].answered || recs[id].accept || recs[id].mwr_seen
+          || recs[id].line != mwr.line || mwr.strb != '1) begin
+        fail($sformatf("unexpected memory write for stash %0d", id));
+      end else begin
+        ev_t ev;
         recs[id].mwr_seen = 1'b1;
         ev.due = cycle + $urandom_range(2, 10);
         ev.htid = mwr.htid;
@@ -898,8 +1389,12 @@ module tb_rb_tracker;
         snp_data[snp_q[i].htid]       = snp_q[i].data;
         snp_dirty[snp_q[i].htid]      = snp_q[i].dirty;
         snp_fwd_failed[snp_q[i].htid] = snp_q[i].failed;
-        recs[id].snp_done = 1'b1;
-        if (forwards(recs[id].ttype) && !recs[id].snp_fail) complete(id);
+        if (any_stash(recs[id].ttype)) begin
+          stash_job_done(id, snp_q[i].failed);
+        end else begin
+          recs[id].snp_done = 1'b1;
+          if (forwards(recs[id].ttype) && !recs[id].snp_fail) complete(id);
+        end
         snp_q.delete(i);
       end
     end
@@ -918,6 +1413,10 @@ module tb_rb_tracker;
       mrd_done_htid = HTID_W'(mrd_q[index].htid);
       mrd_done_err = mrd_q[index].err;
       recs[trk_req[mrd_q[index].htid]].mrd_done = 1'b1;
+      if (read_failed(recs[trk_req[mrd_q[index].htid]])) begin
+        stash_ev_q.push_back('{kind: 2, partition: recs[trk_req[mrd_q[index].htid]].partition,
+                               due: cycle + 1});
+      end
       mrd_q.delete(index);
     end
 
@@ -933,7 +1432,8 @@ module tb_rb_tracker;
         recs[id].taken = 1'b1;
         recs[id].taken_cycle = cycle;
         if (io_write(recs[id].ttype)) wdone_wait.push_back(id);
-        complete(id);
+        if (any_stash(recs[id].ttype) && recs[id].placed) stash_check_end(id);
+        else complete(id);
         taken_q.delete(index);
       end
     end
@@ -978,7 +1478,8 @@ module tb_rb_tracker;
       dat_sent_valid = 1'b1;
       dat_sent_htid = HTID_W'(sent_q[index].htid);
       recs[id].sent = 1'b1;
-      check_acked_read(id);
+      if (any_stash(recs[id].ttype)) stash_check_end(id);
+      else check_acked_read(id);
       sent_q.delete(index);
     end
 
@@ -995,7 +1496,13 @@ module tb_rb_tracker;
         rsp_ev_valid = 1'b1;
         rsp_ev       = agent_rsp_q[index].flit;
         rsp_take     = agent_rsp_q[index].take;
-        if (rsp_take) begin
+        if (agent_rsp_q[index].role != ROLE_NONE) begin
+          if (rsp_take) begin
+            snp_q.push_back('{due: cycle + 1, htid: int'(rsp_ev.htid), data: 1'b0, dirty: 1'b0,
+                              failed: rsp_ev.fwd_failed});
+          end
+          stash_rsp_event(agent_rsp_q[index]);
+        end else if (rsp_take) begin
           // the engine's done follows the answer that retires its last target
           snp_q.push_back('{due: cycle + 1, htid: int'(rsp_ev.htid), data: 1'b0, dirty: 1'b0,
                             failed: rsp_ev.fwd_failed});
@@ -1067,6 +1574,10 @@ module tb_rb_tracker;
       return;
     end
     r = recs[id];
+    if (any_stash(r.ttype)) begin
+      stash_start_job(id);
+      return;
+    end
     if (!snoops(r.ttype) || r.job_seen) begin
       fail($sformatf("unexpected snoop job for request %0d", id));
       return;
@@ -1143,7 +1654,9 @@ module tb_rb_tracker;
       end
     end
 
-    if (retry_valid && retry_ready) begin
+    if (retry_valid && retry_ready && retry_decline) begin
+      stash_decline_retry(int'(retry_htid));
+    end else if (retry_valid && retry_ready) begin
       retry_seen.push_back(int'(retry_htid));
       if (!manual_retry)
         fail($sformatf("retry of tracker %0d in a test without parking", retry_htid));
@@ -1200,7 +1713,11 @@ module tb_rb_tracker;
           bi_moves++;
         end
       end
-      if (c.kind != PK_RETRY) begin
+      if (c.kind == PK_DECLINE) begin
+        if (trk_req[owner] != item.id) fail($sformatf("decline replay names tracker %0d", owner));
+        recs[item.id].decline_done = 1'b1;
+        stash_check_end(item.id);
+      end else if (c.kind != PK_RETRY) begin
         check_reuse(owner, "taken again");
         if (!c.req.io) by_txn[msg_key(c.req.src, c.req.txn_id)] = item.id;
         if (recs[item.id].ttype == T_ERR && c.action == ACT_START)
@@ -1239,6 +1756,11 @@ module tb_rb_tracker;
       c = base_commit(item.id, PK_NEW, item.action, item.alloc ? int'(alloc_htid) : item.htid);
     end else begin
       c = base_commit(item.id, item.kind, item.forced ? item.action : ACT_START, item.htid);
+    end
+    // The decline replay only takes T out of the entry, so it carries no plan but its kind.
+    if (item.kind == PK_DECLINE) begin
+      c.plan     = '0;
+      c.plan.txn = stash_once(recs[item.id].ttype) ? TXN_STASH : TXN_IO_WRITE;
     end
     if (item.forced) begin
       c.park = item.park;
@@ -1343,6 +1865,26 @@ module tb_rb_tracker;
     new_q.push_back(item);
   endtask
 
+  // An accepted write stash reports its line done without a memory write, once T has the line.
+  function automatic int wdone_limit(int id);
+    return (write_stash(recs[id].ttype) && recs[id].accept) ? STASH_WDONE_LIMIT : WDONE_LIMIT;
+  endfunction
+
+  task automatic match_stash_event(int kind, int partition);
+    foreach (stash_ev_q[i]) begin
+      if (stash_ev_q[i].kind == kind) begin
+        if (stash_ev_q[i].partition != partition) begin
+          fail($sformatf("stash event %0d for partition %0d, expected partition %0d", kind,
+                         partition, stash_ev_q[i].partition));
+        end
+        stash_ev_q.delete(i);
+        stash_events[kind]++;
+        return;
+      end
+    end
+    fail($sformatf("stash event %0d for partition %0d not expected", kind, partition));
+  endtask
+
   // MONITORS
   task automatic monitor_step();
     if (snp_job_valid) check_job();
@@ -1368,7 +1910,7 @@ module tb_rb_tracker;
         fail($sformatf("write-done for port %0d slot %0d with no write taken", io_wdone_port,
                        io_wdone_slot));
       end else begin
-        if (cycle - recs[wdone_wait[found]].taken_cycle > WDONE_LIMIT) begin
+        if (cycle - recs[wdone_wait[found]].taken_cycle > wdone_limit(wdone_wait[found])) begin
           fail($sformatf("write-done for I/O request %0d came %0d cycles after its write was taken",
                          wdone_wait[found], cycle - recs[wdone_wait[found]].taken_cycle));
         end
@@ -1377,10 +1919,24 @@ module tb_rb_tracker;
       end
     end
     foreach (wdone_wait[i]) begin
-      if (cycle - recs[wdone_wait[i]].taken_cycle > WDONE_LIMIT) begin
+      if (cycle - recs[wdone_wait[i]].taken_cycle > wdone_limit(wdone_wait[i])) begin
         fail($sformatf("no write-done for I/O request %0d %0d cycles after its write was taken",
-                       wdone_wait[i], WDONE_LIMIT));
+                       wdone_wait[i], wdone_limit(wdone_wait[i])));
         wdone_wait.delete(i);
+        break;
+      end
+    end
+    // Answers and failed reads come from different events and are matched apart.
+    if (stash_placed_valid && stash_declined_valid) fail("a stash counted placed and declined");
+    if (stash_placed_valid || stash_declined_valid) begin
+      match_stash_event(stash_placed_valid ? 0 : 1, int'(stash_answer_part));
+    end
+    if (stash_failed_valid) match_stash_event(2, int'(stash_failed_part));
+    foreach (stash_ev_q[i]) begin
+      if (stash_ev_q[i].due + 2 < cycle) begin
+        fail($sformatf("stash event %0d for partition %0d missing", stash_ev_q[i].kind,
+                       stash_ev_q[i].partition));
+        stash_ev_q.delete(i);
         break;
       end
     end
@@ -1421,7 +1977,7 @@ module tb_rb_tracker;
     return pipe.size() == 0 && new_q.size() == 0 && replay_q.size() == 0 && mrd_q.size() == 0
         && taken_q.size() == 0 && sent_q.size() == 0 && agent_rsp_q.size() == 0
         && agent_dat_q.size() == 0 && snp_q.size() == 0 && !hdr_pending && landed_q.size() == 0
-        && read_out_q.size() == 0 && wdone_wait.size() == 0;
+        && read_out_q.size() == 0 && wdone_wait.size() == 0 && stash_ev_q.size() == 0;
   endfunction
 
   task automatic wait_quiet(int limit, string phase);
@@ -1447,6 +2003,14 @@ module tb_rb_tracker;
       end
       if (io_write(recs[i].ttype) && !recs[i].wdone) begin
         fail($sformatf("%s: I/O write %0d never reported done to its port", phase, i));
+      end
+      if (any_stash(recs[i].ttype) && recs[i].placed && !read_failed(recs[i])
+          && !recs[i].answered) begin
+        fail($sformatf("%s: stash %0d never had its offer answered", phase, i));
+      end
+      if (any_stash(recs[i].ttype) && recs[i].placed && (read_failed(recs[i]) || !recs[i].accept)
+          && !recs[i].decline_done) begin
+        fail($sformatf("%s: declined stash %0d was never replayed", phase, i));
       end
     end
     for (int p = 0; p < PARTITIONS; p++) begin
@@ -1492,6 +2056,7 @@ module tb_rb_tracker;
     bi_done_at.delete();
     last_victim_bi = -1;
     expect_move    = 1'b0;
+    stash_ev_q.delete();
     for (int p = 0; p < PARTITIONS; p++) begin
       completed[p]   = 0;
       done_count[p]  = 0;
@@ -1510,6 +2075,7 @@ module tb_rb_tracker;
     commit = '0;
     commit_owner = '0;
     bi_job_ready = 1'b0;
+    late_job_ready = 1'b0;
     retry_rd_htid = '0;
     list_nonempty = '0;
     handoff_ready = 1'b0;
@@ -1556,6 +2122,7 @@ module tb_rb_tracker;
     handoff_pct = percent;
     retry_pct   = percent;
     io_pct      = percent;
+    late_pct    = percent;
   endtask
 
 
@@ -1604,7 +2171,13 @@ module tb_rb_tracker;
   endtask
 
   task automatic wait_pipe_empty();
-    while (pipe.size() != 0 || new_q.size() != 0) tick();
+    int waited;
+    waited = 0;
+    while ((pipe.size() != 0 || new_q.size() != 0) && waited < 1000) begin
+      tick();
+      waited++;
+    end
+    if (waited >= 1000) fail("the pipe did not empty");
   endtask
 
   task automatic issue_retry(int id, rb_action_e action, rb_park_e park, int way, bit victim,
@@ -2316,6 +2889,174 @@ module tb_rb_tracker;
              cycle, io_reads, io_read_errors, io_snoop_once, io_writes, io_merged, io_masked);
   endtask
 
+  // STASHES
+  // A random stash of the given kind. A StashOnce target is never its requester.
+  function automatic int random_stash(ttype_e ttype, logic [LINE_W-1:0] line, int placed_pct);
+    int agent;
+    int tgt;
+    agent = $urandom_range(AGENTS - 1);
+    tgt   = $urandom_range(AGENTS - 1);
+    if (stash_once(ttype)) while (tgt == agent) tgt = $urandom_range(AGENTS - 1);
+    return add_stash(ttype, line, agent, tgt, $urandom_range(PARTITIONS - 1), chance(placed_pct),
+                     chance(50), chance(50), chance(50), chance(15));
+  endfunction
+
+  task automatic wait_answered(int id, int limit);
+    int waited;
+    waited = 0;
+    while (!recs[id].answered && waited < limit) begin
+      tick();
+      waited++;
+    end
+    if (waited >= limit) fail($sformatf("the offer of stash %0d was never answered", id));
+  endtask
+
+  // Every stash kind dropped and placed, accepted and declined, from I and from a held line,
+  // with and without dirty data and with a failed read. Then a decline that keeps its line
+  // until its replay commits, a decline replay beside a parked tracker's retry on the shared
+  // port, a CompAck from an agent that is neither R nor T, and stashes among plain traffic.
+  task automatic test_stash();
+    ttype_e            kinds      [4];
+    int                want       [3];
+    int                seen       [3];
+    int                id;
+    int                held;
+    int                parked;
+    int                reader;
+    int                waited;
+    int                retries_before;
+    logic [LINE_W-1:0] line;
+    logic [LINE_W-1:0] line_pool  [$];
+    kinds = '{T_SO_SHARED, T_SO_UNIQUE, T_WS_FULL, T_WS_PTL};
+    foreach (want[k]) want[k] = 0;
+    foreach (seen[k]) seen[k] = stash_events[k];
+
+    set_backpressure(100);
+    foreach (kinds[k]) begin
+      for (int combo = 0; combo < 16; combo++) begin
+        int agent;
+        int tgt;
+        agent = (3 * combo + k) % AGENTS;
+        tgt   = (agent + 1 + combo) % AGENTS;
+        id = add_stash(kinds[k], line_in_set(800 + 16 * k + combo, 90 + combo % 8), agent, tgt,
+                       combo % PARTITIONS, combo != 0, combo[0], combo[1], combo[2], combo[3]);
+        issue(id);
+        wait_cycles($urandom_range(0, 2));
+      end
+    end
+    wait_quiet(20000, "stash kinds");
+    check_all_done("stash kinds");
+    foreach (recs[i]) begin
+      if (any_stash(recs[i].ttype) && recs[i].placed) begin
+        if (read_failed(recs[i])) want[2]++;
+        else want[recs[i].accept ? 0 : 1]++;
+      end
+    end
+    for (int k = 0; k < 3; k++) begin
+      if (stash_events[k] - seen[k] != want[k]) begin
+        fail($sformatf("stash kinds: %0d events of kind %0d, expected %0d",
+                       stash_events[k] - seen[k], k, want[k]));
+      end
+    end
+
+    // the line stays with a declined stash until its replay commits
+    set_backpressure(100);
+    retry_pct = 0;
+    line = line_in_set(880, 100);
+    held = add_stash(T_SO_SHARED, line, 2, 5, 1, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0);
+    issue(held);
+    wait_answered(held, 500);
+    wait_cycles(40);
+    if (!retry_valid || !retry_decline || int'(retry_htid) != recs[held].htid) begin
+      fail("the declined stash does not ask for its replay");
+    end
+    if (!owner_valid[recs[held].htid] || recs[held].complete) begin
+      fail("the declined stash let go of its line before its replay");
+    end
+    reader = add_request(T_RS, line, 7, 1, 1'b0, 1'b0);
+    issue(reader);
+    wait_cycles(30);
+    if (recs[reader].started) fail("a read started on a line whose stash waits for its replay");
+    retry_pct = 100;
+    wait_quiet(3000, "stash decline held");
+    check_all_done("stash decline held");
+
+    // a parked tracker's retry and a decline replay wait together on the retry port
+    manual_retry   = 1'b1;
+    retries_before = retry_seen.size();
+    retry_pct      = 0;
+    held = add_stash(T_SO_UNIQUE, line_in_set(881, 101), 3, 6, 2, 1'b1, 1'b0, 1'b0, 1'b0,
+                     1'b0);
+    issue(held);
+    wait_answered(held, 500);
+    parked = add_request(T_RS, line_in_set(882, 40), 9, 4, 1'b0, 1'b0);
+    park_new(parked, PARK_BI);
+    wait_cycles(20);
+    if (!retry_valid) fail("nothing waits on the retry port");
+    retry_pct = 100;
+    waited    = 0;
+    while (!(retry_seen.size() > retries_before && recs[held].decline_seen) && waited < 100) begin
+      tick();
+      waited++;
+    end
+    if (waited >= 100) fail("the retry port served only one of a retry and a decline replay");
+    if (retry_seen.size() != retries_before + 1 || retry_seen[$] != recs[parked].htid) begin
+      fail("the parked tracker's retry was lost or repeated");
+    end
+    // A forced commit skips the pipeline delay, so the decline replay must leave the pipe first.
+    wait_pipe_empty();
+    issue_retry(parked, ACT_START, PARK_NONE, 4, 1'b0, '0, 1'b0, 0);
+    manual_retry = 1'b0;
+    wait_quiet(3000, "retry beside a decline replay");
+    check_all_done("retry beside a decline replay");
+
+    // a CompAck from a third agent while R's is owed is logged and dropped
+    held = add_stash(T_SO_SHARED, line_in_set(883, 102), 4, 1, 0, 1'b1, 1'b1, 1'b0, 1'b0,
+                     1'b0);
+    recs[held].hold_ack = 1'b1;
+    issue(held);
+    waited = 0;
+    while (!recs[held].stash_done_seen && waited < 300) begin
+      tick();
+      waited++;
+    end
+    inject_rsp(RSP_COMP_ACK, recs[held].htid, 6);
+    wait_cycles(20);
+    if (recs[held].r_acked) fail("R's CompAck arrived although it was held");
+    release_ack(held, 0);
+    wait_quiet(3000, "stray CompAck to a stash");
+    check_all_done("stray CompAck to a stash");
+    if (expect_err_q.size() != 0) fail("the stray CompAck to a stash was not logged");
+
+    // stashes among plain traffic on a few hot lines, under backpressure
+    set_backpressure(60);
+    for (int i = 0; i < 6; i++) line_pool.push_back(line_in_set(890 + i, 103 + i % 3));
+    for (int i = 0; i < 600; i++) begin
+      line = line_pool[$urandom_range(line_pool.size() - 1)];
+      if (chance(50)) begin
+        ttype_e ttype;
+        ttype = ttype_e'($urandom_range(0, TTYPES - 1));
+        id = add_request(ttype, line, $urandom_range(AGENTS - 1), $urandom_range(PARTITIONS - 1),
+                         chance(60), (is_read(ttype) || io_read(ttype)) && chance(10));
+      end else begin
+        id = random_stash(chance(40) ? T_SO_SHARED : kinds[$urandom_range(3)], line, 85);
+      end
+      issue(id);
+      wait_cycles($urandom_range(0, 3));
+    end
+    wait_quiet(40000, "stashes among plain traffic");
+    check_all_done("stashes among plain traffic");
+
+    if (stash_events[0] < 60 || stash_events[1] < 60 || stash_events[2] < 3
+        || stash_forwards < 10 || stash_fwd_fails < 5 || stash_declines < 60) begin
+      fail($sformatf("stash activity: %0d placed, %0d declined, %0d failed reads, %0d forwards served, %0d failed, %0d decline replays", stash_events[0], stash_events[1], stash_events[2],
+                     stash_forwards, stash_fwd_fails, stash_declines));
+    end
+    $display("[%0d] stashes: %0d placed, %0d declined, %0d failed reads, %0d forwards (%0d failed), %0d late jobs, %0d decline replays",
+             cycle, stash_events[0], stash_events[1], stash_events[2], stash_forwards,
+             stash_fwd_fails, stash_late_jobs, stash_declines);
+  endtask
+
   // MAIN
   initial begin
     errors           = 0;
@@ -2342,6 +3083,11 @@ module tb_rb_tracker;
     io_snoop_once  = 0;
     io_merged      = 0;
     io_masked      = 0;
+    foreach (stash_events[k]) stash_events[k] = 0;
+    stash_forwards  = 0;
+    stash_fwd_fails = 0;
+    stash_late_jobs = 0;
+    stash_declines  = 0;
     set_backpressure(100);
     apply_reset();
 
@@ -2361,6 +3107,8 @@ module tb_rb_tracker;
     test_bi_handover();
     apply_reset();
     test_io();
+    apply_reset();
+    test_stash();
 
     if (snoop_jobs < 100) fail($sformatf("only %0d snoop jobs ran", snoop_jobs));
     if (errors == 0) begin
