@@ -1063,6 +1063,77 @@ module tb_rb_snoop_engine;
     jobs_on    = 1'b1;
   endtask
 
+  // A write stash to a line that every agent holds: the SnpUnique to all of
+  // them, then the offer to T on the same HTID, which T answers a second time.
+  // The offer's SnpResp counts whether it accepts or declines, and its txn_id
+  // is T's own.
+  task automatic test_offer_count();
+    int          htid;
+    int          target;
+    int          answers_before;
+    int          offers_before;
+    int          accepted_before;
+    int          late_before;
+    int          waited;
+    rb_snp_job_t snoop_all;
+    for (int trial = 0; trial < 4; trial++) begin
+      drain();
+      jobs_on            = 1'b0;
+      answers_on         = 1'b1;
+      answers_before     = rsp_taken + dat_taken;
+      offers_before      = offers_answered;
+      accepted_before    = offers_accepted;
+      htid               = free_htid(0, TRACKERS - 1, -1);
+      snoop_all          = '0;
+      snoop_all.htid     = HTID_W'(htid);
+      snoop_all.op       = SNP_UNIQUE;
+      snoop_all.targets  = '1;
+      snoop_all.line     = {$urandom, $urandom};
+      forced_job         = snoop_all;
+      forced_job_valid   = 1'b1;
+      tick();
+      drain();
+
+      // offer to T, answered by hand
+      answers_on     = 1'b0;
+      target         = random_agent();
+      late_before    = late_taken;
+      late_job       = '0;
+      late_job.htid  = HTID_W'(htid);
+      late_job.op    = SNP_STASH_UNIQUE;
+      late_job.line  = snoop_all.line;
+      late_job.targets[target] = 1'b1;
+      late_job_valid = 1'b1;
+      waited         = 0;
+      while ((late_taken == late_before || job_queue.size() != 0) && waited < 200) begin
+        tick();
+        waited++;
+      end
+      if (waited >= 200) fail("the offer after a snoop of every agent was not sent");
+      forget_answers(htid);
+      forced_rsp               = '0;
+      forced_rsp.opcode        = RSP_SNP_RESP;
+      forced_rsp.agent         = AGENT_W'(target);
+      forced_rsp.htid          = HTID_W'(htid);
+      forced_rsp.state         = ST_I;
+      forced_rsp.shared_credit = trial[0];  // stash_accept
+      forced_rsp.txn_id        = trial[0] ? TXN_W'($urandom) : '0;
+      forced_rsp_valid         = 1'b1;
+      run(4);
+      if (live[htid]) fail($sformatf("offer on HTID %0d still open after its answer", htid));
+      answers_on = 1'b1;
+      drain();
+      if (rsp_taken + dat_taken - answers_before != AGENTS + 1) begin
+        fail($sformatf("%0d answers taken for a snoop of every agent and an offer, expected %0d",
+                       rsp_taken + dat_taken - answers_before, AGENTS + 1));
+      end
+      if (offers_answered - offers_before != 1 || offers_accepted - accepted_before != trial[0]) begin
+        fail("the offer's answer was not counted with its accept bit");
+      end
+    end
+    jobs_on = 1'b1;
+  endtask
+
   // Single-target jobs every cycle leave at one flit per cycle.
   real throughput;
 
@@ -1124,6 +1195,7 @@ module tb_rb_snoop_engine;
         reset_dut(2);
         run(10000);
         test_two_done();
+        test_offer_count();
         max_targets = 2;
         job_pct     = 70;
         max_latency = 4;
