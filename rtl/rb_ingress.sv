@@ -607,7 +607,7 @@ module rb_ingress
   logic    [27:0] unexpected_info;
   logic    [27:0] bad_stash_info;
 
-  assign unexpected_info = 28'(mesh_src);
+  assign unexpected_info = {7'd0, 1'b1, 4'd0, 8'(mesh_src), 8'd0};
   assign bad_stash_info  = {3'd0, mesh_stash_tgt, link_head.txn_id, 8'(mesh_src)};
 
   always_comb begin

@@ -256,6 +256,8 @@ module tb_rb_req_side;
   int key_seq[key_t];  // arrival order at the ingress
   int key_entry[key_t];
   int key_shared_part[key_t];  // partition of a shared entry in use
+  rb_req_op_e key_op[key_t];
+  logic [AGENT_W-1:0] key_stash_tgt[key_t];  // zero for a request that is not a stash
   bit key_sent[key_t];  // sent, not yet arrived
   bit key_queued[key_t];  // arrived, not yet owning a tracker
   int last_owned_seq[logic [LINE_W-1:0]];
@@ -267,19 +269,46 @@ module tb_rb_req_side;
   int masked_hits = 0;
   int prev_hits = 0;
   int link_forwards = 0;  // replay of a tail whose link is still being written
+  int stash_arrivals = 0;
+  int stash_expected = 0;
+  int stash_payloads = 0;  // stash records read at F1
 
   function automatic int arrival_count_since_reset();
     return arrival_count - arrivals_at_start;
   endfunction
 
-  // expected errors, by code and requester
+  function automatic void expect_arrival(key_t key, logic [LINE_W-1:0] line, rb_req_op_e op,
+                                         logic [AGENT_W-1:0] stash_tgt);
+    key_sent[key] = 1;
+    key_line[key] = line;
+    key_op[key] = op;
+    key_stash_tgt[key] = stash_tgt;
+    if (is_stash(op)) stash_expected++;
+  endfunction
+
+  // expected errors, by code and INFO
   int expect_err     [int];
   int expect_err_comp[key_t];
 
+  function automatic int err_key(rb_err_e code, logic [27:0] info);
+    return int'({code, info});
+  endfunction
+
+  // INFO of a REQ flit with an opcode not valid on the mesh: agent and bit 20
+  function automatic logic [27:0] unexpected_req_info(int agent);
+    return (28'(agent) << 8) | (28'd1 << 20);
+  endfunction
+
+  function automatic logic [27:0] bad_stash_info(int agent, logic [TXN_W-1:0] txn,
+                                                 logic [STASH_TGT_W-1:0] target);
+    return (28'(target) << 16) | (28'(txn) << 8) | 28'(agent);
+  endfunction
+
   // MESH AGENT MODELS
   typedef struct {
-    rb_req_op_e      op;
-    logic [PA_W-1:0] addr;
+    rb_req_op_e             op;
+    logic [PA_W-1:0]        addr;
+    logic [STASH_TGT_W-1:0] stash_tgt;
   } job_t;
 
   job_t         backlog       [  AGENTS] [$];
@@ -441,6 +470,8 @@ module tb_rb_req_side;
     key_seq.delete();
     key_entry.delete();
     key_shared_part.delete();
+    key_op.delete();
+    key_stash_tgt.delete();
     for (int a = 0; a < AGENTS; a++) agent_stall[a] = 0;
     key_sent.delete();
     key_queued.delete();
@@ -475,8 +506,18 @@ module tb_rb_req_side;
 
   function automatic void add_agent_job(int a, logic [LINE_W-1:0] line, rb_req_op_e op);
     job_t job;
-    job.op   = op;
-    job.addr = addr_of(line);
+    job.op        = op;
+    job.addr      = addr_of(line);
+    job.stash_tgt = '0;
+    backlog[a].push_back(job);
+  endfunction
+
+  function automatic void add_stash_job(int a, logic [LINE_W-1:0] line, rb_req_op_e op,
+                                        int target);
+    job_t job;
+    job.op        = op;
+    job.addr      = addr_of(line);
+    job.stash_tgt = STASH_TGT_W'(target);
     backlog[a].push_back(job);
   endfunction
 
@@ -879,6 +920,7 @@ module tb_rb_req_side;
         end else if (rsp_flit.opcode == RSP_COMP && rsp_flit.err) begin
           automatic key_t key = key_of(1'b0, rsp_flit.agent, rsp_flit.txn_id);
           if (rsp_flit.state != ST_I) fail("error Comp with a state other than I");
+          if (rsp_flit.htid != '0) fail("error Comp with an HTID other than 0");
           if (expect_err_comp.exists(key)) expect_err_comp.delete(key);
           else fail($sformatf("unexpected error Comp for %0h", key));
         end else begin
@@ -887,16 +929,23 @@ module tb_rb_req_side;
       end
 
       if (err_valid) begin
-        automatic int code = {err.code, 8'(err.info)};
+        automatic int code = err_key(err.code, err.info);
         err_seen++;
         if (expect_err.exists(code) && expect_err[code] > 0) expect_err[code]--;
-        else fail($sformatf("unexpected error code %0d info %0d", err.code, err.info));
+        else fail($sformatf("unexpected error code %0d info %07h", err.code, err.info));
       end
 
       if (alloc_valid) begin
         automatic key_t key = key_of(alloc_req.io, alloc_req.src, alloc_req.txn_id);
         if (!key_sent.exists(key)) fail($sformatf("arrival %0h was never sent", key));
         else if (key_line[key] != alloc_req.line) fail("arrival with the wrong line");
+        else if (key_op[key] != alloc_req.op) fail($sformatf("arrival %0h with opcode %0d", key,
+                                                             alloc_req.op));
+        else if (key_stash_tgt[key] != alloc_req.stash_tgt) begin
+          fail($sformatf("arrival %0h with stash target %0d, sent %0d", key, alloc_req.stash_tgt,
+                         key_stash_tgt[key]));
+        end
+        if (is_stash(alloc_req.op)) stash_arrivals++;
         key_sent.delete(key);
         key_queued[key] = 1;
         key_seq[key] = arrival_count++;
@@ -1016,6 +1065,10 @@ module tb_rb_req_side;
             if (!key_queued.exists(key)) fail($sformatf("F1 payload %0h is not waiting", key));
             else if (key_entry[key] != int'(f1_stage.tag.entry))
               fail("F1 payload of another entry");
+            else if (f1_req.op != key_op[key] || f1_req.stash_tgt != key_stash_tgt[key])
+              fail($sformatf("F1 payload %0h has opcode %0d and stash target %0d", key, f1_req.op,
+                             f1_req.stash_tgt));
+            else if (is_stash(f1_req.op)) stash_payloads++;
           end
         end
         f2_stage = '{valid: f1_stage.valid, tag: f1_stage.tag, req: f1_req};
@@ -1107,6 +1160,9 @@ module tb_rb_req_side;
             flit.demand        = (backlog[a].size() > 0);
             flit.atomic_op     = AOP_ADD;
             flit.atomic_size   = 2'd3;
+            if (is_stash_once(job.op)) begin
+              {flit.atomic_op, flit.atomic_size, flit.count} = job.stash_tgt;
+            end
             next_txn[a]        = (next_txn[a] + 1) % 256;
             if (flit.shared_credit) sh_cred[a]--;
             else res_cred[a]--;
@@ -1115,11 +1171,16 @@ module tb_rb_req_side;
             end
             key = key_of(1'b0, flit.src, flit.txn_id);
             if (slice_of(flit.addr) != SLICE) begin
-              expect_err[{ERR_WRONG_SLICE, 8'(a)}] += 1;
+              expect_err[err_key(ERR_WRONG_SLICE, 28'(a))] += 1;
+              expect_err_comp[key] = 1;
+            end else if (is_stash_once(job.op) && int'(job.stash_tgt) >= AGENTS) begin
+              automatic int code = err_key(ERR_BAD_STASH,
+                                           bad_stash_info(a, flit.txn_id, job.stash_tgt));
+              expect_err[code] += 1;
               expect_err_comp[key] = 1;
             end else begin
-              key_sent[key] = 1;
-              key_line[key] = line_of(flit.addr);
+              expect_arrival(key, line_of(flit.addr), job.op,
+                             is_stash_once(job.op) ? AGENT_W'(job.stash_tgt) : '0);
               sent_count++;
             end
           end else if (backlog[a].size() == 0 && sh_cred[a] > 0) begin
@@ -1147,8 +1208,7 @@ module tb_rb_req_side;
           io_valid[i] <= 1'b1;
           io_next[i]  <= io_backlog[i].size() > 1;
           io_req[i]   <= req;
-          key_sent[key] = 1;
-          key_line[key] = req.line;
+          expect_arrival(key, req.line, req.op, req.stash_tgt);
           sent_count++;
         end else if (taken) begin
           io_valid[i] <= 1'b0;
@@ -1254,6 +1314,9 @@ module tb_rb_req_side;
     links_at_move = 0;
     moves_then_handoff = 0;
     lists_moved = 0;
+    stash_arrivals = 0;
+    stash_expected = 0;
+    stash_payloads = 0;
     watch_served.delete();
   endtask
 
@@ -1499,8 +1562,7 @@ module tb_rb_req_side;
       if (flit.shared_credit) sh_cred[0]--;
       else res_cred[0]--;
       key_a = key_of(1'b0, flit.src, flit.txn_id);
-      key_sent[key_a] = 1;
-      key_line[key_a] = line_of(flit.addr);
+      expect_arrival(key_a, line_of(flit.addr), flit.opcode, '0);
       inject_q.push_back(flit);
       @(negedge clk);
       flit.src = AGENT_W'(AGENTS - 1);
@@ -1508,8 +1570,7 @@ module tb_rb_req_side;
       flit.shared_credit = 1'b0;
       res_cred[AGENTS-1]--;
       key_b = key_of(1'b0, flit.src, flit.txn_id);
-      key_sent[key_b] = 1;
-      key_line[key_b] = line_of(flit.addr);
+      expect_arrival(key_b, line_of(flit.addr), flit.opcode, '0);
       inject_q.push_back(flit);
     end
     order_watch_key = key_b;
@@ -1588,10 +1649,9 @@ module tb_rb_req_side;
       key = key_of(1'b0, flit.src, flit.txn_id);
       if (k < 4) begin
         res_cred[3]--;
-        key_sent[key] = 1;
-        key_line[key] = line_of(flit.addr);
+        expect_arrival(key, line_of(flit.addr), flit.opcode, '0);
       end else begin
-        expect_err[{ERR_CREDIT, 8'd3}] += 1;
+        expect_err[err_key(ERR_CREDIT, 28'd3)] += 1;
       end
       inject_q.push_back(flit);
     end
@@ -1599,14 +1659,14 @@ module tb_rb_req_side;
     flit.src = AGENT_W'(4);
     flit.txn_id = TXN_W'(9);
     flit.shared_credit = 1'b1;
-    expect_err[{ERR_CREDIT, 8'd4}] += 1;
+    expect_err[err_key(ERR_CREDIT, 28'd4)] += 1;
     inject_q.push_back(flit);
     // a credit return larger than what the agent holds
     flit = '0;
     flit.opcode = REQ_CREDIT_RETURN;
     flit.src = AGENT_W'(5);
     flit.count = COUNT_W'(3);
-    expect_err[{ERR_CREDIT, 8'd5}] += 1;
+    expect_err[err_key(ERR_CREDIT, 28'd5)] += 1;
     inject_q.push_back(flit);
     repeat (REQUESTERS + 40) @(negedge clk);
     if (arrival_count_since_reset() != 4) fail("overflowed request took an entry");
@@ -1629,7 +1689,7 @@ module tb_rb_req_side;
       flit.addr = pa_of(LINE_W'(77), SLICE + 4'd3);
       flit.shared_credit = 1'b0;
       res_cred[k]--;
-      expect_err[{ERR_WRONG_SLICE, 8'(k)}] += 1;
+      expect_err[err_key(ERR_WRONG_SLICE, 28'(k))] += 1;
       expect_err_comp[key_of(1'b0, flit.src, flit.txn_id)] = 1;
       inject_q.push_back(flit);
     end
@@ -1639,7 +1699,7 @@ module tb_rb_req_side;
     flit.txn_id = TXN_W'(60);
     flit.addr = pa_of(LINE_W'(78), SLICE);
     res_cred[7]--;
-    expect_err[{ERR_UNEXPECTED, 8'd7}] += 1;
+    expect_err[err_key(ERR_UNEXPECTED, unexpected_req_info(7))] += 1;
     expect_err_comp[key_of(1'b0, flit.src, flit.txn_id)] = 1;
     inject_q.push_back(flit);
     repeat (60) @(negedge clk);
@@ -1651,6 +1711,147 @@ module tb_rb_req_side;
     rsp_ready_pct = 60;
     random_traffic(2000, 16, 8, 0);
     drain_and_check("wrong slice", 20000);
+  endtask
+
+  // One REQ flit on a reserved credit, with the outcome the interface gives for
+  // it: refused for a wrong slice first, then for a target beyond the agents.
+  task automatic send_checked(rb_req_op_e op, int a, int txn, logic [LINE_W-1:0] line,
+                              logic [SLICE_W-1:0] slice, logic [STASH_TGT_W-1:0] fields);
+    rb_req_flit_t flit;
+    key_t key;
+    flit = '0;
+    flit.opcode = op;
+    flit.src = AGENT_W'(a);
+    flit.txn_id = TXN_W'(txn);
+    flit.addr = pa_of(line, slice);
+    {flit.atomic_op, flit.atomic_size, flit.count} = fields;
+    key = key_of(1'b0, flit.src, flit.txn_id);
+    if (res_cred[a] == 0) fail($sformatf("agent %0d has no reserved credit for a stash case", a));
+    res_cred[a]--;
+    if (op == REQ_CREDIT_RETURN || (op > REQ_ATOMIC && !is_stash_once(op))) begin
+      expect_err[err_key(ERR_UNEXPECTED, unexpected_req_info(a))] += 1;
+      expect_err_comp[key] = 1;
+    end else if (slice != SLICE) begin
+      expect_err[err_key(ERR_WRONG_SLICE, 28'(a))] += 1;
+      expect_err_comp[key] = 1;
+    end else if (is_stash_once(op) && int'(fields) >= AGENTS) begin
+      expect_err[err_key(ERR_BAD_STASH, bad_stash_info(a, flit.txn_id, fields))] += 1;
+      expect_err_comp[key] = 1;
+    end else begin
+      expect_arrival(key, line, op, is_stash_once(op) ? AGENT_W'(fields) : '0);
+    end
+    inject_q.push_back(flit);
+  endtask
+
+  task automatic wait_for_credits();
+    int c = 0;
+    while (c < 400) begin
+      automatic bit all = 1;
+      for (int a = 0; a < AGENTS; a++) all &= (res_cred[a] == RESERVED_CREDITS);
+      if (all && inject_q.size() == 0 && key_sent.size() == 0 && expect_err_comp.size() == 0) break;
+      @(negedge clk);
+      c++;
+    end
+    if (c == 400) fail("reserved credits did not come back");
+  endtask
+
+  task automatic test_stash();
+    localparam int TARGETS = 1 << STASH_TGT_W;
+    int bad_targets[4] = '{AGENTS, AGENTS + 1, TARGETS / 2, TARGETS - 1};
+    int directed;
+    rb_req_flit_t flit;
+    start_test("stash requests at the ingress");
+    mesh_enable = 0;
+
+    // targets of the build, the requester itself and the last agent included
+    for (int a = 0; a < AGENTS; a++) begin
+      send_checked(REQ_STASH_ONCE_SHARED, a, 10, LINE_W'(300 + a), SLICE,
+                   STASH_TGT_W'((a + 1) % AGENTS));
+      send_checked(REQ_STASH_ONCE_UNIQUE, a, 11, LINE_W'(300 + a), SLICE,
+                   STASH_TGT_W'((a * 7 + 3) % AGENTS));
+      send_checked(REQ_STASH_ONCE_SHARED, a, 12, LINE_W'(400 + a), SLICE, STASH_TGT_W'(a));
+      send_checked(REQ_STASH_ONCE_UNIQUE, a, 13, LINE_W'(400 + a), SLICE,
+                   STASH_TGT_W'(AGENTS - 1));
+    end
+    wait_for_credits();
+    directed = stash_arrivals;
+    if (directed != 4 * AGENTS) fail($sformatf("%0d of %0d stashes arrived", directed, 4 * AGENTS));
+
+    // targets beyond the build, refused with their credit back and no entry
+    for (int k = 0; k < 4; k++) begin
+      for (int a = 0; a < AGENTS; a++) begin
+        send_checked((a % 2 == 0) ? REQ_STASH_ONCE_SHARED : REQ_STASH_ONCE_UNIQUE, a, 20 + k,
+                     LINE_W'(500 + a), SLICE, STASH_TGT_W'(bad_targets[k]));
+      end
+    end
+    wait_for_credits();
+    if (stash_arrivals != directed) fail("a stash with a target beyond the agents took an entry");
+
+    // check order: a wrong slice hides a bad target, and a missing credit hides both
+    send_checked(REQ_STASH_ONCE_UNIQUE, 0, 30, LINE_W'(600), SLICE + 4'd1,
+                 STASH_TGT_W'(TARGETS - 1));
+    send_checked(REQ_STASH_ONCE_SHARED, 1, 31, LINE_W'(601), SLICE + 4'd2, STASH_TGT_W'(0));
+    flit = '0;
+    flit.opcode = REQ_STASH_ONCE_SHARED;
+    flit.src = AGENT_W'(2);
+    flit.txn_id = TXN_W'(32);
+    flit.addr = pa_of(LINE_W'(602), SLICE);
+    flit.shared_credit = 1'b1;
+    {flit.atomic_op, flit.atomic_size, flit.count} = STASH_TGT_W'(TARGETS - 1);
+    expect_err[err_key(ERR_CREDIT, 28'd2)] += 1;
+    inject_q.push_back(flit);
+
+    // the same bits in other requests are not a target
+    send_checked(REQ_READ_UNIQUE, 3, 33, LINE_W'(603), SLICE, STASH_TGT_W'(TARGETS - 1));
+    send_checked(REQ_ATOMIC, 3, 34, LINE_W'(604), SLICE, {AOP_CAS, 2'd3, 4'd0});
+
+    // the write stashes and the unused codes stay refused on the mesh
+    send_checked(REQ_WRITE_UNIQUE_FULL_STASH, 4 % AGENTS, 35, LINE_W'(605), SLICE, STASH_TGT_W'(1));
+    send_checked(REQ_WRITE_UNIQUE_PTL_STASH, 5 % AGENTS, 36, LINE_W'(606), SLICE, STASH_TGT_W'(1));
+    send_checked(rb_req_op_e'(4'd15), 6 % AGENTS, 37, LINE_W'(607), SLICE, STASH_TGT_W'(1));
+    send_checked(rb_req_op_e'(4'd7), 7 % AGENTS, 38, LINE_W'(608), SLICE, STASH_TGT_W'(1));
+
+    // write stashes of the I/O ports pass with their target
+    for (int i = 0; i < IO_PORTS; i++) begin
+      rb_req_t req;
+      req           = '0;
+      req.op        = (i % 2 == 0) ? REQ_WRITE_UNIQUE_FULL_STASH : REQ_WRITE_UNIQUE_PTL_STASH;
+      req.io        = 1'b1;
+      req.src       = AGENT_W'(i);
+      req.txn_id    = TXN_W'(io_txn[i]);
+      req.line      = LINE_W'(700 + i);
+      req.stash_tgt = AGENT_W'(AGENTS - 1 - i);
+      io_txn[i]     = (io_txn[i] + 1) % 256;
+      io_backlog[i].push_back(req);
+    end
+    wait_for_credits();
+    repeat (40) @(negedge clk);
+    if (stash_arrivals != directed + IO_PORTS) fail("write stashes of the I/O ports lost");
+
+    // random traffic with stashes mixed in
+    mesh_enable = 1;
+    rsp_ready_pct = 70;
+    hold_pct = 10;
+    park_pct = 5;
+    for (int c = 0; c < 2000; c++) begin
+      if (c % 4 == 0) begin
+        automatic int a = $urandom_range(AGENTS - 1);
+        automatic int target = ($urandom_range(99) < 85) ? $urandom_range(AGENTS - 1) :
+            $urandom_range(TARGETS - 1, AGENTS);
+        if (backlog[a].size() < 8) begin
+          add_stash_job(a, random_line(16),
+                        ($urandom_range(1) != 0) ? REQ_STASH_ONCE_UNIQUE : REQ_STASH_ONCE_SHARED,
+                        target);
+        end
+      end
+      random_traffic(1, 16, 8, 0);
+    end
+    drain_and_check("stash", 20000);
+    $display("stash: %0d stashes arrived, %0d stash records read at F1", stash_arrivals,
+             stash_payloads);
+    if (stash_arrivals != stash_expected)
+      fail($sformatf("%0d stashes arrived, %0d expected", stash_arrivals, stash_expected));
+    if (stash_payloads < stash_arrivals) fail("stash records missing at F1");
   endtask
 
   task automatic test_reset_mid_traffic();
@@ -2013,6 +2214,7 @@ module tb_rb_req_side;
     test_wrr();
     test_overflow();
     test_wrong_slice();
+    test_stash();
     test_caps_and_remap();
     test_tracker_pressure();
     test_handover_move();
