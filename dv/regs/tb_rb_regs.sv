@@ -889,6 +889,46 @@ stash_cross
     expect_counters_exact("after the wrap");
   endtask
 
+  // Every counter gets a count of its own, so a partition or kind that lands in
+  // the wrong counter shows. Placed p + 1, declined p + 9, and dropped p + 17
+  // (p + 14 from the decision and 3 from failed memory reads).
+  task automatic test_stash_per_partition();
+    logic [31:0] start[STASH_COUNTERS];
+    logic [31:0] data;
+    logic        error;
+
+    idle(MAX_LATENCY);
+    foreach (start[c]) start[c] = stash_model[c];
+    for (int p = 0; p < PARTITIONS; p++) begin
+      for (int n = 0; n < p + 1; n++) pulse_stash(1'b1, 1'b0, p, 2'b00, 0, 0);
+      for (int n = 0; n < p + 9; n++) pulse_stash(1'b0, 1'b1, p, 2'b00, 0, 0);
+      for (int n = 0; n < p + 14; n++) pulse_stash(1'b0, 1'b0, 0, 2'b01, p, 0);
+      for (int n = 0; n < 3; n++) pulse_stash(1'b0, 1'b0, 0, 2'b10, 0, p);
+    end
+    idle(MAX_LATENCY);
+    for (int p = 0; p < PARTITIONS; p++) begin
+      expect_read(stash_addr(0 * PARTITIONS + p), start[0*PARTITIONS+p] + 32'(p + 1),
+                  $sformatf("STASH_PLACED[%0d] after %0d accepts", p, p + 1));
+      expect_read(stash_addr(1 * PARTITIONS + p), start[1*PARTITIONS+p] + 32'(p + 9),
+                  $sformatf("STASH_DECLINED[%0d] after %0d declines", p, p + 9));
+      expect_read(stash_addr(2 * PARTITIONS + p), start[2*PARTITIONS+p] + 32'(p + 17),
+                  $sformatf("STASH_DROPPED[%0d] after %0d drops from two sources", p, p + 17));
+    end
+
+    // writes are ignored without error, and the log clear and the completion
+    // counter reads leave the stash counters alone
+    for (int c = 0; c < STASH_COUNTERS; c++) begin
+      apb_transfer(1'b1, stash_addr(c), '1, data, error);
+      check(!error, $sformatf("PSLVERR on a write to stash counter %0d", c));
+      apb_transfer(1'b1, stash_addr(c), '0, data, error);
+      check(!error, $sformatf("PSLVERR on a write to stash counter %0d", c));
+    end
+    reg_write(ERR_COUNT, CLEAR);
+    for (int p = 0; p < PARTITIONS; p++) reg_read(COUNTERS + 12'(16 * p), data);
+    expect_stash_exact("after writes, a log clear and counter reads");
+    expect_read(STASH_CROSS, shadow[STASH_CROSS], "STASH_CROSS after the counter events");
+  endtask
+
   // The STASH_CROSS output and the three counters of each partition, counted
   // against fixed values first, then against the model under random events.
   task automatic test_stash_counters();
@@ -1016,6 +1056,10 @@ stash_cross
     reg_write(IRQ_ENABLE, PENDING_ALL);
     reg_write(ECC_INJECT, 32'h0005_0301);
     reg_write(STASH_CROSS, 32'h0000_00A5);
+    for (int p = 0; p < PARTITIONS; p++) begin
+      pulse_stash(1'b1, 1'b0, p, 2'b11, p, p);
+      pulse_stash(1'b0, 1'b1, p, 2'b00, 0, 0);
+    end
     traffic_random = 1'b1;
     stash_random   = 1'b1;
     foreach (values[s]) values[s] = make_err($urandom_range(CODE_HIGH, 1), 28'($urandom()));
@@ -1023,6 +1067,12 @@ stash_cross
     err_valid = '1;
     idle(20);
     check(irq, "no interrupt before the reset");
+    begin
+      int counted = 0;
+      foreach (stash_model[c]) counted += int'(stash_model[c] != 0);
+      check(counted == STASH_COUNTERS, $sformatf(
+            "%0d of %0d stash counters are nonzero before the reset", counted, STASH_COUNTERS));
+    end
 
     // reset in the middle of a cycle and in the middle of a read
     psel   = 1'b1;
@@ -1073,6 +1123,7 @@ stash_cross
     test_counter_wrap();
     test_bad_stash_code();
     test_stash_counters();
+    test_stash_per_partition();
     test_stash_wrap();
     test_reset_in_traffic();
 
