@@ -287,6 +287,8 @@ module tb_rb_io_port;
   int cover_bad_stash = 0;
   int cover_refused_bad_target = 0;  // refused stash burst whose target is also bad
   int cover_plain_with_target = 0;  // STASH clear, TARGET not zero
+  int cover_stash_lines[2];  // stash bursts of one line, of more than one
+  int cover_stash_revisit = 0;  // stash wrap that visits its first line twice
 
   function automatic void fail(string text);
     errors++;
@@ -393,7 +395,7 @@ module tb_rb_io_port;
 
   function automatic void random_user(Burst b);
     b.stash = ($urandom % 100 < stash_percent);
-    if ($urandom % 8 == 0) b.target = AGENTS + int'($urandom % (512 - AGENTS));
+    if ($urandom % 8 == 0) b.target = AGENTS + int'($urandom % ((1 << STASH_TGT_W) - AGENTS));
     else b.target = int'($urandom % AGENTS);
   endfunction
 
@@ -710,7 +712,9 @@ module tb_rb_io_port;
       last_progress = cycle;
       if (b.reason == 0 && b.kind == WRAP && (b.len + 1) << b.size > 64 && b.addr % 64 != 0) begin
         cover_revisit[1]++;
+        if (stashes(b)) cover_stash_revisit++;
       end
+      if (stashes(b)) cover_stash_lines[b.lines.size() > 1]++;
       w_open.push_back(b);
       writes_out.push_back(b);
       if (b.reason != 0 || bad_stash(b)) err_writes.push_back(b);
@@ -966,6 +970,7 @@ module tb_rb_io_port;
     // AW
     if (!awvalid || aw_fire) begin
       awvalid <= 1'b0;
+      awuser  <= IO_USER_W'({$urandom, $urandom});  // ignored while AWVALID is low
       if (aw_queue.size() != 0 && $urandom % 100 < master_valid_percent) begin
         Burst b = aw_queue[0];
         awvalid <= 1'b1;
@@ -975,7 +980,7 @@ module tb_rb_io_port;
         awsize  <= 3'(b.size);
         awburst <= b.kind;
         awlock  <= b.lock;
-        awuser  <= {9'(b.target), b.stash};
+        awuser  <= {STASH_TGT_W'(b.target), b.stash};
       end
     end
     // W, which may run ahead of AW
@@ -1129,7 +1134,12 @@ module tb_rb_io_port;
     repeat (4) @(posedge clk);
     #2 rst_n = 1'b1;
     running = 1'b1;
-    queue_burst(good_burst(1'b1));
+    begin
+      automatic Burst b = good_burst(1'b1);
+      b.stash  = 1'b1;
+      b.target = AGENTS - 1;
+      queue_burst(b);
+    end
     queue_burst(good_burst(1'b0));
     master_valid_percent = 100;
     repeat (20) @(posedge clk);
@@ -1183,9 +1193,26 @@ module tb_rb_io_port;
       for (int reason = REASON_TYPE; reason <= REASON_SLICE; reason++) begin
         automatic Burst b = refused_burst(1'b1, reason);
         b.stash  = 1'b1;
-        b.target = AGENTS + int'($urandom % (512 - AGENTS));
+        b.target = AGENTS + int'($urandom % ((1 << STASH_TGT_W) - AGENTS));
         queue_burst(b);
       end
+    end
+    run_until_idle(20000);
+
+    // Narrow stash bursts that start inside a line and cross two or more,
+    // each to a target of its own
+    for (int n = 0; n < 6; n++) begin
+      automatic Burst b = new();
+      b.write = 1'b1;
+      b.id = 8'h60 + 8'(n);
+      b.size = 2 + n % 4;
+      b.len = 15 + 8 * n;
+      b.kind = INCR;
+      b.addr = random_pa(SLICE);
+      b.addr[11:0] = 12'(64 * n + (4 << (n % 4)));
+      b.stash = 1'b1;
+      b.target = (3 * n + 1) % AGENTS;
+      queue_burst(b);
     end
     run_until_idle(20000);
 
@@ -1193,6 +1220,13 @@ module tb_rb_io_port;
     for (int offset = 8; offset < 128; offset += 40) begin
       queue_burst(wrap_burst(1'b1, offset));
       queue_burst(wrap_burst(1'b0, offset));
+    end
+    run_until_idle(20000);
+    for (int offset = 8; offset < 128; offset += 40) begin
+      automatic Burst b = wrap_burst(1'b1, offset);
+      b.stash  = 1'b1;
+      b.target = offset % AGENTS;
+      queue_burst(b);
     end
     run_until_idle(20000);
 
@@ -1219,6 +1253,16 @@ module tb_rb_io_port;
                  last_r_cycle - first_r_cycle + 1);
       end
     end
+    requests_seen = 0;
+    stream = stream_burst(1'b1);
+    stream.stash = 1'b1;
+    stream.target = AGENTS / 2;
+    queue_burst(stream);
+    foreach (stream.wstrb[n]) stream.wstrb[n] = '1;
+    run_until_idle(20000);
+    check(requests_seen == 64, $sformatf("stash stream made %0d requests", requests_seen));
+    check(last_request_cycle - first_request_cycle + 1 <= 64,
+          "a 64-line stash burst below one request per cycle");
 
     // ORDER PER ID
     // A read and a write whose lines are answered late, then reads and writes
@@ -1326,6 +1370,10 @@ module tb_rb_io_port;
     check(cover_stash_full != 0 && cover_stash_partial != 0, "no full or no partial stash line");
     check(cover_bad_stash != 0 && cover_refused_bad_target != 0 && cover_plain_with_target != 0,
           "no bad stash target, refused burst with one, or plain burst with TARGET set");
+    check(cover_stash_lines[0] != 0 && cover_stash_lines[1] != 0 && cover_stash_revisit != 0,
+          "no single-line or multi-line stash burst, or no stash wrap visiting a line twice");
+    $display("cover: stash bursts of one line %0d, of several %0d, wraps visiting twice %0d",
+             cover_stash_lines[0], cover_stash_lines[1], cover_stash_revisit);
     $display("cover: stash lines full %0d partial %0d, bad targets %0d, refused with bad target %0d, plain with TARGET %0d",
              cover_stash_full, cover_stash_partial, cover_bad_stash, cover_refused_bad_target,
              cover_plain_with_target);
