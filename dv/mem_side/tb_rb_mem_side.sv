@@ -900,6 +900,124 @@ module tb_rb_mem_side;
     ready_pct = 70;
   endtask
 
+  // The stash fields sit in bits of existing fields, so the offers, forwards
+  // to a target and StashDone must leave unchanged, and SnpResps that accept
+  // or decline must arrive unchanged.
+  task automatic test_stash_flits();
+    localparam int FLITS = 60;
+    rb_rsp_flit_t                         rsp_sent   [$];
+    rb_snp_flit_t                         snp_sent   [$];
+    rb_rsp_flit_t                         rsp_in_sent[$];
+    rb_rsp_flit_t                         probe;
+    logic         [$bits(rb_rsp_flit_t)-1:0] probe_bits;
+    snp_seen.delete();
+    rsp_seen.delete();
+    rsp_ev_seen.delete();
+
+    // stash_accept is RSP bit 4, shared with shared_credit
+    probe = '0;
+    probe.shared_credit = 1'b1;
+    probe_bits = probe;
+    if (!rsp_stash_accept(probe) || probe_bits != ($bits(rb_rsp_flit_t))'(16)) begin
+      $error("stash_accept is not RSP bit 4 (flit %h)", probe_bits);
+      errors++;
+    end
+
+    ready_pct = 30;
+    fork
+      for (int i = 0; i < FLITS; i++) begin
+        rb_rsp_flit_t flit;
+        @(negedge clk);
+        flit = '0;
+        flit.opcode = RSP_STASH_DONE;
+        flit.agent = AGENT_W'(i);
+        flit.htid = HTID_W'(TRACKERS - 1 - i % TRACKERS);
+        flit.txn_id = TXN_W'(255 - i);
+        trk_rsp_valid = 1'b1;
+        trk_rsp = flit;
+        rsp_sent.push_back(flit);
+        do @(posedge clk); while (!trk_rsp_ready);
+        @(negedge clk);
+        trk_rsp_valid = 1'b0;
+      end
+      for (int i = 0; i < FLITS; i++) begin
+        rb_snp_flit_t flit;
+        @(negedge clk);
+        flit = '0;
+        flit.htid = HTID_W'(i);
+        flit.addr = (PA_W - OFFSET_W)'({$urandom(), $urandom()});
+        case (i % 3)
+          0: begin
+            flit.opcode = SNP_STASH_SHARED;
+            flit.tgt = AGENT_W'(AGENTS - 1 - i);
+          end
+          1: begin
+            flit.opcode = SNP_STASH_UNIQUE;
+            flit.tgt = AGENT_W'(i);
+          end
+          default: begin
+            // forward from a holder to T under T's own txn_id
+            flit.opcode = SNP_SHARED_FWD;
+            flit.tgt = AGENT_W'(i);
+            flit.fwd_agent = AGENT_W'(AGENTS - 1 - i);
+            flit.fwd_txn_id = TXN_W'(3 * i + 1);
+          end
+        endcase
+        snp_req_valid = 1'b1;
+        snp_req = flit;
+        snp_sent.push_back(flit);
+        do @(posedge clk); while (!snp_req_ready);
+        @(negedge clk);
+        snp_req_valid = 1'b0;
+      end
+      for (int i = 0; i < FLITS; i++) begin
+        rb_rsp_flit_t flit;
+        while (rsp_in_credits == 0) @(posedge clk);
+        @(negedge clk);
+        rsp_in_credits--;
+        flit = '0;
+        flit.opcode = RSP_SNP_RESP;
+        flit.agent = AGENT_W'(i);
+        flit.htid = HTID_W'(i);
+        flit.state = ST_I;
+        flit.shared_credit = i[0];
+        flit.txn_id = i[0] ? TXN_W'(5 * i + 2) : '0;
+        rsp_in_valid = 1'b1;
+        rsp_in_flit = flit;
+        rsp_in_sent.push_back(flit);
+        @(negedge clk);
+        rsp_in_valid = 1'b0;
+      end
+    join
+    repeat (200) @(posedge clk);
+
+    if (rsp_seen != rsp_sent) begin
+      $error("StashDone flits changed, lost or reordered (%0d of %0d)", rsp_seen.size(),
+             rsp_sent.size());
+      errors++;
+    end
+    if (snp_seen != snp_sent) begin
+      $error("offers or forwards to T changed, lost or reordered (%0d of %0d)", snp_seen.size(),
+             snp_sent.size());
+      errors++;
+    end
+    if (rsp_ev_seen != rsp_in_sent) begin
+      $error("SnpResps to offers changed, lost or reordered (%0d of %0d)", rsp_ev_seen.size(),
+             rsp_in_sent.size());
+      errors++;
+    end
+    foreach (rsp_ev_seen[i]) begin
+      if (rsp_stash_accept(rsp_ev_seen[i]) != i[0] ||
+          rsp_ev_seen[i].txn_id != (i[0] ? TXN_W'(5 * i + 2) : '0)) begin
+        $error("SnpResp %0d reads accept %0b txn_id %0d", i, rsp_stash_accept(rsp_ev_seen[i]),
+               rsp_ev_seen[i].txn_id);
+        errors++;
+        break;
+      end
+    end
+    ready_pct = 70;
+  endtask
+
   // A seventeenth SNP credit is refused and logged with the SNP channel bit.
   task automatic test_outbound_overflow();
     int logged = 0;
@@ -969,6 +1087,7 @@ module tb_rb_mem_side;
         test_refused_dat();
         test_read_limit();
         test_egress_channels();
+        test_stash_flits();
         reset_dut();
         link_errors_expected = 1'b1;
         test_outbound_overflow();

@@ -1763,6 +1763,13 @@ module tb_rb_req_side;
     start_test("stash requests at the ingress");
     mesh_enable = 0;
 
+    // stash_tgt is REQ bits [8:0], over atomic_op, atomic_size and count
+    begin
+      logic [$bits(rb_req_flit_t)-1:0] bits;
+      bits = ($bits(rb_req_flit_t))'(9'h1A5);
+      if (req_stash_tgt(rb_req_flit_t'(bits)) != 9'h1A5) fail("stash_tgt is not REQ bits [8:0]");
+    end
+
     // targets of the build, the requester itself and the last agent included
     for (int a = 0; a < AGENTS; a++) begin
       send_checked(REQ_STASH_ONCE_SHARED, a, 10, LINE_W'(300 + a), SLICE,
