@@ -130,6 +130,7 @@ module tb_gl_reset;
       .io_awsize_i    ('0),
       .io_awburst_i   ('0),
       .io_awlock_i    ('0),
+      .io_awuser_i    ('0),
       .io_wvalid_i    ('0),
       .io_wready_o    (io_wready),
       .io_wdata_i     ('0),
