@@ -2937,7 +2937,7 @@ module tb_rb_tracker;
         int agent;
         int tgt;
         agent = (3 * combo + k) % AGENTS;
-        tgt   = (agent + 1 + combo) % AGENTS;
+        tgt   = (agent + 1 + combo % (AGENTS - 1)) % AGENTS;
         id = add_stash(kinds[k], line_in_set(800 + 16 * k + combo, 90 + combo % 8), agent, tgt,
                        combo % PARTITIONS, combo != 0, combo[0], combo[1], combo[2], combo[3]);
         issue(id);
@@ -2989,7 +2989,7 @@ module tb_rb_tracker;
                      1'b0);
     issue(held);
     wait_answered(held, 500);
-    parked = add_request(T_RS, line_in_set(882, 40), 9, 4, 1'b0, 1'b0);
+    parked = add_request(T_RS, line_in_set(882, 40), 0, 4, 1'b0, 1'b0);
     park_new(parked, PARK_BI);
     wait_cycles(20);
     if (!retry_valid) fail("nothing waits on the retry port");
