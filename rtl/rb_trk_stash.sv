@@ -52,21 +52,21 @@ module rb_trk_stash
 );
 
   typedef enum logic [3:0] {
-    ST_IDLE         = 4'd0,
-    ST_SNOOP        = 4'd1,   // SnpUnique to the holders
-    ST_OFFER_REQ    = 4'd2,
-    ST_OFFER        = 4'd3,   // until the offer's answer is counted
-    ST_FWD_REQ      = 4'd4,
-    ST_FWD          = 4'd5,
-    ST_MEM_REQ      = 4'd6,
-    ST_MEM_WAIT     = 4'd7,
-    ST_DATA_REQ     = 4'd8,
-    ST_ACK_WAIT     = 4'd9,
-    ST_WRITE_REQ    = 4'd10,
-    ST_TAKEN_WAIT   = 4'd11,
-    ST_DECLINE_REQ  = 4'd12,
-    ST_DECLINE_WAIT = 4'd13,
-    ST_END          = 4'd14   // the target's side is over, the requester's may not be
+    STASH_IDLE         = 4'd0,
+    STASH_SNOOP        = 4'd1,   // SnpUnique to the holders
+    STASH_OFFER_REQ    = 4'd2,
+    STASH_OFFER        = 4'd3,   // until the offer's answer is counted
+    STASH_FWD_REQ      = 4'd4,
+    STASH_FWD          = 4'd5,
+    STASH_MEM_REQ      = 4'd6,
+    STASH_MEM_WAIT     = 4'd7,
+    STASH_DATA_REQ     = 4'd8,
+    STASH_ACK_WAIT     = 4'd9,
+    STASH_WRITE_REQ    = 4'd10,
+    STASH_TAKEN_WAIT   = 4'd11,
+    STASH_DECLINE_REQ  = 4'd12,
+    STASH_DECLINE_WAIT = 4'd13,
+    STASH_END          = 4'd14   // the target's side is over, the requester's may not be
   } stash_state_e;
 
   stash_state_e               state_q;
@@ -99,57 +99,57 @@ module rb_trk_stash
 
   // The done pulse of the offer follows its answer, and a data or failed answer that the engine
   // should not have counted leaves no answer at all, which is taken as a decline.
-  assign offer_answer = (state_q == ST_OFFER) && offer_answer_i;
+  assign offer_answer = (state_q == STASH_OFFER) && offer_answer_i;
   assign accept = offer_answer ? offer_accept_i : answered_q && accept_q;
-  assign offer_end = (state_q == ST_OFFER) && snp_done_i;
-  assign snoop_end = (state_q == ST_SNOOP) && snp_done_i;
-  assign forward_end = (state_q == ST_FWD) && snp_done_i;
+  assign offer_end = (state_q == STASH_OFFER) && snp_done_i;
+  assign snoop_end = (state_q == STASH_SNOOP) && snp_done_i;
+  assign forward_end = (state_q == STASH_FWD) && snp_done_i;
 
   assign req_acked = req_acked_q || (rsp_sent_q && req_ack_i);
   assign tgt_acked = tgt_acked_q || tgt_ack_i;
   assign sent = sent_q || dat_sent_i;
   assign requester_done = rsp_sent_q && req_acked;
-  assign finish = (state_q == ST_END) && requester_done;
+  assign finish = (state_q == STASH_END) && requester_done;
 
   // NEXT STATE
   always_comb begin
     state_d = state_q;
     case (state_q)
-      ST_IDLE: begin
+      STASH_IDLE: begin
         if (start_i) begin
-          if (!plan_i.stash) state_d = ST_END;
-          else if (plan_i.snp_op == SNP_UNIQUE) state_d = ST_SNOOP;
-          else state_d = ST_OFFER;
+          if (!plan_i.stash) state_d = STASH_END;
+          else if (plan_i.snp_op == SNP_UNIQUE) state_d = STASH_SNOOP;
+          else state_d = STASH_OFFER;
         end
       end
-      ST_SNOOP: if (snoop_end) state_d = ST_OFFER_REQ;
-      ST_OFFER_REQ: if (late_job_grant_i) state_d = ST_OFFER;
-      ST_OFFER: begin
+      STASH_SNOOP: if (snoop_end) state_d = STASH_OFFER_REQ;
+      STASH_OFFER_REQ: if (late_job_grant_i) state_d = STASH_OFFER;
+      STASH_OFFER: begin
         if (offer_end) begin
-          if (!accept) state_d = data_q && dirty_q ? ST_WRITE_REQ : ST_DECLINE_REQ;
-          else if (forward_q) state_d = ST_FWD_REQ;
-          else if (data_q) state_d = ST_DATA_REQ;
-          else state_d = ST_MEM_REQ;
+          if (!accept) state_d = data_q && dirty_q ? STASH_WRITE_REQ : STASH_DECLINE_REQ;
+          else if (forward_q) state_d = STASH_FWD_REQ;
+          else if (data_q) state_d = STASH_DATA_REQ;
+          else state_d = STASH_MEM_REQ;
         end
       end
-      ST_FWD_REQ: if (late_job_grant_i) state_d = ST_FWD;
-      ST_FWD: if (forward_end) state_d = snp_fwd_failed_i ? ST_MEM_REQ : ST_END;
-      ST_MEM_REQ: if (mrd_grant_i) state_d = ST_MEM_WAIT;
-      ST_MEM_WAIT: if (mrd_done_i) state_d = ST_DATA_REQ;
-      ST_DATA_REQ: if (dat_grant_i) state_d = ST_ACK_WAIT;
-      ST_ACK_WAIT: if (tgt_acked && sent) state_d = ST_END;
-      ST_WRITE_REQ: if (mwr_grant_i) state_d = ST_TAKEN_WAIT;
-      ST_TAKEN_WAIT: if (mwr_taken_i) state_d = ST_DECLINE_REQ;
-      ST_DECLINE_REQ: if (decline_grant_i) state_d = ST_DECLINE_WAIT;
-      ST_DECLINE_WAIT: if (decline_done_i) state_d = ST_END;
-      ST_END: if (finish && done_ready_i) state_d = ST_IDLE;
-      default: state_d = ST_IDLE;
+      STASH_FWD_REQ: if (late_job_grant_i) state_d = STASH_FWD;
+      STASH_FWD: if (forward_end) state_d = snp_fwd_failed_i ? STASH_MEM_REQ : STASH_END;
+      STASH_MEM_REQ: if (mrd_grant_i) state_d = STASH_MEM_WAIT;
+      STASH_MEM_WAIT: if (mrd_done_i) state_d = STASH_DATA_REQ;
+      STASH_DATA_REQ: if (dat_grant_i) state_d = STASH_ACK_WAIT;
+      STASH_ACK_WAIT: if (tgt_acked && sent) state_d = STASH_END;
+      STASH_WRITE_REQ: if (mwr_grant_i) state_d = STASH_TAKEN_WAIT;
+      STASH_TAKEN_WAIT: if (mwr_taken_i) state_d = STASH_DECLINE_REQ;
+      STASH_DECLINE_REQ: if (decline_grant_i) state_d = STASH_DECLINE_WAIT;
+      STASH_DECLINE_WAIT: if (decline_done_i) state_d = STASH_END;
+      STASH_END: if (finish && done_ready_i) state_d = STASH_IDLE;
+      default: state_d = STASH_IDLE;
     endcase
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q      <= ST_IDLE;
+      state_q      <= STASH_IDLE;
       grant_q      <= ST_I;
       m_if_dirty_q <= 1'b0;
       forward_q    <= 1'b0;
@@ -193,11 +193,11 @@ module rb_trk_stash
         accept_q   <= offer_accept_i;
         txn_id_q   <= offer_txn_id_i;
       end
-      if (state_q == ST_MEM_WAIT && mrd_done_i) poison_q <= mrd_err_i;
+      if (state_q == STASH_MEM_WAIT && mrd_done_i) poison_q <= mrd_err_i;
 
       if (rsp_grant_i) rsp_sent_q <= 1'b1;
-      if (state_q != ST_IDLE) req_acked_q <= req_acked;
-      if (state_q == ST_ACK_WAIT) begin
+      if (state_q != STASH_IDLE) req_acked_q <= req_acked;
+      if (state_q == STASH_ACK_WAIT) begin
         tgt_acked_q <= tgt_acked;
         sent_q      <= sent;
       end
@@ -205,30 +205,30 @@ module rb_trk_stash
   end
 
   // OUTPUTS
-  assign rsp_req_o = (state_q != ST_IDLE) && !rsp_sent_q;
-  assign late_job_req_o = state_q inside {ST_OFFER_REQ, ST_FWD_REQ};
-  assign late_job_op_o = (state_q == ST_FWD_REQ) ? SNP_SHARED_FWD : SNP_STASH_UNIQUE;
+  assign rsp_req_o = (state_q != STASH_IDLE) && !rsp_sent_q;
+  assign late_job_req_o = state_q inside {STASH_OFFER_REQ, STASH_FWD_REQ};
+  assign late_job_op_o = (state_q == STASH_FWD_REQ) ? SNP_SHARED_FWD : SNP_STASH_UNIQUE;
   assign late_job_agent_o = holder_q;
-  assign mrd_req_o = state_q == ST_MEM_REQ;
-  assign dat_req_o = state_q == ST_DATA_REQ;
+  assign mrd_req_o = state_q == STASH_MEM_REQ;
+  assign dat_req_o = state_q == STASH_DATA_REQ;
   assign dat_state_o = grant_q;
   assign dat_poison_o = poison_q;
   assign txn_id_o = txn_id_q;
-  assign mwr_req_o = state_q == ST_WRITE_REQ;
-  assign decline_req_o = state_q == ST_DECLINE_REQ;
+  assign mwr_req_o = state_q == STASH_WRITE_REQ;
+  assign decline_req_o = state_q == STASH_DECLINE_REQ;
   assign answer_o = offer_answer;
   assign accepted_o = offer_answer && offer_accept_i;
 
-  assign wait_ack_o = (rsp_sent_q && !req_acked_q) || ((state_q == ST_ACK_WAIT) && !tgt_acked_q);
-  assign wait_mrd_o = state_q == ST_MEM_WAIT;
-  assign wait_taken_o = state_q == ST_TAKEN_WAIT;
-  assign wait_sent_o = (state_q == ST_ACK_WAIT) && !sent_q;
-  assign snoop_wait_o = state_q inside {ST_SNOOP, ST_OFFER, ST_FWD};
-  assign busy_o = state_q != ST_IDLE;
+  assign wait_ack_o = (rsp_sent_q && !req_acked_q) || ((state_q == STASH_ACK_WAIT) && !tgt_acked_q);
+  assign wait_mrd_o = state_q == STASH_MEM_WAIT;
+  assign wait_taken_o = state_q == STASH_TAKEN_WAIT;
+  assign wait_sent_o = (state_q == STASH_ACK_WAIT) && !sent_q;
+  assign snoop_wait_o = state_q inside {STASH_SNOOP, STASH_OFFER, STASH_FWD};
+  assign busy_o = state_q != STASH_IDLE;
   assign done_o = finish;
 
   `include "rb_assert.svh"
-  `RB_ASSERT_IMPL(a_start_idle, start_i, state_q == ST_IDLE)
+  `RB_ASSERT_IMPL(a_start_idle, start_i, state_q == STASH_IDLE)
   `RB_ASSERT_IMPL(a_start_stash, start_i, plan_i.txn == TXN_STASH && !plan_i.mem_read)
   `RB_ASSERT_IMPL(a_dropped_snoops_none, start_i && !plan_i.stash, plan_i.snp_op == SNP_NONE)
   `RB_ASSERT_IMPL(a_placed_snoop_plan, start_i && plan_i.stash,
@@ -241,7 +241,7 @@ module rb_trk_stash
   `RB_ASSERT_IMPL(a_dat_requested, dat_grant_i, dat_req_o)
   `RB_ASSERT_IMPL(a_mwr_requested, mwr_grant_i, mwr_req_o)
   `RB_ASSERT_IMPL(a_decline_requested, decline_grant_i, decline_req_o)
-  `RB_ASSERT_IMPL(a_decline_done_waited, decline_done_i, state_q == ST_DECLINE_WAIT)
+  `RB_ASSERT_IMPL(a_decline_done_waited, decline_done_i, state_q == STASH_DECLINE_WAIT)
   `RB_ASSERT_IMPL(a_offer_answered_once, offer_answer, !answered_q)
   `RB_ASSERT_IMPL(a_forward_gives_no_data, forward_end, !snp_data_i)
   `RB_ASSERT(a_failed_only_forward, !((offer_end || snoop_end) && snp_fwd_failed_i))
@@ -251,5 +251,5 @@ module rb_trk_stash
   `RB_COVER(c_forward_failed, forward_end && snp_fwd_failed_i)
   `RB_COVER(c_dirty_to_target, dat_grant_i && grant_q == ST_M)
   `RB_COVER(c_dirty_declined, mwr_grant_i)
-  `RB_COVER(c_requester_acks_last, state_q == ST_END && rsp_sent_q && !req_acked)
+  `RB_COVER(c_requester_acks_last, state_q == STASH_END && rsp_sent_q && !req_acked)
 endmodule
