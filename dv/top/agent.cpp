@@ -1,5 +1,7 @@
 #include "agent.h"
 
+#include <algorithm>
+
 namespace rb {
 
 static bool dirty(Moesi state) { return state == Moesi::M || state == Moesi::O; }
@@ -18,9 +20,10 @@ void Agent::reset() {
   free_txn_.clear();
   for (int txn = 0; txn < (1 << TXN_W); txn++) free_txn_.push_back(unsigned(txn));
   held_snoops_.clear();
+  stashed_.clear();
   dropped_ = 0;
   reserved_ = shared_ = 0;
-  offers_accepted = offers_declined = stashes_installed = 0;
+  offers_accepted = offers_declined = stashes_installed = bad_stash_targets = 0;
   first_grant = 0;
   reserved_granted = 0;
   completed = 0;
@@ -88,6 +91,7 @@ void Agent::drop_clean_lines() {
 // LOCAL ACTIONS
 void Agent::local_actions() {
   Random& random = host_.random();
+  release_stashed();
   if (lines.empty()) return;
   if (random.chance(config.store_rate)) {
     uint64_t line = lines[random.range(0, long(lines.size()) - 1)];
@@ -110,6 +114,28 @@ void Agent::local_actions() {
     uint64_t line = lines[random.range(0, long(lines.size()) - 1)];
     if (!busy(line)) enqueue(QueuedRequest{line});
   }
+}
+
+// STASHED LINES
+// Lines gone to a snoop leave the list, and now and then one still held is written back or evicted
+void Agent::release_stashed() {
+  auto gone = [this](uint64_t line) {
+    return state(line) == Moesi::I && !by_line_.count(line) && !queued_lines_.count(line);
+  };
+  stashed_.erase(std::remove_if(stashed_.begin(), stashed_.end(), gone), stashed_.end());
+  if (stashed_.empty() || int(queue_.size()) >= config.queue_limit) return;
+  Random& random = host_.random();
+  if (!random.chance(config.stash_release_rate)) return;
+  uint64_t line = stashed_[size_t(random.range(0, long(stashed_.size()) - 1))];
+  Moesi held = state(line);
+  if (busy(line) || !cache_.count(line)) return;
+  enqueue(QueuedRequest{line, false, dirty(held) ? ReqOp::WRITE_BACK : ReqOp::EVICT});
+}
+
+bool Agent::stash_room() {
+  auto gone = [this](uint64_t line) { return state(line) == Moesi::I && !by_line_.count(line); };
+  stashed_.erase(std::remove_if(stashed_.begin(), stashed_.end(), gone), stashed_.end());
+  return int(stashed_.size()) < config.stash_room;
 }
 
 // ISSUE
@@ -149,6 +175,7 @@ bool Agent::choose(const QueuedRequest& request, ReqOp& op, unsigned& target) {
     const std::vector<unsigned>& targets = config.stash_targets;
     target = targets.empty() ? unsigned(random.range(0, AGENTS - 1))
                              : targets[size_t(random.range(0, long(targets.size()) - 1))];
+    if (random.chance(config.stash_bad_target)) target = unsigned(random.range(AGENTS, (1 << STASH_TGT_W) - 1));
     return true;
   }
   switch (now) {
@@ -246,6 +273,7 @@ bool Agent::issue() {
     outstanding.line = request.line;
     outstanding.refused =
         request.wrong_slice || request.bad_atomic || (is_stash_once(op) && target >= unsigned(AGENTS));
+    bad_stash_targets += is_stash_once(op) && target >= unsigned(AGENTS);
     outstanding.credited = request.credited;
     outstanding.atomic = atomic;
     outstanding.compare_matches = host_.random().chance(0.5);
@@ -533,7 +561,8 @@ void Agent::answer_offer(const SnpFlit& flit, uint64_t line) {
   if (held != Moesi::I)
     checker().error("agent %d: %s for line %010llx, which it holds in %s", id_, name(flit.opcode),
                     (unsigned long long)line, name(held));
-  bool allowed = !by_line_.count(line) && !free_txn_.empty() && held == Moesi::I;
+  bool working = std::find(lines.begin(), lines.end(), line) != lines.end();
+  bool allowed = !by_line_.count(line) && !free_txn_.empty() && held == Moesi::I && (working || stash_room());
   bool accept = allowed && offer_policy != OfferPolicy::DECLINE;
   if (accept && offer_policy == OfferPolicy::RANDOM && config.decline_rate > 0)
     accept = !host_.random().chance(config.decline_rate);
@@ -554,6 +583,7 @@ void Agent::answer_offer(const SnpFlit& flit, uint64_t line) {
     by_txn_[outstanding.txn] = outstanding;
     by_line_[line] = outstanding.txn;
     rsp.txn_id = outstanding.txn;
+    if (!working) stashed_.push_back(line);
     offers_accepted++;
   } else {
     offers_declined++;

@@ -26,7 +26,10 @@ struct AgentConfig {
   int weight_stash = 0;     // percent of requests that are a StashOnce, from any state
   double stash_unique = 0.5;       // share of StashOnceUnique among them
   std::vector<unsigned> stash_targets;  // targets to pick from, every agent when empty
+  double stash_bad_target = 0;     // chance that a StashOnce names no agent of the build
   double decline_rate = 0;  // chance of declining an offer that may be accepted
+  int stash_room = 8;       // stashed lines held outside the working set
+  double stash_release_rate = 0.01;  // chance per cycle of giving one of them back
 };
 
 // How an agent answers stash offers. A forced accept still declines where the agent rules say it must
@@ -84,6 +87,7 @@ class Agent {
   LineData data(uint64_t line) const;   // the held copy, or the written-back one while its WriteBack waits
   bool stash_open(uint64_t line) const; // an accepted stash that has not had its CompData
   size_t held_snoops() const { return held_snoops_.size(); }
+  size_t stashed_lines() const { return stashed_.size(); }
   bool busy(uint64_t line) const { return queued_lines_.count(line) || by_line_.count(line); }
   size_t queued() const { return queue_.size() + backlog.size(); }
   size_t outstanding() const { return by_txn_.size() - dropped_; }
@@ -98,6 +102,7 @@ class Agent {
   long offers_accepted = 0;
   long offers_declined = 0;
   long stashes_installed = 0;
+  long bad_stash_targets = 0;
 
  private:
   struct Copy {
@@ -122,6 +127,8 @@ class Agent {
   bool choose(const QueuedRequest& request, ReqOp& op, unsigned& target);
   void process_snoop(const SnpFlit& flit);
   void answer_offer(const SnpFlit& flit, uint64_t line);
+  bool stash_room();
+  void release_stashed();
   bool issue();
   void finish(const Outstanding& outstanding);
   void send_ack(const Outstanding& outstanding, unsigned htid);
@@ -137,6 +144,7 @@ class Agent {
   std::unordered_set<uint64_t> queued_lines_;
   std::deque<unsigned> free_txn_;  // oldest first, so an id is reused as late as possible
   std::deque<SnpFlit> held_snoops_;
+  std::vector<uint64_t> stashed_;  // accepted lines outside the working set, held or on their way
   size_t dropped_ = 0;
   int reserved_ = 0;
   int shared_ = 0;

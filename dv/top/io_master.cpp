@@ -53,6 +53,10 @@ void IoMaster::submit(const IoBurst& burst) {
     added.stash = true;
     added.target = stash_targets.empty() ? unsigned(random_.range(0, AGENTS - 1))
                                          : stash_targets[size_t(random_.range(0, long(stash_targets.size()) - 1))];
+    if (random_.chance(stash_bad_target)) {
+      added.target = unsigned(random_.range(AGENTS, (1 << STASH_TGT_W) - 1));
+      bad_target_bursts++;
+    }
   }
 }
 

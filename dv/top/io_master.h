@@ -53,6 +53,8 @@ class IoMaster {
   double ready_chance = 0.7;  // RREADY and BREADY
   double stash_rate = 0;      // chance that a submitted write burst without a stash of its own becomes one
   std::vector<unsigned> stash_targets;  // targets to pick from, every agent when empty
+  double stash_bad_target = 0;          // chance that a stash burst names no agent of the build
+  long bad_target_bursts = 0;
   // Reference hooks: a read beat's bytes, and a finished write burst's bytes per line
   std::function<void(int port, uint64_t pa, int bytes, const LineData& data, bool first)> on_read_beat;
   std::function<void(int port, const std::map<uint64_t, std::pair<uint64_t, LineData>>& lines)> on_write_done;

@@ -85,7 +85,7 @@ constexpr uint32_t REG_STATUS = 0x000, REG_IRQ_ENABLE = 0x004, REG_ERR_FIRST = 0
                    REG_ERR_COUNT = 0x010, REG_ECC_INJECT = 0x014, REG_PART_WEIGHT = 0x040, REG_PART_CAP = 0x060,
                    REG_AGENT_MAP = 0x080, REG_COUNTERS = 0x100;
 constexpr unsigned ERR_ECC_CORRECTED = 1, ERR_ECC_FATAL = 2, ERR_MEM_READ = 3, ERR_MEM_WRITE = 4, ERR_CREDIT = 5,
-                   ERR_WRONG_SLICE = 8;
+                   ERR_WRONG_SLICE = 8, ERR_BAD_STASH = 11;
 constexpr uint32_t IRQ_ENABLE_RESET = 0x14;
 constexpr uint32_t ERR_CLEAR = 1u << 31;
 
@@ -108,8 +108,18 @@ bool random_main(Testbench& bench, const Options& options) {
   random_memory(bench);
   bench.reset();
   private_traffic(bench, source, 48);
+
+  // A few StashOnce requests into random agents, which accept most offers
+  for (Agent* agent : bench.agents) {
+    agent->config.weight_stash = 2;
+    agent->config.decline_rate = 0.2;
+  }
   if (!bench.run(length(options, 20000))) return false;
-  return bench.drain() && enough(bench, 1000);
+  if (!bench.drain() || !enough(bench, 1000)) return false;
+  Reference& reference = bench.reference();
+  printf("stashes: %ld placed, %ld declined, %ld dropped\n", reference.stash_total(StashCount::PLACED),
+         reference.stash_total(StashCount::DECLINED), reference.stash_total(StashCount::DROPPED));
+  return bench.check_stash_counters();
 }
 
 bool random_init(Testbench& bench, const Options& options) {
@@ -1009,7 +1019,10 @@ bool random_stash(Testbench& bench, const Options& options) {
   }
   bench.agents[3 % AGENTS]->offer_policy = OfferPolicy::DECLINE;
   bench.agents[5 % AGENTS]->offer_policy = OfferPolicy::ACCEPT;
-  for (IoMaster* master : bench.io) master->stash_rate = 0.4;
+  for (IoMaster* master : bench.io) {
+    master->stash_rate = 0.4;
+    master->stash_bad_target = 0.05;
+  }
 
   const int rounds = options.cycles ? std::max(1, int(options.cycles / 3000)) : 4;
   for (int round = 0; round < rounds; round++) {
@@ -1021,6 +1034,7 @@ bool random_stash(Testbench& bench, const Options& options) {
       agent->config.drop_rate = 0.01;
       agent->config.queue_limit = 6;
       agent->config.weight_stash = 12;
+      agent->config.stash_bad_target = 0.02;
       agent->config.decline_rate = 0.2;
     }
     if (!bench.run(3000)) return false;
@@ -1089,6 +1103,14 @@ bool random_stash(Testbench& bench, const Options& options) {
     if (reference.stash_reason(reason) == 0) checker().error("no stash was dropped because its %s", reason);
   if (reference.stash_total(StashCount::PLACED) == 0) checker().error("no stash was placed");
   if (reference.stash_total(StashCount::DECLINED) == 0) checker().error("no stash was declined");
+
+  // Targets that name no agent are logged, and counted in none of the stash counters
+  long bad_targets = 0;
+  for (Agent* agent : bench.agents) bad_targets += agent->bad_stash_targets;
+  for (IoMaster* master : bench.io) bad_targets += master->bad_target_bursts;
+  printf("stash targets naming no agent: %ld\n", bad_targets);
+  if (bad_targets == 0) checker().error("no stash named a target outside the build");
+  else expect_logged(bench, ERR_BAD_STASH, false, 1);
   if (checker().failed() || !bench.check_stash_counters()) return false;
   return bench.drain() && enough(bench, 500);
 }
