@@ -7,14 +7,6 @@ Checker& checker() {
   return instance;
 }
 
-// AWUSER is driven where the design has the port
-template <class T>
-auto drive_awuser(T& dut, const Bits& bits, int) -> decltype(dut.io_awuser_i, void()) {
-  to_port(dut.io_awuser_i, bits, IO_PORTS * IO_USER_W);
-}
-template <class T>
-void drive_awuser(T&, const Bits&, long) {}
-
 // Verilator gives a port of W bits the smallest of 8, 16, 32 or 64 bits, or 32-bit words
 constexpr int expected_capacity(int width) {
   return width <= 8 ? 8 : width <= 16 ? 16 : width <= 32 ? 32 : width <= 64 ? 64 : 32 * ((width + 31) / 32);
@@ -321,7 +313,7 @@ void Testbench::drive() {
   to_port(dut.io_awlen_i, aw_len, IO_PORTS * 8);
   to_port(dut.io_awsize_i, aw_size, IO_PORTS * 3);
   to_port(dut.io_awburst_i, aw_burst, IO_PORTS * 2);
-  drive_awuser(dut, aw_user, 0);
+  to_port(dut.io_awuser_i, aw_user, IO_PORTS * IO_USER_W);
   to_port(dut.io_wdata_i, w_data, IO_PORTS * LINE_BITS);
   to_port(dut.io_wstrb_i, w_strb, IO_PORTS * LINE_BYTES);
   to_port(dut.io_arid_i, ar_id, IO_PORTS * IO_ID_W);
