@@ -125,6 +125,16 @@ class SnoopLog {
 };
 
 // SETUP
+// Targets keep every stashed line and have room for a whole 512 KiB L2 of them, so that a case sees only the
+// declines it asks for. Opening the ports resets the agents' settings, so this comes after it.
+void keep_stashes(Testbench& bench) {
+  constexpr int l2_lines = 512 * 1024 / LINE_BYTES;
+  for (Agent* agent : bench.agents) {
+    agent->config.stash_room = l2_lines;
+    agent->config.stash_release_rate = 0;
+  }
+}
+
 void fixed_memory(Testbench& bench, int latency = 20) {
   bench.memory.config = MemoryConfig();
   bench.memory.config.fixed = true;
@@ -135,7 +145,9 @@ bool start(Testbench& bench) {
   bench.configure(MeshConfig::plain(4));
   fixed_memory(bench);
   bench.reset();
-  return open_ports(bench);
+  if (!open_ports(bench)) return false;
+  keep_stashes(bench);
+  return true;
 }
 
 // A line no test has used yet, in the given filter set
@@ -1394,6 +1406,7 @@ bool stash_reset(Testbench& bench, const Options& options) {
   for (int round = 0; round < 3; round++) {
     bench.reset(round == 0 ? 8 : int(bench.random().range(1, 12)));
     if (!open_ports(bench)) return false;
+    keep_stashes(bench);
     SnoopLog snoops(bench);
     const int requesters = 8;
 
@@ -1573,6 +1586,7 @@ bool io_stash_stream(Testbench& bench, const Options& options) {
   fixed_memory(bench, 120);
   bench.reset();
   if (!open_ports(bench)) return false;
+  keep_stashes(bench);
   for (Agent* agent : bench.agents) answer_offers(agent, Offer::RULES);
   IoMaster* port = bench.io[0];
   port->ready_chance = 1.0;
