@@ -135,7 +135,7 @@ stashing was added.
 | Miss stream into a full filter, every miss back-invalidating, ways8 build | 0.5 lines per cycle | 0.495 (a known failure) | `make test` (`evict_stream@ways8`) |
 | I/O read stream, one port, 16-line bursts of idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.864 lines per cycle | `make test` (`io_stream`) |
 | I/O write stream, one port, 16-line bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.726 lines per cycle | `make test` (`io_write_stream`) |
-| I/O write-stash stream, one port, 16-line stash bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | not measured | `make test` (`io_stash_stream`) |
+| I/O write-stash stream, one port, 16-line stash bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.499 lines per cycle, every line placed | `make test` (`io_stash_stream`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
 | Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 100.0 % of lines (3695 of 3696), 99.8 % of branches (1587 of 1590), 160 of 160 cover points, from the top-level tests of the default and ways8 builds and 10 of the 11 unit tests | `make coverage` |
 | Proofs at small sizes | every proof decided | 13 proofs pass: 11 unbounded, `io_order` among them at 2 slots, and the owner view bounded at 12 cycles on the real filter and 11 with ideal filter rows; 7 cover jobs reach their cases | `make formal` |
