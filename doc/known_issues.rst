@@ -221,8 +221,8 @@ Limits of the proofs
   tie the filter rows to the tracker pins still failed at depth 8 after 17
   minutes, and PDR had not converged after 20 minutes. Only the job with
   ideal rows reaches a victim, and neither reaches the replay of a BI
-  entry's list head, a way gift or an ECC error, which only
-  ``OwnerViewExclusive`` checks in simulation.
+  entry's list head, a decline replay, a way gift or an ECC error, which
+  only ``OwnerViewExclusive`` checks in simulation.
 * The filter's same-line owner forwarding is hardly reached by the
   top-level tests. With the forward from F5 into F2 removed in a copy of
   the filter, ``hot_line``, ``random_main``, ``same_set_commit``,

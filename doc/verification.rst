@@ -608,7 +608,9 @@ stays pinned until the drain of its tracker ends, and step 13 alone took
 request that links to the victim chosen a cycle before and a victim chosen
 in a set where a tracker pinned a way a cycle before (both at step 9). It
 fails at step 9 when F4 drops the F5 pin from the eligible ways or stops
-naming the BI entry as owner of an evicted hit.
+naming the BI entry as owner of an evicted hit. Both cover jobs run to 15
+cycles, because the commit of a decline replay comes at step 14 at the
+earliest.
 
 What the proofs leave out:
 
@@ -618,7 +620,8 @@ What the proofs leave out:
   the lists themselves are not kept, so a replay may come for any owner in
   hand-over. Way gifts and ECC errors are held off, and neither job is deep
   enough for the replay that hands a BI entry's list to its handover
-  tracker. ``owner_rows`` assumes that the banks and the write queue return
+  tracker or for a decline replay. At depth 16, step 13 of ``owner_excl``
+  alone took 3 minutes. ``owner_rows`` assumes that the banks and the write queue return
   the newest row of a set, which the filter unit test and the pipeline
   model check. ``OwnerViewExclusive`` checks the whole slice in simulation.
 * The replay bound starts at the hand-off. The step from a finished

@@ -240,9 +240,10 @@ module formal_owner_excl
   end
 
   // A1 AND F1
-  logic                      held_q;
-  rb_pipe_tag_t              held_tag_q;
-  logic         [LINE_W-1:0] f1_line_q;
+  logic                       held_q;
+  rb_pipe_tag_t               held_tag_q;
+  logic          [LINE_W-1:0] f1_line_q;
+  rb_pipe_kind_e              f1_kind_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) held_q <= 1'b0;
@@ -251,7 +252,10 @@ module formal_owner_excl
 
   always_ff @(posedge clk_i) begin
     held_tag_q <= a1_tag_i;
-    if (!hold) f1_line_q <= a1_tag_i.line;
+    if (!hold) begin
+      f1_line_q <= a1_tag_i.line;
+      f1_kind_q <= a1_tag_i.kind;
+    end
   end
 
   // INTERFACE RULES
@@ -263,8 +267,8 @@ module formal_owner_excl
       // a held A1 request stays until the filter takes it
       if (held_q) assume (a1_valid_i && a1_tag_i == held_tag_q);
 
-      // a pipeline request is new, a replay or a retry
-      if (a1_valid_i) assume (a1_tag_i.kind inside {PK_NEW, PK_REPLAY, PK_RETRY});
+      // a pipeline request is new, a replay, a retry or a decline replay
+      if (a1_valid_i) assume (a1_tag_i.kind inside {PK_NEW, PK_REPLAY, PK_RETRY, PK_DECLINE});
 
       // a replay comes once per hand-over, for the line of the entry it names
       if (a1_valid_i && a1_tag_i.kind == PK_REPLAY) begin
@@ -280,13 +284,28 @@ module formal_owner_excl
         assume (a1_tag_i.line == line_q[a1_tag_i.htid]);
       end
 
+      // a decline replay comes from a running tracker for its own line, one at
+      // a time, and the tracker waits for its commit before it finishes
+      if (a1_valid_i && a1_tag_i.kind == PK_DECLINE) begin
+        assume (is_tracker(a1_tag_i.htid));
+        assume (life_q[a1_tag_i.htid] == OWN && !inflight_q[a1_tag_i.htid]);
+        assume (a1_tag_i.line == line_q[a1_tag_i.htid]);
+        assume (!finish_i[a1_tag_i.htid]);
+      end
+      for (int h = 0; h < HTIDS; h++) begin
+        if (life_q[h] == OWN && inflight_q[h]) assume (!finish_i[h]);
+      end
+
       // F1 brings the payload of its tag, with an opcode of its requester
       assume (f1_req_i.line == f1_line_q);
+      if (f1_kind_q == PK_DECLINE) assume (is_stash(f1_req_i.op));
       if (f1_req_i.io) begin
-        assume (f1_req_i.op inside {REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL});
+        assume (f1_req_i.op inside {REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
+                                    REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH});
       end else begin
         assume (f1_req_i.op inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE,
-                                    REQ_WRITE_BACK, REQ_EVICT, REQ_ATOMIC});
+                                    REQ_WRITE_BACK, REQ_EVICT, REQ_ATOMIC,
+                                    REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE});
       end
 
       // the pool reserves an idle tracker for every new request it lets in
@@ -382,6 +401,10 @@ module formal_owner_excl
         case (commit.kind)
           PK_NEW:   assert (life_q[commit_owner] == TAKEN);
           PK_RETRY: assert (commit_owner == commit.htid && life_q[commit_owner] == PARKED);
+          PK_DECLINE: begin
+            assert (commit.action == ACT_START);
+            assert (commit_owner == commit.htid && life_q[commit_owner] == OWN);
+          end
           default: begin
             if (is_tracker(commit.htid)) begin
               assert (commit_owner == commit.htid && life_q[commit_owner] == HANDOFF);
@@ -415,9 +438,9 @@ module formal_owner_excl
 
   // COVERS
   // Two requests to one line back to back, a LINK that catches a draining
-  // owner, a LINK in the cycle its owner finishes and, with free rows, a
-  // request that links to a victim chosen a cycle before and a victim
-  // chosen in the set where a tracker has just pinned a way.
+  // owner, a LINK in the cycle its owner finishes, a decline replay and,
+  // with free rows, a request that links to a victim chosen a cycle before
+  // and a victim chosen in the set where a tracker has just pinned a way.
   logic              start_q;
   logic              pinned_start_q;
   logic              victim_q;
@@ -448,6 +471,7 @@ module formal_owner_excl
       cover (link && start_q && commit.req.line == start_line_q);
       cover (link && life_q[commit.htid] == DRAIN);
       cover (link && life_q[commit.htid] == OWN && finish_i[commit.htid]);
+      cover (take_over && commit.kind == PK_DECLINE);
 `ifdef FREE_ROWS
       cover (link && victim_q && commit.htid == victim_bi_q);
       cover (victim && pinned_start_q && commit.set == start_set_q);
