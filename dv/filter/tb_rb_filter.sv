@@ -1977,16 +1977,18 @@ module tb_rb_filter;
   endtask
 
   // Every row of the stash tables, with T = 5 and R = 6, first accepted and
-  // then declined. After a decline the replay has taken T out again.
+  // then declined. After a decline the replay has taken T out again. Each
+  // pass builds at most 8 entries in a set of its own, so that no entry is
+  // a victim and no stash on I finds its set full at 8 ways.
   task automatic test_stash_rows();
     string shapes[7] = '{"I", "S23", "S27", "O12", "U1", "U6", "S25"};
-    int set = 60;
     life_min = 2;
     life_max = 6;
     reset_dut();
     wait_sweep();
     for (int pass = 0; pass < 2; pass++) begin
       int base = pass * 40;
+      int set = 60 + pass * 4;
       decline_rate = (pass == 0) ? 0 : 100;
       foreach (shapes[i]) begin
         build_entry(line_at(set, base + i), shapes[i]);
