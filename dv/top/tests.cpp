@@ -1024,6 +1024,22 @@ bool random_stash(Testbench& bench, const Options& options) {
     master->stash_bad_target = 0.05;
   }
 
+  // Each phase that named a target outside the build must have logged it, and the log is cleared after
+  long agent_bad = 0, port_bad = 0;
+  auto check_bad_targets = [&](const char* phase) {
+    long agents_now = 0, ports_now = 0;
+    for (Agent* agent : bench.agents) agents_now += agent->bad_stash_targets;
+    for (IoMaster* master : bench.io) ports_now += master->bad_target_bursts;
+    long named = agents_now - agent_bad + ports_now - port_bad;
+    agent_bad = agents_now;
+    port_bad = ports_now;
+    if (named == 0 || checker().failed()) return;
+    uint32_t count = bench.apb_read(REG_ERR_COUNT);
+    if (!((count >> ERR_BAD_STASH) & 1) || long((count >> 16) & 0xfff) < named)
+      checker().error("%s named %ld stash targets outside the build, ERR_COUNT reads %08x", phase, named, count);
+    bench.apb_write(REG_ERR_COUNT, ERR_CLEAR | (1u << ERR_BAD_STASH));
+  };
+
   const int rounds = options.cycles ? std::max(1, int(options.cycles / 3000)) : 4;
   for (int round = 0; round < rounds; round++) {
     // Agents with StashOnce among their requests
@@ -1041,6 +1057,7 @@ bool random_stash(Testbench& bench, const Options& options) {
     bench.stop_traffic();
     for (Agent* agent : bench.agents) agent->config.store_rate = agent->config.drop_rate = 0;
     if (!bench.run_until([&] { return agents_idle(bench); }, 20000, "agents going quiet")) return false;
+    check_bad_targets("agent traffic");
 
     // Write bursts, many of them stashes, while agents only answer snoops and offers
     for (uint64_t cycle = 0; cycle < 2000 && !checker().failed(); cycle++) {
@@ -1063,15 +1080,28 @@ bool random_stash(Testbench& bench, const Options& options) {
             },
             20000, "I/O bursts finishing"))
       return false;
+    check_bad_targets("I/O traffic");
   }
 
   // One agent fills a set, then stashes to new lines of it are dropped with no victim taken
   Agent* holder = bench.agents[0];
   holder->config = AgentConfig();
-  for (int way = 0; way < FILTER_WAYS; way++)
-    holder->enqueue(QueuedRequest{source.in_set(full_set), false, ReqOp::READ_SHARED});
+  std::vector<uint64_t> filled;
+  for (int way = 0; way < FILTER_WAYS; way++) {
+    filled.push_back(source.in_set(full_set));
+    holder->enqueue(QueuedRequest{filled.back(), false, ReqOp::READ_SHARED});
+  }
   if (!settle(bench, "filling one set")) return false;
   const int same = 4 % AGENTS;  // partition 0, as agent 0
+
+  // A target that holds the line, and a requester that names itself
+  QueuedRequest held{filled[0], false, ReqOp::STASH_ONCE_SHARED};
+  held.stash_target = 0;
+  bench.agents[same]->enqueue(held);
+  QueuedRequest self{filled[1], false, ReqOp::STASH_ONCE_UNIQUE};
+  self.stash_target = unsigned(same);
+  bench.agents[same]->enqueue(self);
+  if (!settle(bench, "stashes that must be dropped")) return false;
   for (int i = 0; i < 4; i++) {
     QueuedRequest stash{source.in_set(full_set), false, i % 2 ? ReqOp::STASH_ONCE_UNIQUE : ReqOp::STASH_ONCE_SHARED};
     stash.stash_target = unsigned(same);
@@ -1104,13 +1134,8 @@ bool random_stash(Testbench& bench, const Options& options) {
   if (reference.stash_total(StashCount::PLACED) == 0) checker().error("no stash was placed");
   if (reference.stash_total(StashCount::DECLINED) == 0) checker().error("no stash was declined");
 
-  // Targets that name no agent are logged, and counted in none of the stash counters
-  long bad_targets = 0;
-  for (Agent* agent : bench.agents) bad_targets += agent->bad_stash_targets;
-  for (IoMaster* master : bench.io) bad_targets += master->bad_target_bursts;
-  printf("stash targets naming no agent: %ld\n", bad_targets);
-  if (bad_targets == 0) checker().error("no stash named a target outside the build");
-  else expect_logged(bench, ERR_BAD_STASH, false, 1);
+  printf("stash targets naming no agent: %ld from agents, %ld from I/O bursts\n", agent_bad, port_bad);
+  if (agent_bad + port_bad == 0) checker().error("no stash named a target outside the build");
   if (checker().failed() || !bench.check_stash_counters()) return false;
   return bench.drain() && enough(bench, 500);
 }
