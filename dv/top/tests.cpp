@@ -985,7 +985,8 @@ bool io_coherent(Testbench& bench, const Options& options) {
 // Agents stash into each other over shared and private lines, and I/O write bursts stash into agents while the
 // agents are quiet. Agent a sits in partition a % 4 and port p in partition p, and only partitions 0 and 1 may
 // stash across, so stashes are dropped for a target in another partition as well as for a target that holds
-// the line or is the requester. A last phase fills one filter set and stashes new lines into it.
+// the line or is the requester. A few targets name no agent, and each phase must have logged them. A last phase
+// fills one filter set and stashes new lines into it.
 bool random_stash(Testbench& bench, const Options& options) {
   Random& random = bench.random();
   bench.configure(MeshConfig::congested(4));
