@@ -344,7 +344,8 @@ module rb_snoop_engine
   logic [ HTIDS-1:0]             rsp_hit;
   logic [ HTIDS-1:0]             dat_hit;
   logic [ HTIDS-1:0]             tracker_hit;
-  logic [ HTIDS-1:0]             side_hit;
+  logic [ HTIDS-1:0]             bi_hit;
+  logic [ HTIDS-1:0]             late_hit;
   logic [ HTIDS-1:0]             job_hit;
   logic [ HTIDS-1:0]             done_d;
   logic [ HTIDS-1:0][AGENTS-1:0] pending_d;
@@ -363,16 +364,19 @@ module rb_snoop_engine
       rsp_hit[h] = rsp_taken && (rsp_ev_i.htid == HTID_W'(h));
       dat_hit[h] = dat_apply && (dat_htid_q == HTID_W'(h));
       tracker_hit[h] = job_valid_i && (job_i.htid == HTID_W'(h));
-      side_hit[h] = side_take && (side_job.htid == HTID_W'(h));
-      job_hit[h] = tracker_hit[h] || side_hit[h];
+      bi_hit[h] = bi_take && (bi_job_i.htid == HTID_W'(h));
+      late_hit[h] = late_take && (late_job_i.htid == HTID_W'(h));
+      job_hit[h] = tracker_hit[h] || bi_hit[h] || late_hit[h];
       after_dat[h] = dat_hit[h] ? pending_q[h] & ~dat_agent_bit : pending_q[h];
       rest_empty = (after_dat[h] & ~rsp_agent_bit) == '0;
       rsp_empties = rsp_is_ack || rest_empty;
       done_d[h] = busy_q[h] && (rsp_hit[h] ? rsp_empties : dat_hit[h] && (after_dat[h] == '0));
       if (tracker_hit[h]) begin
         pending_d[h] = job_i.targets;
-      end else if (side_hit[h]) begin
-        pending_d[h] = side_job.targets;
+      end else if (bi_hit[h]) begin
+        pending_d[h] = bi_job_i.targets;
+      end else if (late_hit[h]) begin
+        pending_d[h] = late_job_i.targets;
       end else if (rsp_hit[h]) begin
         pending_d[h] = rsp_is_ack ? '0 : after_dat[h] & ~rsp_agent_bit;
       end else begin
