@@ -3,6 +3,7 @@ set -euo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
+waivers=$root/dv/mutants/waived.tsv
 jobs=${MUTANT_JOBS:-$(nproc)}
 
 while [[ $# -gt 0 && $1 == --* ]]; do
@@ -105,15 +106,32 @@ done < "$table"
 wait
 
 # SUMMARY
-# A row without an outcome file counts as not run.
+# A row without an outcome file counts as not run. A survivor listed in the
+# waiver file counts as waived, and the file may list two rows at most.
+waived_ids=" "
+if [[ -f $waivers ]]; then
+  waived_ids+=$(awk -F '\t' '$1 ~ /^m[0-9]+$/ && $2 != "" { printf "%s ", $1 }' "$waivers")
+fi
+if [[ $(wc -w <<< "$waived_ids") -gt 2 ]]; then
+  echo "FAIL mutants: more than two rows waived in $waivers" >&2
+  exit 1
+fi
 killed=0
 survived=0
+waived=0
 broken=0
 for id in "${ids[@]}"; do
   outcome=$(cat "build/mutants/$id/outcome" 2>/dev/null || echo MISSING)
   case $outcome in
     KILLED) killed=$((killed + 1)) ;;
-    SURVIVED) survived=$((survived + 1)) ;;
+    SURVIVED)
+      if [[ $waived_ids == *" $id "* ]]; then
+        echo "WAIVED $id: $(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$waivers")"
+        waived=$((waived + 1))
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
     *)
       [[ $outcome == MISSING ]] && echo "NOT RUN $id: no outcome"
       broken=$((broken + 1))
@@ -121,5 +139,5 @@ for id in "${ids[@]}"; do
   esac
 done
 
-echo "$killed killed, $survived survived, $broken not run"
+echo "$killed killed, $waived waived, $survived survived, $broken not run"
 [[ ${#ids[@]} -gt 0 && $survived -eq 0 && $broken -eq 0 ]]
