@@ -194,6 +194,45 @@ Limits
   size the model is not expected to reach a way-wait tracker woken by a
   free, which only ``way_wait_wake`` checks.
 
+* The reference model of the top-level testbench applies a stash's
+  decision when it first sees the StashDone, snoop or offer of the stash,
+  so it reads its copies of the partition maps and ``STASH_CROSS`` a few
+  cycles after the home does. A test must not write those registers in that
+  window, and ``stash_cross_partition`` writes them only while its stash
+  is held behind another request.
+* That R's state changes only by snoops is checked through the reference
+  model, which requires the StashDone to grant I and keeps R's filter bit
+  unless R was snooped. No separate check compares R's copy before and
+  after its own StashOnce.
+* Stashes dropped for a set without a free way come only from the last
+  phase of ``random_stash`` (five in a run at seed 1) and from
+  ``stash_full_set``. The random phases never fill a set.
+* The B of a declined write stash leaves once memory has taken the line
+  write, before the decline replay, where the stashing model sends it after
+  the replay. The line stays with the stash's transaction until the replay,
+  so no request is decided in between, but the model does not check the
+  earlier B.
+* At the ways8 build the ``random`` case of the ``filter`` unit test fails
+  its mix check, because it sees no ReadUnique, Evict or ReadOnce decided on
+  an S entry. It fails the same way without stashing. CI runs the unit tests
+  at the default build only.
+
+Planted faults
+--------------
+
+Two of the mutant rows drawn on the stash lines survive their test and are
+waived in the waiver list of the mutant table, which allows two rows at
+most:
+
+* m057 changes the M grant of a StashOnceUnique to follow snoop data or a
+  dirty flag instead of both. They differ only when a SnpUnique answer
+  brings clean data, which the agent rules never send.
+* m059 sets ``accept_q`` instead of clearing it at start. The flag is read
+  only together with ``answered_q``, which start clears and which is only
+  ever set together with ``accept_q``, so the row is equivalent. A run of
+  the equivalence checker from reset on the synthesized fault, outside the
+  project, found it equal.
+
 Limits of the proofs
 --------------------
 
