@@ -27,30 +27,36 @@ Targets with little margin
 Timing
 ------
 
-Every unit was synthesized on the final RTL by ``make NPROC=1 synth-units``
-(default build, slow corner, 1.876 ns), and every module that holds a FIFO,
-the slice among them, again after the FIFO's last change. The estimate,
-which counts the buffering that layout adds, meets the clock on every unit
-and on the slice. Timed as a bare netlist before buffering, these still
-miss:
+Every unit was synthesized on the RTL with stashing by
+``make NPROC=1 synth-units`` (default build, slow corner, 1.876 ns), and
+``rb_snoop_engine`` and the slice again after the snoop engine's last
+change. The estimate, which counts the buffering that layout adds, meets
+the clock on every unit and on the slice. Timed as a bare netlist before
+buffering, these still miss:
 
-* The slice by 264.7 ps (``make synth``, estimate +80.5 ps), from the DAT
-  input register of the mesh inbound unit into the data register of the
-  atomic unit (depth 25). Its worst path moves between runs and between RTL
-  versions of the same depth: the run before the FIFO change, whose RTL
-  differed only in the three-entry FIFOs, missed by 98.7 ps in the read
-  order pick of an I/O port, and a run in between by 113.7 ps from the
-  request buffer's arrival-queue flag into ``queue_head_q``. ``rb_atomic``
-  alone meets by 0.1 ps.
-* ``rb_io_ports`` by 69.2 ps, inside the two-level order pick of a port's
-  write order (a group's candidate register through the grant into the next
-  candidate, depth 30). ``rb_io_port`` alone meets by 37.3 ps, and missed by
-  14.6 ps before the FIFO change. This is the second pass on this path. The
-  first split the pick by the B room flag and left ``rb_io_ports`` at
-  -27.8 ps on the slot pool, which now meets.
-* ``rb_filter`` by 5.0 ps, from the rotation register of the write queue
-  into ``f5_row_q``. The earlier figure of +62.9 ps came from an older
-  version of the filter RTL, and no pass was made on this path.
+* The slice by 198.3 ps (``make synth``, estimate +60.1 ps), inside the
+  read order pick of an I/O port (a group's candidate register into the
+  next candidate, depth 24). Release 1.0 missed by 264.7 ps from the DAT
+  input register of the mesh inbound unit into the atomic unit, and a run
+  on the stash RTL before the snoop engine change by 122.1 ps in the write
+  order pick of a port. Its worst path moves between runs and between RTL
+  versions of the same depth.
+* ``rb_io_ports`` by 61.5 ps and ``rb_io_port`` by 31.4 ps, inside the
+  two-level order pick of a port's write order (depth 22 and 24). Release
+  1.0 had ``rb_io_ports`` at -69.2 ps and ``rb_io_port`` at +37.3 ps. The
+  stash logic of the port is the AWUSER decode at the intake, which is not
+  on these paths.
+* ``rb_filter`` by 14.8 ps, from the F5 info register into ``f5_commit_q``
+  (depth 30), against -5.0 ps in release 1.0. No pass was made on this
+  path.
+* ``rb_snoop_engine`` by 5.0 ps, from the tracker job input into
+  ``one_left_q`` (depth 20). With the stash late jobs it first missed by
+  83.2 ps, from ``late_job_valid_i`` through the port select into the
+  pending vectors. The BI and late jobs are now decoded apart, as the
+  tracker jobs were, which took that path away.
+
+Every unit that misses here routes with positive setup slack at both
+corners (see Layout).
 
 Two passes were also made on the ingress path of the slice, from the REQ
 link head into the partition charge registers. The first registered the
@@ -83,7 +89,16 @@ Layout
 ``make pnr`` lays out the units one by one at the trackers32_ways8 build.
 Every unit routes clean, with no DRC violation and no negative setup or
 hold slack at either corner, and ``make pnr-equiv`` proves every routed
-netlist equal to its RTL. The figures are in the README.
+netlist equal to its RTL. The figures are in the README. The eight units
+that stashing changed were laid out and proved again on the RTL with
+stashing. The other five (``rb_data_buffer``, ``rb_atomic``,
+``rb_mem_port``, ``rb_mesh_in`` and ``rb_egress``) were not run again,
+because none of their files changed. They read the package, whose stash
+additions leave their synthesized cell counts unchanged.
+
+``rb_snoop_engine`` routes with 56.9 ps of setup slack at the slow corner,
+against 105.6 ps before its BI and late jobs were decoded apart and
+113.7 ps in release 1.0.
 
 The register files of ``rb_data_buffer``, ``rb_io_port`` and
 ``rb_req_buffer`` are placed by a script, with the via layer above their
