@@ -51,8 +51,11 @@ bool Agent::stash_open(uint64_t line) const {
   return outstanding != by_txn_.end() && outstanding->second.stash_target;
 }
 
-// The reference sees one state per line, from the cache or else the writeback buffer
-void Agent::notify(uint64_t line) { host_.reference().holder_changed(id_, line, state(line)); }
+// The reference sees one state per line, from the cache or else the writeback buffer. It models the slice under
+// test only, so lines of another slice stay out of it
+void Agent::notify(uint64_t line) {
+  if (!is_foreign(line)) host_.reference().holder_changed(id_, line, state(line));
+}
 
 void Agent::set_copy(uint64_t line, Moesi state, const LineData* data) {
   if (state == Moesi::I) {
@@ -499,6 +502,11 @@ void Agent::receive_dat(const DatFlit& flit, const Meta& meta) {
   }
   Outstanding outstanding = found->second;
   if (outstanding.stash_target) {
+    const bool foreign = is_foreign(outstanding.line);
+    if (meta.foreign != foreign)
+      checker().error("agent %d: CompData from the home of %s for txn %u, whose stash %s offered", id_,
+                      meta.foreign ? "another slice" : "this slice", flit.txn_id,
+                      foreign ? "another slice" : "this slice");
     Answer answer;
     answer.kind = Response::COMP_DATA;
     answer.state = flit.state;
@@ -506,7 +514,7 @@ void Agent::receive_dat(const DatFlit& flit, const Meta& meta) {
     answer.data = &flit;
     answer.source = meta.src;
     answer.emitted = meta.emitted;
-    host_.reference().stash_data(id_, outstanding.line, answer, host_.now());
+    if (!foreign) host_.reference().stash_data(id_, outstanding.line, answer, host_.now());
     bool grant = flit.state == Moesi::S || flit.state == Moesi::E || flit.state == Moesi::M;
     set_copy(outstanding.line, grant && !flit.poison ? flit.state : Moesi::I, &flit.data);
     stashes_installed += grant && !flit.poison;
@@ -518,8 +526,9 @@ void Agent::receive_dat(const DatFlit& flit, const Meta& meta) {
     Meta out;
     out.line = outstanding.line;
     out.stash_target = true;
+    out.foreign = foreign;
     host_.send_rsp(id_, ack, out);
-    host_.reference().stash_ack_sent(id_, outstanding.line);
+    if (!foreign) host_.reference().stash_ack_sent(id_, outstanding.line);
     by_txn_.erase(outstanding.txn);
     by_line_.erase(outstanding.line);
     free_txn_.push_back(outstanding.txn);
@@ -583,7 +592,9 @@ void Agent::answer_offer(const SnpFlit& flit, uint64_t line) {
     by_txn_[outstanding.txn] = outstanding;
     by_line_[line] = outstanding.txn;
     rsp.txn_id = outstanding.txn;
-    if (!working) stashed_.push_back(line);
+
+    // The stand-in home of another slice takes no requests, so its lines are never given back
+    if (!working && !is_foreign(line)) stashed_.push_back(line);
     offers_accepted++;
   } else {
     offers_declined++;
@@ -591,12 +602,13 @@ void Agent::answer_offer(const SnpFlit& flit, uint64_t line) {
   Meta out;
   out.line = line;
   out.offer = true;
+  out.foreign = is_foreign(line);
   host_.send_rsp(id_, rsp, out);
-  host_.reference().offer_answered(id_, line, flit.htid, accept, rsp.txn_id);
+  if (!out.foreign) host_.reference().offer_answered(id_, line, flit.htid, accept, rsp.txn_id);
 }
 
 void Agent::process_snoop(const SnpFlit& flit) {
-  uint64_t line = line_of(flit.addr << OFFSET_W);
+  uint64_t line = line_key(flit.addr << OFFSET_W, host_.slice());
   bool in_cache = cache_.count(line) > 0;
   Copy* copy = in_cache ? &cache_[line] : (writeback_.count(line) ? &writeback_[line] : nullptr);
   Moesi held = copy ? copy->state : Moesi::I;

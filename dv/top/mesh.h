@@ -25,6 +25,7 @@ struct Meta {
   bool past_link_credit = false;  // offered with no link credit, for the home to drop
   bool offer = false;         // SnpResp answering a stash offer
   bool stash_target = false;  // CompAck of T for an accepted stash
+  bool foreign = false;       // to or from the stand-in home of another slice
 };
 
 template <class F>

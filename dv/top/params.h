@@ -90,4 +90,18 @@ inline unsigned slice_of(uint64_t pa) { return (pa >> SLICE_LSB) & ((1u << SLICE
 
 inline unsigned set_of(uint64_t line) { return line & ((1u << SET_W) - 1); }
 
+// Agents key a line of another slice by its line number, its slice and a flag above both, so that it never meets
+// a line of the slice under test
+constexpr uint64_t FOREIGN_LINE = 1ULL << 63;
+
+inline uint64_t foreign_line(uint64_t line, unsigned slice) {
+  return FOREIGN_LINE | (uint64_t(slice) << LINE_W) | line;
+}
+
+inline bool is_foreign(uint64_t line) { return (line & FOREIGN_LINE) != 0; }
+
+inline uint64_t line_key(uint64_t pa, unsigned home_slice) {
+  return slice_of(pa) == home_slice ? line_of(pa) : foreign_line(line_of(pa), slice_of(pa));
+}
+
 }  // namespace rb

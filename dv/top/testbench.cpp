@@ -1,5 +1,7 @@
 #include "testbench.h"
 
+#include "foreign_home.h"
+
 namespace rb {
 
 Checker& checker() {
@@ -212,6 +214,14 @@ void Testbench::send_bad_credit_return(int agent, unsigned count) {
 }
 
 void Testbench::send_rsp(int agent, const RspFlit& flit, const Meta& meta) {
+  if (meta.foreign) {
+    if (foreign_home)
+      foreign_home->receive_rsp(agent, flit, meta);
+    else
+      checker().error("agent %d: %s for a home of another slice, which the test has not set up", agent,
+                      flit.str().c_str());
+    return;
+  }
   rsp_in_.send(agent, flit, meta, now_ + mesh_.turnaround, random_);
 }
 
@@ -512,6 +522,7 @@ void Testbench::sample_and_step() {
   dat_out_.deliver(now_);
   direct_.deliver(now_);
   for (Agent* agent : agents) agent->tick();
+  if (foreign_home) foreign_home->tick();
 }
 
 void Testbench::check_credits() {
@@ -631,7 +642,7 @@ bool Testbench::quiet() const {
     if (master->busy()) return false;
   return req_.pending() == 0 && rsp_in_.pending() == 0 && dat_in_.pending() == 0 && snp_.pending() == 0 &&
          rsp_out_.pending() == 0 && dat_out_.pending() == 0 && direct_.pending() == 0 && memory.outstanding() == 0 &&
-         reference_->outstanding() == 0;
+         reference_->outstanding() == 0 && (!foreign_home || foreign_home->quiet());
 }
 
 void Testbench::stop_traffic() {

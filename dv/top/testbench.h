@@ -14,6 +14,8 @@
 
 namespace rb {
 
+class ForeignHome;
+
 struct MeshConfig {
   ChannelConfig req, rsp_in, dat_in, snp, rsp_out, dat_out, direct;
   int turnaround = 1;  // agent's reply delay t
@@ -81,6 +83,7 @@ class Testbench : public AgentHost {
   bool irq = false;
   bool probe_reset = false;  // drive every input active while rst_ni is low
   std::function<void(const SnpFlit&)> on_snoop;  // every snoop as the home sends it
+  ForeignHome* foreign_home = nullptr;           // takes the RSP flits that answer its own offers
 
   // Counters for the measured targets
   long requests_accepted = 0;  // request flits taken by the home, credit returns excluded
