@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "directed.h"
+#include "foreign_home.h"
 
 namespace rb {
 
@@ -550,6 +551,132 @@ bool stash_open_offers(Testbench& bench, const Options& options) {
       return false;
     if (!expect_counts(bench, 0, counts, stashes, 0, 0, "after several stashes to one target")) return false;
   }
+  return bench.drain();
+}
+
+// OFFERS FROM TWO SLICES TO ONE AGENT
+// A stand-in home of another slice offers T lines of its own under the HTIDs of the offers that the slice has open
+// to T at the same time. Its lines have the same line numbers as the slice's, in the other slice. The slice sends
+// a StashOnceShared, a StashOnceUnique and an I/O write stash to T, and T accepts all six offers, so every CompData
+// must reach T under the txn_id it returned. In even rounds T's snoops are held and the foreign offers queue behind
+// the slice's. In odd rounds each foreign offer leaves as the slice's offer does and reaches T first.
+bool stash_two_slices(Testbench& bench, const Options& options) {
+  (void)options;
+  if (!start(bench)) return false;
+  SnoopLog snoops(bench);
+  ForeignHome foreign(bench, bench.agents, (bench.slice() + 1) % (1u << SLICE_W));
+  bench.foreign_home = &foreign;
+  struct Detach {
+    Testbench& bench;
+    ~Detach() { bench.foreign_home = nullptr; }
+  } detach{bench};
+  bench.apb_write(REG_ERR_COUNT, ERR_CLEAR | 0xffe);
+  constexpr int stashes = 3;
+
+  Agent* target = bench.agents[6];
+  Agent* shared_requester = bench.agents[1];
+  Agent* unique_requester = bench.agents[2];
+  IoMaster* port = bench.io[1];
+  answer_offers(target, Offer::ACCEPT);
+  for (int round = 0; round < 6; round++) {
+    const bool held = round % 2 == 0;
+    foreign.latency = held ? 4 : 1 + round % 3;
+    StashCounts counts = read_counts(bench, 0);
+    long writes = bench.memory.writes;
+    long requests = next_request(bench);
+    long accepted = target->offers_accepted;
+    long responses = foreign.responses();
+    size_t mark = snoops.mark();
+    size_t first_foreign = foreign.stashes().size();
+
+    // Slice stashes and what T must end with
+    std::vector<uint64_t> lines;
+    for (int i = 0; i < stashes; i++) lines.push_back(fresh_line(bench, unsigned(140 + stashes * round + i)));
+    IoBurst burst = write_lines(bench, unsigned(round), lines[2], 1, ~0ULL);
+    stash_to(burst, unsigned(target->id()));
+    const Moesi grants[stashes] = {Moesi::E, Moesi::E, Moesi::M};
+    const LineData expected[stashes] = {bench.memory.read_line(pa(bench, lines[0])),
+                                        bench.memory.read_line(pa(bench, lines[1])), burst.data[0]};
+
+    // Foreign offers take the other kind of offer and grants of every kind
+    auto offer_foreign = [&](uint64_t line, unsigned htid) {
+      size_t index = size_t(std::find(lines.begin(), lines.end(), line) - lines.begin());
+      bool unique = index == 0;
+      Moesi grant = !unique ? Moesi::S : round % 2 ? Moesi::M : Moesi::E;
+      LineData data;
+      for (auto& word : data) word = bench.random().next();
+      foreign.offer(target->id(), line, htid, unique, grant, data);
+    };
+    if (!held) {
+      snoops.on_each = [&](const Seen& seen) {
+        if (is_offer(seen.op) && seen.target == target->id() &&
+            std::find(lines.begin(), lines.end(), seen.line) != lines.end())
+          offer_foreign(seen.line, seen.htid);
+      };
+    }
+
+    hold_snoops(bench, target, held);
+    queue_stash(shared_requester, lines[0], ReqOp::STASH_ONCE_SHARED, unsigned(target->id()));
+    queue_stash(unique_requester, lines[1], ReqOp::STASH_ONCE_UNIQUE, unsigned(target->id()));
+    port->submit(burst);
+    if (held) {
+      if (!bench.run_until([&] { return target->held_snoops() == size_t(stashes); }, 2000,
+                           "the slice's offers waiting at the target"))
+        return false;
+      for (uint64_t line : lines)
+        for (const Seen& seen : snoops.offers(line, mark, target->id())) offer_foreign(line, seen.htid);
+      if (!bench.run_until([&] { return target->held_snoops() == size_t(2 * stashes); }, 100,
+                           "the foreign offers waiting behind the slice's"))
+        return false;
+      hold_snoops(bench, target, false);
+    }
+    bool done = settle_all(bench, "stashes from two slices to one target");
+    snoops.on_each = nullptr;
+    if (!done) return false;
+
+    // The slice's stashes
+    for (int i = 0; i < stashes; i++) {
+      if (!expect_offers(snoops, lines[i], mark, target, 1, "stashes from two slices")) return false;
+      if (!expect_holding(target, lines[i], grants[i], expected[i], "after stashes from two slices")) return false;
+    }
+    if (!expect_completed(bench, requests, shared_requester, lines[0], "after stashes from two slices") ||
+        !expect_completed(bench, requests, unique_requester, lines[1], "after stashes from two slices"))
+      return false;
+
+    // The foreign stashes, one under the HTID of each of the slice's offers
+    const std::vector<ForeignHome::Stash>& placed = foreign.stashes();
+    if (!expect_count(long(placed.size() - first_foreign), stashes, "foreign offers", "stashes from two slices"))
+      return false;
+    for (size_t i = first_foreign; i < placed.size(); i++) {
+      const ForeignHome::Stash& stash = placed[i];
+      std::vector<Seen> twin = snoops.offers(stash.line, mark, target->id());
+      if (twin.size() != 1 || twin[0].htid != stash.htid)
+        checker().error("round %d: foreign offer of line %010llx has htid %u, which no offer of the slice to the "
+                        "line carried", round, (unsigned long long)stash.line, stash.htid);
+      if (!stash.accepted || !stash.data_sent || !stash.acked)
+        checker().error("round %d: foreign stash of line %010llx %s", round, (unsigned long long)stash.line,
+                        !stash.accepted ? "was declined" : !stash.data_sent ? "got no CompData" : "was not acknowledged");
+      if (checker().failed()) return false;
+      if (!expect_holding(target, foreign.key(stash.line), stash.grant, stash.data, "after a foreign stash"))
+        return false;
+    }
+
+    // T answered each home only for its own offers: a SnpResp and a CompAck for each
+    if (!expect_count(foreign.responses() - responses, 2 * stashes, "RSP flits at the foreign home",
+                      "stashes from two slices"))
+      return false;
+    if (!expect_count(target->offers_accepted - accepted, 2 * stashes, "offers accepted", "stashes from two slices"))
+      return false;
+    if (!expect_count(bench.memory.writes - writes, 0, "memory writes", "stashes from two slices")) return false;
+    if (!expect_counts(bench, 0, counts, stashes, 0, 0, "stashes from two slices")) return false;
+  }
+
+  uint32_t count = bench.apb_read(REG_ERR_COUNT);
+  uint32_t first = bench.apb_read(REG_ERR_FIRST);
+  if (count != 0 || first != 0)
+    checker().error("stashes from two slices: ERR_COUNT reads %08x and ERR_FIRST %08x, expected no error", count,
+                    first);
+  if (checker().failed()) return false;
   return bench.drain();
 }
 

@@ -9,6 +9,7 @@ namespace rb {
 bool stash_decline_upgrade(Testbench& bench, const Options& options);
 bool stash_decline_dirty_owner(Testbench& bench, const Options& options);
 bool stash_open_offers(Testbench& bench, const Options& options);
+bool stash_two_slices(Testbench& bench, const Options& options);
 bool stash_forward_txn(Testbench& bench, const Options& options);
 bool stash_write_stale_target(Testbench& bench, const Options& options);
 bool stash_from_owner(Testbench& bench, const Options& options);

@@ -2053,6 +2053,7 @@ const Test tests[] = {
     {"stash_decline_upgrade", stash_decline_upgrade, false},
     {"stash_decline_dirty_owner", stash_decline_dirty_owner, false},
     {"stash_open_offers", stash_open_offers, false},
+    {"stash_two_slices", stash_two_slices, false},
     {"stash_forward_txn", stash_forward_txn, false},
     {"stash_write_stale_target", stash_write_stale_target, false},
     {"stash_from_owner", stash_from_owner, false},
