@@ -285,11 +285,11 @@ and every row below was taken into the plan. Tests named ``stash_*`` and
      - T takes a ``txn_id`` of its own when it accepts and returns it in the
        accepting SnpResp. The home uses it in the CompData and as
        ``fwd_txn_id`` of the forward.
-     - ``stash_open_offers`` (four offers open at one T under four HTIDs,
-       matched by ``txn_id`` in the agent model); ``stash_forward_txn`` (a
-       forward to T while T's own read with R's ``txn_id`` is open). Offers
-       from two slices are not tested, because the testbench drives one
-       slice.
+     - ``stash_two_slices`` (offers from the slice and from a stand-in home
+       of another slice open at one T under equal HTIDs, matched by
+       ``txn_id`` in the agent model); ``stash_open_offers`` (four offers
+       open at one T under four HTIDs); ``stash_forward_txn`` (a forward to
+       T while T's own read with R's ``txn_id`` is open)
    * - T drops a clean copy silently and accepts the offer of a write stash
        before the stash's SnpUnique reaches it. T gets CompData(M) and memory
        is not written. T then answers the late SnpUnique with the dirty data,

@@ -174,9 +174,6 @@ Limits
 * The snoop engine counts a SnpResp from any target still owed, so an answer
   that comes before its snoop has left is taken. This relies on the rule
   that an agent answers only a snoop it has received.
-* Stash offers from two slices to one agent are not tested, because the
-  testbench drives one slice. ``stash_open_offers`` holds several offers
-  open at one agent within the slice instead.
 * The protocol model checks one line, not the two that the requirements
   ask for. With symmetry over agents and lines and packed states, a
   two-line run was stopped after five minutes at 1.63 million states with
@@ -186,8 +183,7 @@ Limits
   back-invalidation, agent ReadUnique and more than one stash per line, to
   finish within five minutes. A run by hand with back-invalidation and agent
   ReadUnique found no error in 401 s, and a run with several stashes per line
-  was stopped after 20 minutes with no error found. Matching stash txn_ids
-  across slices lies outside a model of one slice.
+  was stopped after 20 minutes with no error found.
 * ``make model`` runs the pipeline model with a drain of 4 cycles and a
   commit window of 3, the shortest its pipeline allows, not the RTL's 6 and
   6; a run by hand with 6 and 6 found no error in 568 s. At its

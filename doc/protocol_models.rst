@@ -689,7 +689,7 @@ It also leaves out what needs more than one slice, or registers.
 * ``txn_id`` values are not modeled, so the home's use of the ``txn_id``
   that T returns when it accepts is not checked. A mix-up needs offers from
   two slices, or a forward whose ``txn_id`` equals one of T's own, and the
-  testbench covers it.
+  testbench covers both (``stash_two_slices``, ``stash_forward_txn``).
 * Sets, partitions and the cross-partition stash bit are only the free drop
   above. The counters are not modeled.
 * A failed memory read in a partial write stash, a target that names no

@@ -95,7 +95,10 @@ runs one test per call. Agents keep their own MOESI state, evict and write
 back at random and answer snoops from their writeback buffers. The mesh model
 adds latency, random delay and withheld link credits where a test asks for a
 congested mesh. The memory model has random latency and backpressure on
-every AXI channel and can return errors.
+every AXI channel and can return errors. A test can add a stand-in home of
+another slice, which offers agents stashes of its own lines and takes their
+answers to those offers, as a mesh routes an answer to the home that sent the
+snoop.
 
 The reference model is told of every request, answer, snoop, memory access
 and agent state change, and checks the following:
@@ -316,6 +319,14 @@ stash counters of their partitions step exactly as the case requires.
    * - ``stash_open_offers``
      - Four stashes name one T while T's snoops are held, so four offers are
        open under four HTIDs. Every line is placed in E with its data.
+   * - ``stash_two_slices``
+     - A StashOnceShared, a StashOnceUnique and a write stash name T, and a
+       stand-in home of another slice offers T lines with the same line
+       numbers under the same HTIDs while the slice's offers are open. The
+       foreign offers reach T behind the slice's (T's snoops held) or ahead
+       of them. T accepts all six and ends with every line in its granted
+       state and data. Each home gets only T's answers to its own offers,
+       the counters step by three placed, and no error is logged.
    * - ``stash_forward_txn``
      - R and T have the same next ``txn_id``. T's own read waits on a
        1,500-cycle memory while R's StashOnceShared is forwarded to T by a
@@ -841,9 +852,8 @@ What is not covered
   shorter drain and commit window than the RTL (see the known issues).
 * Reset is tested for the whole slice only, because the slice has one clock
   domain and one reset.
-* Offers from two slices to one agent are not tested, because the testbench
-  drives one slice. ``stash_open_offers`` holds several offers open at one
-  agent within the slice instead.
+* The second home of ``stash_two_slices`` is a model that only offers
+  stashes. Requests, snoops and forwards for other slices are not modeled.
 * ``ERR_BAD_STASH`` has no cover point. ``stash_bad_target`` checks its
   logging.
 * ``stash_full_set`` runs on the default build only, because it needs more
