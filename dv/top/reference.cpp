@@ -1013,6 +1013,20 @@ bool Reference::decide_io(RefLine& state, uint64_t address, IoWrite& write, unsi
   return stash.active;
 }
 
+// A miss whose set may have had no free way may still be dropped by the home, so its offer is not awaited
+long Reference::open_stashes() const {
+  long open = 0;
+  for (auto& [address, state] : lines_) {
+    const StashTxn& stash = state.stash;
+    if (!stash.active || stash.dropped) continue;
+    bool offer_due = !stash.offer_sent && !stash.room_unknown;
+    bool unanswered = stash.offer_sent && !stash.offer_arrived;
+    bool unacked = stash.accepted && !stash.target_acked;
+    open += offer_due || unanswered || unacked;
+  }
+  return open;
+}
+
 // A miss whose room was open counts as dropped once R is done and no offer came before another transaction
 bool Reference::resolve_room(RefLine& state, uint64_t address, uint64_t now) {
   (void)address;

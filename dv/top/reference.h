@@ -189,6 +189,8 @@ class Reference {
   long stash_total(StashCount kind) const;
   long stash_reason(const std::string& reason) const;  // drops for one reason
   bool stash_active(uint64_t line) const;
+  // Stashes with an offer still to come, an offer not yet answered, or a CompData not yet acknowledged
+  long open_stashes() const;
 
   // Memory
   void memory_read(uint64_t pa);

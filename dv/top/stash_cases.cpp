@@ -182,18 +182,9 @@ bool ports_idle(Testbench& bench) {
   return true;
 }
 
-// Every agent, port, channel and memory access idle for a while, so every stash has finished. A stash is quiet at
-// the ports between its last snoop answer and its offer, and after R's CompAck the testbench counts nothing open, so
-// one quiet cycle is not enough.
+// Every agent, port, channel and memory access idle and every stash finished
 bool settle_all(Testbench& bench, const char* what, uint64_t limit = 5000) {
-  constexpr uint64_t quiet_cycles = 100;
-  uint64_t since = 0;
-  return bench.run_until(
-      [&] {
-        since = bench.quiet() ? since + 1 : 0;
-        return since > quiet_cycles;
-      },
-      limit, what);
+  return bench.run_until([&] { return bench.quiet(); }, limit, what);
 }
 
 bool directed(Testbench& bench, Agent* agent, uint64_t line, ReqOp op, const char* what) {
@@ -514,17 +505,18 @@ bool stash_open_offers(Testbench& bench, const Options& options) {
     std::vector<Agent*> requesters;
     std::vector<LineData> expected;
 
-    // The second requester holds its line in E, so its StashOnceUnique snoops it before the offer
+    // The second requester holds its line in E, so its StashOnceUnique snoops it before the offer. Its read comes
+    // first, because the slice is not quiet while an offer waits at T.
+    for (int i = 0; i < stashes; i++) {
+      requesters.push_back(bench.agents[(11 + stashes * round + i) % AGENTS]);
+      lines.push_back(fresh_line(bench, unsigned(80 + stashes * round + i)));
+      expected.push_back(bench.memory.read_line(pa(bench, lines[i])));
+    }
+    if (!directed(bench, requesters[1], lines[1], ReqOp::READ_SHARED, "a read by the requester")) return false;
     hold_snoops(bench, target, true);
     for (int i = 0; i < stashes; i++) {
-      Agent* requester = bench.agents[(11 + stashes * round + i) % AGENTS];
-      uint64_t line = fresh_line(bench, unsigned(80 + stashes * round + i));
       ReqOp kind = i % 2 ? ReqOp::STASH_ONCE_UNIQUE : ReqOp::STASH_ONCE_SHARED;
-      if (i == 1 && !directed(bench, requester, line, ReqOp::READ_SHARED, "a read by the requester")) return false;
-      lines.push_back(line);
-      requesters.push_back(requester);
-      expected.push_back(bench.memory.read_line(pa(bench, line)));
-      queue_stash(requester, line, kind, unsigned(target->id()));
+      queue_stash(requesters[i], lines[i], kind, unsigned(target->id()));
     }
     if (!bench.run_until([&] { return target->held_snoops() == size_t(stashes); }, 2000,
                          "every offer waiting at the target"))
@@ -653,9 +645,9 @@ bool stash_two_slices(Testbench& bench, const Options& options) {
       if (twin.size() != 1 || twin[0].htid != stash.htid)
         checker().error("round %d: foreign offer of line %010llx has htid %u, which no offer of the slice to the "
                         "line carried", round, (unsigned long long)stash.line, stash.htid);
+      const char* missing = !stash.accepted ? "was declined" : !stash.data_sent ? "got no CompData" : "has no CompAck";
       if (!stash.accepted || !stash.data_sent || !stash.acked)
-        checker().error("round %d: foreign stash of line %010llx %s", round, (unsigned long long)stash.line,
-                        !stash.accepted ? "was declined" : !stash.data_sent ? "got no CompData" : "was not acknowledged");
+        checker().error("round %d: foreign stash of line %010llx %s", round, (unsigned long long)stash.line, missing);
       if (checker().failed()) return false;
       if (!expect_holding(target, foreign.key(stash.line), stash.grant, stash.data, "after a foreign stash"))
         return false;

@@ -642,7 +642,7 @@ bool Testbench::quiet() const {
     if (master->busy()) return false;
   return req_.pending() == 0 && rsp_in_.pending() == 0 && dat_in_.pending() == 0 && snp_.pending() == 0 &&
          rsp_out_.pending() == 0 && dat_out_.pending() == 0 && direct_.pending() == 0 && memory.outstanding() == 0 &&
-         reference_->outstanding() == 0 && (!foreign_home || foreign_home->quiet());
+         reference_->outstanding() == 0 && (!foreign_home || foreign_home->quiet()) && reference_->open_stashes() == 0;
 }
 
 void Testbench::stop_traffic() {
