@@ -7,12 +7,6 @@ namespace rb {
 ForeignHome::ForeignHome(AgentHost& host, std::vector<Agent*>& agents, unsigned slice)
     : host_(host), agents_(agents), slice_(slice) {}
 
-void ForeignHome::clear() {
-  stashes_.clear();
-  flights_.clear();
-  responses_ = 0;
-}
-
 std::string ForeignHome::describe(const Stash& stash) const {
   char text[160];
   snprintf(text, sizeof(text), "%s of slice %u line %010llx to agent %d (htid %u)",

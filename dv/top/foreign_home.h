@@ -43,7 +43,6 @@ class ForeignHome {
   // RSP flits that agents address to this home, as they send them
   void receive_rsp(int agent, const RspFlit& flit, const Meta& meta);
   void tick();
-  void clear();
 
   // An offer unsent, unanswered, or accepted and not yet acknowledged, or a flit still in flight
   bool quiet() const;
