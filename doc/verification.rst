@@ -825,7 +825,14 @@ Planted faults
 the old and new text and the test that must catch it. ``make mutants``
 applies each to a copy of the RTL and runs its test, which must fail.
 ``dv/mutants/draw.sh`` draws the lines once with ``shuf`` across the units
-and picks each fault from a fixed list of operators.
+and picks each fault from a fixed list of operators. Later draws only add
+rows. With ``--since`` a draw keeps to the lines added or changed after a
+given commit, which is how the rows of the stash RTL were drawn.
+
+A row that survives and that no legal stimulus can catch goes into
+``dv/mutants/waived.tsv`` with its reason. ``make mutants`` counts such a
+row as waived rather than failed, and fails if the list holds more than two
+rows. The two waived rows are described in the known issues.
 
 What is not covered
 -------------------
