@@ -623,8 +623,7 @@ follows these rules.
 Stashing model
 --------------
 
-``dv/murphi/stash.m`` checks stashing into a named agent's cache, the first
-feature planned after release 1.0, before its RTL is written. It carries
+``dv/murphi/stash.m`` checks stashing into a named agent's cache. It carries
 the protocol model's rules for one line and adds the three stash requests,
 the offer to the target and the home's drop and decline rules. A producer R
 names a target agent T. The home decides the stash once, with T as the
@@ -813,10 +812,10 @@ values and two slices, so this model cannot show it.
        takes CompData(M) with the I/O data while A1's SnpUnique is still
        in flight, so A1 still holds the old line.
    * - The StashOnce completion carries no grant
-     - The Comp grants I and R takes that state.
+     - The completion grants I and R takes that state.
      - memory read returns stale data (43,202 states)
      - A1 reads the line and stores, so it holds M. A1 sends a StashOnce
-       that the home drops, and drops its dirty copy on the Comp(I). A1's
+       that the home drops, and drops its dirty copy on the completion. A1's
        next ReadShared is served from stale memory. With the home's free
        drop removed, the same happens to a StashOnce that names A1 itself
        (15,011 states).
@@ -829,8 +828,9 @@ memory for A1 (8,371 states). With StashOnce requests left out as well, a
 write stash naming A2 while A1 holds M gives A2 CompData(M) before A1 is
 invalidated, and two dirty copies exist (1,288 states).
 
-The review's own trace for the last finding, a Comp(I) that passes the
-SnpSharedFwd of a placed stash, is a longer path to the same error.
+The review's own trace for the last finding, a completion granting I that
+passes the SnpSharedFwd of a placed stash, is a longer path to the same
+error.
 
 Decisions
 ^^^^^^^^^
@@ -859,9 +859,11 @@ The architecture notes leave these points open, and the model fixes them.
 * A declined StashOnceShared has moved no data and writes nothing to
   memory. A declined StashOnceUnique writes the dirty data that came home,
   and a declined write stash writes its line.
-* A declined partial write stash writes the whole merged line, which the
-  home already holds. Memory ends as the masked write of the plain
-  WriteUniquePtl would leave it.
+* In the model a declined partial write stash writes the whole merged line,
+  which the home already holds, so memory ends as the masked write of the
+  plain WriteUniquePtl would leave it. The slice writes the whole line only
+  when dirty data came, and otherwise makes the masked write of the I/O
+  bytes, with the same result in memory.
 * The offer and T's answer to it use T's SNP and RSP paths like any snoop.
   Because the offer waits for every other answer, T never has another snoop
   or answer of the same line in flight.
@@ -874,43 +876,49 @@ The architecture notes leave these points open, and the model fixes them.
 Cases found
 ^^^^^^^^^^^
 
-The model found no fault in the stashing rules. Its first run stopped on an
-invariant of the model that was written too tightly: an agent that has
-accepted an offer was required to be the accepted target while its
-accepting answer was still in flight. The invariant now allows for that
-answer.
+The model found no fault in the stashing rules. It stopped once on one of
+its own invariants, which required an agent that had accepted an offer to
+be the accepted target while the accepting answer was still in flight. The
+invariant allows for that answer.
 
-The traces of the review findings above become directed top-level tests
-when the stashing RTL is written. None of them exists yet.
+Each trace of the review findings above is run at the slice's ports by a
+directed top-level test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 38 22
 
    * - Stimulus
      - Expected outcome
+     - Test
    * - A0 and A1 share the line. An I/O write stash names A1, and A1 sends
        CleanUnique right after it, so that it arrives behind the stash.
      - A1 declines the offer. A1's CleanUnique is served as a ReadUnique
        with CompData(E) holding the I/O data, and A1 never gets a Comp for
        it. Memory holds the I/O data.
+     - ``stash_decline_upgrade``
    * - A1 holds E. An I/O write stash names A1, with the SNP path to A1
        slow.
      - The offer reaches A1 only after A1's SnpResp to the SnpUnique. A1
        may accept and then holds M with the I/O data.
+     - ``stash_write_slow_holder``
    * - A2 holds M. A0 sends StashOnceUnique naming A1, with A2's snoop
        answer held back.
      - The offer reaches A1 only after A2's SnpRespData. An accepting A1
        gets CompData(M) with A2's data, and memory is not read.
+     - ``stash_unique_held_owner``
    * - A1 holds M. An I/O write stash names A2, with A1's snoop answer held
        back.
      - The offer reaches A2 only after A1's answer. An accepting A2 gets
        CompData(M) with the I/O data, and A1 ends in I.
+     - ``stash_write_held_owner``
    * - A1 holds M and sends a StashOnce that the home drops (naming A1
        itself, or naming an agent outside its partition).
-     - A1 gets a Comp, keeps M and its data, and a later ReadShared from
-       A0 gets A1's data by a forward.
+     - A1 gets a StashDone, keeps M and its data, and a later ReadShared
+       from A0 gets A1's data by a forward.
+     - ``stash_dropped_owner``
    * - A1 holds M and sends StashOnceShared naming A2, with the SNP path to
-       A1 slow, so that the Comp reaches A1 first.
+       A1 slow, so that the StashDone reaches A1 first.
      - A1 keeps M until the SnpSharedFwd, then forwards to A2 and holds O.
        A2 gets CompData(S) with A1's data.
+     - ``stash_shared_owner_slow``
