@@ -1426,7 +1426,7 @@ Stash requests
 A stash is decided in its line's arrival order like any request, with T as
 the grantee. The decision writes the new entry with T in it before T
 has seen the offer, so the filter is never written from a snoop answer. Four
-conditions, all read at the decision, drop a stash:
+conditions drop a stash:
 
 * T's bit is already set. This applies to StashOnceShared and
   StashOnceUnique only. A write stash snoops T as it snoops every other
@@ -1436,12 +1436,13 @@ conditions, all read at the decision, drop a stash:
   stash never takes a victim, so one partition's stashes never
   back-invalidate another partition's lines.
 * T is in a partition other than the requester's, and the requester's
-  partition has its bit in ``STASH_CROSS`` clear. Both partitions are read
-  from the map registers at the decision.
+  partition has its bit in ``STASH_CROSS`` clear.
 
-The partition registers are sampled one cycle ahead of the decision, as the
-request enters it. A register write that completes in the cycle before a
-stash's decision is therefore not yet seen by that stash.
+T's bit and the set are read at the decision. The partition check samples
+``AGENT_MAP``, ``IO_MAP`` and ``STASH_CROSS`` one cycle before the decision,
+as the request enters it. A register write that completes in the cycle
+before a stash's decision is therefore not yet seen by that stash, and a
+write applies to every stash decided from the second cycle after it.
 
 A dropped stash runs as its plain form. A StashOnce gets its StashDone and
 nothing else, and a write stash is decided as a WriteUniqueFull or
@@ -1548,11 +1549,12 @@ When T declines, the tracker replays the request once by its HTID before it
 finishes, which is the one case of a transaction decided twice. The second
 decision removes T from the entry as an Evict by T would, and a way whose
 entry becomes I is freed. The line stays with the stash's transaction until
-then, so no later request is decided on an entry that still holds T. Without the replay, a CleanUnique or WriteBack of T's waiting
-behind the stash would be answered as if T still held the line. A reference
-model removes T when it sees the decline, before it decides the next request
-for the line. The replay waits in the replay queue as a parked tracker's
-retry does, and the replay bound under Progress bounds covers it.
+then, so no later request is decided on an entry that still holds T.
+Without the replay, a CleanUnique or WriteBack of T's waiting behind the
+stash would be answered as if T still held the line. A reference model
+removes T when it sees the decline, before it decides the next request for
+the line. The replay waits in the replay queue as a parked tracker's retry
+does, and the replay bound under Progress bounds covers it.
 
 A decline leaves memory as current as the plain request would. A
 StashOnceUnique writes the dirty data it collected as a full line, because
@@ -2015,6 +2017,16 @@ The cases below are where requests can meet on one line or one resource.
        T's bit is set and declined otherwise. A request that T sends after
        its CompAck for an accepted stash is decided on the entry that holds
        T.
+   * - StashOnce and its requester's next request for the line
+     - R may send its next request for the line once it has answered its
+       StashDone with CompAck, while the stash is still open. The request
+       waits behind the stash and is decided once the stash has finished,
+       on the entry that the stash left, or that the replay left when T
+       declined. Until then R answers the stash's snoops from its current
+       state, and a WriteBack of R's answers them from the written-back
+       copy and then ends as under WriteBack crossing a snoop. A
+       CleanUnique whose copy the stash's SnpUnique took is served as under
+       Upgrade whose copy is invalidated in flight.
    * - Two stashes to one line
      - Arrival order decides. After a placed stash T's bit is set, so a
        later StashOnce to the same T is dropped, and a later write stash
@@ -2025,6 +2037,15 @@ The cases below are where requests can meet on one line or one resource.
    * - Stash and an I/O read
      - Arrival order decides. A ReadOnce behind a stash is decided on the
        entry that the stash left, so it snoops T when that entry is U(T).
+   * - Stash and a plain I/O write
+     - Arrival order decides. A WriteUniqueFull or WriteUniquePtl behind a
+       stash is decided on the entry that the stash, or its decline replay,
+       left. It sends SnpUnique to every holder, T included when the stash
+       was placed, and leaves the line I. Dirty data from T is dropped by a
+       WriteUniqueFull and merged under the byte mask by a WriteUniquePtl,
+       as for any other holder. A stash behind a plain write is decided
+       from I, and a memory read it makes returns the written data (see
+       Memory read after write).
    * - Stash and an Atomic
      - Arrival order decides. An Atomic behind a placed stash snoops T with
        the other holders and leaves the line I. A stash behind an Atomic is
@@ -2042,9 +2063,9 @@ The cases below are where requests can meet on one line or one resource.
        placed line can later be a victim like any other, and T then gets a
        SnpUnique.
    * - Stash and a write to the map or ``STASH_CROSS``
-     - The partition check reads the registers at the decision, so a write
-       applies to every stash decided from the second cycle after it,
-       including one that arrived earlier and waited behind other requests.
+     - The partition check uses the registers as sampled for the stash's
+       decision (see Stash requests), so a write also applies to a stash
+       that arrived before it and waited behind other requests.
 
 Every credited request completes exactly once. The completion is the
 CompData, Comp or StashDone to the requester, or for a WriteBack with r = 1
@@ -2057,9 +2078,10 @@ Two bounds hold whatever new traffic does. Both count cycles of the slice
 clock.
 
 * Replays. When the transaction ahead of a pending-list head finishes, its
-  owner hands the head off to the replay queue. Each owner has at most one
-  hand-off or retry queued, and the replay queue is served ahead of new
-  requests. A hand-off or a parked tracker's retry is therefore issued
+  owner hands the head off to the replay queue. A parked tracker's retry
+  and a declined stash's replay enter the same queue. Each owner has at
+  most one hand-off, retry or decline replay queued, and the replay queue
+  is served ahead of new requests. Each of the three is therefore issued
   into the pipeline within ``HTIDS`` + 2 cycles of being offered (146 at
   the default build), not counting the cycles in which the pipeline is
   held.
