@@ -119,9 +119,10 @@ of logic in ``rb_home_slice`` itself are timed only by synthesis.
 Coverage
 --------
 
-* ``make coverage`` passes with 100.0 % (3695 of 3696) of lines and 99.8 % (1587 of 1590) of
-  branches over ``rtl/`` and every one of the 160 cover points
-  reached. What it misses is listed in ``misses.txt`` of its build folder.
+* ``make coverage`` passes with 100.0 % (3695 of 3696) of lines and
+  99.8 % (1587 of 1590) of branches over ``rtl/`` and every one of the 160
+  cover points reached. What it misses is listed in ``misses.txt`` of its
+  build folder.
 * Two arms of the copy-back machine into DONE stay missed: from its wait
   for a clean CopyBack and from its wait for the memory port to take a
   dirty one. Its DONE state is reached from the wait for CompAck.
@@ -167,10 +168,16 @@ Limits
 * One I/O port streams whole-line writes at 0.726 lines per cycle
   (``io_write_stream``). The memory port keeps at most 16 writes
   outstanding, as the interface allows, and the memory model answers each
-  after 2 to 30 cycles, so each write holds its slot for about 22 cycles. A run by hand with a 2-cycle write latency streamed 1.003 lines
-  per cycle over 3,000 cycles. Before the memory port's W stage grew from
-  two lines to three, the stream was 0.650 lines per cycle, because the
-  stage took two writes in three cycles.
+  after 2 to 30 cycles, so each write holds its slot for about 22 cycles. A
+  run by hand with a 2-cycle write latency streamed 1.003 lines per cycle
+  over 3,000 cycles. Before the memory port's W stage grew from two lines to
+  three, the stream was 0.650 lines per cycle, because the stage took two
+  writes in three cycles.
+* One I/O port streams write stashes of whole idle lines at 0.499 lines per
+  cycle (``io_stash_stream``), against 0.726 for plain whole-line writes.
+  For each line the inbound RSP channel carries two flits, the target's
+  answer to the offer and its CompAck, so one RSP channel limits the stream
+  to about 0.5 lines per cycle.
 * An I/O read burst of several lines starts on R once its first line is in.
   If a later line of it is slow (snooped out of a cluster, or queued behind a
   hot line), R waits for that line, and bursts of other IDs wait behind it,
@@ -204,7 +211,6 @@ Limits
   6; a run by hand with 6 and 6 found no error in 568 s. At its
   size the model is not expected to reach a way-wait tracker woken by a
   free, which only ``way_wait_wake`` checks.
-
 * The reference model of the top-level testbench applies a stash's
   decision when it first sees the StashDone, snoop or offer of the stash,
   so it reads its copies of the partition maps and ``STASH_CROSS`` a few
