@@ -3,9 +3,9 @@ Design review
 
 We reviewed the plan before design work by working concrete cases through
 it, recomputing its budgets, and keeping only faults that a case showed. A
-second pass on the fixed plan found four more. Each row below is a serious
-finding with the fix taken into the design, and the tests or runs that
-cover it.
+second pass on the fixed plan found four more. Each row gives the failing
+case and its severity, the fix taken into the design, and the tests or runs
+that cover it.
 
 Ordinary operation
 ------------------
@@ -312,7 +312,8 @@ and every row below was taken into the plan. Tests named ``stash_*`` and
    * - The partition check at the ingress misses a register change made while
        the stash waits behind other requests for its line.
      - minor
-     - The check reads the map and ``STASH_CROSS`` at the decision.
+     - The check samples the map and ``STASH_CROSS`` one cycle before the
+       decision, not at the ingress.
      - ``stash_cross_partition`` (the bit cleared and set while a stash waits
        behind a held read); the map writes under traffic in the filter test
    * - A stash whose target is its own requester has no defined outcome.
