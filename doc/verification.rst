@@ -345,7 +345,7 @@ stash counters of their partitions step exactly as the case requires.
    * - ``stash_cross_partition``
      - R and T are in different partitions. R's StashOnceShared waits behind
        a read whose forward is held, and ``STASH_CROSS`` is cleared or set
-       meanwhile. The stash follows the bit as it is at the decision.
+       meanwhile. The stash follows the bit as the partition check samples it.
    * - ``stash_self_target``
      - Both StashOnce kinds name their requester, from I, S, E, O and M.
        StashDone only, no snoop, and no state changes.

@@ -890,7 +890,7 @@ bool stash_from_owner(Testbench& bench, const Options& options) {
 // CROSS-PARTITION BIT WRITTEN WHILE A STASH WAITS
 // R and T are in different partitions. R's StashOnceShared waits behind a ReadShared whose forward is held at the
 // line's owner. STASH_CROSS of R's partition is written while the stash waits: cleared, the stash must be dropped,
-// and set, it must be placed, because the check reads the bit at the decision.
+// and set, it must be placed, because the write lands long before the stash is decided.
 bool stash_cross_partition(Testbench& bench, const Options& options) {
   (void)options;
   if (!start(bench)) return false;
