@@ -246,7 +246,7 @@ module that holds them.
        ``link_credit_error``, ``req_link_overrun``, ``stray_answers``,
        ``bad_atomic``, ``ecc_inject``, ``io_refusals``, ``bad_credit_return``,
        ``stash_bad_target``, ``stash_read_error``
-     - ``LoggedEccCorrected`` to ``LoggedIo``, one per error code up to 10,
+     - ``LoggedEccCorrected`` to ``LoggedBadStash``, one per error code,
        ``CorrectedErrorUnderSameSetUpdate``, ``UncorrectableError``
    * - Performance targets
      - ``filter_hit``, ``miss_stream``, ``hot_line``, ``partitions``,
@@ -412,11 +412,16 @@ stash counters of their partitions step exactly as the case requires.
        occur, and the counters must equal the model's.
 
 The stash machines carry cover points of their own in the RTL:
-``c_forward_served``, ``c_forward_failed``, ``c_dirty_to_target``,
-``c_dirty_declined`` and ``c_requester_acks_last`` in ``rb_trk_stash``,
-``c_offer_accepted``, ``c_offer_declined_merged``, ``c_stash_read_failed``
-and ``c_stash_line_read`` in ``rb_trk_io``, and ``SideJobsBothWait`` in the
-snoop engine.
+
+* ``rb_trk_stash``: ``c_forward_served``, ``c_forward_failed``,
+  ``c_dirty_to_target``, ``c_memory_to_target`` (an accepted StashOnce whose
+  CompData carries a line read from memory, after no forward or a failed
+  one), ``c_dirty_declined`` and ``c_requester_acks_last``.
+* ``rb_trk_io``: ``c_offer_accepted``, ``c_offer_accepted_merged`` and
+  ``c_offer_declined_merged`` (a partial write stash whose I/O bytes were
+  merged over dirty snoop data, accepted or declined),
+  ``c_stash_read_failed`` and ``c_stash_line_read``.
+* The snoop engine: ``SideJobsBothWait``.
 
 Cover points
 ------------
@@ -861,7 +866,5 @@ What is not covered
   domain and one reset.
 * The second home of ``stash_two_slices`` is a model that only offers
   stashes. Requests, snoops and forwards for other slices are not modeled.
-* ``ERR_BAD_STASH`` has no cover point. ``stash_bad_target`` checks its
-  logging.
 * ``stash_full_set`` runs on the default build only, because it needs more
   agents than a set has ways.

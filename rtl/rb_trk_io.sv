@@ -253,7 +253,8 @@ module rb_trk_io
 
 
   `RB_COVER(c_offer_accepted, offer_end && accept)
-  `RB_COVER(c_offer_declined_merged, offer_end && !accept && merged_q)
+  `RB_COVER(c_offer_accepted_merged, offer_end && accept && merged_q && partial_q)
+  `RB_COVER(c_offer_declined_merged, offer_end && !accept && merged_q && partial_q)
   `RB_COVER(c_stash_read_failed, failed_o)
   `RB_COVER(c_stash_line_read, state_q == IO_MEM_REQ && stash_q)
 endmodule

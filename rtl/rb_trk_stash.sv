@@ -250,6 +250,7 @@ module rb_trk_stash
   `RB_COVER(c_forward_served, forward_end && !snp_fwd_failed_i)
   `RB_COVER(c_forward_failed, forward_end && snp_fwd_failed_i)
   `RB_COVER(c_dirty_to_target, dat_grant_i && grant_q == ST_M)
+  `RB_COVER(c_memory_to_target, dat_grant_i && !data_q)
   `RB_COVER(c_dirty_declined, mwr_grant_i)
   `RB_COVER(c_requester_acks_last, state_q == STASH_END && rsp_sent_q && !req_acked)
 endmodule

@@ -300,6 +300,7 @@ module rb_cover_slice
   `RB_COVER(LoggedWrongSlice, logged[ERR_WRONG_SLICE])
   `RB_COVER(LoggedBadAtomic, logged[ERR_BAD_ATOMIC])
   `RB_COVER(LoggedIo, logged[ERR_IO])
+  `RB_COVER(LoggedBadStash, logged[ERR_BAD_STASH])
 
   `RB_COVER(IoReadRefusedForBurstType, io_refused[2])
   `RB_COVER(IoWriteRefusedForBurstType, io_refused[3])
