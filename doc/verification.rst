@@ -230,7 +230,7 @@ module that holds them.
      - The stash tests below, ``random_stash`` on four builds; ``filter``,
        ``snoop_engine``, ``io_port``, ``regs``
      - ``StashOnceSharedOnI`` to ``WriteUniquePtlStashOnU``, one per stash
-       request and filter state when placed, the drop and decline points
+       request and filter state when offered, the drop and decline points
        of ``rb_cover_stash_filter``, and the stash machine points (see
        Stash tests)
    * - Reset
@@ -456,7 +456,7 @@ top-level test of the default build.
      - Every operation at every size, CAS matching and not
    * - ``rb_cover_stash_filter``
      - ``rb_filter``
-     - Stash request against filter state when placed, each drop reason
+     - Stash request against filter state when offered, each drop reason
        alone, a forward from the requester, a write stash that snoops T,
        a stash across partitions, and decline replays by state, by kind,
        freeing a way or keeping an O owner
@@ -480,6 +480,10 @@ A few points need a note:
 * A snoop crosses a WriteBack or CleanUnique when it leaves the home for the
   requester's line while that request holds an entry and has not started.
   The point is counted per kind of snoop and for back-invalidation snoops.
+* The stash points by request and filter state (``StashOnceSharedOnI`` and
+  the rest) count a stash whose decision sends an offer, whatever the target
+  answers. ``STASH_PLACED`` counts only accepting answers, and the accepts
+  and declines are covered by the stash machine points.
 * ``UpgradeWithoutSnoop`` is a Comp for a CleanUnique with no snoop sent
   under its HTID since it started. ``ReqFlitPastLinkCredit`` is a REQ flit
   in a cycle when every link credit the slice has returned on REQ is already
