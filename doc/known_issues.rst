@@ -122,6 +122,12 @@ Coverage
 * ``make coverage`` passes with 100.0 % (3695 of 3696) of lines and 99.8 % (1587 of 1590) of
   branches over ``rtl/`` and every one of the 160 cover points
   reached. What it misses is listed in ``misses.txt`` of its build folder.
+* The full coverage run above predates three stash points:
+  ``c_memory_to_target``, ``c_offer_accepted_merged`` and ``LoggedBadStash``.
+  We ran only ``stash_bad_target``, ``stash_io_partial_dirty``,
+  ``stash_from_owner`` and ``random_stash`` under coverage since they were
+  added, and each point was reached there. The line and branch figures were
+  not measured again.
 * Two arms of the copy-back machine into DONE stay missed: from its wait
   for a clean CopyBack and from its wait for the memory port to take a
   dirty one. Its DONE state is reached from the wait for CompAck.
