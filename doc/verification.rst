@@ -230,7 +230,7 @@ module that holds them.
      - The stash tests below, ``random_stash`` on four builds; ``filter``,
        ``snoop_engine``, ``io_port``, ``regs``
      - ``StashOnceSharedOnI`` to ``WriteUniquePtlStashOnU``, one per stash
-       request and filter state when placed, the drop and decline points
+       request and filter state when offered, the drop and decline points
        of ``rb_cover_stash_filter``, and the stash machine points (see
        Stash tests)
    * - Reset
@@ -246,7 +246,7 @@ module that holds them.
        ``link_credit_error``, ``req_link_overrun``, ``stray_answers``,
        ``bad_atomic``, ``ecc_inject``, ``io_refusals``, ``bad_credit_return``,
        ``stash_bad_target``, ``stash_read_error``
-     - ``LoggedEccCorrected`` to ``LoggedIo``, one per error code up to 10,
+     - ``LoggedEccCorrected`` to ``LoggedBadStash``, one per error code,
        ``CorrectedErrorUnderSameSetUpdate``, ``UncorrectableError``
    * - Performance targets
      - ``filter_hit``, ``miss_stream``, ``hot_line``, ``partitions``,
@@ -412,11 +412,16 @@ stash counters of their partitions step exactly as the case requires.
        occur, and the counters must equal the model's.
 
 The stash machines carry cover points of their own in the RTL:
-``c_forward_served``, ``c_forward_failed``, ``c_dirty_to_target``,
-``c_dirty_declined`` and ``c_requester_acks_last`` in ``rb_trk_stash``,
-``c_offer_accepted``, ``c_offer_declined_merged``, ``c_stash_read_failed``
-and ``c_stash_line_read`` in ``rb_trk_io``, and ``SideJobsBothWait`` in the
-snoop engine.
+
+* ``rb_trk_stash``: ``c_forward_served``, ``c_forward_failed``,
+  ``c_dirty_to_target``, ``c_memory_to_target`` (an accepted StashOnce whose
+  CompData carries a line read from memory, after no forward or a failed
+  one), ``c_dirty_declined`` and ``c_requester_acks_last``.
+* ``rb_trk_io``: ``c_offer_accepted``, ``c_offer_accepted_merged`` and
+  ``c_offer_declined_merged`` (a partial write stash whose I/O bytes were
+  merged over dirty snoop data, accepted or declined),
+  ``c_stash_read_failed`` and ``c_stash_line_read``.
+* The snoop engine: ``SideJobsBothWait``.
 
 Cover points
 ------------
@@ -451,7 +456,7 @@ top-level test of the default build.
      - Every operation at every size, CAS matching and not
    * - ``rb_cover_stash_filter``
      - ``rb_filter``
-     - Stash request against filter state when placed, each drop reason
+     - Stash request against filter state when offered, each drop reason
        alone, a forward from the requester, a write stash that snoops T,
        a stash across partitions, and decline replays by state, by kind,
        freeing a way or keeping an O owner
@@ -475,6 +480,10 @@ A few points need a note:
 * A snoop crosses a WriteBack or CleanUnique when it leaves the home for the
   requester's line while that request holds an entry and has not started.
   The point is counted per kind of snoop and for back-invalidation snoops.
+* The stash points by request and filter state (``StashOnceSharedOnI`` and
+  the rest) count a stash whose decision sends an offer, whatever the target
+  answers. ``STASH_PLACED`` counts only accepting answers, and the accepts
+  and declines are covered by the stash machine points.
 * ``UpgradeWithoutSnoop`` is a Comp for a CleanUnique with no snoop sent
   under its HTID since it started. ``ReqFlitPastLinkCredit`` is a REQ flit
   in a cycle when every link credit the slice has returned on REQ is already
@@ -861,7 +870,5 @@ What is not covered
   domain and one reset.
 * The second home of ``stash_two_slices`` is a model that only offers
   stashes. Requests, snoops and forwards for other slices are not modeled.
-* ``ERR_BAD_STASH`` has no cover point. ``stash_bad_target`` checks its
-  logging.
 * ``stash_full_set`` runs on the default build only, because it needs more
   agents than a set has ways.
