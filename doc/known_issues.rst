@@ -223,10 +223,6 @@ Limits
   the replay. The line stays with the stash's transaction until the replay,
   so no request is decided in between, but the model does not check the
   earlier B.
-* At the ways8 build the ``random`` case of the ``filter`` unit test fails
-  its mix check, because it sees no ReadUnique, Evict or ReadOnce decided on
-  an S entry. It fails the same way without stashing. CI runs the unit tests
-  at the default build only.
 
 Planted faults
 --------------

@@ -1582,11 +1582,15 @@ module tb_rb_filter;
 
     // Clean shared lines are rare in random traffic, so every opcode first
     // meets one: O(1){1,2} loses its owner to a WriteBack and leaves S{2}.
+    // These lines go to three sets outside the hot ones, three to a set. A
+    // request parked in their set would be given the way of the next line to
+    // finish, and that line would leave for a BI entry before its opcode.
     foreach (table_ops[i]) begin
-      issue(REQ_READ_SHARED, 3, 100 + i, 1);
-      issue(REQ_READ_SHARED, 3, 100 + i, 2);
-      issue(REQ_WRITE_BACK, 3, 100 + i, 1);
-      issue(table_ops[i], 3, 100 + i, 2 + i % 2);
+      int set = 5 + 8 * (i % 3);
+      issue(REQ_READ_SHARED, set, 100 + i, 1);
+      issue(REQ_READ_SHARED, set, 100 + i, 2);
+      issue(REQ_WRITE_BACK, set, 100 + i, 1);
+      issue(table_ops[i], set, 100 + i, 2 + i % 2);
     end
     wait_idle_pipe();
 
