@@ -48,6 +48,7 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   stash_decline_upgrade stash_decline_dirty_owner stash_open_offers stash_two_slices stash_forward_txn stash_write_stale_target \
   stash_from_owner stash_cross_partition stash_self_target stash_read_error stash_write_slow_holder \
   stash_unique_held_owner stash_write_held_owner stash_dropped_owner stash_shared_owner_slow stash_full_set \
+  stash_handoff_free_way@ways8 stash_double_compack \
   stash_bad_target stash_io_partial_dirty stash_reset stash_counters io_stash_stream \
   $(addprefix layout@,$(BUILDS))
 

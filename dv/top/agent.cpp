@@ -20,6 +20,9 @@ void Agent::reset() {
   free_txn_.clear();
   for (int txn = 0; txn < (1 << TXN_W); txn++) free_txn_.push_back(unsigned(txn));
   held_snoops_.clear();
+  held_acks_.clear();
+  last_ack_ = RspFlit();
+  acks_sent_ = 0;
   stashed_.clear();
   dropped_ = 0;
   reserved_ = shared_ = 0;
@@ -326,6 +329,10 @@ std::string Agent::describe() const {
 }
 
 void Agent::tick() {
+  while (!hold_acks && !held_acks_.empty()) {
+    emit_ack(held_acks_.front().first, held_acks_.front().second);
+    held_acks_.pop_front();
+  }
   while (!hold_snoops && !held_snoops_.empty()) {
     SnpFlit flit = held_snoops_.front();
     held_snoops_.pop_front();
@@ -371,8 +378,26 @@ void Agent::send_ack(const Outstanding& outstanding, unsigned htid) {
   Meta meta;
   meta.request = outstanding.request;
   meta.line = outstanding.line;
+  post_ack(ack, meta);
+}
+
+void Agent::post_ack(const RspFlit& ack, const Meta& meta) {
+  if (hold_acks || !held_acks_.empty()) {
+    held_acks_.emplace_back(ack, meta);
+    return;
+  }
+  emit_ack(ack, meta);
+}
+
+// The reference learns of a close as it enters the mesh, so a held CompAck still counts as open
+void Agent::emit_ack(const RspFlit& ack, const Meta& meta) {
   host_.send_rsp(id_, ack, meta);
-  host_.reference().close_sent(outstanding.request);
+  last_ack_ = ack;
+  acks_sent_++;
+  if (!meta.stash_target)
+    host_.reference().close_sent(meta.request);
+  else if (!meta.foreign)
+    host_.reference().stash_ack_sent(id_, meta.line);
 }
 
 void Agent::receive_rsp(const RspFlit& flit, const Meta& meta) {
@@ -527,8 +552,7 @@ void Agent::receive_dat(const DatFlit& flit, const Meta& meta) {
     out.line = outstanding.line;
     out.stash_target = true;
     out.foreign = foreign;
-    host_.send_rsp(id_, ack, out);
-    if (!foreign) host_.reference().stash_ack_sent(id_, outstanding.line);
+    post_ack(ack, out);
     by_txn_.erase(outstanding.txn);
     by_line_.erase(outstanding.line);
     free_txn_.push_back(outstanding.txn);

@@ -3,6 +3,7 @@
 #include <deque>
 #include <unordered_map>
 #include <unordered_set>
+#include <utility>
 #include <vector>
 
 #include "flits.h"
@@ -72,6 +73,7 @@ class Agent {
   bool hold_shared = false;             // keeps granted shared credits and signals demand
   OfferPolicy offer_policy = OfferPolicy::RANDOM;
   bool hold_snoops = false;             // snoops wait in arrival order until this is cleared
+  bool hold_acks = false;               // CompAcks wait in the agent until this is cleared
 
   void reset();
   void tick();
@@ -87,6 +89,9 @@ class Agent {
   LineData data(uint64_t line) const;   // the held copy, or the written-back one while its WriteBack waits
   bool stash_open(uint64_t line) const; // an accepted stash that has not had its CompData
   size_t held_snoops() const { return held_snoops_.size(); }
+  size_t held_acks() const { return held_acks_.size(); }
+  long acks_sent() const { return acks_sent_; }
+  const RspFlit& last_ack() const { return last_ack_; }  // the last CompAck given to the mesh
   size_t stashed_lines() const { return stashed_.size(); }
   bool busy(uint64_t line) const { return queued_lines_.count(line) || by_line_.count(line); }
   size_t queued() const { return queue_.size() + backlog.size(); }
@@ -132,6 +137,8 @@ class Agent {
   bool issue();
   void finish(const Outstanding& outstanding);
   void send_ack(const Outstanding& outstanding, unsigned htid);
+  void post_ack(const RspFlit& ack, const Meta& meta);
+  void emit_ack(const RspFlit& ack, const Meta& meta);
   void local_actions();
 
   int id_;
@@ -144,6 +151,9 @@ class Agent {
   std::unordered_set<uint64_t> queued_lines_;
   std::deque<unsigned> free_txn_;  // oldest first, so an id is reused as late as possible
   std::deque<SnpFlit> held_snoops_;
+  std::deque<std::pair<RspFlit, Meta>> held_acks_;
+  RspFlit last_ack_;
+  long acks_sent_ = 0;
   std::vector<uint64_t> stashed_;  // accepted lines outside the working set, held or on their way
   size_t dropped_ = 0;
   int reserved_ = 0;

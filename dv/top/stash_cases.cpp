@@ -20,7 +20,7 @@ namespace {
 constexpr uint32_t REG_IRQ_ENABLE = 0x004, REG_ERR_FIRST = 0x008, REG_ERR_INFO = 0x00C, REG_ERR_COUNT = 0x010,
                    REG_AGENT_MAP = 0x080, REG_IO_MAP = 0x0C0, REG_STASH_CROSS = 0x0C4, REG_STASH_PLACED = 0x180,
                    REG_STASH_DECLINED = 0x1A0, REG_STASH_DROPPED = 0x1C0;
-constexpr unsigned ERR_MEM_READ = 3, ERR_IO = 10, ERR_BAD_STASH = 11;
+constexpr unsigned ERR_MEM_READ = 3, ERR_UNEXPECTED = 7, ERR_IO = 10, ERR_BAD_STASH = 11;
 constexpr uint32_t ERR_CLEAR = 1u << 31;
 constexpr unsigned STASH_TARGETS = 1u << STASH_TGT_W;
 
@@ -1339,6 +1339,196 @@ bool stash_full_set(Testbench& bench, const Options& options) {
   if (!expect_counts(bench, 0, counts, 1, 0, 0, when)) return false;
   for (int way = 1; way < FILTER_WAYS; way++)
     if (!expect_state(bench.agents[way], lines[way], Moesi::E, when)) return false;
+  return bench.drain();
+}
+
+// REQUEST BEHIND AN OPEN EVICT IN A FULL SET
+// Every way of a set holds a line in E. One holder evicts its line and keeps its CompAck back, and a request for
+// that line from R arrives while the Evict is open, so it waits on the line. When the Evict finishes the entry is I
+// and its way has no live transaction. A StashOnce must then be offered to T and placed in that way, and a
+// ReadShared or ReadUnique must take it. None may back-invalidate another line of the set.
+bool stash_handoff_free_way(Testbench& bench, const Options& options) {
+  (void)options;
+  if (AGENTS < FILTER_WAYS + 3) {
+    checker().error("stash_handoff_free_way needs %d agents, the build has %d", FILTER_WAYS + 3, AGENTS);
+    return false;
+  }
+  if (!start(bench)) return false;
+  SnoopLog snoops(bench);
+  const unsigned set = 300;
+  Agent* requester = bench.agents[FILTER_WAYS];
+  Agent* target = bench.agents[FILTER_WAYS + 1];
+  answer_offers(target, Offer::ACCEPT);
+
+  std::vector<uint64_t> lines;
+  std::vector<Agent*> holders;
+  for (int way = 0; way < FILTER_WAYS; way++) {
+    lines.push_back(fresh_line(bench, set));
+    holders.push_back(bench.agents[way]);
+    holders[way]->enqueue(QueuedRequest{lines[way], false, ReqOp::READ_SHARED});
+  }
+  if (!settle_all(bench, "filling the set")) return false;
+
+  const ReqOp kinds[] = {ReqOp::STASH_ONCE_SHARED, ReqOp::STASH_ONCE_UNIQUE, ReqOp::READ_SHARED, ReqOp::READ_UNIQUE};
+  for (int round = 0; round < 4; round++) {
+    const ReqOp kind = kinds[round];
+    const bool stash = is_stash_once(kind);
+    Agent* evictor = holders[round];
+    uint64_t line = lines[round];
+    char when[96];
+    snprintf(when, sizeof(when), "after a %s behind an open Evict in a full set", name(kind));
+    for (int way = 0; way < FILTER_WAYS; way++)
+      if (!expect_state(holders[way], lines[way], Moesi::E, "before the Evict")) return false;
+
+    LineData data = bench.memory.read_line(pa(bench, line));
+    StashCounts counts = read_counts(bench, 0);
+    long requests = next_request(bench);
+    size_t mark = snoops.mark();
+
+    // Evict open with its CompAck held
+    evictor->hold_acks = true;
+    evictor->enqueue(QueuedRequest{line, false, ReqOp::EVICT});
+    if (!bench.run_until([&] { return evictor->held_acks() == 1; }, 1000, "the Evict's Comp")) return false;
+
+    // Request arrives and waits on the line
+    if (stash)
+      queue_stash(requester, line, kind, unsigned(target->id()));
+    else
+      requester->enqueue(QueuedRequest{line, false, kind});
+    auto arrived = [&] {
+      const RefRequest* request = find_request(bench, requests, requester->id(), line);
+      return request && request->arrived;
+    };
+    if (!bench.run_until(arrived, 1000, "the request behind the Evict")) return false;
+    if (!bench.run(100)) return false;
+    const RefRequest* waiting = find_request(bench, requests, requester->id(), line);
+    if (waiting->completed)
+      checker().error("%s: agent %d's %s completed while the Evict was open", when, requester->id(), name(kind));
+    if (!expect_no_snoop(snoops, line, mark, "while the Evict is open")) return false;
+
+    evictor->hold_acks = false;
+
+    // A dropped stash would leave the reference waiting for an offer, so it is caught here by name
+    if (stash) {
+      auto done = [&] { return find_request(bench, requests, requester->id(), line)->completed; };
+      if (!bench.run_until(done, 2000, "the StashDone behind the Evict")) return false;
+      for (int cycle = 0; cycle < 300 && snoops.offers(line, mark).empty(); cycle++) bench.cycle();
+      if (snoops.offers(line, mark).empty()) {
+        StashCounts now = read_counts(bench, 0);
+        checker().error("%s: StashDone reached agent %d and no offer went to agent %d within 300 cycles, so the "
+                        "stash was dropped for a full set (STASH_DROPPED +%ld, STASH_PLACED +%ld)",
+                        when, requester->id(), target->id(), now.dropped - counts.dropped,
+                        now.placed - counts.placed);
+        return false;
+      }
+    }
+    if (!settle_all(bench, "a request behind an Evict")) return false;
+
+    if (!expect_completed(bench, requests, evictor, line, when) ||
+        !expect_completed(bench, requests, requester, line, when))
+      return false;
+    if (!expect_state(evictor, line, Moesi::I, when)) return false;
+    size_t snooped = 0;
+    for (uint64_t other : lines) snooped += snoops.any(other, mark).size();
+    if (snooped != (stash ? 1u : 0u) || snoops.total(mark) != snooped)
+      checker().error("%s: %zu snoops in the set and %zu in all, expected %d (%s)", when, snooped,
+                      snoops.total(mark), stash ? 1 : 0, snoops.list(line, mark).c_str());
+    if (stash) {
+      if (!expect_offers(snoops, line, mark, target, 1, when)) return false;
+      if (!expect_holding(target, line, Moesi::E, data, when)) return false;
+      if (!expect_state(requester, line, Moesi::I, when)) return false;
+      if (!expect_counts(bench, 0, counts, 1, 0, 0, when)) return false;
+      holders[round] = target;
+    } else {
+      if (!expect_holding(requester, line, Moesi::E, data, when)) return false;
+      if (!expect_counts(bench, 0, counts, 0, 0, 0, when)) return false;
+      holders[round] = requester;
+    }
+    if (checker().failed()) return false;
+  }
+  return bench.drain();
+}
+
+// REPEATED COMPACK IN A STASH
+// R stashes an idle line into T, which accepts. One of the two keeps its CompAck back while the other sends its
+// CompAck twice. The copy is an answer that no transaction waits for. It must be dropped and logged as
+// ERR_UNEXPECTED with its agent and HTID, and it must not stand in for the CompAck still held, so a ReadShared
+// from Q behind the stash is not served until that CompAck arrives. The held CompAck is not logged, T ends in E
+// and Q's read is then forwarded by T.
+bool stash_double_compack(Testbench& bench, const Options& options) {
+  (void)options;
+  if (!start(bench)) return false;
+  SnoopLog snoops(bench);
+
+  for (int round = 0; round < 2; round++) {
+    Agent* requester = bench.agents[3 + round];
+    Agent* target = bench.agents[11 + round];
+    Agent* reader = bench.agents[20 + round];
+    Agent* repeater = round ? target : requester;
+    Agent* holder = round ? requester : target;
+    const char* when = round ? "T's CompAck sent twice while R's is held" : "R's CompAck sent twice while T's is held";
+    uint64_t line = fresh_line(bench, unsigned(60 + round));
+    LineData data = bench.memory.read_line(pa(bench, line));
+    answer_offers(target, Offer::ACCEPT);
+
+    bench.apb_write(REG_ERR_COUNT, ERR_CLEAR | (0x7ffu << 1));
+    StashCounts counts = read_counts(bench, 0);
+    long requests = next_request(bench);
+    size_t mark = snoops.mark();
+    long repeater_acks = repeater->acks_sent();
+
+    // Stash with one CompAck held
+    holder->hold_acks = true;
+    queue_stash(requester, line, ReqOp::STASH_ONCE_SHARED, unsigned(target->id()));
+    auto both_acks = [&] { return repeater->acks_sent() > repeater_acks && holder->held_acks() == 1; };
+    if (!bench.run_until(both_acks, 2000, "the stash's StashDone and CompData")) return false;
+    if (!bench.run(40)) return false;
+    if (!expect_count((bench.apb_read(REG_ERR_COUNT) >> 16) & 0xfff, 0, "errors logged", "after the first CompAck"))
+      return false;
+
+    // Second CompAck with the same HTID
+    RspFlit copy = repeater->last_ack();
+    if (copy.opcode != RspOp::COMP_ACK || copy.htid >= unsigned(TRACKERS))
+      checker().error("%s: last answer of agent %d is not a CompAck for a tracker (htid %u)", when,
+                      repeater->id(), copy.htid);
+    bench.send_rsp(repeater->id(), copy, Meta());
+    if (!bench.run(40)) return false;
+    const uint32_t expected = (ERR_UNEXPECTED << 28) | (uint32_t(repeater->id()) << 8) | (copy.htid & 0xff);
+    auto check_log = [&](const char* at) {
+      uint32_t info = bench.apb_read(REG_ERR_INFO);
+      uint32_t count = bench.apb_read(REG_ERR_COUNT);
+      if (info != expected || ((count >> 16) & 0xfff) != 1 || ((count >> 1) & 0x7ff) != (1u << (ERR_UNEXPECTED - 1)))
+        checker().error("%s, %s: ERR_INFO reads %08x and ERR_COUNT %08x, expected %08x and one ERR_UNEXPECTED", when,
+                        at, info, count, expected);
+      return !checker().failed();
+    };
+    if (!check_log("after the second CompAck")) return false;
+
+    // The stash is still open, so a read behind it waits
+    reader->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
+    if (!bench.run(300)) return false;
+    const RefRequest* read = find_request(bench, requests, reader->id(), line);
+    if (!read || !read->arrived) checker().error("%s: the ReadShared behind the stash never arrived", when);
+    if (read && read->completed) checker().error("%s: the ReadShared behind the stash completed", when);
+    if (snoops.any(line, mark).size() != 1)
+      checker().error("%s: snoops before the held CompAck were %s, expected the offer only", when,
+                      snoops.list(line, mark).c_str());
+    if (!expect_state(target, line, Moesi::E, "while a CompAck is held")) return false;
+
+    holder->hold_acks = false;
+    if (!settle_all(bench, "a stash with a repeated CompAck")) return false;
+    if (!check_log("after the held CompAck")) return false;
+    if (!expect_completed(bench, requests, requester, line, when) ||
+        !expect_completed(bench, requests, reader, line, when))
+      return false;
+    if (!expect_offers(snoops, line, mark, target, 1, when)) return false;
+    if (!expect_counts(bench, 0, counts, 1, 0, 0, when)) return false;
+    if (snoops.find(line, mark, SnpOp::SHARED_FWD, target->id()).size() != 1)
+      checker().error("%s: the ReadShared was not forwarded by T (%s)", when, snoops.list(line, mark).c_str());
+    if (!expect_holding(reader, line, Moesi::S, data, when) || !expect_holding(target, line, Moesi::S, data, when))
+      return false;
+  }
+  bench.apb_write(REG_ERR_COUNT, ERR_CLEAR | (0x7ffu << 1));
   return bench.drain();
 }
 

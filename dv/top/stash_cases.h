@@ -26,6 +26,8 @@ bool stash_shared_owner_slow(Testbench& bench, const Options& options);
 
 // Other stash cases
 bool stash_full_set(Testbench& bench, const Options& options);
+bool stash_handoff_free_way(Testbench& bench, const Options& options);
+bool stash_double_compack(Testbench& bench, const Options& options);
 bool stash_bad_target(Testbench& bench, const Options& options);
 bool stash_io_partial_dirty(Testbench& bench, const Options& options);
 bool stash_reset(Testbench& bench, const Options& options);

@@ -637,7 +637,7 @@ bool Testbench::run_until(const std::function<bool()>& done, uint64_t limit, con
 
 bool Testbench::quiet() const {
   for (Agent* agent : agents)
-    if (agent->queued() || agent->outstanding() || agent->shared_credits()) return false;
+    if (agent->queued() || agent->outstanding() || agent->shared_credits() || agent->held_acks()) return false;
   for (IoMaster* master : io)
     if (master->busy()) return false;
   return req_.pending() == 0 && rsp_in_.pending() == 0 && dat_in_.pending() == 0 && snp_.pending() == 0 &&

@@ -2066,6 +2066,8 @@ const Test tests[] = {
     {"stash_dropped_owner", stash_dropped_owner, false},
     {"stash_shared_owner_slow", stash_shared_owner_slow, false},
     {"stash_full_set", stash_full_set, false},
+    {"stash_handoff_free_way", stash_handoff_free_way, false},
+    {"stash_double_compack", stash_double_compack, false},
     {"stash_bad_target", stash_bad_target, false},
     {"stash_io_partial_dirty", stash_io_partial_dirty, false},
     {"stash_reset", stash_reset, false},
