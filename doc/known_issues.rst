@@ -17,6 +17,14 @@ Failing tests
   cycle in its window goes idle. With 24
   BI entries instead of 16 the stream completed 4,999 lines in the 10,000
   cycles, one short of the threshold.
+* ``stash_handoff_free_way@ways8``: a StashOnceShared that waits behind an
+  open Evict in a full set is dropped (StashDone with no offer, and
+  ``STASH_DROPPED`` steps) although the Evict leaves the entry I and frees
+  its way. The interface requires the stash to be offered and placed. The
+  rounds with a ReadShared or ReadUnique in its place are not reached.
+* ``stash_double_compack``: a second CompAck from a StashOnce's requester,
+  with the stash's HTID, is not logged as ``ERR_UNEXPECTED`` (``ERR_COUNT``
+  stays 0). The round in which T repeats its CompAck is not reached.
 
 Targets with little margin
 --------------------------

@@ -376,6 +376,20 @@ stash counters of their partitions step exactly as the case requires.
        snoop and no back-invalidation, and the writes reach memory. After an
        Evict frees a way, a stash takes it. Needs ``AGENTS`` of at least
        ``FILTER_WAYS`` + 3.
+   * - ``stash_handoff_free_way``
+     - Every way of a set holds a line in E (ways8 build). One holder sends
+       Evict and keeps its CompAck back, and a StashOnceShared, a
+       StashOnceUnique, a ReadShared or a ReadUnique for that line from
+       another agent waits behind it. Once the Evict finishes, the stash is
+       offered to T and placed in E, or the read gets E, in the freed way.
+       No line of the set is back-invalidated and no stash is dropped.
+   * - ``stash_double_compack``
+     - A StashOnceShared from R is placed in T from I. R sends its CompAck
+       twice while T's is held, and then T sends its own twice while R's is
+       held. The copy is logged once as ``ERR_UNEXPECTED`` with its agent
+       and HTID, and a ReadShared behind the stash gets no snoop until the
+       held CompAck arrives. T ends in E, and the read is then forwarded by
+       T.
    * - ``stash_bad_target``
      - StashOnce targets at ``AGENTS``, at ``AGENTS`` + 37 and at 511 get an
        error Comp, return the credit and log ``ERR_BAD_STASH`` with the
