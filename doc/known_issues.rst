@@ -20,8 +20,10 @@ Failing tests
 * ``stash_handoff_free_way@ways8``: a StashOnceShared that waits behind an
   open Evict in a full set is dropped (StashDone with no offer, and
   ``STASH_DROPPED`` steps) although the Evict leaves the entry I and frees
-  its way. The interface requires the stash to be offered and placed. The
-  rounds with a ReadShared or ReadUnique in its place are not reached.
+  its way. The interface requires the stash to be offered and placed. Run
+  on its own, the ReadShared round back-invalidates another line of the set
+  (a SnpUnique from a back-invalidation entry) instead of taking the freed
+  way.
 * ``stash_double_compack``: a second CompAck from a StashOnce's requester,
   with the stash's HTID, is not logged as ``ERR_UNEXPECTED`` (``ERR_COUNT``
   stays 0). The round in which T repeats its CompAck is not reached.

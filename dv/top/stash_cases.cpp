@@ -1429,10 +1429,14 @@ bool stash_handoff_free_way(Testbench& bench, const Options& options) {
       return false;
     if (!expect_state(evictor, line, Moesi::I, when)) return false;
     size_t snooped = 0;
-    for (uint64_t other : lines) snooped += snoops.any(other, mark).size();
+    std::string seen;
+    for (uint64_t other : lines) {
+      snooped += snoops.any(other, mark).size();
+      if (!snoops.any(other, mark).empty()) seen += (seen.empty() ? "" : ", ") + snoops.list(other, mark);
+    }
     if (snooped != (stash ? 1u : 0u) || snoops.total(mark) != snooped)
       checker().error("%s: %zu snoops in the set and %zu in all, expected %d (%s)", when, snooped,
-                      snoops.total(mark), stash ? 1 : 0, snoops.list(line, mark).c_str());
+                      snoops.total(mark), stash ? 1 : 0, seen.empty() ? "none in the set" : seen.c_str());
     if (stash) {
       if (!expect_offers(snoops, line, mark, target, 1, when)) return false;
       if (!expect_holding(target, line, Moesi::E, data, when)) return false;
