@@ -302,7 +302,11 @@ Victims, parking and back-invalidation
 Victim choice considers only ways that no tracker pins. The lowest invalid
 way is taken first. Otherwise the victim is the first valid way at or after
 a rotating pointer, one for the whole filter, which then moves to the victim
-plus one. A tracker pins the way its line hit or was given. The victim's tag
+plus one. A tracker pins the way its line hit or was given. A way pinned only
+by trackers of the request's own line is free to that request once its entry
+is I (as after an Evict), because those trackers have finished or are being
+taken over. Each tracker's line is compared with the request's line in F1,
+to keep the compare off the pin mask in F2. The victim's tag
 and sharers move into a free BI entry in the same commit that gives the way
 to the new line, and that commit also reserves a tracker for the BI entry's
 later handover. If every way is pinned, or no BI entry or handover tracker
@@ -1283,8 +1287,8 @@ StashOnceShared and its holder).
 A decline replay enters as ``PK_DECLINE`` with the tracker's HTID and reads
 its request from the tracker table, as a retry does. At F4 it plans nothing
 and rewrites the entry with T's bit cleared, as an Evict by T would. An
-entry left without sharers becomes I and frees its way, and an O entry whose
-owner is T becomes S. The commit starts the same HTID on the pinned way and
+entry left without sharers becomes I and frees its way. No stash leaves T as
+the owner of an O entry, and an assertion checks this. The commit starts the same HTID on the pinned way and
 takes no tracker, reservation, victim or way gift. An entry that no longer
 holds T, as after an uncorrectable ECC error, is left as it is.
 

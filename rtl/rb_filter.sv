@@ -47,7 +47,7 @@ module rb_filter
     output logic                                    err_valid_o,
     output rb_err_t                                 err_o,
 
-    // partition map for the stash check
+    // stash partition check
     input logic [    AGENTS-1:0][PART_W-1:0] agent_part_i,
     input logic [  IO_PORTS-1:0][PART_W-1:0] io_part_i,
     input logic [PARTITIONS-1:0]             stash_cross_i
@@ -314,9 +314,31 @@ module rb_filter
       .index_o      (cam_htid)
   );
 
+  // F1: TRACKER LINES
+  // Compared a cycle ahead of the pins. The tracker that takes the F5 commit
+  // is compared with the line of that commit, which it holds from then on.
+  logic                f5_moves_line;
+  logic                f1_line_f5;
+  logic [TRACKERS-1:0] f1_this_line;
+
+  assign f5_moves_line = f5_valid_q && (f5_commit_q.action inside {ACT_START, ACT_PARK}) &&
+      (f5_commit_q.kind != PK_DECLINE);
+  assign f1_line_f5 = f5_fwd_q.owned.line == f1_tag_q.line;
+
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (f5_moves_line && f5_fwd_q.owned.line_owner == HTID_W'(t)) begin
+        f1_this_line[t] = f1_line_f5;
+      end else begin
+        f1_this_line[t] = owner_line_i[t] == f1_tag_q.line;
+      end
+    end
+  end
+
   // F2 REGISTERS
-  logic f2_same_hist_q;
-  logic f2_same_f5_q;
+  logic                f2_same_hist_q;
+  logic                f2_same_f5_q;
+  logic [TRACKERS-1:0] f2_this_line_q;
 
   always_ff @(posedge clk_i) begin
     f2_tag_q       <= f1_tag_q;
@@ -324,6 +346,7 @@ module rb_filter
     f2_raw_q       <= f1_raw;
     f2_same_hist_q <= f1_same_f5;
     f2_same_f5_q   <= f1_same_f4;
+    f2_this_line_q <= f1_this_line;
   end
 
   // F2: SECDED, OWNER, PINS
@@ -335,6 +358,7 @@ module rb_filter
   ecc_t                       f2_ecc;
   owner_t                     f2_owner;
   logic     [FILTER_WAYS-1:0] f2_pinned;
+  logic     [FILTER_WAYS-1:0] f2_line_pinned;  // pinned by a tracker of this line
   logic     [FILTER_WAYS-1:0] f2_busy;
   logic                       f2_same_f4;
 
@@ -384,11 +408,17 @@ module rb_filter
     f2_owner = forward_owner(f2_owner, f5_fwd_q.valid, f5_fwd_q.owned, f2_tag_q.line);
   end
 
+  // A way pinned only by trackers of this line is free to it once its entry
+  // is I, which F3 checks. Such a tracker is finished or is being taken over.
   always_comb begin
     f2_pinned = '0;
+    f2_line_pinned = '0;
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      if (pin_valid_i[t] && (set_of(owner_line_i[t]) == f2_set)) begin
+      if (pin_valid_i[t] && !f2_this_line_q[t] && (set_of(owner_line_i[t]) == f2_set)) begin
         f2_pinned[pin_way_i[t]] = 1'b1;
+      end
+      if (pin_valid_i[t] && f2_this_line_q[t]) begin
+        f2_line_pinned[pin_way_i[t]] = 1'b1;
       end
     end
   end
@@ -400,23 +430,26 @@ module rb_filter
   rb_frow_t                   f3_row_q;
   owner_t                     f3_owner_q;
   logic     [FILTER_WAYS-1:0] f3_busy_q;
+  logic     [FILTER_WAYS-1:0] f3_line_pinned_q;
   ecc_t                       f3_ecc_q;
   logic                       f3_same_f5_q;
 
   always_ff @(posedge clk_i) begin
-    f3_tag_q     <= f2_tag_q;
-    f3_req_q     <= f2_req_q;
-    f3_row_q     <= f2_row;
-    f3_owner_q   <= f2_owner;
-    f3_busy_q    <= f2_busy;
-    f3_ecc_q     <= f2_ecc;
-    f3_same_f5_q <= f2_same_f4;
+    f3_tag_q         <= f2_tag_q;
+    f3_req_q         <= f2_req_q;
+    f3_row_q         <= f2_row;
+    f3_owner_q       <= f2_owner;
+    f3_busy_q        <= f2_busy;
+    f3_line_pinned_q <= f2_line_pinned;
+    f3_ecc_q         <= f2_ecc;
+    f3_same_f5_q     <= f2_same_f4;
   end
 
   // F3: TAG COMPARE, BUSY WAYS, GIFT
   rb_frow_t                   f3_row;
   owner_t                     f3_owner;
   logic     [FILTER_WAYS-1:0] f3_busy;
+  logic     [FILTER_WAYS-1:0] f3_line_busy;
   ecc_t                       f3_ecc;
   logic     [FILTER_WAYS-1:0] f3_match;
   logic     [FILTER_WAYS-1:0] f3_valid_ways;
@@ -431,9 +464,10 @@ module rb_filter
   logic                       f3_line_f4;
   logic                       f3_gift_line_f4;
 
-  assign f3_row   = f3_same_f5_q ? f5_row_q : f3_row_q;
+  assign f3_row = f3_same_f5_q ? f5_row_q : f3_row_q;
   assign f3_owner = forward_owner(f3_owner_q, f5_fwd_q.valid, f5_fwd_q.owned, f3_tag_q.line);
-  assign f3_busy  = f3_busy_q | way_mask(f3_same_f5_q && f5_fwd_q.pin, f5_fwd_q.way);
+  assign f3_line_busy = f3_line_pinned_q & f3_valid_ways;
+  assign f3_busy = f3_busy_q | f3_line_busy | way_mask(f3_same_f5_q && f5_fwd_q.pin, f5_fwd_q.way);
 
   always_comb begin
     f3_ecc = f3_ecc_q;
@@ -505,8 +539,8 @@ module rb_filter
   logic                         f4_stash_self_q;
   logic                         f4_stash_part_ok_q;
 
-  // The map and STASH_CROSS are read a cycle ahead of the decision, because
-  // the two map selects and the compare do not fit in front of it.
+  // The partition map is read a cycle ahead of the decision to keep the two
+  // selects and the compare off its path.
   logic       [     PART_W-1:0] f3_req_part;
   logic       [     PART_W-1:0] f3_tgt_part;
 

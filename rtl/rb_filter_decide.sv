@@ -143,8 +143,8 @@ module rb_filter_decide
   end
 
   // STASH VIEW
-  // T stands in the requester's place. T's bit is clear in every entry that
-  // places a stash, so every sharer is a candidate for the forward.
+  // Every sharer is a candidate, because T holds no bit in an entry that
+  // places a stash.
   always_comb begin
     logic [AGENTS-1:0] above;
     above = hit_entry_i.sharers & above_tgt_i;
@@ -161,11 +161,10 @@ module rb_filter_decide
   assign target_bit = |(entry.sharers & target_i);
   assign target_owns = (entry.owner == stash_tgt_i);
 
-  // Drops known before the row is read: the partition check, and a StashOnce
-  // naming its own requester
+  // Drops known from the request
   assign stash_blocked = !stash_part_ok_i || (stash_once && stash_self_i);
 
-  // A stash never takes a victim, so a miss without a free way drops it.
+  // Stash drops
   assign stash_drop = stash_blocked || (stash_once && target_bit) || (!hit_i && !free_found);
 
   always_comb begin
@@ -176,17 +175,14 @@ module rb_filter_decide
     target_entry.sharers = target_i;
   end
 
-  // A declined stash takes T out as an Evict by T would.
+  // Decline removes T
   always_comb begin
     removed_entry = entry;
-    removed_entry.sharers = entry.sharers & ~target_i;
-    if (!target_bit) begin
-      removed_entry = entry;
-    end else if (removed_entry.sharers == '0) begin
-      removed_entry = '0;
-    end else if (entry.state == FS_O && target_owns) begin
-      removed_entry.state = FS_S;
-      removed_entry.owner = '0;
+    if (target_bit) begin
+      removed_entry.sharers = entry.sharers & ~target_i;
+      if (removed_entry.sharers == '0) begin
+        removed_entry = '0;
+      end
     end
   end
 
@@ -362,7 +358,7 @@ module rb_filter_decide
       end
     endcase
 
-    // The decline replay only takes T out of the entry.
+    // Decline replay
     if (kind_i == PK_DECLINE) begin
       plan = '0;
       plan.txn = is_write_stash(op_i) ? TXN_IO_WRITE : TXN_STASH;
@@ -370,8 +366,7 @@ module rb_filter_decide
     end
   end
 
-  // Only the read opcodes and a stash with a free way place a line on a miss.
-  // The test is made on the opcode rather than on next_entry, which settles
+  // Placement on a miss is decoded from the opcode, because next_entry settles
   // too late for the way choice.
   assign read_places  = op_i inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE};
   assign stash_places = is_stash(op_i) && !stash_blocked && free_found;
@@ -512,6 +507,8 @@ module rb_filter_decide
                   action_o == ACT_START && htid_o == tag_htid_i && pin_o == hit_i)
   `RB_ASSERT_IMPL(DeclineTakesNothing, valid_i && kind_i == PK_DECLINE,
                   !take_alloc_o && !drop_reservation_o && !rotate_o)
+  `RB_ASSERT_IMPL(DeclinedTargetNeverOwns, valid_i && kind_i == PK_DECLINE && target_bit,
+                  !(entry.state == FS_O && target_owns))
   `RB_ASSERT_IMPL(PlacedStashHoldsTarget, valid_i && kind_i != PK_DECLINE && plan.stash,
                   |(next_entry.sharers & target_i))
   `RB_ASSERT_IMPL(OneResourceAction, valid_i, $onehot0({take_alloc_o, drop_reservation_o}))

@@ -850,6 +850,7 @@ module tb_rb_filter;
     bit owned = 0;
     int owner = 0;
     logic [FILTER_WAYS-1:0] busy = '0;
+    logic [FILTER_WAYS-1:0] line_pinned = '0;  // pinned only by trackers of this line
     bit gift = 0;
     int gift_way = 0;
     int gift_from = 0;
@@ -909,7 +910,9 @@ module tb_rb_filter;
 
     // pins at F2, then pins of decisions since
     for (int tr = 0; tr < TRACKERS; tr++) begin
-      if (h_pin_valid[slot(t-3)][tr] && set_of(h_owner_line[slot(t-3)][tr]) == set)
+      if (h_pin_valid[slot(t-3)][tr] && h_owner_line[slot(t-3)][tr] == line)
+        line_pinned[h_pin_way[slot(t-3)][tr]] = 1;
+      else if (h_pin_valid[slot(t-3)][tr] && set_of(h_owner_line[slot(t-3)][tr]) == set)
         busy[h_pin_way[slot(t-3)][tr]] = 1;
     end
     foreach (records[i]) begin
@@ -956,6 +959,9 @@ module tb_rb_filter;
         end
       end
     end
+
+    // A way pinned by trackers of this line is free to it while its entry is I.
+    for (int w = 0; w < FILTER_WAYS; w++) if (line_pinned[w] && row[w].state != FS_I) busy[w] = 1;
 
     // The filter reads the map and the cross bits as the request leaves F3.
     begin
@@ -2196,6 +2202,37 @@ module tb_rb_filter;
       fail($sformatf("%0d victims and %0d parks in a stash test", n_victim, n_park_way + n_park_bi));
   endtask
 
+  // An Evict leaves its way I but pinned. A stash and a read that link
+  // behind it in a full set take that way over on their replay, without a
+  // drop or a victim.
+  task automatic test_stash_freed_way();
+    int set = 72;
+    life_min = 2;
+    life_max = 6;
+    decline_rate = 0;
+    reset_dut();
+    wait_sweep();
+    for (int way = 0; way < FILTER_WAYS; way++) issue(REQ_READ_SHARED, set, way, 1 + way % 4);
+    quiesce();
+    life_min = 40;
+    life_max = 40;
+    issue(REQ_EVICT, set, 0, 1);
+    issue_stash(REQ_STASH_ONCE_SHARED, line_at(set, 0), 6, 5);
+    issue(REQ_EVICT, set, 1, 2);
+    issue(REQ_READ_SHARED, set, 1, 7);
+    wait_idle_pipe();
+    life_min = 2;
+    life_max = 6;
+    quiesce();
+    check_rows();
+    expect_entry("stash after an Evict", line_at(set, 0), FS_U, 5, '{5});
+    expect_entry("read after an Evict", line_at(set, 1), FS_U, 7, '{7});
+    expect_count("links", n_link, 2);
+    if (n_stash_dropped != 0 || n_victim != 0 || n_park_way != 0 || n_park_bi != 0)
+      fail($sformatf("%0d stash drops, %0d victims and %0d parks", n_stash_dropped, n_victim,
+                     n_park_way + n_park_bi));
+  endtask
+
   // The row a stash placed is lost to an uncorrectable error before T
   // declines, so the replay misses and changes nothing.
   task automatic test_stash_decline_lost();
@@ -2288,6 +2325,7 @@ module tb_rb_filter;
       "stash_rows": test_stash_rows();
       "stash_drops": test_stash_drops();
       "stash_full_set": test_stash_full_set();
+      "stash_freed_way": test_stash_freed_way();
       "stash_decline_lost": test_stash_decline_lost();
       "stash_random": test_stash_random(6000);
       default: fail("unknown test");
@@ -2331,6 +2369,7 @@ module tb_rb_filter;
       run("stash_rows");
       run("stash_drops");
       run("stash_full_set");
+      run("stash_freed_way");
       run("stash_decline_lost");
       run("stash_random");
     end
