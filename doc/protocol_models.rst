@@ -368,7 +368,9 @@ Abstractions
   left out, and so is SECDED. Links and parks write no row.
 * By default a hit keeps its line valid. Setting ``DROPS`` lets a hit or a
   takeover leave the way invalid (an Evict or Atomic), so a takeover
-  reinstalls its line into its own pinned way.
+  reinstalls its line into its own pinned way. The RTL also lets any request
+  take an I way that only trackers of its own line pin, as when it follows a
+  draining tracker on that line. The model leaves this case out.
 * By default the victim is the lowest valid unpinned way. Setting
   ``VICTIM_CHOICE`` tries both, which stands for the rotating pick.
 * At most one transaction finishes per cycle. Credits, partition weights and
