@@ -234,6 +234,7 @@ module rb_tracker
   logic       [TRACKERS-1:0]               takes_replay;
   logic       [TRACKERS-1:0]               takes_handover;
   logic       [TRACKERS-1:0]               wait_ack;
+  logic       [TRACKERS-1:0]               wait_tgt_ack;
   logic       [TRACKERS-1:0]               wait_copy_back;
   logic       [TRACKERS-1:0]               wait_mrd;
   logic       [TRACKERS-1:0]               wait_taken;
@@ -417,6 +418,7 @@ module rb_tracker
         .takes_replay_o   (takes_replay[t]),
         .takes_handover_o (takes_handover[t]),
         .wait_ack_o       (wait_ack[t]),
+        .wait_tgt_ack_o   (wait_tgt_ack[t]),
         .wait_copy_back_o (wait_copy_back[t]),
         .wait_mrd_o       (wait_mrd[t]),
         .wait_taken_o     (wait_taken[t]),
@@ -681,6 +683,7 @@ module rb_tracker
       .dat_ev_i          (dat_ev_i),
       .dat_accept_o      (dat_accept_o),
       .wait_ack_i        (wait_ack),
+      .wait_tgt_ack_i    (wait_tgt_ack),
       .wait_copy_back_i  (wait_copy_back),
       .wait_operand_i    (wait_operand),
       .req_i             (req),

@@ -19,7 +19,8 @@ module rb_trk_check
     output logic         dat_accept_o,
 
     // tracker records
-    input logic [TRACKERS-1:0] wait_ack_i,
+    input logic [TRACKERS-1:0] wait_ack_i,  // the requester's CompAck
+    input logic [TRACKERS-1:0] wait_tgt_ack_i,  // the stash target's CompAck
     input logic [TRACKERS-1:0] wait_copy_back_i,
     input logic [TRACKERS-1:0] wait_operand_i,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -58,24 +59,28 @@ module rb_trk_check
   logic    operand_now;
   logic    copy_back_accept;
   logic    operand_accept;
-  logic    ack_party;
+  logic    ack_waited;
   /* verilator lint_off UNUSEDSIGNAL */
   rb_req_t ack_req;  // only the requester and stash fields read
   /* verilator lint_on UNUSEDSIGNAL */
   rb_err_t rsp_err;
 
-  // A stash owes CompAcks to two agents, R and T, so only those two may close one. An I/O
+  // A stash owes R and T one CompAck each, and each is matched against its own sender. An I/O
   // requester sends none.
   assign ack_req = req_i[slot_of(rsp_ev_i.htid)];
-  assign ack_party = !is_stash(
-      ack_req.op
-  ) || (!ack_req.io && rsp_ev_i.agent == ack_req.src) || rsp_ev_i.agent == ack_req.stash_tgt;
+  always_comb begin
+    if (is_stash(ack_req.op)) begin
+      ack_waited = (wait_ack_i[slot_of(rsp_ev_i.htid)] && !ack_req.io &&
+                    rsp_ev_i.agent == ack_req.src) ||
+          (wait_tgt_ack_i[slot_of(rsp_ev_i.htid)] && rsp_ev_i.agent == ack_req.stash_tgt);
+    end else begin
+      ack_waited = wait_ack_i[slot_of(rsp_ev_i.htid)];
+    end
+  end
 
   assign rsp_expected = rsp_take_i || (rsp_ev_i.opcode == RSP_COMP_ACK && in_trackers(
       rsp_ev_i.htid
-  ) && wait_ack_i[slot_of(
-      rsp_ev_i.htid
-  )] && ack_party);
+  ) && ack_waited);
 
   assign copy_back_now = dat_ev_valid_i && dat_ev_i.opcode == DAT_COPY_BACK
                       && dat_ev_i.htid == dat_hdr_i.htid;

@@ -112,7 +112,8 @@ module rb_trk_entry
     output logic takes_link_o,
     output logic takes_replay_o,
     output logic takes_handover_o,
-    output logic wait_ack_o,
+    output logic wait_ack_o,  // the requester's CompAck
+    output logic wait_tgt_ack_o,  // the stash target's CompAck
     output logic wait_copy_back_o,
     output logic wait_mrd_o,
     output logic wait_taken_o,
@@ -238,7 +239,7 @@ module rb_trk_entry
   logic                     io_decline_req;
   logic                     io_answer;
   logic                     io_accepted;
-  logic                     io_wait_ack;
+  logic                     io_wait_tgt_ack;
   logic                     io_wait_sent;
   logic                     st_rsp_req;
   logic                     st_late_job_req;
@@ -253,14 +254,14 @@ module rb_trk_entry
   logic                     st_decline_req;
   logic                     st_answer;
   logic                     st_accepted;
-  logic                     st_wait_ack;
+  logic                     st_wait_req_ack;
+  logic                     st_wait_tgt_ack;
   logic                     st_wait_mrd;
   logic                     st_wait_taken;
   logic                     st_wait_sent;
   logic                     st_snoop_wait;
   logic                     st_busy;
   logic                     st_done;
-  logic                     stash_wait_ack;
   logic                     stash_snoop_wait;
 
   // TRANSACTION TYPE
@@ -402,7 +403,7 @@ module rb_trk_entry
       .answer_o        (io_answer),
       .accepted_o      (io_accepted),
       .failed_o        (stash_failed_o),
-      .wait_ack_o      (io_wait_ack),
+      .wait_tgt_ack_o  (io_wait_tgt_ack),
       .wait_mrd_o      (io_wait_mrd),
       .wait_taken_o    (io_wait_taken),
       .wait_sent_o     (io_wait_sent),
@@ -496,7 +497,8 @@ module rb_trk_entry
       .decline_req_o   (st_decline_req),
       .answer_o        (st_answer),
       .accepted_o      (st_accepted),
-      .wait_ack_o      (st_wait_ack),
+      .wait_req_ack_o  (st_wait_req_ack),
+      .wait_tgt_ack_o  (st_wait_tgt_ack),
       .wait_mrd_o      (st_wait_mrd),
       .wait_taken_o    (st_wait_taken),
       .wait_sent_o     (st_wait_sent),
@@ -679,7 +681,6 @@ module rb_trk_entry
   assign decline_req_o    = st_decline_req || io_decline_req;
   assign stash_answer_o   = st_answer || io_answer;
   assign stash_accepted_o = st_accepted || io_accepted;
-  assign stash_wait_ack   = st_wait_ack || io_wait_ack;
   assign stash_snoop_wait = st_snoop_wait || io_snoop_wait;
 
   assign handoff_req_o    = life_q == L_HANDOFF_REQ;
@@ -703,7 +704,8 @@ module rb_trk_entry
   assign takes_link_o     = owns_line(life_q) || (life_q == L_DRAIN);
   assign takes_replay_o   = (life_q == L_HANDOFF) || (life_q == L_RESERVED);
   assign takes_handover_o = (life_q == L_IDLE) || (life_q == L_GIFT);
-  assign wait_ack_o       = |{rd_wait_ack, up_wait_ack, cb_wait_ack, at_wait_ack, stash_wait_ack};
+  assign wait_ack_o       = |{rd_wait_ack, up_wait_ack, cb_wait_ack, at_wait_ack, st_wait_req_ack};
+  assign wait_tgt_ack_o   = st_wait_tgt_ack || io_wait_tgt_ack;
   assign wait_mrd_o       = rd_wait_mrd || at_wait_mrd || io_wait_mrd || st_wait_mrd;
   assign wait_taken_o     = cb_wait_taken || at_wait_taken || io_wait_taken || st_wait_taken;
   assign wait_sent_o      = rd_wait_sent || at_wait_sent || st_wait_sent || io_wait_sent;

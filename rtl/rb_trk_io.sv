@@ -45,7 +45,7 @@ module rb_trk_io
     output logic                 answer_o,
     output logic                 accepted_o,
     output logic                 failed_o,          // the read under a partial write stash failed
-    output logic                 wait_ack_o,
+    output logic                 wait_tgt_ack_o,
     output logic                 wait_mrd_o,
     output logic                 wait_taken_o,
     output logic                 wait_sent_o,
@@ -220,7 +220,7 @@ module rb_trk_io
   assign answer_o        = offer_answer;
   assign accepted_o      = offer_answer && offer_accept_i;
   assign failed_o        = (state_q == IO_MEM_WAIT) && mrd_done_i && mrd_err_i && write_q;
-  assign wait_ack_o      = (state_q == IO_ACK_WAIT) && !tgt_acked_q;
+  assign wait_tgt_ack_o  = (state_q == IO_ACK_WAIT) && !tgt_acked_q;
   assign wait_mrd_o      = state_q == IO_MEM_WAIT;
   assign wait_taken_o    = state_q == IO_TAKEN_WAIT;
   assign wait_sent_o     = (state_q == IO_ACK_WAIT) && !sent_q;

@@ -42,7 +42,8 @@ module rb_trk_stash
     output logic decline_req_o,
     output logic answer_o,
     output logic accepted_o,
-    output logic wait_ack_o,
+    output logic wait_req_ack_o,  // R's CompAck owed
+    output logic wait_tgt_ack_o,  // T's CompAck owed
     output logic wait_mrd_o,
     output logic wait_taken_o,
     output logic wait_sent_o,
@@ -219,7 +220,8 @@ module rb_trk_stash
   assign answer_o = offer_answer;
   assign accepted_o = offer_answer && offer_accept_i;
 
-  assign wait_ack_o = (rsp_sent_q && !req_acked_q) || ((state_q == STASH_ACK_WAIT) && !tgt_acked_q);
+  assign wait_req_ack_o = rsp_sent_q && !req_acked_q;
+  assign wait_tgt_ack_o = (state_q == STASH_ACK_WAIT) && !tgt_acked_q;
   assign wait_mrd_o = state_q == STASH_MEM_WAIT;
   assign wait_taken_o = state_q == STASH_TAKEN_WAIT;
   assign wait_sent_o = (state_q == STASH_ACK_WAIT) && !sent_q;
