@@ -696,8 +696,8 @@ module rb_tracker
   );
 
   // STASH COUNTER EVENTS
-  // One RSP event per cycle, so at most one offer is answered in a cycle. A failed read is
-  // reported on its read's done, also one per cycle.
+  // The partitions are ORed because at most one offer answer and one failed read arrive in a
+  // cycle.
   logic [PART_W-1:0] answer_part;
   logic [PART_W-1:0] failed_part;
 

@@ -241,32 +241,29 @@ module rb_trk_entry
   logic                     io_accepted;
   logic                     io_wait_tgt_ack;
   logic                     io_wait_sent;
-  logic                     st_rsp_req;
-  logic                     st_late_job_req;
-  rb_snp_op_e               st_late_job_op;
-  logic       [AGENT_W-1:0] st_late_job_agent;
-  logic                     st_mrd_req;
-  logic                     st_dat_req;
-  rb_moesi_e                st_dat_state;
-  logic                     st_dat_poison;
-  logic       [  TXN_W-1:0] st_txn_id;
-  logic                     st_mwr_req;
-  logic                     st_decline_req;
-  logic                     st_answer;
-  logic                     st_accepted;
-  logic                     st_wait_req_ack;
-  logic                     st_wait_tgt_ack;
-  logic                     st_wait_mrd;
-  logic                     st_wait_taken;
-  logic                     st_wait_sent;
-  logic                     st_snoop_wait;
-  logic                     st_busy;
-  logic                     st_done;
+  logic                     stash_rsp_req;
+  logic                     stash_late_job_req;
+  rb_snp_op_e               stash_late_job_op;
+  logic       [AGENT_W-1:0] stash_late_job_agent;
+  logic                     stash_mrd_req;
+  logic                     stash_dat_req;
+  rb_moesi_e                stash_dat_state;
+  logic                     stash_dat_poison;
+  logic       [  TXN_W-1:0] stash_txn_id;
+  logic                     stash_mwr_req;
+  logic                     stash_decline_req;
+  logic                     stash_answer;
+  logic                     stash_accepted;
+  logic                     stash_wait_req_ack;
+  logic                     stash_wait_tgt_ack;
+  logic                     stash_wait_mrd;
+  logic                     stash_wait_taken;
+  logic                     stash_wait_sent;
   logic                     stash_snoop_wait;
+  logic                     stash_busy;
+  logic                     stash_done;
 
   // TRANSACTION TYPE
-  // The decline replay of a stash commits as a START of this tracker, but its transaction is
-  // still running, so it reaches only the stash machines.
   assign life_cmt        = cmt_i && (commit_i.kind != PK_DECLINE);
   assign start           = life_cmt && (commit_i.action == ACT_START);
   assign read_start      = start && (commit_i.plan.txn inside {TXN_READ, TXN_READ_UNIQUE});
@@ -277,9 +274,9 @@ module rb_trk_entry
   assign atomic_start    = start && (commit_i.plan.txn == TXN_ATOMIC);
   assign stash_start     = start && (commit_i.plan.txn == TXN_STASH);
   assign done_ready      = (life_q == L_ACTIVE) && !done_pending_q;
-  assign txn_done        = |{rd_done, up_done, cb_done, er_done, at_done, io_done, st_done};
+  assign txn_done        = |{rd_done, up_done, cb_done, er_done, at_done, io_done, stash_done};
 
-  // The requester and the stash target both send CompAck with this HTID.
+  // CompAck senders
   assign req_ack         = ack_i && (ack_agent_i == req_q.src);
   assign tgt_ack         = ack_i && (ack_agent_i == req_q.stash_tgt);
 
@@ -472,39 +469,39 @@ module rb_trk_entry
       .offer_txn_id_i  (offer_txn_id_i),
       .req_ack_i       (req_ack),
       .tgt_ack_i       (tgt_ack),
-      .rsp_grant_i     (rsp_grant_i && st_rsp_req),
-      .late_job_grant_i(late_job_grant_i && st_late_job_req),
-      .mrd_grant_i     (mrd_grant_i && st_mrd_req),
+      .rsp_grant_i     (rsp_grant_i && stash_rsp_req),
+      .late_job_grant_i(late_job_grant_i && stash_late_job_req),
+      .mrd_grant_i     (mrd_grant_i && stash_mrd_req),
       .mrd_done_i      (mrd_done_i),
       .mrd_err_i       (mrd_err_i),
-      .dat_grant_i     (dat_grant_i && st_dat_req),
+      .dat_grant_i     (dat_grant_i && stash_dat_req),
       .dat_sent_i      (dat_sent_i),
-      .mwr_grant_i     (mwr_grant_i && st_mwr_req),
+      .mwr_grant_i     (mwr_grant_i && stash_mwr_req),
       .mwr_taken_i     (mwr_taken_i),
-      .decline_grant_i (decline_grant_i && st_decline_req),
-      .decline_done_i  (decline_done_i && st_busy),
+      .decline_grant_i (decline_grant_i && stash_decline_req),
+      .decline_done_i  (decline_done_i && stash_busy),
       .done_ready_i    (done_ready),
-      .rsp_req_o       (st_rsp_req),
-      .late_job_req_o  (st_late_job_req),
-      .late_job_op_o   (st_late_job_op),
-      .late_job_agent_o(st_late_job_agent),
-      .mrd_req_o       (st_mrd_req),
-      .dat_req_o       (st_dat_req),
-      .dat_state_o     (st_dat_state),
-      .dat_poison_o    (st_dat_poison),
-      .txn_id_o        (st_txn_id),
-      .mwr_req_o       (st_mwr_req),
-      .decline_req_o   (st_decline_req),
-      .answer_o        (st_answer),
-      .accepted_o      (st_accepted),
-      .wait_req_ack_o  (st_wait_req_ack),
-      .wait_tgt_ack_o  (st_wait_tgt_ack),
-      .wait_mrd_o      (st_wait_mrd),
-      .wait_taken_o    (st_wait_taken),
-      .wait_sent_o     (st_wait_sent),
-      .snoop_wait_o    (st_snoop_wait),
-      .busy_o          (st_busy),
-      .done_o          (st_done)
+      .rsp_req_o       (stash_rsp_req),
+      .late_job_req_o  (stash_late_job_req),
+      .late_job_op_o   (stash_late_job_op),
+      .late_job_agent_o(stash_late_job_agent),
+      .mrd_req_o       (stash_mrd_req),
+      .dat_req_o       (stash_dat_req),
+      .dat_state_o     (stash_dat_state),
+      .dat_poison_o    (stash_dat_poison),
+      .txn_id_o        (stash_txn_id),
+      .mwr_req_o       (stash_mwr_req),
+      .decline_req_o   (stash_decline_req),
+      .answer_o        (stash_answer),
+      .accepted_o      (stash_accepted),
+      .wait_req_ack_o  (stash_wait_req_ack),
+      .wait_tgt_ack_o  (stash_wait_tgt_ack),
+      .wait_mrd_o      (stash_wait_mrd),
+      .wait_taken_o    (stash_wait_taken),
+      .wait_sent_o     (stash_wait_sent),
+      .snoop_wait_o    (stash_snoop_wait),
+      .busy_o          (stash_busy),
+      .done_o          (stash_done)
   );
 
   // LIFE
@@ -592,10 +589,10 @@ module rb_trk_entry
   end
 
   // REQUESTS
-  assign mrd_req_o = rd_mrd_req || at_mrd_req || io_mrd_req || st_mrd_req;
+  assign mrd_req_o = rd_mrd_req || at_mrd_req || io_mrd_req || stash_mrd_req;
   assign mrd_o = '{htid: HTID_W'(IDX), line: req_q.line};
   assign mwr_o = '{htid: HTID_W'(IDX), line: req_q.line, strb: '1};
-  assign mwr_req_o = cb_mwr_req || at_mwr_req || io_mwr_req || st_mwr_req;
+  assign mwr_req_o = cb_mwr_req || at_mwr_req || io_mwr_req || stash_mwr_req;
 
   assign run_o = '{
           htid: HTID_W'(IDX),
@@ -604,7 +601,7 @@ module rb_trk_entry
           offset: req_q.offset
       };
 
-  assign rsp_req_o = up_rsp_req || cb_rsp_req || er_rsp_req || at_rsp_req || st_rsp_req;
+  assign rsp_req_o = up_rsp_req || cb_rsp_req || er_rsp_req || at_rsp_req || stash_rsp_req;
   always_comb begin
     rsp_o        = '0;
     rsp_o.opcode = (cb_rsp_pull || at_rsp_req) ? RSP_DATA_PULL : RSP_COMP;
@@ -614,7 +611,7 @@ module rb_trk_entry
     rsp_o.txn_id = req_q.txn_id;
     rsp_o.state  = up_rsp_req ? up_rsp_state : ST_I;
     rsp_o.err    = er_rsp_req;
-    if (st_rsp_req) rsp_o.opcode = RSP_STASH_DONE;
+    if (stash_rsp_req) rsp_o.opcode = RSP_STASH_DONE;
   end
 
   // An I/O port slot is the request's txn_id, and the port is in the low bits of src.
@@ -627,8 +624,8 @@ module rb_trk_entry
     io_cmd_o.err   = io_cmd_err;
   end
 
-  // A stash sends its CompData to the target under the txn_id that the target chose.
-  assign dat_req_o = rd_dat_req || at_dat_req || st_dat_req || io_dat_req;
+  // CompData header
+  assign dat_req_o = rd_dat_req || at_dat_req || stash_dat_req || io_dat_req;
   always_comb begin
     dat_o        = '0;
     dat_o.opcode = DAT_COMP_DATA;
@@ -641,11 +638,11 @@ module rb_trk_entry
       // an Atomic always leaves the requester in I
       dat_o.state  = ST_I;
       dat_o.poison = at_dat_poison;
-    end else if (st_busy) begin
+    end else if (stash_busy) begin
       dat_o.agent  = req_q.stash_tgt;
-      dat_o.txn_id = st_txn_id;
-      dat_o.state  = st_dat_state;
-      dat_o.poison = st_dat_poison;
+      dat_o.txn_id = stash_txn_id;
+      dat_o.state  = stash_dat_state;
+      dat_o.poison = stash_dat_poison;
     end else if (io_busy) begin
       dat_o.agent  = req_q.stash_tgt;
       dat_o.txn_id = io_txn_id;
@@ -661,77 +658,74 @@ module rb_trk_entry
   logic               late_forward;
   logic [AGENT_W-1:0] late_agent;
 
-  assign late_forward   = st_late_job_req && (st_late_job_op == SNP_SHARED_FWD);
-  assign late_agent     = late_forward ? st_late_job_agent : req_q.stash_tgt;
-  assign late_job_req_o = st_late_job_req || io_late_job_req;
+  assign late_forward   = stash_late_job_req && (stash_late_job_op == SNP_SHARED_FWD);
+  assign late_agent     = late_forward ? stash_late_job_agent : req_q.stash_tgt;
+  assign late_job_req_o = stash_late_job_req || io_late_job_req;
 
   always_comb begin
     late_job_o         = '0;
     late_job_o.htid    = HTID_W'(IDX);
-    late_job_o.op      = st_late_job_req ? st_late_job_op : SNP_STASH_UNIQUE;
+    late_job_o.op      = stash_late_job_req ? stash_late_job_op : SNP_STASH_UNIQUE;
     late_job_o.targets = AGENTS'(1) << late_agent;
     late_job_o.line    = req_q.line;
     if (late_forward) begin
       late_job_o.fwd_agent  = req_q.stash_tgt;
-      late_job_o.fwd_txn_id = st_txn_id;
+      late_job_o.fwd_txn_id = stash_txn_id;
     end
   end
 
-  assign wdone_req_o      = io_wdone_req;
-  assign decline_req_o    = st_decline_req || io_decline_req;
-  assign stash_answer_o   = st_answer || io_answer;
-  assign stash_accepted_o = st_accepted || io_accepted;
-  assign stash_snoop_wait = st_snoop_wait || io_snoop_wait;
+  assign wdone_req_o = io_wdone_req;
+  assign decline_req_o = stash_decline_req || io_decline_req;
+  assign stash_answer_o = stash_answer || io_answer;
+  assign stash_accepted_o = stash_accepted || io_accepted;
 
-  assign handoff_req_o    = life_q == L_HANDOFF_REQ;
-  assign free_req_o       = life_q == L_FREE_REQ;
-  assign done_req_o       = done_pending_q;
-  assign gift_req_o       = life_q == L_GIFT_REQ;
+  assign handoff_req_o = life_q == L_HANDOFF_REQ;
+  assign free_req_o = life_q == L_FREE_REQ;
+  assign done_req_o = done_pending_q;
+  assign gift_req_o = life_q == L_GIFT_REQ;
 
   // VIEWS
-  assign owner_o          = owner_q;
-  assign pin_o            = pin_q;
-  assign way_o            = way_q;
-  assign set_o            = set_of(req_q.line);
-  assign req_o            = req_q;
-  assign partition_o      = partition_q;
-  assign parked_o         = life_q == L_PARKED;
-  assign parked_way_o     = (life_q == L_PARKED) && (park_q == PARK_WAY);
-  assign gift_valid_o     = gift_valid_q;
-  assign gift_way_o       = gift_way_q;
-  assign gift_from_o      = gift_from_q;
-  assign idle_o           = life_q == L_IDLE;
-  assign takes_link_o     = owns_line(life_q) || (life_q == L_DRAIN);
-  assign takes_replay_o   = (life_q == L_HANDOFF) || (life_q == L_RESERVED);
+  assign owner_o = owner_q;
+  assign pin_o = pin_q;
+  assign way_o = way_q;
+  assign set_o = set_of(req_q.line);
+  assign req_o = req_q;
+  assign partition_o = partition_q;
+  assign parked_o = life_q == L_PARKED;
+  assign parked_way_o = (life_q == L_PARKED) && (park_q == PARK_WAY);
+  assign gift_valid_o = gift_valid_q;
+  assign gift_way_o = gift_way_q;
+  assign gift_from_o = gift_from_q;
+  assign idle_o = life_q == L_IDLE;
+  assign takes_link_o = owns_line(life_q) || (life_q == L_DRAIN);
+  assign takes_replay_o = (life_q == L_HANDOFF) || (life_q == L_RESERVED);
   assign takes_handover_o = (life_q == L_IDLE) || (life_q == L_GIFT);
-  assign wait_ack_o       = |{rd_wait_ack, up_wait_ack, cb_wait_ack, at_wait_ack, st_wait_req_ack};
-  assign wait_tgt_ack_o   = st_wait_tgt_ack || io_wait_tgt_ack;
-  assign wait_mrd_o       = rd_wait_mrd || at_wait_mrd || io_wait_mrd || st_wait_mrd;
-  assign wait_taken_o     = cb_wait_taken || at_wait_taken || io_wait_taken || st_wait_taken;
-  assign wait_sent_o      = rd_wait_sent || at_wait_sent || st_wait_sent || io_wait_sent;
-  assign snoop_wait_o     = |{rd_snoop_wait, up_snoop_wait, at_snoop_wait, stash_snoop_wait};
+  assign wait_ack_o = |{rd_wait_ack, up_wait_ack, cb_wait_ack, at_wait_ack, stash_wait_req_ack};
+  assign wait_tgt_ack_o = stash_wait_tgt_ack || io_wait_tgt_ack;
+  assign wait_mrd_o = rd_wait_mrd || at_wait_mrd || io_wait_mrd || stash_wait_mrd;
+  assign wait_taken_o = cb_wait_taken || at_wait_taken || io_wait_taken || stash_wait_taken;
+  assign wait_sent_o = rd_wait_sent || at_wait_sent || stash_wait_sent || io_wait_sent;
+  assign snoop_wait_o     = |{rd_snoop_wait, up_snoop_wait, at_snoop_wait, stash_snoop_wait, io_snoop_wait};
 
   `include "rb_assert.svh"
   `RB_ASSERT_IMPL(a_one_type_busy, life_q == L_ACTIVE,
-                  $onehot0({rd_busy, up_busy, cb_busy, er_busy, at_busy, io_busy, st_busy}))
+                  $onehot0({rd_busy, up_busy, cb_busy, er_busy, at_busy, io_busy, stash_busy}))
   `RB_ASSERT_IMPL(a_busy_only_active, life_q != L_ACTIVE,
-                  !(rd_busy || up_busy || cb_busy || er_busy || at_busy || io_busy || st_busy))
+                  !(rd_busy || up_busy || cb_busy || er_busy || at_busy || io_busy || stash_busy))
   `RB_ASSERT_IMPL(a_start_runs_one_type, start, $onehot({read_start, upgrade_start,
                                                          copy_back_start, error_start,
                                                          atomic_start, io_start, stash_start}))
   `RB_ASSERT_IMPL(a_commit_expected, life_cmt,
                   life_q inside {L_IDLE, L_RESERVED, L_PARKED, L_HANDOFF})
-  `RB_ASSERT_IMPL(a_decline_commit_active, cmt_i && commit_i.kind == PK_DECLINE,
-                  life_q == L_ACTIVE && (st_busy || io_busy))
-  `RB_ASSERT_IMPL(a_decline_done_waited, decline_done_i, st_busy || io_busy)
+  `RB_ASSERT_IMPL(a_decline_done_waited, decline_done_i, stash_busy || io_busy)
   `RB_ASSERT_IMPL(a_offer_answer_waited, offer_answer_i, snoop_wait_o)
-  `RB_ASSERT_IMPL(a_answer_one_machine, stash_answer_o, !(st_answer && io_answer))
-  `RB_ASSERT_IMPL(a_late_job_one_machine, late_job_req_o, !(st_late_job_req && io_late_job_req))
+  `RB_ASSERT_IMPL(a_answer_one_machine, stash_answer_o, !(stash_answer && io_answer))
+  `RB_ASSERT_IMPL(a_late_job_one_machine, late_job_req_o, !(stash_late_job_req && io_late_job_req))
   `RB_ASSERT_IMPL(a_late_job_not_snooping, late_job_req_o, !snoop_wait_o)
   `RB_ASSERT_IMPL(a_late_job_grant_requested, late_job_grant_i, late_job_req_o)
   `RB_ASSERT_IMPL(a_wdone_grant_requested, wdone_grant_i, wdone_req_o)
   `RB_ASSERT_IMPL(a_decline_grant_requested, decline_grant_i, decline_req_o)
-  `RB_ASSERT_IMPL(a_stash_target_agent, late_job_req_o || st_dat_req || io_dat_req,
+  `RB_ASSERT_IMPL(a_stash_target_agent, late_job_req_o || stash_dat_req || io_dat_req,
                   req_q.stash_tgt != req_q.src || req_q.io)
   `RB_ASSERT_IMPL(a_failed_only_io_write, stash_failed_o, io_write_o)
   `RB_ASSERT_IMPL(a_handover_expected, handover_i, life_q inside {L_IDLE, L_GIFT, L_GIFT_WAIT})

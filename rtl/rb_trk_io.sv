@@ -103,10 +103,10 @@ module rb_trk_io
   assign snoop_end = (state_q == IO_SNOOP) && snp_done_i;
   assign line_read = !write_q || (stash_q && partial_q);
 
-  // A data or failed answer that the engine should not have counted leaves no answer, which is
-  // taken as a decline.
+  // The verdict is read from the registers, because the engine's done pulse trails the taken
+  // answer by a cycle.
   assign offer_answer = (state_q == IO_OFFER) && offer_answer_i;
-  assign accept = offer_answer ? offer_accept_i : answered_q && accept_q;
+  assign accept = answered_q && accept_q;
   assign offer_end = (state_q == IO_OFFER) && snp_done_i;
   assign tgt_acked = tgt_acked_q || tgt_ack_i;
   assign sent = sent_q || dat_sent_i;

@@ -292,14 +292,13 @@ module rb_trk_resources
       .ready_i(io_cmd_ready_i)
   );
 
-  // The port learns that a line write has finished once the memory port has taken it, or,
-  // for an accepted write stash, once T has the line.
+  // WRITE DONE
   logic               taken_wdone;
   logic               stash_wdone_valid;
   logic [WDONE_W-1:0] stash_wdone;
 
-  // A memory port take cannot wait, so it goes first. The port's write queue bounds how long
-  // takes can follow each other, so a stash's done still leaves.
+  // Memory port takes go first because they cannot wait. The port's write queue bounds a run
+  // of takes, which keeps a stash's done from starving.
   rb_trk_sched #(
       .N(TRACKERS),
       .W(WDONE_W)

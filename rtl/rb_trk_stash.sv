@@ -98,10 +98,10 @@ module rb_trk_stash
   logic                       requester_done;
   logic                       finish;
 
-  // The done pulse of the offer follows its answer, and a data or failed answer that the engine
-  // should not have counted leaves no answer at all, which is taken as a decline.
+  // The verdict is read from the registers, because the engine's done pulse trails the taken
+  // answer by a cycle.
   assign offer_answer = (state_q == STASH_OFFER) && offer_answer_i;
-  assign accept = offer_answer ? offer_accept_i : answered_q && accept_q;
+  assign accept = answered_q && accept_q;
   assign offer_end = (state_q == STASH_OFFER) && snp_done_i;
   assign snoop_end = (state_q == STASH_SNOOP) && snp_done_i;
   assign forward_end = (state_q == STASH_FWD) && snp_done_i;
