@@ -337,3 +337,39 @@ and every row below was taken into the plan. Tests named ``stash_*`` and
        needs more than ``AGENTS`` bits.
      - ``stash_write_slow_holder`` (T answers its SnpUnique and the offer);
        the late jobs of the ``snoop_engine`` test
+
+Review of the stashing RTL
+--------------------------
+
+We read the stash RTL against the interface before the feature was closed,
+and wrote a top-level test from the interface for each fault before its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Case worked
+     - Severity
+     - Fix
+     - Test or run
+   * - A stash waits behind an Evict of its line in a full set. When the
+       Evict finishes, its way is I but still pinned by the tracker that the
+       stash takes over, so the stash is dropped for a full set. A read in
+       the same place takes a victim.
+     - serious
+     - A way pinned only by trackers of the request's own line is free to it
+       once its entry is I. The filter compares each tracker's line with the
+       request's a stage ahead of the pin mask.
+     - ``stash_handoff_free_way`` (stash and read rounds);
+       ``stash_freed_way`` case of the ``filter`` unit test
+   * - A StashOnce waits for CompAcks from R and T on one flag, so a second
+       CompAck from either, sent while the other is owed, is taken silently.
+     - minor
+     - The stash machine keeps a wait for each party, and a CompAck counts as
+       expected only from a party still owed.
+     - ``stash_double_compack`` (R repeats, then T repeats)
+   * - BI and late jobs enter the snoop engine only in a cycle without a
+       tracker job, with no bound on the wait.
+     - minor
+     - Not fixed. Listed among the known issues.
+     - none

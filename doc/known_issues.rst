@@ -14,19 +14,8 @@ Failing tests
   a stream. Each line costs two inbound RSP flits (the victim's SnpResp and
   the new line's CompAck), and that channel was busy in 98.8% of the cycles
   of an earlier run measured by hand, so the test can pass only if no RSP
-  cycle in its window goes idle. With 24
-  BI entries instead of 16 the stream completed 4,999 lines in the 10,000
-  cycles, one short of the threshold.
-* ``stash_handoff_free_way@ways8``: a StashOnceShared that waits behind an
-  open Evict in a full set is dropped (StashDone with no offer, and
-  ``STASH_DROPPED`` steps) although the Evict leaves the entry I and frees
-  its way. The interface requires the stash to be offered and placed. Run
-  on its own, the ReadShared round back-invalidates another line of the set
-  (a SnpUnique from a back-invalidation entry) instead of taking the freed
-  way.
-* ``stash_double_compack``: a second CompAck from a StashOnce's requester,
-  with the stash's HTID, is not logged as ``ERR_UNEXPECTED`` (``ERR_COUNT``
-  stays 0). The round in which T repeats its CompAck is not reached.
+  cycle in its window goes idle. With 24 BI entries instead of 16 the stream
+  completed 4,999 lines in the 10,000 cycles, one short of the threshold.
 
 Targets with little margin
 --------------------------
