@@ -28,26 +28,29 @@ Timing
 
 Every unit was synthesized on the RTL with stashing by
 ``make NPROC=1 synth-units`` (default build, slow corner, 1.876 ns), and
-``rb_snoop_engine`` and the slice again after the snoop engine's last
-change. The estimate, which counts the buffering that layout adds, meets
+the units changed since (``rb_snoop_engine``, ``rb_filter``,
+``rb_filter_decide``, ``rb_tracker``, ``rb_trk_resources``) and the slice
+again after their last changes. The estimate, which counts the buffering that layout adds, meets
 the clock on every unit and on the slice. Timed as a bare netlist before
 buffering, these still miss:
 
-* The slice by 198.3 ps (``make synth``, estimate +60.1 ps), inside the
-  read order pick of an I/O port (a group's candidate register into the
-  next candidate, depth 24). Release 1.0 missed by 264.7 ps from the DAT
-  input register of the mesh inbound unit into the atomic unit, and a run
-  on the stash RTL before the snoop engine change by 122.1 ps in the write
-  order pick of a port. Its worst path moves between runs and between RTL
-  versions of the same depth.
+* The slice by 219.2 ps (``make synth``, estimate +15.2 ps), from the RSP
+  input of the slice into the snoop engine's take register (depth 19). A run
+  before the freed-way and CompAck fixes missed by 198.3 ps inside the read
+  order pick of an I/O port, release 1.0 by 264.7 ps from the DAT input
+  register of the mesh inbound unit into the atomic unit. Its worst path
+  moves between runs and between RTL versions of the same depth.
 * ``rb_io_ports`` by 61.5 ps and ``rb_io_port`` by 31.4 ps, inside the
   two-level order pick of a port's write order (depth 22 and 24). Release
   1.0 had ``rb_io_ports`` at -69.2 ps and ``rb_io_port`` at +37.3 ps. The
   stash logic of the port is the AWUSER decode at the intake, which is not
   on these paths.
-* ``rb_filter`` by 14.8 ps, from the F5 info register into ``f5_commit_q``
-  (depth 30), against -5.0 ps in release 1.0. No pass was made on this
-  path.
+* ``rb_filter`` by 63.4 ps, from ``f4_hit_way_q`` into ``f5_row_q``
+  (depth 27). Before the freed-way fix it missed by 14.8 ps from the F5 info
+  register into ``f5_commit_q``, and by 5.0 ps in release 1.0. The fix adds
+  no logic to that path, only a line compare per tracker in F1 (3,664
+  cells), and its routed netlist gained setup slack (183.9 ps against
+  116.2 ps). No pass was made on this path.
 * ``rb_snoop_engine`` by 5.0 ps, from the tracker job input into
   ``one_left_q`` (depth 20). With the stash late jobs it first missed by
   83.2 ps, from ``late_job_valid_i`` through the port select into the
@@ -90,7 +93,8 @@ Every unit routes clean, with no DRC violation and no negative setup or
 hold slack at either corner, and ``make pnr-equiv`` proves every routed
 netlist equal to its RTL. The figures are in the README. The eight units
 that stashing changed were laid out and proved again on the RTL with
-stashing. The other five (``rb_data_buffer``, ``rb_atomic``,
+stashing, and ``rb_filter`` and ``rb_tracker`` once more after the
+freed-way and CompAck fixes. The other five (``rb_data_buffer``, ``rb_atomic``,
 ``rb_mem_port``, ``rb_mesh_in`` and ``rb_egress``) were not run again,
 because none of their files changed. They read the package, whose stash
 additions leave their synthesized cell counts unchanged.

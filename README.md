@@ -15,13 +15,13 @@ bursts, the offer to the target, the drop rules, the decline replay, the
 cross-partition bit and the stash counters. Every unit routes clean at both
 corners with its routed netlist proved equal to the RTL, the eight units
 that stashing changed among them, laid out again on the RTL with stashing.
-The gate-level checks of the synthesized slice were run on the release 1.0
-RTL and not again with stashing. The full-size slice still misses the clock
-on its bare synthesized netlist (by 198.3 ps, although the estimate with the
-buffering of layout meets it), as do `rb_io_ports` by 61.5 ps, `rb_io_port`
-by 31.4 ps, `rb_filter` by 14.8 ps and `rb_snoop_engine` by 5.0 ps. These
-and the other open points (one failing throughput test, two waived planted
-faults and the limits of the proofs) are listed in `doc/known_issues.rst`.
+The gate-level checks of the synthesized slice pass on the same RTL. The
+full-size slice still misses the clock on its bare synthesized netlist (by
+219.2 ps, although the estimate with the buffering of layout meets it), as
+do `rb_io_ports` by 61.5 ps, `rb_filter` by 63.4 ps, `rb_io_port` by
+31.4 ps and `rb_snoop_engine` by 5.0 ps. These and the other open points
+(one failing throughput test, two waived planted faults and the limits of
+the proofs) are listed in `doc/known_issues.rst`.
 None of them is a known data corruption or hang.
 
 ```
@@ -146,8 +146,8 @@ figure was measured on the RTL with stashing.
 | Planted faults | every one caught | 48 of 48 killed | `make mutants` |
 | Layout of the units at trackers32_ways8, both corners, 1.876 ns | every net routed, no DRC, no negative setup or hold slack | 13 of 13 units meet every criterion (see the layout table); the 8 units that stashing changed were laid out again with it | `make pnr` |
 | Routed netlists against RTL | proved equal | 13 of 13 proved | `make pnr-equiv` |
-| Synthesized slice of trackers32_ways8, 603,330 cells | passes a top-level test; every control output known after reset from X | `random_main` (4000 cycles) passes; every control output known; both on the release 1.0 RTL, not run with stashing | `make gl-test`, `make gl-reset` |
-| Slice synthesis, slow corner, 1.876 ns, 933,655 cells | no negative slack | estimate +60.1 ps; netlist before buffering -198.3 ps (missed) | `make synth` |
+| Synthesized slice of trackers32_ways8, 626,356 cells | passes a top-level test; every control output known after reset from X | `random_main` (4000 cycles) passes; every control output known | `make gl-test`, `make gl-reset` |
+| Slice synthesis, slow corner, 1.876 ns, 932,065 cells | no negative slack | estimate +15.2 ps; netlist before buffering -219.2 ps (missed) | `make synth` |
 
 A sustained stream in which every miss also evicts a line costs two requests
 per line, so the one-request-per-cycle pipeline and REQ channel limit it to
@@ -158,8 +158,9 @@ that fit in the agents' caches and the filter.
 
 Synthesis at the slow corner and 1.876 ns gives the slack below for each
 unit at the default build, from one run of `make NPROC=1 synth-units` on
-the RTL with stashing, with `rb_snoop_engine` and the slice run again by
-`make synth-unit/<unit>` after the snoop engine's last change. The
+the RTL with stashing. `rb_snoop_engine`, `rb_filter`, `rb_filter_decide`,
+`rb_tracker`, `rb_trk_resources` and the slice were run again by `make synth
+UNIT=<unit>` after their last changes. The
 estimate counts the buffering that layout adds, and the netlist figure is
 the bare netlist before it. A negative figure is a miss, and each one is
 listed in the known issues.
@@ -169,9 +170,9 @@ listed in the known issues.
 | `rb_ingress` | 12,683 | 3.8 | 21.2 |
 | `rb_req_buffer` | 131,134 | 19.1 | 45.0 |
 | `rb_arbiter` | 995 | 117.5 | 177.6 |
-| `rb_filter` | 168,073 | 13.8 | -14.8 |
+| `rb_filter` | 171,737 | 83.8 | -63.4 |
 | `rb_filter_wq` | 72,856 | 4.4 | 131.5 |
-| `rb_filter_decide` | 3,998 | 14.3 | 98.9 |
+| `rb_filter_decide` | 3,974 | 0.1 | 75.5 |
 | `rb_line_cam` | 7,944 | 494.9 | 569.1 |
 | `rb_tracker` | 239,095 | 14.7 | 87.9 |
 | `rb_trk_park` | 26,314 | 10.4 | 49.2 |
@@ -193,7 +194,7 @@ listed in the known issues.
 | `rb_io_port` | 71,645 | 2.6 | -31.4 |
 | `rb_io_ports` | 297,025 | 16.5 | -61.5 |
 | `rb_regs` | 9,013 | 160.0 | 141.5 |
-| `rb_home_slice` | 933,655 | 60.1 | -198.3 |
+| `rb_home_slice` | 932,065 | 15.2 | -219.2 |
 
 The full-size slice is synthesized by `make synth`.
 
@@ -224,8 +225,8 @@ reads, and their synthesized cell counts are the same as in release 1.0.
 | `rb_ingress` | 13,954 | 1,921.0 | 0 | 332.0 | 24.2 | 542.9 | 39.1 | proved |
 | `rb_req_buffer` | 126,029 | 17,883.8 | 0 | 67.6 | 63.0 | 405.4 | 34.2 | proved |
 | `rb_arbiter` | 1,524 | 184.3 | 0 | 129.0 | 49.9 | 452.9 | 40.6 | proved |
-| `rb_filter` | 84,168 | 43,786.1 | 0 | 116.2 | 56.4 | 448.7 | 25.3 | proved |
-| `rb_tracker` | 80,556 | 10,358.4 | 0 | 156.3 | 38.0 | 459.5 | 26.6 | proved |
+| `rb_filter` | 84,223 | 43,873.8 | 0 | 183.9 | 49.3 | 464.3 | 23.2 | proved |
+| `rb_tracker` | 80,768 | 10,384.5 | 0 | 176.7 | 53.1 | 469.6 | 29.0 | proved |
 | `rb_snoop_engine` | 26,899 | 3,805.7 | 0 | 56.9 | 53.2 | 405.8 | 33.9 | proved |
 | `rb_data_buffer` | 7,771 | 3,054.4 | 0 | 537.3 | 28.9 | 638.7 | 16.5 | proved |
 | `rb_atomic` | 20,073 | 2,736.8 | 0 | 201.7 | 38.0 | 712.5 | 22.8 | proved |
@@ -244,7 +245,7 @@ unit, `rb_req_buffer`, took about 8 minutes in its last run.
 The synthesized slice of trackers32_ways8 also passes `random_main`
 (`+cycles=4000`) in the C++ harness with the kit's cell models
 (`make gl-test`), and reset from X leaves every control output known
-(`make gl-reset`). Both were run on the RTL of this release.
+(`make gl-reset`). Both were run on the RTL with stashing.
 
 ## Known issues
 
