@@ -143,6 +143,7 @@ module tb_rb_bi_engine;
   int          done_latency_min;
   int          done_latency_max;
   int          late_link_percent;
+  int          done_link_percent;  // LINK in the cycle of a clean snoop end
   int          taken_delay_max;
   int          zero_sharer_percent;
   int          gift_percent;
@@ -158,6 +159,7 @@ module tb_rb_bi_engine;
   int          gifts;
   int          links;
   int          late_links;
+  int          done_links;
   int          relinks;
   int          replays;
   int          early_links;
@@ -238,6 +240,11 @@ module tb_rb_bi_engine;
 
   // The window stays open whatever the engine did, so an entry freed too early meets a LINK
   // that would be lost.
+  // A clean snoop end of an entry with no list yet
+  function automatic bit clean_end(int b);
+    return snp_done[b] && !snp_dirty[b] && !ent[b].has_list;
+  endfunction
+
   function automatic bit linkable(int b);
     return ent[b].state != E_TAKEN && ent[b].commit_cycle != NEVER && !ent[b].replayed &&
         cycle > ent[b].commit_cycle && cycle <= link_deadline(b);
@@ -437,6 +444,10 @@ module tb_rb_bi_engine;
                 b
             ) && chance(
                 late_link_percent
+            )) || (clean_end(
+                b
+            ) && chance(
+                done_link_percent
             )))) begin
           link_target = b;
           break;
@@ -452,6 +463,7 @@ module tb_rb_bi_engine;
         c.req.line   = ent[b].line;
         if (ent[b].fell && cycle == link_deadline(b)) late_links++;
         if (cycle == ent[b].commit_cycle + 1) early_links++;
+        if (clean_end(b)) done_links++;
         if (ent[b].state != E_LIVE) fail($sformatf("LINK for entry %0d is lost, it is free", b));
         if (ent[b].fell && !ent[b].has_list && ent[b].state == E_LIVE) begin
           ent[b].relinked = 1'b1;
@@ -761,6 +773,7 @@ module tb_rb_bi_engine;
     done_latency_min      = 0;
     done_latency_max      = done_max;
     late_link_percent     = 30;
+    done_link_percent     = 0;
     taken_delay_max       = 12;
     zero_sharer_percent   = zero_sharers;
     gift_percent          = gift;
@@ -803,6 +816,21 @@ module tb_rb_bi_engine;
     if (late_links == late_before) fail("no LINK reached an entry at the end of its window");
   endtask
 
+  // LINKs in the cycle that a clean snoop ends, before the entry has a list
+  task automatic test_links_at_done();
+    int done_before;
+    done_before = done_links;
+    set_knobs(40, 0, 80, 20, 0, 0);
+    done_link_percent = 100;
+    takes_on = 1'b1;
+    repeat (1500) begin
+      tick();
+    end
+    wait_idle(4000, "links at snoop ends");
+    done_link_percent = 0;
+    if (done_links == done_before) fail("no LINK reached an entry in the cycle of its snoop end");
+  endtask
+
   // Reset with entries in every step, then a take in the first cycle after reset.
   task automatic test_reset_mid_traffic();
     set_knobs(60, 10, 60, 30, 20, 20);
@@ -835,6 +863,7 @@ module tb_rb_bi_engine;
     gifts       = 0;
     links       = 0;
     late_links  = 0;
+    done_links  = 0;
     early_links = 0;
     takes_on    = 1'b0;
     set_knobs(50, 8, 70, 40, 25, 20);
@@ -854,6 +883,7 @@ module tb_rb_bi_engine;
     test_random(2000, "short lives");
     test_concurrency();
     test_late_links();
+    test_links_at_done();
     test_reset_mid_traffic();
 
     $display(
