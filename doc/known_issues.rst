@@ -155,8 +155,11 @@ Coverage
   ``buffer_lists`` assumes it.
 * The ``tracker`` unit test is left out of ``make coverage``, because
   Verilator takes about 17 minutes to translate its testbench.
-* The cover point ``c_list_from_link`` of the BI engine is reached once,
-  by the ``bi_engine`` unit test alone.
+* The cover point ``c_list_from_link`` of the BI engine is reached only by
+  the ``bi_engine`` unit test, in a phase that links an entry in the cycle
+  of its clean snoop end (18 times at seed 1). Its random phases reached it
+  once before the stash opcodes changed their random draws, and then not at
+  all.
 * Under coverage the unit tests start from zeros instead of random state,
   because Verilator's random start also reaches the testbench, whose checks
   then see random outputs before reset.
