@@ -256,6 +256,9 @@ COV_FLAGS     := --assert --coverage-line --coverage-user -Wno-fatal
 # The bind modules import the package, so they follow the design's file list.
 COV_BINDS     := $(if $(COVER_SOURCES),-f $(COVER_LIST))
 COV_MAKEFLAGS := $(addprefix -MAKEFLAGS ,OPT_FAST=-O0 OPT_GLOBAL=-O0 OPT_SLOW=-O0)
+# The register test steps two WAIT counters through 2^32, which ran 814 s at
+# -O0 and 96 s at -O2, so its small testbench is optimised.
+COV_MAKEFLAGS_regs := $(addprefix -MAKEFLAGS ,OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0)
 
 # Build of a top-level test entry NAME@BUILD+SEED
 test_build = $(or $(word 2,$(subst @, ,$(firstword $(subst +, ,$(1))))),default)
@@ -296,7 +299,7 @@ $(COV_DIR)/harness/%/built: $(HARNESS_SOURCES) $(wildcard dv/top/*.h) $(COV_SOUR
 $(COV_DIR)/unit/%/built: dv/%/tb.f $(wildcard dv/*/*.sv) $(COV_SOURCES)
 	@mkdir -p $(@D); rm -f $@; \
 	if { $(call tool_check,$(VERILATOR),coverage) && \
-	     $(VERILATOR) --binary --timing -j $(NPROC) $(COV_FLAGS) $(COV_MAKEFLAGS) \
+	     $(VERILATOR) --binary --timing -j $(NPROC) $(COV_FLAGS) $(or $(COV_MAKEFLAGS_$*),$(COV_MAKEFLAGS)) \
 	       --timescale 1ns/1ps --Mdir $(@D) --top-module tb_rb_$* \
 	       $(DESIGN_ARGS) $(COV_BINDS) -f dv/$*/tb.f; } > $(@D)/build.log 2>&1; then \
 	  touch $@; \
