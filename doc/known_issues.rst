@@ -122,16 +122,20 @@ of logic in ``rb_home_slice`` itself are timed only by synthesis.
 Coverage
 --------
 
-* ``make coverage`` passes with 100.0 % (3695 of 3696) of lines and
-  99.8 % (1587 of 1590) of branches over ``rtl/`` and every one of the 160
-  cover points reached. What it misses is listed in ``misses.txt`` of its
-  build folder.
-* The full coverage run above predates three stash points:
-  ``c_memory_to_target``, ``c_offer_accepted_merged`` and ``LoggedBadStash``.
-  We ran only ``stash_bad_target``, ``stash_io_partial_dirty``,
-  ``stash_from_owner`` and ``random_stash`` under coverage since they were
-  added, and each point was reached there. The line and branch figures were
-  not measured again.
+* The last full ``make coverage``, on a fresh clone before the last two
+  fixes below, gave 100.0 % (4006 of 4008) of lines and 99.7 % (1772 of
+  1778) of branches over ``rtl/`` and 205 of the 206 cover points, and
+  failed. The coverage run of the ``regs`` unit test timed out, because its
+  counter wrap steps two WAIT counters through 2^32 and took 814 s without
+  optimisation, and ``c_list_from_link`` was not reached. The register
+  test's coverage build is now optimised (96 s), and the ``bi_engine``
+  test has a phase that reaches the point (18 times at seed 1). Each fix was
+  run on its own under coverage, not in a full run. The ``rb_regs`` figure
+  of that run comes from the top-level tests alone.
+* That run also missed the default arm of the I/O machine's state case,
+  which lists all sixteen states and is now excluded, and the arm in which
+  the decline replay of a write stash finishes while the done report of
+  the tracker's previous request waits (``rb_trk_io``).
 * Two arms of the copy-back machine into DONE stay missed: from its wait
   for a clean CopyBack and from its wait for the memory port to take a
   dirty one. Its DONE state is reached from the wait for CompAck.

@@ -521,9 +521,11 @@ missing data file, on a failed run that is not a known failure, and on a
 line of the data it cannot parse. Branches are the arms of every if, case
 and conditional operator.
 
-* The last run gave 100.0 % of lines (3695 of 3696) and 99.8 % of branches
-  (1587 of 1590). The misses are two arms of the copy-back machine into
-  DONE and one line and branch of ``rb_io_pick`` (see the known issues).
+* The last full run gave 100.0 % of lines (4006 of 4008) and 99.7 % of
+  branches (1772 of 1778), with the coverage data of the ``regs`` unit test
+  missing (see the known issues). The misses are two arms of the copy-back
+  machine into DONE, one line and branch of ``rb_io_pick``, one arm of the
+  I/O machine and the default arm of its state case, excluded since.
 * ``done_wait``, ``done_wait_atomic`` and ``done_wait_io`` were each run
   alone under coverage on seed 1 before the last run, and the table gives
   the count of the DONE arm of each tracker state machine over the 128

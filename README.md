@@ -141,7 +141,7 @@ figure was measured on the RTL with stashing.
 | I/O write-stash stream, one port, 16-line stash bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.499 lines per cycle, 5,696 lines placed, none declined or dropped | `make test` (`io_stash_stream`) |
 | Stashes in `random_stash` | none (informative) | 712 placed, 202 declined, 634 dropped (58 target holds the line, 35 target is the requester, 536 target in another partition, 5 no free way) | `make test` (`random_stash`) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
-| Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 100.0 % of lines (3695 of 3696), 99.8 % of branches (1587 of 1590), 160 of 160 cover points, from the top-level tests of the default and ways8 builds and 10 of the 11 unit tests; the 3 stash points added since were reached in single runs (see the known issues) | `make coverage` |
+| Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 100.0 % of lines (4006 of 4008), 99.7 % of branches (1772 of 1778), 205 of 206 cover points, from the top-level tests of the default and ways8 builds and 9 of the 11 unit tests, in a run in which the register test timed out and `c_list_from_link` was missed; both were fixed after it and not measured again in a full run (see the known issues) | `make coverage` |
 | Proofs at small sizes | every proof decided | 13 proofs pass: 11 unbounded, `io_order` among them at 2 slots, and the owner view bounded at 12 cycles on the real filter and 11 with ideal filter rows; 7 cover jobs reach their cases | `make formal` |
 | Planted faults | every one caught | 48 of 48 killed | `make mutants` |
 | Layout of the units at trackers32_ways8, both corners, 1.876 ns | every net routed, no DRC, no negative setup or hold slack | 13 of 13 units meet every criterion (see the layout table); the 8 units that stashing changed were laid out again with it | `make pnr` |
