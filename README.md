@@ -98,10 +98,10 @@ test plan with its cover points in `doc/verification.rst`.
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`
 and `make format-check`, then `make harness`, then `make coverage`, `make
 formal`, `make test` and `make elab` in one call with one job per core,
-and last `make mutants`, which runs the planted faults side by side. The
-last such run on a fresh clone took 35 minutes, with layout runs sharing
-the machine for its first quarter and 9 minutes of it spent on the I/O
-order proof, which now closes in under 20 seconds. A top-level test named `NAME+N` in
+and last `make mutants`, which runs the planted faults side by side. A
+run on a fresh clone took 35 minutes before stashing, and 49 minutes with
+stashing while synthesis and gate-level runs shared the machine, where it
+stopped at two coverage failures that were fixed after it. A top-level test named `NAME+N` in
 the Makefile runs on seed N, to keep a seed that once found a fault. The tools
 behind each step, their versions and their make variables are described in
 `tools/README.rst`.
@@ -143,7 +143,7 @@ figure was measured on the RTL with stashing.
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
 | Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 100.0 % of lines (4006 of 4008), 99.7 % of branches (1772 of 1778), 205 of 206 cover points, from the top-level tests of the default and ways8 builds and 9 of the 11 unit tests, in a run in which the register test timed out and `c_list_from_link` was missed; both were fixed after it and not measured again in a full run (see the known issues) | `make coverage` |
 | Proofs at small sizes | every proof decided | 13 proofs pass: 11 unbounded, `io_order` among them at 2 slots, and the owner view bounded at 12 cycles on the real filter and 11 with ideal filter rows; 7 cover jobs reach their cases | `make formal` |
-| Planted faults | every one caught | 48 of 48 killed | `make mutants` |
+| Planted faults | every one caught | 73 of 75 killed, 2 waived as unreachable or equivalent (see the known issues) | `make mutants` |
 | Layout of the units at trackers32_ways8, both corners, 1.876 ns | every net routed, no DRC, no negative setup or hold slack | 13 of 13 units meet every criterion (see the layout table); the 8 units that stashing changed were laid out again with it | `make pnr` |
 | Routed netlists against RTL | proved equal | 13 of 13 proved | `make pnr-equiv` |
 | Synthesized slice of trackers32_ways8, 626,356 cells | passes a top-level test; every control output known after reset from X | `random_main` (4000 cycles) passes; every control output known | `make gl-test`, `make gl-reset` |
