@@ -402,8 +402,9 @@ clean:
 # SYNTHESIS BEGIN
 # SYNTHESIS
 # Each unit is built at BUILD into build/syn/BUILD/UNIT with the SRAM macros
-# as library cells. Negative slack is reported, not fatal, until timing
-# closure; a run or report that fails is.
+# as library cells. The estimate, which counts the buffering that layout
+# adds, is the figure that must meet the clock. The slack of the bare netlist
+# is printed beside it for information.
 UNIT          ?= rb_home_slice
 BUILD         ?= default
 SYNTH_SDC     := syn/constraints.sdc
@@ -441,7 +442,8 @@ fi
 endef
 
 # $(1) units. Prints cells, area and slack of each, then the worst paths of
-# every unit with negative slack. Fails if a summary is missing or incomplete.
+# every unit with negative slack. Fails if a summary is missing or incomplete,
+# or if an estimate misses the clock.
 define synth_table
 status=0; \
 printf '%-18s %8s %10s %10s %9s %10s %12s %8s %8s\n' unit cells area_um2 slack_est headroom wns tns warnings seconds; \
@@ -456,6 +458,10 @@ for unit in $(1); do \
         value["slack_estimate"], value["headroom"], value["wns"], value["tns"], value["warnings"], \
         value["seconds"] \
     }' $$file 2>/dev/null || { echo "FAIL $$unit: no complete summary in $$file"; status=1; }; \
+  estimate=$$(awk '$$1 == "slack_estimate" { print $$2 }' $$file 2>/dev/null); \
+  if [ -n "$$estimate" ] && [ "$$estimate" != - ] && awk -v e="$$estimate" 'BEGIN { exit !(e + 0 < 0) }'; then \
+    echo "FAIL $$unit: the estimate misses the clock by $${estimate#-} ps"; status=1; \
+  fi; \
 done; \
 for unit in $(1); do \
   file=$(SYNTH_ROOT)/$$unit/summary.txt; \
@@ -497,23 +503,25 @@ LAYOUT_RUNS    := $(addprefix pnr-unit/,$(LAYOUT_UNITS))
 
 .PHONY: pnr $(LAYOUT_RUNS)
 
-pnr: $(LAYOUT_RUNS)
-	@$(LAYOUT_CHECK) $(addprefix $(LAYOUT_ROOT)/,$(LAYOUT_UNITS))
+# Every unit runs even when another fails (-k). The check then reads every
+# final report, and pnr fails if a run or the check failed.
+pnr:
+	@$(MAKE) --no-print-directory -k $(LAYOUT_RUNS); status=$$?; \
+	$(LAYOUT_CHECK) $(addprefix $(LAYOUT_ROOT)/,$(LAYOUT_UNITS)) || status=1; \
+	exit $$status
 
-# A unit whose synthesis or flow fails leaves no final report, which the check
-# then reports, so one failure does not stop the other units.
 $(LAYOUT_RUNS): pnr-unit/%:
 	@$(CHECK_ROUTER)
 	@echo "layout of $* at $(LAYOUT_BUILD)"; \
 	dir=$(LAYOUT_ROOT)/$*; results=$(call layout_results,$*); rm -rf $$dir; \
 	if ! $(MAKE) --no-print-directory synth UNIT=$* BUILD=$(LAYOUT_BUILD) SYNTH_KEEP_STAGES=1 > /dev/null; then \
-	  echo "FAIL synthesis of $* (log in $(BUILD_DIR)/syn/$(LAYOUT_BUILD)/$*/synth.log)"; \
+	  echo "FAIL synthesis of $* (log in $(BUILD_DIR)/syn/$(LAYOUT_BUILD)/$*/synth.log)"; false; \
 	else \
 	  mkdir -p $$results && \
 	  cp $(BUILD_DIR)/syn/$(LAYOUT_BUILD)/$*/$*.v $$results/1_2_yosys.v && \
 	  cp $(SYNTH_SDC) $$results/1_2_yosys.sdc && \
 	  { timeout -k 60 $(LAYOUT_TIMEOUT) $(call layout_run,$(LAYOUT_CONFIG),$$dir,$$results,$*,$(BUILD_DIR)/syn/$(LAYOUT_BUILD)/$*/$*.v,$(NPROC),finish) \
-	    > $$dir/flow.log 2>&1 || echo "FAIL layout of $* (log in $$dir/flow.log)"; }; \
+	    > $$dir/flow.log 2>&1 || { echo "FAIL layout of $* (log in $$dir/flow.log)"; false; }; }; \
 	fi
 
 # GATE-LEVEL SIMULATION
@@ -573,8 +581,11 @@ gl-reset: $(GL_NETLIST)
 LAYOUT_EQUIV_RUNS := $(addprefix pnr-equiv/,$(LAYOUT_UNITS))
 .PHONY: pnr-equiv $(LAYOUT_EQUIV_RUNS)
 
-pnr-equiv: $(LAYOUT_EQUIV_RUNS)
-	@status=0; for unit in $(LAYOUT_UNITS); do \
+# Every unit is tried even when another fails (-k), and the summary fails
+# unless each one left a PASS.
+pnr-equiv:
+	@$(MAKE) --no-print-directory -k $(LAYOUT_EQUIV_RUNS); \
+	status=0; for unit in $(LAYOUT_UNITS); do \
 	  result=$$(cat $(LAYOUT_ROOT)/$$unit/equiv/result 2>/dev/null || echo FAIL); \
 	  echo "$$result equivalence of $$unit at $(LAYOUT_BUILD)"; [ $$result = PASS ] || status=1; \
 	done; exit $$status
@@ -584,13 +595,14 @@ $(LAYOUT_EQUIV_RUNS): pnr-equiv/%:
 	@$(CHECK_SYNTH)
 	@dir=$(LAYOUT_ROOT)/$*/equiv; netlist=$(call layout_results,$*)/6_final.v; \
 	stages=$(BUILD_DIR)/syn/$(LAYOUT_BUILD)/$*/stages; rm -rf $$dir; mkdir -p $$dir/out; \
+	echo FAIL > $$dir/result; \
 	if [ ! -f $$netlist ] || [ ! -d $$stages ]; then \
-	  echo "FAIL equivalence of $*: no routed netlist $$netlist or no synthesis stages $$stages"; \
+	  echo "FAIL equivalence of $*: no routed netlist $$netlist or no synthesis stages $$stages"; false; \
 	elif ! $(call equiv_reference,-f rtl/builds/$(LAYOUT_BUILD).f,$*,$$dir/out/ref.v) > $$dir/reference.log 2>&1; then \
-	  echo "FAIL equivalence of $*: no reference (log in $$dir/reference.log)"; \
+	  echo "FAIL equivalence of $*: no reference (log in $$dir/reference.log)"; false; \
 	else \
 	  cp $$netlist $$dir/out/net.v; cp -r $$stages $$dir/out/st; \
 	  ( $(call equiv_run,$$dir,$*,clk_i,st,) ); status=$$?; \
 	  if [ $$status -eq 0 ]; then echo PASS > $$dir/result; echo "PASS equivalence of $*"; \
-	  else echo "FAIL equivalence of $*: exit status $$status (log in $$dir/equiv.log)"; fi; \
+	  else echo "FAIL equivalence of $*: exit status $$status (log in $$dir/equiv.log)"; false; fi; \
 	fi
