@@ -66,7 +66,6 @@ module rb_filter
   typedef struct packed {
     logic             valid;
     owned_t           owned;
-    logic             victim_from;
     logic             pin;
     logic [WAY_W-1:0] way;
   } fwd_t;
@@ -143,30 +142,28 @@ module rb_filter
   logic                      f1_fresh_q;  // row comes from the RAM this cycle
   logic                      f2_valid_q;
   logic                      f3_valid_q;
-  logic                      f4_valid_q;
-  logic                      f5_valid_q;
   logic                      hist_valid_q;
 
   rb_pipe_tag_t              f1_tag_q;
   rb_pipe_tag_t              f2_tag_q;
   rb_pipe_tag_t              f3_tag_q;
-  rb_pipe_tag_t              f4_tag_q;
   rb_req_t                   f2_req_q;
   rb_req_t                   f3_req_q;
-  rb_req_t                   f4_req_q;
 
-  // F5 and the cycle after it, for forwarding
-  rb_commit_t                f5_commit_q;
-  rb_frow_t                  f5_row_q;
-  fwd_t                      f5_info_q;
+  // F4, F5 and the cycle after it, for forwarding
+  logic                      f4_valid;
+  logic         [LINE_W-1:0] f4_line;
+  logic                      f5_valid;
+  rb_frow_t                  f5_row;
+  logic         [LINE_W-1:0] f5_line;
+  logic                      f5_victim_valid;
+  logic         [LINE_W-1:0] f5_victim_line;
+  logic         [HTID_W-1:0] f5_victim_bi;
+  logic         [ WAY_W-1:0] f5_way;
   fwd_t                      f5_fwd_q;
-  rb_fentry_t                f5_pin_entry_q;  // entry in the pinned way, f5_row_q[f5_info_q.way]
-  logic                      f5_ecc_valid_q;
-  logic                      f5_ecc_fatal_q;
-  logic         [ WAY_W-1:0] f5_ecc_way_q;
+  logic         [FROW_W-1:0] f5_code;
   rb_frow_t                  hist_row_q;
   owned_t                    hist_owned_q;
-  logic         [FROW_W-1:0] f5_code;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -174,8 +171,6 @@ module rb_filter
       f1_fresh_q   <= 1'b0;
       f2_valid_q   <= 1'b0;
       f3_valid_q   <= 1'b0;
-      f4_valid_q   <= 1'b0;
-      f5_valid_q   <= 1'b0;
       hist_valid_q <= 1'b0;
     end else begin
       if (!hold_q) begin
@@ -184,9 +179,7 @@ module rb_filter
       f1_fresh_q   <= !hold_q;
       f2_valid_q   <= f1_valid_q && !hold_q;
       f3_valid_q   <= f2_valid_q;
-      f4_valid_q   <= f3_valid_q;
-      f5_valid_q   <= f4_valid_q;
-      hist_valid_q <= f5_valid_q;
+      hist_valid_q <= f5_valid;
     end
   end
 
@@ -271,7 +264,7 @@ module rb_filter
   logic [ SET_W-1:0] f5_set;
 
   assign f1_set = set_of(f1_tag_q.line);
-  assign f5_set = f5_commit_q.set;
+  assign f5_set = commit_o.set;
 
   // A request held in F1 keeps the row it captured, because a drain during
   // the hold may have moved its queued row into the RAM behind its read.
@@ -280,13 +273,13 @@ module rb_filter
   logic f1_same_f5;
   logic f1_same_f4;
 
-  assign f1_same_f5 = f5_valid_q && (f5_set == f1_set);
-  assign f1_same_f4 = f4_valid_q && (set_of(f4_tag_q.line) == f1_set);
+  assign f1_same_f5 = f5_valid && (f5_set == f1_set);
+  assign f1_same_f4 = f4_valid && (set_of(f4_line) == f1_set);
 
   rb_filter_wq u_wq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .insert_valid_i(f5_valid_q),
+      .insert_valid_i(f5_valid),
       .insert_set_i  (f5_set),
       .insert_row_i  (f5_code),
       .lookup_set_i  (f1_set),
@@ -321,8 +314,8 @@ module rb_filter
   logic                f1_line_f5;
   logic [TRACKERS-1:0] f1_this_line;
 
-  assign f5_moves_line = f5_valid_q && (f5_commit_q.action inside {ACT_START, ACT_PARK}) &&
-      (f5_commit_q.kind != PK_DECLINE);
+  assign f5_moves_line = f5_valid && (commit_o.action inside {ACT_START, ACT_PARK}) &&
+      (commit_o.kind != PK_DECLINE);
   assign f1_line_f5 = f5_fwd_q.owned.line == f1_tag_q.line;
 
   always_comb begin
@@ -383,7 +376,7 @@ module rb_filter
   end
 
   // Forwarded rows are newer than the snapshot, and the F5 row is the newest.
-  assign f2_row = f2_same_f5_q ? f5_row_q : f2_same_hist_q ? hist_row_q : f2_decoded;
+  assign f2_row = f2_same_f5_q ? f5_row : f2_same_hist_q ? hist_row_q : f2_decoded;
 
   always_comb begin
     f2_ecc = '0;
@@ -424,7 +417,7 @@ module rb_filter
   end
 
   assign f2_busy = f2_pinned | way_mask(f2_same_f5_q && f5_fwd_q.pin, f5_fwd_q.way);
-  assign f2_same_f4 = f4_valid_q && (set_of(f4_tag_q.line) == f2_set);
+  assign f2_same_f4 = f4_valid && (set_of(f4_line) == f2_set);
 
   // F3 REGISTERS
   rb_frow_t                   f3_row_q;
@@ -460,11 +453,8 @@ module rb_filter
   logic     [     HTID_W-1:0] f3_gift_from;
   logic     [     LINE_W-1:0] f3_gift_line;
   logic     [  TRACKER_W-1:0] f3_tracker;
-  logic                       f3_same_f4;
-  logic                       f3_line_f4;
-  logic                       f3_gift_line_f4;
 
-  assign f3_row = f3_same_f5_q ? f5_row_q : f3_row_q;
+  assign f3_row = f3_same_f5_q ? f5_row : f3_row_q;
   assign f3_owner = forward_owner(f3_owner_q, f5_fwd_q.valid, f5_fwd_q.owned, f3_tag_q.line);
   assign f3_line_busy = f3_line_pinned_q & f3_valid_ways;
   assign f3_busy = f3_busy_q | f3_line_busy | way_mask(f3_same_f5_q && f5_fwd_q.pin, f5_fwd_q.way);
@@ -511,389 +501,90 @@ module rb_filter
     end
   end
 
-  logic f4_gift_valid_q;
-  logic [LINE_W-1:0] f4_gift_line_q;
+  // F4 AND F5
+  rb_filter_commit u_commit (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .f3_valid_i        (f3_valid_q),
+      .f3_tag_i          (f3_tag_q),
+      .f3_req_i          (f3_req_q),
+      .f3_row_i          (f3_row),
+      .f3_owner_valid_i  (f3_owner.valid),
+      .f3_owner_htid_i   (f3_owner.htid),
+      .f3_busy_i         (f3_busy),
+      .f3_valid_ways_i   (f3_valid_ways),
+      .f3_hit_i          (f3_hit),
+      .f3_hit_way_i      (f3_hit_way),
+      .f3_ecc_valid_i    (f3_ecc.valid),
+      .f3_ecc_fatal_i    (f3_ecc.fatal),
+      .f3_ecc_way_i      (f3_ecc.way),
+      .f3_gift_valid_i   (f3_gift_valid),
+      .f3_gift_way_i     (f3_gift_way),
+      .f3_gift_from_i    (f3_gift_from),
+      .f3_gift_line_i    (f3_gift_line),
+      .agent_part_i      (agent_part_i),
+      .io_part_i         (io_part_i),
+      .stash_cross_i     (stash_cross_i),
+      .alloc_htid_i      (alloc_htid_i),
+      .handover_ok_i     (handover_ok_i),
+      .handover_htid_i   (handover_htid_i),
+      .take_alloc_o      (take_alloc_o),
+      .take_handover_o   (take_handover_o),
+      .drop_reservation_o(drop_reservation_o),
+      .bi_free_ok_i      (bi_free_ok_i),
+      .bi_free_id_i      (bi_free_id_i),
+      .take_bi_o         (take_bi_o),
+      .f4_valid_o        (f4_valid),
+      .f4_line_o         (f4_line),
+      .f5_row_o          (f5_row),
+      .f5_code_o         (f5_code),
+      .f5_line_o         (f5_line),
+      .f5_victim_valid_o (f5_victim_valid),
+      .f5_victim_line_o  (f5_victim_line),
+      .f5_victim_bi_o    (f5_victim_bi),
+      .f5_way_o          (f5_way),
+      .commit_valid_o    (commit_valid_o),
+      .commit_o          (commit_o),
+      .commit_pin_o      (commit_pin_o),
+      .commit_owner_o    (commit_owner_o),
+      .err_valid_o       (err_valid_o),
+      .err_o             (err_o)
+  );
 
-  assign f3_same_f4 = f4_valid_q && (set_of(f4_tag_q.line) == set_of(f3_tag_q.line));
-  assign f3_line_f4 = f4_valid_q && (f4_tag_q.line == f3_tag_q.line);
-  assign f3_gift_line_f4 = f4_valid_q && f4_gift_valid_q && (f4_gift_line_q == f3_tag_q.line);
-
-  // F4 REGISTERS
-  rb_frow_t                     f4_row_q;
-  owner_t                       f4_owner_q;
-  logic       [FILTER_WAYS-1:0] f4_busy_q;
-  ecc_t                         f4_ecc_q;
-  logic                         f4_hit_q;
-  logic       [      WAY_W-1:0] f4_hit_way_q;
-  rb_fentry_t                   f4_hit_entry_q;
-  logic       [FILTER_WAYS-1:0] f4_valid_ways_q;
-  logic       [      WAY_W-1:0] f4_gift_way_q;
-  logic       [     HTID_W-1:0] f4_gift_from_q;
-  logic                         f4_same_f5_q;
-  logic                         f4_line_f5_q;
-  logic                         f4_gift_line_f5_q;
-  logic       [     AGENTS-1:0] f4_requester_q;
-  logic       [     AGENTS-1:0] f4_above_src_q;
-  logic       [     AGENTS-1:0] f4_target_q;
-  logic       [     AGENTS-1:0] f4_above_tgt_q;
-  logic                         f4_stash_self_q;
-  logic                         f4_stash_part_ok_q;
-
-  // The partition map is read a cycle ahead of the decision to keep the two
-  // selects and the compare off its path.
-  logic       [     PART_W-1:0] f3_req_part;
-  logic       [     PART_W-1:0] f3_tgt_part;
-
-  assign f3_req_part = f3_req_q.io ? io_part_i[IO_W'(f3_req_q.src)] : agent_part_i[f3_req_q.src];
-  assign f3_tgt_part = agent_part_i[f3_req_q.stash_tgt];
-
-  always_ff @(posedge clk_i) begin
-    f4_requester_q <= f3_req_q.io ? '0 : (AGENTS'(1) << f3_req_q.src);
-    for (int a = 0; a < AGENTS; a++) begin
-      f4_above_src_q[a] <= AGENT_W'(a) > f3_req_q.src;
-      f4_above_tgt_q[a] <= AGENT_W'(a) > f3_req_q.stash_tgt;
-    end
-    f4_target_q        <= AGENTS'(1) << f3_req_q.stash_tgt;
-    f4_stash_self_q    <= !f3_req_q.io && (f3_req_q.stash_tgt == f3_req_q.src);
-    f4_stash_part_ok_q <= (f3_req_part == f3_tgt_part) || stash_cross_i[f3_req_part];
-    f4_tag_q           <= f3_tag_q;
-    f4_req_q           <= f3_req_q;
-    f4_row_q           <= f3_row;
-    f4_owner_q         <= f3_owner;
-    f4_busy_q          <= f3_busy;
-    f4_ecc_q           <= f3_ecc;
-    f4_hit_q           <= f3_hit;
-    f4_hit_way_q       <= f3_hit_way;
-    f4_hit_entry_q     <= f3_row[f3_hit_way];
-    f4_valid_ways_q    <= f3_valid_ways;
-    f4_gift_valid_q    <= f3_gift_valid;
-    f4_gift_way_q      <= f3_gift_way;
-    f4_gift_from_q     <= f3_gift_from;
-    f4_gift_line_q     <= f3_gift_line;
-    f4_same_f5_q       <= f3_same_f4;
-    f4_line_f5_q       <= f3_line_f4;
-    f4_gift_line_f5_q  <= f3_gift_line_f4;
-  end
-
-  // F4: LAST FORWARDING STEP
-  // The request one ahead decided in the previous cycle. Its row is the
-  // newest, its way is pinned from now on, and a way it evicted is no longer
-  // this request's hit. Its pre-decision row equals this request's F3 row.
-  // The forwarding flags fan out too widely to sit in front of the decision,
-  // so the decision is made once for each case and the flags pick one.
-  localparam int CASES = 3;
-  localparam int CASE_NONE = 0;  // the request one ahead used another set
-  localparam int CASE_SET = 1;  // it used this set, for another line
-  localparam int CASE_LINE = 2;  // it used this line
-
-  typedef struct packed {
-    rb_action_e        action;
-    rb_park_e          park;
-    logic [HTID_W-1:0] htid;
-    logic              pin;
-    rb_fentry_t        pin_entry;
-    logic [WAY_W-1:0]  way;
-    rb_plan_t          plan;
-    rb_frow_t          row;
-    logic              victim_valid;
-    logic [HTID_W-1:0] victim_bi;
-    logic [LINE_W-1:0] victim_line;
-    rb_fentry_t        victim_entry;
-    logic [HTID_W-1:0] handover;
-    logic              victim_from_valid;
-    logic [HTID_W-1:0] victim_from;
-    logic              take_alloc;
-    logic              take_handover;
-    logic              take_bi;
-    logic              drop;
-    logic              rotate;
-  } decision_t;
-
-  logic       [CASES-1:0][      WAY_W-1:0] case_hit_way;
-  logic       [CASES-1:0]                  case_hit;
-  rb_fentry_t [CASES-1:0]                  case_hit_entry;
-  owner_t     [CASES-1:0]                  case_owner;
-  rb_frow_t   [CASES-1:0]                  case_base_row;
-  logic       [CASES-1:0][FILTER_WAYS-1:0] case_eligible;
-  decision_t  [CASES-1:0]                  case_decision;
-  logic                                    f4_evicted;
-  logic       [CASES-1:0]                  f4_case;
-  owner_t                                  f4_owner;
-  logic                                    f4_hit;
-  logic       [WAY_W-1:0]                  f4_hit_way;
-  ecc_t                                    f4_ecc;
-
-  assign f4_evicted = f5_fwd_q.owned.victim_valid && f4_hit_q && (f5_fwd_q.way == f4_hit_way_q);
-
-  // A request for the same line one ahead may have just placed or dropped it.
-  // Its entry comes from a register of its own rather than from a way select
-  // of f5_row_q, which was too slow in front of the snoop target pick.
-  always_comb begin
-    case_hit[CASE_NONE]       = f4_hit_q;
-    case_hit_way[CASE_NONE]   = f4_hit_way_q;
-    case_hit_entry[CASE_NONE] = f4_hit_entry_q;
-    case_owner[CASE_NONE]     = f4_owner_q;
-    case_base_row[CASE_NONE]  = f4_row_q;
-    case_eligible[CASE_NONE]  = ~f4_busy_q;
-
-    case_hit[CASE_SET]        = f4_hit_q && !f4_evicted;
-    case_hit_way[CASE_SET]    = f4_hit_way_q;
-    case_hit_entry[CASE_SET]  = f4_hit_entry_q;
-    case_owner[CASE_SET]      = f4_owner_q;
-    if (f4_evicted || (f4_gift_line_f5_q && f5_fwd_q.victim_from)) begin
-      case_owner[CASE_SET] = '{valid: 1'b1, htid: f5_fwd_q.owned.victim_bi};
-    end
-    case_base_row[CASE_SET]   = f5_row_q;
-    case_eligible[CASE_SET]   = ~(f4_busy_q | way_mask(f5_fwd_q.pin, f5_fwd_q.way));
-
-    case_hit[CASE_LINE]       = f5_fwd_q.pin && (f5_pin_entry_q.state != FS_I);
-    case_hit_way[CASE_LINE]   = f5_fwd_q.way;
-    case_hit_entry[CASE_LINE] = f5_pin_entry_q;
-    case_owner[CASE_LINE]     = '{valid: 1'b1, htid: f5_fwd_q.owned.line_owner};
-    case_base_row[CASE_LINE]  = f5_row_q;
-    case_eligible[CASE_LINE]  = case_eligible[CASE_SET];
-  end
-
-  assign f4_case[CASE_NONE] = !f4_same_f5_q;
-  assign f4_case[CASE_SET]  = f4_same_f5_q && !f4_line_f5_q;
-  assign f4_case[CASE_LINE] = f4_line_f5_q;
+  assign f5_valid = commit_valid_o;
 
   always_comb begin
-    f4_owner   = case_owner[CASE_NONE];
-    f4_hit     = case_hit[CASE_NONE];
-    f4_hit_way = case_hit_way[CASE_NONE];
-    for (int c = 1; c < CASES; c++) begin
-      if (f4_case[c]) begin
-        f4_owner   = case_owner[c];
-        f4_hit     = case_hit[c];
-        f4_hit_way = case_hit_way[c];
-      end
-    end
-  end
-
-  always_comb begin
-    f4_ecc = f4_ecc_q;
-    if (f4_same_f5_q) begin
-      f4_ecc.valid = 1'b0;
-    end
-  end
-
-  // F4: DECISION
-  logic [WAY_W-1:0] rotate_q;
-
-  for (genvar c = 0; c < CASES; c++) begin : g_decide
-    decision_t decision;
-
-    rb_filter_decide u_decide (
-        .clk_i              (clk_i),
-        .rst_ni             (rst_ni),
-        .valid_i            (f4_valid_q && f4_case[c]),
-        .kind_i             (f4_tag_q.kind),
-        .tag_htid_i         (f4_tag_q.htid),
-        .op_i               (f4_req_q.op),
-        .io_i               (f4_req_q.io),
-        .src_i              (f4_req_q.src),
-        .requester_i        (f4_requester_q),
-        .above_src_i        (f4_above_src_q),
-        .stash_tgt_i        (f4_req_q.stash_tgt),
-        .target_i           (f4_target_q),
-        .above_tgt_i        (f4_above_tgt_q),
-        .stash_self_i       (f4_stash_self_q),
-        .stash_part_ok_i    (f4_stash_part_ok_q),
-        .offset_i           (f4_req_q.offset),
-        .atomic_op_i        (f4_req_q.atomic_op),
-        .atomic_size_i      (f4_req_q.atomic_size),
-        .line_i             (f4_tag_q.line),
-        .owner_valid_i      (case_owner[c].valid),
-        .owner_htid_i       (case_owner[c].htid),
-        .hit_i              (case_hit[c]),
-        .hit_way_i          (case_hit_way[c]),
-        .hit_entry_i        (case_hit_entry[c]),
-        .base_row_i         (case_base_row[c]),
-        .eligible_i         (case_eligible[c]),
-        .valid_ways_i       (f4_valid_ways_q),
-        .rotate_i           (rotate_q),
-        .gift_valid_i       (f4_gift_valid_q),
-        .gift_way_i         (f4_gift_way_q),
-        .gift_from_i        (f4_gift_from_q),
-        .gift_line_i        (f4_gift_line_q),
-        .alloc_htid_i       (alloc_htid_i),
-        .handover_ok_i      (handover_ok_i),
-        .handover_htid_i    (handover_htid_i),
-        .bi_free_ok_i       (bi_free_ok_i),
-        .bi_free_id_i       (bi_free_id_i),
-        .action_o           (decision.action),
-        .park_o             (decision.park),
-        .htid_o             (decision.htid),
-        .pin_o              (decision.pin),
-        .pin_entry_o        (decision.pin_entry),
-        .way_o              (decision.way),
-        .plan_o             (decision.plan),
-        .row_o              (decision.row),
-        .victim_valid_o     (decision.victim_valid),
-        .victim_bi_o        (decision.victim_bi),
-        .victim_line_o      (decision.victim_line),
-        .victim_entry_o     (decision.victim_entry),
-        .handover_htid_o    (decision.handover),
-        .victim_from_valid_o(decision.victim_from_valid),
-        .victim_from_htid_o (decision.victim_from),
-        .take_alloc_o       (decision.take_alloc),
-        .take_handover_o    (decision.take_handover),
-        .take_bi_o          (decision.take_bi),
-        .drop_reservation_o (decision.drop),
-        .rotate_o           (decision.rotate)
-    );
-
-    assign case_decision[c] = decision;
-  end
-
-  decision_t decided;
-
-  always_comb begin
-    decided = case_decision[CASE_NONE];
-    for (int c = 1; c < CASES; c++) begin
-      if (f4_case[c]) begin
-        decided = case_decision[c];
-      end
-    end
-  end
-
-  assign take_alloc_o = f4_valid_q && decided.take_alloc;
-  assign take_handover_o = f4_valid_q && decided.take_handover;
-  assign take_bi_o = f4_valid_q && decided.take_bi;
-  assign drop_reservation_o = f4_valid_q && decided.drop;
-
-  // BI handover trackers, so that a replay of a BI list head is seen as
-  // giving the line to that tracker.
-  logic [BI_ENTRIES-1:0][HTID_W-1:0] bi_handover_q;
-  logic [HTID_W-1:0] f4_line_owner;
-  logic [BI_W-1:0] f4_bi_index;
-  logic [BI_W-1:0] f5_bi_index;
-
-  assign f4_bi_index = BI_W'(f4_tag_q.htid - HTID_W'(TRACKERS));
-  assign f5_bi_index = BI_W'(f5_commit_q.victim_bi - HTID_W'(TRACKERS));
-  assign f4_line_owner = (f4_tag_q.kind == PK_REPLAY && !is_tracker(
-      f4_tag_q.htid
-  )) ? bi_handover_q[f4_bi_index] : decided.htid;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rotate_q <= '0;
-      bi_handover_q <= '0;
-    end else begin
-      if (f4_valid_q && decided.rotate) begin
-        rotate_q <= decided.way + WAY_W'(1);
-      end
-      if (f5_valid_q && f5_commit_q.victim_valid) begin
-        bi_handover_q[f5_bi_index] <= f5_commit_q.handover_htid;
-      end
-    end
-  end
-
-  // F5 REGISTERS
-  always_ff @(posedge clk_i) begin
-    f5_commit_q.kind <= f4_tag_q.kind;
-    f5_commit_q.action <= decided.action;
-    f5_commit_q.park <= decided.park;
-    f5_commit_q.htid <= decided.htid;
-    f5_commit_q.entry <= f4_tag_q.entry;
-    f5_commit_q.partition <= f4_tag_q.partition;
-    f5_commit_q.req <= f4_req_q;
-    f5_commit_q.set <= set_of(f4_tag_q.line);
-    f5_commit_q.way <= decided.way;
-    f5_commit_q.plan <= decided.plan;
-    f5_commit_q.victim_valid <= decided.victim_valid;
-    f5_commit_q.victim_bi <= decided.victim_bi;
-    f5_commit_q.victim_line <= decided.victim_line;
-    f5_commit_q.victim_entry <= decided.victim_entry;
-    f5_commit_q.handover_htid <= decided.handover;
-    f5_commit_q.victim_from_valid <= decided.victim_from_valid;
-    f5_commit_q.victim_from_htid <= decided.victim_from;
-    f5_row_q <= decided.row;
-    f5_pin_entry_q <= decided.pin_entry;
-    f5_info_q <= '{
-        valid: 1'b1,
+    f5_fwd_q = '{
+        valid: f5_valid,
         owned: '{
-            line: f4_tag_q.line,
-            line_owner: f4_line_owner,
-            victim_valid: decided.victim_valid,
-            victim_line: decided.victim_line,
-            victim_bi: decided.victim_bi
+            line: f5_line,
+            line_owner: commit_owner_o,
+            victim_valid: f5_victim_valid,
+            victim_line: f5_victim_line,
+            victim_bi: f5_victim_bi
         },
-        victim_from: decided.victim_from_valid,
-        pin: decided.pin,
-        way: decided.way
+        pin: commit_pin_o,
+        way: f5_way
     };
-    f5_ecc_fatal_q <= f4_ecc.fatal;
-    f5_ecc_way_q <= f4_ecc.way;
-    hist_row_q <= f5_row_q;
-    hist_owned_q <= f5_info_q.owned;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      f5_ecc_valid_q <= 1'b0;
-    end else begin
-      f5_ecc_valid_q <= f4_valid_q && f4_ecc.valid;
-    end
+  // HISTORY
+  always_ff @(posedge clk_i) begin
+    hist_row_q   <= f5_row;
+    hist_owned_q <= f5_fwd_q.owned;
   end
-
-  always_comb begin
-    f5_fwd_q = f5_info_q;
-    f5_fwd_q.valid = f5_valid_q;
-  end
-
-  // F5: ENCODE AND COMMIT
-
-  for (genvar w = 0; w < FILTER_WAYS; w++) begin : g_encode
-    rb_secded_enc #(
-        .DATA_W(FENTRY_W)
-    ) u_enc (
-        .clk_i (clk_i),
-        .rst_ni(rst_ni),
-        .data_i(f5_row_q[w]),
-        .code_o(f5_code[w*FCODE_W+:FCODE_W])
-    );
-  end
-
-  assign commit_valid_o = f5_valid_q;
-  assign commit_o = f5_commit_q;
-  assign commit_pin_o = f5_fwd_q.pin;
-  assign commit_owner_o = f5_fwd_q.owned.line_owner;
-  assign err_valid_o = f5_ecc_valid_q;
-  assign err_o = '{
-          code: f5_ecc_fatal_q ? ERR_ECC_FATAL : ERR_ECC_CORRECTED,
-          info: {4'd0, 8'(f5_ecc_way_q), 16'(f5_commit_q.set)}
-      };
 
   // CHECKS
-  logic              take_alloc_q;
-  logic [HTID_W-1:0] alloc_htid_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      take_alloc_q <= 1'b0;
-      alloc_htid_q <= '0;
-    end else begin
-      take_alloc_q <= take_alloc_o;
-      alloc_htid_q <= alloc_htid_i;
-    end
-  end
-
   `RB_ASSERT_IMPL(NoRequestBeforeSweep, a1_valid_i, sweep_done_q)
   `RB_ASSERT_NEXT(A1StableOnHold, hold_q && a1_valid_i && sweep_done_q, a1_valid_i && $stable
                   (a1_tag_i))
   `RB_ASSERT_NEXT(F1StableOnHold, hold_q && f1_valid_q, $stable(f1_req_i))
   `RB_ASSERT_IMPL(PayloadMatchesTag, f2_valid_q, f2_req_q.line == f2_tag_q.line)
-  `RB_ASSERT_IMPL(TakeoverOwnsLine, f4_valid_q && f4_tag_q.kind != PK_NEW,
-                  f4_owner.valid && f4_owner.htid == f4_tag_q.htid)
-  `RB_ASSERT_IMPL(SameLineIsSameSet, f4_valid_q && f4_line_f5_q, f4_same_f5_q)
-  `RB_ASSERT_IMPL(GiftLineIsSameSet, f4_valid_q && f4_gift_line_f5_q, f4_same_f5_q)
-  `RB_ASSERT_IMPL(RetryNeverHits, f4_valid_q && f4_tag_q.kind == PK_RETRY, !f4_hit)
   `RB_ASSERT_IMPL(DeclineNeverGifted, f3_valid_q && f3_tag_q.kind == PK_DECLINE, !f3_gift_valid)
 `ifndef SYNTHESIS
   // A tracker that has stopped owning its line keeps its pin while it drains,
   // so a new hit may land on that way. Only a way pinned by an owner is wrong.
+  // The pins are seen in F2 here and the hit in F4 of the commit stage.
   logic [FILTER_WAYS-1:0] f2_owner_pinned;
   logic [FILTER_WAYS-1:0] f3_owner_pinned_q;
   logic [FILTER_WAYS-1:0] f4_owner_pinned_q;
@@ -912,24 +603,14 @@ module rb_filter
     f4_owner_pinned_q <= f3_owner_pinned_q;
   end
 
-  `RB_ASSERT_IMPL(NewHitIsNotOwned,
-                  f4_valid_q && f4_tag_q.kind == PK_NEW && !f4_owner.valid && f4_hit,
-                  !f4_owner_pinned_q[f4_hit_way])
+  `RB_ASSERT_IMPL(
+      NewHitIsNotOwned,
+      f4_valid && u_commit.f4_tag_q.kind == PK_NEW && !u_commit.f4_owner.valid && u_commit.f4_hit,
+      !f4_owner_pinned_q[u_commit.f4_hit_way])
 `endif
   `RB_ASSERT_IMPL(OneTagMatch, f3_valid_q, $onehot0(f3_match))
-  `RB_ASSERT_IMPL(FreshAllocId, take_alloc_o && take_alloc_q, alloc_htid_i != alloc_htid_q)
-  `RB_ASSERT_IMPL(BiTakenWhenFree, take_bi_o, bi_free_ok_i && !is_tracker(bi_free_id_i))
-  `RB_ASSERT_IMPL(HandoverTakenWhenFree, take_handover_o, handover_ok_i)
-  `RB_ASSERT_IMPL(HandoverDiffersFromAlloc, take_handover_o && take_alloc_o,
-                  handover_htid_i != alloc_htid_i)
   `RB_ASSERT_KNOWN(HoldKnown, hold_o)
-  `RB_ASSERT_KNOWN(CommitValidKnown, commit_valid_o)
   `RB_ASSERT_KNOWN(A1ValidKnown, a1_valid_i)
-  `RB_ASSERT_IMPL(CommitKnown, commit_valid_o, !$isunknown(commit_o))
   `RB_COVER(HoldAfterSweep, hold_q && sweep_done_q)
-  `RB_COVER(ParkWay, commit_valid_o && commit_o.park == PARK_WAY)
-  `RB_COVER(ParkBi, commit_valid_o && commit_o.park == PARK_BI)
-  `RB_COVER(GiftTaken, commit_valid_o && commit_o.victim_from_valid)
-  `RB_COVER(FatalError, err_valid_o && err_o.code == ERR_ECC_FATAL)
 
 endmodule

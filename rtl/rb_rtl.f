@@ -20,6 +20,7 @@ rtl/rb_filter_bank.sv
 rtl/rb_filter_wq.sv
 rtl/rb_filter_victim.sv
 rtl/rb_filter_decide.sv
+rtl/rb_filter_commit.sv
 rtl/rb_filter.sv
 rtl/rb_regs.sv
 rtl/rb_rr_arb.sv
