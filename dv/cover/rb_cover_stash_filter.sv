@@ -131,7 +131,7 @@ module rb_cover_stash_filter
 
 endmodule
 
-bind rb_filter rb_cover_stash_filter u_cover_stash_filter (
+bind rb_filter_commit rb_cover_stash_filter u_cover_stash_filter (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .f4_valid        (f4_valid_q),

@@ -350,7 +350,7 @@ module formal_owner_excl
 
   always_ff @(posedge clk_i) begin
     if (kept && !written_q[kept_set]) newest_q[kept_set] <= u_filter.f2_decoded;
-    if (commit_valid) newest_q[commit.set] <= u_filter.f5_row_q;
+    if (commit_valid) newest_q[commit.set] <= u_filter.u_commit.f5_row_q;
   end
 
   always_comb begin
