@@ -2164,11 +2164,8 @@ module tb_rb_filter;
     expect_count("stashes across partitions", n_stash_cross, 2);
   endtask
 
-  // A stash that misses in a set without a free way is dropped, whether the
-  // ways hold idle lines or live transactions. It takes no victim and never
-  // parks. A stash to a line of the full set uses that line's way.
-  task automatic test_stash_full_set();
-    int set = 70;
+  // Reset, then fill every way of the set with an idle shared line.
+  task automatic fill_set(int set);
     life_min = 2;
     life_max = 6;
     decline_rate = 0;
@@ -2176,6 +2173,14 @@ module tb_rb_filter;
     wait_sweep();
     for (int way = 0; way < FILTER_WAYS; way++) issue(REQ_READ_SHARED, set, way, 1 + way % 4);
     quiesce();
+  endtask
+
+  // A stash that misses in a set without a free way is dropped, whether the
+  // ways hold idle lines or live transactions. It takes no victim and never
+  // parks. A stash to a line of the full set uses that line's way.
+  task automatic test_stash_full_set();
+    int set = 70;
+    fill_set(set);
     issue_stash(REQ_STASH_ONCE_SHARED, line_at(set, 100), 6, 5);
     issue_stash(REQ_STASH_ONCE_UNIQUE, line_at(set, 101), 6, 5);
     issue_stash(REQ_WRITE_UNIQUE_FULL_STASH, line_at(set, 102), 0, 5);
@@ -2211,13 +2216,7 @@ module tb_rb_filter;
   // drop or a victim.
   task automatic test_stash_freed_way();
     int set = 72;
-    life_min = 2;
-    life_max = 6;
-    decline_rate = 0;
-    reset_dut();
-    wait_sweep();
-    for (int way = 0; way < FILTER_WAYS; way++) issue(REQ_READ_SHARED, set, way, 1 + way % 4);
-    quiesce();
+    fill_set(set);
     life_min = 40;
     life_max = 40;
     issue(REQ_EVICT, set, 0, 1);
