@@ -247,6 +247,20 @@ freezes A1 and F1. It is high from reset through the sweep and whenever the
 write queue will be full in the next cycle. A1 does not read the RAM during
 hold, so every bank can drain a row.
 
+The filter is built from these modules:
+
+* ``rb_filter`` holds the sweep and hold, the banks (``rb_filter_bank``),
+  the write queue (``rb_filter_wq``), the line CAM and stages F1 to F3 with
+  their forwarding.
+* ``rb_filter_commit`` holds F4 and F5. It registers the F3 result, makes
+  the last forwarding step, runs the three decisions, and keeps the F5
+  commit, the rotate pointer, the BI handover trackers and the encoders.
+* ``rb_filter_decide`` makes one decision, with the victim choice in
+  ``rb_filter_victim``.
+
+Pipeline registers keep their stage prefix (``f1_`` to ``f5_``) in both
+modules, so the synthesis stage report finds F4 and F5 under ``u_commit``.
+
 Write queue and same-set hazards
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -275,6 +289,12 @@ each case, and let the registered flags pick the result:
 
 The requester's one-hot bit and the mask of agents above it are registered
 at F3 for the snoop target pick. Neither change moves a commit by a cycle.
+
+The forwarding into F1 to F3 sits in ``rb_filter``, and the F4 step in
+``rb_filter_commit``. The commit module returns its F4 line for the
+same-set compares of F1 and F2, and its F5 row, encoded row and the lines
+that the F5 decision gave an owner. The register of the cycle after F5,
+which F2 also reads, stays in ``rb_filter``.
 
 ECC and the sweep
 ^^^^^^^^^^^^^^^^^
@@ -1529,6 +1549,29 @@ compare and its own F4.
 
 The replay queue is ``HTIDS`` deep, and each owner has at most one replay or
 retry queued, so it cannot overflow.
+
+.. list-table:: Filter F3 to F4 boundary (``rb_filter`` to ``rb_filter_commit``)
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Signal
+     - Meaning
+   * - ``f3_valid``, ``f3_tag``, ``f3_req``
+     - The request in F3, from registers.
+   * - ``f3_row``, ``f3_owner_*``, ``f3_busy``, ``f3_valid_ways``
+     - Row and owner after forwarding from F5, and the busy and valid ways.
+   * - ``f3_hit``, ``f3_hit_way``, ``f3_ecc_*``, ``f3_gift_*``
+     - Tag compare, the ECC result of F2 and the way gift of F3.
+   * - ``f4_valid``, ``f4_line``
+     - The request in F4, for the same-set compares of F1 and F2.
+   * - ``f5_row``, ``f5_code``
+     - The committed row, unencoded for forwarding and encoded for the
+       write queue.
+   * - ``f5_line``, ``f5_victim_*``, ``f5_way``
+     - The line and victim that the F5 decision gave an owner, and its way.
+
+The pool takes, the commit and the error report of ``rb_filter_commit`` are
+the filter's own ports (see Request side and filter).
 
 .. list-table:: Trackers and the data and memory side
    :header-rows: 1
