@@ -469,7 +469,7 @@ top-level test of the default build.
      - ``rb_atomic_alu``
      - Every operation at every size, CAS matching and not
    * - ``rb_cover_stash_filter``
-     - ``rb_filter``
+     - ``rb_filter_commit``
      - Stash request against filter state when offered, each drop reason
        alone, a forward from the requester, a write stash that snoops T,
        a stash across partitions, and decline replays by state, by kind,
