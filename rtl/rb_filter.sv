@@ -1,4 +1,4 @@
-// Snoop filter pipeline: bank RAMs, SECDED, write queue, line CAM and the F4 decision.
+// Snoop filter pipeline to F3: bank RAMs, SECDED, write queue, line CAM and forwarding.
 
 `include "rb_assert.svh"
 
