@@ -2,7 +2,9 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <functional>
 #include <set>
+#include <utility>
 #include <vector>
 
 #include "check.h"
@@ -155,6 +157,110 @@ void expect_only_error(const ErrorLog& log, unsigned code, uint32_t info, const 
   if (log.first != expected) checker().error("%s: ERR_FIRST is %08x, expected %08x", when, log.first, expected);
   if (log.latest != expected) checker().error("%s: ERR_INFO is %08x, expected %08x", when, log.latest, expected);
 }
+
+// HELD BURSTS
+// The done_wait tests hold trackers on up to three channels and then release them together, so that their done
+// reports queue while requests linked behind them run: WriteBacks of clean lines at their CopyBacks in the inbound
+// DAT channel, Atomics of a bad size at their error Comps in the outbound RSP channel, and reads at their CompAcks
+// in the inbound RSP channel.
+class HeldBurst {
+ public:
+  using AgentOf = std::function<Agent*(size_t)>;
+
+  explicit HeldBurst(Testbench& bench) : bench_(bench) {}
+
+  // A fixed memory, set before the reset. The fast one answers a read in two cycles and a write in one.
+  static bool open(Testbench& bench, int mesh_latency, bool fast_memory) {
+    bench.configure(MeshConfig::plain(mesh_latency));
+    if (fast_memory) {
+      bench.memory.config = MemoryConfig();
+      bench.memory.config.fixed = true;
+      bench.memory.config.fixed_latency = 2;
+      bench.memory.config.write_latency_min = 1;
+      bench.memory.config.write_latency_max = 1;
+    } else {
+      fixed_memory(bench);
+    }
+    bench.reset();
+    return open_ports(bench);
+  }
+
+  // Reads of new lines, which leave each reader in E. The extra reads go out in the same settle.
+  bool read_clean(const std::vector<uint64_t>& lines, const AgentOf& agent_of,
+                  const std::vector<std::pair<Agent*, uint64_t>>& extra = {}) {
+    for (size_t i = 0; i < lines.size(); i++)
+      agent_of(i)->enqueue(QueuedRequest{lines[i], false, ReqOp::READ_SHARED});
+    for (auto& [agent, line] : extra) agent->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
+    if (!settle_all(bench_, "reading the lines to write back")) return false;
+    for (size_t i = 0; i < lines.size(); i++)
+      if (!expect_state(agent_of(i), lines[i], Moesi::E, "before the WriteBack")) return false;
+    return true;
+  }
+
+  // Completions are counted from here
+  void mark() {
+    before_ = bench_.reference().completions();
+    counted_ = all_completions(bench_);
+  }
+
+  bool hold_writebacks(const std::vector<uint64_t>& lines, const AgentOf& agent_of, uint64_t cycles) {
+    bench_.hold_dat_in(true);
+    for (size_t i = 0; i < lines.size(); i++)
+      agent_of(i)->enqueue(QueuedRequest{lines[i], false, ReqOp::WRITE_BACK});
+    return bench_.run(cycles);
+  }
+
+  bool hold_bad_atomics(const std::vector<uint64_t>& lines, const AgentOf& agent_of, uint64_t cycles) {
+    bench_.hold_rsp_out(true);
+    for (size_t i = 0; i < lines.size(); i++) {
+      QueuedRequest request{lines[i], false, ReqOp::ATOMIC};
+      request.bad_atomic = true;
+      agent_of(i)->enqueue(request);
+    }
+    return bench_.run(cycles);
+  }
+
+  // Reads, or Evicts where op_of says so
+  bool hold_acks(const std::vector<uint64_t>& lines, const AgentOf& agent_of, uint64_t cycles,
+                 const std::function<ReqOp(size_t)>& op_of = nullptr) {
+    bench_.hold_rsp_in(true);
+    for (size_t i = 0; i < lines.size(); i++)
+      agent_of(i)->enqueue(QueuedRequest{lines[i], false, op_of ? op_of(i) : ReqOp::READ_SHARED});
+    return bench_.run(cycles);
+  }
+
+  // The CompAcks follow the other two channels after ack_delay cycles
+  bool release(uint64_t ack_delay) {
+    bench_.hold_dat_in(false);
+    bench_.hold_rsp_out(false);
+    if (ack_delay && !bench_.run(ack_delay)) return false;
+    bench_.hold_rsp_in(false);
+    return settle_all(bench_, "the release of the held requests");
+  }
+
+  // Agent requests completed since the mark, as the reference counts them
+  long expect_completed(int round, long expected) {
+    long done = bench_.reference().completions() - before_;
+    if (done != expected)
+      checker().error("round %d: %ld agent requests completed, expected %ld", round, done, expected);
+    return done;
+  }
+
+  // The last done reports can still be queued when the agents go idle, so the counters are read 400 cycles later
+  bool expect_counted(int round, long expected) {
+    if (!bench_.run(400)) return false;
+    uint64_t counted = all_completions(bench_) - counted_;
+    if (counted != uint64_t(expected))
+      checker().error("round %d: COMPLETIONS grew by %llu over the partitions, expected %ld", round,
+                      (unsigned long long)counted, expected);
+    return true;
+  }
+
+ private:
+  Testbench& bench_;
+  long before_ = 0;
+  uint64_t counted_ = 0;
+};
 
 }  // namespace
 
@@ -333,13 +439,11 @@ bool done_wait(Testbench& bench, const Options& options) {
   // In a round of SHARED_EVICTS only the odd lines are shared
   auto shared = [](Kind kind, int i) { return kind == SHARED_EVICTS && i % 2; };
   Lines lines(bench);
-  bench.configure(MeshConfig::plain(4));
-  fixed_memory(bench);
-  bench.reset();
-  if (!open_ports(bench)) return false;
+  if (!HeldBurst::open(bench, 4, false)) return false;
   const int rounds = int(options.cycles ? options.cycles : 4);
   const int n = AGENTS;
   const int per_port = 2 * n / IO_PORTS;
+  auto owner = [&](size_t i) { return bench.agents[i / 2]; };
 
   long finished = 0;
   int io_reads = 0;
@@ -349,39 +453,25 @@ bool done_wait(Testbench& bench, const Options& options) {
     for (auto& line : low) line = lines.next();
     for (auto& line : high) line = lines.next();
     auto next = [&](int i) { return bench.agents[(i / 2 + 1) % n]; };
+    HeldBurst burst(bench);
 
     // Clean lines to write back, and lines that two agents share
     if (kind != BAD_ATOMICS) {
-      for (int i = 0; i < 2 * n; i++) bench.agents[i / 2]->enqueue(QueuedRequest{low[i], false, ReqOp::READ_SHARED});
+      std::vector<std::pair<Agent*, uint64_t>> first_sharers;
       for (int i = 1; i < 2 * n; i += 2)
-        if (shared(kind, i)) bench.agents[i / 2]->enqueue(QueuedRequest{high[i], false, ReqOp::READ_SHARED});
-      if (!settle_all(bench, "reading the lines to write back")) return false;
+        if (shared(kind, i)) first_sharers.push_back({owner(size_t(i)), high[i]});
+      if (!burst.read_clean(low, owner, first_sharers)) return false;
       for (int i = 1; i < 2 * n; i += 2)
         if (shared(kind, i)) next(i)->enqueue(QueuedRequest{high[i], false, ReqOp::READ_SHARED});
       if (!settle_all(bench, "sharing the lines to evict")) return false;
-      for (int i = 0; i < 2 * n; i++)
-        if (!expect_state(bench.agents[i / 2], low[i], Moesi::E, "before the WriteBack")) return false;
     }
-    long before = bench.reference().completions();
-    uint64_t counted = all_completions(bench);
+    burst.mark();
 
     // Low trackers held at their last message, then high ones held at their CompAcks
-    if (kind == BAD_ATOMICS) {
-      bench.hold_rsp_out(true);
-      for (int i = 0; i < 2 * n; i++) {
-        QueuedRequest request{low[i], false, ReqOp::ATOMIC};
-        request.bad_atomic = true;
-        bench.agents[i / 2]->enqueue(request);
-      }
-    } else {
-      bench.hold_dat_in(true);
-      for (int i = 0; i < 2 * n; i++) bench.agents[i / 2]->enqueue(QueuedRequest{low[i], false, ReqOp::WRITE_BACK});
-    }
-    if (!bench.run(60)) return false;
-    bench.hold_rsp_in(true);
-    for (int i = 0; i < 2 * n; i++)
-      bench.agents[i / 2]->enqueue(QueuedRequest{high[i], false, shared(kind, i) ? ReqOp::EVICT : ReqOp::READ_SHARED});
-    if (!bench.run(150)) return false;
+    bool held = kind == BAD_ATOMICS ? burst.hold_bad_atomics(low, owner, 60) : burst.hold_writebacks(low, owner, 60);
+    if (!held) return false;
+    auto high_op = [&](size_t i) { return shared(kind, int(i)) ? ReqOp::EVICT : ReqOp::READ_SHARED; };
+    if (!burst.hold_acks(high, owner, 150, high_op)) return false;
 
     // Requests behind the high trackers
     for (int i = 0; i < 2 * n; i++) {
@@ -397,23 +487,11 @@ bool done_wait(Testbench& bench, const Options& options) {
       }
     }
     if (!bench.run(150)) return false;
-    bench.hold_rsp_out(false);
-    bench.hold_dat_in(false);
-    if (!bench.run(4)) return false;
-    bench.hold_rsp_in(false);
-    if (!settle_all(bench, "the release of the held requests")) return false;
+    if (!burst.release(4)) return false;
 
-    // Every agent request and every ReadOnce took a request-buffer entry, so each is counted once. The last done
-    // reports can still be queued when the agents go idle, so the counters are read 400 cycles later.
-    const long agent_requests = kind == BAD_ATOMICS ? 5L * n : 6L * n;
-    long done = bench.reference().completions() - before;
-    if (done != agent_requests)
-      checker().error("round %d: %ld agent requests completed, expected %ld", round, done, agent_requests);
-    if (!bench.run(400)) return false;
-    counted = all_completions(bench) - counted;
-    if (counted != uint64_t(6 * n))
-      checker().error("round %d: COMPLETIONS grew by %llu over the partitions, expected %d", round,
-                      (unsigned long long)counted, 6 * n);
+    // Every agent request and every ReadOnce took a request-buffer entry, so each is counted once
+    long done = burst.expect_completed(round, kind == BAD_ATOMICS ? 5L * n : 6L * n);
+    if (!burst.expect_counted(round, 6L * n)) return false;
 
     for (int i = 0; i < 2 * n; i++) {
       Agent* agent = bench.agents[i / 2];
@@ -440,8 +518,8 @@ bool done_wait(Testbench& bench, const Options& options) {
 // DONE WAIT ON ATOMICS
 // An Atomic queued behind a held request can finish while that request's done report is still queued, so its
 // tracker waits in DONE. The trackers are held on three channels: WriteBacks of clean lines at their CopyBacks in
-// the inbound DAT channel, Atomics of a bad size at their error Comps in the outbound RSP channel, and reads at
-// their CompAcks in the inbound RSP channel. All three are released in the same cycle, so up to three trackers
+// the inbound DAT channel, Atomics of a bad size at their error Comps in the outbound RSP channel, and reads at their
+// CompAcks in the inbound RSP channel. All three are released in the same cycle, so up to three trackers
 // finish a cycle while one report a cycle is granted.
 //
 // Trackers are taken lowest first, so the WriteBacks hold the lowest ones. The error Comps that leave before the
@@ -452,14 +530,7 @@ bool done_wait(Testbench& bench, const Options& options) {
 // completion counters must count each request once.
 bool done_wait_atomic(Testbench& bench, const Options& options) {
   Lines lines(bench);
-  bench.configure(MeshConfig::plain(1));
-  bench.memory.config = MemoryConfig();
-  bench.memory.config.fixed = true;
-  bench.memory.config.fixed_latency = 2;
-  bench.memory.config.write_latency_min = 1;
-  bench.memory.config.write_latency_max = 1;
-  bench.reset();
-  if (!open_ports(bench)) return false;
+  if (!HeldBurst::open(bench, 1, true)) return false;
   const int rounds = int(options.cycles ? options.cycles : 4);
   const int n = AGENTS;
   const int heads = 3;
@@ -478,54 +549,24 @@ bool done_wait_atomic(Testbench& bench, const Options& options) {
     const size_t first_head = writeback.size() - heads;
     auto bad_agent = [&](size_t i) { return agent(writeback.size() + i); };
     auto read_agent = [&](size_t i) { return agent(writeback.size() + bad.size() + i); };
-
-    // Clean lines to write back
-    for (size_t i = 0; i < writeback.size(); i++)
-      agent(i)->enqueue(QueuedRequest{writeback[i], false, ReqOp::READ_SHARED});
-    if (!settle_all(bench, "reading the lines to write back")) return false;
-    for (size_t i = 0; i < writeback.size(); i++)
-      if (!expect_state(agent(i), writeback[i], Moesi::E, "before the WriteBack")) return false;
-    long before = bench.reference().completions();
-    uint64_t counted = all_completions(bench);
+    HeldBurst burst(bench);
+    if (!burst.read_clean(writeback, agent)) return false;
+    burst.mark();
 
     // WriteBacks held at their CopyBacks, and Atomics behind the last of them. The Atomics go before outbound RSP
     // stops, because an agent past its reserved credits waits for a shared credit grant on that channel.
-    bench.hold_dat_in(true);
-    for (size_t i = 0; i < writeback.size(); i++)
-      agent(i)->enqueue(QueuedRequest{writeback[i], false, ReqOp::WRITE_BACK});
-    if (!bench.run(60)) return false;
+    if (!burst.hold_writebacks(writeback, agent, 60)) return false;
     for (size_t i = first_head; i < writeback.size(); i++)
       agent(i + 1)->enqueue(QueuedRequest{writeback[i], false, ReqOp::ATOMIC});
     if (!bench.run(60)) return false;
 
-    // Bad Atomics held at their Comps, and reads held at their CompAcks
-    bench.hold_rsp_out(true);
-    for (size_t i = 0; i < bad.size(); i++) {
-      QueuedRequest request{bad[i], false, ReqOp::ATOMIC};
-      request.bad_atomic = true;
-      bad_agent(i)->enqueue(request);
-    }
-    if (!bench.run(60)) return false;
-    bench.hold_rsp_in(true);
-    for (size_t i = 0; i < read.size(); i++)
-      read_agent(i)->enqueue(QueuedRequest{read[i], false, ReqOp::READ_SHARED});
-    if (!bench.run(100)) return false;
-
     // Every held tracker is released in the same cycle
-    bench.hold_dat_in(false);
-    bench.hold_rsp_out(false);
-    bench.hold_rsp_in(false);
-    if (!settle_all(bench, "the release of the held requests")) return false;
+    if (!burst.hold_bad_atomics(bad, bad_agent, 60) || !burst.hold_acks(read, read_agent, 100) || !burst.release(0))
+      return false;
 
     const long agent_requests = long(writeback.size() + bad.size() + read.size()) + heads;
-    long done = bench.reference().completions() - before;
-    if (done != agent_requests)
-      checker().error("round %d: %ld agent requests completed, expected %ld", round, done, agent_requests);
-    if (!bench.run(400)) return false;
-    counted = all_completions(bench) - counted;
-    if (counted != uint64_t(agent_requests))
-      checker().error("round %d: COMPLETIONS grew by %llu over the partitions, expected %ld", round,
-                      (unsigned long long)counted, agent_requests);
+    long done = burst.expect_completed(round, agent_requests);
+    if (!burst.expect_counted(round, agent_requests)) return false;
 
     for (size_t i = 0; i < writeback.size(); i++) {
       if (!expect_state(agent(i), writeback[i], Moesi::I, "after the WriteBack")) return false;
@@ -552,15 +593,8 @@ bool done_wait_atomic(Testbench& bench, const Options& options) {
 // ports check RRESP, BRESP and ID order, and the completion counters must count every request once.
 bool done_wait_io(Testbench& bench, const Options& options) {
   Lines lines(bench);
-  bench.configure(MeshConfig::plain(1));
-  bench.memory.config = MemoryConfig();
-  bench.memory.config.fixed = true;
-  bench.memory.config.fixed_latency = 2;
-  bench.memory.config.write_latency_min = 1;
-  bench.memory.config.write_latency_max = 1;
   for (IoMaster* port : bench.io) port->ready_chance = 1.0;
-  bench.reset();
-  if (!open_ports(bench)) return false;
+  if (!HeldBurst::open(bench, 1, true)) return false;
   const int rounds = int(options.cycles ? options.cycles : 6);
   const int n = AGENTS;
   auto agent = [&](size_t i) { return bench.agents[i % size_t(n)]; };
@@ -577,15 +611,9 @@ bool done_wait_io(Testbench& bench, const Options& options) {
     auto bad_agent = [&](size_t i) { return agent(writeback.size() + i); };
     auto read_agent = [&](size_t i) { return agent(writeback.size() + bad.size() + i); };
     auto is_write = [&](size_t i) { return (i + size_t(round)) % 2 == 0; };
-
-    // Clean lines to write back
-    for (size_t i = 0; i < writeback.size(); i++)
-      agent(i)->enqueue(QueuedRequest{writeback[i], false, ReqOp::READ_SHARED});
-    if (!settle_all(bench, "reading the lines to write back")) return false;
-    for (size_t i = 0; i < writeback.size(); i++)
-      if (!expect_state(agent(i), writeback[i], Moesi::E, "before the WriteBack")) return false;
-    long before = bench.reference().completions();
-    uint64_t counted = all_completions(bench);
+    HeldBurst burst(bench);
+    if (!burst.read_clean(writeback, agent)) return false;
+    burst.mark();
     std::vector<long> reads_before, writes_before;
     for (IoMaster* port : bench.io) {
       reads_before.push_back(port->reads_done);
@@ -593,10 +621,7 @@ bool done_wait_io(Testbench& bench, const Options& options) {
     }
 
     // WriteBacks held at their CopyBacks, and I/O requests behind the last of them
-    bench.hold_dat_in(true);
-    for (size_t i = 0; i < writeback.size(); i++)
-      agent(i)->enqueue(QueuedRequest{writeback[i], false, ReqOp::WRITE_BACK});
-    if (!bench.run(60)) return false;
+    if (!burst.hold_writebacks(writeback, agent, 60)) return false;
     std::vector<LineData> written(writeback.size());
     long round_reads = 0, round_writes = 0;
     for (size_t i = first_head; i < writeback.size(); i++) {
@@ -604,9 +629,9 @@ bool done_wait_io(Testbench& bench, const Options& options) {
       IoMaster* port = bench.io[slot % IO_PORTS];
       const uint64_t pa = pa_of(writeback[i], bench.slice());
       if (is_write(i)) {
-        IoBurst burst = line_write(bench.random(), unsigned(slot), pa, true);
-        written[i] = burst.data[0];
-        port->submit(burst);
+        IoBurst write = line_write(bench.random(), unsigned(slot), pa, true);
+        written[i] = write.data[0];
+        port->submit(write);
         round_writes++;
       } else {
         port->submit(line_read(unsigned(slot), pa, 0));
@@ -615,29 +640,12 @@ bool done_wait_io(Testbench& bench, const Options& options) {
     }
     if (!bench.run(60)) return false;
 
-    // Bad Atomics held at their Comps, and reads held at their CompAcks
-    bench.hold_rsp_out(true);
-    for (size_t i = 0; i < bad.size(); i++) {
-      QueuedRequest request{bad[i], false, ReqOp::ATOMIC};
-      request.bad_atomic = true;
-      bad_agent(i)->enqueue(request);
-    }
-    if (!bench.run(60)) return false;
-    bench.hold_rsp_in(true);
-    for (size_t i = 0; i < read.size(); i++)
-      read_agent(i)->enqueue(QueuedRequest{read[i], false, ReqOp::READ_SHARED});
-    if (!bench.run(100)) return false;
-
     // Every held tracker is released in the same cycle
-    bench.hold_dat_in(false);
-    bench.hold_rsp_out(false);
-    bench.hold_rsp_in(false);
-    if (!settle_all(bench, "the release of the held requests")) return false;
+    if (!burst.hold_bad_atomics(bad, bad_agent, 60) || !burst.hold_acks(read, read_agent, 100) || !burst.release(0))
+      return false;
 
     const long agent_requests = long(writeback.size() + bad.size() + read.size());
-    long done = bench.reference().completions() - before;
-    if (done != agent_requests)
-      checker().error("round %d: %ld agent requests completed, expected %ld", round, done, agent_requests);
+    long done = burst.expect_completed(round, agent_requests);
     long reads_done = 0, writes_done = 0;
     for (size_t port = 0; port < bench.io.size(); port++) {
       reads_done += bench.io[port]->reads_done - reads_before[port];
@@ -646,12 +654,7 @@ bool done_wait_io(Testbench& bench, const Options& options) {
     if (reads_done != round_reads || writes_done != round_writes)
       checker().error("round %d: %ld I/O reads and %ld I/O writes answered, expected %ld and %ld", round, reads_done,
                       writes_done, round_reads, round_writes);
-    if (!bench.run(400)) return false;
-    counted = all_completions(bench) - counted;
-    const long requests = agent_requests + round_reads + round_writes;
-    if (counted != uint64_t(requests))
-      checker().error("round %d: COMPLETIONS grew by %llu over the partitions, expected %ld", round,
-                      (unsigned long long)counted, requests);
+    if (!burst.expect_counted(round, agent_requests + round_reads + round_writes)) return false;
 
     for (size_t i = 0; i < writeback.size(); i++) {
       if (!expect_state(agent(i), writeback[i], Moesi::I, "after the WriteBack")) return false;
