@@ -45,6 +45,7 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   full_sets+3 full_sets+5 full_sets@ways8+7 \
   random_stash random_stash@agents8 random_stash@trackers32_ways8 random_stash@ways8 \
   io_write_stream req_link_overrun done_burst done_wait done_wait_atomic done_wait_io io_read_dropped_owner upgrade_sole_sharer \
+  done_wait_writeback \
   stash_decline_upgrade stash_decline_dirty_owner stash_open_offers stash_two_slices stash_forward_txn stash_write_stale_target \
   stash_from_owner stash_cross_partition stash_self_target stash_read_error stash_write_slow_holder \
   stash_unique_held_owner stash_write_held_owner stash_dropped_owner stash_shared_owner_slow stash_full_set \

@@ -515,6 +515,72 @@ bool done_wait(Testbench& bench, const Options& options) {
   return bench.drain();
 }
 
+// DONE WAIT ON WRITEBACKS
+// The WriteBack rounds of done_wait, with the reader's WriteBack in place of its Evict behind each held read. The
+// copy-back machine then finishes while the read's done report is still queued: at the CopyBack for a clean line, and
+// for a dirty one when the memory port has taken the write. Each reader stores to its odd line while the CompAck is
+// held, unless that read still waits for a tracker. The reference checks every completion, the completion counters
+// must count each request once, and memory must hold the stored data after each dirty WriteBack.
+bool done_wait_writeback(Testbench& bench, const Options& options) {
+  Lines lines(bench);
+  if (!HeldBurst::open(bench, 4, false)) return false;
+  const int rounds = int(options.cycles ? options.cycles : 4);
+  const int n = AGENTS;
+  auto owner = [&](size_t i) { return bench.agents[i / 2]; };
+
+  long finished = 0, dirty = 0;
+  for (int round = 0; round < rounds; round++) {
+    std::vector<uint64_t> low(2 * n), high(2 * n);
+    for (auto& line : low) line = lines.next();
+    for (auto& line : high) line = lines.next();
+    HeldBurst burst(bench);
+    if (!burst.read_clean(low, owner)) return false;
+    burst.mark();
+    if (!burst.hold_writebacks(low, owner, 60)) return false;
+    if (!burst.hold_acks(high, owner, 150)) return false;
+
+    // Stores to the odd lines while their CompAcks are held. A read still waiting for a tracker is left clean.
+    for (int a = 0; a < n; a++) {
+      bench.agents[a]->lines = {high[2 * a + 1]};
+      bench.agents[a]->config.store_rate = 1.0;
+    }
+    if (!bench.run(10)) return false;
+    std::vector<LineData> written(2 * n);
+    std::vector<bool> stored(2 * n);
+    for (int i = 0; i < 2 * n; i++) {
+      Agent* agent = owner(size_t(i));
+      agent->lines.clear();
+      agent->config.store_rate = 0;
+      if (agent->busy(high[i]) && agent->state(high[i]) == Moesi::I) continue;
+      if (!expect_state(agent, high[i], i % 2 ? Moesi::M : Moesi::E, "before the WriteBack behind the read"))
+        return false;
+      stored[i] = i % 2;
+      written[i] = agent->data(high[i]);
+      dirty += i % 2;
+    }
+
+    // WriteBacks behind the high trackers
+    for (int i = 0; i < 2 * n; i++) owner(size_t(i))->enqueue(QueuedRequest{high[i], false, ReqOp::WRITE_BACK});
+    if (!bench.run(150)) return false;
+    if (!burst.release(4)) return false;
+
+    long done = burst.expect_completed(round, 6L * n);
+    if (!burst.expect_counted(round, 6L * n)) return false;
+    for (int i = 0; i < 2 * n; i++) {
+      Agent* agent = owner(size_t(i));
+      if (!expect_state(agent, low[i], Moesi::I, "after the WriteBack") ||
+          !expect_state(agent, high[i], Moesi::I, "after the WriteBack behind the read"))
+        return false;
+      if (stored[i] && !memory_holds(bench, high[i], written[i], "after the dirty WriteBack behind the read"))
+        return false;
+    }
+    finished += done;
+  }
+  printf("done reports behind a burst: %ld agent requests, %ld of them dirty WriteBacks behind held reads\n", finished,
+         dirty);
+  return bench.drain();
+}
+
 // DONE WAIT ON ATOMICS
 // An Atomic queued behind a held request can finish while that request's done report is still queued, so its
 // tracker waits in DONE. The trackers are held on three channels: WriteBacks of clean lines at their CopyBacks in

@@ -2048,6 +2048,7 @@ const Test tests[] = {
     {"done_wait", done_wait, false},
     {"done_wait_atomic", done_wait_atomic, false},
     {"done_wait_io", done_wait_io, false},
+    {"done_wait_writeback", done_wait_writeback, false},
     {"io_read_dropped_owner", io_read_dropped_owner, false},
     {"upgrade_sole_sharer", upgrade_sole_sharer, false},
     {"stash_decline_upgrade", stash_decline_upgrade, false},
