@@ -373,3 +373,30 @@ and wrote a top-level test from the interface for each fault before its fix.
      - minor
      - Not fixed. Listed among the known issues.
      - none
+
+Coverage closure
+----------------
+
+Two arms of the copy-back machine that coverage never took were worked
+through the RTL to decide whether a legal case reaches them, before a test
+was written for them or they were removed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix or reason
+     - Test or run
+   * - A read finishes while the done reports of many trackers wait, and the
+       reader's WriteBack, linked behind it, starts on the same tracker. Its
+       clean CopyBack, or for a dirty line the memory port's take of the
+       write, comes before the read's report is granted, so the copy-back
+       machine must wait in DONE. No test took either of these two arms, so
+       a fault in them would have gone unseen.
+     - minor
+     - Both arms are reachable with legal stimulus, so they stay, and a test
+       now takes them. No fault was found in them.
+     - ``done_wait_writeback``; its coverage run on seed 1 enters DONE 12
+       times from the CopyBack wait and 8 times from the memory port wait

@@ -136,9 +136,6 @@ Coverage
   which lists all sixteen states and is now excluded, and the arm in which
   the decline replay of a write stash finishes while the done report of
   the tracker's previous request waits (``rb_trk_io``).
-* Two arms of the copy-back machine into DONE stay missed: from its wait
-  for a clean CopyBack and from its wait for the memory port to take a
-  dirty one. Its DONE state is reached from the wait for CompAck.
 * Line 60 of ``rb_io_pick`` (the pick above the group's pointer) is
   reported as never run, although the pointer is all ones after reset and
   every pick with a request passes that line. We did not find why the
@@ -152,6 +149,12 @@ Coverage
   finish. The atomic case is narrow: one Atomic waits four cycles in DONE
   on seed 1, and the result moved with the position of its tracker in the
   round robin.
+* The copy-back machine enters DONE from its wait for CompAck in
+  ``done_wait``. Only ``done_wait_writeback`` takes it there from its wait
+  for a clean CopyBack and from its wait for the memory port to take a
+  dirty one. On seed 1 that is 12 and 8 of its 256 WriteBacks behind held
+  reads, so a change in the mesh or memory timing of the test can lose
+  either arm. ``make coverage`` then lists the lost arm among its misses.
 * The victim arms of the request buffer's commit owner and owner read were
   removed, because a way gift rides only on the retry of a parked tracker,
   never on a commit aimed at the giver or at the BI entry that takes its

@@ -210,7 +210,8 @@ module that holds them.
        ``upgrade_race``, ``upgrade_lost_copy``, ``victim_writeback``,
        ``io_partial_owned``, ``atomic_hot``, ``writeback_read``,
        ``line_reuse``, ``drain_link``, ``drain_writeback``, ``done_burst``,
-       ``done_wait``, ``done_wait_atomic``, ``done_wait_io``; ``req_side``
+       ``done_wait``, ``done_wait_atomic``, ``done_wait_io``,
+       ``done_wait_writeback``; ``req_side``
      - ``WritebackCrossesSharedSnoop``,
        ``WritebackCrossesInvalidatingSnoop``,
        ``WritebackCrossesBackInvalidation``,
@@ -523,9 +524,11 @@ and conditional operator.
 
 * The last full run gave 100.0 % of lines (4006 of 4008) and 99.7 % of
   branches (1772 of 1778), with the coverage data of the ``regs`` unit test
-  missing (see the known issues). The misses are two arms of the copy-back
-  machine into DONE, one line and branch of ``rb_io_pick``, one arm of the
-  I/O machine and the default arm of its state case, excluded since.
+  missing (see the known issues). The misses were two arms of the
+  copy-back machine into DONE, one line and branch of ``rb_io_pick``, one
+  arm of the I/O machine and the default arm of its state case. The default
+  arm is excluded since, and ``done_wait_writeback`` was added for the two
+  copy-back arms.
 * ``done_wait``, ``done_wait_atomic`` and ``done_wait_io`` were each run
   alone under coverage on seed 1 before the last run, and the table gives
   the count of the DONE arm of each tracker state machine over the 128
@@ -534,6 +537,14 @@ and conditional operator.
   ``done_wait_io`` every one of its 18 I/O requests (nine ReadOnce and nine
   WriteUniqueFull) finishes into DONE and leaves it when its report is
   taken. ``done_wait`` and ``done_wait_io`` gave the same counts on seed 2.
+  ``done_wait_writeback`` was run in the same way after the last run, on
+  seeds 1 and 2. On both, its copy-back machine enters DONE 12 times from
+  the wait for a clean CopyBack and 8 times from the wait for the memory
+  port to take a dirty line, out of 256 WriteBacks behind held reads. When
+  the four tests were given a shared set-up, the three older ones were run
+  again on seed 1. Each log matched the log before the change line for
+  line, cycle count included, and under coverage they gave the counts of
+  the table again.
 
   .. list-table::
      :header-rows: 1
@@ -542,26 +553,32 @@ and conditional operator.
        - ``done_wait``
        - ``done_wait_atomic``
        - ``done_wait_io``
+       - ``done_wait_writeback``
      * - ``rb_trk_read``
        - 711
+       - 0
        - 0
        - 0
      * - ``rb_trk_upgrade``
        - 136
        - 0
        - 0
+       - 0
      * - ``rb_trk_copy_back``
        - 174
        - 0
        - 0
+       - 912
      * - ``rb_trk_atomic``
        - 0
        - 4
+       - 0
        - 0
      * - ``rb_trk_io``
        - 0
        - 0
        - 807
+       - 0
 * ``dv/coverage/exclusions.txt`` lists what is left out, each row with its
   reason: the SRAM macro models, constant functions run only at
   elaboration, the arms of a case that returns from a function (which the
