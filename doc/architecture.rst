@@ -532,7 +532,9 @@ tracker still active and its handoff or drain not yet begun, until the
 report is taken and the second finish can be reported. The ``done_wait``
 test reaches this in the read, upgrade and copy-back machines,
 ``done_wait_atomic`` in the atomic machine and ``done_wait_io`` in the I/O
-machine.
+machine. The copy-back machine enters DONE from each of its three waits
+(CopyBack, memory port, CompAck), and ``done_wait_writeback`` reaches the
+first two with WriteBacks queued behind held reads of their own lines.
 
 A new request may hit the way of a draining tracker and start a new tracker
 on it. Later requests see the new owner, because the pipeline is in order,
