@@ -146,7 +146,8 @@ test: $(UNIT_RUNS) $(TOP_RUNS) $(LAYOUT_RUNS)
 	[ $$unexpected -eq 0 ]
 
 # The simulator ignores a random-start module that does not exist, so each one
-# must have its own file in rtl/.
+# must have its own file in rtl/. A run stopped by the wall-clock limit
+# records TIMEOUT, which the fault campaign does not count as a kill.
 $(UNIT_RUNS): test-unit/%:
 	@mkdir -p $(BUILD_DIR)/test/unit; exec 9>$(BUILD_DIR)/test/unit/$*.lock; flock 9; \
 	dir=$(BUILD_DIR)/test/unit/$*; rm -rf $$dir; mkdir -p $$dir; \
@@ -154,9 +155,11 @@ $(UNIT_RUNS): test-unit/%:
 	       [ -f rtl/$$module.sv ] || { echo "FAIL: no rtl/$$module.sv for a random start"; exit 1; }; \
 	     done ) && timeout $(TEST_TIMEOUT) \
 	    $(call sim_run,$(DESIGN_ARGS) -f dv/$*/tb.f,tb_rb_$*,$(SEED),$(call random_start,$*)); \
-	   } > $$dir/sim.log 2>&1 \
-	   && grep -q '^PASS' $$dir/sim.log && ! grep -q '^FAIL' $$dir/sim.log; then \
+	   } > $$dir/sim.log 2>&1; then status=0; else status=$$?; fi; \
+	if [ $$status -eq 0 ] && grep -q '^PASS' $$dir/sim.log && ! grep -q '^FAIL' $$dir/sim.log; then \
 	  echo PASS > $$dir/result; echo "PASS $*"; \
+	elif [ $$status -eq 124 ]; then \
+	  echo TIMEOUT > $$dir/result; echo "FAIL $*: stopped after $(TEST_TIMEOUT) s (log in $$dir/sim.log)"; \
 	else \
 	  echo FAIL > $$dir/result; echo "FAIL $* (log in $$dir/sim.log)"; \
 	fi

@@ -75,6 +75,10 @@ run_row() {
           outcome=SURVIVED
           message="SURVIVED $id $file:$line against $test_name"
           ;;
+        TIMEOUT)
+          outcome=NOT_RUN
+          message="NOT RUN $id $file:$line: $test_name stopped by the wall-clock limit (log in $copy/test.log)"
+          ;;
         *)
           outcome=NOT_RUN
           message="NOT RUN $id $file:$line (log in $copy/test.log)"
