@@ -63,50 +63,35 @@ module rb_ingress
     logic [TXN_W-1:0]   txn_id;
   } err_comp_t;
 
-  // Bits above each set bit, as log-depth prefixes.
-  function automatic logic [REQUESTERS-1:0] above_any(logic [REQUESTERS-1:0] bits);
-    logic [REQUESTERS-1:0] prefix;
-    prefix = bits << 1;
-    for (int shift = 1; shift < REQUESTERS; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
-    end
-    return prefix;
-  endfunction
-
   // REGISTERED STATE
-  logic                                          sweep_seen_q;
-  logic         [    LINK_W-1:0]                 lcrd_owed_q;
-  logic                                          lcrd_q;
-  logic         [    AGENTS-1:0]                 demand_q;
-  logic         [    AGENTS-1:0][   COUNT_W-1:0] unused_q;
-  logic         [    AGENTS-1:0][RESERVED_W-1:0] reserved_used_q;
-  logic         [    AGENTS-1:0][   COUNT_W-1:0] grant_reserved_q;
-  logic         [    AGENTS-1:0][   COUNT_W-1:0] grant_shared_q;
-  logic         [  IO_PORTS-1:0][ IO_HELD_W-1:0] io_credit_q;
-  logic         [REQUESTERS-1:0][    PART_W-1:0] part_q;  // map in force here
-  logic         [     CAP_W-1:0]                 pool_used_q;  // lags by the held grant
-  logic         [PARTITIONS-1:0][     CAP_W-1:0] charge_q;  // lags the pool by the held grant
-  logic                                          grant_held_q;
-  logic         [PARTITIONS-1:0]                 grant_held_in_q;  // one-hot partition
-  logic         [  SOURCE_W-1:0]                 source_ptr_q;
-  logic                                          rsp_valid_q;
-  rb_rsp_flit_t                                  rsp_q;
-  logic                                          err_valid_q;
-  rb_err_t                                       err_q;
-  logic                                          link_err_pending_q;
-  logic                                          alloc_valid_q;
-  rb_req_t                                       alloc_req_q;
-  logic         [    PART_W-1:0]                 alloc_part_q;
-  logic                                          alloc_shared_q;
+  logic                                        sweep_seen_q;
+  logic         [  LINK_W-1:0]                 lcrd_owed_q;
+  logic                                        lcrd_q;
+  logic         [  AGENTS-1:0]                 demand_q;
+  logic         [  AGENTS-1:0][   COUNT_W-1:0] unused_q;
+  logic         [  AGENTS-1:0][RESERVED_W-1:0] reserved_used_q;
+  logic         [  AGENTS-1:0][   COUNT_W-1:0] grant_reserved_q;
+  logic         [  AGENTS-1:0][   COUNT_W-1:0] grant_shared_q;
+  logic         [IO_PORTS-1:0][ IO_HELD_W-1:0] io_credit_q;
+  logic         [SOURCE_W-1:0]                 source_ptr_q;
+  logic                                        rsp_valid_q;
+  rb_rsp_flit_t                                rsp_q;
+  logic                                        err_valid_q;
+  rb_err_t                                     err_q;
+  logic                                        link_err_pending_q;
+  logic                                        alloc_valid_q;
+  rb_req_t                                     alloc_req_q;
+  logic         [  PART_W-1:0]                 alloc_part_q;
+  logic                                        alloc_shared_q;
 
   // LINK BUFFER
-  logic                                          link_full;
-  logic                                          link_head_valid;
-  rb_req_flit_t                                  link_head;
-  logic                                          link_push;
-  logic                                          link_pop;
-  logic                                          link_overflow;
-  logic         [    LINK_W-1:0]                 link_count;
+  logic                                        link_full;
+  logic                                        link_head_valid;
+  rb_req_flit_t                                link_head;
+  logic                                        link_push;
+  logic                                        link_pop;
+  logic                                        link_overflow;
+  logic         [  LINK_W-1:0]                 link_count;
 
   assign link_push = req_valid_i && !link_full;
   assign link_overflow = req_valid_i && link_full;
@@ -149,73 +134,41 @@ module rb_ingress
       .count_o     ()
   );
 
-  // PARTITION MAP CHANGES
-  // One requester moves per cycle, lowest first. Its unused shared credits move
-  // with it, and it is kept out of grants and source selection in that cycle so
-  // that the moved count is exact. The requester to move is picked a cycle
-  // ahead, from registers, so the pick and the charge update sit in separate
-  // cycles; a requester being moved is not picked again. Its old and new
-  // partitions are read at the pick, which is safe because only its own move
-  // writes its map entry.
-  logic [REQUESTERS-1:0][PART_W-1:0] part_reg;
-  logic [REQUESTERS-1:0]             pick_wanted;
-  logic [REQUESTERS-1:0]             pick_first;
-  logic                              pick_valid;
-  logic [     REQ_W-1:0]             pick_idx;
-  logic [    PART_W-1:0]             pick_to;
-  logic [    PART_W-1:0]             pick_from;
+  // SHARED POOL AND PARTITION CHARGES
+  logic [REQUESTERS-1:0][PART_W-1:0] part_map;
   logic                              move_valid;
   logic [     REQ_W-1:0]             move_idx;
-  logic [    PART_W-1:0]             move_to_q;
-  logic [    PART_W-1:0]             move_from_q;
-  logic [   COUNT_W-1:0]             move_count;
+  logic                              pool_open;
+  logic [PARTITIONS-1:0]             part_open;
+  logic                              grant_valid;
+  logic [REQUESTERS-1:0]             grant_onehot;
+  logic                              mesh_return_take;
 
-  always_comb begin
-    for (int a = 0; a < AGENTS; a++) begin
-      part_reg[a] = agent_part_i[a];
-    end
-    for (int i = 0; i < IO_PORTS; i++) begin
-      part_reg[AGENTS+i] = io_part_i[i];
-    end
-    for (int r = 0; r < REQUESTERS; r++) begin
-      pick_wanted[r] = part_reg[r] != part_q[r] && !(move_valid && move_idx == REQ_W'(r));
-    end
-    pick_first = pick_wanted & ~above_any(pick_wanted);
-    pick_valid = |pick_wanted;
-    pick_idx   = '0;
-    pick_to    = '0;
-    pick_from  = '0;
-    for (int r = 0; r < REQUESTERS; r++) begin
-      pick_idx  = pick_idx | (pick_first[r] ? REQ_W'(r) : '0);
-      pick_to   = pick_to | (pick_first[r] ? part_reg[r] : '0);
-      pick_from = pick_from | (pick_first[r] ? part_q[r] : '0);
-    end
-    move_count = '0;
-    for (int a = 0; a < AGENTS; a++) begin
-      if (move_idx == REQ_W'(a)) begin
-        move_count = unused_q[a];
-      end
-    end
-    for (int i = 0; i < IO_PORTS; i++) begin
-      if (move_idx == REQ_W'(AGENTS + i)) begin
-        move_count = COUNT_W'(io_credit_q[i]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      move_valid  <= 1'b0;
-      move_idx    <= '0;
-      move_to_q   <= '0;
-      move_from_q <= '0;
-    end else begin
-      move_valid  <= pick_valid;
-      move_idx    <= pick_idx;
-      move_to_q   <= pick_to;
-      move_from_q <= pick_from;
-    end
-  end
+  rb_ingress_charges u_charges (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .agent_part_i    (agent_part_i),
+      .io_part_i       (io_part_i),
+      .part_cap_i      (part_cap_i),
+      .part_o          (part_map),
+      .move_valid_o    (move_valid),
+      .move_idx_o      (move_idx),
+      .unused_i        (unused_q),
+      .io_credit_i     (io_credit_q),
+      .grant_valid_i   (grant_valid),
+      .grant_i         (grant_onehot),
+      .pool_open_o     (pool_open),
+      .part_open_o     (part_open),
+      .return_valid_i  (mesh_return_take),
+      .return_src_i    (link_head.src),
+      .return_count_i  (link_head.count),
+      .release_valid_i (release_valid_i),
+      .release_shared_i(release_shared_i),
+      .release_part_i  (release_part_i),
+      .alloc_valid_i   (alloc_valid_q),
+      .alloc_shared_i  (alloc_shared_q),
+      .alloc_part_i    (alloc_part_q)
+  );
 
   // SOURCE SELECTION
   logic [ SOURCES-1:0] source_req;
@@ -265,7 +218,6 @@ module rb_ingress
   logic                   mesh_no_credit;  // credit overflow, flit dropped
   logic                   mesh_refused;  // credit given back with an error Comp
   logic                   mesh_accept;
-  logic                   mesh_return_take;
 
   assign take_mesh = source_any && (source_sel == '0);
   assign mesh_src = link_head.src;
@@ -307,23 +259,12 @@ module rb_ingress
   // SHARED CREDIT GRANTS
   // One shared credit per cycle, round robin over every requester with demand,
   // while the pool has room and the requester's partition is under its cap.
-  // A grant reaches the pool count and its partition's charge a cycle late, to
-  // keep the pick and the adders in separate cycles. The room test adds the
-  // held grant, so it sees the same count as without the delay.
-  logic                  pool_open;
-  logic [PARTITIONS-1:0] part_open_q;
   logic [REQUESTERS-1:0] grant_req;
-  logic                  grant_valid;
-  logic [REQUESTERS-1:0] grant_onehot;
-  logic [PARTITIONS-1:0] grant_in;  // one-hot partition of the grant
   logic [  IO_PORTS-1:0] io_want;
-
-  assign pool_open = grant_held_q ? (pool_used_q < CAP_W'(SHARED_POOL - 1)) :
-      (pool_used_q != CAP_W'(SHARED_POOL));
 
   always_comb begin
     for (int a = 0; a < AGENTS; a++) begin
-      grant_req[a] = demand_q[a] && (unused_q[a] != UNUSED_MAX) && part_open_q[part_q[a]];
+      grant_req[a] = demand_q[a] && (unused_q[a] != UNUSED_MAX) && part_open[part_map[a]];
     end
     // A port asks for a credit for each of its first two queued requests. A
     // grant reaches io_credit_q a cycle after the pick, and with one credit
@@ -331,7 +272,7 @@ module rb_ingress
     for (int i = 0; i < IO_PORTS; i++) begin
       io_want[i] = (io_credit_q[i] == IO_HELD_W'(0)) ? io_req_valid_i[i] :
           (io_credit_q[i] == IO_HELD_W'(1)) && io_req_next_i[i];
-      grant_req[AGENTS+i] = io_want[i] && part_open_q[part_q[AGENTS+i]];
+      grant_req[AGENTS+i] = io_want[i] && part_open[part_map[AGENTS+i]];
     end
     if (move_valid) begin
       grant_req[move_idx] = 1'b0;
@@ -352,17 +293,6 @@ module rb_ingress
       .grant_o  (grant_onehot),
       .idx_o    ()
   );
-
-  // The grant's partition is kept one-hot, straight from the one-hot grant, so
-  // neither an index nor a partition number is decoded after the pick.
-  always_comb begin
-    for (int p = 0; p < PARTITIONS; p++) begin
-      grant_in[p] = 1'b0;
-      for (int r = 0; r < REQUESTERS; r++) begin
-        if (grant_onehot[r] && part_q[r] == PART_W'(p)) grant_in[p] = 1'b1;
-      end
-    end
-  end
 
   // RSP OUT SELECTION
   // Error Comps go first. Grants for one agent coalesce, and a flit carries
@@ -497,80 +427,10 @@ module rb_ingress
     end
   end
 
-  // POOL AND PARTITION CHARGES
-  logic [     CAP_W-1:0]            pool_used_d;
-  logic [PARTITIONS-1:0][CAP_W-1:0] charge_d;
-  logic [PARTITIONS-1:0][CAP_W-1:0] charge_add;
-  logic [PARTITIONS-1:0][CAP_W-1:0] charge_sub;
-  logic [    PART_W-1:0]            mesh_part;
-  logic [    PART_W-1:0]            move_from;
-  logic [    PART_W-1:0]            move_to;
+  // PARTITION OF THE MESH REQUEST
+  logic [PART_W-1:0] mesh_part;
 
-  assign mesh_part = part_q[mesh_src];
-  assign move_from = move_from_q;
-  assign move_to   = move_to_q;
-
-  always_comb begin
-    pool_used_d = pool_used_q;
-    if (grant_held_q) begin
-      pool_used_d = pool_used_d + 1'b1;
-    end
-    if (mesh_return_take) begin
-      pool_used_d = pool_used_d - CAP_W'(link_head.count);
-    end
-    if (release_valid_i && release_shared_i) begin
-      pool_used_d = pool_used_d - 1'b1;
-    end
-
-    for (int p = 0; p < PARTITIONS; p++) begin
-      charge_add[p] = '0;
-      charge_sub[p] = '0;
-      if (grant_held_in_q[p]) begin
-        charge_add[p] = charge_add[p] + 1'b1;
-      end
-      if (move_valid && (move_to == PART_W'(p))) begin
-        charge_add[p] = charge_add[p] + CAP_W'(move_count);
-      end
-      if (mesh_return_take && (mesh_part == PART_W'(p))) begin
-        charge_sub[p] = charge_sub[p] + CAP_W'(link_head.count);
-      end
-      if (release_valid_i && release_shared_i && (release_part_i == PART_W'(p))) begin
-        charge_sub[p] = charge_sub[p] + 1'b1;
-      end
-      if (move_valid && (move_from == PART_W'(p))) begin
-        charge_sub[p] = charge_sub[p] + CAP_W'(move_count);
-      end
-      charge_d[p] = charge_q[p] + charge_add[p] - charge_sub[p];
-    end
-  end
-
-  // CAP TESTS A CYCLE AHEAD
-  // Each partition's cap test for the next cycle is made from this cycle's
-  // charge, its additions and this cycle's grant. Subtractions reach the test
-  // a cycle later, which can hold a grant back but never let one past a cap.
-  // The cap input is read here and registered with the test, so a cap write
-  // counts from the next cycle.
-  logic [PARTITIONS-1:0] open_plain;
-  logic [PARTITIONS-1:0] open_tight;
-
-  always_comb begin
-    for (int p = 0; p < PARTITIONS; p++) begin
-      logic [CAP_W+1:0] bound;
-      bound = (CAP_W + 2)'(charge_q[p]) + (CAP_W + 2)'(charge_add[p]);
-      open_plain[p] = bound < (CAP_W + 2)'(part_cap_i[p]);
-      open_tight[p] = bound + 1'b1 < (CAP_W + 2)'(part_cap_i[p]);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      part_open_q <= '0;
-    end else begin
-      for (int p = 0; p < PARTITIONS; p++) begin
-        part_open_q[p] <= grant_in[p] ? open_tight[p] : open_plain[p];
-      end
-    end
-  end
+  assign mesh_part = part_map[mesh_src];
 
   // REQUEST RECORD FOR THE BUFFER
   rb_req_t              mesh_req;
@@ -590,11 +450,11 @@ module rb_ingress
     mesh_req.stash_tgt   = mesh_stash ? mesh_stash_tgt[AGENT_W-1:0] : '0;
 
     io_req_sel           = io_req_i[0];
-    io_part_sel          = part_q[AGENTS];
+    io_part_sel          = part_map[AGENTS];
     for (int i = 0; i < IO_PORTS; i++) begin
       if (take_io[i]) begin
         io_req_sel  = io_req_i[i];
-        io_part_sel = part_q[AGENTS+i];
+        io_part_sel = part_map[AGENTS+i];
       end
     end
     io_req_sel.io  = 1'b1;
@@ -643,11 +503,6 @@ module rb_ingress
       grant_reserved_q   <= '0;
       grant_shared_q     <= '0;
       io_credit_q        <= '0;
-      part_q             <= '0;
-      pool_used_q        <= '0;
-      charge_q           <= '0;
-      grant_held_q       <= 1'b0;
-      grant_held_in_q    <= '0;
       source_ptr_q       <= '0;
       rsp_valid_q        <= 1'b0;
       rsp_q              <= '0;
@@ -675,18 +530,10 @@ module rb_ingress
       reserved_used_q  <= reserved_used_d;
       grant_reserved_q <= grant_reserved_d;
       grant_shared_q   <= grant_shared_d;
-      pool_used_q      <= pool_used_d;
-      charge_q         <= charge_d;
-      grant_held_q     <= grant_valid;
-      grant_held_in_q  <= grant_in;
 
       for (int i = 0; i < IO_PORTS; i++) begin
         io_credit_q[i] <= io_credit_q[i] - IO_HELD_W'(take_io[i]) +
             IO_HELD_W'(grant_onehot[AGENTS+i]);
-      end
-
-      if (move_valid) begin
-        part_q[move_idx] <= move_to_q;
       end
 
       if (source_any) begin
@@ -750,50 +597,10 @@ module rb_ingress
 
   // CHECKS
 `ifndef SYNTHESIS
-  logic [PARTITIONS-1:0][CAP_W-1:0] part_cap_q;  // caps the cap tests were made against
-  logic [     CAP_W+3:0]            pool_held;  // pool count with the held grant
-  logic [     CAP_W+3:0]            charge_sum;
-  logic [     CAP_W+3:0]            grant_charge;
-  logic [     CAP_W+3:0]            grant_cap;
-  logic [     CAP_W+3:0]            unused_sum;
-  logic                             reserved_in_range;
-  logic [PARTITIONS-1:0]            open_under_cap;
-  logic                             io_credits_backed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      part_cap_q <= '0;
-    end else begin
-      part_cap_q <= part_cap_i;
-    end
-  end
+  logic reserved_in_range;
+  logic io_credits_backed;
 
   always_comb begin
-    pool_held  = (CAP_W + 4)'(pool_used_q) + (CAP_W + 4)'(grant_held_q);
-    charge_sum = (CAP_W + 4)'(grant_held_q);
-    for (int p = 0; p < PARTITIONS; p++) begin
-      charge_sum = charge_sum + (CAP_W + 4)'(charge_q[p]);
-    end
-    grant_charge = '0;
-    grant_cap    = '0;
-    for (int p = 0; p < PARTITIONS; p++) begin
-      if (grant_in[p]) begin
-        grant_charge = (CAP_W + 4)'(charge_q[p]) + (CAP_W + 4)'(grant_held_in_q[p]);
-        grant_cap    = (CAP_W + 4)'(part_cap_q[p]);
-      end
-    end
-    for (int p = 0; p < PARTITIONS; p++) begin
-      open_under_cap[p] = !part_open_q[p] ||
-          ((CAP_W + 4)'(charge_q[p]) + (CAP_W + 4)'(grant_held_in_q[p]) <
-           (CAP_W + 4)'(part_cap_q[p]));
-    end
-    unused_sum = '0;
-    for (int a = 0; a < AGENTS; a++) begin
-      unused_sum = unused_sum + (CAP_W + 4)'(unused_q[a]);
-    end
-    for (int i = 0; i < IO_PORTS; i++) begin
-      unused_sum = unused_sum + (CAP_W + 4)'(io_credit_q[i]);
-    end
     io_credits_backed = 1'b1;
     for (int i = 0; i < IO_PORTS; i++) begin
       if (io_credit_q[i] > IO_HELD_W'(io_req_valid_i[i]) + IO_HELD_W'(io_req_next_i[i])) begin
@@ -814,14 +621,7 @@ module rb_ingress
     end
   end
 
-  `RB_ASSERT(PoolWithinSize, pool_held <= (CAP_W + 4)'(SHARED_POOL))
-  `RB_ASSERT(PoolIsSumOfCharges, charge_sum == pool_held)
-  `RB_ASSERT(UnusedWithinPool, unused_sum <= pool_held)
   `RB_ASSERT(AgentCreditsInRange, reserved_in_range)
-  `RB_ASSERT_IMPL(GrantUnderCap, grant_valid, $onehot(grant_in) && grant_charge < grant_cap)
-  `RB_ASSERT(OpenUnderCap, &open_under_cap)
-  `RB_ASSERT(HeldGrantOnehot, $onehot0(grant_held_in_q) && (|grant_held_in_q == grant_held_q))
-  `RB_ASSERT_IMPL(GrantPoolRoom, grant_valid, pool_held < (CAP_W + 4)'(SHARED_POOL))
   `RB_ASSERT_IMPL(NoGrantBeforeSweep, !sweep_seen_q, !grant_valid && !rsp_valid_q)
   `RB_ASSERT_IMPL(NoIoReadyBeforeSweep, !sweep_seen_q, io_req_ready_o == '0)
   `RB_ASSERT(LinkCreditsConserved, (lcrd_owed_q + LINK_W'(link_count)) <= LINK_W'(LINK_CREDITS))
@@ -846,30 +646,23 @@ module rb_ingress
   // Credits are counted here as the agents see them. A credit is out from
   // the cycle its CreditGrant is sent until a flit spends it, and for each
   // agent the reserved entries in use, the credits owed, in the RSP out
-  // register and out make four. Shared entries in use are counted per
-  // partition they were charged to, the one in the I1 register included,
-  // and every charge is its members' unused credits plus those entries. The
-  // counts may wrap where an agent spends a credit still in flight, which the
-  // equations allow.
+  // register and out make four. The counts may wrap where an agent spends a
+  // credit still in flight, which the equations allow.
 `ifndef SYNTHESIS
   localparam int TALLY_W = CAP_W + 4;
 
-  logic [    AGENTS-1:0][TALLY_W-1:0] reserved_out_q;
-  logic [    AGENTS-1:0][TALLY_W-1:0] shared_out_q;
-  logic [PARTITIONS-1:0][TALLY_W-1:0] shared_entries_q;
-  logic                               rsp_grant_sent;
-  logic [    AGENTS-1:0][TALLY_W-1:0] reserved_total;
-  logic [    AGENTS-1:0][TALLY_W-1:0] shared_total;
-  logic [PARTITIONS-1:0][TALLY_W-1:0] charge_expected;
-  logic [   TALLY_W-1:0]              entries_sum;
+  logic [AGENTS-1:0][TALLY_W-1:0] reserved_out_q;
+  logic [AGENTS-1:0][TALLY_W-1:0] shared_out_q;
+  logic                           rsp_grant_sent;
+  logic [AGENTS-1:0][TALLY_W-1:0] reserved_total;
+  logic [AGENTS-1:0][TALLY_W-1:0] shared_total;
 
   assign rsp_grant_sent = rsp_valid_q && ing_rsp_ready_i && (rsp_q.opcode == RSP_CREDIT_GRANT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reserved_out_q   <= '0;
-      shared_out_q     <= '0;
-      shared_entries_q <= '0;
+      reserved_out_q <= '0;
+      shared_out_q   <= '0;
     end else begin
       for (int a = 0; a < AGENTS; a++) begin
         logic [TALLY_W-1:0] reserved_next;
@@ -897,11 +690,6 @@ module rb_ingress
         reserved_out_q[a] <= reserved_next;
         shared_out_q[a]   <= shared_next;
       end
-      for (int p = 0; p < PARTITIONS; p++) begin
-        shared_entries_q[p] <= shared_entries_q[p] +
-            TALLY_W'(alloc_valid_q && alloc_shared_q && (alloc_part_q == PART_W'(p))) -
-            TALLY_W'(release_valid_i && release_shared_i && (release_part_i == PART_W'(p)));
-      end
     end
   end
 
@@ -915,22 +703,6 @@ module rb_ingress
       shared_total[a] = TALLY_W'(grant_shared_q[a]) + shared_out_q[a] +
           (rsp_q.shared_credit ? in_rsp : '0);
     end
-    entries_sum = TALLY_W'(alloc_valid_q && alloc_shared_q);
-    for (int p = 0; p < PARTITIONS; p++) begin
-      charge_expected[p] = shared_entries_q[p] +
-          TALLY_W'(alloc_valid_q && alloc_shared_q && (alloc_part_q == PART_W'(p)));
-      entries_sum = entries_sum + shared_entries_q[p];
-      for (int a = 0; a < AGENTS; a++) begin
-        if (part_q[a] == PART_W'(p)) begin
-          charge_expected[p] = charge_expected[p] + TALLY_W'(unused_q[a]);
-        end
-      end
-      for (int i = 0; i < IO_PORTS; i++) begin
-        if (part_q[AGENTS+i] == PART_W'(p)) begin
-          charge_expected[p] = charge_expected[p] + TALLY_W'(io_credit_q[i]);
-        end
-      end
-    end
   end
 
   for (genvar a = 0; a < AGENTS; a++) begin : g_credit_checks
@@ -938,11 +710,6 @@ module rb_ingress
                !sweep_seen_q || (reserved_total[a] == TALLY_W'(RESERVED_CREDITS)))
     `RB_ASSERT(SharedConserved, TALLY_W'(unused_q[a]) == shared_total[a])
   end
-  for (genvar p = 0; p < PARTITIONS; p++) begin : g_charge_checks
-    `RB_ASSERT(ChargeConserved,
-               TALLY_W'(charge_q[p]) + TALLY_W'(grant_held_in_q[p]) == charge_expected[p])
-  end
-  `RB_ASSERT(PoolConserved, TALLY_W'(pool_held) == TALLY_W'(unused_sum) + entries_sum)
 `endif
 
 endmodule
