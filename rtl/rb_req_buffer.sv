@@ -1,4 +1,4 @@
-// Request buffer: entry storage, line CAM, arrival queues, chains, pending lists and replay queue.
+// Request buffer: entry storage, line CAM, arrival queues, chains and free list.
 
 `include "rb_assert.svh"
 
@@ -43,8 +43,8 @@ module rb_req_buffer
     output rb_req_t               payload_rdata_o,
 
     // FILTER COMMIT
-    // The buffer reads only the kind, action, owner, entry, requester and
-    // list hand-over fields of a commit.
+    // The buffer reads only the kind, action, entry and requester fields of
+    // a commit, and its lists read the owner and list hand-over fields.
     input logic       commit_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
     input rb_commit_t commit_i,
@@ -67,47 +67,17 @@ module rb_req_buffer
   localparam int FREE_W = $clog2(REQ_ENTRIES + 1);
   localparam int QCOUNT_W = ENTRY_W + 1;
 
-  typedef struct packed {
-    rb_pipe_kind_e      kind;
-    logic [ENTRY_W-1:0] entry;
-    logic [HTID_W-1:0]  htid;
-  } replay_t;
-
   // ENTRY STATE
   // Links, lines and tails are written before they are read, so only the
   // valid bits and counts are reset.
-  logic [REQ_ENTRIES-1:0][ LINE_W-1:0] line_q;
-  logic [REQ_ENTRIES-1:0]              cam_valid_q;  // queued chain head, not yet committed
+  logic [REQ_ENTRIES-1:0][LINE_W-1:0] line_q;
+  logic [REQ_ENTRIES-1:0] cam_valid_q;  // queued chain head, not yet committed
   logic [REQ_ENTRIES-1:0][ENTRY_W-1:0] next_q;  // chain and pending-list link
   logic [REQ_ENTRIES-1:0][ENTRY_W-1:0] queue_next_q;  // arrival-queue link
   logic [REQ_ENTRIES-1:0][ENTRY_W-1:0] chain_tail_q;  // youngest follower, on chain heads
-  logic [REQ_ENTRIES-1:0]              chained_q;  // chain head has a follower
-  logic [REQ_ENTRIES-1:0][ PART_W-1:0] entry_part_q;  // partition the entry is charged to
-  logic [REQ_ENTRIES-1:0]              entry_shared_q;
-
-  // PENDING LIST ANCHORS
-  // Indexed by HTID, these are the anchors of the list owned by that tracker
-  // or BI entry.
-  logic [      HTIDS-1:0]              list_valid_q;
-  logic [      HTIDS-1:0][ENTRY_W-1:0] list_head_q;
-  logic [      HTIDS-1:0][ENTRY_W-1:0] list_tail_q;
-
-  // A commit's new head and tail reach the anchors a cycle late, because the
-  // entries come out of next_q and chain_tail_q reads too late to fan out to
-  // every list in the same cycle. Until then these registers overlay them.
-  logic [      HTIDS-1:0]              head_write_q;
-  logic [      HTIDS-1:0]              tail_write_q;
-  logic [    ENTRY_W-1:0]              head_entry_q;
-  logic [    ENTRY_W-1:0]              tail_entry_q;
-  logic [      HTIDS-1:0][ENTRY_W-1:0] list_head_now;
-  logic [      HTIDS-1:0][ENTRY_W-1:0] list_tail_now;
-
-  always_comb begin
-    for (int h = 0; h < HTIDS; h++) begin
-      list_head_now[h] = head_write_q[h] ? head_entry_q : list_head_q[h];
-      list_tail_now[h] = tail_write_q[h] ? tail_entry_q : list_tail_q[h];
-    end
-  end
+  logic [REQ_ENTRIES-1:0] chained_q;  // chain head has a follower
+  logic [REQ_ENTRIES-1:0][PART_W-1:0] entry_part_q;  // partition the entry is charged to
+  logic [REQ_ENTRIES-1:0] entry_shared_q;
 
   // ARRIVAL QUEUES
   logic [PARTITIONS-1:0][ENTRY_W-1:0] queue_head_q;
@@ -195,186 +165,22 @@ module rb_req_buffer
   assign commit_has_chain = commit_bypass || chained_q[commit_entry];
   assign commit_chain_first = chained_q[commit_entry] ? next_q[commit_entry] : alloc_entry;
 
-  // LIST MOVES
-  // Moves apply first, and a commit aimed at a list that moves in the same
-  // cycle follows it to its new owner. A handover moves a BI entry's list to
-  // a tracker and a victim moves a tracker's list to a BI entry, so each move
-  // reads and writes one side of the anchors only.
-  logic                 move_valid;
-  logic [   HTID_W-1:0] move_from;
-  logic [   HTID_W-1:0] move_to;
-  logic                 victim_move;
-  logic [   HTID_W-1:0] victim_from;
-  logic [   HTID_W-1:0] victim_to;
-  logic [     BI_W-1:0] move_from_bi;
-  logic [TRACKER_W-1:0] victim_from_tracker;
-  logic                 move_hit;
-  logic [   HTID_W-1:0] commit_owner;
-  logic [    HTIDS-1:0] owner_sel;
+  // PENDING LISTS
+  // A linking head's old tail gets its next pointer a cycle after the commit.
+  // A replay of that tail in the next cycle takes the pointer from the lists'
+  // link registers.
+  logic [  HTIDS-1:0][ENTRY_W-1:0] list_head_now;
+  logic [  HTIDS-1:0][ENTRY_W-1:0] list_tail_now;
+  logic                            link_write;
+  logic [ENTRY_W-1:0]              link_addr;
+  logic [ENTRY_W-1:0]              link_entry;
+  logic                            link_forward;
+  logic [ENTRY_W-1:0]              head_update;
 
-  assign move_valid = list_move_valid_i;
-  assign move_from = list_move_from_i;
-  assign move_to = list_move_to_i;
-  assign victim_move = commit_valid_i && commit_i.victim_valid && commit_i.victim_from_valid;
-  assign victim_from = commit_i.victim_from_htid;
-  assign victim_to = commit_i.victim_bi;
-  assign move_from_bi = BI_W'(move_from - HTID_W'(TRACKERS));
-  assign victim_from_tracker = TRACKER_W'(victim_from);
-  assign move_hit = move_valid && (commit_i.htid == move_from);
-
-  // A victim move rides on the retry of a parked tracker, never on a commit
-  // aimed at the giver or at the BI entry, so only a hand-over redirects
-  // the commit (VictimMoveOnRetry).
-  assign commit_owner = move_hit ? move_to : commit_i.htid;
-
-  // anchors carried by each move, read once and fanned out
-  logic [  HTIDS-1:0] tail_is_entry;
-  logic               move_listed;
-  logic [ENTRY_W-1:0] move_head;
-  logic [ENTRY_W-1:0] move_tail;
-  logic               move_single;
-  logic               victim_listed;
-  logic [ENTRY_W-1:0] victim_head;
-  logic [ENTRY_W-1:0] victim_tail;
+  assign link_forward = link_write && (link_addr == commit_entry);
 
   always_comb begin
-    for (int h = 0; h < HTIDS; h++) begin
-      tail_is_entry[h] = (list_tail_now[h] == commit_entry);
-    end
-  end
-
-  // Anchors padded with zeros to every HTID value, so no read passes the end.
-  localparam int HTID_SPAN = 2 ** HTID_W;
-
-  logic [HTID_SPAN-1:0]              list_valid_padded;
-  logic [HTID_SPAN-1:0][ENTRY_W-1:0] list_head_padded;
-  logic [HTID_SPAN-1:0][ENTRY_W-1:0] list_tail_padded;
-  logic [HTID_SPAN-1:0]              tail_is_entry_padded;
-
-  assign list_valid_padded    = HTID_SPAN'(list_valid_q);
-  assign list_head_padded     = (HTID_SPAN * ENTRY_W)'(list_head_now);
-  assign list_tail_padded     = (HTID_SPAN * ENTRY_W)'(list_tail_now);
-  assign tail_is_entry_padded = HTID_SPAN'(tail_is_entry);
-
-  always_comb begin
-    logic [BI_ENTRIES-1:0]              bi_valid;
-    logic [BI_ENTRIES-1:0][ENTRY_W-1:0] bi_head;
-    logic [BI_ENTRIES-1:0][ENTRY_W-1:0] bi_tail;
-    logic [BI_ENTRIES-1:0]              bi_single;
-    logic [  TRACKERS-1:0]              tracker_valid;
-    logic [  TRACKERS-1:0][ENTRY_W-1:0] tracker_head;
-    logic [  TRACKERS-1:0][ENTRY_W-1:0] tracker_tail;
-    bi_valid      = list_valid_q[HTIDS-1:TRACKERS];
-    bi_head       = list_head_now[HTIDS-1:TRACKERS];
-    bi_tail       = list_tail_now[HTIDS-1:TRACKERS];
-    bi_single     = tail_is_entry[HTIDS-1:TRACKERS];
-    tracker_valid = list_valid_q[TRACKERS-1:0];
-    tracker_head  = list_head_now[TRACKERS-1:0];
-    tracker_tail  = list_tail_now[TRACKERS-1:0];
-    move_listed   = bi_valid[move_from_bi];
-    move_head     = bi_head[move_from_bi];
-    move_tail     = bi_tail[move_from_bi];
-    move_single   = bi_single[move_from_bi];
-    victim_listed = tracker_valid[victim_from_tracker];
-    victim_head   = tracker_head[victim_from_tracker];
-    victim_tail   = tracker_tail[victim_from_tracker];
-  end
-
-  logic [HTIDS-1:0]              moved_valid;
-  logic [HTIDS-1:0][ENTRY_W-1:0] moved_head;
-  logic [HTIDS-1:0][ENTRY_W-1:0] moved_tail;
-  logic [HTIDS-1:0]              list_valid_d;
-  logic [HTIDS-1:0][ENTRY_W-1:0] list_head_d;
-  logic [HTIDS-1:0][ENTRY_W-1:0] list_tail_d;
-  logic [HTIDS-1:0]              head_write_d;
-  logic [HTIDS-1:0]              tail_write_d;
-
-  always_comb begin
-    for (int h = 0; h < HTIDS; h++) begin
-      logic move_in;
-      logic victim_in;
-      logic emptied;
-      if (h < TRACKERS) begin
-        move_in   = move_valid && (move_to == HTID_W'(h));
-        victim_in = 1'b0;
-        emptied   = victim_move && (victim_from == HTID_W'(h));
-      end else begin
-        move_in   = 1'b0;
-        victim_in = victim_move && (victim_to == HTID_W'(h));
-        emptied   = move_valid && (move_from == HTID_W'(h));
-      end
-      owner_sel[h]   = ((commit_i.htid == HTID_W'(h)) && !emptied) || (move_in && move_hit);
-      moved_valid[h] = list_valid_q[h] && !emptied;
-      moved_head[h]  = list_head_now[h];
-      moved_tail[h]  = list_tail_now[h];
-      if (move_in) begin
-        moved_valid[h] = move_listed;
-        moved_head[h]  = move_head;
-        moved_tail[h]  = move_tail;
-      end
-      if (victim_in) begin
-        moved_valid[h] = victim_listed;
-        moved_head[h]  = victim_head;
-        moved_tail[h]  = victim_tail;
-      end
-    end
-  end
-
-  // The owner's list state is read at every candidate source at once and
-  // picked late, because it gates every anchor.
-  logic               owner_listed;
-  logic [ENTRY_W-1:0] owner_head;
-  logic [ENTRY_W-1:0] owner_tail;
-  logic               owner_single;
-  logic               link_write;
-  logic [ENTRY_W-1:0] link_write_addr;
-
-  always_comb begin
-    owner_listed = list_valid_padded[commit_i.htid];
-    owner_head   = list_head_padded[commit_i.htid];
-    owner_tail   = list_tail_padded[commit_i.htid];
-    owner_single = tail_is_entry_padded[commit_i.htid];
-    if (move_valid && (commit_i.htid == move_to)) begin
-      owner_listed = move_listed;
-      owner_head   = move_head;
-      owner_tail   = move_tail;
-      owner_single = move_single;
-    end
-  end
-
-  assign link_write = commit_link && owner_listed;
-  assign link_write_addr = owner_tail;
-
-  // LINK WRITE
-  // The old tail's next pointer is written a cycle after the commit, because
-  // its address comes out of the anchor read too late to decode into next_q in
-  // the same cycle. A replay of that tail in the next cycle takes the pointer
-  // from these registers.
-  logic               link_write_q;
-  logic [ENTRY_W-1:0] link_addr_q;
-  logic [ENTRY_W-1:0] link_entry_q;
-  logic               link_forward;
-
-  assign link_forward = link_write_q && (link_addr_q == commit_entry);
-
-  // ANCHOR UPDATE
-  // A head that takes a tracker hands it its chain, a linking head appends
-  // its chain to the owner's list, and a replayed head leaves the front.
-  // The anchors of an empty list are never read. So a replay writes the head
-  // even when it empties the list, and a head that takes a tracker writes both
-  // anchors even without a chain, which keeps the late single-entry and chain
-  // tests off the anchor multiplexers.
-  logic               list_set;
-  logic               anchor_write;
-  logic               list_clear;
-  logic [ENTRY_W-1:0] head_update;
-
-  assign list_set = (commit_own && commit_has_chain) || commit_link;
-  assign anchor_write = commit_own || commit_link;
-  assign list_clear = commit_replay && owner_single;
-
-  always_comb begin
-    head_update = link_forward ? link_entry_q : next_q[commit_entry];
+    head_update = link_forward ? link_entry : next_q[commit_entry];
     if (commit_own) begin
       head_update = commit_chain_first;
     end else if (commit_link) begin
@@ -382,20 +188,36 @@ module rb_req_buffer
     end
   end
 
-  always_comb begin
-    for (int h = 0; h < HTIDS; h++) begin
-      logic set_list;
-      logic clear_list;
-      set_list = owner_sel[h] && list_set;
-      clear_list = owner_sel[h] && list_clear;
-      list_valid_d[h] = set_list || (moved_valid[h] && !clear_list);
-      head_write_d[h] = owner_sel[h] &&
-          (commit_own || commit_replay || (commit_link && !moved_valid[h]));
-      tail_write_d[h] = owner_sel[h] && anchor_write;
-      list_head_d[h] = moved_head[h];
-      list_tail_d[h] = moved_tail[h];
-    end
-  end
+  rb_req_lists u_lists (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .commit_valid_i   (commit_valid_i),
+      .commit_i         (commit_i),
+      .commit_chain_i   (commit_has_chain),
+      .commit_head_i    (head_update),
+      .commit_tail_i    (commit_chain_tail),
+      .list_move_valid_i(list_move_valid_i),
+      .list_move_from_i (list_move_from_i),
+      .list_move_to_i   (list_move_to_i),
+      .list_valid_o     (list_nonempty_o),
+      .list_head_o      (list_head_now),
+      .list_tail_o      (list_tail_now),
+      .link_write_o     (link_write),
+      .link_addr_o      (link_addr),
+      .link_entry_o     (link_entry),
+      .handoff_valid_i  (handoff_valid_i),
+      .handoff_htid_i   (handoff_htid_i),
+      .handoff_ready_o  (handoff_ready_o),
+      .retry_valid_i    (retry_valid_i),
+      .retry_htid_i     (retry_htid_i),
+      .retry_decline_i  (retry_decline_i),
+      .retry_ready_o    (retry_ready_o),
+      .replay_valid_o   (replay_valid_o),
+      .replay_kind_o    (replay_kind_o),
+      .replay_entry_o   (replay_entry_o),
+      .replay_htid_o    (replay_htid_o),
+      .replay_pop_i     (replay_pop_i)
+  );
 
   // ARRIVAL QUEUE UPDATE
   logic [PARTITIONS-1:0][ ENTRY_W-1:0] queue_head_d;
@@ -445,55 +267,6 @@ module rb_req_buffer
     end
   end
 
-  // REPLAY QUEUE
-  logic    replay_full;
-  logic    replay_push;
-  replay_t replay_push_data;
-  logic    replay_head_valid;
-  replay_t replay_head;
-  logic    pick_retry;
-  logic    prefer_retry_q;
-
-  assign pick_retry = retry_valid_i && (!handoff_valid_i || prefer_retry_q);
-  assign handoff_ready_o = !replay_full && !pick_retry;
-  assign retry_ready_o = !replay_full && pick_retry;
-  assign replay_push = (handoff_valid_i && handoff_ready_o) || (retry_valid_i && retry_ready_o);
-
-  always_comb begin
-    replay_push_data = '{
-        kind: PK_REPLAY,
-        entry: list_head_padded[handoff_htid_i],
-        htid: handoff_htid_i
-    };
-    if (pick_retry) begin
-      replay_push_data = '{
-          kind: retry_decline_i ? PK_DECLINE : PK_RETRY,
-          entry: '0,
-          htid: retry_htid_i
-      };
-    end
-  end
-
-  rb_ram_fifo #(
-      .DEPTH(HTIDS),
-      .WIDTH($bits(replay_t))
-  ) u_replay (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_i      (replay_push),
-      .push_data_i (replay_push_data),
-      .full_o      (replay_full),
-      .pop_i       (replay_pop_i),
-      .head_valid_o(replay_head_valid),
-      .head_o      (replay_head),
-      .count_o     ()
-  );
-
-  assign replay_valid_o = replay_head_valid;
-  assign replay_kind_o = replay_head.kind;
-  assign replay_entry_o = replay_head.entry;
-  assign replay_htid_o = replay_head.htid;
-
   // FREED ENTRIES
   assign free_push = commit_own || commit_replay;
 
@@ -532,20 +305,12 @@ module rb_req_buffer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cam_valid_q     <= '0;
-      list_valid_q    <= '0;
       queue_count_q   <= '0;
       fresh_q         <= '0;
       i2_valid_q      <= 1'b0;
-      prefer_retry_q  <= 1'b0;
       release_valid_o <= 1'b0;
-      link_write_q    <= 1'b0;
-      head_write_q    <= '0;
-      tail_write_q    <= '0;
     end else begin
-      i2_valid_q   <= alloc_valid_i;
-      link_write_q <= link_write;
-      head_write_q <= head_write_d;
-      tail_write_q <= tail_write_d;
+      i2_valid_q <= alloc_valid_i;
       if (i2_valid_q && fresh_left) begin
         fresh_q <= fresh_q + 1'b1;
       end
@@ -555,11 +320,7 @@ module rb_req_buffer
       if (commit_new) begin
         cam_valid_q[commit_entry] <= 1'b0;
       end
-      list_valid_q  <= list_valid_d;
-      queue_count_q <= queue_count_d;
-      if (handoff_valid_i && retry_valid_i) begin
-        prefer_retry_q <= !pick_retry;
-      end
+      queue_count_q   <= queue_count_d;
       release_valid_o <= commit_own || commit_replay;
     end
   end
@@ -598,19 +359,11 @@ module rb_req_buffer
       chained_q[alloc_entry]    <= 1'b0;
     end
     if (link_write) begin
-      link_addr_q  <= link_write_addr;
-      link_entry_q <= commit_entry;
-    end
-    if (link_write_q) begin
-      next_q[link_addr_q] <= link_entry_q;
+      next_q[link_addr] <= link_entry;
     end
     if (queue_link) begin
       queue_next_q[queue_link_addr] <= alloc_entry;
     end
-    list_head_q  <= list_head_d;
-    list_tail_q  <= list_tail_d;
-    head_entry_q <= head_update;
-    tail_entry_q <= commit_chain_tail;
     queue_head_q <= queue_head_d;
     queue_tail_q <= queue_tail_d;
     if (commit_own || commit_replay) begin
@@ -627,46 +380,16 @@ module rb_req_buffer
   assign queue_head_o = queue_head_q;
   assign lookup_line_o = line_q[lookup_entry_i];
   assign lookup_part_o = entry_part_q[lookup_entry_i];
-  assign list_nonempty_o = list_valid_q;
 
   // CHECKS
   `RB_ASSERT_IMPL(CamSingleMatch, alloc_valid_i, $onehot0(cam_hit))
   `RB_ASSERT_IMPL(SingleHead, i2_valid_q, $onehot0(head_vec))
   `RB_ASSERT_IMPL(EntryAvailable, i2_valid_q, fresh_left || free_valid)
   `RB_ASSERT_IMPL(CommitNewIsHead, commit_new, cam_valid_q[commit_entry])
-  `RB_ASSERT_IMPL(CommitReplayIsListHead, commit_replay,
-                  owner_listed && (owner_head == commit_entry))
-  `RB_ASSERT_IMPL(CommitOwnNoList, commit_own, !owner_listed)
-  `RB_ASSERT_IMPL(OwnerInRange, commit_valid_i && (commit_i.kind != PK_RETRY), is_htid(commit_owner
-                  ))
-  `RB_ASSERT_IMPL(HandoffHasList, handoff_valid_i, is_htid(handoff_htid_i))
-  `RB_ASSERT_IMPL(HandoffListValid, handoff_valid_i && handoff_ready_o,
-                  list_valid_q[handoff_htid_i])
-  `RB_ASSERT_IMPL(HandoverMoveSides, move_valid, !is_tracker(move_from) && is_htid(move_from
-                  ) && is_tracker(move_to))
-  `RB_ASSERT_IMPL(VictimMoveSides, victim_move, is_tracker(victim_from) && !is_tracker(victim_to
-                  ) && is_htid(victim_to))
-  // A way gift rides on the retry of a parked tracker, never the giver, so
-  // the commit owner and the owner read need no victim arm.
-  `RB_ASSERT_IMPL(VictimMoveOnRetry, victim_move, (commit_i.kind == PK_RETRY) && is_tracker(
-                  commit_i.htid) && (commit_i.htid != victim_from))
-  `RB_ASSERT_IMPL(
-      MovesDisjoint, move_valid && victim_move,
-      (move_from != victim_from) && (move_to != victim_to) && (move_from != victim_to) && (move_to != victim_from))
-  `RB_ASSERT_IMPL(NextWritesDisjoint, chain && link_write_q, chain_end != link_addr_q)
-  `RB_ASSERT_IMPL(LinkWriteNotChained, link_write_q && commit_new, link_addr_q != commit_entry)
+  `RB_ASSERT_IMPL(NextWritesDisjoint, chain && link_write, chain_end != link_addr)
+  `RB_ASSERT_IMPL(LinkWriteNotChained, link_write && commit_new, link_addr != commit_entry)
   `RB_ASSERT_IMPL(QueuePopNonEmpty, queue_pop_i, queue_count_q[queue_pop_part_i] != '0)
-  `RB_ASSERT_IMPL(ReplayPopValid, replay_pop_i, replay_head_valid)
-  `RB_ASSERT_IMPL(
-      ReplayRecordIsListHead, replay_head_valid && (replay_head.kind == PK_REPLAY),
-      list_valid_q[replay_head.htid] && (list_head_now[replay_head.htid] == replay_head.entry))
-  `RB_ASSERT_HANDSHAKE(HandoffHeld, handoff_valid_i, handoff_ready_o, handoff_htid_i)
-  `RB_ASSERT_HANDSHAKE(RetryHeld, retry_valid_i, retry_ready_o, {retry_decline_i, retry_htid_i})
-  `RB_ASSERT_KNOWN(ListNonemptyKnown, list_nonempty_o)
-  `RB_ASSERT_KNOWN(ReplayValidKnown, replay_valid_o)
   `RB_ASSERT_KNOWN(ReleaseValidKnown, release_valid_o)
-  `RB_ASSERT_IMPL(RetryDeclineKnown, retry_valid_i, !$isunknown(retry_decline_i))
-  `RB_ASSERT_IMPL(ReplayHeadKnown, replay_valid_o, !$isunknown(replay_head))
 
   // ENTRY INDEX RANGE
   // Where REQ_ENTRIES is not a power of two, an ENTRY_W-bit index can name an
@@ -674,8 +397,7 @@ module rb_req_buffer
   `RB_ASSERT_IMPL(AllocEntryInRange, i2_valid_q, int'(alloc_entry) < REQ_ENTRIES)
   `RB_ASSERT_IMPL(CommitEntryInRange, commit_new || commit_replay, int'(commit_entry) < REQ_ENTRIES)
   `RB_ASSERT_IMPL(QueuePopInRange, queue_pop_i, int'(queue_head_q[queue_pop_part_i]) < REQ_ENTRIES)
-  `RB_ASSERT_IMPL(LookupEntryInRange,
-                  queue_pop_i || (replay_pop_i && (replay_head.kind == PK_REPLAY)),
+  `RB_ASSERT_IMPL(LookupEntryInRange, queue_pop_i || (replay_pop_i && (replay_kind_o == PK_REPLAY)),
                   int'(lookup_entry_i) < REQ_ENTRIES)
 
 `ifndef SYNTHESIS
@@ -741,11 +463,11 @@ module rb_req_buffer
         where_q[queue_head_q[queue_pop_part_i]] <= W_FLIGHT;
         flight_delta++;
       end
-      if (replay_pop_i && (replay_head.kind == PK_REPLAY)) begin
-        where_q[replay_head.entry] <= W_FLIGHT;
+      if (replay_pop_i && (replay_kind_o == PK_REPLAY)) begin
+        where_q[replay_entry_o] <= W_FLIGHT;
         replay_delta--;
       end
-      if (replay_push && !pick_retry) begin
+      if (handoff_valid_i && handoff_ready_o) begin
         where_q[list_head_now[handoff_htid_i]] <= W_REPLAY;
         replay_delta++;
       end
@@ -804,14 +526,14 @@ module rb_req_buffer
   `RB_ASSERT(ReplayMatches, where_count[W_REPLAY] == replay_entries_q)
   `RB_ASSERT_IMPL(AllocIsFree, i2_valid_q, where_q[alloc_entry] == W_FREE)
   `RB_ASSERT_IMPL(PopIsQueued, queue_pop_i, where_q[queue_head_q[queue_pop_part_i]] == W_QUEUED)
-  `RB_ASSERT_IMPL(ReplayPopIsQueued, replay_pop_i && (replay_head.kind == PK_REPLAY),
-                  where_q[replay_head.entry] == W_REPLAY)
+  `RB_ASSERT_IMPL(ReplayPopIsQueued, replay_pop_i && (replay_kind_o == PK_REPLAY),
+                  where_q[replay_entry_o] == W_REPLAY)
   `RB_ASSERT_IMPL(CommitIsInFlight, commit_new || commit_replay, where_q[commit_entry] == W_FLIGHT)
-  `RB_ASSERT_IMPL(HandoffHeadListed, replay_push && !pick_retry,
+  `RB_ASSERT_IMPL(HandoffHeadListed, handoff_valid_i && handoff_ready_o,
                   where_q[list_head_now[handoff_htid_i]] == W_LISTED)
   `RB_ASSERT_IMPL(
-      LinkWriteListed, link_write_q,
-      (link_addr_q != link_entry_q) && (where_q[link_entry_q] == W_LISTED) && (where_q[link_addr_q] inside {W_LISTED, W_REPLAY, W_FLIGHT}))
+      LinkWriteListed, link_write,
+      (link_addr != link_entry) && (where_q[link_entry] == W_LISTED) && (where_q[link_addr] inside {W_LISTED, W_REPLAY, W_FLIGHT}))
 `endif
 
   // LIST ANCHORS
@@ -822,7 +544,7 @@ module rb_req_buffer
 
   always_comb begin
     for (int h = 0; h < HTIDS; h++) begin
-      anchors_listed[h] = !list_valid_q[h] ||
+      anchors_listed[h] = !list_nonempty_o[h] ||
           (((where_q[list_head_now[h]] == W_LISTED) || (where_q[list_head_now[h]] == W_REPLAY)
               || (where_q[list_head_now[h]] == W_FLIGHT)) &&
            ((where_q[list_tail_now[h]] == W_LISTED) || (where_q[list_tail_now[h]] == W_REPLAY)
@@ -831,56 +553,6 @@ module rb_req_buffer
   end
 
   `RB_ASSERT(ListAnchorsListed, &anchors_listed)
-`endif
-
-  // REPLAY PROGRESS
-  // Every owner has at most one hand-off or retry queued. An offer is taken
-  // and reaches the head of the replay queue and its pop within HTIDS + 2
-  // cycles, leaving out the cycles in which a valid head is not popped,
-  // because those are pipeline holds.
-`ifndef SYNTHESIS
-  localparam int REPLAY_BOUND = HTIDS + 2;
-  localparam int REPLAY_WAIT_W = $clog2(REPLAY_BOUND + 2);
-
-  logic [HTIDS-1:0]                    replay_queued_q;
-  logic [HTIDS-1:0][REPLAY_WAIT_W-1:0] replay_wait_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      replay_queued_q <= '0;
-      replay_wait_q   <= '0;
-    end else begin
-      for (int h = 0; h < HTIDS; h++) begin
-        logic offered;
-        logic popped;
-        logic counted;
-        offered = (handoff_valid_i && (handoff_htid_i == HTID_W'(h))) ||
-            (retry_valid_i && (retry_htid_i == HTID_W'(h)));
-        popped = replay_pop_i && (replay_head.htid == HTID_W'(h));
-        counted = (offered && !replay_queued_q[h]) ||
-            (replay_queued_q[h] && (replay_pop_i || !replay_head_valid));
-        if (popped) begin
-          replay_queued_q[h] <= 1'b0;
-        end
-        if (replay_push && (replay_push_data.htid == HTID_W'(h))) begin
-          replay_queued_q[h] <= 1'b1;
-        end
-        if (popped || !(offered || replay_queued_q[h])) begin
-          replay_wait_q[h] <= '0;
-        end else if (counted && (replay_wait_q[h] != '1)) begin
-          replay_wait_q[h] <= replay_wait_q[h] + 1'b1;
-        end
-      end
-    end
-  end
-
-  `RB_ASSERT_IMPL(HandoffOwnerNotQueued, handoff_valid_i, !replay_queued_q[handoff_htid_i])
-  `RB_ASSERT_IMPL(RetryOwnerNotQueued, retry_valid_i, !replay_queued_q[retry_htid_i])
-  `RB_ASSERT_IMPL(HandoffRetryApart, handoff_valid_i && retry_valid_i,
-                  handoff_htid_i != retry_htid_i)
-  for (genvar h = 0; h < HTIDS; h++) begin : g_replay_checks
-    `RB_ASSERT(ReplayWithinBound, replay_wait_q[h] < REPLAY_WAIT_W'(REPLAY_BOUND))
-  end
 `endif
 
 endmodule

@@ -10,7 +10,9 @@ rtl/rb_mem_port.sv
 rtl/rb_mesh_in.sv
 rtl/rb_egress.sv
 rtl/rb_ram_fifo.sv
+rtl/rb_ingress_charges.sv
 rtl/rb_ingress.sv
+rtl/rb_req_lists.sv
 rtl/rb_req_buffer.sv
 rtl/rb_arbiter.sv
 rtl/rb_secded_enc.sv
