@@ -150,6 +150,16 @@ per cycle, lowest first. That requester is kept out of grants and of source
 selection in its cycle, so the count it carries is exact. An entry stays
 charged to the partition it was charged to.
 
+The credit logic is split in two modules. ``rb_ingress`` keeps the
+per-agent counts, the I/O port credits, the grant pick and the CreditGrant
+flits. ``rb_ingress_charges`` keeps the partition map in force, the pool
+count, the partition charges and their cap tests. It takes the grant after
+the pick, the CreditReturns, the shared releases and the unused counts that
+a move carries. It gives back the map, the requester being moved, the pool's
+room test and the registered cap test of each partition. Each of these
+comes from a register or a short compare of registers, so the grant pick
+still starts from flops.
+
 Request buffer
 ^^^^^^^^^^^^^^
 
@@ -169,12 +179,25 @@ Request buffer
      - One per chain head.
    * - free list
      - Entries not in use.
+   * - list anchors
+     - Valid bit, head and tail of every pending list, indexed by HTID.
+   * - replay queue
+     - ``HTIDS``-deep FIFO of hand-offs and retries.
 
 An entry is in exactly one place at a time: the free list, a partition
 arrival queue as a chain head, a chain behind a queued head, the replay
 queue, a pending list, or in flight in the pipeline. The head and tail of a
 pending list are held by the tracker or back-invalidation entry that owns
 the line.
+
+``rb_req_buffer`` holds the entries, the line CAM, the chains, the arrival
+queues and the free list. ``rb_req_lists`` holds the list anchors, applies
+list moves and commits to them, and holds the replay queue, whose hand-off
+records read the list heads. The buffer works out a commit's new head and
+tail from its next pointers and chain tails and passes them in. The lists
+return the next-pointer write of a LINK, which comes from a register a
+cycle after the commit. The buffer applies it to the next pointers and
+forwards it to a replay of the old tail in that cycle.
 
 Arbiter
 ^^^^^^^
@@ -1564,6 +1587,35 @@ retry queued, so it cannot overflow.
        the data buffer and becomes a ``dat_ev``.
    * - ``sweep_done``
      - From the filter, registered. Gates every credit and READY.
+
+.. list-table:: Inside the ingress and the request buffer
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Signal
+     - Meaning
+   * - ``part``, ``move_valid``, ``move_idx``
+     - From ``rb_ingress_charges``, registered. The partition map in force
+       and the requester that moves this cycle.
+   * - ``pool_open``, ``part_open``
+     - From ``rb_ingress_charges``. The pool's room test, with the held
+       grant counted, and the registered cap test per partition.
+   * - ``grant_valid``, ``grant``
+     - To ``rb_ingress_charges``, the one-hot shared grant of this cycle.
+   * - ``return_valid``, ``return_src``, ``return_count``
+     - To ``rb_ingress_charges``, a CreditReturn taken from the link.
+   * - ``unused``, ``io_credit``
+     - To ``rb_ingress_charges``, registered. The unused shared credits
+       that a move carries.
+   * - ``commit_chain``, ``commit_head``, ``commit_tail``
+     - To ``rb_req_lists``, with the commit. Whether the head brings
+       followers, and the new head and tail of the owner's list.
+   * - ``link_write``, ``link_addr``, ``link_entry``
+     - From ``rb_req_lists``, registered. The next pointer of a LINK's old
+       tail, written a cycle after the commit.
+   * - ``list_valid``, ``list_head``, ``list_tail``
+     - From ``rb_req_lists``. The anchors of every list. The buffer uses
+       the heads and tails in its checks only.
 
 
 RAMs and macros
