@@ -63,8 +63,8 @@ bind rb_ingress rb_cover_ingress u_cover_ingress (
     .demand       (demand_q),
     .io_req_valid (io_req_valid_i),
     .io_credit    (io_credit_q),
-    .part         (part_q),
-    .charge       (charge_q),
+    .part         (part_map),
+    .charge       (u_charges.charge_q),
     .cap          (part_cap_i),
-    .pool_used    (pool_used_q)
+    .pool_used    (u_charges.pool_used_q)
 );

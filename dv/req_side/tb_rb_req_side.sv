@@ -577,7 +577,7 @@ module tb_rb_req_side;
   // A link commit writes the old tail's pointer a cycle later, so the walk
   // takes a pending write into account.
   function automatic int next_of(int e);
-    if (u_buffer.link_write_q && int'(u_buffer.link_addr_q) == e) return u_buffer.link_entry_q;
+    if (u_buffer.link_write && int'(u_buffer.link_addr) == e) return u_buffer.link_entry;
     return u_buffer.next_q[e];
   endfunction
 
@@ -624,7 +624,7 @@ module tb_rb_req_side;
     walk_in_flight(f4_stage);
     walk_in_flight(commit_stage);
     for (int h = 0; h < HTIDS; h++) begin
-      if (u_buffer.list_valid_q[h]) begin
+      if (u_buffer.list_nonempty_o[h]) begin
         int cursor = u_buffer.list_head_now[h];
         int steps = 0;
         forever begin
@@ -1365,10 +1365,11 @@ module tb_rb_req_side;
         fail($sformatf("%s: agent %0d still counted at home", name, a));
       end
     end
-    if (u_ingress.pool_used_q != 0)
-      fail($sformatf("%s: pool ends with %0d in use", name, u_ingress.pool_used_q));
+    if (u_ingress.u_charges.pool_used_q != 0)
+      fail($sformatf("%s: pool ends with %0d in use", name, u_ingress.u_charges.pool_used_q));
     for (int p = 0; p < PARTITIONS; p++) begin
-      if (u_ingress.charge_q[p] != 0) fail($sformatf("%s: partition %0d ends charged", name, p));
+      if (u_ingress.u_charges.charge_q[p] != 0)
+        fail($sformatf("%s: partition %0d ends charged", name, p));
       if (u_buffer.queue_count_q[p] != 0) fail($sformatf("%s: queue %0d not empty", name, p));
     end
     if (u_ingress.io_credit_q != '0) fail($sformatf("%s: I/O credit left", name));
@@ -1481,8 +1482,8 @@ module tb_rb_req_side;
   endtask
 
   task automatic wait_until_replays(int n);
-    for (int c = 0; c < 2000 && int'(u_buffer.u_replay.count_q) < n; c++) @(negedge clk);
-    if (int'(u_buffer.u_replay.count_q) < n) fail("replays did not queue");
+    for (int c = 0; c < 2000 && int'(u_buffer.u_lists.u_replay.count_q) < n; c++) @(negedge clk);
+    if (int'(u_buffer.u_lists.u_replay.count_q) < n) fail("replays did not queue");
   endtask
 
   task automatic test_replay_first();
@@ -1672,7 +1673,7 @@ module tb_rb_req_side;
     repeat (REQUESTERS + 40) @(negedge clk);
     if (arrival_count_since_reset() != 4) fail("overflowed request took an entry");
     if (u_ingress.reserved_used_q[3] != RESERVED_CREDITS) fail("agent 3 reserved count wrong");
-    if (u_ingress.pool_used_q != 0) fail("pool charged by a dropped request");
+    if (u_ingress.u_charges.pool_used_q != 0) fail("pool charged by a dropped request");
     hold_force  = 0;
     mesh_enable = 1;
     drain_and_check("overflow", 20000);
@@ -1923,20 +1924,20 @@ module tb_rb_req_side;
     agent_stall[AGENTS-1] = 1;
     repeat (60) @(negedge clk);
     moved = u_ingress.unused_q[AGENTS-1];
-    before_from = u_ingress.charge_q[4];
-    before_to = u_ingress.charge_q[6];
+    before_from = u_ingress.u_charges.charge_q[4];
+    before_to = u_ingress.u_charges.charge_q[6];
     $display("remap: the last agent holds %0d unused shared credits", moved);
     if (moved < 5) fail("the last agent did not build up shared credits");
     agent_part[AGENTS-1] = PART_W'(6);
     repeat (3) @(negedge clk);
-    if (int'(u_ingress.charge_q[4]) != before_from - moved ||
-        int'(u_ingress.charge_q[6]) != before_to + moved) begin
+    if (int'(u_ingress.u_charges.charge_q[4]) != before_from - moved ||
+        int'(u_ingress.u_charges.charge_q[6]) != before_to + moved) begin
       fail($sformatf(
            "remap moved %0d->%0d and %0d->%0d, expected %0d credits",
            before_from,
-           u_ingress.charge_q[4],
+           u_ingress.u_charges.charge_q[4],
            before_to,
-           u_ingress.charge_q[6],
+           u_ingress.u_charges.charge_q[6],
            moved
            ));
     end

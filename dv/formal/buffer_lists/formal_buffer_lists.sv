@@ -164,9 +164,9 @@ module formal_buffer_lists
   assign commit_link   = u_buffer.commit_link;
   assign commit_own    = u_buffer.commit_own;
   assign commit_replay = u_buffer.commit_replay;
-  assign owner         = u_buffer.commit_owner;
+  assign owner         = u_buffer.u_lists.commit_owner;
   assign move_valid    = list_move_valid_i;
-  assign victim_move   = u_buffer.victim_move;
+  assign victim_move   = u_buffer.u_lists.victim_move;
   assign arrival_part  = u_buffer.i2_part_q;
 
   always_comb begin
@@ -386,7 +386,7 @@ module formal_buffer_lists
 
   always_comb begin
     for (int h = 0; h < HTIDS; h++) begin
-      listed_after_moves[h] = u_buffer.moved_valid[h];
+      listed_after_moves[h] = u_buffer.u_lists.moved_valid[h];
     end
   end
 
@@ -436,13 +436,13 @@ module formal_buffer_lists
       end
 `else
       if (commit_i.kind == PK_REPLAY) begin
-        assume (u_buffer.owner_listed && (u_buffer.owner_head == commit_entry));
+        assume (u_buffer.u_lists.owner_listed && (u_buffer.u_lists.owner_head == commit_entry));
       end
 `endif
       if (commit_i.victim_valid && commit_i.victim_from_valid) begin
         assume (is_tracker(commit_i.victim_from_htid));
         assume (!is_tracker(commit_i.victim_bi) && in_range(commit_i.victim_bi));
-        assume (!u_buffer.list_valid_q[commit_i.victim_bi]);
+        assume (!u_buffer.u_lists.list_valid_q[commit_i.victim_bi]);
         // a way gift rides on the retry of a parked tracker, never the giver
         assume ((commit_i.kind == PK_RETRY) && is_tracker(commit_i.htid) &&
                 (commit_i.htid != commit_i.victim_from_htid));
@@ -453,7 +453,7 @@ module formal_buffer_lists
     if (list_move_valid_i) begin
       assume (!is_tracker(list_move_from_i) && in_range(list_move_from_i));
       assume (is_tracker(list_move_to_i));
-      assume (!u_buffer.list_valid_q[list_move_to_i]);
+      assume (!u_buffer.u_lists.list_valid_q[list_move_to_i]);
     end
 `ifdef FORMAL_REPLAY
     // A hand-over moves a BI entry's list in the cycle of the replay commit
@@ -504,8 +504,8 @@ module formal_buffer_lists
 
   always_comb begin
     for (int e = 0; e < REQ_ENTRIES; e++) begin
-      next_now[e] = (u_buffer.link_write_q && (u_buffer.link_addr_q == ENTRY_W'(e))) ?
-          u_buffer.link_entry_q : u_buffer.next_q[e];
+      next_now[e] = (u_buffer.u_lists.link_write_q && (u_buffer.u_lists.link_addr_q == ENTRY_W'(e))) ?
+          u_buffer.u_lists.link_entry_q : u_buffer.next_q[e];
     end
   end
 
@@ -551,11 +551,11 @@ module formal_buffer_lists
   always_comb begin
     record_valid    = '0;
     record          = '0;
-    record_valid[0] = u_buffer.u_replay.head_valid_q;
-    record[0]       = u_buffer.u_replay.head_o;
+    record_valid[0] = u_buffer.u_lists.u_replay.head_valid_q;
+    record[0]       = u_buffer.u_lists.u_replay.head_o;
     for (int k = 1; k < HTIDS; k++) begin
-      record_valid[k] = (HTID_W + 1)'(k) <= (HTID_W + 1)'(u_buffer.u_replay.ram_count_q);
-      record[k] = u_buffer.u_replay.u_ram.g_flops.mem_q[HTID_W'(u_buffer.u_replay.read_ptr_q) +
+      record_valid[k] = (HTID_W + 1)'(k) <= (HTID_W + 1)'(u_buffer.u_lists.u_replay.ram_count_q);
+      record[k] = u_buffer.u_lists.u_replay.u_ram.g_flops.mem_q[HTID_W'(u_buffer.u_lists.u_replay.read_ptr_q) +
                                                        HTID_W'(k - 1)];
     end
     for (int k = 0; k < HTIDS; k++) begin
@@ -670,7 +670,7 @@ module formal_buffer_lists
 
       // pending lists: valid bit, head, tail and links follow the ranks
       for (int h = 0; h < HTIDS; h++) begin
-        assert (u_buffer.list_valid_q[h] == (listed_q[h] != '0));
+        assert (u_buffer.u_lists.list_valid_q[h] == (listed_q[h] != '0));
         if (listed_q[h] != '0) begin
           assert (place_q[u_buffer.list_head_now[h]] == G_LISTED);
           assert (group_q[u_buffer.list_head_now[h]] == HTID_W'(h));
@@ -712,27 +712,27 @@ module formal_buffer_lists
 `ifdef FORMAL_REPLAY
       // the replay queue hands each owner the head of its own list
       if (replay_valid && (replay_kind == PK_REPLAY)) begin
-        assert (u_buffer.list_valid_q[replay_htid]);
+        assert (u_buffer.u_lists.list_valid_q[replay_htid]);
         assert (u_buffer.list_head_now[replay_htid] == replay_entry);
       end
       if (commit_replay) begin
-        assert (u_buffer.owner_listed && (u_buffer.owner_head == commit_entry));
+        assert (u_buffer.u_lists.owner_listed && (u_buffer.u_lists.owner_head == commit_entry));
       end
 
       // replay queue: one record per queued owner, each naming its list head
-      assert (u_buffer.u_replay.count_q ==
-              u_buffer.u_replay.ram_count_q + u_buffer.u_replay.head_valid_q);
-      assert ((HTID_W + 1)'(u_buffer.u_replay.ram_count_q) < (HTID_W + 1)'(HTIDS));
-      assert (u_buffer.u_replay.head_valid_q || (u_buffer.u_replay.ram_count_q == '0));
-      assert (u_buffer.u_replay.write_ptr_q ==
-              HTID_W'(u_buffer.u_replay.read_ptr_q + HTID_W'(u_buffer.u_replay.ram_count_q)));
-      assert ((HTID_W + 1)'(u_buffer.u_replay.count_q) == queued_owners);
+      assert (u_buffer.u_lists.u_replay.count_q ==
+              u_buffer.u_lists.u_replay.ram_count_q + u_buffer.u_lists.u_replay.head_valid_q);
+      assert ((HTID_W + 1)'(u_buffer.u_lists.u_replay.ram_count_q) < (HTID_W + 1)'(HTIDS));
+      assert (u_buffer.u_lists.u_replay.head_valid_q || (u_buffer.u_lists.u_replay.ram_count_q == '0));
+      assert (u_buffer.u_lists.u_replay.write_ptr_q ==
+              HTID_W'(u_buffer.u_lists.u_replay.read_ptr_q + HTID_W'(u_buffer.u_lists.u_replay.ram_count_q)));
+      assert ((HTID_W + 1)'(u_buffer.u_lists.u_replay.count_q) == queued_owners);
       for (int k = 0; k < HTIDS; k++) begin
         if (record_valid[k]) begin
           assert (record_kind[k] inside {PK_REPLAY, PK_RETRY, PK_DECLINE});
           assert (replay_q[record_htid[k]] == R_QUEUED);
           if (record_kind[k] == PK_REPLAY) begin
-            assert (u_buffer.list_valid_q[record_htid[k]]);
+            assert (u_buffer.u_lists.list_valid_q[record_htid[k]]);
             assert (u_buffer.list_head_now[record_htid[k]] == record_entry[k]);
           end else begin
             assert (is_tracker(record_htid[k]));
@@ -744,7 +744,7 @@ module formal_buffer_lists
       end
       for (int h = 0; h < HTIDS; h++) begin
         if (replay_q[h] == R_PIPE) begin
-          assert (u_buffer.list_valid_q[h]);
+          assert (u_buffer.u_lists.list_valid_q[h]);
           assert (u_buffer.list_head_now[h] == pipe_entry_q[h]);
         end
         assert (replay_q[h] != 2'd3);
@@ -770,11 +770,11 @@ module formal_buffer_lists
       end
 
       // a pending link write joins two neighbours of one pending list
-      if (u_buffer.link_write_q) begin
-        assert (place_q[u_buffer.link_addr_q] == G_LISTED);
-        assert (place_q[u_buffer.link_entry_q] == G_LISTED);
-        assert (group_q[u_buffer.link_entry_q] == group_q[u_buffer.link_addr_q]);
-        assert (rank_q[u_buffer.link_entry_q] == rank_q[u_buffer.link_addr_q] + 1'b1);
+      if (u_buffer.u_lists.link_write_q) begin
+        assert (place_q[u_buffer.u_lists.link_addr_q] == G_LISTED);
+        assert (place_q[u_buffer.u_lists.link_entry_q] == G_LISTED);
+        assert (group_q[u_buffer.u_lists.link_entry_q] == group_q[u_buffer.u_lists.link_addr_q]);
+        assert (rank_q[u_buffer.u_lists.link_entry_q] == rank_q[u_buffer.u_lists.link_addr_q] + 1'b1);
       end
     end
   end

@@ -282,12 +282,12 @@ module formal_ingress_credits
     end
     for (int p = 0; p < PARTITIONS; p++) begin
       for (int a = 0; a < AGENTS; a++) begin
-        if (u_ingress.part_q[a] == PART_W'(p)) begin
+        if (u_ingress.u_charges.part_q[a] == PART_W'(p)) begin
           unused_in[p] = unused_in[p] + SUM_W'(u_ingress.unused_q[a]);
         end
       end
       for (int i = 0; i < IO_PORTS; i++) begin
-        if (u_ingress.part_q[AGENTS+i] == PART_W'(p)) begin
+        if (u_ingress.u_charges.part_q[AGENTS+i] == PART_W'(p)) begin
           unused_in[p] = unused_in[p] + SUM_W'(u_ingress.io_credit_q[i]);
         end
       end
@@ -301,7 +301,7 @@ module formal_ingress_credits
 
   always_ff @(posedge clk_i) cap_q <= rst_ni ? part_cap_i : '0;
 
-  assign pool_held = SUM_W'(u_ingress.pool_used_q) + SUM_W'(u_ingress.grant_held_q);
+  assign pool_held = SUM_W'(u_ingress.u_charges.pool_used_q) + SUM_W'(u_ingress.u_charges.grant_held_q);
 
   always_comb begin
     if (rst_ni) begin
@@ -330,7 +330,7 @@ module formal_ingress_credits
       // Partitions past the used ones have no members, so their charge is
       // checked to be zero and the sums below run over the used ones only.
       for (int p = USED_PARTITIONS; p < PARTITIONS; p++) begin
-        assert (u_ingress.charge_q[p] == '0);
+        assert (u_ingress.u_charges.charge_q[p] == '0);
       end
       if (alloc_valid && alloc_shared) begin
         assert (alloc_part < PART_W'(USED_PARTITIONS));
@@ -338,19 +338,19 @@ module formal_ingress_credits
 
       for (int p = 0; p < USED_PARTITIONS; p++) begin
         // each charge is its members' unused credits and its entries
-        assert (SUM_W'(u_ingress.charge_q[p]) + SUM_W'(u_ingress.grant_held_in_q[p]) ==
+        assert (SUM_W'(u_ingress.u_charges.charge_q[p]) + SUM_W'(u_ingress.u_charges.grant_held_in_q[p]) ==
                 unused_in[p] + entries_in[p]);
-        assert (u_ingress.charge_q[p] <= CAP_W'(SHARED_POOL));
+        assert (u_ingress.u_charges.charge_q[p] <= CAP_W'(SHARED_POOL));
 
         // a grant never takes a partition past its cap
-        if (u_ingress.grant_valid && u_ingress.grant_in[p]) begin
-          assert (SUM_W'(u_ingress.charge_q[p]) + SUM_W'(u_ingress.grant_held_in_q[p]) <
+        if (u_ingress.grant_valid && u_ingress.u_charges.grant_in[p]) begin
+          assert (SUM_W'(u_ingress.u_charges.charge_q[p]) + SUM_W'(u_ingress.u_charges.grant_held_in_q[p]) <
                   SUM_W'(cap_q[p]));
         end
 
         // the registered cap test holds for the charge it was made for
-        if (u_ingress.part_open_q[p]) begin
-          assert (SUM_W'(u_ingress.charge_q[p]) + SUM_W'(u_ingress.grant_held_in_q[p]) <
+        if (u_ingress.u_charges.part_open_q[p]) begin
+          assert (SUM_W'(u_ingress.u_charges.charge_q[p]) + SUM_W'(u_ingress.u_charges.grant_held_in_q[p]) <
                   SUM_W'(cap_q[p]));
         end
       end
@@ -370,14 +370,14 @@ module formal_ingress_credits
         assert (!u_ingress.io_credit_q[i]);
       end
       for (int r = 0; r < REQUESTERS; r++) begin
-        assert (u_ingress.part_q[r] < PART_W'(USED_PARTITIONS));
+        assert (u_ingress.u_charges.part_q[r] < PART_W'(USED_PARTITIONS));
       end
-      assert ($countones(u_ingress.grant_held_in_q) == 32'(u_ingress.grant_held_q));
-      assert (u_ingress.pool_used_q <= CAP_W'(SHARED_POOL));
+      assert ($countones(u_ingress.u_charges.grant_held_in_q) == 32'(u_ingress.u_charges.grant_held_q));
+      assert (u_ingress.u_charges.pool_used_q <= CAP_W'(SHARED_POOL));
       for (int p = 0; p < PARTITIONS; p++) begin
         assert (shared_entries_q[p] <= (CAP_W + 1)'(SHARED_POOL));
         if (p >= USED_PARTITIONS) begin
-          assert (!u_ingress.grant_held_in_q[p]);
+          assert (!u_ingress.u_charges.grant_held_in_q[p]);
           assert (shared_entries_q[p] == '0);
         end
       end
@@ -388,8 +388,8 @@ module formal_ingress_credits
       end
       if (u_ingress.move_valid) begin
         assert (u_ingress.move_idx < $clog2(REQUESTERS)'(REQUESTERS));
-        assert (u_ingress.move_from_q == u_ingress.part_q[u_ingress.move_idx]);
-        assert (u_ingress.move_to_q < PART_W'(USED_PARTITIONS));
+        assert (u_ingress.u_charges.move_from_q == u_ingress.u_charges.part_q[u_ingress.move_idx]);
+        assert (u_ingress.u_charges.move_to_q < PART_W'(USED_PARTITIONS));
       end
     end
   end

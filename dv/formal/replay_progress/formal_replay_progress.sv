@@ -213,7 +213,7 @@ module formal_replay_progress
       wait_q <= wait_q + 1'b1;
     end
     if (!queued_q[watched]) begin
-      ahead_q <= HTID_W'(u_buffer.u_replay.count_q) - HTID_W'(replay_pop);
+      ahead_q <= HTID_W'(u_buffer.u_lists.u_replay.count_q) - HTID_W'(replay_pop);
     end else if (replay_pop) begin
       ahead_q <= ahead_q - 1'b1;
     end
@@ -230,14 +230,14 @@ module formal_replay_progress
   logic [HTID_W-1:0]             read_ptr;
   logic [HTID_W-1:0]             write_ptr;
 
-  assign ram_count = HTID_W'(u_buffer.u_replay.ram_count_q);
-  assign read_ptr  = HTID_W'(u_buffer.u_replay.read_ptr_q);
-  assign write_ptr = HTID_W'(u_buffer.u_replay.write_ptr_q);
+  assign ram_count = HTID_W'(u_buffer.u_lists.u_replay.ram_count_q);
+  assign read_ptr  = HTID_W'(u_buffer.u_lists.u_replay.read_ptr_q);
+  assign write_ptr = HTID_W'(u_buffer.u_lists.u_replay.write_ptr_q);
 
   always_comb begin
     slot_valid = '0;
     slot_htid  = '0;
-    slot_valid[0] = u_buffer.u_replay.head_valid_q;
+    slot_valid[0] = u_buffer.u_lists.u_replay.head_valid_q;
     slot_htid[0] = replay_htid;
     for (int k = 1; k < DEPTH; k++) begin
       logic [HTID_W:0] index;
@@ -246,7 +246,7 @@ module formal_replay_progress
         index = index - (HTID_W + 1)'(DEPTH);
       end
       slot_valid[k] = HTID_W'(k) <= ram_count;
-      slot_htid[k] = u_buffer.u_replay.u_ram.g_flops.mem_q[index[HTID_W-1:0]][HTID_W-1:0];
+      slot_htid[k] = u_buffer.u_lists.u_replay.u_ram.g_flops.mem_q[index[HTID_W-1:0]][HTID_W-1:0];
     end
   end
 
@@ -257,15 +257,15 @@ module formal_replay_progress
     if (rst_ni) begin
       assert (wait_q < WAIT_W'(BOUND));
 
-      assert (u_buffer.u_replay.count_q == $countones(queued_q));
-      assert (u_buffer.u_replay.count_q == u_buffer.u_replay.ram_count_q +
-              u_buffer.u_replay.head_valid_q);
+      assert (u_buffer.u_lists.u_replay.count_q == $countones(queued_q));
+      assert (u_buffer.u_lists.u_replay.count_q == u_buffer.u_lists.u_replay.ram_count_q +
+              u_buffer.u_lists.u_replay.head_valid_q);
       assert (read_ptr < HTID_W'(DEPTH));
       assert (write_ptr < HTID_W'(DEPTH));
       assert (((HTID_W + 1)'(read_ptr) + (HTID_W + 1)'(ram_count) == (HTID_W + 1)'(write_ptr)) ||
               ((HTID_W + 1)'(read_ptr) + (HTID_W + 1)'(ram_count) ==
                (HTID_W + 1)'(write_ptr) + (HTID_W + 1)'(DEPTH)));
-      assert (u_buffer.u_replay.head_valid_q || (ram_count == '0));
+      assert (u_buffer.u_lists.u_replay.head_valid_q || (ram_count == '0));
       for (int k = 0; k < DEPTH; k++) begin
         if (slot_valid[k]) begin
           assert (queued_q[slot_htid[k]]);
@@ -277,7 +277,7 @@ module formal_replay_progress
       end
 
       if (queued_q[watched]) begin
-        assert (ahead_q < HTID_W'(u_buffer.u_replay.count_q));
+        assert (ahead_q < HTID_W'(u_buffer.u_lists.u_replay.count_q));
         assert (slot_htid[ahead_q] == watched);
         assert (WAIT_W'(wait_q) + WAIT_W'(ahead_q) < WAIT_W'(BOUND));
       end else begin
