@@ -169,8 +169,8 @@ module rb_req_buffer
   // A linking head's old tail gets its next pointer a cycle after the commit.
   // A replay of that tail in the next cycle takes the pointer from the lists'
   // link registers.
-  logic [  HTIDS-1:0][ENTRY_W-1:0] list_head_now;
-  logic [  HTIDS-1:0][ENTRY_W-1:0] list_tail_now;
+  logic [  HTIDS-1:0][ENTRY_W-1:0] list_head_now;  // read by the checks only
+  logic [  HTIDS-1:0][ENTRY_W-1:0] list_tail_now;  // read by the checks only
   logic                            link_write;
   logic [ENTRY_W-1:0]              link_addr;
   logic [ENTRY_W-1:0]              link_entry;
