@@ -19,6 +19,9 @@ module rb_arbiter
     // REGISTERS
     input logic [PARTITIONS-1:0][WEIGHT_W-1:0] part_weight_i,
 
+    // SNOOP ENGINE
+    input logic skip_grant_i,
+
     // ARRIVAL QUEUES
     input  logic [PARTITIONS-1:0]              queue_nonempty_i,
     input  logic [PARTITIONS-1:0][ENTRY_W-1:0] queue_head_i,
@@ -126,12 +129,26 @@ module rb_arbiter
     end
   end
 
+  // SKIPPED GRANT
+  // A request from the snoop engine is kept until the next cycle without a
+  // hold, which then grants nothing. The empty slot gives the snoop engine a
+  // commit cycle without a tracker job for a waiting BI or late job.
+  logic skip_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_q <= 1'b0;
+    end else begin
+      skip_q <= skip_grant_i || (skip_q && hold_i);
+    end
+  end
+
   // GRANT (A0)
   logic grant_replay;
   logic grant_new;
 
-  assign grant_replay = !hold_i && replay_valid_i;
-  assign grant_new = !hold_i && !replay_valid_i && can_reserve_i && any_eligible;
+  assign grant_replay = !hold_i && !skip_q && replay_valid_i;
+  assign grant_new = !hold_i && !skip_q && !replay_valid_i && can_reserve_i && any_eligible;
 
   assign replay_pop_o = grant_replay;
   assign queue_pop_o = grant_new;
@@ -223,7 +240,8 @@ module rb_arbiter
   assign f1_req_o = f1_retry_q ? f1_retry_req_q : payload_rdata_i;
 
   // CHECKS
-  `RB_ASSERT_IMPL(ReplayBeforeNew, replay_valid_i && !hold_i, replay_pop_o && !queue_pop_o)
+  `RB_ASSERT_IMPL(ReplayBeforeNew, replay_valid_i && !hold_i && !skip_q,
+                  replay_pop_o && !queue_pop_o)
   `RB_ASSERT_IMPL(NothingDuringHold, hold_i, !replay_pop_o && !queue_pop_o)
   `RB_ASSERT_IMPL(NewNeedsReservation, queue_pop_o, can_reserve_i && reserve_o)
   `RB_ASSERT_IMPL(NewNotParkFull, queue_pop_o, !park_full_i[queue_pop_part_o])
@@ -246,6 +264,32 @@ module rb_arbiter
   `RB_ASSERT_KNOWN(A1ValidKnown, a1_valid_o)
   `RB_ASSERT_KNOWN(ReserveKnown, reserve_o)
   `RB_ASSERT_IMPL(A1TagKnown, a1_valid_o, !$isunknown(a1_tag_o))
+  `RB_ASSERT_KNOWN(SkipGrantKnown, skip_grant_i)
+  `RB_COVER(SkipTaken, skip_q && !hold_i && (replay_valid_i || (can_reserve_i && any_eligible)))
+
+  // SKIP COST
+  // Each request withholds the grant of exactly one cycle without a hold,
+  // and a second request never arrives while the first still waits.
+`ifndef SYNTHESIS
+  logic skip_owed_q;
+  logic grant_wanted;
+
+  assign grant_wanted = replay_valid_i || (can_reserve_i && any_eligible);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_owed_q <= 1'b0;
+    end else if (skip_grant_i) begin
+      skip_owed_q <= 1'b1;
+    end else if (!hold_i) begin
+      skip_owed_q <= 1'b0;
+    end
+  end
+
+  `RB_ASSERT_IMPL(SkipCostsOneGrant, !hold_i,
+                  (replay_pop_o || queue_pop_o) == (!skip_owed_q && grant_wanted))
+  `RB_ASSERT_IMPL(SkipNotMerged, skip_grant_i, !skip_owed_q || !hold_i)
+`endif
 
   // WAIT BOUND
   // While a partition stays eligible, every other partition takes at most its

@@ -229,6 +229,7 @@ module rb_home_slice
   rb_pipe_tag_t                            a1_tag;
   rb_req_t                                 f1_req;
   logic                                    hold;
+  logic                                    skip_grant;
   logic         [   HTIDS-1:0]             owner_valid;
   logic         [   HTIDS-1:0][LINE_W-1:0] owner_line;
   logic         [TRACKERS-1:0]             pin_valid;
@@ -300,6 +301,7 @@ module rb_home_slice
       .reserve_o       (reserve),
       .park_full_i     (park_full),
       .part_weight_i   (part_weight),
+      .skip_grant_i    (skip_grant),
       .queue_nonempty_i(queue_nonempty),
       .queue_head_i    (queue_head),
       .queue_pop_o     (queue_pop),
@@ -577,6 +579,7 @@ module rb_home_slice
       .late_job_valid_i(late_job_valid),
       .late_job_ready_o(late_job_ready),
       .late_job_i      (late_job),
+      .skip_grant_o    (skip_grant),
       .snp_valid_o     (snp_req_valid),
       .snp_ready_i     (snp_req_ready),
       .snp_o           (snp_req),

@@ -50,6 +50,7 @@ package rb_pkg;
   localparam int ATOMIC_SLOTS = 8;
   localparam int COMMIT_WINDOW = 6;  // cycles from an owner or pin read to its commit
   localparam int DRAIN_CYCLES = 6;  // a finished tracker still takes a LINK
+  localparam int SNOOP_WAIT_LIMIT = 8;  // cycles a BI or late job waits before a grant is skipped
 
   // ADDRESS MAP
   localparam int PA_W = 48;

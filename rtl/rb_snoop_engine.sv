@@ -17,6 +17,7 @@ module rb_snoop_engine
     input  logic        late_job_valid_i,
     output logic        late_job_ready_o,
     input  rb_snp_job_t late_job_i,
+    output logic        skip_grant_o,
 
     // snoop flits to the egress
     output logic         snp_valid_o,
@@ -52,6 +53,9 @@ module rb_snoop_engine
 );
 
   localparam int JOB_W = $bits(rb_snp_job_t);
+  localparam int SKIP_LATENCY = 7;  // skip request to the empty commit cycle
+  localparam int WAIT_BOUND = SNOOP_WAIT_LIMIT + SKIP_LATENCY;
+  localparam int WAIT_W = $clog2(WAIT_BOUND + 2);
 
   // Bits strictly above each set bit, built as a log-depth prefix.
   function automatic logic [AGENTS-1:0] above_any(logic [AGENTS-1:0] bits);
@@ -146,6 +150,33 @@ module rb_snoop_engine
       end
     end
   end
+
+  // SIDE JOB WAIT
+  // Tracker jobs have no ready, so a side job that has waited
+  // SNOOP_WAIT_LIMIT cycles asks the arbiter to leave out one grant. That
+  // empty slot reaches the F5 commit SKIP_LATENCY cycles later at the most,
+  // because a filter hold only delays it by making empty slots of its own.
+  logic              side_waiting;
+  logic [WAIT_W-1:0] wait_q;  // cycles a side job has waited untaken
+  logic              skip_grant_q;
+
+  assign side_waiting = (bi_job_valid_i || late_job_valid_i) && !side_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q       <= '0;
+      skip_grant_q <= 1'b0;
+    end else begin
+      if (!side_waiting) begin
+        wait_q <= '0;
+      end else if (wait_q != '1) begin
+        wait_q <= wait_q + 1'b1;
+      end
+      skip_grant_q <= side_waiting && (wait_q == WAIT_W'(SNOOP_WAIT_LIMIT - 1));
+    end
+  end
+
+  assign skip_grant_o = skip_grant_q;
 
   // JOB QUEUE
   // A job goes straight to the expansion register when nothing is queued
@@ -580,6 +611,7 @@ module rb_snoop_engine
   `RB_ASSERT_IMPL(DataEventAgent, dat_take_q, dat_ev_i.agent == dat_agent_q)
   `RB_ASSERT_IMPL(DataEventOpcode, dat_take_q, dat_ev_i.opcode == DAT_SNP_RESP_DATA)
   `RB_ASSERT(StartMaskNotEmpty, start_mask_q != '0)
+  `RB_ASSERT(SideWaitBounded, wait_q <= WAIT_W'(WAIT_BOUND))
   `RB_COVER(SideJobsBothWait, bi_job_valid_i && late_job_valid_i && !job_valid_i)
 
 endmodule
