@@ -6,6 +6,8 @@ module tb_rb_snoop_engine;
 
   localparam int CYCLE_LIMIT = 200000;
   localparam int OUT_OF_RANGE = (1 << HTID_W) - HTIDS;  // HTID values past the last one
+  localparam int SIDE_BOUND = SNOOP_WAIT_LIMIT + 7;  // a side job alone
+  localparam int SIDE_BOUND_BOTH = 2 * SIDE_BOUND + 1;  // beside a job on the other side port
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -21,6 +23,7 @@ module tb_rb_snoop_engine;
   logic                       late_job_valid;
   logic                       late_job_ready;
   rb_snp_job_t                late_job;
+  logic                       skip_grant;
   logic                       snp_valid;
   logic                       snp_ready;
   rb_snp_flit_t               snp;
@@ -52,6 +55,7 @@ module tb_rb_snoop_engine;
       .late_job_valid_i(late_job_valid),
       .late_job_ready_o(late_job_ready),
       .late_job_i      (late_job),
+      .skip_grant_o    (skip_grant),
       .snp_valid_o     (snp_valid),
       .snp_ready_i     (snp_ready),
       .snp_o           (snp),
@@ -152,6 +156,34 @@ module tb_rb_snoop_engine;
   bit held_valid = 1'b0;
   rb_snp_flit_t held_flit;
 
+  // ARBITER AND FILTER MODEL
+  // Tracker jobs come from the F5 commit. The model has a request for every
+  // slot, so each cycle that is neither held nor skipped grants one, and a
+  // job may be driven only in a cycle whose F5 slot is full. A skip request
+  // is kept until the next cycle without a hold, which grants nothing. A
+  // hold stalls A1 and F1 and sends an empty slot on to F2.
+  int hold_pct = 0;
+  bit pipe_hold = 1'b0;
+  bit pipe_skip = 1'b0;  // skip request seen in the cycle
+  bit pipe_owed = 1'b0;
+  bit pipe_a1 = 1'b1;
+  bit pipe_f1 = 1'b1;
+  bit pipe_f2 = 1'b1;
+  bit pipe_f3 = 1'b1;
+  bit pipe_f4 = 1'b1;
+  bit pipe_f5 = 1'b1;
+
+  // SIDE JOB WAITS
+  int bi_age = 0;  // cycles the BI job has waited untaken
+  int late_age = 0;
+  bit bi_beside = 1'b0;  // a late job waited at some point beside it
+  bit late_beside = 1'b0;
+  bit bi_was_waiting = 1'b0;
+  bit late_was_waiting = 1'b0;
+  bit bi_over = 1'b0;  // its bound has been reported
+  bit late_over = 1'b0;
+  bit slot_check = 1'b0;  // every full slot must carry a tracker job
+
   // COUNTS
   int cycle = 0;
   int errors = 0;
@@ -179,6 +211,11 @@ module tb_rb_snoop_engine;
   int resets = 0;
   int first_jobs = 0;  // jobs in the first cycle after a reset
   int abandoned = 0;  // jobs open at a reset
+  int skip_requests = 0;
+  int missed_slots = 0;  // full slots with no free HTID for a tracker job
+  int bi_wait_max[2] = '{0, 0};  // alone, beside a late job
+  int late_wait_max[2] = '{0, 0};
+  int bound_waits[2] = '{0, 0};  // side jobs taken after waiting past the limit
 
   task automatic fail(string text);
     errors++;
@@ -525,6 +562,18 @@ module tb_rb_snoop_engine;
     dat_ev_valid = claim_valid || other_event;
     dat_ev = dat_ev_valid ? event_hdr : rb_dat_hdr_t'($bits(rb_dat_hdr_t)'($urandom));
 
+    // arbiter and filter, one cycle on
+    pipe_f5 = pipe_f4;
+    pipe_f4 = pipe_f3;
+    pipe_f3 = pipe_f2;
+    pipe_f2 = pipe_f1 && !pipe_hold;
+    if (!pipe_hold) begin
+      pipe_f1 = pipe_a1;
+      pipe_a1 = !pipe_owed;
+    end
+    pipe_owed = pipe_skip || (pipe_owed && pipe_hold);
+    pipe_hold = ($urandom_range(99) < hold_pct);
+
     // tracker job
     job_valid = 1'b0;
     job = rb_snp_job_t'($bits(rb_snp_job_t)'({$urandom, $urandom, $urandom, $urandom}));
@@ -532,11 +581,13 @@ module tb_rb_snoop_engine;
       job_valid        = 1'b1;
       job              = forced_job;
       forced_job_valid = 1'b0;
-    end else if (first_job || (jobs_on && $urandom_range(99) < job_pct)) begin
+    end else if (first_job || (pipe_f5 && jobs_on && $urandom_range(99) < job_pct)) begin
       htid = free_htid(0, TRACKERS - 1, late_job_valid ? int'(late_job.htid) : -1);
       if (htid >= 0) begin
         job_valid = 1'b1;
         job       = make_job(htid, 1'b0);
+      end else if (slot_check) begin
+        missed_slots++;
       end
     end
     if (first_job && job_valid) first_jobs++;
@@ -675,6 +726,60 @@ module tb_rb_snoop_engine;
     return 1'b1;
   endfunction
 
+  // SIDE JOB BOUND
+  // A side job is taken within SIDE_BOUND cycles of its valid rising, or
+  // within SIDE_BOUND_BOTH cycles if a job on the other side port waited
+  // beside it, because the two take turns.
+  task automatic check_side_waits();
+    bit bi_in;
+    bit late_in;
+    int limit;
+    bi_in   = bi_job_valid && bi_job_ready && !job_valid;
+    late_in = late_job_valid && late_job_ready && !job_valid;
+    if (bi_job_valid) begin
+      if (!bi_was_waiting) begin
+        bi_age    = 0;
+        bi_beside = 1'b0;
+        bi_over   = 1'b0;
+      end
+      if (late_job_valid) bi_beside = 1'b1;
+      limit = bi_beside ? SIDE_BOUND_BOTH : SIDE_BOUND;
+      if (bi_age > limit && !bi_over) begin
+        fail($sformatf("BI job on HTID %0d waited %0d cycles, bound %0d", bi_job.htid, bi_age,
+                       limit));
+        bi_over = 1'b1;
+      end
+      if (bi_in) begin
+        if (bi_age > bi_wait_max[bi_beside]) bi_wait_max[bi_beside] = bi_age;
+        if (bi_age >= SNOOP_WAIT_LIMIT) bound_waits[0]++;
+      end else begin
+        bi_age++;
+      end
+    end
+    if (late_job_valid) begin
+      if (!late_was_waiting) begin
+        late_age    = 0;
+        late_beside = 1'b0;
+        late_over   = 1'b0;
+      end
+      if (bi_job_valid) late_beside = 1'b1;
+      limit = late_beside ? SIDE_BOUND_BOTH : SIDE_BOUND;
+      if (late_age > limit && !late_over) begin
+        fail($sformatf("late job on HTID %0d waited %0d cycles, bound %0d", late_job.htid,
+                       late_age, limit));
+        late_over = 1'b1;
+      end
+      if (late_in) begin
+        if (late_age > late_wait_max[late_beside]) late_wait_max[late_beside] = late_age;
+        if (late_age >= SNOOP_WAIT_LIMIT) bound_waits[1]++;
+      end else begin
+        late_age++;
+      end
+    end
+    bi_was_waiting   = bi_job_valid && !bi_in;
+    late_was_waiting = late_job_valid && !late_in;
+  endtask
+
   // CHECK AND UPDATE
   // Runs once the inputs of a cycle have settled, before its rising edge.
   task automatic evaluate();
@@ -711,6 +816,9 @@ module tb_rb_snoop_engine;
       fail("BI and late jobs taken in one cycle");
     end
     if (bi_job_valid && late_job_valid && !job_valid) side_both++;
+    pipe_skip = skip_grant;
+    if (skip_grant) skip_requests++;
+    check_side_waits();
     if (bi_job_valid && !job_valid && !bi_job_ready) bi_wait++;
     else bi_wait = 0;
     if (bi_wait > 1) fail("BI job left waiting with no tracker job");
@@ -951,7 +1059,18 @@ module tb_rb_snoop_engine;
     dat_hdr_valid = 1'b0;
     dat_ev_valid  = 1'b0;
     clear_model();
-    held_valid = 1'b0;
+    held_valid       = 1'b0;
+    pipe_hold        = 1'b0;
+    pipe_skip        = 1'b0;
+    pipe_owed        = 1'b0;
+    pipe_a1          = 1'b1;
+    pipe_f1          = 1'b1;
+    pipe_f2          = 1'b1;
+    pipe_f3          = 1'b1;
+    pipe_f4          = 1'b1;
+    pipe_f5          = 1'b1;
+    bi_was_waiting   = 1'b0;
+    late_was_waiting = 1'b0;
     repeat (cycles) begin
       #0.5;
       evaluate();
@@ -1166,6 +1285,55 @@ module tb_rb_snoop_engine;
     max_latency = 20;
   endtask
 
+  // A tracker job in every full slot while BI and late jobs wait, first one
+  // side port at a time, then both, then both under random filter holds.
+  // Every side job must be taken within its bound.
+  task automatic test_side_wait();
+    int requests_before;
+    int bi_before;
+    int late_before;
+    drain();
+    single_only     = 1'b1;
+    bad_pct         = 0;
+    job_pct         = 100;
+    ready_pct       = 100;
+    max_latency     = 6;
+    slot_check      = 1'b1;
+    requests_before = skip_requests;
+    bi_before       = bi_taken;
+    late_before     = late_taken;
+    bi_pct          = 100;
+    late_pct        = 0;
+    run(1500);
+    bi_pct   = 0;
+    late_pct = 100;
+    run(1500);
+    bi_pct   = 100;
+    late_pct = 100;
+    run(2000);
+    hold_pct = 10;
+    run(3000);
+    hold_pct   = 0;
+    slot_check = 1'b0;
+    if (missed_slots != 0) fail($sformatf("%0d full slots found no free HTID", missed_slots));
+    if (skip_requests - requests_before < 300 || bi_taken - bi_before < 200 ||
+        late_taken - late_before < 200) begin
+      fail($sformatf("side wait: %0d skip requests, %0d BI and %0d late jobs taken",
+                     skip_requests - requests_before, bi_taken - bi_before,
+                     late_taken - late_before));
+    end
+    if (bound_waits[0] < 100 || bound_waits[1] < 100) begin
+      fail($sformatf("only %0d BI and %0d late jobs waited out the limit", bound_waits[0],
+                     bound_waits[1]));
+    end
+    single_only = 1'b0;
+    bad_pct     = 8;
+    bi_pct      = 10;
+    late_pct    = 10;
+    job_pct     = 40;
+    max_latency = 20;
+  endtask
+
   // MAIN
   initial begin
     job_valid      = 1'b0;
@@ -1204,6 +1372,7 @@ module tb_rb_snoop_engine;
         job_pct     = 40;
         max_latency = 20;
         test_stream();
+        test_side_wait();
         ready_pct = 60;
         run(4000);
         // BI and late jobs waiting side by side, with no tracker job to take the cycle
@@ -1294,6 +1463,9 @@ module tb_rb_snoop_engine;
     $display(
         "throughput %.3f flits per cycle on single-target jobs, first flit %0d cycle after an idle job",
         throughput, latency_max);
+    $display(
+        "%0d skip requests, longest side wait %0d BI and %0d late alone, %0d and %0d beside the other",
+        skip_requests, bi_wait_max[0], late_wait_max[0], bi_wait_max[1], late_wait_max[1]);
     $finish;
   end
 
