@@ -93,6 +93,7 @@ module tb_rb_req_side;
   logic          [    HTID_W-1:0]               list_move_from;
   logic          [    HTID_W-1:0]               list_move_to;
   logic                                         hold;
+  logic                                         skip_grant;
   logic                                         can_reserve;
   logic                                         reserve;
   logic          [PARTITIONS-1:0]               park_full;
@@ -184,6 +185,7 @@ module tb_rb_req_side;
       .reserve_o       (reserve),
       .park_full_i     (park_full),
       .part_weight_i   (part_weight),
+      .skip_grant_i    (skip_grant),
       .queue_nonempty_i(queue_nonempty),
       .queue_head_i    (queue_head),
       .queue_pop_o     (queue_pop),
@@ -219,6 +221,7 @@ module tb_rb_req_side;
   // TEST CONTROLS
   int hold_pct = 0;
   bit hold_force = 0;
+  int skip_pct = 0;
   int park_pct = 0;
   int life_min = 4;
   int life_max = 30;
@@ -384,6 +387,12 @@ module tb_rb_req_side;
   int replay_grants = 0;
   int new_grants = 0;
   bit count_grants = 0;
+  bit skip_owed;  // a skip request whose grant is still to be withheld
+  int skip_gap;  // cycles without a hold since the last skip request
+  int skips_requested = 0;
+  int skips_taken = 0;
+  int skips_with_work = 0;  // skips that withheld a grant that was due
+  int resets_applied = 0;
   int starve_cycles = 0;
   int order_watch_key = -1;  // a request that must never issue as new
   int err_seen = 0;
@@ -858,6 +867,10 @@ module tb_rb_req_side;
   // the cycle is decided, and only with a request for its line at F4 (or after
   // move_wait), so that request links to the new owner in the cycle of the
   // move. Any other entry is taken after the decision.
+  // The entry is free again once it moves, and a commit later in the cycle
+  // may open it for another line, so the move is driven from move_to.
+  int move_to;
+
   function automatic int take_move(bit ahead, bit commit_next_valid, rb_commit_t commit_next);
     for (int b = 0; b < BI_ENTRIES; b++) begin
       if (bstate[b] == B_BUSY && now >= bdone[b] && bmove_ahead[b] == ahead) begin
@@ -879,6 +892,7 @@ module tb_rb_req_side;
           moved_nonempty[handover] = list_nonempty[htid] || linked;
           moved_at[handover] = now;
           bstate[b] = B_FREE;
+          move_to = handover;
           list_moves++;
           return b;
         end
@@ -899,6 +913,9 @@ module tb_rb_req_side;
       retry_valid   <= 1'b0;
       can_reserve   <= 1'b0;
       hold          <= 1'b0;
+      skip_grant    <= 1'b0;
+      skip_owed     <= 1'b0;
+      skip_gap      <= 0;
       park_full     <= '0;
       list_move_valid <= 1'b0;
     end else begin
@@ -980,7 +997,24 @@ module tb_rb_req_side;
         if (queue_nonempty != '1) starve_cycles++;
       end
       if (replay_pop) replay_grants++;
-      if (replay_valid && !hold && queue_pop) fail("new request granted ahead of a replay");
+      if (replay_valid && !hold && !skip_owed && queue_pop) begin
+        fail("new request granted ahead of a replay");
+      end
+
+      // A skip request withholds the grant of the next cycle without a hold,
+      // and only that one.
+      if (!hold && skip_owed) begin
+        if (replay_pop || queue_pop) fail("grant in the cycle of a skip request");
+        if (replay_valid || (can_reserve && |(queue_nonempty & ~park_full))) skips_with_work++;
+        skips_taken++;
+      end
+      if (!hold && !skip_owed && replay_valid && !replay_pop) begin
+        fail("replay not granted in a cycle without a hold or a skip");
+      end
+      if (!hold && !skip_owed && !replay_valid && can_reserve && |(queue_nonempty & ~park_full) &&
+          !queue_pop) begin
+        fail("new request not granted in a cycle without a hold or a skip");
+      end
       if (a1_valid && a1_tag.kind == PK_NEW && order_watch_key >= 0 && key_entry.exists(
               order_watch_key
           ) && key_queued.exists(
@@ -1134,7 +1168,7 @@ module tb_rb_req_side;
       if (moving >= 0) begin
         list_move_valid <= 1'b1;
         list_move_from  <= HTID_W'(TRACKERS + moving);
-        list_move_to    <= HTID_W'(bhand[moving]);
+        list_move_to    <= HTID_W'(move_to);
       end
 
       // DRIVE: MESH REQ
@@ -1222,6 +1256,23 @@ module tb_rb_req_side;
       // DRIVE: RSP READY, HOLD, TRACKER SIDE
       rsp_ready     <= ($urandom_range(99) < rsp_ready_pct);
       hold          <= hold_force || ($urandom_range(99) < hold_pct);
+
+      // DRIVE: SKIP REQUESTS
+      // At least SNOOP_WAIT_LIMIT cycles without a hold lie between two
+      // requests, as in the slice, where each needs that many commits with a
+      // tracker job.
+      begin
+        bit owed_next;
+        bit pulse;
+        int gap_next;
+        owed_next = skip_grant || (skip_owed && hold);
+        gap_next = skip_grant ? 0 : skip_gap + int'(!hold);
+        pulse = !owed_next && gap_next >= SNOOP_WAIT_LIMIT && ($urandom_range(99) < skip_pct);
+        skip_owed  <= owed_next;
+        skip_grant <= pulse;
+        skip_gap   <= gap_next;
+        if (pulse) skips_requested++;
+      end
       handoff_valid <= (handoff_q.size() > 0);
       if (handoff_q.size() > 0) handoff_htid <= HTID_W'(handoff_q[0]);
       retry_valid <= (retry_q.size() > 0);
@@ -1247,6 +1298,7 @@ module tb_rb_req_side;
     #3;
     rst_n = 1'b0;
     sweep_done = 1'b0;
+    resets_applied++;
     reset_models();
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
@@ -1269,6 +1321,7 @@ module tb_rb_req_side;
   task automatic set_defaults();
     hold_pct           = 0;
     hold_force         = 0;
+    skip_pct           = 20;
     park_pct           = 0;
     life_min           = 4;
     life_max           = 30;
@@ -2233,6 +2286,13 @@ module tb_rb_req_side;
 
     if (source_rr_checks == 0) fail("no cycle had two request sources to arbitrate");
     if (demand_grant_checks == 0 || demand_clears == 0) fail("demand flags were not exercised");
+    if (skips_taken > skips_requested || skips_taken + resets_applied < skips_requested) begin
+      fail($sformatf("%0d skip requests but %0d grants skipped, over %0d resets", skips_requested,
+                     skips_taken, resets_applied));
+    end
+    if (skips_with_work < 100) fail($sformatf("only %0d skips withheld a due grant",
+                                              skips_with_work));
+    $display("%0d skip requests, %0d withheld a due grant", skips_requested, skips_with_work);
     $display("demand flag checked on %0d shared grants, cleared %0d times", demand_grant_checks,
              demand_clears);
     $display("source round robin checked on %0d contended picks", source_rr_checks);
