@@ -4,7 +4,9 @@ module formal_replay_progress
   import rb_pkg::*;
 #(
     localparam int WEIGHT_W = 8,
-    localparam int BOUND = HTIDS + 2,  // unheld cycles from the hand-off to the grant
+    localparam int QUEUE_BOUND = HTIDS + 2,  // without skipped grants
+    // unheld cycles from the hand-off to the grant, skipped grants included
+    localparam int BOUND = QUEUE_BOUND + (QUEUE_BOUND + SNOOP_WAIT_LIMIT - 2) / (SNOOP_WAIT_LIMIT - 1),
     localparam int WAIT_W = $clog2(BOUND + 2)
 ) (
     input logic clk_i,
@@ -18,6 +20,7 @@ module formal_replay_progress
 
     // NEW TRAFFIC AND PIPELINE
     input logic                                           hold_i,
+    input logic                                           skip_grant_i,
     input logic                                           can_reserve_i,
     input logic    [PARTITIONS-1:0]                       park_full_i,
     input logic    [PARTITIONS-1:0][WEIGHT_W-1:0]         part_weight_i,
@@ -102,6 +105,7 @@ module formal_replay_progress
       .reserve_o       (),
       .park_full_i     (park_full_i),
       .part_weight_i   (part_weight_i),
+      .skip_grant_i    (skip_grant_i),
       .queue_nonempty_i(queue_nonempty_i),
       .queue_head_i    (queue_head_i),
       .queue_pop_o     (),
@@ -191,6 +195,33 @@ module formal_replay_progress
     end
   end
 
+  // SKIP REQUESTS
+  // The snoop engine asks for a skipped grant only after SNOOP_WAIT_LIMIT
+  // commits with a tracker job, each granted in a cycle without a hold, so at
+  // least that many such cycles lie between two requests.
+  localparam int GAP_W = $clog2(SNOOP_WAIT_LIMIT + 1);
+
+  logic [GAP_W-1:0] since_skip_q;  // cycles without a hold since the last request
+  logic             skip_taken;
+
+  assign skip_taken = u_arbiter.skip_q && !hold_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      since_skip_q <= GAP_W'(SNOOP_WAIT_LIMIT);
+    end else if (skip_grant_i) begin
+      since_skip_q <= '0;
+    end else if (!hold_i && (since_skip_q != GAP_W'(SNOOP_WAIT_LIMIT))) begin
+      since_skip_q <= since_skip_q + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!rst_ni || (since_skip_q != GAP_W'(SNOOP_WAIT_LIMIT))) begin
+      assume (!skip_grant_i);
+    end
+  end
+
   // WAIT OF THE WATCHED OWNER
   // Cycles from its offer to its grant at A0, leaving out cycles in which
   // the pipeline holds while its request sits in the replay queue. ahead_q
@@ -200,6 +231,8 @@ module formal_replay_progress
   logic              counted;
   logic [WAIT_W-1:0] wait_q;
   logic [HTID_W-1:0] ahead_q;
+  logic [WAIT_W-1:0] skipped_q;  // skipped grants in the wait
+  logic [ GAP_W-1:0] skip_gap_q;  // counted cycles since the last of them
 
   assign offered = (handoff_valid_i && (handoff_htid_i == watched)) ||
       (retry_valid_i && (retry_htid_i == watched));
@@ -208,9 +241,19 @@ module formal_replay_progress
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || granted || !(offered || queued_q[watched])) begin
-      wait_q <= '0;
-    end else if (counted && (wait_q != '1)) begin
-      wait_q <= wait_q + 1'b1;
+      wait_q     <= '0;
+      skipped_q  <= '0;
+      skip_gap_q <= '0;
+    end else if (counted) begin
+      if (wait_q != '1) begin
+        wait_q <= wait_q + 1'b1;
+      end
+      if (skip_taken) begin
+        skipped_q  <= skipped_q + 1'b1;
+        skip_gap_q <= '0;
+      end else if (skip_gap_q != GAP_W'(SNOOP_WAIT_LIMIT)) begin
+        skip_gap_q <= skip_gap_q + 1'b1;
+      end
     end
     if (!queued_q[watched]) begin
       ahead_q <= HTID_W'(u_buffer.u_replay.count_q) - HTID_W'(replay_pop);
@@ -257,6 +300,21 @@ module formal_replay_progress
     if (rst_ni) begin
       assert (wait_q < WAIT_W'(BOUND));
 
+      // A pending skip came from a request in a held cycle, and a request
+      // follows at least SNOOP_WAIT_LIMIT - 1 counted cycles after the last
+      // skip of the wait.
+      if (u_arbiter.skip_q) begin
+        assert (since_skip_q == '0);
+      end
+      if (skipped_q != '0) begin
+        assert ((16'(skipped_q) - 16'd1) * 16'(SNOOP_WAIT_LIMIT) + 16'(skip_gap_q) < 16'(wait_q));
+        if (u_arbiter.skip_q) begin
+          assert (skip_gap_q >= GAP_W'(SNOOP_WAIT_LIMIT - 1));
+        end else begin
+          assert (16'(skip_gap_q) + 16'd1 >= 16'(since_skip_q));
+        end
+      end
+
       assert (u_buffer.u_replay.count_q == $countones(queued_q));
       assert (u_buffer.u_replay.count_q == u_buffer.u_replay.ram_count_q +
               u_buffer.u_replay.head_valid_q);
@@ -279,7 +337,7 @@ module formal_replay_progress
       if (queued_q[watched]) begin
         assert (ahead_q < HTID_W'(u_buffer.u_replay.count_q));
         assert (slot_htid[ahead_q] == watched);
-        assert (WAIT_W'(wait_q) + WAIT_W'(ahead_q) < WAIT_W'(BOUND));
+        assert (16'(wait_q) + 16'(ahead_q) < 16'(QUEUE_BOUND) + 16'(skipped_q));
       end else begin
         assert (wait_q <= WAIT_W'(1));
       end
