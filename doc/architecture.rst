@@ -200,6 +200,15 @@ from taking the whole pool.
   ``PARK_LIMIT`` (4) or more parked trackers. Replays are never held, so
   this cannot stop a parked tracker from being retried.
 
+The snoop engine can ask for a skipped grant (``skip_grant``, one cycle,
+from a register). The arbiter keeps the request in a register until the
+next cycle without a hold and issues neither a replay nor a new request in
+that cycle, so the request costs exactly one grant. Nothing else changes:
+the round-robin turn and the replay queue wait for the next grant. A second
+request cannot arrive while one is kept, because the engine asks again only
+after ``SNOOP_WAIT_LIMIT`` commits with tracker jobs, and each of those was
+granted in a cycle without a hold.
+
 
 Filter pipeline
 ---------------
@@ -607,6 +616,29 @@ second port with a ready, and wait while the queue is busy. A third port
 with a ready takes the late jobs of stashes, which are single-target jobs
 that a tracker sends after its first job has finished.
 
+BI and late jobs (side jobs) enter only in a cycle without a tracker job.
+Tracker jobs have no ready, so a commit stream with a snoop job in every
+cycle would keep them out, and a back-invalidation would hold its line, its
+pending list and a full set meanwhile. We make the free cycle upstream:
+
+* The engine counts, in a register, the cycles in which a side job waits
+  untaken. The count restarts when a side job is taken or none waits.
+* When the count reaches ``SNOOP_WAIT_LIMIT`` (8), the engine raises
+  ``skip_grant`` for one cycle and the arbiter leaves out one grant.
+* The empty slot runs through A1 and F1 to F5. Without a hold, the commit
+  seven cycles after the request has no tracker job, and the waiting side
+  job enters in it.
+
+A hold cannot fill the empty slot. It stalls A1 and F1 with their contents,
+empty or not, and sends an empty slot into F2 in every held cycle, so a hold
+only adds free commit cycles (four cycles after each held one). A free
+commit cycle therefore comes at most seven cycles after every request. The
+sweep after reset holds the pipeline throughout, and no side job exists
+then. Replays, retries and decline replays are grants like any other and are
+skipped the same way. A commit that starts no snoop (a LINK, a PARK, a
+decline or a plan without snoops) leaves its cycle free as well. The
+resulting wait bounds are under Progress bounds in the slice interface.
+
 The job at the head of the queue is expanded into unicast flits, one per
 cycle while the SNP link has a credit. Targets go out in increasing agent
 order from a start agent that moves up by one after every job, so no agent
@@ -689,6 +721,9 @@ data of one transaction are never in flight together.
      - Job from a BI entry.
    * - ``late_job_valid``, ``late_job_ready``, ``late_job``
      - Offer or stash forward from a tracker, one target, held until taken.
+   * - ``skip_grant``
+     - To the arbiter, from a register. One cycle per grant to leave out,
+       raised when a BI or late job has waited ``SNOOP_WAIT_LIMIT`` cycles.
    * - ``snp_valid``, ``snp_ready``, ``snp``
      - Snoop flit to the egress, which takes it while the SNP link has a
        credit.
@@ -1450,6 +1485,9 @@ valid/ready unless the table says otherwise.
    * - ``hold``
      - From a flop. The arbiter grants nothing and A1 and F1 keep their
        contents.
+   * - ``skip_grant``
+     - From the snoop engine, a one-cycle request. The arbiter grants
+       nothing in its next cycle without a hold.
    * - ``commit_valid``, ``commit``, ``commit_pin``
      - The F5 commit (``rb_commit_t``), at most one per cycle, from a
        register. ``commit_pin`` is set only when the line sits in the

@@ -369,7 +369,13 @@ and wrote a top-level test from the interface for each fault before its fix.
        expected only from a party still owed.
      - ``stash_double_compack`` (R repeats, then T repeats)
    * - BI and late jobs enter the snoop engine only in a cycle without a
-       tracker job, with no bound on the wait.
-     - minor
-     - Not fixed. Listed among the known issues.
-     - none
+       tracker job. Commits that start a snoop in every cycle hold a
+       back-invalidation, with its line, its pending list and a full set,
+       or a stash offer back for as long as the stream lasts.
+     - serious
+     - A side job that has waited ``SNOOP_WAIT_LIMIT`` cycles makes the
+       arbiter skip one grant, and the empty slot frees a commit cycle at
+       most seven cycles later. The wait bounds are under Progress bounds.
+     - Side-wait phase of the ``snoop_engine`` unit test, which fails on
+       the engine without the skip; skip requests in ``req_side``;
+       ``replay_progress`` and ``arbiter_share`` proofs

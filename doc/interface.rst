@@ -2074,17 +2074,29 @@ the DataPull that the CopyBack answers.
 Progress bounds
 ^^^^^^^^^^^^^^^
 
-Two bounds hold whatever new traffic does. Both count cycles of the slice
+Three bounds hold whatever new traffic does. All count cycles of the slice
 clock.
 
 * Replays. When the transaction ahead of a pending-list head finishes, its
   owner hands the head off to the replay queue. A parked tracker's retry
   and a declined stash's replay enter the same queue. Each owner has at
   most one hand-off, retry or decline replay queued, and the replay queue
-  is served ahead of new requests. Each of the three is therefore issued
-  into the pipeline within ``HTIDS`` + 2 cycles of being offered (146 at
-  the default build), not counting the cycles in which the pipeline is
-  held.
+  is served ahead of new requests. The only other cycles without a replay
+  grant are the grants skipped for waiting snoop jobs (below), and two of
+  those are at least ``SNOOP_WAIT_LIMIT`` (8) cycles without a hold apart.
+  Each of the three is therefore issued into the pipeline within
+  ``HTIDS`` + 2 + ⌈(``HTIDS`` + 2) / (``SNOOP_WAIT_LIMIT`` - 1)⌉ cycles of
+  being offered (167 at the default build), not counting the cycles in
+  which the pipeline is held.
+* BI and late jobs. A back-invalidation snoop job, or the late job of a
+  stash (an offer or a stash forward), enters the snoop engine only in a
+  cycle whose commit starts no tracker snoop. Once such a job has waited
+  ``SNOOP_WAIT_LIMIT`` cycles, the arbiter skips one grant, and the empty
+  slot reaches the commit at most 7 cycles later. A BI or late job
+  therefore waits at most ``SNOOP_WAIT_LIMIT`` + 7 cycles (15) from the
+  cycle it is first offered, held cycles included. While a job of the other
+  kind also waits, the two take turns and the bound is
+  2 x (``SNOOP_WAIT_LIMIT`` + 7) + 1 cycles (31).
 * Partitions. While a partition has a request in its arrival queue and
   fewer than ``PARK_LIMIT`` parked trackers, every other partition receives
   at most its weight in new-request grants before that partition is

@@ -209,11 +209,6 @@ Limits
   step had not finished after 25 minutes, and the R step took 265 s.
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
-* BI jobs and the late jobs of stashes (offers and stash forwards) enter the
-  snoop engine only in a cycle without a tracker job. Nothing bounds that wait,
-  so a commit stream with a snoop job in every cycle would hold them back, and
-  the stash or the back-invalidation would keep its line meanwhile. No test
-  sustains such a stream, and we found this by reading the RTL.
 * The snoop engine counts a SnpResp from any target still owed, so an answer
   that comes before its snoop has left is taken. This relies on the rule
   that an agent answers only a snoop it has received.

@@ -47,7 +47,9 @@ the listed modules from random two-state values.
        handover tracker in the cycle its list moves there, directed and in
        random traffic. StashOnce targets of the build and beyond it, a bad
        target hidden by a failed credit or slice check, write-stash codes
-       refused on the mesh, and stashes in random traffic.
+       refused on the mesh, and stashes in random traffic. Skip requests
+       from a snoop-engine model at random, each of which must cost exactly
+       one grant.
    * - ``filter``
      - Filter pipeline against a row model: sweep and first access, random
        decisions, same-set hazards, single and double ECC errors, a full write
@@ -71,7 +73,12 @@ the listed modules from random two-state values.
      - Snoop fan-out and answer counting: latency, two transactions finishing
        together, long streams, late jobs beside BI jobs, offers answered,
        accepted and declined, stash forwards retired by T's CompAck, and data
-       or a failed answer to an offer refused.
+       or a failed answer to an offer refused. The testbench models the
+       arbiter and the filter stages from A0 to F5, so a skip request frees
+       the commit slot seven cycles later, or later under a hold. A last
+       phase puts a tracker job in every full slot while BI jobs, late jobs
+       and then both wait, without and then with random holds, and every
+       side job must enter within the bound of the interface specification.
    * - ``atomic_alu``
      - Every operation and size at every offset, edge operand pairs, random
        operands.
@@ -436,6 +443,8 @@ The stash machines carry cover points of their own in the RTL:
   merged over dirty snoop data, accepted or declined),
   ``c_stash_read_failed`` and ``c_stash_line_read``.
 * The snoop engine: ``SideJobsBothWait``.
+* The arbiter: ``SkipTaken`` (a grant skipped for the snoop engine while a
+  replay or a new request was due).
 
 Cover points
 ------------
@@ -621,13 +630,16 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
        ``OpenUnderCap``
    * - ``replay_progress``
      - A hand-off or retry offered to the replay queue enters the pipeline
-       within HTIDS + 2 unheld cycles, the bound of the interface
-       specification. HTIDS = 6, and HTIDS + 1 fails.
+       within HTIDS + 2 + ⌈(HTIDS + 2) / (SNOOP_WAIT_LIMIT - 1)⌉ unheld
+       cycles, the bound of the interface specification, with skip requests
+       at least ``SNOOP_WAIT_LIMIT`` unheld cycles apart. HTIDS = 6, so the
+       bound is 10.
      - k-induction, depth 2
      - ``ReplayWithinBound``
    * - ``arbiter_share``
      - While a partition waits, every other partition gets at most its
-       weight in new-request grants. 8 partitions, 8-bit weights.
+       weight in new-request grants, with skip requests spaced as in
+       ``replay_progress``. 8 partitions, 8-bit weights.
      - k-induction, depth 3
      - ``WaitWithinWeight``
    * - ``tracker_pool``
@@ -821,6 +833,11 @@ What the proofs leave out:
   ``tracker_pool`` proves safe but not live.
 * ``arbiter_share`` holds the weights constant and counts new-request
   grants only, and the waiting partition must stay eligible.
+* Both arbiter proofs assume the spacing of skip requests. The slice gives
+  it because a request needs ``SNOOP_WAIT_LIMIT`` commits with tracker jobs,
+  each granted in a cycle without a hold. The snoop engine's own bound is
+  checked in simulation only (``SideWaitBounded``, and ``SkipNotMerged`` in
+  the arbiter).
 * Task ``replay`` of ``buffer_lists`` lets a hand-over move a list only in
   the cycle of the replay commit that takes the line over, and a gift take
   only the list of an owner with nothing in the replay queue, as the tracker
