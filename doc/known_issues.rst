@@ -51,14 +51,20 @@ buffering, these still miss:
   no logic to that path, only a line compare per tracker in F1 (3,664
   cells), and its routed netlist gained setup slack (183.9 ps against
   116.2 ps). No pass was made on this path.
-* ``rb_snoop_engine`` by 5.0 ps, from the tracker job input into
-  ``one_left_q`` (depth 20). With the stash late jobs it first missed by
-  83.2 ps, from ``late_job_valid_i`` through the port select into the
-  pending vectors. The BI and late jobs are now decoded apart, as the
-  tracker jobs were, which took that path away.
 
 Every unit that misses here routes with positive setup slack at both
 corners (see Layout).
+
+``rb_snoop_engine`` missed by 5.0 ps, from the tracker job input into
+``one_left_q`` (depth 20). With the stash late jobs it had first missed by
+83.2 ps, from ``late_job_valid_i`` through the port select into the pending
+vectors, until the BI and late jobs were decoded apart. With the wait
+counter for BI and late jobs it meets by 17.0 ps (estimate +23.2 ps,
+against +16.2 ps on the RTL before it, in the same run). The counter adds
+nothing to that path, so we take the gain as synthesis variation and the
+path as still close. ``rb_arbiter`` meets by 150.3 ps (estimate +90.1 ps)
+with the skipped grant. The slice was not synthesized again after these two
+changes.
 
 Two passes were also made on the ingress path of the slice, from the REQ
 link head into the partition charge registers. The first registered the
