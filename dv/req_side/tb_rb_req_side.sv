@@ -866,9 +866,9 @@ module tb_rb_req_side;
   // cycle, or -1. An entry marked to move ahead is taken before the commit of
   // the cycle is decided, and only with a request for its line at F4 (or after
   // move_wait), so that request links to the new owner in the cycle of the
-  // move. Any other entry is taken after the decision.
-  // The entry is free again once it moves, and a commit later in the cycle
-  // may open it for another line, so the move is driven from move_to.
+  // move. Any other entry is taken after the decision. The move is driven
+  // from move_to, because the freed entry can be opened again for another
+  // line by a commit later in the same cycle.
   int move_to;
 
   function automatic int take_move(bit ahead, bit commit_next_valid, rb_commit_t commit_next);
