@@ -227,10 +227,12 @@ The snoop engine can ask for a skipped grant (``skip_grant``, one cycle,
 from a register). The arbiter keeps the request in a register until the
 next cycle without a hold and issues neither a replay nor a new request in
 that cycle, so the request costs exactly one grant. Nothing else changes:
-the round-robin turn and the replay queue wait for the next grant. A second
-request cannot arrive while one is kept, because the engine asks again only
-after ``SNOOP_WAIT_LIMIT`` commits with tracker jobs, and each of those was
-granted in a cycle without a hold.
+the round-robin turn and the replay queue wait for the next grant. The empty
+slot reaches F5 at most ``SKIP_TO_COMMIT`` (7) cycles after the request, and
+the waiting job enters in that commit cycle, which starts the engine's count
+again. A second request therefore comes at least ``SNOOP_WAIT_LIMIT`` cycles
+without a hold after the first (assertion ``SkipGap``), which the proofs of
+the replay bound assume.
 
 
 Filter pipeline

@@ -268,27 +268,41 @@ module rb_arbiter
   `RB_COVER(SkipTaken, skip_q && !hold_i && (replay_valid_i || (can_reserve_i && any_eligible)))
 
   // SKIP COST
-  // Each request withholds the grant of exactly one cycle without a hold,
-  // and a second request never arrives while the first still waits.
+  // A request empties the slot of the next cycle without a hold and costs no
+  // other grant. The proofs of the replay bound assume that two requests are
+  // at least SNOOP_WAIT_LIMIT cycles without a hold apart, which is checked
+  // here.
 `ifndef SYNTHESIS
-  logic skip_owed_q;
-  logic grant_wanted;
+  localparam int GAP_W = $clog2(SNOOP_WAIT_LIMIT + 1);
+
+  logic             skip_owed_q;
+  logic [GAP_W-1:0] since_skip_q;  // cycles without a hold since the last request, saturated
+  logic             grant_wanted;
 
   assign grant_wanted = replay_valid_i || (can_reserve_i && any_eligible);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      skip_owed_q <= 1'b0;
-    end else if (skip_grant_i) begin
-      skip_owed_q <= 1'b1;
-    end else if (!hold_i) begin
-      skip_owed_q <= 1'b0;
+      skip_owed_q  <= 1'b0;
+      since_skip_q <= GAP_W'(SNOOP_WAIT_LIMIT);
+    end else begin
+      if (skip_grant_i) begin
+        skip_owed_q <= 1'b1;
+      end else if (!hold_i) begin
+        skip_owed_q <= 1'b0;
+      end
+      if (skip_grant_i) begin
+        since_skip_q <= '0;
+      end else if (!hold_i && since_skip_q != GAP_W'(SNOOP_WAIT_LIMIT)) begin
+        since_skip_q <= since_skip_q + 1'b1;
+      end
     end
   end
 
-  `RB_ASSERT_IMPL(SkipCostsOneGrant, !hold_i,
-                  (replay_pop_o || queue_pop_o) == (!skip_owed_q && grant_wanted))
-  `RB_ASSERT_IMPL(SkipNotMerged, skip_grant_i, !skip_owed_q || !hold_i)
+  `RB_ASSERT_NEXT(SkipEmptiesSlot, skip_owed_q && !hold_i, !a1_valid_o)
+  `RB_ASSERT_IMPL(NoSkipNoLoss, !hold_i && !skip_owed_q && grant_wanted,
+                  replay_pop_o || queue_pop_o)
+  `RB_ASSERT_IMPL(SkipGap, skip_grant_i, since_skip_q == GAP_W'(SNOOP_WAIT_LIMIT))
 `endif
 
   // WAIT BOUND

@@ -51,6 +51,7 @@ package rb_pkg;
   localparam int COMMIT_WINDOW = 6;  // cycles from an owner or pin read to its commit
   localparam int DRAIN_CYCLES = 6;  // a finished tracker still takes a LINK
   localparam int SNOOP_WAIT_LIMIT = 8;  // cycles a BI or late job waits before a grant is skipped
+  localparam int SKIP_TO_COMMIT = 7;  // skip request to the empty F5 commit, A0 to F5
 
   // ADDRESS MAP
   localparam int PA_W = 48;

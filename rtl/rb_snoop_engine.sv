@@ -53,8 +53,7 @@ module rb_snoop_engine
 );
 
   localparam int JOB_W = $bits(rb_snp_job_t);
-  localparam int SKIP_LATENCY = 7;  // skip request to the empty commit cycle
-  localparam int WAIT_BOUND = SNOOP_WAIT_LIMIT + SKIP_LATENCY;
+  localparam int WAIT_BOUND = SNOOP_WAIT_LIMIT + SKIP_TO_COMMIT;
   localparam int WAIT_W = $clog2(WAIT_BOUND + 2);
 
   // Bits strictly above each set bit, built as a log-depth prefix.
@@ -154,7 +153,7 @@ module rb_snoop_engine
   // SIDE JOB WAIT
   // Tracker jobs have no ready, so a side job that has waited
   // SNOOP_WAIT_LIMIT cycles asks the arbiter to leave out one grant. That
-  // empty slot reaches the F5 commit SKIP_LATENCY cycles later at the most,
+  // empty slot reaches the F5 commit SKIP_TO_COMMIT cycles later at the most,
   // because a filter hold only delays it by making empty slots of its own.
   logic              side_waiting;
   logic [WAIT_W-1:0] wait_q;  // cycles a side job has waited untaken
@@ -169,7 +168,7 @@ module rb_snoop_engine
     end else begin
       if (!side_waiting) begin
         wait_q <= '0;
-      end else if (wait_q != '1) begin
+      end else begin
         wait_q <= wait_q + 1'b1;
       end
       skip_grant_q <= side_waiting && (wait_q == WAIT_W'(SNOOP_WAIT_LIMIT - 1));
