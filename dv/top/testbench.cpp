@@ -94,6 +94,7 @@ Testbench::Testbench(VerilatedContext* context, uint64_t seed, unsigned slice)
     requests_accepted++;
     checker().note("REQ in: %s", packet.flit.str().c_str());
     reference_->request_arrived(packet.meta.request, now);
+    if (on_request) on_request(packet.flit, packet.meta);
   };
   rsp_in_.on_deliver = [this](const Packet<RspFlit>& packet, uint64_t now) {
     checker().note("RSP in: %s", packet.flit.str().c_str());
@@ -103,11 +104,13 @@ Testbench::Testbench(VerilatedContext* context, uint64_t seed, unsigned slice)
       reference_->close_arrived(packet.meta.request, now);
     if (packet.flit.opcode == RspOp::SNP_RESP && packet.meta.offer)
       reference_->offer_arrived(packet.meta.src, packet.meta.line, now);
+    if (on_rsp_in) on_rsp_in(packet.flit, packet.meta);
   };
   dat_in_.on_deliver = [this](const Packet<DatFlit>& packet, uint64_t now) {
     checker().note("DAT in: %s line %010llx", packet.flit.str().c_str(), (unsigned long long)packet.meta.line);
     reference_->data_arrived(packet.flit, packet.meta.line);
     if (packet.flit.opcode == DatOp::COPY_BACK) reference_->close_arrived(packet.meta.request, now);
+    if (on_dat_in) on_dat_in(packet.flit, packet.meta);
   };
 
   // Outbound deliveries at the agents

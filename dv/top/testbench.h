@@ -83,6 +83,9 @@ class Testbench : public AgentHost {
   bool irq = false;
   bool probe_reset = false;  // drive every input active while rst_ni is low
   std::function<void(const SnpFlit&)> on_snoop;  // every snoop as the home sends it
+  std::function<void(const ReqFlit&, const Meta&)> on_request;  // every REQ flit as the home takes it
+  std::function<void(const RspFlit&, const Meta&)> on_rsp_in;   // every RSP flit as the home takes it
+  std::function<void(const DatFlit&, const Meta&)> on_dat_in;   // every DAT flit as the home takes it
   ForeignHome* foreign_home = nullptr;           // takes the RSP flits that answer its own offers
 
   // Counters for the measured targets
