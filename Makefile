@@ -50,6 +50,7 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   stash_unique_held_owner stash_write_held_owner stash_dropped_owner stash_shared_owner_slow stash_full_set \
   stash_handoff_free_way@ways8 stash_double_compack \
   stash_bad_target stash_io_partial_dirty stash_reset stash_counters io_stash_stream \
+  snoop_storm snoop_storm@ways8 \
   $(addprefix layout@,$(BUILDS))
 
 TEST_BUILD   ?= default

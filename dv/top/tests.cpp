@@ -14,6 +14,7 @@
 #include "model_cases.h"
 #include "options.h"
 #include "stash_cases.h"
+#include "storm_cases.h"
 #include "testbench.h"
 
 #if VM_COVERAGE
@@ -2073,6 +2074,7 @@ const Test tests[] = {
     {"stash_reset", stash_reset, false},
     {"stash_counters", stash_counters, false},
     {"io_stash_stream", io_stash_stream, false},
+    {"snoop_storm", snoop_storm, false},
 };
 
 }  // namespace
