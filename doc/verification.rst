@@ -424,6 +424,21 @@ stash counters of their partitions step exactly as the case requires.
        declines and one always accepts. A last phase fills one set and
        stashes into it. Every drop reason, an accept and a decline must
        occur, and the counters must equal the model's.
+   * - ``snoop_storm``, on the default and ways8 builds
+     - Sixteen agents stream ReadShared and ReadUnique, with stores, over
+       512 shared lines, so that nearly every decision snoops a clean or
+       dirty holder. Four agents keep four filter sets full with lines of
+       their own, so that every fill back-invalidates one holder. A feeder
+       keeps 16 StashOnceShared and StashOnceUnique requests open from four
+       agents to four targets, and the I/O ports send write-stash bursts of
+       one to four lines to four other targets. The mesh is plain and the
+       memory random. Over a window of 15,000 cycles, SNP must carry a
+       flit in at least 0.6 of the cycles, and we need at least one
+       back-invalidation snoop sent and answered and one offer per 50
+       cycles, one placed stash per 100 cycles, and an answer for every
+       fill except those still in the slice. No request may wait 4,000
+       cycles for its completion, nor a StashOnce for its offer, nor a
+       burst for its B. The figures are printed.
 
 The stash machines carry cover points of their own in the RTL:
 
