@@ -55,6 +55,8 @@ struct FedStash {
 
 struct Figures {
   long snoop_cycles = 0;
+  long snoop_run = 0, snoop_run_max = 0;  // back-to-back SNP flits
+  uint64_t last_snoop = 0;
   long bi_sent = 0, bi_answered = 0;
   long fill_requests = 0;
   long offers = 0, io_offers = 0, accepted = 0, declined = 0, placed = 0;
@@ -237,6 +239,9 @@ bool snoop_storm(Testbench& bench, const Options& options) {
     }
     if (!counting) return;
     figures.snoop_cycles++;
+    figures.snoop_run = figures.last_snoop + 1 == bench.now() ? figures.snoop_run + 1 : 1;
+    figures.snoop_run_max = std::max(figures.snoop_run_max, figures.snoop_run);
+    figures.last_snoop = bench.now();
     if (bi_htid(flit.htid)) figures.bi_sent++;
     if (is_offer(flit.opcode)) figures.offers++;
   };
@@ -429,8 +434,8 @@ bool snoop_storm(Testbench& bench, const Options& options) {
          double(figures.rsp_in) / double(window));
   printf("snoop storm: RSP in carried %ld CompAck and %ld SnpResp, %ld of them failed forwards\n", figures.comp_acks,
          figures.snoop_answers, figures.failed_forwards);
-  printf("snoop storm: SNP flits in %ld of %llu cycles (%.3f, threshold %.2f)\n", figures.snoop_cycles,
-         (unsigned long long)window, share, SNOOP_SHARE_MIN);
+  printf("snoop storm: SNP flits in %ld of %llu cycles (%.3f, threshold %.2f), at most %ld cycles back to back\n",
+         figures.snoop_cycles, (unsigned long long)window, share, SNOOP_SHARE_MIN, figures.snoop_run_max);
   printf("snoop storm: %ld fill requests, %ld back-invalidation snoops sent and %ld answered (minimum %llu)\n",
          figures.fill_requests, figures.bi_sent, figures.bi_answered, (unsigned long long)(window / CYCLES_PER_BI));
   printf("snoop storm: %ld StashOnce requests taken, %ld offers sent (%ld for write stashes, minimum %llu), %ld "
