@@ -218,6 +218,13 @@ Limits
   step had not finished after 25 minutes, and the R step took 265 s.
 * An invalid filter entry is stored as all zeros, so a row stuck at zero is
   not detected by SECDED.
+* No top-level test sends a snoop job from a committing request in every
+  cycle, so the wait bound of BI and late jobs is checked at its limit only
+  by the ``snoop_engine`` unit test (and by ``SideWaitBounded`` in every
+  simulation). In ``snoop_storm`` every snooping request needs a CompAck on
+  the one inbound RSP channel, which fills and stashes also use, so
+  decisions ran at about 0.59 per cycle and SNP flits left in 0.73 of the
+  cycles (seed 1).
 * The snoop engine counts a SnpResp from any target still owed, so an answer
   that comes before its snoop has left is taken. This relies on the rule
   that an agent answers only a snoop it has received.
