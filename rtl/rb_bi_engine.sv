@@ -65,15 +65,6 @@ module rb_bi_engine
     logic [HTID_W-1:0] handover_htid;
   } bi_record_t;
 
-  function automatic logic [BI_ENTRIES-1:0] above_any(logic [BI_ENTRIES-1:0] bits);
-    logic [BI_ENTRIES-1:0] prefix;
-    prefix = bits << 1;
-    for (int shift = 1; shift < BI_ENTRIES; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
-    end
-    return prefix;
-  endfunction
-
   function automatic logic owns_line(bi_state_e state);
     return state inside {BI_SETTLE, BI_SNOOP_REQ, BI_SNOOP_WAIT, BI_WRITE_REQ, BI_WRITE_WAIT,
                          BI_HANDOFF_REQ, BI_HANDOFF};
@@ -315,7 +306,7 @@ module rb_bi_engine
     for (int b = 0; b < BI_ENTRIES; b++) free_d[b] = state_d[b] == BI_FREE;
   end
 
-  assign lowest = free_d & ~above_any(free_d);
+  assign lowest = BI_ENTRIES'(lowest_one(PREFIX_W'(free_d), BI_ENTRIES));
 
   always_comb begin
     free_idx_d = '0;

@@ -103,16 +103,6 @@ module rb_filter_decide
   logic       [FILTER_WAYS-1:0] write_ways;
   rb_fentry_t                   victim_entry;
 
-  // Lowest set bit, through a log-depth prefix of the bits below each one.
-  function automatic logic [AGENTS-1:0] lowest_agent(logic [AGENTS-1:0] mask);
-    logic [AGENTS-1:0] below;
-    below = mask << 1;
-    for (int shift = 1; shift < AGENTS; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return mask & ~below;
-  endfunction
-
   // REQUESTER VIEW
   assign entry = hit_i ? hit_entry_i : '0;
   assign requester = requester_i;
@@ -131,7 +121,8 @@ module rb_filter_decide
     logic [AGENT_W-1:0] hit_pick;
     hit_others = hit_entry_i.sharers & ~requester;
     above = hit_others & above_src_i;
-    hit_onehot = (|above) ? lowest_agent(above) : lowest_agent(hit_others);
+    hit_onehot = (|above) ? AGENTS'(lowest_one(PREFIX_W'(above), AGENTS)) :
+        AGENTS'(lowest_one(PREFIX_W'(hit_others), AGENTS));
     hit_pick = '0;
     for (int a = 0; a < AGENTS; a++) begin
       if (hit_onehot[a]) begin
@@ -148,7 +139,8 @@ module rb_filter_decide
   always_comb begin
     logic [AGENTS-1:0] above;
     above = hit_entry_i.sharers & above_tgt_i;
-    target_onehot = (|above) ? lowest_agent(above) : lowest_agent(hit_entry_i.sharers);
+    target_onehot = (|above) ? AGENTS'(lowest_one(PREFIX_W'(above), AGENTS)) :
+        AGENTS'(lowest_one(PREFIX_W'(hit_entry_i.sharers), AGENTS));
     target_pick = '0;
     for (int a = 0; a < AGENTS; a++) begin
       if (target_onehot[a]) begin

@@ -21,16 +21,8 @@ module rb_filter_victim
   logic [FILTER_WAYS-1:0] free;
   logic [FILTER_WAYS-1:0] used;
   logic [FILTER_WAYS-1:0] upper;
-
-  // Lowest set bit, through a log-depth prefix of the bits below each one.
-  function automatic logic [FILTER_WAYS-1:0] lowest(logic [FILTER_WAYS-1:0] mask);
-    logic [FILTER_WAYS-1:0] below;
-    below = mask << 1;
-    for (int shift = 1; shift < FILTER_WAYS; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return mask & ~below;
-  endfunction
+  logic [FILTER_WAYS-1:0] first_upper;
+  logic [FILTER_WAYS-1:0] first_used;
 
   function automatic logic [WAY_W-1:0] encode(logic [FILTER_WAYS-1:0] onehot);
     logic [WAY_W-1:0] way;
@@ -46,10 +38,12 @@ module rb_filter_victim
   assign upper = used & ({FILTER_WAYS{1'b1}} << start_i);
 
   assign free_found_o = |free;
-  assign free_onehot_o = lowest(free);
+  assign free_onehot_o = FILTER_WAYS'(lowest_one(PREFIX_W'(free), FILTER_WAYS));
   assign free_way_o = encode(free_onehot_o);
   assign victim_found_o = |used;
-  assign victim_onehot_o = (|upper) ? lowest(upper) : lowest(used);
+  assign first_upper = FILTER_WAYS'(lowest_one(PREFIX_W'(upper), FILTER_WAYS));
+  assign first_used = FILTER_WAYS'(lowest_one(PREFIX_W'(used), FILTER_WAYS));
+  assign victim_onehot_o = (|upper) ? first_upper : first_used;
   assign victim_way_o = encode(victim_onehot_o);
 
   // CHECKS

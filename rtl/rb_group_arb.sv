@@ -1,5 +1,7 @@
 // Two-level round-robin arbiter that picks a group from a registered group-request vector.
-module rb_group_arb #(
+module rb_group_arb
+  import rb_pkg::*;
+#(
     parameter int N = 128,
     parameter int GROUP = 16,  // a power of two
     localparam int GROUPS = (N + GROUP - 1) / GROUP,
@@ -30,15 +32,6 @@ module rb_group_arb #(
       end
     end
     return two[0];
-  endfunction
-
-  function automatic logic [N-1:0] above_bits(logic [N-1:0] bits);
-    logic [N-1:0] prefix;
-    prefix = bits << 1;
-    for (int shift = 1; shift < N; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
-    end
-    return prefix;
   endfunction
 
   `include "rb_assert.svh"
@@ -91,7 +84,7 @@ module rb_group_arb #(
     // arbiter costs no cycle. The pointers stay put on such a pick, because their enables would
     // otherwise wait for the requests. Groups it passes over are flagged for the next cycle.
     assign idle      = !(|group_q);
-    assign win_first = any & ~GROUPS'(above_bits(N'(any)));
+    assign win_first = GROUPS'(lowest_one(PREFIX_W'(any), GROUPS));
     assign win       = idle ? win_first : win_flagged;
 
     always_comb begin

@@ -1,7 +1,9 @@
 // Two-level round-robin pick over an I/O port's order entries, with the fields of the winner.
 `include "rb_assert.svh"
 
-module rb_io_pick #(
+module rb_io_pick
+  import rb_pkg::*;
+#(
     parameter int N       = 132,
     parameter int FIELD_W = 1
 ) (
@@ -34,31 +36,13 @@ module rb_io_pick #(
   localparam int PADDED = GROUPS * GROUP;
   localparam logic [PADDED-1:0] IN_RANGE = PADDED'({N{1'b1}});
 
-  function automatic logic [GROUP-1:0] above_in_group(logic [GROUP-1:0] bits);
-    logic [GROUP-1:0] prefix;
-    prefix = bits << 1;
-    for (int shift = 1; shift < GROUP; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
-    end
-    return prefix;
-  endfunction
-
-  function automatic logic [GROUPS-1:0] above_group(logic [GROUPS-1:0] bits);
-    logic [GROUPS-1:0] prefix;
-    prefix = bits << 1;
-    for (int shift = 1; shift < GROUPS; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
-    end
-    return prefix;
-  endfunction
-
   // lowest set bit above the pointer, else the lowest set bit
   function automatic logic [GROUP-1:0] pick_in_group(logic [GROUP-1:0] bits,
                                                      logic [GROUP-1:0] above);
     logic [GROUP-1:0] masked;
     masked = bits & above;
-    if (masked != '0) return masked & ~above_in_group(masked);
-    return bits & ~above_in_group(bits);
+    if (masked != '0) return GROUP'(lowest_one(PREFIX_W'(masked), GROUP));
+    return GROUP'(lowest_one(PREFIX_W'(bits), GROUP));
   endfunction
 
   // GROUP CANDIDATES
@@ -123,6 +107,8 @@ module rb_io_pick #(
   // GRANT
   logic [GROUPS-1:0] group_above_q;  // groups after the last granted one
   logic [GROUPS-1:0] group_masked;
+  logic [GROUPS-1:0] first_masked;
+  logic [GROUPS-1:0] first_offered;
   logic [GROUPS-1:0] win;
 
   // Bits past N in the last group are zero and dropped.
@@ -131,11 +117,9 @@ module rb_io_pick #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign group_masked = offered & group_above_q;
-  assign win = (group_masked != '0) ? group_masked & ~above_group(
-      group_masked
-  ) : offered & ~above_group(
-      offered
-  );
+  assign first_masked = GROUPS'(lowest_one(PREFIX_W'(group_masked), GROUPS));
+  assign first_offered = GROUPS'(lowest_one(PREFIX_W'(offered), GROUPS));
+  assign win = (group_masked != '0) ? first_masked : first_offered;
 
   always_comb begin
     fields_o = '0;
@@ -166,13 +150,13 @@ module rb_io_pick #(
     end else begin
       for (int g = 0; g < GROUPS; g++) begin
         if (left_q[g] != '0) begin
-          above_q[g] <= above_in_group(left_q[g]);
+          above_q[g] <= GROUP'(bits_above(PREFIX_W'(left_q[g]), GROUP));
         end
       end
       advanced_q <= advance_i && valid_o;
       win_q      <= win;
       if (advanced_q) begin
-        group_above_q <= above_group(win_q);
+        group_above_q <= GROUPS'(bits_above(PREFIX_W'(win_q), GROUPS));
       end
     end
   end

@@ -1,7 +1,9 @@
 // Free line slots of an I/O port, with two slots held ready for the next allocations.
 `include "rb_assert.svh"
 
-module rb_io_slot_pool #(
+module rb_io_slot_pool
+  import rb_pkg::*;
+#(
     parameter int IO_SLOTS = 128,
     parameter int SLOT_W   = 7
 ) (
@@ -23,24 +25,6 @@ module rb_io_slot_pool #(
   localparam int GROUPS = (IO_SLOTS + GROUP - 1) / GROUP;
   localparam int PADDED = GROUPS * GROUP;
   localparam int GROUP_W = $clog2(GROUP);
-
-  function automatic logic [GROUP-1:0] above_in_group(logic [GROUP-1:0] bits);
-    logic [GROUP-1:0] prefix;
-    prefix = bits << 1;
-    for (int shift = 1; shift < GROUP; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
-    end
-    return prefix;
-  endfunction
-
-  function automatic logic [GROUPS-1:0] above_group(logic [GROUPS-1:0] bits);
-    logic [GROUPS-1:0] prefix;
-    prefix = bits << 1;
-    for (int shift = 1; shift < GROUPS; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
-    end
-    return prefix;
-  endfunction
 
   function automatic logic [IO_SLOTS-1:0] decode(logic [SLOT_W-1:0] slot);
     return IO_SLOTS'(1) << slot;
@@ -80,7 +64,7 @@ module rb_io_slot_pool #(
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      first_in_group[g] = open_slots[g] & ~above_in_group(open_slots[g]);
+      first_in_group[g] = GROUP'(lowest_one(PREFIX_W'(open_slots[g]), GROUP));
       group_any[g] = |open_slots[g];
       first_index[g] = '0;
       for (int i = 0; i < GROUP; i++) begin
@@ -89,7 +73,7 @@ module rb_io_slot_pool #(
     end
   end
 
-  assign first_group = group_any & ~above_group(group_any);
+  assign first_group = GROUPS'(lowest_one(PREFIX_W'(group_any), GROUPS));
 
   always_comb begin
     candidate_index = '0;

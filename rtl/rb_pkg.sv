@@ -474,4 +474,26 @@ package rb_pkg;
     return 32'(htid) < HTIDS;
   endfunction
 
+  // PREFIX MASKS
+  // A caller zero-extends its vector to PREFIX_W bits, gives its own width
+  // and truncates the result. The steps stop at that width, so synthesis
+  // keeps the log-depth tree of the caller's width and drops the constant
+  // upper part. The tracker map and the requester vector are the widest
+  // callers.
+  localparam int PREFIX_W = (TRACKERS > REQUESTERS) ? TRACKERS : REQUESTERS;
+
+  // bits strictly above each set bit
+  function automatic logic [PREFIX_W-1:0] bits_above(logic [PREFIX_W-1:0] bits, int width);
+    logic [PREFIX_W-1:0] prefix;
+    prefix = bits << 1;
+    for (int shift = 1; shift < width; shift = shift * 2) begin
+      prefix = prefix | (prefix << shift);
+    end
+    return prefix;
+  endfunction
+
+  function automatic logic [PREFIX_W-1:0] lowest_one(logic [PREFIX_W-1:0] bits, int width);
+    return bits & ~bits_above(bits, width);
+  endfunction
+
 endpackage

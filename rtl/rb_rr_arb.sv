@@ -1,5 +1,7 @@
 // Round-robin arbiter with a registered priority pointer.
-module rb_rr_arb #(
+module rb_rr_arb
+  import rb_pkg::*;
+#(
     parameter int N = 4,
     parameter bit LATE_POINTER = 1'b0,  // the pointer follows a grant a cycle late
     localparam int IDX_W = (N > 1) ? $clog2(N) : 1
@@ -20,36 +22,6 @@ module rb_rr_arb #(
   localparam int GROUP = 16;
   localparam int GROUPS = (N + GROUP - 1) / GROUP;
   localparam int PADDED = GROUPS * GROUP;
-
-  // Bits strictly above each set bit, built as log-depth prefixes. The group
-  // prefix runs at the full width, which holds GROUPS bits even when there is
-  // a single group.
-  function automatic logic [GROUP-1:0] above_in_group(logic [GROUP-1:0] bits);
-    logic [GROUP-1:0] prefix;
-    prefix = bits << 1;
-    for (int shift = 1; shift < GROUP; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
-    end
-    return prefix;
-  endfunction
-
-  function automatic logic [N-1:0] above_bits(logic [N-1:0] bits);
-    logic [N-1:0] prefix;
-    prefix = bits << 1;
-    for (int shift = 1; shift < N; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
-    end
-    return prefix;
-  endfunction
-
-  function automatic logic [GROUPS-1:0] above_group(logic [GROUPS-1:0] bits);
-    return GROUPS'(above_bits(N'(bits)));
-  endfunction
-
-  // flat pick, for the assertions
-  function automatic logic [N-1:0] lowest(logic [N-1:0] bits);
-    return bits & ~above_bits(bits);
-  endfunction
 
   logic [     N-1:0]            above_q;  // requesters after the last grant
   logic [GROUPS-1:0][GROUP-1:0] masked;
@@ -81,15 +53,15 @@ module rb_rr_arb #(
 
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      above_masked[g] = above_in_group(masked[g]);
-      above_all[g]    = above_in_group(all[g]);
+      above_masked[g] = GROUP'(bits_above(PREFIX_W'(masked[g]), GROUP));
+      above_all[g]    = GROUP'(bits_above(PREFIX_W'(all[g]), GROUP));
       any_masked[g]   = |masked[g];
       any_all[g]      = |all[g];
     end
   end
 
-  assign groups_above_masked = above_group(any_masked);
-  assign groups_above_all    = above_group(any_all);
+  assign groups_above_masked = GROUPS'(bits_above(PREFIX_W'(any_masked), GROUPS));
+  assign groups_above_all    = GROUPS'(bits_above(PREFIX_W'(any_all), GROUPS));
   assign wrap                = !(|any_masked);
   assign win_masked          = wrap ? '0 : any_masked & ~groups_above_masked;
   assign win_all             = wrap ? any_all & ~groups_above_all : '0;
@@ -178,12 +150,24 @@ module rb_rr_arb #(
     end
   end
 
+  // CHECKS
+  logic [N-1:0] after_pointer;  // requesters after the pointer
+  logic [N-1:0] round_robin;  // pick of the round-robin rule
+
+  assign after_pointer = req_i & above_q;
+  assign round_robin = (after_pointer != '0) ? N'(lowest_one(
+      PREFIX_W'(after_pointer), N
+  )) : N'(lowest_one(
+      PREFIX_W'(req_i), N
+  ));
+
   `include "rb_assert.svh"
+  `RB_ASSERT(a_prefix_width, N <= PREFIX_W)
   `RB_ASSERT(a_grant_onehot, $onehot0(grant_o))
   `RB_ASSERT(a_grant_requested, (grant_o & ~req_i) == '0)
   `RB_ASSERT_IMPL(a_grant_when_request, |req_i, |grant_o)
-  `RB_ASSERT_IMPL(a_pointer_above_grant, valid_o, N'(above_next) == above_bits(grant_o))
-  `RB_ASSERT_IMPL(a_grant_round_robin, valid_o, grant_o == ((|(req_i & above_q)) ? lowest(
-                  req_i & above_q) : lowest(req_i)))
+  `RB_ASSERT_IMPL(a_pointer_above_grant, valid_o, N'(above_next) == N'(bits_above(
+                  PREFIX_W'(grant_o), N)))
+  `RB_ASSERT_IMPL(a_grant_round_robin, valid_o, grant_o == round_robin)
 
 endmodule

@@ -24,15 +24,6 @@ module rb_tracker_pool
 
   localparam int CNT_W = TRACKER_W + 2;  // room for the signed difference
 
-  function automatic logic [TRACKERS-1:0] above_any(logic [TRACKERS-1:0] bits);
-    logic [TRACKERS-1:0] prefix;
-    prefix = bits << 1;
-    for (int shift = 1; shift < TRACKERS; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
-    end
-    return prefix;
-  endfunction
-
   function automatic logic [TRACKERS-1:0] reverse(logic [TRACKERS-1:0] bits);
     logic [TRACKERS-1:0] flipped;
     for (int i = 0; i < TRACKERS; i++) flipped[i] = bits[TRACKERS-1-i];
@@ -97,8 +88,8 @@ module rb_tracker_pool
     for (int unsigned c = 0; c < 4; c++) begin
       logic [TRACKERS-1:0] map;
       map = (free_q & ~(c[0] ? offered_alloc : '0) & ~(c[1] ? offered_handover : '0)) | freed;
-      lowest_case[c] = encode(map & ~above_any(map));
-      highest_case[c] = encode(reverse(reverse(map) & ~above_any(reverse(map))));
+      lowest_case[c] = encode(TRACKERS'(lowest_one(PREFIX_W'(map), TRACKERS)));
+      highest_case[c] = encode(reverse(TRACKERS'(lowest_one(PREFIX_W'(reverse(map)), TRACKERS))));
     end
   end
 

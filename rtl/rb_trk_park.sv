@@ -58,15 +58,6 @@ module rb_trk_park
     logic [PART_W-1:0]    partition;
   } pending_t;
 
-  function automatic logic [SLOTS-1:0] above_any(logic [SLOTS-1:0] bits);
-    logic [SLOTS-1:0] prefix;
-    prefix = bits << 1;
-    for (int shift = 1; shift < SLOTS; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
-    end
-    return prefix;
-  endfunction
-
   // A binary tree picks the oldest candidate, older slots on the left, so each level costs one mux.
   function automatic logic [TRACKER_W:0] oldest(logic [SLOTS-1:0] cand,
                                                 logic [SLOTS-1:0][TRACKER_W-1:0] htids);
@@ -244,7 +235,7 @@ module rb_trk_park
 
   assign again_slot    = pending_q.park_again ? hit_q : '0;
   assign unpark_slot   = pending_q.unpark ? hit_q : '0;
-  assign removed_below = unpark_slot | above_any(unpark_slot);
+  assign removed_below = unpark_slot | SLOTS'(bits_above(PREFIX_W'(unpark_slot), SLOTS));
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
@@ -416,7 +407,7 @@ module rb_trk_park
   end
 
   assign {gift_slot_found, gift_slot_htid} = oldest(gift_cand, slot_htid);
-  assign gift_first = gift_cand & ~above_any(gift_cand);
+  assign gift_first = SLOTS'(lowest_one(PREFIX_W'(gift_cand), SLOTS));
   assign gift_new_found = pending_q.park_new && pending_q.park == PARK_WAY
                        && pending_q.set == gift_set_q;
 
