@@ -139,10 +139,15 @@ Coverage
 * Two arms of the copy-back machine into DONE stay missed: from its wait
   for a clean CopyBack and from its wait for the memory port to take a
   dirty one. Its DONE state is reached from the wait for CompAck.
-* Line 60 of ``rb_io_pick`` (the pick above the group's pointer) is
-  reported as never run, although the pointer is all ones after reset and
-  every pick with a request passes that line. We did not find why the
-  coverage data shows it at zero.
+* That run reported the pick above the group's pointer in
+  ``pick_in_group`` of ``rb_io_pick`` as never run. The line is an ``if``
+  whose arm returns from the function. The coverage build turns the return
+  into a jump and places the arm's counter after it, where it is never
+  reached, so the arm counts zero however often it runs. We saw this on a
+  small example and in the ``io_port`` unit test under coverage, where the
+  write pick's function body counted 690,084 calls and its else arm
+  688,531, so the if arm ran 1,553 times but counted none. The line is now
+  excluded with that reason. No full ``make coverage`` has been run since.
 * A tracker state machine waits in DONE when it finishes while the done
   report of the tracker's previous request has not yet been granted.
   ``done_wait`` takes the read, upgrade and copy-back machines there,
