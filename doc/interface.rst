@@ -1569,10 +1569,10 @@ After the replay the entry is:
 
 A partial write stash whose memory read failed is replayed in the same way.
 
-The B of a declined write stash can be sent as soon as memory has taken its
-line write, before the replay. The line stays with the stash's transaction
-until the replay, so a request that arrives after the B waits for the replay
-and then sees the written data.
+The B of a declined write stash is sent once memory has taken its line
+write, before the replay. The line stays with the stash's transaction until
+the replay, so a request that arrives after the B waits for the replay and
+then sees the written data.
 
 Allocation and back-invalidation
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

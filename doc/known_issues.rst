@@ -250,11 +250,6 @@ Limits
 * Stashes dropped for a set without a free way come only from the last
   phase of ``random_stash`` (five in a run at seed 1) and from
   ``stash_full_set``. The random phases never fill a set.
-* The B of a declined write stash leaves once memory has taken the line
-  write, before the decline replay, where the stashing model sends it after
-  the replay. The line stays with the stash's transaction until the replay,
-  so no request is decided in between, but the model does not check the
-  earlier B.
 
 Planted faults
 --------------

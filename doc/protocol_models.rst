@@ -209,7 +209,9 @@ Translation and compilation of both models took about 80 s more.
 Checked against the specification as it now stands, the model needed no
 change in its rules. We added the last three cover points above, so the
 state count is that of the earlier run. The same run took 73 s with little
-other load and 278 s at a load average of about 40.
+other load and 278 s at a load average of about 40. The last ``make
+model`` run, on all eight threads at a load average of about 6, gave the
+same state count in 32 s.
 
 The two-line runs were made by hand on the same model with ``LINE_COUNT``
 set to 2, so agents and lines are both scalarsets, and with rumur's packed
@@ -433,6 +435,12 @@ a load average of about 12. The planted runs were made while other jobs
 loaded the machine far more (load average 20 to 50), which made them three
 to four times slower. The run with the RTL's values is not part of ``make
 model`` because it takes longer than five minutes.
+
+The last ``make model`` run, on all eight threads at a load average of
+about 6, gave the default run's 4,000,667 states in 93 s. On two threads
+(``MODEL_THREADS=2``) at a load average of about 7 the same run took
+374 s, past the five minutes, so ``make model`` is meant to run on all
+threads.
 
 .. list-table::
    :header-rows: 1
@@ -658,6 +666,9 @@ Normal operation runs as follows.
   StashOnceUnique, the line of a write stash). A replay step of the tracker
   then removes T from the entry as an Evict by T would. The tracker keeps
   the line until that step.
+* The B of a declined write stash goes in the step in which memory takes
+  the line, ahead of the replay. The I/O requester may then send its next
+  write, which waits in the pending queue for the replay.
 * A StashOnce is dropped when T is R or T's bit is already set. The home
   may also drop any stash at its decision, which stands for a set with no
   free way and for a target outside R's partition. A dropped StashOnce is
@@ -683,7 +694,8 @@ out the following, which the protocol model checks without stashing.
 * Back-invalidation.
 * More than one stash per line. A stash is sent only while no other stash
   is queued or open on the line, so T never declines because a stash of
-  its own waits.
+  its own waits. The one exception is the I/O requester's next write stash
+  after the B of a declined one, which may be sent before the replay.
 
 It also leaves out what needs more than one slice, or registers.
 
@@ -715,6 +727,12 @@ message in flight will move. Stashing adds these checks.
 * No snoop reaches T while its stash is open.
 * The offer and its answer use T's snoop and snoop-answer slots, so an
   offer sent while a snoop to T or T's answer is in flight is an error.
+* The B of a declined write stash goes only when memory holds the written
+  line and the replay is the one step left. Together with the rule that
+  the home decides only for an idle tracker, this keeps the line with the
+  stash's transaction from the B to the replay, so no request is decided
+  in between. The B counts as the write's completion in the arrival-order
+  check.
 
 The cover points below must all be hit.
 
@@ -732,6 +750,8 @@ The cover points below must all be hit.
   waits.
 * T declining with its own ReadShared, CleanUnique or WriteBack waiting.
 * A decline replay that leaves the line with an O owner.
+* An I/O write sent between the B of a declined write stash and its
+  replay, and a replay with a request waiting behind that B.
 
 The cover points of the protocol model that the model still reaches are
 kept.
@@ -739,9 +759,10 @@ kept.
 Results
 ^^^^^^^
 
-The model was run by ``make model`` with ``MODEL_THREADS=2`` while other
-jobs loaded the machine (load average about 15 to 20). The time is the
-verifier's own run time.
+The first run below is the last ``make model`` run, on all eight threads
+at a load average of about 6. On two threads (``MODEL_THREADS=2``) at a
+load average of about 7 it took 86 s. The time is the verifier's own run
+time.
 
 .. list-table::
    :header-rows: 1
@@ -752,9 +773,9 @@ verifier's own run time.
      - Rules fired
      - Time
    * - 3 agents, I/O requester, 1 line
-     - 2,839,452
-     - 7,910,368
-     - 120 s
+     - 2,855,148
+     - 7,941,936
+     - 22 s
    * - The same, with back-invalidation and agent ReadUnique, by hand
      - 8,564,844
      - 24,402,016
@@ -765,8 +786,10 @@ verifier's own run time.
      - stopped after 1,200 s
 
 In the first run no invariant failed, no deadlock was found and every
-cover point was hit. The second run was made by hand on a copy of the model with
-back-invalidation and agent ReadUnique put back. It found no invariant
+cover point was hit. Before the B of a declined write stash moved ahead of
+the replay, the same run had 2,839,452 states. The second and third runs
+were made on the model as it was then. The second run was made by hand on
+a copy of the model with back-invalidation and agent ReadUnique put back. It found no invariant
 failure or deadlock either. Only the cover points of ReadOnce, Atomic and a
 second stash, all still left out, were not hit. The run is not part of
 ``make model`` because it takes longer than five minutes.
@@ -775,6 +798,13 @@ The third run was also made by hand, on a copy that lets any number of
 stashes wait on the line, so that T can decline because a stash of its own
 waits. It was stopped after 20 minutes with over 6 million states still
 queued and the queue growing, and it had found no error up to there.
+
+We also ran two planted copies of the current model by hand, which are not
+kept. With the B of a write stash sent when the offer goes, the check on
+the early B failed at 32 states. With the home allowed to decide a request
+while a declined write stash waits for its replay after its B, A1's
+CleanUnique behind a write stash that A1 declined was decided on U(A1) and
+got a Comp for a copy it had lost (703,134 states, 34 s).
 
 Review findings checked
 ^^^^^^^^^^^^^^^^^^^^^^^
@@ -869,11 +899,12 @@ The architecture notes leave these points open, and the model fixes them.
 * The offer and T's answer to it use T's SNP and RSP paths like any snoop.
   Because the offer waits for every other answer, T never has another snoop
   or answer of the same line in flight.
-* An I/O write stash is finished, and its B may be sent, once T's CompAck
-  has arrived or the decline replay has been made. The slice sends the B of
-  a declined write stash earlier, once memory has taken the line write,
-  which the model does not check. The line stays with the transaction until
-  the replay, so no request is decided between that B and the replay.
+* The B of an accepted I/O write stash is sent once T's CompAck has
+  arrived. The B of a declined one is sent once memory has taken the line
+  write, before the decline replay, as the slice does. The line stays with
+  the transaction until the replay, so a request that arrives after the B,
+  the I/O requester's next write included, waits for the replay and then
+  sees the written line.
 
 Cases found
 ^^^^^^^^^^^

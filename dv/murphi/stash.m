@@ -136,6 +136,7 @@ type
     offer: OfferState;                  -- placed stash only
     supplier: Agent;                    -- StashOnceShared forward source, undefined for memory
     waitTargetAck: boolean;
+    answered: boolean;                  -- B of an I/O write sent ahead of the replay
   end;
 
 var
@@ -438,7 +439,7 @@ begin
         return;
       endif;
     endif;
-    if t.who.source = FROM_IO then
+    if t.who.source = FROM_IO & !t.answered then
       ioBusy[l] := false;
       Complete(l, t.who);
     endif;
@@ -581,6 +582,17 @@ begin
   endalias;
 end;
 
+-- The B of a declined write stash goes once memory has taken the line,
+-- ahead of the replay. The tracker keeps the line until the replay.
+procedure AnswerWrite(l: Line);
+begin
+  alias t: tracker[l] do
+    ioBusy[l] := false;
+    t.answered := true;
+    Complete(l, t.who);
+  endalias;
+end;
+
 -- Memory is made current on a decline, and the replay then removes the
 -- target from the entry.
 procedure DeclineStash(l: Line);
@@ -596,6 +608,7 @@ begin
       endif;
     case WRITE_UNIQUE_FULL_STASH, WRITE_UNIQUE_PTL_STASH:
       memory[l] := t.data;
+      AnswerWrite(l);
     else
       error "offer declined for a request that places nothing";
     endswitch;
@@ -619,6 +632,7 @@ begin
     t.hasData := false;
     t.dirty := false;
     t.waitTargetAck := false;
+    t.answered := false;
     if who.source = FROM_AGENT then
       t.grantee := who.agent;
     endif;
@@ -1381,6 +1395,8 @@ ruleset l: Line do
   ==>
   begin
     cover "decline replay leaves the line with its owner" filter[l].state = FILTER_O;
+    cover "decline replay of a write stash with a request waiting after its B"
+      tracker[l].answered & queue[l].count > 0;
     RemoveHolder(l, tracker[l].target);
     tracker[l].offer := OFFER_DONE;
     TryFinish(l);
@@ -1389,14 +1405,21 @@ endruleset;
 
 -- I/O REQUESTER
 -- The I/O requester sends only write stashes. A plain WriteUnique is what a
--- dropped write stash runs as.
+-- dropped write stash runs as. Its next write may follow the B of a declined
+-- write stash before the replay, and then waits for it.
+
+function Answered(l: Line): boolean;
+begin
+  return tracker[l].busy & tracker[l].answered;
+end;
 
 ruleset l: Line; target: Agent; partial: boolean do
   rule "I/O write stash"
-    !ioBusy[l] & !StashPending(l)
+    !ioBusy[l] & (!StashPending(l) | Answered(l))
   ==>
   var who: Requester;
   begin
+    cover "I/O write sent between the B of a declined write stash and its replay" Answered(l);
     ioBusy[l] := true;
     who.source := FROM_IO;
     Arrive(l, who, (partial ? WRITE_UNIQUE_PTL_STASH : WRITE_UNIQUE_FULL_STASH), target);
@@ -1483,7 +1506,7 @@ invariant "every outstanding request is queued or tracked"
     & (ioBusy[l] -> exists i: QueueIndex do
                       i < queue[l].count & queue[l].item[i].who.source = FROM_IO
                     endexists
-                    | (tracker[l].busy & tracker[l].who.source = FROM_IO))
+                    | (tracker[l].busy & tracker[l].who.source = FROM_IO & !tracker[l].answered))
   endforall;
 
 invariant "every accepted stash is tracked"
@@ -1502,4 +1525,14 @@ invariant "memory current when the line has no owner"
   forall l: Line do
     (!tracker[l].busy & (filter[l].state = FILTER_I | filter[l].state = FILTER_S))
     -> memory[l] = golden[l]
+  endforall;
+
+-- The B of a write stash goes ahead of the tracker's finish only when memory
+-- holds the written line and the replay is all that is left, so the line
+-- stays with the transaction and no request is decided in between.
+invariant "write answered early only ahead of its replay"
+  forall l: Line do
+    Answered(l)
+    -> (tracker[l].who.source = FROM_IO & Placed(l) & tracker[l].offer = OFFER_REPLAY
+        & memory[l] = golden[l])
   endforall;
