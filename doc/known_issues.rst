@@ -142,10 +142,15 @@ Coverage
   which lists all sixteen states and is now excluded, and the arm in which
   the decline replay of a write stash finishes while the done report of
   the tracker's previous request waits (``rb_trk_io``).
-* Line 60 of ``rb_io_pick`` (the pick above the group's pointer) is
-  reported as never run, although the pointer is all ones after reset and
-  every pick with a request passes that line. We did not find why the
-  coverage data shows it at zero.
+* That run reported the pick above the group's pointer in
+  ``pick_in_group`` of ``rb_io_pick`` as never run. The line is an ``if``
+  whose arm returns from the function. The coverage build turns the return
+  into a jump and places the arm's counter after it, where it is never
+  reached, so the arm counts zero however often it runs. We saw this on a
+  small example and in the ``io_port`` unit test under coverage, where the
+  write pick's function body counted 690,084 calls and its else arm
+  688,531, so the if arm ran 1,553 times but counted none. The line is now
+  excluded with that reason. No full ``make coverage`` has been run since.
 * A tracker state machine waits in DONE when it finishes while the done
   report of the tracker's previous request has not yet been granted.
   ``done_wait`` takes the read, upgrade and copy-back machines there,
@@ -256,11 +261,6 @@ Limits
 * Stashes dropped for a set without a free way come only from the last
   phase of ``random_stash`` (five in a run at seed 1) and from
   ``stash_full_set``. The random phases never fill a set.
-* The B of a declined write stash leaves once memory has taken the line
-  write, before the decline replay, where the stashing model sends it after
-  the replay. The line stays with the stash's transaction until the replay,
-  so no request is decided in between, but the model does not check the
-  earlier B.
 
 Planted faults
 --------------
