@@ -49,16 +49,6 @@ module rb_ingress_charges
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Bits above each set bit, as log-depth prefixes.
-  function automatic logic [REQUESTERS-1:0] above_any(logic [REQUESTERS-1:0] bits);
-    logic [REQUESTERS-1:0] prefix;
-    prefix = bits << 1;
-    for (int shift = 1; shift < REQUESTERS; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
-    end
-    return prefix;
-  endfunction
-
   // REGISTERED STATE
   logic [REQUESTERS-1:0][PART_W-1:0] part_q;  // map in force here
   logic [     CAP_W-1:0]             pool_used_q;  // lags by the held grant
@@ -98,7 +88,7 @@ module rb_ingress_charges
     for (int r = 0; r < REQUESTERS; r++) begin
       pick_wanted[r] = part_reg[r] != part_q[r] && !(move_valid && move_idx == REQ_W'(r));
     end
-    pick_first = pick_wanted & ~above_any(pick_wanted);
+    pick_first = REQUESTERS'(lowest_one(PREFIX_W'(pick_wanted), REQUESTERS));
     pick_valid = |pick_wanted;
     pick_idx   = '0;
     pick_to    = '0;

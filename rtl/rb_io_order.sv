@@ -43,15 +43,6 @@ module rb_io_order
 
   localparam int EXTRA_W = (EXTRAS > 1) ? $clog2(EXTRAS) : 1;
 
-  function automatic logic [EXTRAS-1:0] lowest_extra(logic [EXTRAS-1:0] bits);
-    logic [EXTRAS-1:0] below;
-    below = bits << 1;
-    for (int shift = 1; shift < EXTRAS; shift = shift * 2) begin
-      below = below | (below << shift);
-    end
-    return bits & ~below;
-  endfunction
-
   function automatic logic [EXTRA_W-1:0] encode_extra(logic [EXTRAS-1:0] onehot);
     logic [EXTRA_W-1:0] index;
     index = '0;
@@ -86,7 +77,7 @@ module rb_io_order
   logic [INDEX_W-1:0]              push_entry;
   logic [ENTRIES-1:0]              push_onehot;
 
-  assign extra_pick = lowest_extra(extra_free_q);
+  assign extra_pick = EXTRAS'(lowest_one(PREFIX_W'(extra_free_q), EXTRAS));
   assign extra_free_o = (extra_free_q != '0);
   assign push_entry = push_extra_i ? INDEX_W'(SLOTS + 32'(encode_extra(
       extra_pick

@@ -56,20 +56,6 @@ module rb_snoop_engine
   localparam int WAIT_BOUND = SNOOP_WAIT_LIMIT + SKIP_TO_COMMIT;
   localparam int WAIT_W = $clog2(WAIT_BOUND + 2);
 
-  // Bits strictly above each set bit, built as a log-depth prefix.
-  function automatic logic [AGENTS-1:0] above_any(logic [AGENTS-1:0] bits);
-    logic [AGENTS-1:0] prefix;
-    prefix = bits << 1;
-    for (int shift = 1; shift < AGENTS; shift = shift * 2) begin
-      prefix = prefix | (prefix << shift);
-    end
-    return prefix;
-  endfunction
-
-  function automatic logic [AGENTS-1:0] first_one(logic [AGENTS-1:0] bits);
-    return bits & ~above_any(bits);
-  endfunction
-
   // Number of set bits, saturated at three, as an adder tree.
   function automatic logic [1:0] count_to_three(logic [AGENTS-1:0] bits);
     logic [1:0] level[AGENTS];
@@ -89,7 +75,7 @@ module rb_snoop_engine
   // Exactly one bit set. Written apart from count_to_three so that synthesis
   // does not share one tree behind the late load select.
   function automatic logic single_one(logic [AGENTS-1:0] bits);
-    return (bits != '0) && ((bits & above_any(bits)) == '0);
+    return (bits != '0) && ((bits & AGENTS'(bits_above(PREFIX_W'(bits), AGENTS))) == '0);
   endfunction
 
   function automatic logic [AGENT_W-1:0] index_of(logic [AGENTS-1:0] onehot);
@@ -238,7 +224,11 @@ module rb_snoop_engine
   logic [AGENT_W-1:0] target;
 
   assign start_masked = remaining_q & start_mask_q;
-  assign grant = (|start_masked) ? first_one(start_masked) : first_one(remaining_q);
+  assign grant = (|start_masked) ? AGENTS'(lowest_one(
+      PREFIX_W'(start_masked), AGENTS
+  )) : AGENTS'(lowest_one(
+      PREFIX_W'(remaining_q), AGENTS
+  ));
   assign target = index_of(grant);
   assign left_count = count_to_three(remaining_q);
   assign load_single = single_one(load_job.targets);
