@@ -406,3 +406,63 @@ was written for them or they were removed.
        now takes them. No fault was found in them.
      - ``done_wait_writeback``; its coverage run on seed 1 enters DONE 12
        times from the CopyBack wait and 8 times from the memory port wait
+
+Release review
+--------------
+
+Before release 1.0 we looked for checks that could not fail and for logic
+that no test reaches, and read the changes for the side-job wait bound and
+the file splits against the interface.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - ``make pnr-equiv/UNIT`` printed FAIL for a netlist that was not
+       proved and still exited 0, as did a layout run whose synthesis or
+       flow failed, so a script that reads the exit status passes them.
+     - serious
+     - Every layout and equivalence run exits non-zero on any result but a
+       pass. ``pnr`` and ``pnr-equiv`` try every unit and fail if one did.
+     - A copy of the routed ``rb_arbiter`` netlist with one AND2 cell
+       changed to OR2 was found not equivalent and the run exited 2
+   * - The fault campaign counted a unit test stopped by the wall-clock
+       limit as a kill.
+     - serious
+     - A stopped unit test records TIMEOUT, and the campaign counts that
+       row as not run, which fails it.
+     - ``make test-unit/regs TEST_TIMEOUT=3`` records TIMEOUT
+   * - Synthesis passed with a negative estimate, so a unit that missed the
+       clock by the sign-off figure of synthesis was only printed.
+     - minor
+     - ``make synth`` and ``make synth-units`` fail when an estimate is
+       below zero. The bare-netlist slack is given for information.
+     - ``make synth-units`` of the release
+   * - The first check of the skipped grant restated the grant logic, and
+       the proofs of the replay bound assumed a spacing of skip requests
+       that no simulation checked.
+     - minor
+     - ``SkipEmptiesSlot`` checks the arbiter's output after a skip,
+       ``NoSkipNoLoss`` that no other grant is lost, and ``SkipGap`` the
+       spacing that the proofs assume.
+     - Every simulation with the arbiter, ``snoop_storm`` among them
+   * - The stashing model sent a declined write stash's B after the decline
+       replay, where the slice sends it once memory has taken the write, so
+       the model did not check the order that is built.
+     - minor
+     - The model sends B when memory takes the line and checks that only
+       the replay is left. The interface now says the B is sent then.
+     - ``make model``; copies of the model that send B with the offer, or
+       decide a request before the replay, fail
+   * - The pick above the group's pointer in ``rb_io_pick`` counted zero in
+       coverage although every such pick runs it.
+     - minor
+     - The coverage build places the counter of an ``if`` arm that returns
+       from a function after the jump, so it never counts. The line is
+       excluded with that reason.
+     - ``make coverage-unit/io_port``, whose function counts show the arm
+       run 1,553 times
