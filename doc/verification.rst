@@ -865,11 +865,12 @@ What the proofs leave out:
   ``tracker_pool`` proves safe but not live.
 * ``arbiter_share`` holds the weights constant and counts new-request
   grants only, and the waiting partition must stay eligible.
-* Both arbiter proofs assume the spacing of skip requests. The slice gives
-  it because a request needs ``SNOOP_WAIT_LIMIT`` commits with tracker jobs,
-  each granted in a cycle without a hold. The snoop engine's own bound is
-  checked in simulation only (``SideWaitBounded``, and ``SkipNotMerged`` in
-  the arbiter).
+* Both arbiter proofs assume that two skip requests are at least
+  ``SNOOP_WAIT_LIMIT`` cycles without a hold apart. The slice gives that
+  spacing because the empty slot of a request frees a commit cycle within
+  ``SKIP_TO_COMMIT`` cycles, which restarts the engine's count. It is
+  checked in simulation only, by ``SkipGap`` in the arbiter, and the
+  engine's own bound by ``SideWaitBounded``.
 * Task ``replay`` of ``buffer_lists`` lets a hand-over move a list only in
   the cycle of the replay commit that takes the line over, and a gift take
   only the list of an owner with nothing in the replay queue, as the tracker
