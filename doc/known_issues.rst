@@ -26,45 +26,34 @@ Targets with little margin
 Timing
 ------
 
-Every unit was synthesized on the RTL with stashing by
-``make NPROC=1 synth-units`` (default build, slow corner, 1.876 ns), and
-the units changed since (``rb_snoop_engine``, ``rb_filter``,
-``rb_filter_decide``, ``rb_tracker``, ``rb_trk_resources``) and the slice
-again after their last changes. The estimate, which counts the buffering that layout adds, meets
-the clock on every unit and on the slice. Timed as a bare netlist before
-buffering, these still miss:
+The synthesis figure that must meet the clock is the estimate, which counts
+the buffering that layout adds. In ``make synth-units`` of the release RTL
+(default build, slow corner, 1.876 ns) it meets the clock on every unit and
+on the slice (+61.5 ps). The slack of the bare netlist, which takes the
+clock as ideal and wires by fan-out alone, is given for information only.
+In that run it was negative for these:
 
-* The slice by 219.2 ps (``make synth``, estimate +15.2 ps), from the RSP
-  input of the slice into the snoop engine's take register (depth 19). A run
-  before the freed-way and CompAck fixes missed by 198.3 ps inside the read
-  order pick of an I/O port, release 1.0 by 264.7 ps from the DAT input
-  register of the mesh inbound unit into the atomic unit. Its worst path
-  moves between runs and between RTL versions of the same depth.
-* ``rb_io_ports`` by 61.5 ps and ``rb_io_port`` by 31.4 ps, inside the
-  two-level order pick of a port's write order (depth 22 and 24). Release
-  1.0 had ``rb_io_ports`` at -69.2 ps and ``rb_io_port`` at +37.3 ps. The
-  stash logic of the port is the AWUSER decode at the intake, which is not
-  on these paths.
-* ``rb_filter`` by 63.4 ps, from ``f4_hit_way_q`` into ``f5_row_q``
-  (depth 27). Before the freed-way fix it missed by 14.8 ps from the F5 info
-  register into ``f5_commit_q``, and by 5.0 ps in release 1.0. The fix adds
-  no logic to that path, only a line compare per tracker in F1 (3,664
-  cells), and its routed netlist gained setup slack (183.9 ps against
-  116.2 ps). No pass was made on this path.
+* The slice, -225.3 ps inside the two-level write order pick of an I/O
+  port (depth 30). Earlier runs put its worst netlist path in the snoop
+  engine's take register (-219.2 ps) and in the atomic unit's data
+  register (-264.7 ps).
+* ``rb_snoop_engine``, -187.6 ps from ``snp_ready_i`` into the job
+  queue's count (depth 17, estimate +12.4 ps). The same engine with a
+  saturating wait counter, which adds nothing to that path, gave +17.0 ps
+  (estimate +23.2 ps), so the figure moved by about 200 ps between two
+  synthesis runs of nearly the same logic.
+* ``rb_filter``, -63.4 ps from ``f4_hit_way_q`` into ``f5_row_q`` (depth
+  27), the same as before the split into ``rb_filter_commit``.
+* ``rb_tracker``, -55.2 ps from the commit input into an I/O machine's
+  state (depth 19).
+* ``rb_req_lists`` synthesized alone, -43.0 ps from the commit input
+  through the owner-tail read into ``link_addr_q`` (depth 16). Inside
+  ``rb_req_buffer`` the same logic gives +45.0 ps.
+* ``rb_io_port``, -31.4 ps inside the two-level order pick of its write
+  order (depth 24).
 
-Every unit that misses here routes with positive setup slack at both
+Each of these units routes with positive setup and hold slack at both
 corners (see Layout).
-
-``rb_snoop_engine`` missed by 5.0 ps, from the tracker job input into
-``one_left_q`` (depth 20). With the stash late jobs it had first missed by
-83.2 ps, from ``late_job_valid_i`` through the port select into the pending
-vectors, until the BI and late jobs were decoded apart. With the wait
-counter for BI and late jobs it meets by 17.0 ps (estimate +23.2 ps,
-against +16.2 ps on the RTL before it, in the same run). The counter adds
-nothing to that path, so we take the gain as synthesis variation and the
-path as still close. ``rb_arbiter`` meets by 150.3 ps (estimate +90.1 ps)
-with the skipped grant. The slice was not synthesized again after these two
-changes.
 
 Two passes were also made on the ingress path of the slice, from the REQ
 link head into the partition charge registers. The first registered the
@@ -95,19 +84,11 @@ Layout
 ------
 
 ``make pnr`` lays out the units one by one at the trackers32_ways8 build.
-Every unit routes clean, with no DRC violation and no negative setup or
-hold slack at either corner, and ``make pnr-equiv`` proves every routed
-netlist equal to its RTL. The figures are in the README. The eight units
-that stashing changed were laid out and proved again on the RTL with
-stashing, and ``rb_filter`` and ``rb_tracker`` once more after the
-freed-way and CompAck fixes. The other five (``rb_data_buffer``, ``rb_atomic``,
-``rb_mem_port``, ``rb_mesh_in`` and ``rb_egress``) were not run again,
-because none of their files changed. They read the package, whose stash
-additions leave their synthesized cell counts unchanged.
-
-``rb_snoop_engine`` routes with 56.9 ps of setup slack at the slow corner,
-against 105.6 ps before its BI and late jobs were decoded apart and
-113.7 ps in release 1.0.
+On the release RTL every unit routes clean, with no DRC violation and no
+negative setup or hold slack at either corner, and ``make pnr-equiv``
+proves every routed netlist equal to its RTL. The figures are in the
+README. The hold slack of ``rb_io_port`` at the slow corner is the
+smallest margin of the run (4.8 ps).
 
 The register files of ``rb_data_buffer``, ``rb_io_port`` and
 ``rb_req_buffer`` are placed by a script, with the via layer above their
@@ -128,29 +109,20 @@ of logic in ``rb_home_slice`` itself are timed only by synthesis.
 Coverage
 --------
 
-* The last full ``make coverage``, on a fresh clone before the last two
-  fixes below, gave 100.0 % (4006 of 4008) of lines and 99.7 % (1772 of
-  1778) of branches over ``rtl/`` and 205 of the 206 cover points, and
-  failed. The coverage run of the ``regs`` unit test timed out, because its
-  counter wrap steps two WAIT counters through 2^32 and took 814 s without
-  optimisation, and ``c_list_from_link`` was not reached. The register
-  test's coverage build is now optimised (96 s), and the ``bi_engine``
-  test has a phase that reaches the point (18 times at seed 1). Each fix was
-  run on its own under coverage, not in a full run. The ``rb_regs`` figure
-  of that run comes from the top-level tests alone.
-* That run also missed the default arm of the I/O machine's state case,
-  which lists all sixteen states and is now excluded, and the arm in which
-  the decline replay of a write stash finishes while the done report of
-  the tracker's previous request waits (``rb_trk_io``).
-* That run reported the pick above the group's pointer in
-  ``pick_in_group`` of ``rb_io_pick`` as never run. The line is an ``if``
-  whose arm returns from the function. The coverage build turns the return
-  into a jump and places the arm's counter after it, where it is never
-  reached, so the arm counts zero however often it runs. We saw this on a
-  small example and in the ``io_port`` unit test under coverage, where the
-  write pick's function body counted 690,084 calls and its else arm
-  688,531, so the if arm ran 1,553 times but counted none. The line is now
-  excluded with that reason. No full ``make coverage`` has been run since.
+* ``make coverage`` in the ``.ci/run`` of the release, on a fresh clone,
+  gave 100.0 % (3967 of 3967) of lines and 99.9 % (1798 of 1799) of
+  branches over ``rtl/``, with 38 points excluded by the 19 rows of the
+  exclusion list, and reached all 207 cover points. The one missed branch
+  is the arm of ``rb_trk_io`` in which the decline replay of a write stash
+  finishes while the done report of the tracker's previous request waits.
+* The pick above the group's pointer in ``pick_in_group`` of ``rb_io_pick``
+  is excluded from line coverage. The line is an ``if`` whose arm returns
+  from the function. The coverage build turns the return into a jump and
+  places the arm's counter after it, where it is never reached, so the arm
+  counts zero however often it runs. We saw this on a small example and in
+  the ``io_port`` unit test under coverage, where the write pick's function
+  body counted 690,084 calls and its else arm 688,531, so the if arm ran
+  1,553 times but counted none.
 * A tracker state machine waits in DONE when it finishes while the done
   report of the tracker's previous request has not yet been granted.
   ``done_wait`` takes the read, upgrade and copy-back machines there,

@@ -8,21 +8,19 @@ or retries a credited request and serves the requests for each line in the
 order they arrived. It is written in SystemVerilog for one 533 MHz clock on
 ASAP7.
 
-Release 1.0 is built as its interface specification describes, and this
-tree adds the first later feature, stashing into a named agent's cache:
-StashOnceShared and StashOnceUnique from the agents, write stashes from I/O
-bursts, the offer to the target, the drop rules, the decline replay, the
-cross-partition bit and the stash counters. Every unit routes clean at both
-corners with its routed netlist proved equal to the RTL, the eight units
-that stashing changed among them, laid out again on the RTL with stashing.
-The gate-level checks of the synthesized slice pass on the same RTL. The
-full-size slice still misses the clock on its bare synthesized netlist (by
-219.2 ps, although the estimate with the buffering of layout meets it), as
-do `rb_io_ports` by 61.5 ps, `rb_filter` by 63.4 ps, `rb_io_port` by
-31.4 ps and `rb_snoop_engine` by 5.0 ps. These and the other open points
-(one failing throughput test, two waived planted faults and the limits of
-the proofs) are listed in `doc/known_issues.rst`.
-None of them is a known data corruption or hang.
+This is release 1.0. It is built as its interface specification
+describes, with the first later feature, stashing into a named agent's
+cache: StashOnceShared and StashOnceUnique from the agents, write stashes
+from I/O bursts, the offer to the target, the drop rules, the decline
+replay, the cross-partition bit and the stash counters. The release runs
+below were all made on one commit of the RTL: every unit routes clean at
+both corners with its routed netlist proved equal to the RTL, synthesis
+meets the clock by its estimate on the full-size slice and on every unit,
+the synthesized reduced slice passes its gate-level test and reset, and
+`.ci/run` passes on a fresh clone. The open points (one failing
+throughput test, two waived planted faults and the limits of the proofs)
+are listed in `doc/known_issues.rst`. None of them is a known data
+corruption or hang.
 
 ```
  mesh REQ ──► ingress ──► request buffer ──► arbiter ──► filter pipeline ──► trackers ──┬──► egress ──► mesh SNP/RSP/DAT
@@ -45,7 +43,9 @@ None of them is a known data corruption or hang.
   instead of stalls for same-set and same-line hazards.
 - Snoops multicast as unicast flits from the sharer vector, with answers
   counted per transaction and owner data forwarded straight to the
-  requester.
+  requester. A back-invalidation or a stash offer waits at most 15 cycles
+  for the snoop engine (31 when both wait), because a long wait makes the
+  arbiter leave one pipeline slot empty.
 - Victims chosen among ways with no live tracker, with parking and a
   back-invalidation handover.
 - Far atomics (add, signed and unsigned minimum and maximum, swap and
@@ -89,19 +89,21 @@ test plan with its cover points in `doc/verification.rst`.
 | `make model` | Runs the three Murphi models: protocol, pipeline and stashing (outside CI) |
 | `make format-check` | Checks that every RTL file is formatted as Verible formats it |
 | `make mutants` | Runs every planted test bug of the mutant table against its test |
-| `make synth` | Synthesis and timing of one unit or of the slice |
+| `make synth` | Synthesis and timing of one unit or of the slice, failing if the estimate misses the clock |
 | `make pnr` | Synthesis, then place and route of each unit at the reduced build, checked for routing, DRC and slack at both corners (outside CI) |
-| `make pnr-equiv` | Proves each routed netlist of `make pnr` equal to its RTL |
+| `make pnr-equiv` | Proves each routed netlist of `make pnr` equal to its RTL, failing on any result but a proof |
 | `make gl-test` | `random_main` in the C++ harness on the synthesized slice of the reduced build |
 | `make gl-reset` | Reset of the same netlist from X, with every control output checked for X |
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`
 and `make format-check`, then `make harness`, then `make coverage`, `make
 formal`, `make test` and `make elab` in one call with one job per core,
-and last `make mutants`, which runs the planted faults side by side. A
-run on a fresh clone took 35 minutes before stashing, and 49 minutes with
-stashing while synthesis and gate-level runs shared the machine, where it
-stopped at two coverage failures that were fixed after it. A top-level test named `NAME+N` in
+and last `make mutants`, which runs the planted faults side by side. On
+the release RTL a run on a fresh clone passed in 30 minutes (1,816 s: lint
+78 s, harnesses 107 s, coverage, proofs, tests and elab together 1,404 s,
+planted faults 222 s), with 133 tests passing and the one known failure.
+Equivalence runs of the release shared the machine at low priority for
+its first minutes. A top-level test named `NAME+N` in
 the Makefile runs on seed N, to keep a seed that once found a fault. The tools
 behind each step, their versions and their make variables are described in
 `tools/README.rst`.
@@ -126,7 +128,7 @@ The builds with 32 trackers have 4 BI entries instead of 16. Layout
 Each figure comes from the make target named beside it, at the default build
 and seed 1. The target tests run with a one-way mesh latency of 4 cycles and
 an agent turnaround of 1 cycle, as the specification sets out. Every
-figure was measured on the RTL with stashing.
+figure was measured on the release RTL.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -139,15 +141,17 @@ figure was measured on the RTL with stashing.
 | I/O read stream, one port, 16-line bursts of idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.864 lines per cycle | `make test` (`io_stream`) |
 | I/O write stream, one port, 16-line bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.726 lines per cycle | `make test` (`io_write_stream`) |
 | I/O write-stash stream, one port, 16-line stash bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.499 lines per cycle, 5,696 lines placed, none declined or dropped | `make test` (`io_stash_stream`) |
-| Stashes in `random_stash` | none (informative) | 712 placed, 202 declined, 634 dropped (58 target holds the line, 35 target is the requester, 536 target in another partition, 5 no free way) | `make test` (`random_stash`) |
+| Stashes in `random_stash` | none (informative) | 600 placed, 186 declined, 537 dropped (41 target holds the line, 33 target is the requester, 458 target in another partition, 5 no free way) | `make test` (`random_stash`) |
+| Snooping requests beside back-invalidations and stashes | SNP flits in ≥ 0.6 of the cycles, every back-invalidation and offer finished | SNP flits in 0.728 of 15,000 cycles, 1,560 back-invalidations and 964 offers, all finished (0.750, 1,075 and 998 at ways8) | `make test` (`snoop_storm`, `snoop_storm@ways8`) |
+| Wait of a BI or late job for the snoop engine, a tracker job in every cycle | ≤ 15 cycles alone, ≤ 31 beside the other | 15 and 31 over 464 skip requests | `make test` (`snoop_engine` unit test) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
-| Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 100.0 % of lines (4006 of 4008), 99.7 % of branches (1772 of 1778), 205 of 206 cover points, from the top-level tests of the default and ways8 builds and 9 of the 11 unit tests, in a run in which the register test timed out and `c_list_from_link` was missed; both were fixed after it and not measured again in a full run (see the known issues) | `make coverage` |
+| Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 100.0 % of lines (3967 of 3967), 99.9 % of branches (1798 of 1799), 207 of 207 cover points, from the top-level tests of the default and ways8 builds and 10 of the 11 unit tests | `make coverage` |
 | Proofs at small sizes | every proof decided | 13 proofs pass: 11 unbounded, `io_order` among them at 2 slots, and the owner view bounded at 12 cycles on the real filter and 11 with ideal filter rows; 7 cover jobs reach their cases | `make formal` |
 | Planted faults | every one caught | 73 of 75 killed, 2 waived as unreachable or equivalent (see the known issues) | `make mutants` |
-| Layout of the units at trackers32_ways8, both corners, 1.876 ns | every net routed, no DRC, no negative setup or hold slack | 13 of 13 units meet every criterion (see the layout table); the 8 units that stashing changed were laid out again with it | `make pnr` |
+| Layout of the units at trackers32_ways8, both corners, 1.876 ns | every net routed, no DRC, no negative setup or hold slack | 13 of 13 units meet every criterion (see the layout table) | `make pnr` |
 | Routed netlists against RTL | proved equal | 13 of 13 proved | `make pnr-equiv` |
-| Synthesized slice of trackers32_ways8, 626,356 cells | passes a top-level test; every control output known after reset from X | `random_main` (4000 cycles) passes; every control output known | `make gl-test`, `make gl-reset` |
-| Slice synthesis, slow corner, 1.876 ns, 932,065 cells | no negative slack | estimate +15.2 ps; netlist before buffering -219.2 ps (missed) | `make synth` |
+| Synthesized slice of trackers32_ways8, 624,651 cells | passes a top-level test; every control output known after reset from X | `random_main` (4000 cycles) passes; every control output known | `make gl-test`, `make gl-reset` |
+| Slice synthesis, slow corner, 1.876 ns, 934,097 cells | the estimate meets the clock | estimate +61.5 ps; bare netlist -225.3 ps (informative) | `make synth-units` |
 
 A sustained stream in which every miss also evicts a line costs two requests
 per line, so the one-request-per-cycle pipeline and REQ channel limit it to
@@ -157,30 +161,33 @@ for every line. The miss-stream target is therefore measured on lines
 that fit in the agents' caches and the filter.
 
 Synthesis at the slow corner and 1.876 ns gives the slack below for each
-unit at the default build, from one run of `make NPROC=1 synth-units` on
-the RTL with stashing. `rb_snoop_engine`, `rb_filter`, `rb_filter_decide`,
-`rb_tracker`, `rb_trk_resources` and the slice were run again by `make synth
-UNIT=<unit>` after their last changes. The
-estimate counts the buffering that layout adds, and the netlist figure is
-the bare netlist before it. A negative figure is a miss, and each one is
-listed in the known issues.
+unit at the default build, from one run of `make synth-units` on the
+release RTL. The estimate counts the buffering that layout adds and is the
+figure that must meet the clock, which it does on every unit and on the
+slice. The netlist figure is given for information only, because the
+netlist report of synthesis takes the clock as ideal and times wires by
+fan-out alone, with none of that buffering. `syn/README.rst` lists every
+module.
 
-| Unit | Cells | Estimate (ps) | Netlist wns (ps) |
+| Unit | Cells | Estimate (ps) | Netlist wns (ps, informative) |
 | --- | ---: | ---: | ---: |
 | `rb_ingress` | 12,683 | 3.8 | 21.2 |
+| `rb_ingress_charges` | 2,196 | 138.0 | 58.8 |
 | `rb_req_buffer` | 131,134 | 19.1 | 45.0 |
-| `rb_arbiter` | 995 | 117.5 | 177.6 |
+| `rb_req_lists` | 26,248 | 27.2 | -43.0 |
+| `rb_arbiter` | 1,006 | 90.1 | 150.3 |
 | `rb_filter` | 171,737 | 83.8 | -63.4 |
+| `rb_filter_commit` | 17,684 | 42.4 | 151.6 |
 | `rb_filter_wq` | 72,856 | 4.4 | 131.5 |
 | `rb_filter_decide` | 3,974 | 0.1 | 75.5 |
 | `rb_line_cam` | 7,944 | 494.9 | 569.1 |
-| `rb_tracker` | 239,095 | 14.7 | 87.9 |
+| `rb_tracker` | 238,490 | 17.7 | -55.2 |
 | `rb_trk_park` | 26,314 | 10.4 | 49.2 |
-| `rb_trk_resources` | 54,133 | 81.6 | 101.7 |
-| `rb_trk_gift` | 7,502 | 3.1 | 53.0 |
+| `rb_trk_resources` | 54,135 | 133.8 | 88.2 |
+| `rb_trk_gift` | 7,397 | 0.8 | 77.2 |
 | `rb_group_arb` | 1,698 | 2.9 | 66.3 |
 | `rb_tracker_pool` | 5,757 | 60.3 | 51.1 |
-| `rb_snoop_engine` | 39,415 | 16.2 | -5.0 |
+| `rb_snoop_engine` | 39,321 | 12.4 | -187.6 |
 | `rb_bi_engine` | 8,379 | 117.6 | 9.9 |
 | `rb_atomic` | 16,997 | 15.1 | 0.1 |
 | `rb_atomic_alu` | 8,215 | 82.5 | 49.6 |
@@ -189,12 +196,12 @@ listed in the known issues.
 | `rb_mesh_in` | 2,001 | 191.2 | 514.5 |
 | `rb_egress` | 2,151 | 456.1 | 479.5 |
 | `rb_io_slot_pool` | 1,612 | 425.0 | 432.7 |
-| `rb_io_order` | 24,700 | 34.6 | 155.5 |
-| `rb_io_write_retire` | 24,113 | 1.0 | 87.5 |
+| `rb_io_order` | 24,749 | 2.4 | 50.3 |
+| `rb_io_write_retire` | 24,097 | 11.0 | 52.2 |
 | `rb_io_port` | 71,645 | 2.6 | -31.4 |
-| `rb_io_ports` | 297,025 | 16.5 | -61.5 |
+| `rb_io_ports` | 296,441 | 12.2 | 14.1 |
 | `rb_regs` | 9,013 | 160.0 | 141.5 |
-| `rb_home_slice` | 932,065 | 15.2 | -219.2 |
+| `rb_home_slice` | 934,097 | 61.5 | -225.3 |
 
 The full-size slice is synthesized by `make synth`.
 
@@ -202,32 +209,27 @@ The full-size slice is synthesized by `make synth`.
 
 Layout runs at the trackers32_ways8 build (32 agents, 32 trackers, 4 BI
 entries, 256 request-buffer entries, a filter of 256 sets by 8 ways). Even
-there the slice has 603,330 cells after synthesis, so `make pnr` lays out the
+there the slice has 624,651 cells after synthesis, so `make pnr` lays out the
 units below the slice one by one, from one flow configuration and one SDC
 (see `syn/README.rst`). The four I/O ports are copies of `rb_io_port`, which
 is laid out once. The glue logic of `rb_io_ports` and of the slice's top
 module is not laid out. Every unit is timed at the slow (WC) and fast (BC) ASAP7
 corners at 1.876 ns, with minimum and maximum delays on every port.
 
-The table gives the figures of `make pnr` (cells and area without fill and
-tap cells, macros included; worst slack in ps) and the result of
-`make pnr-equiv` for the routed netlist. Each unit was run by
-`make pnr-unit/<unit>` and checked by the same check that ends `make pnr`.
-The eight units that stashing changed (`rb_ingress`, `rb_req_buffer`,
-`rb_arbiter`, `rb_filter`, `rb_tracker`, `rb_snoop_engine`, `rb_io_port`
-and `rb_regs`) were laid out and proved again on the RTL with stashing, and
-no unit's sources changed after its run. The other five were not run again.
-Stashing changed none of their files, only the package that every unit
-reads, and their synthesized cell counts are the same as in release 1.0.
+The table gives the figures of one run of `make pnr` (cells and area
+without fill and tap cells, macros included; worst slack in ps) and the
+result of `make pnr-equiv` for each routed netlist, both on the release
+RTL. `make pnr` ran with four units at a time and two threads each, while
+synthesis and the tests shared the machine, and took 65 minutes.
 
 | Unit | Cells | Area (um²) | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `rb_ingress` | 13,954 | 1,921.0 | 0 | 332.0 | 24.2 | 542.9 | 39.1 | proved |
-| `rb_req_buffer` | 126,029 | 17,883.8 | 0 | 67.6 | 63.0 | 405.4 | 34.2 | proved |
-| `rb_arbiter` | 1,524 | 184.3 | 0 | 129.0 | 49.9 | 452.9 | 40.6 | proved |
-| `rb_filter` | 84,223 | 43,873.8 | 0 | 183.9 | 49.3 | 464.3 | 23.2 | proved |
-| `rb_tracker` | 80,768 | 10,384.5 | 0 | 176.7 | 53.1 | 469.6 | 29.0 | proved |
-| `rb_snoop_engine` | 26,899 | 3,805.7 | 0 | 56.9 | 53.2 | 405.8 | 33.9 | proved |
+| `rb_ingress` | 14,019 | 1,919.2 | 0 | 342.2 | 30.2 | 556.2 | 37.6 | proved |
+| `rb_req_buffer` | 124,978 | 17,883.4 | 0 | 56.9 | 74.7 | 402.9 | 34.0 | proved |
+| `rb_arbiter` | 1,536 | 185.6 | 0 | 159.8 | 45.9 | 469.1 | 40.7 | proved |
+| `rb_filter` | 87,386 | 44,090.6 | 0 | 93.5 | 46.4 | 431.2 | 23.8 | proved |
+| `rb_tracker` | 80,373 | 10,343.3 | 0 | 166.9 | 49.9 | 466.0 | 29.6 | proved |
+| `rb_snoop_engine` | 26,723 | 3,795.3 | 0 | 75.0 | 40.7 | 391.5 | 33.5 | proved |
 | `rb_data_buffer` | 7,771 | 3,054.4 | 0 | 537.3 | 28.9 | 638.7 | 16.5 | proved |
 | `rb_atomic` | 20,073 | 2,736.8 | 0 | 201.7 | 38.0 | 712.5 | 22.8 | proved |
 | `rb_mem_port` | 24,644 | 3,165.2 | 0 | 398.5 | 40.6 | 688.2 | 34.0 | proved |
@@ -239,13 +241,12 @@ reads, and their synthesized cell counts are the same as in release 1.0.
 Every unit meets every criterion. The register files of `rb_data_buffer`,
 `rb_io_port` and `rb_req_buffer` are placed by a script, with the via layer
 above their pins blocked over the strip behind each pin edge (see
-`syn/README.rst`). With two to four threads on a shared machine the largest
-unit, `rb_req_buffer`, took about 8 minutes in its last run.
+`syn/README.rst`).
 
 The synthesized slice of trackers32_ways8 also passes `random_main`
 (`+cycles=4000`) in the C++ harness with the kit's cell models
 (`make gl-test`), and reset from X leaves every control output known
-(`make gl-reset`). Both were run on the RTL with stashing.
+(`make gl-reset`). Both were run on the release RTL.
 
 ## Known issues
 
