@@ -102,8 +102,8 @@ and last `make mutants`, which runs the planted faults side by side. On
 the release RTL a run on a fresh clone passed in 30 minutes (1,816 s: lint
 78 s, harnesses 107 s, coverage, proofs, tests and elab together 1,404 s,
 planted faults 222 s), with 133 tests passing and the one known failure.
-Equivalence runs of the release shared the machine at low priority for
-its first minutes. A top-level test named `NAME+N` in
+The last layout run and the equivalence runs of the release shared the
+machine at low priority during its first 27 minutes. A top-level test named `NAME+N` in
 the Makefile runs on seed N, to keep a seed that once found a fault. The tools
 behind each step, their versions and their make variables are described in
 `tools/README.rst`.
@@ -128,7 +128,8 @@ The builds with 32 trackers have 4 BI entries instead of 16. Layout
 Each figure comes from the make target named beside it, at the default build
 and seed 1. The target tests run with a one-way mesh latency of 4 cycles and
 an agent turnaround of 1 cycle, as the specification sets out. Every
-figure was measured on the release RTL.
+figure was measured on the release RTL, and the runs of this section all
+used one commit. Only documents changed after them.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
