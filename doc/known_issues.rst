@@ -233,6 +233,14 @@ Limits
 * Stashes dropped for a set without a free way come only from the last
   phase of ``random_stash`` (five in a run at seed 1) and from
   ``stash_full_set``. The random phases never fill a set.
+* The bound of 31 cycles for a BI or late job that waits beside a job of
+  the other kind is loose, because the wait count starts again after each
+  take. A skip can also be asked for when a free commit cycle would have
+  come anyway, which costs at most one grant in every nine cycles while
+  side jobs wait. No test measures that cost under sustained snooping.
+* The reference model of the top-level testbench cannot order an I/O write
+  against an agent request to the same line, so ``snoop_storm`` gives its
+  I/O write stashes lines of their own.
 
 Planted faults
 --------------
@@ -288,3 +296,29 @@ Limits of the proofs
   forward from F5 into F2, from F5 into F3 or from the history register
   into F2 removed, and with the owner of the F4 same-line or evicted-way
   case dropped, each first at the distance of the removed path.
+
+Code
+----
+
+* Two checks read state inside a submodule by hierarchical name:
+  ``NewHitIsNotOwned`` in ``rb_filter`` reads the F4 owner and hit of
+  ``rb_filter_commit``, and the ``rb_cover_ingress`` bind reads the charge
+  and pool counts inside ``rb_ingress_charges``. Both are left out of
+  synthesis.
+* Four ports exist for checks only: ``alloc_*_i`` of
+  ``rb_ingress_charges`` and ``list_head_o`` and ``list_tail_o`` of
+  ``rb_req_lists``. Synthesis of the parent units removes the logic behind
+  them, but the cell count of ``rb_req_lists`` synthesized alone includes
+  it.
+* The filter's row and forward types are declared in both ``rb_filter``
+  and ``rb_filter_commit``, and the ingress's width parameters in both
+  ``rb_ingress`` and ``rb_ingress_charges``, instead of once in the
+  package. ``move_valid`` and ``move_idx`` of ``rb_ingress_charges`` are
+  registers without the ``_q`` suffix.
+* The package's prefix functions work on ``PREFIX_W`` bits (128 at the
+  default build) for every caller, so the ``io_port`` unit test takes
+  about 20 to 40 % more simulation time than with the per-module copies of
+  16 bits that they replaced. Synthesis gives the same netlists.
+* The synthesis summary script fails when the estimate report holds more
+  than one module section, which an earlier form of the prefix functions
+  caused by building two schedulers of ``rb_trk_resources`` apart.
