@@ -143,8 +143,8 @@ used one commit. Only documents changed after them.
 | I/O write stream, one port, 16-line bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.726 lines per cycle | `make test` (`io_write_stream`) |
 | I/O write-stash stream, one port, 16-line stash bursts of whole idle lines, 16 bursts open, 120-cycle memory | none (informative) | 0.499 lines per cycle, 5,696 lines placed, none declined or dropped | `make test` (`io_stash_stream`) |
 | Stashes in `random_stash` | none (informative) | 600 placed, 186 declined, 537 dropped (41 target holds the line, 33 target is the requester, 458 target in another partition, 5 no free way) | `make test` (`random_stash`) |
-| Snooping requests beside back-invalidations and stashes | SNP flits in ≥ 0.6 of the cycles, every back-invalidation and offer finished | SNP flits in 0.728 of 15,000 cycles, 1,560 back-invalidations and 964 offers, all finished (0.750, 1,075 and 998 at ways8) | `make test` (`snoop_storm`, `snoop_storm@ways8`) |
-| Wait of a BI or late job for the snoop engine, a tracker job in every cycle | ≤ 15 cycles alone, ≤ 31 beside the other | 15 and 31 over 464 skip requests | `make test` (`snoop_engine` unit test) |
+| Snooping requests beside back-invalidations and stashes | none (the test's own checks: SNP flits in ≥ 0.6 of the cycles, every back-invalidation and offer finished) | SNP flits in 0.728 of 15,000 cycles, 1,560 back-invalidations and 964 offers, all finished (0.750, 1,075 and 998 at ways8) | `make test` (`snoop_storm`, `snoop_storm@ways8`) |
+| Wait of a BI or late job for the snoop engine, a tracker job in every cycle | the interface's bound: ≤ 15 cycles alone, ≤ 31 beside the other | 15 and 31 over 464 skip requests | `make test` (`snoop_engine` unit test) |
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
 | Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 100.0 % of lines (3967 of 3967), 99.9 % of branches (1798 of 1799), 207 of 207 cover points, from the top-level tests of the default and ways8 builds and 10 of the 11 unit tests | `make coverage` |
 | Proofs at small sizes | every proof decided | 13 proofs pass: 11 unbounded, `io_order` among them at 2 slots, and the owner view bounded at 12 cycles on the real filter and 11 with ideal filter rows; 7 cover jobs reach their cases | `make formal` |
