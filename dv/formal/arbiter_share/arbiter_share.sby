@@ -12,3 +12,4 @@ prep -top formal_arbiter_share
 [files]
 rtl
 dv/formal/arbiter_share/formal_arbiter_share.sv
+dv/formal/include/skip_spacing.svh

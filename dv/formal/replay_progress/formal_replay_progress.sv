@@ -195,32 +195,11 @@ module formal_replay_progress
     end
   end
 
-  // SKIP REQUESTS
-  // The snoop engine asks for a skipped grant only after SNOOP_WAIT_LIMIT
-  // commits with a tracker job, each granted in a cycle without a hold, so at
-  // least that many such cycles lie between two requests.
-  localparam int GAP_W = $clog2(SNOOP_WAIT_LIMIT + 1);
+  `include "skip_spacing.svh"
 
-  logic [GAP_W-1:0] since_skip_q;  // cycles without a hold since the last request
-  logic             skip_taken;
+  logic skip_taken;
 
   assign skip_taken = u_arbiter.skip_q && !hold_i;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      since_skip_q <= GAP_W'(SNOOP_WAIT_LIMIT);
-    end else if (skip_grant_i) begin
-      since_skip_q <= '0;
-    end else if (!hold_i && (since_skip_q != GAP_W'(SNOOP_WAIT_LIMIT))) begin
-      since_skip_q <= since_skip_q + 1'b1;
-    end
-  end
-
-  always_comb begin
-    if (!rst_ni || (since_skip_q != GAP_W'(SNOOP_WAIT_LIMIT))) begin
-      assume (!skip_grant_i);
-    end
-  end
 
   // WAIT OF THE WATCHED OWNER
   // Cycles from its offer to its grant at A0, leaving out cycles in which
@@ -300,12 +279,8 @@ module formal_replay_progress
     if (rst_ni) begin
       assert (wait_q < WAIT_W'(BOUND));
 
-      // A pending skip came from a request in a held cycle, and a request
-      // follows at least SNOOP_WAIT_LIMIT - 1 counted cycles after the last
-      // skip of the wait.
-      if (u_arbiter.skip_q) begin
-        assert (since_skip_q == '0);
-      end
+      // A request follows at least SNOOP_WAIT_LIMIT - 1 counted cycles after
+      // the last skip of the wait.
       if (skipped_q != '0) begin
         assert ((16'(skipped_q) - 16'd1) * 16'(SNOOP_WAIT_LIMIT) + 16'(skip_gap_q) < 16'(wait_q));
         if (u_arbiter.skip_q) begin

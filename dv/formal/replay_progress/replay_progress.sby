@@ -12,3 +12,4 @@ prep -top formal_replay_progress
 [files]
 rtl
 dv/formal/replay_progress/formal_replay_progress.sv
+dv/formal/include/skip_spacing.svh
