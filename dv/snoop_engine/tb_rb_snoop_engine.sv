@@ -367,6 +367,34 @@ module tb_rb_snoop_engine;
     answers.push_back(answer);
   endtask
 
+  function automatic rb_rsp_flit_t snoop_response(int agent, int htid);
+    rb_rsp_flit_t flit = '0;
+    flit.opcode = RSP_SNP_RESP;
+    flit.agent  = AGENT_W'(agent);
+    flit.htid   = HTID_W'(htid);
+    return flit;
+  endfunction
+
+  function automatic rb_dat_hdr_t dirty_data(int agent, int htid);
+    return '{
+        opcode: DAT_SNP_RESP_DATA,
+        agent: AGENT_W'(agent),
+        htid: HTID_W'(htid),
+        txn_id: '0,
+        state: ST_I,
+        dirty: 1'b1,
+        poison: 1'b0
+    };
+  endfunction
+
+  // First answer on one lane that is due by the given cycle, or -1
+  function automatic int due_answer(bit is_dat, int by);
+    foreach (answers[i]) begin
+      if (answers[i].is_dat == is_dat && answers[i].due <= by) return i;
+    end
+    return -1;
+  endfunction
+
   function automatic void forget_answers(int htid);
     for (int i = answers.size() - 1; i >= 0; i--) begin
       if ((answers[i].is_dat ? int'(answers[i].hdr.htid) : int'(answers[i].rsp.htid)) == htid) begin
@@ -543,6 +571,7 @@ module tb_rb_snoop_engine;
   // Inputs change at the falling edge; a BI job stays until it is taken.
   task automatic drive();
     int htid;
+    int due;
     rsp_ev_valid = rsp_next_valid;
     rsp_ev = rsp_next;
     rsp_bad_kind = next_bad_kind;
@@ -631,30 +660,23 @@ module tb_rb_snoop_engine;
         end
       end
       if (!rsp_next_valid) begin
-        foreach (answers[i]) begin
-          if (!answers[i].is_dat && answers[i].due <= cycle) begin
-            rsp_next_valid = 1'b1;
-            rsp_next       = answers[i].rsp;
-            answers.delete(i);
-            break;
-          end
+        due = due_answer(1'b0, cycle);
+        if (due >= 0) begin
+          rsp_next_valid = 1'b1;
+          rsp_next       = answers[due].rsp;
+          answers.delete(due);
         end
       end
       // a SnpResp from the same agent joins a data header in one cycle
       if (!rsp_next_valid && $urandom_range(99) < 5) begin
-        foreach (answers[i]) begin
-          if (answers[i].is_dat && answers[i].due <= cycle + 1) begin
-            next_collision_dat_valid = 1'b1;
-            next_collision_dat       = answers[i].hdr;
-            answers.delete(i);
-            rsp_next_valid  = 1'b1;
-            rsp_next        = '0;
-            rsp_next.opcode = RSP_SNP_RESP;
-            rsp_next.agent  = next_collision_dat.agent;
-            rsp_next.htid   = next_collision_dat.htid;
-            next_collision  = 1'b1;
-            break;
-          end
+        due = due_answer(1'b1, cycle + 1);
+        if (due >= 0) begin
+          next_collision_dat_valid = 1'b1;
+          next_collision_dat       = answers[due].hdr;
+          answers.delete(due);
+          rsp_next_valid = 1'b1;
+          rsp_next       = snoop_response(next_collision_dat.agent, next_collision_dat.htid);
+          next_collision = 1'b1;
         end
       end
     end
@@ -674,15 +696,7 @@ module tb_rb_snoop_engine;
           ) < 5) begin
         // the same agent answers twice in one cycle
         dat_hdr_valid = 1'b1;
-        dat_hdr = '{
-            opcode: DAT_SNP_RESP_DATA,
-            agent: rsp_ev.agent,
-            htid: rsp_ev.htid,
-            txn_id: '0,
-            state: ST_I,
-            dirty: 1'b1,
-            poison: 1'b0
-        };
+        dat_hdr       = dirty_data(rsp_ev.agent, rsp_ev.htid);
         rsp_collision = 1'b1;
       end else if ($urandom_range(99) < bad_pct) begin
         int kind = $urandom_range(5);
@@ -692,13 +706,11 @@ module tb_rb_snoop_engine;
         end
       end
       if (!dat_hdr_valid) begin
-        foreach (answers[i]) begin
-          if (answers[i].is_dat && answers[i].due <= cycle) begin
-            dat_hdr_valid = 1'b1;
-            dat_hdr       = answers[i].hdr;
-            answers.delete(i);
-            break;
-          end
+        due = due_answer(1'b1, cycle);
+        if (due >= 0) begin
+          dat_hdr_valid = 1'b1;
+          dat_hdr       = answers[due].hdr;
+          answers.delete(due);
         end
       end
     end
@@ -730,54 +742,53 @@ module tb_rb_snoop_engine;
   // A side job is taken within SIDE_BOUND cycles of its valid rising, or
   // within SIDE_BOUND_BOTH cycles if a job on the other side port waited
   // beside it, because the two take turns.
+  task automatic check_side_wait(input string port, input bit valid, input bit taken,
+                                 input bit was_waiting, input bit other_valid, input int htid,
+                                 inout int age, inout bit beside, inout bit over,
+                                 inout int longest[2], inout int bound_count);
+    int limit;
+    if (valid) begin
+      if (!was_waiting) begin
+        age    = 0;
+        beside = 1'b0;
+        over   = 1'b0;
+      end
+      if (other_valid) beside = 1'b1;
+      limit = beside ? SIDE_BOUND_BOTH : SIDE_BOUND;
+      if (age > limit && !over) begin
+        fail($sformatf("%s job on HTID %0d waited %0d cycles, bound %0d", port, htid, age, limit));
+        over = 1'b1;
+      end
+      if (taken) begin
+        if (age > longest[beside]) longest[beside] = age;
+        if (age >= SNOOP_WAIT_LIMIT) bound_count++;
+      end else begin
+        age++;
+      end
+    end
+  endtask
+
   task automatic check_side_waits();
     bit bi_in;
     bit late_in;
-    int limit;
     bi_in   = bi_job_valid && bi_job_ready && !job_valid;
     late_in = late_job_valid && late_job_ready && !job_valid;
-    if (bi_job_valid) begin
-      if (!bi_was_waiting) begin
-        bi_age    = 0;
-        bi_beside = 1'b0;
-        bi_over   = 1'b0;
-      end
-      if (late_job_valid) bi_beside = 1'b1;
-      limit = bi_beside ? SIDE_BOUND_BOTH : SIDE_BOUND;
-      if (bi_age > limit && !bi_over) begin
-        fail($sformatf("BI job on HTID %0d waited %0d cycles, bound %0d", bi_job.htid, bi_age,
-                       limit));
-        bi_over = 1'b1;
-      end
-      if (bi_in) begin
-        if (bi_age > bi_wait_max[bi_beside]) bi_wait_max[bi_beside] = bi_age;
-        if (bi_age >= SNOOP_WAIT_LIMIT) bound_waits[0]++;
-      end else begin
-        bi_age++;
-      end
-    end
-    if (late_job_valid) begin
-      if (!late_was_waiting) begin
-        late_age    = 0;
-        late_beside = 1'b0;
-        late_over   = 1'b0;
-      end
-      if (bi_job_valid) late_beside = 1'b1;
-      limit = late_beside ? SIDE_BOUND_BOTH : SIDE_BOUND;
-      if (late_age > limit && !late_over) begin
-        fail($sformatf("late job on HTID %0d waited %0d cycles, bound %0d", late_job.htid,
-                       late_age, limit));
-        late_over = 1'b1;
-      end
-      if (late_in) begin
-        if (late_age > late_wait_max[late_beside]) late_wait_max[late_beside] = late_age;
-        if (late_age >= SNOOP_WAIT_LIMIT) bound_waits[1]++;
-      end else begin
-        late_age++;
-      end
-    end
+    check_side_wait("BI", bi_job_valid, bi_in, bi_was_waiting, late_job_valid, int'(bi_job.htid),
+                    bi_age, bi_beside, bi_over, bi_wait_max, bound_waits[0]);
+    check_side_wait("late", late_job_valid, late_in, late_was_waiting, bi_job_valid,
+                    int'(late_job.htid), late_age, late_beside, late_over, late_wait_max,
+                    bound_waits[1]);
     bi_was_waiting   = bi_job_valid && !bi_in;
     late_was_waiting = late_job_valid && !late_in;
+  endtask
+
+  // A side job left untaken in a cycle without a tracker job may wait one
+  // more cycle at most, for its turn beside the other side port.
+  task automatic check_free_cycle(input string port, input bit valid, input bit ready,
+                                  inout int waited);
+    if (valid && !job_valid && !ready) waited++;
+    else waited = 0;
+    if (waited > 1) fail($sformatf("%s job left waiting with no tracker job", port));
   endtask
 
   // CHECK AND UPDATE
@@ -819,12 +830,8 @@ module tb_rb_snoop_engine;
     pipe_skip = skip_grant;
     if (skip_grant) skip_requests++;
     check_side_waits();
-    if (bi_job_valid && !job_valid && !bi_job_ready) bi_wait++;
-    else bi_wait = 0;
-    if (bi_wait > 1) fail("BI job left waiting with no tracker job");
-    if (late_job_valid && !job_valid && !late_job_ready) late_wait++;
-    else late_wait = 0;
-    if (late_wait > 1) fail("late job left waiting with no tracker job");
+    check_free_cycle("BI", bi_job_valid, bi_job_ready, bi_wait);
+    check_free_cycle("late", late_job_valid, late_job_ready, late_wait);
 
     // answers
     expect_rsp = expect_rsp_take();
@@ -1099,6 +1106,27 @@ module tb_rb_snoop_engine;
     if (live != '0 || job_queue.size() != 0) fail("jobs still open after the drain");
   endtask
 
+  // KNOB SETTINGS
+  task automatic default_knobs();
+    single_only = 1'b0;
+    bad_pct     = 8;
+    bi_pct      = 10;
+    late_pct    = 10;
+    job_pct     = 40;
+    max_latency = 20;
+    max_targets = AGENTS;
+  endtask
+
+  // Single-target tracker jobs in every free slot, answered quickly
+  task automatic stream_knobs();
+    drain();
+    single_only = 1'b1;
+    bad_pct     = 0;
+    job_pct     = 100;
+    ready_pct   = 100;
+    max_latency = 6;
+  endtask
+
   // DIRECTED TESTS
   // An idle engine sends a job's first flit in the next cycle.
   int latency_max = 0;
@@ -1131,47 +1159,36 @@ module tb_rb_snoop_engine;
     jobs_on    = 1'b1;
   endtask
 
+  // A SnpUnique to one agent, sent from an idle engine
+  task automatic force_snoop_unique(int htid, int agent);
+    forced_job            = make_job(htid, 1'b0);
+    forced_job.op         = SNP_UNIQUE;
+    forced_job.data_valid = 1'b0;
+    forced_job.targets    = AGENTS'(1) << agent;
+    forced_job_valid      = 1'b1;
+    tick();
+  endtask
+
   // An RSP answer and a data event close two HTIDs in one cycle.
   task automatic test_two_done();
     int earlier = double_dones;
     int first;
     int second;
     drain();
-    answers_on            = 1'b0;
-    jobs_on               = 1'b0;
-    first                 = free_htid(0, TRACKERS - 1, -1);
-    forced_job            = make_job(first, 1'b0);
-    forced_job.op         = SNP_UNIQUE;
-    forced_job.data_valid = 1'b0;
-    forced_job.targets    = AGENTS'(1) << 3;
-    forced_job_valid      = 1'b1;
-    tick();
+    answers_on = 1'b0;
+    jobs_on    = 1'b0;
+    first      = free_htid(0, TRACKERS - 1, -1);
+    force_snoop_unique(first, 3);
     second = free_htid(0, TRACKERS - 1, first);
-    forced_job = make_job(second, 1'b0);
-    forced_job.op = SNP_UNIQUE;
-    forced_job.data_valid = 1'b0;
-    forced_job.targets = AGENTS'(1) << 5;
-    forced_job_valid = 1'b1;
-    tick();
+    force_snoop_unique(second, 5);
     while (job_queue.size() != 0) tick();
     forget_answers(first);
     forget_answers(second);
     // data header for the second, then its event beside the SnpResp of the
     // first, which is drawn a cycle ahead of its arrival
-    forced_dat = '{
-        opcode: DAT_SNP_RESP_DATA,
-        agent: AGENT_W'(5),
-        htid: HTID_W'(second),
-        txn_id: '0,
-        state: ST_I,
-        dirty: 1'b1,
-        poison: 1'b0
-    };
+    forced_dat       = dirty_data(5, second);
     forced_dat_valid = 1'b1;
-    forced_rsp = '0;
-    forced_rsp.opcode = RSP_SNP_RESP;
-    forced_rsp.agent = AGENT_W'(3);
-    forced_rsp.htid = HTID_W'(first);
+    forced_rsp       = snoop_response(3, first);
     forced_rsp_valid = 1'b1;
     tick();
     tick();
@@ -1230,10 +1247,7 @@ module tb_rb_snoop_engine;
       end
       if (waited >= 200) fail("the offer after a snoop of every agent was not sent");
       forget_answers(htid);
-      forced_rsp               = '0;
-      forced_rsp.opcode        = RSP_SNP_RESP;
-      forced_rsp.agent         = AGENT_W'(target);
-      forced_rsp.htid          = HTID_W'(htid);
+      forced_rsp               = snoop_response(target, htid);
       forced_rsp.state         = ST_I;
       forced_rsp.shared_credit = trial[0];  // stash_accept
       forced_rsp.txn_id        = trial[0] ? TXN_W'($urandom) : '0;
@@ -1260,14 +1274,9 @@ module tb_rb_snoop_engine;
     int flits_before;
     int jobs_before;
     int window = 3000;
-    drain();
-    single_only = 1'b1;
-    bad_pct     = 0;
-    bi_pct      = 0;
-    late_pct    = 0;
-    job_pct     = 100;
-    ready_pct   = 100;
-    max_latency = 6;
+    stream_knobs();
+    bi_pct   = 0;
+    late_pct = 0;
     run(50);
     flits_before = flits;
     jobs_before  = jobs_taken;
@@ -1277,12 +1286,7 @@ module tb_rb_snoop_engine;
     if (flits - flits_before != window) begin
       fail($sformatf("stream sent %0d flits in %0d cycles", flits - flits_before, window));
     end
-    single_only = 1'b0;
-    bad_pct     = 8;
-    bi_pct      = 10;
-    late_pct    = 10;
-    job_pct     = 40;
-    max_latency = 20;
+    default_knobs();
   endtask
 
   // A tracker job in every full slot while BI and late jobs wait, first one
@@ -1292,12 +1296,7 @@ module tb_rb_snoop_engine;
     int requests_before;
     int bi_before;
     int late_before;
-    drain();
-    single_only     = 1'b1;
-    bad_pct         = 0;
-    job_pct         = 100;
-    ready_pct       = 100;
-    max_latency     = 6;
+    stream_knobs();
     slot_check      = 1'b1;
     requests_before = skip_requests;
     bi_before       = bi_taken;
@@ -1326,12 +1325,7 @@ module tb_rb_snoop_engine;
       fail($sformatf("only %0d BI and %0d late jobs waited out the limit", bound_waits[0],
                      bound_waits[1]));
     end
-    single_only = 1'b0;
-    bad_pct     = 8;
-    bi_pct      = 10;
-    late_pct    = 10;
-    job_pct     = 40;
-    max_latency = 20;
+    default_knobs();
   endtask
 
   // MAIN
@@ -1368,9 +1362,7 @@ module tb_rb_snoop_engine;
         job_pct     = 70;
         max_latency = 4;
         run(10000);
-        max_targets = AGENTS;
-        job_pct     = 40;
-        max_latency = 20;
+        default_knobs();
         test_stream();
         test_side_wait();
         ready_pct = 60;
@@ -1383,12 +1375,8 @@ module tb_rb_snoop_engine;
         ready_pct   = 100;
         max_targets = 2;
         run(3000);
-        ready_pct   = 60;
-        max_targets = AGENTS;
-        job_pct     = 40;
-        bi_pct      = 10;
-        late_pct    = 10;
-        max_latency = 20;
+        ready_pct = 60;
+        default_knobs();
         run(2000);
         drain();
         jobs_on = 1'b0;
