@@ -5,17 +5,19 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/table.tsv
 seed=riverbank
 since=
+match=
 
 while [[ $# -gt 0 && $1 == --* ]]; do
   case $1 in
     --table) table=$2; shift 2 ;;
     --seed) seed=$2; shift 2 ;;
     --since) since=$2; shift 2 ;;
+    --match) match=$2; shift 2 ;;
     *) echo "draw.sh: unknown option $1" >&2; exit 2 ;;
   esac
 done
 if [[ $# -ne 3 ]]; then
-  echo "usage: draw.sh [--table FILE] [--seed WORD] [--since COMMIT] UNIT COUNT TEST" >&2
+  echo "usage: draw.sh [--table FILE] [--seed WORD] [--since COMMIT] [--match PATTERN] UNIT COUNT TEST" >&2
   exit 2
 fi
 unit=$1
@@ -142,6 +144,18 @@ if [[ -n $since ]]; then
   awk -F '\t' 'NR == FNR { changed[$1 "\t" $2] = 1; next } ($1 "\t" $2) in changed' \
     "$work/changed" "$work/lines" > "$work/lines.changed"
   mv "$work/lines.changed" "$work/lines"
+fi
+
+# With --match, only lines whose text matches that extended regular
+# expression are drawn.
+if [[ -n $match ]]; then
+  while IFS=$'\t' read -r file line class; do
+    text=$(sed -n "${line}p" "$file")
+    if [[ $text =~ $match ]]; then
+      printf '%s\t%s\t%s\n' "$file" "$line" "$class"
+    fi
+  done < "$work/lines" > "$work/lines.matched"
+  mv "$work/lines.matched" "$work/lines"
 fi
 
 # Keep lines that are not in the table yet and that some operator changes.
