@@ -912,7 +912,7 @@ module tb_rb_req_side;
       handoff_valid <= 1'b0;
       retry_valid   <= 1'b0;
       can_reserve   <= 1'b0;
-      hold          <= 1'b0;
+      hold          <= 1'b1;  // the filter holds from reset
       skip_grant    <= 1'b0;
       skip_owed     <= 1'b0;
       skip_gap      <= 0;
@@ -1947,6 +1947,37 @@ module tb_rb_req_side;
     drain_and_check("reset", 20000);
   endtask
 
+  // The sweep after reset holds the pipeline throughout, and here the hold
+  // lasts until requests have queued behind it. No skip has been asked for
+  // since the reset, so the first cycle without a hold must grant.
+  task automatic test_hold_from_reset();
+    int waited = 0;
+    int granted_before;
+    start_test("requests behind the hold of the sweep");
+    hold_force = 1;
+    apply_reset(3);
+    default_registers();
+    for (int a = 0; a < 4; a++) add_agent_job(a, random_line(0), REQ_READ_SHARED);
+    finish_sweep();
+    arrivals_at_start = arrival_count;
+    while (queue_nonempty == '0 && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (queue_nonempty == '0) fail("no request queued behind the hold after reset");
+    repeat (4) @(negedge clk);
+    granted_before = new_grants;
+    count_grants   = 1;
+    hold_force     = 0;
+    @(negedge clk);
+    @(negedge clk);
+    if (hold || new_grants == granted_before) begin
+      fail("no grant in the first cycle without a hold after reset");
+    end
+    count_grants = 0;
+    drain_and_check("hold from reset", 20000);
+  endtask
+
   task automatic test_caps_and_remap();
     int moved;
     int before_from;
@@ -2282,6 +2313,7 @@ module tb_rb_req_side;
     test_handover_move();
     test_victim_move();
     test_reset_mid_traffic();
+    test_hold_from_reset();
     test_link_at_move();
     test_moves_ahead();
 

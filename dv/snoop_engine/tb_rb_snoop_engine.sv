@@ -183,6 +183,7 @@ module tb_rb_snoop_engine;
   bit bi_over = 1'b0;  // its bound has been reported
   bit late_over = 1'b0;
   bit slot_check = 1'b0;  // every full slot must carry a tracker job
+  int side_count = 0;  // cycles in a row with a side job waiting untaken
 
   // COUNTS
   int cycle = 0;
@@ -773,6 +774,15 @@ module tb_rb_snoop_engine;
     bit late_in;
     bi_in   = bi_job_valid && bi_job_ready && !job_valid;
     late_in = late_job_valid && late_job_ready && !job_valid;
+
+    // skip request, raised when side jobs have waited SNOOP_WAIT_LIMIT cycles
+    if (skip_grant !== (side_count == SNOOP_WAIT_LIMIT)) begin
+      fail($sformatf("skip_grant %b after %0d cycles with a side job waiting untaken", skip_grant,
+                     side_count));
+    end
+    if ((bi_job_valid || late_job_valid) && !bi_in && !late_in) side_count++;
+    else side_count = 0;
+
     check_side_wait("BI", bi_job_valid, bi_in, bi_was_waiting, late_job_valid, int'(bi_job.htid),
                     bi_age, bi_beside, bi_over, bi_wait_max, bound_waits[0]);
     check_side_wait("late", late_job_valid, late_in, late_was_waiting, bi_job_valid,
@@ -1078,6 +1088,7 @@ module tb_rb_snoop_engine;
     pipe_f5          = 1'b1;
     bi_was_waiting   = 1'b0;
     late_was_waiting = 1'b0;
+    side_count       = 0;
     repeat (cycles) begin
       #0.5;
       evaluate();
