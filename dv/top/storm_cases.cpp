@@ -86,6 +86,37 @@ class Hooks {
 
 bool bi_htid(unsigned htid) { return htid >= unsigned(TRACKERS); }
 
+uint64_t random_tag(Random& random) { return random.next() & ((1ULL << (LINE_W - SET_W)) - 1); }
+
+template <class T>
+const T& pick(Random& random, const std::vector<T>& items) {
+  return items[size_t(random.range(0, long(items.size()) - 1))];
+}
+
+bool is_read(ReqOp op) { return op == ReqOp::READ_SHARED || op == ReqOp::READ_UNIQUE; }
+
+// Reads at full rate, with no upgrade, writeback or eviction
+AgentConfig reader_config(int weight_read_shared, int weight_read_unique) {
+  AgentConfig config;
+  config.request_rate = 1.0;
+  config.queue_limit = 16;
+  config.weight_read_shared = weight_read_shared;
+  config.weight_read_unique = weight_read_unique;
+  config.weight_clean_unique = 0;
+  config.weight_write_back = 0;
+  config.weight_evict = 0;
+  return config;
+}
+
+void make_stash_target(Agent* agent, int stash_room, double release_rate) {
+  agent->lines.clear();
+  agent->config = AgentConfig();
+  agent->config.decline_rate = 0.1;
+  agent->config.stash_room = stash_room;
+  agent->config.stash_release_rate = release_rate;
+  agent->offer_policy = OfferPolicy::RANDOM;
+}
+
 uint64_t partial_strobe(Random& random) {
   uint64_t strobe = random.next();
   if (strobe == 0 || strobe == ~0ULL) strobe = 0x0f0f0f0f0f0f0f0fULL;
@@ -137,8 +168,7 @@ bool snoop_storm(Testbench& bench, const Options& options) {
   std::set<uint64_t> used;
   auto new_line = [&](unsigned set) {
     for (;;) {
-      uint64_t tag = random.next() & ((1ULL << (LINE_W - SET_W)) - 1);
-      uint64_t line = (tag << SET_W) | set;
+      uint64_t line = (random_tag(random) << SET_W) | set;
       if (used.insert(line).second) return line;
     }
   };
@@ -146,8 +176,7 @@ bool snoop_storm(Testbench& bench, const Options& options) {
   for (int k = 0; k < GRANULES + IO_GRANULES; k++) {
     uint64_t block = uint64_t(1 + k % (SET_BLOCKS - 1));
     for (;;) {
-      uint64_t high = random.next() & ((1ULL << (LINE_W - SET_W)) - 1);
-      uint64_t granule = high * uint64_t(SET_BLOCKS) + block;
+      uint64_t granule = random_tag(random) * uint64_t(SET_BLOCKS) + block;
       if (std::find(granules.begin(), granules.end(), granule) != granules.end()) continue;
       granules.push_back(granule);
       break;
@@ -163,15 +192,8 @@ bool snoop_storm(Testbench& bench, const Options& options) {
   // Readers
   for (Agent* agent : roles.readers) {
     agent->lines = pool;
-    agent->config = AgentConfig();
-    agent->config.request_rate = 1.0;
-    agent->config.queue_limit = 16;
+    agent->config = reader_config(2, 4);
     agent->config.store_rate = 0.05;
-    agent->config.weight_read_shared = 2;
-    agent->config.weight_read_unique = 4;
-    agent->config.weight_clean_unique = 0;
-    agent->config.weight_write_back = 0;
-    agent->config.weight_evict = 0;
   }
 
   // Fillers hold only clean lines and never give one back, so a way frees only by a victim
@@ -179,14 +201,7 @@ bool snoop_storm(Testbench& bench, const Options& options) {
     agent->lines.clear();
     for (unsigned set : fill_sets)
       for (int i = 0; i < std::max(1, FILTER_WAYS / 2); i++) agent->lines.push_back(new_line(set));
-    agent->config = AgentConfig();
-    agent->config.request_rate = 1.0;
-    agent->config.queue_limit = 16;
-    agent->config.weight_read_shared = 1;
-    agent->config.weight_read_unique = 1;
-    agent->config.weight_clean_unique = 0;
-    agent->config.weight_write_back = 0;
-    agent->config.weight_evict = 0;
+    agent->config = reader_config(1, 1);
   }
 
   // Stashers send only what the feeder queues, and targets only give stashed lines back
@@ -194,22 +209,8 @@ bool snoop_storm(Testbench& bench, const Options& options) {
     agent->lines.clear();
     agent->config = AgentConfig();
   }
-  for (Agent* agent : roles.targets) {
-    agent->lines.clear();
-    agent->config = AgentConfig();
-    agent->config.decline_rate = 0.1;
-    agent->config.stash_room = 64;
-    agent->config.stash_release_rate = 0.05;
-    agent->offer_policy = OfferPolicy::RANDOM;
-  }
-  for (Agent* agent : roles.io_targets) {
-    agent->lines.clear();
-    agent->config = AgentConfig();
-    agent->config.decline_rate = 0.1;
-    agent->config.stash_room = IO_GRANULES * GRANULE_LINES;
-    agent->config.stash_release_rate = 0;
-    agent->offer_policy = OfferPolicy::RANDOM;
-  }
+  for (Agent* agent : roles.targets) make_stash_target(agent, 64, 0.05);
+  for (Agent* agent : roles.io_targets) make_stash_target(agent, IO_GRANULES * GRANULE_LINES, 0);
 
   // PORT WATCH
   Figures figures;
@@ -253,11 +254,9 @@ bool snoop_storm(Testbench& bench, const Options& options) {
     if (!counting) return;
     figures.requests++;
     Agent* agent = bench.agents[size_t(meta.src)];
-    if (fillers.count(agent) && (flit.opcode == ReqOp::READ_SHARED || flit.opcode == ReqOp::READ_UNIQUE))
-      figures.fill_requests++;
+    if (fillers.count(agent) && is_read(flit.opcode)) figures.fill_requests++;
     if (is_stash_once(flit.opcode)) figures.stash_requests++;
-    if (!fillers.count(agent) && (flit.opcode == ReqOp::READ_SHARED || flit.opcode == ReqOp::READ_UNIQUE))
-      reads.push_back(meta.request);
+    if (!fillers.count(agent) && is_read(flit.opcode)) reads.push_back(meta.request);
   };
   bench.on_rsp_in = [&](const RspFlit& flit, const Meta& meta) {
     if (!counting) return;
@@ -305,9 +304,9 @@ bool snoop_storm(Testbench& bench, const Options& options) {
   auto feed_stashes = [&] {
     std::set<uint64_t> busy = lines_busy();
     for (int tries = 0; tries < 8 && fed.size() < STASHES_OPEN; tries++) {
-      uint64_t line = pool[size_t(random.range(0, long(pool.size()) - 1))];
+      uint64_t line = pick(random, pool);
       Agent* stasher = roles.stashers[next_stasher % roles.stashers.size()];
-      Agent* target = roles.targets[size_t(random.range(0, long(roles.targets.size()) - 1))];
+      Agent* target = pick(random, roles.targets);
       if (busy.count(line) || stasher->busy(line) || reference.stash_active(line)) continue;
       if (target->state(line) != Moesi::I || target->busy(line) || target->stash_open(line)) continue;
       FedStash stash;
@@ -328,7 +327,7 @@ bool snoop_storm(Testbench& bench, const Options& options) {
       if (port->busy() >= PORT_BURSTS || !random.chance(0.1)) continue;
       std::set<uint64_t> busy = lines_busy();
       int count = int(random.range(1, BURST_LINES_MAX));
-      uint64_t granule = io_granules[size_t(random.range(0, long(io_granules.size()) - 1))];
+      uint64_t granule = pick(random, io_granules);
       uint64_t first = granule * GRANULE_LINES + uint64_t(random.range(0, GRANULE_LINES - count));
       bool free = true;
       for (int i = 0; i < count; i++) {
@@ -345,7 +344,7 @@ bool snoop_storm(Testbench& bench, const Options& options) {
       burst.size = 6;
       burst.burst = AXI_INCR;
       burst.stash = true;
-      burst.target = unsigned(roles.io_targets[size_t(random.range(0, long(roles.io_targets.size()) - 1))]->id());
+      burst.target = unsigned(pick(random, roles.io_targets)->id());
       bool partial = random.chance(0.3);
       for (int beat = 0; beat < count; beat++) {
         LineData data;
@@ -427,6 +426,9 @@ bool snoop_storm(Testbench& bench, const Options& options) {
 
   // FIGURES
   const double share = double(figures.snoop_cycles) / double(window);
+  const uint64_t bi_floor = window / CYCLES_PER_BI;
+  const uint64_t offer_floor = window / CYCLES_PER_OFFER;
+  const uint64_t placed_floor = window / CYCLES_PER_PLACED;
   printf("snoop storm: cycles %llu to %llu, %ld requests taken (%.3f per cycle), %ld completed, %ld RSP flits in "
          "(%.3f per cycle)\n",
          (unsigned long long)start, (unsigned long long)bench.now(), figures.requests,
@@ -437,11 +439,11 @@ bool snoop_storm(Testbench& bench, const Options& options) {
   printf("snoop storm: SNP flits in %ld of %llu cycles (%.3f, threshold %.2f), at most %ld cycles back to back\n",
          figures.snoop_cycles, (unsigned long long)window, share, SNOOP_SHARE_MIN, figures.snoop_run_max);
   printf("snoop storm: %ld fill requests, %ld back-invalidation snoops sent and %ld answered (minimum %llu)\n",
-         figures.fill_requests, figures.bi_sent, figures.bi_answered, (unsigned long long)(window / CYCLES_PER_BI));
+         figures.fill_requests, figures.bi_sent, figures.bi_answered, (unsigned long long)bi_floor);
   printf("snoop storm: %ld StashOnce requests taken, %ld offers sent (%ld for write stashes, minimum %llu), %ld "
          "accepted, %ld declined, %ld stashes placed (minimum %llu)\n",
-         figures.stash_requests, figures.offers, figures.io_offers, (unsigned long long)(window / CYCLES_PER_OFFER),
-         figures.accepted, figures.declined, figures.placed, (unsigned long long)(window / CYCLES_PER_PLACED));
+         figures.stash_requests, figures.offers, figures.io_offers, (unsigned long long)offer_floor,
+         figures.accepted, figures.declined, figures.placed, (unsigned long long)placed_floor);
   auto mean_wait = [&](ReqOp op) {
     const std::pair<long, long>& sum = offer_waits[op];
     return sum.second ? double(sum.first) / double(sum.second) : 0.0;
@@ -461,21 +463,21 @@ bool snoop_storm(Testbench& bench, const Options& options) {
 
   if (share < SNOOP_SHARE_MIN)
     checker().error("SNP flits in %.3f of the window's cycles, below %.2f", share, SNOOP_SHARE_MIN);
-  if (figures.bi_sent < long(window / CYCLES_PER_BI) || figures.bi_answered < long(window / CYCLES_PER_BI))
+  if (figures.bi_sent < long(bi_floor) || figures.bi_answered < long(bi_floor))
     checker().error("%ld back-invalidation snoops sent and %ld answered in the window, expected at least %llu each",
-                    figures.bi_sent, figures.bi_answered, (unsigned long long)(window / CYCLES_PER_BI));
+                    figures.bi_sent, figures.bi_answered, (unsigned long long)bi_floor);
 
   // Every fill takes a victim with one holder, so only the fills still in the slice may lack their answer
   const long fill_slack = long(roles.fillers.size()) * (RESERVED_CREDITS + SHARED_HELD_MAX) + BI_ENTRIES;
   if (figures.bi_answered < figures.fill_requests - fill_slack)
     checker().error("%ld back-invalidation answers for %ld fill requests into full sets", figures.bi_answered,
                     figures.fill_requests);
-  if (figures.offers < long(window / CYCLES_PER_OFFER))
-    checker().error("%ld stash offers in the window, expected at least %llu", figures.offers,
-                    (unsigned long long)(window / CYCLES_PER_OFFER));
-  if (figures.placed < long(window / CYCLES_PER_PLACED))
-    checker().error("%ld stashes placed in the window, expected at least %llu", figures.placed,
-                    (unsigned long long)(window / CYCLES_PER_PLACED));
+  auto check_floor = [&](long count, uint64_t floor, const char* what) {
+    if (count < long(floor))
+      checker().error("%ld %s in the window, expected at least %llu", count, what, (unsigned long long)floor);
+  };
+  check_floor(figures.offers, offer_floor, "stash offers");
+  check_floor(figures.placed, placed_floor, "stashes placed");
   if (no_offer) checker().error("%ld StashOnce requests of the feeder were dropped", no_offer);
   if (checker().failed()) return false;
 
