@@ -49,7 +49,9 @@ the listed modules from random two-state values.
        target hidden by a failed credit or slice check, write-stash codes
        refused on the mesh, and stashes in random traffic. Skip requests
        from a snoop-engine model at random, each of which must cost exactly
-       one grant.
+       one grant. The hold is asserted in reset, as the filter's is, and
+       once it lasts from reset until requests have queued, so that the
+       first cycle without a hold must grant.
    * - ``filter``
      - Filter pipeline against a row model: sweep and first access, random
        decisions, same-set hazards, single and double ECC errors, a full write
@@ -79,6 +81,9 @@ the listed modules from random two-state values.
        phase puts a tracker job in every full slot while BI jobs, late jobs
        and then both wait, without and then with random holds, and every
        side job must enter within the bound of the interface specification.
+       In every cycle out of reset, ``skip_grant`` must be high exactly in
+       the cycle in which the unbroken wait of side jobs reaches
+       ``SNOOP_WAIT_LIMIT`` cycles.
    * - ``atomic_alu``
      - Every operation and size at every offset, edge operand pairs, random
        operands.
@@ -902,7 +907,11 @@ applies each to a copy of the RTL and runs its test, which must fail.
 ``dv/mutants/draw.sh`` draws the lines once with ``shuf`` across the units
 and picks each fault from a fixed list of operators. Later draws only add
 rows. With ``--since`` a draw keeps to the lines added or changed after a
-given commit, which is how the rows of the stash RTL were drawn.
+given commit, which is how the rows of the stash RTL were drawn. With
+``--match`` it keeps to the lines whose text matches a pattern. The rows on
+the skipped grant and the side-job wait count (``m084`` to ``m090``) were
+drawn this way, from the arbiter for ``req_side`` and from the snoop engine
+for ``snoop_engine``.
 
 A row that survives and that no legal stimulus can catch goes into
 ``dv/mutants/waived.tsv`` with its reason. ``make mutants`` counts such a
