@@ -294,6 +294,9 @@ The filter is built from these modules:
 
 Pipeline registers keep their stage prefix (``f1_`` to ``f5_``) in both
 modules, so the synthesis stage report finds F4 and F5 under ``u_commit``.
+The records that pass between the two halves (``rb_filter_owned_t``,
+``rb_filter_fwd_t``, ``rb_filter_owner_t`` and ``rb_filter_ecc_t``) and the
+numbering of the F4 cases (``F4_CASE_*``) are declared once in the package.
 
 Write queue and same-set hazards
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1623,20 +1626,24 @@ retry queued, so it cannot overflow.
      - Meaning
    * - ``f3_valid``, ``f3_tag``, ``f3_req``
      - The request in F3, from registers.
-   * - ``f3_row``, ``f3_owner_*``, ``f3_busy``, ``f3_valid_ways``
-     - Row and owner after forwarding from F5, and the busy and valid ways.
-   * - ``f3_hit``, ``f3_hit_way``, ``f3_ecc_*``, ``f3_gift_*``
-     - Tag compare, the ECC result of F2 and the way gift of F3.
+   * - ``f3_row``, ``f3_owner``, ``f3_busy``, ``f3_valid_ways``
+     - Row and owner (``rb_filter_owner_t``) after forwarding from F5, and
+       the busy and valid ways.
+   * - ``f3_hit``, ``f3_hit_way``, ``f3_ecc``, ``f3_gift_*``
+     - Tag compare, the ECC result of F2 (``rb_filter_ecc_t``) and the way
+       gift of F3.
    * - ``f4_valid``, ``f4_line``
      - The request in F4, for the same-set compares of F1 and F2.
    * - ``f5_row``, ``f5_code``
      - The committed row, unencoded for forwarding and encoded for the
        write queue.
-   * - ``f5_line``, ``f5_victim_*``, ``f5_way``
-     - The line and victim that the F5 decision gave an owner, and its way.
+   * - ``f5_fwd``
+     - The line and victim that the F5 decision gave an owner, its pin and
+       its way (``rb_filter_fwd_t``).
 
 The pool takes, the commit and the error report of ``rb_filter_commit`` are
-the filter's own ports (see Request side and filter).
+the filter's own ports (see Request side and filter). The filter takes
+``commit_pin`` and ``commit_owner`` from ``f5_fwd``.
 
 .. list-table:: Trackers and the data and memory side
    :header-rows: 1

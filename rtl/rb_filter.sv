@@ -53,37 +53,9 @@ module rb_filter
     input logic [PARTITIONS-1:0]             stash_cross_i
 );
 
-  // Lines an older decision gave an owner
-  typedef struct packed {
-    logic [LINE_W-1:0] line;
-    logic [HTID_W-1:0] line_owner;    // owner of line after the commit
-    logic              victim_valid;
-    logic [LINE_W-1:0] victim_line;
-    logic [HTID_W-1:0] victim_bi;
-  } owned_t;
-
-  // Decision of an older request, as later requests see it
-  typedef struct packed {
-    logic             valid;
-    owned_t           owned;
-    logic             pin;
-    logic [WAY_W-1:0] way;
-  } fwd_t;
-
-  typedef struct packed {
-    logic              valid;
-    logic [HTID_W-1:0] htid;
-  } owner_t;
-
-  typedef struct packed {
-    logic             valid;
-    logic             fatal;
-    logic [WAY_W-1:0] way;
-  } ecc_t;
-
-  function automatic owner_t forward_owner(owner_t owner, logic older_valid, owned_t older,
-                                           logic [LINE_W-1:0] line);
-    owner_t result;
+  function automatic rb_filter_owner_t forward_owner(
+      rb_filter_owner_t owner, logic older_valid, rb_filter_owned_t older, logic [LINE_W-1:0] line);
+    rb_filter_owner_t result;
     result = owner;
     if (older_valid && older.line == line) begin
       result = '{valid: 1'b1, htid: older.line_owner};
@@ -92,10 +64,6 @@ module rb_filter
       result = '{valid: 1'b1, htid: older.victim_bi};
     end
     return result;
-  endfunction
-
-  function automatic logic [FILTER_WAYS-1:0] way_mask(logic enable, logic [WAY_W-1:0] way);
-    return enable ? (FILTER_WAYS'(1) << way) : '0;
   endfunction
 
   // SWEEP AND HOLD
@@ -138,32 +106,27 @@ module rb_filter
   assign a1_row  = row_of(set_of(a1_tag_i.line));
 
   // STAGE STATE
-  logic                      f1_valid_q;
-  logic                      f1_fresh_q;  // row comes from the RAM this cycle
-  logic                      f2_valid_q;
-  logic                      f3_valid_q;
-  logic                      hist_valid_q;
+  logic                          f1_valid_q;
+  logic                          f1_fresh_q;  // row comes from the RAM this cycle
+  logic                          f2_valid_q;
+  logic                          f3_valid_q;
+  logic                          hist_valid_q;
 
-  rb_pipe_tag_t              f1_tag_q;
-  rb_pipe_tag_t              f2_tag_q;
-  rb_pipe_tag_t              f3_tag_q;
-  rb_req_t                   f2_req_q;
-  rb_req_t                   f3_req_q;
+  rb_pipe_tag_t                  f1_tag_q;
+  rb_pipe_tag_t                  f2_tag_q;
+  rb_pipe_tag_t                  f3_tag_q;
+  rb_req_t                       f2_req_q;
+  rb_req_t                       f3_req_q;
 
   // F4, F5 and the cycle after it, for forwarding
-  logic                      f4_valid;
-  logic         [LINE_W-1:0] f4_line;
-  logic                      f5_valid;
-  rb_frow_t                  f5_row;
-  logic         [LINE_W-1:0] f5_line;
-  logic                      f5_victim_valid;
-  logic         [LINE_W-1:0] f5_victim_line;
-  logic         [HTID_W-1:0] f5_victim_bi;
-  logic         [ WAY_W-1:0] f5_way;
-  fwd_t                      f5_fwd_q;
-  logic         [FROW_W-1:0] f5_code;
-  rb_frow_t                  hist_row_q;
-  owned_t                    hist_owned_q;
+  logic                          f4_valid;
+  logic             [LINE_W-1:0] f4_line;
+  logic                          f5_valid;
+  rb_frow_t                      f5_row;
+  rb_filter_fwd_t                f5_fwd;
+  logic             [FROW_W-1:0] f5_code;
+  rb_frow_t                      hist_row_q;
+  rb_filter_owned_t              hist_owned_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -214,6 +177,7 @@ module rb_filter
   // until the register block drops it a cycle later.
   logic inject_now;
   logic inject_spent_q;
+  logic inject_done_q;
 
   assign inject_now = |inject_bank;
 
@@ -221,17 +185,19 @@ module rb_filter
     if (!rst_ni) begin
       inject_armed_q <= 1'b0;
       inject_spent_q <= 1'b0;
-      ecc_inject_done_o <= 1'b0;
-      inject_set_q <= '0;
-      inject_mask_q <= '0;
+      inject_done_q  <= 1'b0;
+      inject_set_q   <= '0;
+      inject_mask_q  <= '0;
     end else begin
       inject_armed_q <= ecc_inject_valid_i && !inject_now && !inject_spent_q;
       inject_spent_q <= ecc_inject_valid_i && (inject_now || inject_spent_q);
-      ecc_inject_done_o <= inject_now;
-      inject_set_q <= ecc_inject_set_i;
-      inject_mask_q <= FROW_W'(ecc_inject_mask_i) << (FCODE_W * int'(ecc_inject_way_i));
+      inject_done_q  <= inject_now;
+      inject_set_q   <= ecc_inject_set_i;
+      inject_mask_q  <= FROW_W'(ecc_inject_mask_i) << (FCODE_W * int'(ecc_inject_way_i));
     end
   end
+
+  assign ecc_inject_done_o = inject_done_q;
 
   for (genvar b = 0; b < FILTER_BANKS; b++) begin : g_bank
     logic              write;
@@ -316,11 +282,11 @@ module rb_filter
 
   assign f5_moves_line = f5_valid && (commit_o.action inside {ACT_START, ACT_PARK}) &&
       (commit_o.kind != PK_DECLINE);
-  assign f1_line_f5 = f5_fwd_q.owned.line == f1_tag_q.line;
+  assign f1_line_f5 = f5_fwd.owned.line == f1_tag_q.line;
 
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      if (f5_moves_line && f5_fwd_q.owned.line_owner == HTID_W'(t)) begin
+      if (f5_moves_line && f5_fwd.owned.line_owner == HTID_W'(t)) begin
         f1_this_line[t] = f1_line_f5;
       end else begin
         f1_this_line[t] = owner_line_i[t] == f1_tag_q.line;
@@ -343,17 +309,17 @@ module rb_filter
   end
 
   // F2: SECDED, OWNER, PINS
-  logic     [      SET_W-1:0] f2_set;
-  rb_frow_t                   f2_decoded;
-  logic     [FILTER_WAYS-1:0] f2_single;
-  logic     [FILTER_WAYS-1:0] f2_double;
-  rb_frow_t                   f2_row;
-  ecc_t                       f2_ecc;
-  owner_t                     f2_owner;
-  logic     [FILTER_WAYS-1:0] f2_pinned;
-  logic     [FILTER_WAYS-1:0] f2_line_pinned;  // pinned by a tracker of this line
-  logic     [FILTER_WAYS-1:0] f2_busy;
-  logic                       f2_same_f4;
+  logic             [      SET_W-1:0] f2_set;
+  rb_frow_t                           f2_decoded;
+  logic             [FILTER_WAYS-1:0] f2_single;
+  logic             [FILTER_WAYS-1:0] f2_double;
+  rb_frow_t                           f2_row;
+  rb_filter_ecc_t                     f2_ecc;
+  rb_filter_owner_t                   f2_owner;
+  logic             [FILTER_WAYS-1:0] f2_pinned;
+  logic             [FILTER_WAYS-1:0] f2_line_pinned;  // pinned by a tracker of this line
+  logic             [FILTER_WAYS-1:0] f2_busy;
+  logic                               f2_same_f4;
 
   assign f2_set = set_of(f2_tag_q.line);
 
@@ -398,7 +364,7 @@ module rb_filter
   always_comb begin
     f2_owner = '{valid: cam_hit, htid: cam_htid};
     f2_owner = forward_owner(f2_owner, hist_valid_q, hist_owned_q, f2_tag_q.line);
-    f2_owner = forward_owner(f2_owner, f5_fwd_q.valid, f5_fwd_q.owned, f2_tag_q.line);
+    f2_owner = forward_owner(f2_owner, f5_valid, f5_fwd.owned, f2_tag_q.line);
   end
 
   // A way pinned only by trackers of this line is free to it once its entry
@@ -416,16 +382,16 @@ module rb_filter
     end
   end
 
-  assign f2_busy = f2_pinned | way_mask(f2_same_f5_q && f5_fwd_q.pin, f5_fwd_q.way);
+  assign f2_busy = f2_pinned | way_mask(f2_same_f5_q && f5_fwd.pin, f5_fwd.way);
   assign f2_same_f4 = f4_valid && (set_of(f4_line) == f2_set);
 
   // F3 REGISTERS
-  rb_frow_t                   f3_row_q;
-  owner_t                     f3_owner_q;
-  logic     [FILTER_WAYS-1:0] f3_busy_q;
-  logic     [FILTER_WAYS-1:0] f3_line_pinned_q;
-  ecc_t                       f3_ecc_q;
-  logic                       f3_same_f5_q;
+  rb_frow_t                           f3_row_q;
+  rb_filter_owner_t                   f3_owner_q;
+  logic             [FILTER_WAYS-1:0] f3_busy_q;
+  logic             [FILTER_WAYS-1:0] f3_line_pinned_q;
+  rb_filter_ecc_t                     f3_ecc_q;
+  logic                               f3_same_f5_q;
 
   always_ff @(posedge clk_i) begin
     f3_tag_q         <= f2_tag_q;
@@ -439,25 +405,25 @@ module rb_filter
   end
 
   // F3: TAG COMPARE, BUSY WAYS, GIFT
-  rb_frow_t                   f3_row;
-  owner_t                     f3_owner;
-  logic     [FILTER_WAYS-1:0] f3_busy;
-  logic     [FILTER_WAYS-1:0] f3_line_busy;
-  ecc_t                       f3_ecc;
-  logic     [FILTER_WAYS-1:0] f3_match;
-  logic     [FILTER_WAYS-1:0] f3_valid_ways;
-  logic                       f3_hit;
-  logic     [      WAY_W-1:0] f3_hit_way;
-  logic                       f3_gift_valid;
-  logic     [      WAY_W-1:0] f3_gift_way;
-  logic     [     HTID_W-1:0] f3_gift_from;
-  logic     [     LINE_W-1:0] f3_gift_line;
-  logic     [  TRACKER_W-1:0] f3_tracker;
+  rb_frow_t                           f3_row;
+  rb_filter_owner_t                   f3_owner;
+  logic             [FILTER_WAYS-1:0] f3_busy;
+  logic             [FILTER_WAYS-1:0] f3_line_busy;
+  rb_filter_ecc_t                     f3_ecc;
+  logic             [FILTER_WAYS-1:0] f3_match;
+  logic             [FILTER_WAYS-1:0] f3_valid_ways;
+  logic                               f3_hit;
+  logic             [      WAY_W-1:0] f3_hit_way;
+  logic                               f3_gift_valid;
+  logic             [      WAY_W-1:0] f3_gift_way;
+  logic             [     HTID_W-1:0] f3_gift_from;
+  logic             [     LINE_W-1:0] f3_gift_line;
+  logic             [  TRACKER_W-1:0] f3_tracker;
 
   assign f3_row = f3_same_f5_q ? f5_row : f3_row_q;
-  assign f3_owner = forward_owner(f3_owner_q, f5_fwd_q.valid, f5_fwd_q.owned, f3_tag_q.line);
+  assign f3_owner = forward_owner(f3_owner_q, f5_valid, f5_fwd.owned, f3_tag_q.line);
   assign f3_line_busy = f3_line_pinned_q & f3_valid_ways;
-  assign f3_busy = f3_busy_q | f3_line_busy | way_mask(f3_same_f5_q && f5_fwd_q.pin, f5_fwd_q.way);
+  assign f3_busy = f3_busy_q | f3_line_busy | way_mask(f3_same_f5_q && f5_fwd.pin, f5_fwd.way);
 
   always_comb begin
     f3_ecc = f3_ecc_q;
@@ -509,15 +475,12 @@ module rb_filter
       .f3_tag_i          (f3_tag_q),
       .f3_req_i          (f3_req_q),
       .f3_row_i          (f3_row),
-      .f3_owner_valid_i  (f3_owner.valid),
-      .f3_owner_htid_i   (f3_owner.htid),
+      .f3_owner_i        (f3_owner),
       .f3_busy_i         (f3_busy),
       .f3_valid_ways_i   (f3_valid_ways),
       .f3_hit_i          (f3_hit),
       .f3_hit_way_i      (f3_hit_way),
-      .f3_ecc_valid_i    (f3_ecc.valid),
-      .f3_ecc_fatal_i    (f3_ecc.fatal),
-      .f3_ecc_way_i      (f3_ecc.way),
+      .f3_ecc_i          (f3_ecc),
       .f3_gift_valid_i   (f3_gift_valid),
       .f3_gift_way_i     (f3_gift_way),
       .f3_gift_from_i    (f3_gift_from),
@@ -538,40 +501,21 @@ module rb_filter
       .f4_line_o         (f4_line),
       .f5_row_o          (f5_row),
       .f5_code_o         (f5_code),
-      .f5_line_o         (f5_line),
-      .f5_victim_valid_o (f5_victim_valid),
-      .f5_victim_line_o  (f5_victim_line),
-      .f5_victim_bi_o    (f5_victim_bi),
-      .f5_way_o          (f5_way),
+      .f5_fwd_o          (f5_fwd),
       .commit_valid_o    (commit_valid_o),
       .commit_o          (commit_o),
-      .commit_pin_o      (commit_pin_o),
-      .commit_owner_o    (commit_owner_o),
       .err_valid_o       (err_valid_o),
       .err_o             (err_o)
   );
 
   assign f5_valid = commit_valid_o;
-
-  always_comb begin
-    f5_fwd_q = '{
-        valid: f5_valid,
-        owned: '{
-            line: f5_line,
-            line_owner: commit_owner_o,
-            victim_valid: f5_victim_valid,
-            victim_line: f5_victim_line,
-            victim_bi: f5_victim_bi
-        },
-        pin: commit_pin_o,
-        way: f5_way
-    };
-  end
+  assign commit_pin_o = f5_fwd.pin;
+  assign commit_owner_o = f5_fwd.owned.line_owner;
 
   // HISTORY
   always_ff @(posedge clk_i) begin
     hist_row_q   <= f5_row;
-    hist_owned_q <= f5_fwd_q.owned;
+    hist_owned_q <= f5_fwd.owned;
   end
 
   // CHECKS

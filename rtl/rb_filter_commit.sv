@@ -5,105 +5,65 @@
 module rb_filter_commit
   import rb_pkg::*;
 (
-    input  logic                                       clk_i,
-    input  logic                                       rst_ni,
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
     // F3 request
-    input  logic                                       f3_valid_i,
-    input  rb_pipe_tag_t                               f3_tag_i,
-    input  rb_req_t                                    f3_req_i,
-    input  rb_frow_t                                   f3_row_i,
-    input  logic                                       f3_owner_valid_i,
-    input  logic         [     HTID_W-1:0]             f3_owner_htid_i,
-    input  logic         [FILTER_WAYS-1:0]             f3_busy_i,
-    input  logic         [FILTER_WAYS-1:0]             f3_valid_ways_i,
-    input  logic                                       f3_hit_i,
-    input  logic         [      WAY_W-1:0]             f3_hit_way_i,
-    input  logic                                       f3_ecc_valid_i,
-    input  logic                                       f3_ecc_fatal_i,
-    input  logic         [      WAY_W-1:0]             f3_ecc_way_i,
-    input  logic                                       f3_gift_valid_i,
-    input  logic         [      WAY_W-1:0]             f3_gift_way_i,
-    input  logic         [     HTID_W-1:0]             f3_gift_from_i,
-    input  logic         [     LINE_W-1:0]             f3_gift_line_i,
+    input  logic                                           f3_valid_i,
+    input  rb_pipe_tag_t                                   f3_tag_i,
+    input  rb_req_t                                        f3_req_i,
+    input  rb_frow_t                                       f3_row_i,
+    input  rb_filter_owner_t                               f3_owner_i,
+    input  logic             [FILTER_WAYS-1:0]             f3_busy_i,
+    input  logic             [FILTER_WAYS-1:0]             f3_valid_ways_i,
+    input  logic                                           f3_hit_i,
+    input  logic             [      WAY_W-1:0]             f3_hit_way_i,
+    input  rb_filter_ecc_t                                 f3_ecc_i,
+    input  logic                                           f3_gift_valid_i,
+    input  logic             [      WAY_W-1:0]             f3_gift_way_i,
+    input  logic             [     HTID_W-1:0]             f3_gift_from_i,
+    input  logic             [     LINE_W-1:0]             f3_gift_line_i,
     // stash partition check
-    input  logic         [     AGENTS-1:0][PART_W-1:0] agent_part_i,
-    input  logic         [   IO_PORTS-1:0][PART_W-1:0] io_part_i,
-    input  logic         [ PARTITIONS-1:0]             stash_cross_i,
+    input  logic             [     AGENTS-1:0][PART_W-1:0] agent_part_i,
+    input  logic             [   IO_PORTS-1:0][PART_W-1:0] io_part_i,
+    input  logic             [ PARTITIONS-1:0]             stash_cross_i,
     // tracker pool
-    input  logic         [     HTID_W-1:0]             alloc_htid_i,
-    input  logic                                       handover_ok_i,
-    input  logic         [     HTID_W-1:0]             handover_htid_i,
-    output logic                                       take_alloc_o,
-    output logic                                       take_handover_o,
-    output logic                                       drop_reservation_o,
+    input  logic             [     HTID_W-1:0]             alloc_htid_i,
+    input  logic                                           handover_ok_i,
+    input  logic             [     HTID_W-1:0]             handover_htid_i,
+    output logic                                           take_alloc_o,
+    output logic                                           take_handover_o,
+    output logic                                           drop_reservation_o,
     // BI table
-    input  logic                                       bi_free_ok_i,
-    input  logic         [     HTID_W-1:0]             bi_free_id_i,
-    output logic                                       take_bi_o,
+    input  logic                                           bi_free_ok_i,
+    input  logic             [     HTID_W-1:0]             bi_free_id_i,
+    output logic                                           take_bi_o,
     // F4 and F5 as the older stages see them
-    output logic                                       f4_valid_o,
-    output logic         [     LINE_W-1:0]             f4_line_o,
-    output rb_frow_t                                   f5_row_o,
-    output logic         [     FROW_W-1:0]             f5_code_o,
-    output logic         [     LINE_W-1:0]             f5_line_o,
-    output logic                                       f5_victim_valid_o,
-    output logic         [     LINE_W-1:0]             f5_victim_line_o,
-    output logic         [     HTID_W-1:0]             f5_victim_bi_o,
-    output logic         [      WAY_W-1:0]             f5_way_o,
+    output logic                                           f4_valid_o,
+    output logic             [     LINE_W-1:0]             f4_line_o,
+    output rb_frow_t                                       f5_row_o,
+    output logic             [     FROW_W-1:0]             f5_code_o,
+    output rb_filter_fwd_t                                 f5_fwd_o,
     // commit
-    output logic                                       commit_valid_o,
-    output rb_commit_t                                 commit_o,
-    output logic                                       commit_pin_o,
-    output logic         [     HTID_W-1:0]             commit_owner_o,
+    output logic                                           commit_valid_o,
+    output rb_commit_t                                     commit_o,
     // errors
-    output logic                                       err_valid_o,
-    output rb_err_t                                    err_o
+    output logic                                           err_valid_o,
+    output rb_err_t                                        err_o
 );
 
-  // Lines an older decision gave an owner
-  typedef struct packed {
-    logic [LINE_W-1:0] line;
-    logic [HTID_W-1:0] line_owner;    // owner of line after the commit
-    logic              victim_valid;
-    logic [LINE_W-1:0] victim_line;
-    logic [HTID_W-1:0] victim_bi;
-  } owned_t;
-
-  // Decision of an older request, as later requests see it
-  typedef struct packed {
-    owned_t           owned;
-    logic             victim_from;
-    logic             pin;
-    logic [WAY_W-1:0] way;
-  } fwd_t;
-
-  typedef struct packed {
-    logic              valid;
-    logic [HTID_W-1:0] htid;
-  } owner_t;
-
-  typedef struct packed {
-    logic             valid;
-    logic             fatal;
-    logic [WAY_W-1:0] way;
-  } ecc_t;
-
-  function automatic logic [FILTER_WAYS-1:0] way_mask(logic enable, logic [WAY_W-1:0] way);
-    return enable ? (FILTER_WAYS'(1) << way) : '0;
-  endfunction
-
   // STAGE STATE
-  logic                     f4_valid_q;
-  logic                     f5_valid_q;
-  rb_pipe_tag_t             f4_tag_q;
-  rb_req_t                  f4_req_q;
-  rb_commit_t               f5_commit_q;
-  rb_frow_t                 f5_row_q;
-  fwd_t                     f5_info_q;
-  rb_fentry_t               f5_pin_entry_q;  // entry in the pinned way, f5_row_q[f5_info_q.way]
-  logic                     f5_ecc_valid_q;
-  logic                     f5_ecc_fatal_q;
-  logic         [WAY_W-1:0] f5_ecc_way_q;
+  logic                       f4_valid_q;
+  logic                       f5_valid_q;
+  rb_pipe_tag_t               f4_tag_q;
+  rb_req_t                    f4_req_q;
+  rb_commit_t                 f5_commit_q;
+  rb_frow_t                   f5_row_q;
+  rb_filter_fwd_t             f5_fwd_q;
+  logic                       f5_victim_from_q;
+  rb_fentry_t                 f5_pin_entry_q;  // entry in the pinned way, f5_row_q[f5_fwd_q.way]
+  logic                       f5_ecc_valid_q;
+  logic                       f5_ecc_fatal_q;
+  logic           [WAY_W-1:0] f5_ecc_way_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -130,30 +90,30 @@ module rb_filter_commit
   assign f3_gift_line_f4 = f4_valid_q && f4_gift_valid_q && (f4_gift_line_q == f3_tag_i.line);
 
   // F4 REGISTERS
-  rb_frow_t                     f4_row_q;
-  owner_t                       f4_owner_q;
-  logic       [FILTER_WAYS-1:0] f4_busy_q;
-  ecc_t                         f4_ecc_q;
-  logic                         f4_hit_q;
-  logic       [      WAY_W-1:0] f4_hit_way_q;
-  rb_fentry_t                   f4_hit_entry_q;
-  logic       [FILTER_WAYS-1:0] f4_valid_ways_q;
-  logic       [      WAY_W-1:0] f4_gift_way_q;
-  logic       [     HTID_W-1:0] f4_gift_from_q;
-  logic                         f4_same_f5_q;
-  logic                         f4_line_f5_q;
-  logic                         f4_gift_line_f5_q;
-  logic       [     AGENTS-1:0] f4_requester_q;
-  logic       [     AGENTS-1:0] f4_above_src_q;
-  logic       [     AGENTS-1:0] f4_target_q;
-  logic       [     AGENTS-1:0] f4_above_tgt_q;
-  logic                         f4_stash_self_q;
-  logic                         f4_stash_part_ok_q;
+  rb_frow_t                           f4_row_q;
+  rb_filter_owner_t                   f4_owner_q;
+  logic             [FILTER_WAYS-1:0] f4_busy_q;
+  rb_filter_ecc_t                     f4_ecc_q;
+  logic                               f4_hit_q;
+  logic             [      WAY_W-1:0] f4_hit_way_q;
+  rb_fentry_t                         f4_hit_entry_q;
+  logic             [FILTER_WAYS-1:0] f4_valid_ways_q;
+  logic             [      WAY_W-1:0] f4_gift_way_q;
+  logic             [     HTID_W-1:0] f4_gift_from_q;
+  logic                               f4_same_f5_q;
+  logic                               f4_line_f5_q;
+  logic                               f4_gift_line_f5_q;
+  logic             [     AGENTS-1:0] f4_requester_q;
+  logic             [     AGENTS-1:0] f4_above_src_q;
+  logic             [     AGENTS-1:0] f4_target_q;
+  logic             [     AGENTS-1:0] f4_above_tgt_q;
+  logic                               f4_stash_self_q;
+  logic                               f4_stash_part_ok_q;
 
   // The partition map is read a cycle ahead of the decision to keep the two
   // selects and the compare off its path.
-  logic       [     PART_W-1:0] f3_req_part;
-  logic       [     PART_W-1:0] f3_tgt_part;
+  logic             [     PART_W-1:0] f3_req_part;
+  logic             [     PART_W-1:0] f3_tgt_part;
 
   assign f3_req_part = f3_req_i.io ? io_part_i[IO_W'(f3_req_i.src)] : agent_part_i[f3_req_i.src];
   assign f3_tgt_part = agent_part_i[f3_req_i.stash_tgt];
@@ -170,9 +130,9 @@ module rb_filter_commit
     f4_tag_q           <= f3_tag_i;
     f4_req_q           <= f3_req_i;
     f4_row_q           <= f3_row_i;
-    f4_owner_q         <= '{valid: f3_owner_valid_i, htid: f3_owner_htid_i};
+    f4_owner_q         <= f3_owner_i;
     f4_busy_q          <= f3_busy_i;
-    f4_ecc_q           <= '{valid: f3_ecc_valid_i, fatal: f3_ecc_fatal_i, way: f3_ecc_way_i};
+    f4_ecc_q           <= f3_ecc_i;
     f4_hit_q           <= f3_hit_i;
     f4_hit_way_q       <= f3_hit_way_i;
     f4_hit_entry_q     <= f3_row_i[f3_hit_way_i];
@@ -192,11 +152,6 @@ module rb_filter_commit
   // this request's hit. Its pre-decision row equals this request's F3 row.
   // The forwarding flags fan out too widely to sit in front of the decision,
   // so the decision is made once for each case and the flags pick one.
-  localparam int CASES = 3;
-  localparam int CASE_NONE = 0;  // the request one ahead used another set
-  localparam int CASE_SET = 1;  // it used this set, for another line
-  localparam int CASE_LINE = 2;  // it used this line
-
   typedef struct packed {
     rb_action_e        action;
     rb_park_e          park;
@@ -220,60 +175,60 @@ module rb_filter_commit
     logic              rotate;
   } decision_t;
 
-  logic       [CASES-1:0][      WAY_W-1:0] case_hit_way;
-  logic       [CASES-1:0]                  case_hit;
-  rb_fentry_t [CASES-1:0]                  case_hit_entry;
-  owner_t     [CASES-1:0]                  case_owner;
-  rb_frow_t   [CASES-1:0]                  case_base_row;
-  logic       [CASES-1:0][FILTER_WAYS-1:0] case_eligible;
-  decision_t  [CASES-1:0]                  case_decision;
-  logic                                    f4_evicted;
-  logic       [CASES-1:0]                  f4_case;
-  owner_t                                  f4_owner;
-  logic                                    f4_hit;
-  logic       [WAY_W-1:0]                  f4_hit_way;
-  ecc_t                                    f4_ecc;
+  logic             [F4_CASES-1:0][      WAY_W-1:0] case_hit_way;
+  logic             [F4_CASES-1:0]                  case_hit;
+  rb_fentry_t       [F4_CASES-1:0]                  case_hit_entry;
+  rb_filter_owner_t [F4_CASES-1:0]                  case_owner;
+  rb_frow_t         [F4_CASES-1:0]                  case_base_row;
+  logic             [F4_CASES-1:0][FILTER_WAYS-1:0] case_eligible;
+  decision_t        [F4_CASES-1:0]                  case_decision;
+  logic                                             f4_evicted;
+  logic             [F4_CASES-1:0]                  f4_case;
+  rb_filter_owner_t                                 f4_owner;
+  logic                                             f4_hit;
+  logic             [   WAY_W-1:0]                  f4_hit_way;
+  rb_filter_ecc_t                                   f4_ecc;
 
-  assign f4_evicted = f5_info_q.owned.victim_valid && f4_hit_q && (f5_info_q.way == f4_hit_way_q);
+  assign f4_evicted = f5_fwd_q.owned.victim_valid && f4_hit_q && (f5_fwd_q.way == f4_hit_way_q);
 
   // A request for the same line one ahead may have just placed or dropped it.
   // Its entry comes from a register of its own rather than from a way select
   // of f5_row_q, which was too slow in front of the snoop target pick.
   always_comb begin
-    case_hit[CASE_NONE]       = f4_hit_q;
-    case_hit_way[CASE_NONE]   = f4_hit_way_q;
-    case_hit_entry[CASE_NONE] = f4_hit_entry_q;
-    case_owner[CASE_NONE]     = f4_owner_q;
-    case_base_row[CASE_NONE]  = f4_row_q;
-    case_eligible[CASE_NONE]  = ~f4_busy_q;
+    case_hit[F4_CASE_NONE]       = f4_hit_q;
+    case_hit_way[F4_CASE_NONE]   = f4_hit_way_q;
+    case_hit_entry[F4_CASE_NONE] = f4_hit_entry_q;
+    case_owner[F4_CASE_NONE]     = f4_owner_q;
+    case_base_row[F4_CASE_NONE]  = f4_row_q;
+    case_eligible[F4_CASE_NONE]  = ~f4_busy_q;
 
-    case_hit[CASE_SET]        = f4_hit_q && !f4_evicted;
-    case_hit_way[CASE_SET]    = f4_hit_way_q;
-    case_hit_entry[CASE_SET]  = f4_hit_entry_q;
-    case_owner[CASE_SET]      = f4_owner_q;
-    if (f4_evicted || (f4_gift_line_f5_q && f5_info_q.victim_from)) begin
-      case_owner[CASE_SET] = '{valid: 1'b1, htid: f5_info_q.owned.victim_bi};
+    case_hit[F4_CASE_SET]        = f4_hit_q && !f4_evicted;
+    case_hit_way[F4_CASE_SET]    = f4_hit_way_q;
+    case_hit_entry[F4_CASE_SET]  = f4_hit_entry_q;
+    case_owner[F4_CASE_SET]      = f4_owner_q;
+    if (f4_evicted || (f4_gift_line_f5_q && f5_victim_from_q)) begin
+      case_owner[F4_CASE_SET] = '{valid: 1'b1, htid: f5_fwd_q.owned.victim_bi};
     end
-    case_base_row[CASE_SET]   = f5_row_q;
-    case_eligible[CASE_SET]   = ~(f4_busy_q | way_mask(f5_info_q.pin, f5_info_q.way));
+    case_base_row[F4_CASE_SET]   = f5_row_q;
+    case_eligible[F4_CASE_SET]   = ~(f4_busy_q | way_mask(f5_fwd_q.pin, f5_fwd_q.way));
 
-    case_hit[CASE_LINE]       = f5_info_q.pin && (f5_pin_entry_q.state != FS_I);
-    case_hit_way[CASE_LINE]   = f5_info_q.way;
-    case_hit_entry[CASE_LINE] = f5_pin_entry_q;
-    case_owner[CASE_LINE]     = '{valid: 1'b1, htid: f5_info_q.owned.line_owner};
-    case_base_row[CASE_LINE]  = f5_row_q;
-    case_eligible[CASE_LINE]  = case_eligible[CASE_SET];
+    case_hit[F4_CASE_LINE]       = f5_fwd_q.pin && (f5_pin_entry_q.state != FS_I);
+    case_hit_way[F4_CASE_LINE]   = f5_fwd_q.way;
+    case_hit_entry[F4_CASE_LINE] = f5_pin_entry_q;
+    case_owner[F4_CASE_LINE]     = '{valid: 1'b1, htid: f5_fwd_q.owned.line_owner};
+    case_base_row[F4_CASE_LINE]  = f5_row_q;
+    case_eligible[F4_CASE_LINE]  = case_eligible[F4_CASE_SET];
   end
 
-  assign f4_case[CASE_NONE] = !f4_same_f5_q;
-  assign f4_case[CASE_SET]  = f4_same_f5_q && !f4_line_f5_q;
-  assign f4_case[CASE_LINE] = f4_line_f5_q;
+  assign f4_case[F4_CASE_NONE] = !f4_same_f5_q;
+  assign f4_case[F4_CASE_SET]  = f4_same_f5_q && !f4_line_f5_q;
+  assign f4_case[F4_CASE_LINE] = f4_line_f5_q;
 
   always_comb begin
-    f4_owner   = case_owner[CASE_NONE];
-    f4_hit     = case_hit[CASE_NONE];
-    f4_hit_way = case_hit_way[CASE_NONE];
-    for (int c = 1; c < CASES; c++) begin
+    f4_owner   = case_owner[F4_CASE_NONE];
+    f4_hit     = case_hit[F4_CASE_NONE];
+    f4_hit_way = case_hit_way[F4_CASE_NONE];
+    for (int c = 1; c < F4_CASES; c++) begin
       if (f4_case[c]) begin
         f4_owner   = case_owner[c];
         f4_hit     = case_hit[c];
@@ -292,7 +247,7 @@ module rb_filter_commit
   // F4: DECISION
   logic [WAY_W-1:0] rotate_q;
 
-  for (genvar c = 0; c < CASES; c++) begin : g_decide
+  for (genvar c = 0; c < F4_CASES; c++) begin : g_decide
     decision_t decision;
 
     rb_filter_decide u_decide (
@@ -361,8 +316,8 @@ module rb_filter_commit
   decision_t decided;
 
   always_comb begin
-    decided = case_decision[CASE_NONE];
-    for (int c = 1; c < CASES; c++) begin
+    decided = case_decision[F4_CASE_NONE];
+    for (int c = 1; c < F4_CASES; c++) begin
       if (f4_case[c]) begin
         decided = case_decision[c];
       end
@@ -422,7 +377,7 @@ module rb_filter_commit
     f5_commit_q.victim_from_htid <= decided.victim_from;
     f5_row_q <= decided.row;
     f5_pin_entry_q <= decided.pin_entry;
-    f5_info_q <= '{
+    f5_fwd_q <= '{
         owned: '{
             line: f4_tag_q.line,
             line_owner: f4_line_owner,
@@ -430,10 +385,10 @@ module rb_filter_commit
             victim_line: decided.victim_line,
             victim_bi: decided.victim_bi
         },
-        victim_from: decided.victim_from_valid,
         pin: decided.pin,
         way: decided.way
     };
+    f5_victim_from_q <= decided.victim_from_valid;
     f5_ecc_fatal_q <= f4_ecc.fatal;
     f5_ecc_way_q <= f4_ecc.way;
   end
@@ -461,8 +416,6 @@ module rb_filter_commit
 
   assign commit_valid_o = f5_valid_q;
   assign commit_o = f5_commit_q;
-  assign commit_pin_o = f5_info_q.pin;
-  assign commit_owner_o = f5_info_q.owned.line_owner;
   assign err_valid_o = f5_ecc_valid_q;
   assign err_o = '{
           code: f5_ecc_fatal_q ? ERR_ECC_FATAL : ERR_ECC_CORRECTED,
@@ -470,11 +423,7 @@ module rb_filter_commit
       };
 
   assign f5_row_o = f5_row_q;
-  assign f5_line_o = f5_info_q.owned.line;
-  assign f5_victim_valid_o = f5_info_q.owned.victim_valid;
-  assign f5_victim_line_o = f5_info_q.owned.victim_line;
-  assign f5_victim_bi_o = f5_info_q.owned.victim_bi;
-  assign f5_way_o = f5_info_q.way;
+  assign f5_fwd_o = f5_fwd_q;
 
   // CHECKS
   logic              take_alloc_q;

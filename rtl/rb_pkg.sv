@@ -123,6 +123,44 @@ package rb_pkg;
 
   typedef rb_fentry_t [FILTER_WAYS-1:0] rb_frow_t;  // unencoded row
 
+  // FILTER PIPELINE
+  // Lines an older decision gave an owner
+  typedef struct packed {
+    logic [LINE_W-1:0] line;
+    logic [HTID_W-1:0] line_owner;    // owner of line after the commit
+    logic              victim_valid;
+    logic [LINE_W-1:0] victim_line;
+    logic [HTID_W-1:0] victim_bi;
+  } rb_filter_owned_t;
+
+  // Decision of an older request, as later requests see it
+  typedef struct packed {
+    rb_filter_owned_t owned;
+    logic             pin;
+    logic [WAY_W-1:0] way;
+  } rb_filter_fwd_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [HTID_W-1:0] htid;
+  } rb_filter_owner_t;
+
+  typedef struct packed {
+    logic             valid;
+    logic             fatal;
+    logic [WAY_W-1:0] way;
+  } rb_filter_ecc_t;
+
+  // F4 decides once for each relation to the request one ahead
+  localparam int F4_CASES = 3;
+  localparam int F4_CASE_NONE = 0;  // the request one ahead used another set
+  localparam int F4_CASE_SET = 1;  // it used this set, for another line
+  localparam int F4_CASE_LINE = 2;  // it used this line
+
+  function automatic logic [FILTER_WAYS-1:0] way_mask(logic enable, logic [WAY_W-1:0] way);
+    return enable ? (FILTER_WAYS'(1) << way) : '0;
+  endfunction
+
   // AGENT CACHE STATES
   typedef enum logic [2:0] {
     ST_I = 3'd0,
