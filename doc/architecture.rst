@@ -1632,6 +1632,8 @@ retry queued, so it cannot overflow.
    * - ``f3_hit``, ``f3_hit_way``, ``f3_ecc``, ``f3_gift_*``
      - Tag compare, the ECC result of F2 (``rb_filter_ecc_t``) and the way
        gift of F3.
+   * - ``f3_owner_pinned``
+     - Ways that an owning tracker pinned in F2. Only an assertion reads it.
    * - ``f4_valid``, ``f4_line``
      - The request in F4, for the same-set compares of F1 and F2.
    * - ``f5_row``, ``f5_code``

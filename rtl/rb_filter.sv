@@ -467,6 +467,23 @@ module rb_filter
     end
   end
 
+  // Ways pinned by an owner, for a check in the commit stage
+  logic [FILTER_WAYS-1:0] f2_owner_pinned;
+  logic [FILTER_WAYS-1:0] f3_owner_pinned_q;
+
+  always_comb begin
+    f2_owner_pinned = '0;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      if (pin_valid_i[t] && owner_valid_i[t] && (set_of(owner_line_i[t]) == f2_set)) begin
+        f2_owner_pinned[pin_way_i[t]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    f3_owner_pinned_q <= f2_owner_pinned;
+  end
+
   // F4 AND F5
   rb_filter_commit u_commit (
       .clk_i             (clk_i),
@@ -485,6 +502,7 @@ module rb_filter
       .f3_gift_way_i     (f3_gift_way),
       .f3_gift_from_i    (f3_gift_from),
       .f3_gift_line_i    (f3_gift_line),
+      .f3_owner_pinned_i (f3_owner_pinned_q),
       .agent_part_i      (agent_part_i),
       .io_part_i         (io_part_i),
       .stash_cross_i     (stash_cross_i),
@@ -525,33 +543,6 @@ module rb_filter
   `RB_ASSERT_NEXT(F1StableOnHold, hold_q && f1_valid_q, $stable(f1_req_i))
   `RB_ASSERT_IMPL(PayloadMatchesTag, f2_valid_q, f2_req_q.line == f2_tag_q.line)
   `RB_ASSERT_IMPL(DeclineNeverGifted, f3_valid_q && f3_tag_q.kind == PK_DECLINE, !f3_gift_valid)
-`ifndef SYNTHESIS
-  // A tracker that has stopped owning its line keeps its pin while it drains,
-  // so a new hit may land on that way. Only a way pinned by an owner is wrong.
-  // The pins are seen in F2 here and the hit in F4 of the commit stage.
-  logic [FILTER_WAYS-1:0] f2_owner_pinned;
-  logic [FILTER_WAYS-1:0] f3_owner_pinned_q;
-  logic [FILTER_WAYS-1:0] f4_owner_pinned_q;
-
-  always_comb begin
-    f2_owner_pinned = '0;
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      if (pin_valid_i[t] && owner_valid_i[t] && (set_of(owner_line_i[t]) == f2_set)) begin
-        f2_owner_pinned[pin_way_i[t]] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    f3_owner_pinned_q <= f2_owner_pinned;
-    f4_owner_pinned_q <= f3_owner_pinned_q;
-  end
-
-  `RB_ASSERT_IMPL(
-      NewHitIsNotOwned,
-      f4_valid && u_commit.f4_tag_q.kind == PK_NEW && !u_commit.f4_owner.valid && u_commit.f4_hit,
-      !f4_owner_pinned_q[u_commit.f4_hit_way])
-`endif
   `RB_ASSERT_IMPL(OneTagMatch, f3_valid_q, $onehot0(f3_match))
   `RB_ASSERT_KNOWN(HoldKnown, hold_o)
   `RB_ASSERT_KNOWN(A1ValidKnown, a1_valid_i)

@@ -22,6 +22,7 @@ module rb_filter_commit
     input  logic             [      WAY_W-1:0]             f3_gift_way_i,
     input  logic             [     HTID_W-1:0]             f3_gift_from_i,
     input  logic             [     LINE_W-1:0]             f3_gift_line_i,
+    input  logic             [FILTER_WAYS-1:0]             f3_owner_pinned_i,   // for checks only
     // stash partition check
     input  logic             [     AGENTS-1:0][PART_W-1:0] agent_part_i,
     input  logic             [   IO_PORTS-1:0][PART_W-1:0] io_part_i,
@@ -449,6 +450,20 @@ module rb_filter_commit
   `RB_ASSERT_IMPL(HandoverTakenWhenFree, take_handover_o, handover_ok_i)
   `RB_ASSERT_IMPL(HandoverDiffersFromAlloc, take_handover_o && take_alloc_o,
                   handover_htid_i != alloc_htid_i)
+`ifndef SYNTHESIS
+  // A tracker that has stopped owning its line keeps its pin while it drains,
+  // so a new hit may land on that way. Only a way pinned by an owner is wrong.
+  // The pins are seen in F2 and the hit here in F4.
+  logic [FILTER_WAYS-1:0] f4_owner_pinned_q;
+
+  always_ff @(posedge clk_i) begin
+    f4_owner_pinned_q <= f3_owner_pinned_i;
+  end
+
+  `RB_ASSERT_IMPL(NewHitIsNotOwned,
+                  f4_valid_q && f4_tag_q.kind == PK_NEW && !f4_owner.valid && f4_hit,
+                  !f4_owner_pinned_q[f4_hit_way])
+`endif
   `RB_ASSERT_KNOWN(CommitValidKnown, commit_valid_o)
   `RB_ASSERT_IMPL(CommitKnown, commit_valid_o, !$isunknown(commit_o))
   `RB_COVER(ParkWay, commit_valid_o && commit_o.park == PARK_WAY)
