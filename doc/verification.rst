@@ -238,9 +238,10 @@ module that holds them.
      - The stash tests below, ``random_stash`` on four builds; ``filter``,
        ``snoop_engine``, ``io_port``, ``regs``
      - ``StashOnceSharedOnI`` to ``WriteUniquePtlStashOnU``, one per stash
-       request and filter state when offered, the drop and decline points
-       of ``rb_cover_stash_filter``, and the stash machine points (see
-       Stash tests)
+       request and filter state when offered, the drop points of
+       ``rb_cover_stash_decide``, the decline points of
+       ``rb_cover_stash_filter``, and the stash machine points (see Stash
+       tests)
    * - Reset
      - ``random_init``, ``first_access``, ``reset_traffic``, ``reset_snoop``,
        ``io_reset``, ``stash_reset``; a reset case in most unit tests
@@ -479,10 +480,13 @@ top-level test of the default build.
    * - Bind module
      - Bound to
      - Points
-   * - ``rb_cover_filter``
+   * - ``rb_cover_filter_lookup``
      - ``rb_filter``
+     - Rows and owners forwarded into F2 and F3, a set with every way pinned
+   * - ``rb_cover_filter``
+     - ``rb_filter_commit``
      - Request type against filter state at the decision, copies lost in
-       flight, forwarding between stages, ECC, full sets and parking
+       flight, forwarding into F4, ECC, full sets and parking
    * - ``rb_cover_filter_wq``
      - ``rb_filter_wq``
      - Write-queue overlay, merges, drains and the full queue
@@ -495,10 +499,13 @@ top-level test of the default build.
      - Every operation at every size, CAS matching and not
    * - ``rb_cover_stash_filter``
      - ``rb_filter_commit``
-     - Stash request against filter state when offered, each drop reason
-       alone, a forward from the requester, a write stash that snoops T,
-       a stash across partitions, and decline replays by state, by kind,
-       freeing a way or keeping an O owner
+     - Stash request against filter state when offered, a forward from the
+       requester, a write stash that snoops T, a stash across partitions,
+       and decline replays by state, by kind, freeing a way or keeping an O
+       owner
+   * - ``rb_cover_stash_decide``
+     - ``rb_filter_decide``
+     - Each stash drop reason alone
    * - ``rb_cover_slice``
      - ``rb_home_slice``
      - Snoop answers by kind, snoops crossing undecided WriteBacks and

@@ -4,34 +4,23 @@
 module rb_cover_filter
   import rb_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    // F2 and F3
-    input logic                         f2_valid,
-    input logic                         f2_same_f5,
-    input logic                         f2_same_hist,
-    input logic                         f2_owner_forwarded,
-    input logic       [FILTER_WAYS-1:0] f2_pinned,
-    input logic                         f3_valid,
-    input logic                         f3_same_f5,
+    input logic                      clk_i,
+    input logic                      rst_ni,
     // F4 decision
-    input logic                         f4_valid,
-    input logic       [            2:0] f4_case,
-    input logic       [            2:0] case_hit,
-    input rb_fentry_t [            2:0] case_hit_entry,
-    input logic                         f4_evicted,
-    input rb_req_t                      f4_req,
-    input rb_action_e                   action,
-    input rb_plan_t                     plan,
+    input logic                      f4_valid,
+    input logic       [F4_CASES-1:0] f4_case,
+    input logic       [F4_CASES-1:0] case_hit,
+    input rb_fentry_t [F4_CASES-1:0] case_hit_entry,
+    input logic                      f4_evicted,
+    input rb_req_t                   f4_req,
+    input rb_action_e                action,
+    input rb_plan_t                  plan,
     // F5 commit and errors
-    input logic                         commit_valid,
-    input rb_commit_t                   commit,
-    input logic                         ecc_valid,
-    input logic                         ecc_fatal
+    input logic                      commit_valid,
+    input rb_commit_t                commit,
+    input logic                      ecc_valid,
+    input logic                      ecc_fatal
 );
-
-  localparam int CASE_SET = 1;
-  localparam int CASE_LINE = 2;
 
   // STATE AT THE DECISION
   logic       hit;
@@ -39,9 +28,9 @@ module rb_cover_filter
   logic       decided;
 
   always_comb begin
-    hit   = case_hit[0];
-    state = case_hit_entry[0].state;
-    for (int c = 1; c < 3; c++) begin
+    hit   = case_hit[F4_CASE_NONE];
+    state = case_hit_entry[F4_CASE_NONE].state;
+    for (int c = 1; c < F4_CASES; c++) begin
       if (f4_case[c]) begin
         hit   = case_hit[c];
         state = case_hit_entry[c].state;
@@ -104,18 +93,15 @@ module rb_cover_filter
   `RB_COVER(UpgradeServedAsReadUnique, decided && f4_req.op == REQ_CLEAN_UNIQUE && !plan.req_bit)
 
   // FORWARDING BETWEEN STAGES
-  `RB_COVER(RowFromF5IntoF2, f2_valid && f2_same_f5)
-  `RB_COVER(RowFromHistoryIntoF2, f2_valid && f2_same_hist)
-  `RB_COVER(OwnerFromOlderDecision, f2_valid && f2_owner_forwarded)
-  `RB_COVER(RowFromF5IntoF3, f3_valid && f3_same_f5)
-  `RB_COVER(SameSetOneAhead, f4_valid && f4_case[CASE_SET])
-  `RB_COVER(SameLineOneAhead, f4_valid && f4_case[CASE_LINE])
-  `RB_COVER(HitWayEvictedOneAhead, f4_valid && f4_case[CASE_SET] && f4_evicted)
+  `RB_COVER(SameSetOneAhead, f4_valid && f4_case[F4_CASE_SET])
+  `RB_COVER(SameLineOneAhead, f4_valid && f4_case[F4_CASE_LINE])
+  `RB_COVER(HitWayEvictedOneAhead, f4_valid && f4_case[F4_CASE_SET] && f4_evicted)
 
   // ECC
   // The request behind the one that corrected the row decides on the
   // forwarded row, and the row is rewritten twice in a row.
-  `RB_COVER(CorrectedErrorUnderSameSetUpdate, ecc_valid && !ecc_fatal && f4_valid && !f4_case[0])
+  `RB_COVER(CorrectedErrorUnderSameSetUpdate,
+            ecc_valid && !ecc_fatal && f4_valid && !f4_case[F4_CASE_NONE])
   `RB_COVER(UncorrectableError, ecc_valid && ecc_fatal)
 
   // FULL SETS
@@ -132,7 +118,6 @@ module rb_cover_filter
     end
   end
 
-  `RB_COVER(SetWithEveryWayLive, f2_valid && (&f2_pinned))
   `RB_COVER(ParkedOnFullSet, commit_valid && commit.action == ACT_PARK && commit.park == PARK_WAY)
   `RB_COVER(
       ParkedOnFullSetWoken,
@@ -146,26 +131,19 @@ module rb_cover_filter
 
 endmodule
 
-bind rb_filter rb_cover_filter u_cover_filter (
-    .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
-    .f2_valid          (f2_valid_q),
-    .f2_same_f5        (f2_same_f5_q),
-    .f2_same_hist      (f2_same_hist_q),
-    .f2_owner_forwarded((f2_owner.valid != cam_hit) || (f2_owner.htid != cam_htid)),
-    .f2_pinned         (f2_pinned),
-    .f3_valid          (f3_valid_q),
-    .f3_same_f5        (f3_same_f5_q),
-    .f4_valid          (f4_valid),
-    .f4_case           (u_commit.f4_case),
-    .case_hit          (u_commit.case_hit),
-    .case_hit_entry    (u_commit.case_hit_entry),
-    .f4_evicted        (u_commit.f4_evicted),
-    .f4_req            (u_commit.f4_req_q),
-    .action            (u_commit.decided.action),
-    .plan              (u_commit.decided.plan),
-    .commit_valid      (commit_valid_o),
-    .commit            (commit_o),
-    .ecc_valid         (err_valid_o),
-    .ecc_fatal         (err_o.code == ERR_ECC_FATAL)
+bind rb_filter_commit rb_cover_filter u_cover_filter (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .f4_valid      (f4_valid_q),
+    .f4_case       (f4_case),
+    .case_hit      (case_hit),
+    .case_hit_entry(case_hit_entry),
+    .f4_evicted    (f4_evicted),
+    .f4_req        (f4_req_q),
+    .action        (decided.action),
+    .plan          (decided.plan),
+    .commit_valid  (commit_valid_o),
+    .commit        (commit_o),
+    .ecc_valid     (err_valid_o),
+    .ecc_fatal     (err_o.code == ERR_ECC_FATAL)
 );

@@ -1,34 +1,29 @@
-// Cover points of the stash decision, its drop reasons and the decline replay.
+// Cover points of placed stashes, the partition check and the decline replay.
 `include "rb_assert.svh"
 
 module rb_cover_stash_filter
   import rb_pkg::*;
 (
-    input logic                       clk_i,
-    input logic                       rst_ni,
+    input logic                         clk_i,
+    input logic                         rst_ni,
     // F4 decision
-    input logic                       f4_valid,
-    input logic          [       2:0] f4_case,
-    input logic          [       2:0] case_hit,
-    input rb_fentry_t    [       2:0] case_hit_entry,
-    input logic                       free_found_none,   // free way by forwarding case
-    input logic                       free_found_set,
-    input logic                       free_found_line,
-    input rb_pipe_kind_e              f4_kind,
-    input rb_req_t                    f4_req,
-    input logic          [AGENTS-1:0] f4_target,
-    input logic                       f4_stash_self,
-    input logic                       f4_stash_part_ok,
-    input logic          [AGENTS-1:0] f4_requester,
-    input rb_action_e                 action,
-    input rb_plan_t                   plan,
-    input logic                       pin,
-    input rb_fentry_t                 pin_entry,
-    input logic          [PART_W-1:0] f3_req_part,
-    input logic          [PART_W-1:0] f3_tgt_part,
+    input logic                         f4_valid,
+    input logic          [F4_CASES-1:0] f4_case,
+    input logic          [F4_CASES-1:0] case_hit,
+    input rb_fentry_t    [F4_CASES-1:0] case_hit_entry,
+    input rb_pipe_kind_e                f4_kind,
+    input rb_req_t                      f4_req,
+    input logic          [  AGENTS-1:0] f4_target,
+    input logic          [  AGENTS-1:0] f4_requester,
+    input rb_action_e                   action,
+    input rb_plan_t                     plan,
+    input logic                         pin,
+    input rb_fentry_t                   pin_entry,
+    input logic          [  PART_W-1:0] f3_req_part,
+    input logic          [  PART_W-1:0] f3_tgt_part,
     // F5 commit
-    input logic                       commit_valid,
-    input rb_commit_t                 commit
+    input logic                         commit_valid,
+    input rb_commit_t                   commit
 );
 
   // STATE AT THE DECISION
@@ -38,21 +33,17 @@ module rb_cover_stash_filter
   logic       stash;
   logic       decided;
   logic       declined;
-  logic       dropped;
-  logic       f4_free_found;
   logic       owner_only;
 
   always_comb begin
-    hit = case_hit[0];
-    state = case_hit_entry[0].state;
-    held = |(case_hit_entry[0].sharers & f4_target);
-    f4_free_found = free_found_none;
-    for (int c = 1; c < 3; c++) begin
+    hit   = case_hit[F4_CASE_NONE];
+    state = case_hit_entry[F4_CASE_NONE].state;
+    held  = |(case_hit_entry[F4_CASE_NONE].sharers & f4_target);
+    for (int c = 1; c < F4_CASES; c++) begin
       if (f4_case[c]) begin
-        hit = case_hit[c];
+        hit   = case_hit[c];
         state = case_hit_entry[c].state;
-        held = |(case_hit_entry[c].sharers & f4_target);
-        f4_free_found = (c == 1) ? free_found_set : free_found_line;
+        held  = |(case_hit_entry[c].sharers & f4_target);
       end
     end
     if (!hit) begin
@@ -62,18 +53,17 @@ module rb_cover_stash_filter
   end
 
   // partitions as the decision read them a cycle earlier
-  logic [PART_W-1:0] f4_req_part;
-  logic [PART_W-1:0] f4_tgt_part;
+  logic [PART_W-1:0] f4_req_part_q;
+  logic [PART_W-1:0] f4_tgt_part_q;
 
   always_ff @(posedge clk_i) begin
-    f4_req_part <= f3_req_part;
-    f4_tgt_part <= f3_tgt_part;
+    f4_req_part_q <= f3_req_part;
+    f4_tgt_part_q <= f3_tgt_part;
   end
 
   assign stash    = is_stash(f4_req.op);
   assign decided  = f4_valid && action == ACT_START && stash && f4_kind != PK_DECLINE;
   assign declined = f4_valid && f4_kind == PK_DECLINE;
-  assign dropped  = decided && !plan.stash;
 
   // A decline after a StashOnceShared from U(P) leaves O(P){P}.
   assign owner_only = pin_entry.state == FS_O && $onehot(pin_entry.sharers);
@@ -105,18 +95,7 @@ module rb_cover_stash_filter
   `RB_COVER(StashForwardFromRequester,
             decided && plan.stash && plan.stash_fwd && f4_requester[plan.stash_fwd_agent])
   `RB_COVER(WriteStashSnoopsTarget, decided && plan.stash && is_write_stash(f4_req.op) && held)
-  `RB_COVER(StashAcrossPartitions, decided && plan.stash && f4_req_part != f4_tgt_part)
-
-  // DROP REASONS ALONE
-  // A miss is never held, so a drop on a miss that passes the other checks
-  // comes from the full set.
-  `RB_COVER(DropTargetHolds, dropped && held && !f4_stash_self && f4_stash_part_ok)
-  `RB_COVER(DropTargetIsRequester,
-            dropped && f4_stash_self && !held && f4_stash_part_ok && (hit || f4_free_found))
-  `RB_COVER(DropFullSet, dropped && !hit && !f4_free_found && !f4_stash_self && f4_stash_part_ok)
-  `RB_COVER(DropPartition,
-            dropped && !f4_stash_part_ok && !f4_stash_self && !held && (hit || f4_free_found))
-  `RB_COVER(DroppedWriteStashRunsPlain, dropped && is_write_stash(f4_req.op))
+  `RB_COVER(StashAcrossPartitions, decided && plan.stash && f4_req_part_q != f4_tgt_part_q)
 
   // DECLINE REPLAY
   `RB_COVER(DeclineOnU, declined && hit && state == FS_U)
@@ -126,33 +105,28 @@ module rb_cover_stash_filter
   `RB_COVER(DeclineFreesWay, declined && pin && pin_entry.state == FS_I)
   `RB_COVER(DeclineKeepsOwner, declined && pin && state == FS_O && owner_only)
   `RB_COVER(DeclineOfWriteStash, declined && is_write_stash(f4_req.op))
-  `RB_COVER(DeclineOneAheadOnLine, declined && f4_case[2])
+  `RB_COVER(DeclineOneAheadOnLine, declined && f4_case[F4_CASE_LINE])
   `RB_COVER(DeclineCommitted, commit_valid && commit.kind == PK_DECLINE)
 
 endmodule
 
 bind rb_filter_commit rb_cover_stash_filter u_cover_stash_filter (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
-    .f4_valid        (f4_valid_q),
-    .f4_case         (f4_case),
-    .case_hit        (case_hit),
-    .case_hit_entry  (case_hit_entry),
-    .free_found_none (g_decide[0].u_decide.free_found),
-    .free_found_set  (g_decide[1].u_decide.free_found),
-    .free_found_line (g_decide[2].u_decide.free_found),
-    .f4_kind         (f4_tag_q.kind),
-    .f4_req          (f4_req_q),
-    .f4_target       (f4_target_q),
-    .f4_stash_self   (f4_stash_self_q),
-    .f4_stash_part_ok(f4_stash_part_ok_q),
-    .f4_requester    (f4_requester_q),
-    .action          (decided.action),
-    .plan            (decided.plan),
-    .pin             (decided.pin),
-    .pin_entry       (decided.pin_entry),
-    .f3_req_part     (f3_req_part),
-    .f3_tgt_part     (f3_tgt_part),
-    .commit_valid    (commit_valid_o),
-    .commit          (commit_o)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .f4_valid      (f4_valid_q),
+    .f4_case       (f4_case),
+    .case_hit      (case_hit),
+    .case_hit_entry(case_hit_entry),
+    .f4_kind       (f4_tag_q.kind),
+    .f4_req        (f4_req_q),
+    .f4_target     (f4_target_q),
+    .f4_requester  (f4_requester_q),
+    .action        (decided.action),
+    .plan          (decided.plan),
+    .pin           (decided.pin),
+    .pin_entry     (decided.pin_entry),
+    .f3_req_part   (f3_req_part),
+    .f3_tgt_part   (f3_tgt_part),
+    .commit_valid  (commit_valid_o),
+    .commit        (commit_o)
 );
