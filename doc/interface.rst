@@ -17,6 +17,12 @@ target T, so that T's first read of the line hits in its own cache. A stash
 is a hint. The home or T may drop it, and a dropped stash leaves the line as
 the plain request would.
 
+A background scrubber reads every filter row in turn and writes back the
+rows that hold a correctable error, so that an error in a set that no
+request reads is corrected before a second one makes it uncorrectable. The
+scrubber is specified in this document but not built in this release, which
+has none of its registers and never sets the scrub bit of an error.
+
 The slice has one clock and one active-low asynchronous reset for all of its
 logic and every port. The target clock is 533 MHz.
 
@@ -1941,6 +1947,122 @@ any of these reasons:
 * a start address whose PA[15:12] differs from ``slice_id_i``
 
 
+Filter scrubber
+---------------
+
+A single-bit error in a filter row is corrected only when an operation reads
+the row, so a row of a set that no request reads can collect a second error
+and become uncorrectable. The scrubber reads every row of the filter in
+turn through the filter pipeline, using pipeline slots that requests leave
+free, and writes back the rows that hold an error. It has no path of its own
+into the RAMs.
+
+Scrubs
+^^^^^^
+
+A scrub is a pipeline operation with a set index and nothing else. It has no
+request, request-buffer entry, line or tracker. It passes A0, A1 and F1 to
+F5 as a request does and decides on the newest row of its set by the same
+hazard rules: the RAM row, overridden by the write queue's row for the set
+as of the read and then by the row of any older operation that wrote the set
+after the read. A scrub is not looked up in the line CAM, reserves no
+tracker, reads no payload, never takes a victim and commits nothing to the
+trackers or the request buffer. It sends no message and makes no memory
+access.
+
+At its decision a scrub changes nothing. What it writes at F5 depends on its
+own decode of the RAM row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 32 28
+
+   * - Row the scrub decided on
+     - Write into the write queue
+     - Logged
+   * - Its own RAM read, no error
+     - nothing
+     - nothing
+   * - Its own RAM read, single-bit errors only
+     - the corrected row
+     - ``ERR_ECC_CORRECTED``
+   * - Its own RAM read, an uncorrectable way
+     - the corrected row with that way invalid, as a request writes it
+     - ``ERR_ECC_FATAL``
+   * - A row forwarded from an older operation or overlaid from the write
+       queue
+     - nothing
+     - nothing
+
+A scrub logs by the rule of every operation (see Errors), with ``INFO``
+bit 24 set. A way that a scrub invalidates is a freed way like one freed by
+a transaction, so a request parked on its full set is woken by it.
+
+Issue and rate
+^^^^^^^^^^^^^^
+
+The scrubber keeps a set pointer (``SCRUB_SET``), a count of completed
+passes (``SCRUB_PASSES``), a down-counter and a count of owed scrubs. Let E
+be the effective interval, which is ``INTERVAL``, or 16 when ``INTERVAL`` is
+below 16.
+
+* The scrubber runs while ``ENABLE`` is 1 and the filter sweep has ended.
+  While it runs, the down-counter raises one owed scrub every E cycles. The
+  first raise comes E cycles after the scrubber starts to run, or after the
+  last write of ``INTERVAL`` if that is later.
+* The owed count saturates at 2. A raise that finds two scrubs owed is lost.
+* A scrub issues at A0 while one is owed, in a cycle with no hold and no
+  skipped grant in which the arbiter issues nothing else: no replay, and no
+  new request, because none is eligible or no tracker can be reserved.
+* A scrub is forced once two are owed or the oldest owed scrub was raised 64
+  or more cycles ago. A forced scrub issues ahead of new requests, in the
+  first cycle with no hold, no skipped grant and no replay. It never goes
+  ahead of a replay.
+* A scrub reads the set that ``SCRUB_SET`` names when it issues, and
+  ``SCRUB_SET`` then advances by one, from ``FILTER_SETS`` - 1 back to 0.
+  ``SCRUB_PASSES`` counts each wrap, in the cycle after the scrub of the
+  last set issues. That scrub's error, if it finds one, is in the log at
+  most 10 cycles later, not counting held cycles.
+
+When every forced scrub issues in the cycle it is forced, the n-th scrub
+issues no later than n × E + min(E, 64) cycles after the scrubber starts to
+run (or after the last ``INTERVAL`` write). A pass of ``FILTER_SETS`` scrubs
+therefore ends within ``FILTER_SETS`` × E + 64 cycles. Every cycle that a
+forced scrub waits behind a hold, a skipped grant or a replay adds one cycle
+to both bounds. A raise can be lost only when a forced scrub waits E cycles
+or more, so the bounds hold under any load that leaves replays their usual
+share of the slots. At the default build and an E of 16 a pass takes at most
+32,832 cycles.
+
+Scrubs take at most ⌈T / E⌉ + 2 of any T consecutive pipeline slots, one
+slot in E over a long run. At the shortest interval the filter-hit reads
+therefore keep at least 15/16 of the slots.
+
+Enable, interval and reset
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* Reset leaves the scrubber disabled, with ``INTERVAL`` at 256, the pointer
+  at set 0, the pass count at 0 and nothing owed. Enabled, it starts from
+  set 0 once the sweep has ended.
+* Writing ``ENABLE`` to 0 drops the owed scrubs and stops the down-counter.
+  ``SCRUB_SET`` and ``SCRUB_PASSES`` keep their values, and a scrub that has
+  already issued completes with its write and its log. Writing 1 again
+  resumes from ``SCRUB_SET``, with the first raise E cycles later. Writing 1
+  while the scrubber is enabled changes nothing.
+* A write of ``INTERVAL`` reloads the down-counter with the new E, whether
+  the scrubber is enabled or not, so the next raise comes E cycles after the
+  write. Owed scrubs stay owed.
+* A reset in mid-pass clears the pointer and the pass count with every
+  other register.
+
+A scrub changes no coherence state. It changes no filter entry other than
+by the correction above, sends nothing and moves no request's order or
+outcome, so a reference model can ignore scrubs. Only the errors it logs,
+the values of ``SCRUB_SET`` and ``SCRUB_PASSES``, and the slots it takes can
+be seen. An uncorrectable error found by a scrub loses the coherence of its
+line exactly as one found by a request does.
+
+
 Ordering and collisions
 -----------------------
 
@@ -2066,6 +2188,46 @@ The cases below are where requests can meet on one line or one resource.
      - The partition check uses the registers as sampled for the stash's
        decision (see Stash requests), so a write also applies to a stash
        that arrived before it and waited behind other requests.
+   * - Scrub and a request in the same set
+     - The order in which they issue is free. At any distance in the
+       pipeline, the request decides on the newest row, and its outcome is
+       the one the decision tables give for its entry, as if no scrub had
+       run. The scrub decides on the newest row as well, so it never writes
+       back a row older than the request's.
+   * - Scrub and a request reading one row with an error
+     - When both read the row from the RAM, the older of the two logs the
+       error once and writes the corrected row. The younger decides on that
+       row, forwarded, and logs nothing, and a younger scrub writes nothing.
+       When the younger reads after the older's row has entered the write
+       queue, it sees that row and logs nothing either.
+   * - Scrub that invalidates an uncorrectable way and a request for the
+       line in it
+     - A request that reads the set after the scrub decides on the row with
+       that way invalid and is served as a miss. One that read the RAM row
+       before the scrub's row was written found the error itself, logged it
+       without the scrub bit, and the scrub logged nothing. A transaction
+       already running on that line keeps its way until it finishes, and the
+       line's next request is served as a miss.
+   * - Scrub and a request parked on its full set
+     - A way that the scrub invalidates wakes the parked request, which takes
+       the way in arrival order with any other request parked on the set.
+   * - Scrub and a full write queue
+     - A scrub in A0, A1 or F1 is held with the requests around it and keeps
+       its place. The down-counter and the owed count keep running during
+       the hold. A scrub's row enters the write queue as a request's does
+       and replaces a queued row of its set.
+   * - Scrub, replay and skipped grant
+     - A replay always goes first, and a skipped grant stays empty. A forced
+       scrub issues in the next slot that neither takes.
+   * - Scrub and ECC injection
+     - An armed injection corrupts the next RAM write of its row whatever
+       its source, so it can land on a scrub's corrective write. The
+       corruption then stays in the RAM until the next read of the row
+       finds it.
+   * - Scrub and a write of ``SCRUB_CTRL`` or ``SCRUB_INTERVAL``
+     - A scrub that has issued completes, writes and logs whatever is
+       written. A disable drops only the scrubs still owed, and an interval
+       write restarts the down-counter (see Filter scrubber).
 
 Every credited request completes exactly once. The completion is the
 CompData, Comp or StashDone to the requester, or for a WriteBack with r = 1
@@ -2102,6 +2264,10 @@ clock.
   at most its weight in new-request grants before that partition is
   granted (a weight of 0 counts as 1), as long as no weight is written
   during the wait. Replays are not counted, because they always go first.
+
+Scrubs change none of these bounds. A scrub never takes the slot of a
+replay or a skipped grant, and the partition bound counts new-request grants
+only, so a forced scrub delays new requests without reordering them.
 
 
 Reset
@@ -2183,6 +2349,22 @@ A write takes effect in the cycle after its access phase.
      - ``ECC_INJECT``
      - RW
      - Filter ECC error injection.
+   * - 0x018
+     - ``SCRUB_CTRL``
+     - RW
+     - Filter scrubber enable.
+   * - 0x01C
+     - ``SCRUB_INTERVAL``
+     - RW
+     - Cycles between scrubs.
+   * - 0x020
+     - ``SCRUB_SET``
+     - RO
+     - Set that the next scrub reads.
+   * - 0x024
+     - ``SCRUB_PASSES``
+     - RO
+     - Completed scrub passes.
    * - 0x040 + 4p
      - ``PART_WEIGHT[p]``
      - RW
@@ -2303,8 +2485,8 @@ writes.
      - [0]
      - RW
      - 0
-     - ``ARM``, corrupt the next RAM write of row ``SET``. Clears itself when
-       done.
+     - ``ARM``, corrupt the next RAM write of row ``SET``, whatever its
+       source, a scrub's corrective write included. Clears itself when done.
    * - ``ECC_INJECT``
      - [1]
      - RW
@@ -2326,6 +2508,27 @@ writes.
      - RW
      - 0
      - ``SET``, the filter set, ``SET_W`` bits used.
+   * - ``SCRUB_CTRL``
+     - [0]
+     - RW
+     - 0
+     - ``ENABLE``, the scrubber runs once the sweep has ended.
+   * - ``SCRUB_INTERVAL``
+     - [15:0]
+     - RW
+     - 256
+     - ``INTERVAL``, cycles between two raised scrubs. A value below 16 acts
+       as 16 and reads back as written.
+   * - ``SCRUB_SET``
+     - [10:0]
+     - RO
+     - 0
+     - ``SET``, the set that the next scrub reads, ``SET_W`` bits used.
+   * - ``SCRUB_PASSES``
+     - [31:0]
+     - RO
+     - 0
+     - ``PASSES``, wraps of ``SCRUB_SET`` since reset. Wraps at 2^32.
    * - ``PART_WEIGHT[p]``
      - [7:0]
      - RW
@@ -2415,7 +2618,8 @@ error and counted in none of them. The counters are 32 bits and wrap.
 
 A change to a weight or cap applies from the next arbitration or grant
 after the write. A map write takes effect as described under Request
-credits, Partition charging.
+credits, Partition charging, and a write of the scrubber registers as
+described under Filter scrubber.
 
 
 Errors
@@ -2436,15 +2640,17 @@ information, and none stops the slice. The codes are those of ``rb_err_e``.
      - ``ERR_ECC_CORRECTED``
      - A single-bit error in a filter way. The decision uses the corrected
        row, and the row is written back corrected even when the decision
-       changes nothing. Logged once per RAM read that finds it.
-     - [15:0] set, [23:16] way
+       changes nothing. A scrub that finds it writes the corrected row back
+       and changes nothing else.
+     - [15:0] set, [23:16] way, [24] 1 when a scrub found it
    * - 2
      - ``ERR_ECC_FATAL``
      - An uncorrectable error in a filter way. The way is treated as invalid
        and rewritten. Coherence of that line is lost: agents that hold it are
-       no longer snooped, and its next request is served as a miss.
-       Interrupt enabled at reset.
-     - [15:0] set, [23:16] way
+       no longer snooped, and its next request is served as a miss. A scrub
+       that finds it invalidates the way in the same way. Interrupt enabled
+       at reset.
+     - [15:0] set, [23:16] way, [24] 1 when a scrub found it
    * - 3
      - ``ERR_MEM_READ``
      - A memory read returned an error. The requester gets CompData with
@@ -2511,11 +2717,15 @@ The channel bits of a link-credit error are bit 0 REQ, 1 RSP in, 2 DAT in,
 3 SNP, 4 RSP out and 5 DAT out. An unexpected REQ flit logs its agent and
 bit 20 only. I/O refusal reasons are 1 FIXED or reserved burst type, 2 a
 4 KiB crossing, 3 size, 4 WRAP length or alignment, and 5 another slice's
-address. Fields of ``INFO`` not listed are zero. An ECC error is logged once
-per row read, with the lowest failing way, and an uncorrectable way takes
-precedence over a corrected one. Only the request that decoded the row read
-from the RAM logs it. A request that decides on a newer row forwarded from
-an older request logs nothing.
+address. Fields of ``INFO`` not listed are zero.
+
+An ECC error is logged once per RAM read of a row, with the lowest failing
+way, and an uncorrectable way takes precedence over a corrected one. The
+rule is the same for every operation, request or scrub. Only the operation
+that decoded the row as read from the RAM, and decided on it, logs the
+error. An operation that decides on a newer row, forwarded from an older
+operation or overlaid from the write queue, logs nothing, because that row
+replaces the RAM row whole when it drains.
 
 Checks run in this order at the REQ input: credit, then opcode, then slice,
 then stash target. A request that fails one check is not checked further.
@@ -2568,6 +2778,9 @@ WriteBack or Evict is a second request on the REQ channel and in the
 pipeline, which takes one request per cycle. A back-invalidation adds the
 victim holder's SnpResp to the requester's CompAck on the inbound RSP
 channel. The miss-stream target does not apply to such a stream.
+
+The filter-hit target must also be met with the scrubber enabled at an
+``INTERVAL`` of 16.
 
 Stashing has no throughput target. Its RSP flits per stash are listed under
 Transactions, Stashes.
