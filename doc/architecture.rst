@@ -74,6 +74,14 @@ Units
      - Operand slots and the ALU that works on a data-buffer line.
    * - registers
      - APB block, error log, maps, weights, caps and counters.
+   * - scrubber
+     - Set pointer, pass count, interval down-counter and owed scrubs. Asks
+       the arbiter for pipeline slots to scrub filter rows.
+
+The scrubber is specified but not built in this release. Besides its own
+unit, it will touch the arbiter (the scrub grant), the filter (the scrub
+through F1 to F5, the row write apart from the commit, the freed-way event),
+the park queue (a second free input) and the registers.
 
 Request path
 ------------
@@ -234,6 +242,14 @@ again. A second request therefore comes at least ``SNOOP_WAIT_LIMIT`` cycles
 without a hold after the first (assertion ``SkipGap``), which the proofs of
 the replay bound assume.
 
+A scrub takes a slot that the arbiter leaves free. In a cycle without a hold
+or a skipped grant, with no replay valid, the scrub is granted when one is
+owed and no new request can be granted (none eligible, or ``can_reserve``
+low). Once the scrubber marks its oldest owed scrub as forced, the scrub is
+granted in place of the new request instead. A replay is never held back
+for a scrub, and a skipped grant stays empty, so the replay bound and its
+proofs are unchanged.
+
 
 Filter pipeline
 ---------------
@@ -338,7 +354,14 @@ always written back, even when the decision changes nothing. A double-bit
 error logs set and way, raises the interrupt, and the way is treated as
 invalid and rewritten. Coherence of that line is lost. ECC injection flips
 the requested bits of the requested way in the next RAM write of the
-requested set.
+requested set, whatever operation wrote the row.
+
+Only the operation that decoded the row as read from the RAM logs its error.
+F2 drops its ECC result when forwarding replaces the row, and F3 and F4 drop
+it again at their own forwarding steps, so an operation that decides on a
+forwarded row logs nothing. A row overlaid from the write queue was encoded
+at F5 and decodes clean. An operation that logs always writes its row, which
+takes the error out of the RAM.
 
 An invalid entry is stored as all zeros, check bits included, so a row stuck
 at zero is not detected. This is a known limit.
@@ -348,6 +371,72 @@ with good check bits, all banks in parallel, which takes
 ``FILTER_SETS`` / ``FILTER_BANKS`` cycles (256 at full size). Its
 ``sweep_done`` flop gates every visible start: no request or link credits
 and no I/O READY until it is set.
+
+Scrubs
+^^^^^^
+
+The scrubber (``rb_scrubber``) sits beside the arbiter and reads the filter
+through the pipeline. It keeps these registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - State
+     - Use
+   * - down-counter
+     - Loaded with E, the interval from the register or 16 when that is
+       smaller. Counts every cycle while the scrubber is enabled and
+       ``sweep_done`` is set, raises one owed scrub when it expires and
+       reloads. An ``INTERVAL`` write reloads it, and it holds while
+       disabled.
+   * - owed count
+     - 0 to 2. A raise at 2 is lost, and a disable clears it.
+   * - raise ages
+     - One per owed scrub, counting up to 64 and stopping there. When the
+       oldest issues, the second age moves into its place.
+   * - set pointer
+     - ``SET_W`` bits, advanced by one at each issue and wrapping to 0.
+   * - pass count
+     - 32 bits, stepped when the pointer wraps.
+
+It gives the arbiter ``scrub_owed`` and ``scrub_forced`` from registers, the
+second set when two are owed or the oldest age has reached 64. The arbiter
+grants by the rule under Arbiter and answers with ``scrub_issue``.
+
+A scrub travels as a pipe tag of a fifth kind, ``PK_SCRUB``, so
+``rb_pipe_kind_e`` grows to three bits. The tag carries the set in the set
+bits of its line, the other line bits zero, and no entry or HTID. A1 reads no
+payload, and ``f1_req`` is zero for a scrub. Through the stages:
+
+* F1 addresses the bank and overlays the write queue as for a request. The
+  line CAM compare, the tracker line compare and every owner forward are
+  masked for a scrub.
+* F2 decodes and takes forwarded rows as for a request. Its pins are not
+  used.
+* F3 makes no tag compare, busy mask or gift for a scrub. Its forwarding
+  step runs as usual.
+* F4 decides nothing. The scrub's row is the base row of its forwarding
+  case, and the line case never applies, because a scrub has no line. The
+  scrub writes only if its ECC result is still valid after the last
+  forwarding step, that is, if its own RAM decode found an error and no
+  newer row replaced it.
+* F5 encodes the row and reports the error with ``INFO`` bit 24 set.
+
+F5 keeps the row write apart from the commit. A request raises both, and a
+scrub only the row write, only when it logs. The write-queue insert, the F5
+and history forwarding into F1 to F4, and every same-set compare key on the
+row write. ``commit_valid``, the pool takes, the BI claim and the rotate
+pointer never see a scrub. A scrub that writes nothing is therefore not a
+forwarding source, and the operation behind it decides on its own read. If
+that operation took the scrub's row instead, an error injected into the RAM
+between the two reads would be corrected by its write and never logged.
+
+When a scrub's row write invalidates an uncorrectable way, the filter raises
+``scrub_free_valid`` with the set in the cycle after the row write. The park
+queue takes it as it takes a tracker that frees: every way-wait tracker of
+the set wakes, and the set enters the free history of the commit window. It
+has a port of its own, because a tracker may free in the same cycle.
 
 
 Victims, parking and back-invalidation
@@ -369,8 +458,9 @@ BI-wait. The parked tracker owns the line, so later requests link behind it,
 and it is replayed by HTID.
 
 A tracker that frees wakes every way-wait tracker of its set, and their
-retries go oldest first. A park that commits within the pipeline window
-after such a free wakes at once.
+retries go oldest first. A scrub that invalidates an uncorrectable way wakes
+them in the same way (see Scrubs). A park that commits within the pipeline
+window after such a free wakes at once.
 
 BI-wait trackers wake oldest first while a handover tracker is free. Several
 can be in flight at once, as long as fewer have been woken without
@@ -830,7 +920,8 @@ Data, memory, I/O, atomics and registers
   data-buffer line. The result is written back into the line, which then
   goes to memory (see Atomic sequence).
 * Registers. APB, 32-bit. A register change applies to the next decision or
-  grant. Error reports from every unit (``err_valid_o``, ``err_o``) are
+  grant. The scrubber's enable and interval go to the scrubber, and its set
+  pointer and pass count are read back from it. Error reports from every unit (``err_valid_o``, ``err_o``) are
   merged into one log. Up to two unexpected-message errors can be logged per
   cycle.
 
@@ -1638,6 +1729,30 @@ retry queued, so it cannot overflow.
 The pool takes, the commit and the error report of ``rb_filter_commit`` are
 the filter's own ports (see Request side and filter).
 
+.. list-table:: Scrubber
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Signal
+     - Meaning
+   * - ``scrub_enable``, ``scrub_interval``, ``scrub_interval_write``
+     - From the registers. The enable, the ``INTERVAL`` field, and a
+       one-cycle pulse when ``INTERVAL`` is written.
+   * - ``scrub_set``, ``scrub_passes``
+     - To the registers, read-only values.
+   * - ``scrub_owed``, ``scrub_forced``
+     - To the arbiter, registered. A scrub is owed, and the oldest is
+       forced ahead of new requests.
+   * - ``scrub_issue``
+     - From the arbiter, the scrub is granted at A0 this cycle. Its set is
+       ``scrub_set``.
+   * - ``f5_write_valid``
+     - Inside the filter. The F5 row goes into the write queue and to the
+       forwarding compares. Set for every request and for a scrub that logs.
+   * - ``scrub_free_valid``, ``scrub_free_set``
+     - From the filter to the park queue, registered. A scrub's row write
+       invalidated an uncorrectable way of that set.
+
 .. list-table:: Trackers and the data and memory side
    :header-rows: 1
    :widths: 28 72
@@ -1764,6 +1879,11 @@ the target tests.
      - one lookup per cycle, at least 0.9 accepted per cycle
      - One pipeline pass per request. A tracker lives about 3L + 15 cycles,
        so 0.9 per cycle needs about 25 trackers of 128.
+   * - scrub slots
+     - at most one slot in E cycles, E of at least 16
+     - Filter-hit reads keep at least 15/16 (0.94) of the slots, above the
+       0.9 target. A pass of 2048 sets takes at most 32,832 cycles at E = 16
+       and 524,352 cycles (0.98 ms) at the reset interval of 256.
    * - write queue
      - 8 rows
      - Four rows held for the writes in flight from A0 to F5 allowed 4 writes
