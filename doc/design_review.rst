@@ -466,3 +466,60 @@ the file splits against the interface.
        excluded with that reason.
      - ``make coverage-unit/io_port``, whose function counts show the arm
        run 1,553 times
+
+Filter scrubber
+---------------
+
+The scrubber changes the architecture, so its plan was reviewed in the same
+way before its RTL was written. The review found one serious fault and four
+minor ones, and every row below was taken into the plan. Tests named
+``scrub_*`` and ``filter_hit_scrub`` run at the top level, and
+``scrub_stage_hazards`` is a case of the ``filter`` unit test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - With one pending scrub and no count, a filter-hit stream with a
+       request in every cycle made each scrub wait its full 64 cycles, and
+       the raises at 16, 32 and 48 cycles were lost. At an interval of 16 a
+       pass of 2048 sets took 131,072 to 163,840 cycles instead of 32,832.
+     - serious
+     - A count of owed scrubs that saturates at 2. A scrub issues in any
+       free slot while one is owed, and ahead of new traffic once two are
+       owed or the oldest has waited 64 cycles.
+     - ``scrub_pass_time@ways16``, saturated and idle, against
+       ``FILTER_SETS`` × E + 64; ``filter_hit_scrub``
+   * - A scrub and a request read the same RAM row in adjacent cycles, and
+       both log its error.
+     - minor
+     - The logging rule is stated for every operation. Only the one that
+       decoded the RAM row and decided on it logs, and one that decides on
+       a forwarded or overlaid row logs nothing. A scrub that writes nothing
+       is not a forwarding source.
+     - ``scrub_adjacent_read``; ``scrub_stage_hazards``; pipeline model
+   * - A scrub finds an uncorrectable way in a set with a way-wait tracker,
+       and nothing says whether the way it frees wakes the tracker.
+     - minor
+     - The way is a freed way and wakes the set's way-wait trackers by the
+       rule for a tracker that frees.
+     - ``scrub_way_wait``
+   * - ``INTERVAL`` lowered in mid-count took effect only after the old
+       count ran out, and a scrub owed at a disable skipped its set.
+     - minor
+     - A write of ``INTERVAL`` reloads the down-counter, the pointer
+       advances only when a scrub issues, and a disable drops the owed
+       scrubs.
+     - ``scrub_interval_change``, ``scrub_disable``
+   * - An armed ECC injection lands on a scrub's corrective write instead of
+       the request's write that a test aimed at.
+     - minor
+     - No change. The injection corrupts the next RAM write of its row,
+       whatever its source. Tests that inject aim at rows that the scrubber
+       will not write first, or keep it disabled.
+     - ``scrub_single_bit`` and ``scrub_double_bit``, which inject with the
+       scrubber disabled; ``ecc_inject``, which keeps it at reset
