@@ -58,7 +58,10 @@ the listed modules from random two-state values.
        the stash tables accepted and then declined with its replay, each
        drop reason alone, stashes into full sets, a decline replay that
        misses after an uncorrectable error, and stashes in random traffic
-       with map and ``STASH_CROSS`` writes.
+       with map and ``STASH_CROSS`` writes. ``scrub_stage_hazards``: a scrub
+       with a same-set request at every distance from one to five stages
+       ahead and behind it, on a clean row, a corrected and an uncorrectable
+       one, and with scrubs held by a full write queue.
    * - ``regs``
      - Register file: reset values and decode, access types, partition set-up,
        interrupt latency and W1C, simultaneous errors, clear races, ECC
@@ -130,6 +133,9 @@ and agent state change, and checks the following:
   stash's snoops, T gets the grant and data of the table, and a decline
   leaves the entry and memory as the specification gives them. Tests that
   check the stash counters compare them with the model's own count.
+* Scrubs are not modeled, because they change no coherence state. The
+  scrubber tests check the error log, ``SCRUB_SET`` and ``SCRUB_PASSES``
+  against their own reading of the specification.
 * No request waits longer than an age limit (20,000 cycles by default), and
   the harness fails if no completion happens for 4,000 cycles while requests
   wait.
@@ -241,13 +247,20 @@ module that holds them.
        request and filter state when offered, the drop and decline points
        of ``rb_cover_stash_filter``, and the stash machine points (see
        Stash tests)
+   * - Filter scrubber
+     - The scrubber tests below; ``scrub_stage_hazards`` in ``filter``
+     - ``ScrubFoundCorrected``, ``ScrubFoundFatal``,
+       ``ScrubForcedAheadOfTraffic``, ``ScrubDecidedOnForwardedRow``,
+       ``ScrubHeldByFullQueue``, ``ScrubPassWrapped``
    * - Reset
      - ``random_init``, ``first_access``, ``reset_traffic``, ``reset_snoop``,
-       ``io_reset``, ``stash_reset``; a reset case in most unit tests
+       ``io_reset``, ``stash_reset``, ``scrub_reset``; a reset case in most
+       unit tests
      - none
    * - Registers
      - ``counters``, ``remap``, ``ecc_inject``, ``partitions``,
-       ``stash_counters``, ``stash_cross_partition``; ``regs``
+       ``stash_counters``, ``stash_cross_partition``,
+       ``scrub_interval_change``, ``scrub_disable``; ``regs``
      - none beyond the error log points
    * - Errors
      - ``read_error``, ``write_error``, ``credit_overflow``, ``wrong_slice``,
@@ -257,8 +270,9 @@ module that holds them.
      - ``LoggedEccCorrected`` to ``LoggedBadStash``, one per error code,
        ``CorrectedErrorUnderSameSetUpdate``, ``UncorrectableError``
    * - Performance targets
-     - ``filter_hit``, ``miss_stream``, ``hot_line``, ``partitions``,
-       ``partition_conflict``, ``evict_stream@ways8``, ``stale_hit``;
+     - ``filter_hit``, ``filter_hit_scrub``, ``miss_stream``, ``hot_line``,
+       ``partitions``, ``partition_conflict``, ``evict_stream@ways8``,
+       ``stale_hit``, ``scrub_pass_time@ways16``;
        ``io_stash_stream`` reports an informative rate
      - none
 
@@ -462,6 +476,84 @@ The stash machines carry cover points of their own in the RTL:
 * The arbiter: ``SkipTaken`` (a grant skipped for the snoop engine while a
   replay or a new request was due).
 
+Scrubber tests
+^^^^^^^^^^^^^^
+
+The scrubber tests run on the default build unless their name gives
+another, with a plain mesh and a fixed memory latency of 20 cycles. E is the
+effective interval. With the slice otherwise idle a scrub issues when it is
+raised, so a test can place requests around a scrub of a known set. Errors
+are injected with the scrubber disabled, by arming ``ECC_INJECT`` and sending
+one request to a line of the set, whose row write then carries the error.
+No request reads that set afterwards unless the case says so. Each test
+also checks that ``ERR_COUNT`` counts exactly the errors the case expects.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Case and expected outcome
+   * - ``scrub_single_bit``
+     - A single-bit error is injected into one way of a set. The scrubber is
+       enabled with ``INTERVAL`` 16 and runs two full passes. The first pass
+       logs ``ERR_ECC_CORRECTED`` once, with the set, the way and ``INFO``
+       bit 24. The second logs nothing. A request to the line afterwards is
+       decided as the tables give and logs nothing.
+   * - ``scrub_double_bit``
+     - As ``scrub_single_bit`` with a double-bit error. ``ERR_ECC_FATAL`` is
+       logged once with bit 24 and the interrupt rises. The line's next
+       request is served as a miss, as in the uncorrectable case of
+       ``ecc_inject``, and a second pass logs nothing.
+   * - ``scrub_adjacent_read``
+     - A single-bit error in a set, and a ReadShared to a line of the set
+       timed so that its RAM read comes from 8 cycles before to 8 cycles
+       after the scrub's, one round per cycle, with a new error injected
+       for each round. Every round logs the error exactly once, with bit 24
+       set exactly when the scrub read first, and a later read of the row
+       logs nothing.
+   * - ``scrub_way_wait``
+     - A double-bit error is injected into one way of a set. Every way of
+       the set then holds a line whose transaction is kept open (its
+       CompAck held), and a miss to the set parks. The scrubber finds the
+       error and logs it once with bit 24. The held transactions are
+       released one at a time, with the tracker of the invalidated way
+       released first in one round and last in another. The parked miss
+       completes, every request completes in arrival order, and no request
+       reaches the age limit.
+   * - ``filter_hit_scrub``
+     - The filter-hit target with the scrubber enabled and ``INTERVAL``
+       written as 0, which acts as 16. At least 0.9 requests per cycle are
+       accepted, and ``SCRUB_SET`` advances by the window over 16, within 2.
+       A second phase sends the stream of ``same_bank``, so that the write
+       queue fills and holds scrubs.
+   * - ``scrub_pass_time@ways16``
+     - 64 sets. Idle at an ``INTERVAL`` of 16 and of 100, and under the
+       saturated filter-hit stream at 16, the k-th wrap of ``SCRUB_PASSES``
+       comes no later than k × 64 × E + 64 cycles after the enable, for k =
+       1 to 3. The measured pass times are printed.
+   * - ``scrub_interval_change``
+     - On an idle slice, ``INTERVAL`` is lowered from 1,000 to 16 in
+       mid-count, and the next scrub issues 16 cycles after the write takes
+       effect instead of at the old count. It is raised from 16 to 1,000
+       just after a scrub, and the next scrub issues 1,000 cycles after the
+       write. A scrub owed under traffic stays owed across a write. The
+       test follows the scrubs by polling ``SCRUB_SET`` and allows for the
+       polling period.
+   * - ``scrub_disable``
+     - Under a saturated stream at an ``INTERVAL`` of 100, the scrubber is
+       disabled while a scrub is owed and not yet issued. ``SCRUB_SET`` and
+       ``SCRUB_PASSES`` keep their values, and after the enable the next
+       scrub reads the set that was owed, so no set is skipped. A scrub that
+       had issued before the disable, on a set with an injected error,
+       completes and logs it.
+   * - ``scrub_reset``
+     - Three resets in mid-pass with the scrubber enabled at 16 under
+       traffic. After each, ``SCRUB_CTRL``, ``SCRUB_INTERVAL``,
+       ``SCRUB_SET`` and ``SCRUB_PASSES`` read their reset values, and no
+       scrub issues until an enable, which is written in the first cycle
+       after reset. The first scrub after the sweep reads set 0.
+
 Cover points
 ------------
 
@@ -482,7 +574,9 @@ top-level test of the default build.
    * - ``rb_cover_filter``
      - ``rb_filter``
      - Request type against filter state at the decision, copies lost in
-       flight, forwarding between stages, ECC, full sets and parking
+       flight, forwarding between stages, ECC, full sets and parking, and
+       scrubs that found an error, decided on a forwarded row or were held
+       by a full write queue
    * - ``rb_cover_filter_wq``
      - ``rb_filter_wq``
      - Write-queue overlay, merges, drains and the full queue
@@ -504,7 +598,8 @@ top-level test of the default build.
      - Snoop answers by kind, snoops crossing undecided WriteBacks and
        CleanUniques, I/O writes meeting dirty copies, replay ahead of new
        traffic, BI list handover, every error code and I/O refusal reason,
-       an upgrade with no snoop and a REQ flit past its link credit
+       an upgrade with no snoop, a REQ flit past its link credit, a scrub
+       forced ahead of new traffic and a wrap of the scrub pointer
 
 A few points need a note:
 
@@ -523,6 +618,15 @@ A few points need a note:
   the rest) count a stash whose decision sends an offer, whatever the target
   answers. ``STASH_PLACED`` counts only accepting answers, and the accepts
   and declines are covered by the stash machine points.
+* ``ScrubFoundCorrected`` and ``ScrubFoundFatal`` count a scrub's row
+  write with a corrected or uncorrectable error. ``ScrubDecidedOnForwardedRow``
+  counts a scrub at F4 whose row came from an older operation.
+  ``ScrubHeldByFullQueue`` is a hold while a scrub sits in A1 or F1, and
+  ``ScrubForcedAheadOfTraffic`` a scrub granted while a new request was
+  eligible and a tracker could be reserved. ``ScrubPassWrapped`` counts
+  the pointer going from the last set to 0. ``scrub_single_bit``,
+  ``scrub_double_bit``, ``scrub_adjacent_read`` and ``filter_hit_scrub``
+  reach them on the default build.
 * ``UpgradeWithoutSnoop`` is a Comp for a CleanUnique with no snoop sent
   under its HTID since it started. ``ReqFlitPastLinkCredit`` is a REQ flit
   in a cycle when every link credit the slice has returned on REQ is already
@@ -938,3 +1042,6 @@ What is not covered
   stashes. Requests, snoops and forwards for other slices are not modeled.
 * ``stash_full_set`` runs on the default build only, because it needs more
   agents than a set has ways.
+* The pass-time bound of the scrubber is measured at 64 sets only
+  (``scrub_pass_time@ways16``). At the default build a pass is timed only
+  idle, by ``scrub_single_bit``, which checks no bound.
