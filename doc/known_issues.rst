@@ -17,6 +17,12 @@ Failing tests
   cycle in its window goes idle. With 24 BI entries instead of 16 the stream
   completed 4,999 lines in the 10,000 cycles, one short of the threshold.
 
+Features not built
+------------------
+
+* The filter scrubber is specified in the interface but not built, so its
+  registers are unmapped and no scrub runs.
+
 Targets with little margin
 --------------------------
 
