@@ -1698,9 +1698,9 @@ the filter's own ports (see Request side and filter).
    * - ``link_write``, ``link_addr``, ``link_entry``
      - From ``rb_req_lists``, registered. The next pointer of a LINK's old
        tail, written a cycle after the commit.
-   * - ``list_valid``, ``list_head``, ``list_tail``
-     - From ``rb_req_lists``. The anchors of every list. The buffer uses
-       the heads and tails in its checks only.
+   * - ``list_valid``
+     - From ``rb_req_lists``, registered. The valid bit of every list,
+       which the buffer passes on to the trackers and BI entries.
 
 
 RAMs and macros

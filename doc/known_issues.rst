@@ -305,11 +305,12 @@ Code
   ``rb_filter_commit``, and the ``rb_cover_ingress`` bind reads the charge
   and pool counts inside ``rb_ingress_charges``. Both are left out of
   synthesis.
-* Four ports exist for checks only: ``alloc_*_i`` of
-  ``rb_ingress_charges`` and ``list_head_o`` and ``list_tail_o`` of
-  ``rb_req_lists``. Synthesis of the parent units removes the logic behind
-  them, but the cell count of ``rb_req_lists`` synthesized alone includes
-  it.
+* The ``alloc_*_i`` ports of ``rb_ingress_charges`` exist for checks
+  only. Synthesis of the parent unit removes the logic behind them.
+* The entry record of ``rb_req_buffer`` and its checks
+  ``HandoffHeadListed`` and ``ListAnchorsListed`` read the list heads and
+  tails inside ``rb_req_lists`` by hierarchical name, because they need
+  both the record and the anchors. They are left out of synthesis.
 * The filter's row and forward types are declared in both ``rb_filter``
   and ``rb_filter_commit``, and the ingress's width parameters in both
   ``rb_ingress`` and ``rb_ingress_charges``, instead of once in the

@@ -169,13 +169,11 @@ module rb_req_buffer
   // A linking head's old tail gets its next pointer a cycle after the commit.
   // A replay of that tail in the next cycle takes the pointer from the lists'
   // link registers.
-  logic [  HTIDS-1:0][ENTRY_W-1:0] list_head_now;  // read by the checks only
-  logic [  HTIDS-1:0][ENTRY_W-1:0] list_tail_now;  // read by the checks only
-  logic                            link_write;
-  logic [ENTRY_W-1:0]              link_addr;
-  logic [ENTRY_W-1:0]              link_entry;
-  logic                            link_forward;
-  logic [ENTRY_W-1:0]              head_update;
+  logic               link_write;
+  logic [ENTRY_W-1:0] link_addr;
+  logic [ENTRY_W-1:0] link_entry;
+  logic               link_forward;
+  logic [ENTRY_W-1:0] head_update;
 
   assign link_forward = link_write && (link_addr == commit_entry);
 
@@ -200,8 +198,6 @@ module rb_req_buffer
       .list_move_from_i (list_move_from_i),
       .list_move_to_i   (list_move_to_i),
       .list_valid_o     (list_nonempty_o),
-      .list_head_o      (list_head_now),
-      .list_tail_o      (list_tail_now),
       .link_write_o     (link_write),
       .link_addr_o      (link_addr),
       .link_entry_o     (link_entry),
@@ -401,6 +397,15 @@ module rb_req_buffer
                   int'(lookup_entry_i) < REQ_ENTRIES)
 
 `ifndef SYNTHESIS
+  // LIST ANCHORS FOR THE CHECKS
+  // The checks read the anchors inside the lists by hierarchical name. Ports
+  // for them would keep logic in the lists' own netlist that nothing else uses.
+  logic [HTIDS-1:0][ENTRY_W-1:0] list_head_now;
+  logic [HTIDS-1:0][ENTRY_W-1:0] list_tail_now;
+
+  assign list_head_now = u_lists.list_head_now;
+  assign list_tail_now = u_lists.list_tail_now;
+
   // ENTRY PARTITION TRACKING
   // Every entry is in exactly one place. The per-entry record below follows
   // the same events as the logic, and the structure sizes must add up to

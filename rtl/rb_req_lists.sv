@@ -25,9 +25,7 @@ module rb_req_lists
     input logic [HTID_W-1:0] list_move_to_i,
 
     // ANCHORS
-    output logic [HTIDS-1:0]              list_valid_o,
-    output logic [HTIDS-1:0][ENTRY_W-1:0] list_head_o,
-    output logic [HTIDS-1:0][ENTRY_W-1:0] list_tail_o,
+    output logic [HTIDS-1:0] list_valid_o,
 
     // NEXT POINTER WRITE
     output logic               link_write_o,
@@ -365,8 +363,6 @@ module rb_req_lists
 
   // OUTPUTS
   assign list_valid_o = list_valid_q;
-  assign list_head_o  = list_head_now;
-  assign list_tail_o  = list_tail_now;
   assign link_write_o = link_write_q;
   assign link_addr_o  = link_addr_q;
   assign link_entry_o = link_entry_q;

@@ -634,11 +634,11 @@ module tb_rb_req_side;
     walk_in_flight(commit_stage);
     for (int h = 0; h < HTIDS; h++) begin
       if (u_buffer.list_nonempty_o[h]) begin
-        int cursor = u_buffer.list_head_now[h];
+        int cursor = u_buffer.u_lists.list_head_now[h];
         int steps = 0;
         forever begin
           visit(cursor, $sformatf("list %0d", h));
-          if (cursor == u_buffer.list_tail_now[h] || steps > REQ_ENTRIES) break;
+          if (cursor == u_buffer.u_lists.list_tail_now[h] || steps > REQ_ENTRIES) break;
           cursor = next_of(cursor);
           steps++;
         end

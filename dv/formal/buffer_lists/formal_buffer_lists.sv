@@ -672,9 +672,9 @@ module formal_buffer_lists
       for (int h = 0; h < HTIDS; h++) begin
         assert (u_buffer.u_lists.list_valid_q[h] == (listed_q[h] != '0));
         if (listed_q[h] != '0) begin
-          assert (place_q[u_buffer.list_head_now[h]] == G_LISTED);
-          assert (group_q[u_buffer.list_head_now[h]] == HTID_W'(h));
-          assert (rank_q[u_buffer.list_head_now[h]] == '0);
+          assert (place_q[u_buffer.u_lists.list_head_now[h]] == G_LISTED);
+          assert (group_q[u_buffer.u_lists.list_head_now[h]] == HTID_W'(h));
+          assert (rank_q[u_buffer.u_lists.list_head_now[h]] == '0);
         end
       end
       for (int e = 0; e < REQ_ENTRIES; e++) begin
@@ -682,7 +682,7 @@ module formal_buffer_lists
           assert (in_range(group_q[e]));
           assert (rank_q[e] < listed_q[group_q[e]]);
           if (rank_q[e] == listed_q[group_q[e]] - 1'b1) begin
-            assert (u_buffer.list_tail_now[group_q[e]] == ENTRY_W'(e));
+            assert (u_buffer.u_lists.list_tail_now[group_q[e]] == ENTRY_W'(e));
           end else begin
             assert (place_q[next_now[e]] == G_LISTED);
             assert (group_q[next_now[e]] == group_q[e]);
@@ -713,7 +713,7 @@ module formal_buffer_lists
       // the replay queue hands each owner the head of its own list
       if (replay_valid && (replay_kind == PK_REPLAY)) begin
         assert (u_buffer.u_lists.list_valid_q[replay_htid]);
-        assert (u_buffer.list_head_now[replay_htid] == replay_entry);
+        assert (u_buffer.u_lists.list_head_now[replay_htid] == replay_entry);
       end
       if (commit_replay) begin
         assert (u_buffer.u_lists.owner_listed && (u_buffer.u_lists.owner_head == commit_entry));
@@ -733,7 +733,7 @@ module formal_buffer_lists
           assert (replay_q[record_htid[k]] == R_QUEUED);
           if (record_kind[k] == PK_REPLAY) begin
             assert (u_buffer.u_lists.list_valid_q[record_htid[k]]);
-            assert (u_buffer.list_head_now[record_htid[k]] == record_entry[k]);
+            assert (u_buffer.u_lists.list_head_now[record_htid[k]] == record_entry[k]);
           end else begin
             assert (is_tracker(record_htid[k]));
           end
@@ -745,7 +745,7 @@ module formal_buffer_lists
       for (int h = 0; h < HTIDS; h++) begin
         if (replay_q[h] == R_PIPE) begin
           assert (u_buffer.u_lists.list_valid_q[h]);
-          assert (u_buffer.list_head_now[h] == pipe_entry_q[h]);
+          assert (u_buffer.u_lists.list_head_now[h] == pipe_entry_q[h]);
         end
         assert (replay_q[h] != 2'd3);
       end
