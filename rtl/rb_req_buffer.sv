@@ -96,6 +96,13 @@ module rb_req_buffer
   logic [ENTRY_W-1:0] free_head;
   logic [FREE_W-1:0] free_count;
 
+  // ENTRY RELEASE
+  logic release_valid_q;
+  logic release_shared_q;
+  logic [PART_W-1:0] release_part_q;
+  logic release_io_q;
+  logic [AGENT_W-1:0] release_src_q;
+
   // I2 STAGE
   logic i2_valid_q;
   rb_req_t i2_req_q;
@@ -304,7 +311,7 @@ module rb_req_buffer
       queue_count_q   <= '0;
       fresh_q         <= '0;
       i2_valid_q      <= 1'b0;
-      release_valid_o <= 1'b0;
+      release_valid_q <= 1'b0;
     end else begin
       i2_valid_q <= alloc_valid_i;
       if (i2_valid_q && fresh_left) begin
@@ -317,7 +324,7 @@ module rb_req_buffer
         cam_valid_q[commit_entry] <= 1'b0;
       end
       queue_count_q   <= queue_count_d;
-      release_valid_o <= commit_own || commit_replay;
+      release_valid_q <= commit_own || commit_replay;
     end
   end
 
@@ -363,19 +370,24 @@ module rb_req_buffer
     queue_head_q <= queue_head_d;
     queue_tail_q <= queue_tail_d;
     if (commit_own || commit_replay) begin
-      release_shared_o <= entry_shared_q[commit_entry];
-      release_part_o   <= entry_part_q[commit_entry];
-      release_io_o     <= commit_i.req.io;
-      release_src_o    <= commit_i.req.src;
+      release_shared_q <= entry_shared_q[commit_entry];
+      release_part_q   <= entry_part_q[commit_entry];
+      release_io_q     <= commit_i.req.io;
+      release_src_q    <= commit_i.req.src;
     end
   end
 
   // OUTPUTS
+  assign release_valid_o  = release_valid_q;
+  assign release_shared_o = release_shared_q;
+  assign release_part_o   = release_part_q;
+  assign release_io_o     = release_io_q;
+  assign release_src_o    = release_src_q;
   assign queue_nonempty_o = queue_nonempty_q;
 
-  assign queue_head_o = queue_head_q;
-  assign lookup_line_o = line_q[lookup_entry_i];
-  assign lookup_part_o = entry_part_q[lookup_entry_i];
+  assign queue_head_o     = queue_head_q;
+  assign lookup_line_o    = line_q[lookup_entry_i];
+  assign lookup_part_o    = entry_part_q[lookup_entry_i];
 
   // CHECKS
   `RB_ASSERT_IMPL(CamSingleMatch, alloc_valid_i, $onehot0(cam_hit))
