@@ -307,10 +307,6 @@ Code
   synthesis.
 * The ``alloc_*_i`` ports of ``rb_ingress_charges`` exist for checks
   only. Synthesis of the parent unit removes the logic behind them.
-* The entry record of ``rb_req_buffer`` and its checks
-  ``HandoffHeadListed`` and ``ListAnchorsListed`` read the list heads and
-  tails inside ``rb_req_lists`` by hierarchical name, because they need
-  both the record and the anchors. They are left out of synthesis.
 * The filter's row and forward types are declared in both ``rb_filter``
   and ``rb_filter_commit``, and the ingress's width parameters in both
   ``rb_ingress`` and ``rb_ingress_charges``, instead of once in the

@@ -462,6 +462,56 @@ The stash machines carry cover points of their own in the RTL:
 * The arbiter: ``SkipTaken`` (a grant skipped for the snoop engine while a
   replay or a new request was due).
 
+Check-only records
+------------------
+
+Two modules of the request side keep records for their assertions alone.
+Both are left out of synthesis, and each follows only its own module's
+inputs and state, so no assertion reads a signal inside another module.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 50 34
+
+   * - Module
+     - Record
+     - Assertions
+   * - ``rb_req_buffer``
+     - The place of every entry: free, in an arrival queue, behind a chain
+       head, in flight, or in a pending list. A listed entry stays listed
+       while its replay waits and goes in flight when the arbiter pops its
+       replay record.
+     - ``StructuresCoverBuffer``, ``FreeMatches``, ``QueuedMatches``,
+       ``NonemptyMatches``, ``ChainMatches``, ``AllocIsFree``,
+       ``PopIsQueued``, ``ReplayPopIsListed``, ``CommitIsInFlight``,
+       ``LinkWriteListed``
+   * - ``rb_req_lists``
+     - The list membership of every entry: not listed, listed, or handed
+       off until its replay commits. An entry joins as a LINK's own entry,
+       as the first follower or the tail of a chain, or as the new head
+       after a replay. It leaves when its replay commits.
+     - ``HandoffHeadListed``, ``ListAnchorsListed``,
+       ``ReplayCommitHandedOff``
+
+``HandoffHeadListed`` and ``ListAnchorsListed`` moved from the buffer into
+the lists with the membership record, because the hand-off and the anchors
+are state of the lists. The buffer cannot see which entry a hand-off
+queues, so its record lost the replay state that it used to have. We
+dropped ``ReplayMatches`` with it, and ``ReplayPopIsQueued`` became
+``ReplayPopIsListed``. A second hand-off of one head is now caught by
+``HandoffHeadListed`` against the handed-off state of the lists.
+
+Note that the lists never see the inner followers of a chain, so such an
+entry enters the membership record only when a replay makes it the head.
+A wrong new head from the buffer at a replay is therefore recorded rather
+than flagged by ``ListAnchorsListed``. The list walk of the ``req_side``
+testbench and the ``buffer_lists`` proof, whose harness follows every
+entry itself, still catch it. ``ReplayCommitHandedOff`` is new and checks
+that every replay commit is of a head that was handed off. In a copy with
+the head left in place by a replay, ``ListAnchorsListed`` and then
+``HandoffHeadListed`` failed in ``req_side``, and with the replay record
+taken from the list tail, ``ReplayCommitHandedOff`` failed.
+
 Cover points
 ------------
 

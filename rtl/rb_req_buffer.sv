@@ -409,15 +409,6 @@ module rb_req_buffer
                   int'(lookup_entry_i) < REQ_ENTRIES)
 
 `ifndef SYNTHESIS
-  // LIST ANCHORS FOR THE CHECKS
-  // The checks read the anchors inside the lists by hierarchical name. Ports
-  // for them would keep logic in the lists' own netlist that nothing else uses.
-  logic [HTIDS-1:0][ENTRY_W-1:0] list_head_now;
-  logic [HTIDS-1:0][ENTRY_W-1:0] list_tail_now;
-
-  assign list_head_now = u_lists.list_head_now;
-  assign list_tail_now = u_lists.list_tail_now;
-
   // ENTRY PARTITION TRACKING
   // Every entry is in exactly one place. The per-entry record below follows
   // the same events as the logic, and the structure sizes must add up to
@@ -427,8 +418,7 @@ module rb_req_buffer
     W_QUEUED = 3'd1,  // chain head in an arrival queue
     W_CHAIN  = 3'd2,  // follower behind a queued or in-flight head
     W_FLIGHT = 3'd3,  // granted, not yet committed
-    W_LISTED = 3'd4,  // in a pending list
-    W_REPLAY = 3'd5   // pending-list head waiting in the replay queue
+    W_LISTED = 3'd4   // in a pending list, or queued for its replay
   } where_e;
 
   where_e where_q[REQ_ENTRIES];
@@ -436,8 +426,7 @@ module rb_req_buffer
   int chain_count_q;
   int list_count_q;
   int flight_new_q;
-  int replay_entries_q;
-  int where_count[6];
+  int where_count[5];
   int queued_total;
   logic [PARTITIONS-1:0] queue_filled;
 
@@ -447,19 +436,16 @@ module rb_req_buffer
         where_q[e] <= W_FREE;
         chain_len_q[e] <= 0;
       end
-      chain_count_q    <= 0;
-      list_count_q     <= 0;
-      flight_new_q     <= 0;
-      replay_entries_q <= 0;
+      chain_count_q <= 0;
+      list_count_q  <= 0;
+      flight_new_q  <= 0;
     end else begin
       int chain_delta;
       int list_delta;
       int flight_delta;
-      int replay_delta;
       chain_delta  = 0;
       list_delta   = 0;
       flight_delta = 0;
-      replay_delta = 0;
 
       if (i2_valid_q) begin
         if (chain) begin
@@ -482,11 +468,6 @@ module rb_req_buffer
       end
       if (replay_pop_i && (replay_kind_o == PK_REPLAY)) begin
         where_q[replay_entry_o] <= W_FLIGHT;
-        replay_delta--;
-      end
-      if (handoff_valid_i && handoff_ready_o) begin
-        where_q[list_head_now[handoff_htid_i]] <= W_REPLAY;
-        replay_delta++;
       end
 
       if (commit_new) begin
@@ -512,15 +493,14 @@ module rb_req_buffer
         list_delta--;
       end
 
-      chain_count_q    <= chain_count_q + chain_delta;
-      list_count_q     <= list_count_q + list_delta;
-      flight_new_q     <= flight_new_q + flight_delta;
-      replay_entries_q <= replay_entries_q + replay_delta;
+      chain_count_q <= chain_count_q + chain_delta;
+      list_count_q  <= list_count_q + list_delta;
+      flight_new_q  <= flight_new_q + flight_delta;
     end
   end
 
   always_comb begin
-    for (int w = 0; w < 6; w++) begin
+    for (int w = 0; w < 5; w++) begin
       where_count[w] = 0;
     end
     for (int e = 0; e < REQ_ENTRIES; e++) begin
@@ -540,36 +520,14 @@ module rb_req_buffer
   `RB_ASSERT(QueuedMatches, where_count[W_QUEUED] == queued_total)
   `RB_ASSERT(NonemptyMatches, queue_nonempty_q == queue_filled)
   `RB_ASSERT(ChainMatches, where_count[W_CHAIN] == chain_count_q)
-  `RB_ASSERT(ReplayMatches, where_count[W_REPLAY] == replay_entries_q)
   `RB_ASSERT_IMPL(AllocIsFree, i2_valid_q, where_q[alloc_entry] == W_FREE)
   `RB_ASSERT_IMPL(PopIsQueued, queue_pop_i, where_q[queue_head_q[queue_pop_part_i]] == W_QUEUED)
-  `RB_ASSERT_IMPL(ReplayPopIsQueued, replay_pop_i && (replay_kind_o == PK_REPLAY),
-                  where_q[replay_entry_o] == W_REPLAY)
+  `RB_ASSERT_IMPL(ReplayPopIsListed, replay_pop_i && (replay_kind_o == PK_REPLAY),
+                  where_q[replay_entry_o] == W_LISTED)
   `RB_ASSERT_IMPL(CommitIsInFlight, commit_new || commit_replay, where_q[commit_entry] == W_FLIGHT)
-  `RB_ASSERT_IMPL(HandoffHeadListed, handoff_valid_i && handoff_ready_o,
-                  where_q[list_head_now[handoff_htid_i]] == W_LISTED)
   `RB_ASSERT_IMPL(
       LinkWriteListed, link_write,
-      (link_addr != link_entry) && (where_q[link_entry] == W_LISTED) && (where_q[link_addr] inside {W_LISTED, W_REPLAY, W_FLIGHT}))
-`endif
-
-  // LIST ANCHORS
-  // The head and tail of every pending list are listed entries. A head may
-  // also be waiting for or on its replay.
-`ifndef SYNTHESIS
-  logic [HTIDS-1:0] anchors_listed;
-
-  always_comb begin
-    for (int h = 0; h < HTIDS; h++) begin
-      anchors_listed[h] = !list_nonempty_o[h] ||
-          (((where_q[list_head_now[h]] == W_LISTED) || (where_q[list_head_now[h]] == W_REPLAY)
-              || (where_q[list_head_now[h]] == W_FLIGHT)) &&
-           ((where_q[list_tail_now[h]] == W_LISTED) || (where_q[list_tail_now[h]] == W_REPLAY)
-              || (where_q[list_tail_now[h]] == W_FLIGHT)));
-    end
-  end
-
-  `RB_ASSERT(ListAnchorsListed, &anchors_listed)
+      (link_addr != link_entry) && (where_q[link_entry] == W_LISTED) && (where_q[link_addr] inside {W_LISTED, W_FLIGHT}))
 `endif
 
 endmodule

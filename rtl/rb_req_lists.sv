@@ -399,6 +399,62 @@ module rb_req_lists
   `RB_ASSERT_IMPL(RetryDeclineKnown, retry_valid_i, !$isunknown(retry_decline_i))
   `RB_ASSERT_IMPL(ReplayHeadKnown, replay_valid_o, !$isunknown(replay_head))
 
+  // LIST MEMBERSHIP
+  // Entries join a list as a linked entry, a chain head or a chain tail, and
+  // leave when their replay commits. Followers inside a chain pass through
+  // the lists unseen, so they are recorded only when they become the head.
+`ifndef SYNTHESIS
+  typedef enum logic [1:0] {
+    M_NONE   = 2'd0,
+    M_LISTED = 2'd1,
+    M_REPLAY = 2'd2   // handed off, until its replay commits
+  } member_e;
+
+  member_e               member_q       [REQ_ENTRIES];
+  logic    [ENTRY_W-1:0] handoff_head;
+  logic    [  HTIDS-1:0] anchors_listed;
+
+  assign handoff_head = list_head_padded[handoff_htid_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < REQ_ENTRIES; e++) begin
+        member_q[e] <= M_NONE;
+      end
+    end else begin
+      if (handoff_valid_i && handoff_ready_o) begin
+        member_q[handoff_head] <= M_REPLAY;
+      end
+      if (commit_link) begin
+        member_q[commit_entry]  <= M_LISTED;
+        member_q[commit_tail_i] <= M_LISTED;
+      end
+      if (commit_own && commit_chain_i) begin
+        member_q[commit_head_i] <= M_LISTED;
+        member_q[commit_tail_i] <= M_LISTED;
+      end
+      if (commit_replay) begin
+        member_q[commit_entry] <= M_NONE;
+        if (!owner_single) begin
+          member_q[commit_head_i] <= M_LISTED;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int h = 0; h < HTIDS; h++) begin
+      anchors_listed[h] = !list_valid_q[h] ||
+          ((member_q[list_head_now[h]] != M_NONE) && (member_q[list_tail_now[h]] != M_NONE));
+    end
+  end
+
+  `RB_ASSERT_IMPL(HandoffHeadListed, handoff_valid_i && handoff_ready_o,
+                  member_q[handoff_head] == M_LISTED)
+  `RB_ASSERT_IMPL(ReplayCommitHandedOff, commit_replay, member_q[commit_entry] == M_REPLAY)
+  `RB_ASSERT(ListAnchorsListed, &anchors_listed)
+`endif
+
   // REPLAY PROGRESS
   // Every owner has at most one hand-off or retry queued. An offer is taken
   // and reaches the head of the replay queue and its pop within HTIDS + 2
