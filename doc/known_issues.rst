@@ -308,11 +308,8 @@ Code
 
 * The ``rb_cover_ingress`` bind reads the charge and pool counts inside
   ``rb_ingress_charges`` by hierarchical name. It is left out of synthesis.
-* Four ports exist for checks only: ``alloc_*_i`` of
-  ``rb_ingress_charges`` and ``list_head_o`` and ``list_tail_o`` of
-  ``rb_req_lists``. Synthesis of the parent units removes the logic behind
-  them, but the cell count of ``rb_req_lists`` synthesized alone includes
-  it.
+* The ``alloc_*_i`` ports of ``rb_ingress_charges`` exist for checks
+  only. Synthesis of the parent unit removes the logic behind them.
 * ``f3_owner_pinned_i`` of ``rb_filter_commit`` exists for
   ``NewHitIsNotOwned`` only, because that check sees the pins in F2 of
   ``rb_filter`` and the hit in F4. Synthesis removes the logic behind it.
