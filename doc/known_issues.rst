@@ -317,11 +317,25 @@ Code
   ``rb_ingress_charges``, instead of once in the package. ``move_valid``
   and ``move_idx`` of ``rb_ingress_charges`` are registers without the
   ``_q`` suffix.
-* ``HTID_SPAN`` is declared in both ``rb_filter`` and ``rb_req_lists``.
 * The package's prefix functions work on ``PREFIX_W`` bits (128 at the
-  default build) for every caller, so the ``io_port`` unit test takes
-  about 20 to 40 % more simulation time than with the per-module copies of
-  16 bits that they replaced. Synthesis gives the same netlists.
+  default build) for every caller, so simulation pays for the widest
+  caller. The ``io_port`` unit test ran about 10 % faster with the steps at
+  each caller's width (median of ten runs each, on a loaded machine). No
+  form with one shared set kept both that and the same netlists, so the
+  functions are left as they are:
+
+  - A parameterized class with static functions passed lint, simulation and
+    synthesis, but the proofs' front end stopped on an internal assertion
+    whenever two widths of the class were used in one design.
+  - A macro that declares the two functions at the caller's width inside
+    each module gave the same ``rb_io_pick`` netlist, but
+    ``rb_trk_resources`` came out at 54,133 cells with an estimate of
+    +81.6 ps (54,135 and +133.8 ps now) and ``rb_io_order`` at 24,700 cells
+    (24,749 now).
+  - The same macro with the steps at twice the caller's width matched
+    ``rb_trk_resources`` but not ``rb_io_order``.
+  - Stepping at ``PREFIX_W`` for synthesis only would make the simulated
+    text differ from the synthesized one, which we do not accept.
 * The synthesis summary script fails when the estimate report holds more
   than one module section, which an earlier form of the prefix functions
   caused by building two schedulers of ``rb_trk_resources`` apart.

@@ -446,8 +446,6 @@ module rb_filter
   assign f3_tracker = f3_tag_q.htid[TRACKER_W-1:0];
 
   // Owner lines padded with zeros to every HTID value, so no read passes the end.
-  localparam int HTID_SPAN = 2 ** HTID_W;
-
   logic [HTID_SPAN-1:0][LINE_W-1:0] owner_line_padded;
 
   assign owner_line_padded = (HTID_SPAN * LINE_W)'(owner_line_i);

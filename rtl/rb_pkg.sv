@@ -73,6 +73,7 @@ package rb_pkg;
   localparam int TXN_W = 8;
   localparam int HTIDS = TRACKERS + BI_ENTRIES;
   localparam int HTID_W = $clog2(HTIDS);
+  localparam int HTID_SPAN = 2 ** HTID_W;  // every value of an HTID
   localparam int TRACKER_W = $clog2(TRACKERS);
   localparam int BI_W = $clog2(BI_ENTRIES);
   localparam int ENTRY_W = $clog2(REQ_ENTRIES);

@@ -141,8 +141,6 @@ module rb_req_lists
   end
 
   // Anchors padded with zeros to every HTID value, so no read passes the end.
-  localparam int HTID_SPAN = 2 ** HTID_W;
-
   logic [HTID_SPAN-1:0]              list_valid_padded;
   logic [HTID_SPAN-1:0][ENTRY_W-1:0] list_head_padded;
   logic [HTID_SPAN-1:0][ENTRY_W-1:0] list_tail_padded;
