@@ -111,7 +111,6 @@ module rb_home_slice
   localparam int ERR_SOURCES = 8 + IO_PORTS;  // the I/O ports log from the top sources
   localparam int WEIGHT_W = 8;
   localparam int REG_CAP_W = 9;
-  localparam int CAP_W = $clog2(SHARED_POOL + 1);
 
   // REGISTERS
   logic    [ PARTITIONS-1:0][ WEIGHT_W-1:0] part_weight;

@@ -4,9 +4,7 @@
 
 module rb_ingress
   import rb_pkg::*;
-#(
-    localparam int CAP_W = $clog2(SHARED_POOL + 1)
-) (
+(
     input logic               clk_i,
     input logic               rst_ni,
     input logic [SLICE_W-1:0] slice_id_i,
@@ -48,15 +46,12 @@ module rb_ingress
     output rb_err_t err_o
 );
 
-  localparam int REQ_W = $clog2(REQUESTERS);
   localparam int SOURCES = IO_PORTS + 1;  // mesh REQ is source 0
   localparam int SOURCE_W = $clog2(SOURCES);
-  localparam int RESERVED_W = $clog2(RESERVED_CREDITS + 1);
   localparam int LINK_W = $clog2(LINK_CREDITS + 1);
   localparam logic [27:0] LINK_ERR_REQ = 28'd1;  // channel bit of REQ in a link-credit error
   localparam int ERRQ_DEPTH = 4;
   localparam logic [COUNT_W-1:0] UNUSED_MAX = '1;  // shared credits an agent may hold
-  localparam int IO_HELD_W = 2;  // a port holds at most two shared credits
 
   typedef struct packed {
     logic [AGENT_W-1:0] agent;
@@ -649,8 +644,6 @@ module rb_ingress
   // register and out make four. The counts may wrap where an agent spends a
   // credit still in flight, which the equations allow.
 `ifndef SYNTHESIS
-  localparam int TALLY_W = CAP_W + 4;
-
   logic [AGENTS-1:0][TALLY_W-1:0] reserved_out_q;
   logic [AGENTS-1:0][TALLY_W-1:0] shared_out_q;
   logic                           rsp_grant_sent;

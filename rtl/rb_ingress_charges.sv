@@ -4,11 +4,7 @@
 
 module rb_ingress_charges
   import rb_pkg::*;
-#(
-    localparam int CAP_W = $clog2(SHARED_POOL + 1),
-    localparam int REQ_W = $clog2(REQUESTERS),
-    localparam int IO_HELD_W = 2  // a port holds at most two shared credits
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -237,8 +233,6 @@ module rb_ingress_charges
 
   // CHECKS
 `ifndef SYNTHESIS
-  localparam int TALLY_W = CAP_W + 4;
-
   logic [PARTITIONS-1:0][CAP_W-1:0] part_cap_q;  // caps the cap tests were made against
   logic [   TALLY_W-1:0]            pool_held;  // pool count with the held grant
   logic [   TALLY_W-1:0]            charge_sum;

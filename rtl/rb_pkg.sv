@@ -82,6 +82,13 @@ package rb_pkg;
   localparam int COUNT_W = 4;  // credit count in grant and return flits
   localparam int STASH_TGT_W = 9;  // stash target field, the same at every build
 
+  // INGRESS WIDTHS
+  localparam int CAP_W = $clog2(SHARED_POOL + 1);  // pool count, partition charge and cap
+  localparam int REQ_W = $clog2(REQUESTERS);
+  localparam int RESERVED_W = $clog2(RESERVED_CREDITS + 1);
+  localparam int IO_HELD_W = 2;  // a port holds at most two shared credits
+  localparam int TALLY_W = CAP_W + 4;  // credit and entry sums of the checks
+
   // AXI
   localparam int AXI_ADDR_W = PA_W;
   localparam int AXI_DATA_W = LINE_BITS;

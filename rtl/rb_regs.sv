@@ -7,7 +7,7 @@ module rb_regs
 #(
     parameter int ERR_SOURCES = 8,
     localparam int WEIGHT_W = 8,
-    localparam int CAP_W = 9,
+    localparam int REG_CAP_W = 9,
     localparam int OCCUPANCY_W = $clog2(REQ_ENTRIES + 1)
 ) (
     input logic               clk_i,
@@ -38,11 +38,11 @@ module rb_regs
     input  logic               ecc_inject_done_i,
 
     // PARTITION SETUP
-    output logic [PARTITIONS-1:0][WEIGHT_W-1:0] part_weight_o,
-    output logic [PARTITIONS-1:0][   CAP_W-1:0] part_cap_o,
-    output logic [    AGENTS-1:0][  PART_W-1:0] agent_part_o,
-    output logic [  IO_PORTS-1:0][  PART_W-1:0] io_part_o,
-    output logic [PARTITIONS-1:0]               stash_cross_o,
+    output logic [PARTITIONS-1:0][ WEIGHT_W-1:0] part_weight_o,
+    output logic [PARTITIONS-1:0][REG_CAP_W-1:0] part_cap_o,
+    output logic [    AGENTS-1:0][   PART_W-1:0] agent_part_o,
+    output logic [  IO_PORTS-1:0][   PART_W-1:0] io_part_o,
+    output logic [PARTITIONS-1:0]                stash_cross_o,
 
     // COUNTER EVENTS
     input logic                                   done_valid_i,
@@ -389,17 +389,17 @@ module rb_regs
   assign ecc_inject_way_o = inject_way_q[WAY_W-1:0];
 
   // PARTITION SETUP
-  logic [PARTITIONS-1:0][WEIGHT_W-1:0] weight_q;
-  logic [PARTITIONS-1:0][   CAP_W-1:0] cap_q;
-  logic [    AGENTS-1:0][  PART_W-1:0] agent_part_q;
-  logic [  IO_PORTS-1:0][  PART_W-1:0] io_part_q;
-  logic [PARTITIONS-1:0]               stash_cross_q;
+  logic [PARTITIONS-1:0][ WEIGHT_W-1:0] weight_q;
+  logic [PARTITIONS-1:0][REG_CAP_W-1:0] cap_q;
+  logic [    AGENTS-1:0][   PART_W-1:0] agent_part_q;
+  logic [  IO_PORTS-1:0][   PART_W-1:0] io_part_q;
+  logic [PARTITIONS-1:0]                stash_cross_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int p = 0; p < PARTITIONS; p++) begin
         weight_q[p] <= WEIGHT_W'(1);
-        cap_q[p]    <= CAP_W'(SHARED_POOL);
+        cap_q[p]    <= REG_CAP_W'(SHARED_POOL);
       end
       agent_part_q <= '0;
       io_part_q    <= '0;
@@ -409,7 +409,7 @@ module rb_regs
         if (write_weight_q && write_index_q == MAP_WORD_W'(p)) begin
           weight_q[p] <= apb_pwdata_i[WEIGHT_W-1:0];
         end
-        if (write_cap_q && write_index_q == MAP_WORD_W'(p)) cap_q[p] <= apb_pwdata_i[CAP_W-1:0];
+        if (write_cap_q && write_index_q == MAP_WORD_W'(p)) cap_q[p] <= apb_pwdata_i[REG_CAP_W-1:0];
       end
       for (int a = 0; a < AGENTS; a++) begin
         if (write_agent_map_q && int'(write_index_q) == a / MAP_AGENTS_PER_WORD) begin

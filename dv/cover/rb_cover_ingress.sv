@@ -3,11 +3,7 @@
 
 module rb_cover_ingress
   import rb_pkg::*;
-#(
-    localparam int CAP_W      = $clog2(SHARED_POOL + 1),
-    localparam int RESERVED_W = $clog2(RESERVED_CREDITS + 1),
-    localparam int IO_HELD_W  = 2
-) (
+(
     input logic                                  clk_i,
     input logic                                  rst_ni,
     input logic [    AGENTS-1:0][RESERVED_W-1:0] reserved_used,

@@ -3,7 +3,6 @@
 module tb_rb_req_side;
   import rb_pkg::*;
 
-  localparam int CAP_W = $clog2(SHARED_POOL + 1);
   localparam int WEIGHT_W = 8;
   localparam logic [SLICE_W-1:0] SLICE = 4'd5;
   localparam int SWEEP_CYCLES = 24;

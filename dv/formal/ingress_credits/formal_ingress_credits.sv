@@ -3,7 +3,6 @@
 module formal_ingress_credits
   import rb_pkg::*;
 #(
-    localparam int CAP_W = $clog2(SHARED_POOL + 1),
     localparam int SUM_W = CAP_W + 6,
     localparam int WIDE = 8,
     localparam int UNUSED_LIMIT = 15,  // shared credits an agent may hold
