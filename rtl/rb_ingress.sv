@@ -646,43 +646,46 @@ module rb_ingress
 `ifndef SYNTHESIS
   logic [AGENTS-1:0][TALLY_W-1:0] reserved_out_q;
   logic [AGENTS-1:0][TALLY_W-1:0] shared_out_q;
+  logic [AGENTS-1:0][TALLY_W-1:0] reserved_out_d;
+  logic [AGENTS-1:0][TALLY_W-1:0] shared_out_d;
   logic                           rsp_grant_sent;
   logic [AGENTS-1:0][TALLY_W-1:0] reserved_total;
   logic [AGENTS-1:0][TALLY_W-1:0] shared_total;
 
   assign rsp_grant_sent = rsp_valid_q && ing_rsp_ready_i && (rsp_q.opcode == RSP_CREDIT_GRANT);
 
+  always_comb begin
+    for (int a = 0; a < AGENTS; a++) begin
+      reserved_out_d[a] = reserved_out_q[a];
+      shared_out_d[a]   = shared_out_q[a];
+      if (rsp_grant_sent && (rsp_q.agent == AGENT_W'(a))) begin
+        if (rsp_q.shared_credit) begin
+          shared_out_d[a] = shared_out_d[a] + TALLY_W'(rsp_q.count);
+        end else begin
+          reserved_out_d[a] = reserved_out_d[a] + TALLY_W'(rsp_q.count);
+        end
+      end
+      if (take_mesh && (mesh_src == AGENT_W'(a))) begin
+        if (mesh_return_take) begin
+          shared_out_d[a] = shared_out_d[a] - TALLY_W'(link_head.count);
+        end else if (!mesh_return && mesh_has_credit) begin
+          if (link_head.shared_credit) begin
+            shared_out_d[a] = shared_out_d[a] - 1'b1;
+          end else begin
+            reserved_out_d[a] = reserved_out_d[a] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_out_q <= '0;
       shared_out_q   <= '0;
     end else begin
-      for (int a = 0; a < AGENTS; a++) begin
-        logic [TALLY_W-1:0] reserved_next;
-        logic [TALLY_W-1:0] shared_next;
-        reserved_next = reserved_out_q[a];
-        shared_next   = shared_out_q[a];
-        if (rsp_grant_sent && (rsp_q.agent == AGENT_W'(a))) begin
-          if (rsp_q.shared_credit) begin
-            shared_next = shared_next + TALLY_W'(rsp_q.count);
-          end else begin
-            reserved_next = reserved_next + TALLY_W'(rsp_q.count);
-          end
-        end
-        if (take_mesh && (mesh_src == AGENT_W'(a))) begin
-          if (mesh_return_take) begin
-            shared_next = shared_next - TALLY_W'(link_head.count);
-          end else if (!mesh_return && mesh_has_credit) begin
-            if (link_head.shared_credit) begin
-              shared_next = shared_next - 1'b1;
-            end else begin
-              reserved_next = reserved_next - 1'b1;
-            end
-          end
-        end
-        reserved_out_q[a] <= reserved_next;
-        shared_out_q[a]   <= shared_next;
-      end
+      reserved_out_q <= reserved_out_d;
+      shared_out_q   <= shared_out_d;
     end
   end
 

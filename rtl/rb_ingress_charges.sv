@@ -64,12 +64,12 @@ module rb_ingress_charges
   logic [REQUESTERS-1:0][PART_W-1:0] part_reg;
   logic [REQUESTERS-1:0]             pick_wanted;
   logic [REQUESTERS-1:0]             pick_first;
-  logic                              pick_valid;
-  logic [     REQ_W-1:0]             pick_idx;
-  logic [    PART_W-1:0]             pick_to;
-  logic [    PART_W-1:0]             pick_from;
-  logic                              move_valid;
-  logic [     REQ_W-1:0]             move_idx;
+  logic                              move_valid_d;
+  logic [     REQ_W-1:0]             move_idx_d;
+  logic [    PART_W-1:0]             move_to_d;
+  logic [    PART_W-1:0]             move_from_d;
+  logic                              move_valid_q;
+  logic [     REQ_W-1:0]             move_idx_q;
   logic [    PART_W-1:0]             move_to_q;
   logic [    PART_W-1:0]             move_from_q;
   logic [   COUNT_W-1:0]             move_count;
@@ -82,26 +82,26 @@ module rb_ingress_charges
       part_reg[AGENTS+i] = io_part_i[i];
     end
     for (int r = 0; r < REQUESTERS; r++) begin
-      pick_wanted[r] = part_reg[r] != part_q[r] && !(move_valid && move_idx == REQ_W'(r));
+      pick_wanted[r] = part_reg[r] != part_q[r] && !(move_valid_q && move_idx_q == REQ_W'(r));
     end
     pick_first = REQUESTERS'(lowest_one(PREFIX_W'(pick_wanted), REQUESTERS));
-    pick_valid = |pick_wanted;
-    pick_idx   = '0;
-    pick_to    = '0;
-    pick_from  = '0;
+    move_valid_d = |pick_wanted;
+    move_idx_d   = '0;
+    move_to_d    = '0;
+    move_from_d  = '0;
     for (int r = 0; r < REQUESTERS; r++) begin
-      pick_idx  = pick_idx | (pick_first[r] ? REQ_W'(r) : '0);
-      pick_to   = pick_to | (pick_first[r] ? part_reg[r] : '0);
-      pick_from = pick_from | (pick_first[r] ? part_q[r] : '0);
+      move_idx_d  = move_idx_d | (pick_first[r] ? REQ_W'(r) : '0);
+      move_to_d   = move_to_d | (pick_first[r] ? part_reg[r] : '0);
+      move_from_d = move_from_d | (pick_first[r] ? part_q[r] : '0);
     end
     move_count = '0;
     for (int a = 0; a < AGENTS; a++) begin
-      if (move_idx == REQ_W'(a)) begin
+      if (move_idx_q == REQ_W'(a)) begin
         move_count = unused_i[a];
       end
     end
     for (int i = 0; i < IO_PORTS; i++) begin
-      if (move_idx == REQ_W'(AGENTS + i)) begin
+      if (move_idx_q == REQ_W'(AGENTS + i)) begin
         move_count = COUNT_W'(io_credit_i[i]);
       end
     end
@@ -109,15 +109,15 @@ module rb_ingress_charges
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      move_valid  <= 1'b0;
-      move_idx    <= '0;
-      move_to_q   <= '0;
-      move_from_q <= '0;
+      move_valid_q <= 1'b0;
+      move_idx_q   <= '0;
+      move_to_q    <= '0;
+      move_from_q  <= '0;
     end else begin
-      move_valid  <= pick_valid;
-      move_idx    <= pick_idx;
-      move_to_q   <= pick_to;
-      move_from_q <= pick_from;
+      move_valid_q <= move_valid_d;
+      move_idx_q   <= move_idx_d;
+      move_to_q    <= move_to_d;
+      move_from_q  <= move_from_d;
     end
   end
 
@@ -168,7 +168,7 @@ module rb_ingress_charges
       if (grant_held_in_q[p]) begin
         charge_add[p] = charge_add[p] + 1'b1;
       end
-      if (move_valid && (move_to_q == PART_W'(p))) begin
+      if (move_valid_q && (move_to_q == PART_W'(p))) begin
         charge_add[p] = charge_add[p] + CAP_W'(move_count);
       end
       if (return_valid_i && (return_part == PART_W'(p))) begin
@@ -177,7 +177,7 @@ module rb_ingress_charges
       if (release_valid_i && release_shared_i && (release_part_i == PART_W'(p))) begin
         charge_sub[p] = charge_sub[p] + 1'b1;
       end
-      if (move_valid && (move_from_q == PART_W'(p))) begin
+      if (move_valid_q && (move_from_q == PART_W'(p))) begin
         charge_sub[p] = charge_sub[p] + CAP_W'(move_count);
       end
       charge_d[p] = charge_q[p] + charge_add[p] - charge_sub[p];
@@ -212,8 +212,8 @@ module rb_ingress_charges
       grant_held_in_q <= '0;
       part_open_q     <= '0;
     end else begin
-      if (move_valid) begin
-        part_q[move_idx] <= move_to_q;
+      if (move_valid_q) begin
+        part_q[move_idx_q] <= move_to_q;
       end
       pool_used_q     <= pool_used_d;
       charge_q        <= charge_d;
@@ -227,8 +227,8 @@ module rb_ingress_charges
 
   // OUTPUTS
   assign part_o       = part_q;
-  assign move_valid_o = move_valid;
-  assign move_idx_o   = move_idx;
+  assign move_valid_o = move_valid_q;
+  assign move_idx_o   = move_idx_q;
   assign part_open_o  = part_open_q;
 
   // CHECKS
