@@ -488,8 +488,10 @@ top-level test of the default build.
      - Write-queue overlay, merges, drains and the full queue
    * - ``rb_cover_ingress``
      - ``rb_ingress``
-     - Partitions at their caps, the empty shared pool, an agent's reserved
-       credits all in use
+     - Partitions at their caps, an agent's reserved credits all in use
+   * - ``rb_cover_ingress_charges``
+     - ``rb_ingress_charges``
+     - The empty shared pool
    * - ``rb_cover_atomic_alu``
      - ``rb_atomic_alu``
      - Every operation at every size, CAS matching and not
@@ -518,6 +520,11 @@ A few points need a note:
   before it.
 * A snoop crosses a WriteBack or CleanUnique when it leaves the home for the
   requester's line while that request holds an entry and has not started.
+* A partition is at its cap only while a member wants a shared credit, which
+  the ingress knows and the charges unit does not. ``rb_cover_ingress``
+  therefore rebuilds each charge from the members' unused credits and the
+  shared entries in use, less the grant of the last cycle. The assertion
+  ``ChargeConserved`` holds this sum equal to the charge.
   The point is counted per kind of snoop and for back-invalidation snoops.
 * The stash points by request and filter state (``StashOnceSharedOnI`` and
   the rest) count a stash whose decision sends an offer, whatever the target
@@ -659,7 +666,7 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
      - The same harness with each partition's charge and its cap.
      - k-induction, depth 1
      - ``ChargeConserved``, ``PoolIsSumOfCharges``, ``GrantUnderCap``,
-       ``OpenUnderCap``
+       ``OpenUnderCap``, ``SpendBecomesEntry``
    * - ``replay_progress``
      - A hand-off or retry offered to the replay queue enters the pipeline
        within HTIDS + 2 + ⌈(HTIDS + 2) / (SNOOP_WAIT_LIMIT - 1)⌉ unheld
@@ -742,6 +749,14 @@ Bitwuzla, and the whole job took 18 s alone. The ``bi_owner`` jobs were
 run again after their file list gained the two-level arbiter, in 3 s and
 5 s.
 ``make formal`` prints the run time of every job.
+
+The pool and charge balances are checked in two halves, because the
+charges unit does not see the entries that the ingress hands out.
+``ChargeConserved`` and ``PoolConserved`` in ``rb_ingress_charges`` count a
+shared entry from the cycle after a shared credit leaves a requester's
+unused count other than by a CreditReturn. ``SpendBecomesEntry`` in
+``rb_ingress`` checks that the I1 register holds exactly those entries, each
+in its requester's partition.
 
 Only the two owner jobs are bounded. Their depths and the cases those
 depths reach are given below.

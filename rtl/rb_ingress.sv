@@ -159,10 +159,7 @@ module rb_ingress
       .return_count_i  (link_head.count),
       .release_valid_i (release_valid_i),
       .release_shared_i(release_shared_i),
-      .release_part_i  (release_part_i),
-      .alloc_valid_i   (alloc_valid_q),
-      .alloc_shared_i  (alloc_shared_q),
-      .alloc_part_i    (alloc_part_q)
+      .release_part_i  (release_part_i)
   );
 
   // SOURCE SELECTION
@@ -706,6 +703,49 @@ module rb_ingress
                !sweep_seen_q || (reserved_total[a] == TALLY_W'(RESERVED_CREDITS)))
     `RB_ASSERT(SharedConserved, TALLY_W'(unused_q[a]) == shared_total[a])
   end
+
+  // SPENT SHARED CREDITS
+  // A shared credit that leaves a requester's unused count other than by a
+  // CreditReturn is spent, and the I1 register holds its entry in the next
+  // cycle, charged to the requester's partition. The charges unit counts
+  // spends the same way from its own inputs, so the two checks together
+  // hold every charge to its members' unused credits and their entries.
+  logic [REQUESTERS-1:0][TALLY_W-1:0] unused_kept_q;  // unused count without a spend
+  logic [PARTITIONS-1:0][TALLY_W-1:0] spent_in;
+  logic [PARTITIONS-1:0][TALLY_W-1:0] entry_in;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unused_kept_q <= '0;
+    end else begin
+      for (int a = 0; a < AGENTS; a++) begin
+        unused_kept_q[a] <= TALLY_W'(unused_q[a]) + TALLY_W'(grant_onehot[a]) -
+            ((mesh_return_take && (mesh_src == AGENT_W'(a))) ? TALLY_W'(link_head.count) : '0);
+      end
+      for (int i = 0; i < IO_PORTS; i++) begin
+        unused_kept_q[AGENTS+i] <= TALLY_W'(io_credit_q[i]) + TALLY_W'(grant_onehot[AGENTS+i]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      spent_in[p] = '0;
+      entry_in[p] = TALLY_W'(alloc_valid_q && alloc_shared_q && (alloc_part_q == PART_W'(p)));
+      for (int a = 0; a < AGENTS; a++) begin
+        if (part_map[a] == PART_W'(p)) begin
+          spent_in[p] = spent_in[p] + unused_kept_q[a] - TALLY_W'(unused_q[a]);
+        end
+      end
+      for (int i = 0; i < IO_PORTS; i++) begin
+        if (part_map[AGENTS+i] == PART_W'(p)) begin
+          spent_in[p] = spent_in[p] + unused_kept_q[AGENTS+i] - TALLY_W'(io_credit_q[i]);
+        end
+      end
+    end
+  end
+
+  `RB_ASSERT(SpendBecomesEntry, spent_in == entry_in)
 `endif
 
 endmodule

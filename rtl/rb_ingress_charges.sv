@@ -34,15 +34,7 @@ module rb_ingress_charges
     input logic [COUNT_W-1:0] return_count_i,
     input logic               release_valid_i,
     input logic               release_shared_i,
-    input logic [ PART_W-1:0] release_part_i,
-
-    // I1 ENTRY TOWARDS THE BUFFER
-    // Read by the checks only.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic              alloc_valid_i,
-    input logic              alloc_shared_i,
-    input logic [PART_W-1:0] alloc_part_i
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [ PART_W-1:0] release_part_i
 );
 
   // REGISTERED STATE
@@ -288,32 +280,53 @@ module rb_ingress_charges
   `RB_ASSERT_KNOWN(PoolOpenKnown, pool_open_o)
 
   // CHARGE CONSERVATION
-  // Shared entries in use are counted per partition they were charged to, the
-  // one in the I1 register included, and every charge is its members' unused
-  // credits plus those entries.
+  // Shared entries in use are counted per partition they were charged to, and
+  // every charge is its members' unused credits plus those entries. A shared
+  // credit that leaves a requester's unused count other than by a
+  // CreditReturn is spent on an entry, which counts from the cycle after the
+  // spend. The ingress checks that the I1 register holds that entry.
 `ifndef SYNTHESIS
+  logic [REQUESTERS-1:0][TALLY_W-1:0] unused_kept_q;  // unused count without a spend
   logic [PARTITIONS-1:0][TALLY_W-1:0] shared_entries_q;
+  logic [PARTITIONS-1:0][TALLY_W-1:0] spent_in;
   logic [PARTITIONS-1:0][TALLY_W-1:0] charge_expected;
   logic [   TALLY_W-1:0]              entries_sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      unused_kept_q    <= '0;
       shared_entries_q <= '0;
     end else begin
+      for (int a = 0; a < AGENTS; a++) begin
+        unused_kept_q[a] <= TALLY_W'(unused_i[a]) + TALLY_W'(grant_i[a]) -
+            ((return_valid_i && (return_src_i == AGENT_W'(a))) ? TALLY_W'(return_count_i) : '0);
+      end
+      for (int i = 0; i < IO_PORTS; i++) begin
+        unused_kept_q[AGENTS+i] <= TALLY_W'(io_credit_i[i]) + TALLY_W'(grant_i[AGENTS+i]);
+      end
       for (int p = 0; p < PARTITIONS; p++) begin
-        shared_entries_q[p] <= shared_entries_q[p] +
-            TALLY_W'(alloc_valid_i && alloc_shared_i && (alloc_part_i == PART_W'(p))) -
+        shared_entries_q[p] <= shared_entries_q[p] + spent_in[p] -
             TALLY_W'(release_valid_i && release_shared_i && (release_part_i == PART_W'(p)));
       end
     end
   end
 
   always_comb begin
-    entries_sum = TALLY_W'(alloc_valid_i && alloc_shared_i);
+    entries_sum = '0;
     for (int p = 0; p < PARTITIONS; p++) begin
-      charge_expected[p] = shared_entries_q[p] +
-          TALLY_W'(alloc_valid_i && alloc_shared_i && (alloc_part_i == PART_W'(p)));
-      entries_sum = entries_sum + shared_entries_q[p];
+      spent_in[p] = '0;
+      for (int a = 0; a < AGENTS; a++) begin
+        if (part_q[a] == PART_W'(p)) begin
+          spent_in[p] = spent_in[p] + unused_kept_q[a] - TALLY_W'(unused_i[a]);
+        end
+      end
+      for (int i = 0; i < IO_PORTS; i++) begin
+        if (part_q[AGENTS+i] == PART_W'(p)) begin
+          spent_in[p] = spent_in[p] + unused_kept_q[AGENTS+i] - TALLY_W'(io_credit_i[i]);
+        end
+      end
+      charge_expected[p] = shared_entries_q[p] + spent_in[p];
+      entries_sum = entries_sum + shared_entries_q[p] + spent_in[p];
       for (int a = 0; a < AGENTS; a++) begin
         if (part_q[a] == PART_W'(p)) begin
           charge_expected[p] = charge_expected[p] + TALLY_W'(unused_i[a]);

@@ -8,13 +8,60 @@ module rb_cover_ingress
     input logic                                  rst_ni,
     input logic [    AGENTS-1:0][RESERVED_W-1:0] reserved_used,
     input logic [    AGENTS-1:0]                 demand,
+    input logic [    AGENTS-1:0][   COUNT_W-1:0] unused,
     input logic [  IO_PORTS-1:0]                 io_req_valid,
     input logic [  IO_PORTS-1:0][ IO_HELD_W-1:0] io_credit,
     input logic [REQUESTERS-1:0][    PART_W-1:0] part,
-    input logic [PARTITIONS-1:0][     CAP_W-1:0] charge,
     input logic [PARTITIONS-1:0][     CAP_W-1:0] cap,
-    input logic [     CAP_W-1:0]                 pool_used
+    input logic [REQUESTERS-1:0]                 grant,
+    input logic                                  alloc_valid,
+    input logic                                  alloc_shared,
+    input logic [    PART_W-1:0]                 alloc_part,
+    input logic                                  release_valid,
+    input logic                                  release_shared,
+    input logic [    PART_W-1:0]                 release_part
 );
+
+  // PARTITION CHARGES
+  // The charges are held in the charges unit, which does not see the demand
+  // flags. They are rebuilt here from the members' unused credits and the
+  // shared entries in use, less the grant of the last cycle, which the
+  // charge does not hold yet. ChargeConserved keeps the two equal.
+  logic [PARTITIONS-1:0][TALLY_W-1:0] shared_entries_q;
+  logic [PARTITIONS-1:0]              grant_held_q;
+  logic [PARTITIONS-1:0]              entry_in;
+  logic [PARTITIONS-1:0]              grant_in;
+  logic [PARTITIONS-1:0][TALLY_W-1:0] charge;
+
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      entry_in[p] = alloc_valid && alloc_shared && (alloc_part == PART_W'(p));
+      grant_in[p] = 1'b0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (grant[r] && part[r] == PART_W'(p)) grant_in[p] = 1'b1;
+      end
+      charge[p] = shared_entries_q[p] + TALLY_W'(entry_in[p]) - TALLY_W'(grant_held_q[p]);
+      for (int a = 0; a < AGENTS; a++) begin
+        if (part[a] == PART_W'(p)) charge[p] = charge[p] + TALLY_W'(unused[a]);
+      end
+      for (int i = 0; i < IO_PORTS; i++) begin
+        if (part[AGENTS+i] == PART_W'(p)) charge[p] = charge[p] + TALLY_W'(io_credit[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_entries_q <= '0;
+      grant_held_q     <= '0;
+    end else begin
+      for (int p = 0; p < PARTITIONS; p++) begin
+        shared_entries_q[p] <= shared_entries_q[p] + TALLY_W'(entry_in[p]) -
+            TALLY_W'(release_valid && release_shared && (release_part == PART_W'(p)));
+      end
+      grant_held_q <= grant_in;
+    end
+  end
 
   // A partition is at its cap when its charge has reached a non-zero cap
   // while one of its members still wants a shared credit.
@@ -31,7 +78,7 @@ module rb_cover_ingress
       if (io_req_valid[i] && io_credit[i] == '0) wanting[part[AGENTS+i]] = 1'b1;
     end
     for (int p = 0; p < PARTITIONS; p++) begin
-      at_cap[p] = wanting[p] && cap[p] != '0 && charge[p] >= cap[p];
+      at_cap[p] = wanting[p] && cap[p] != '0 && charge[p] >= TALLY_W'(cap[p]);
     end
     reserved_full = 1'b0;
     for (int a = 0; a < AGENTS; a++) begin
@@ -47,20 +94,25 @@ module rb_cover_ingress
   `RB_COVER(Partition5AtCap, at_cap[5])
   `RB_COVER(Partition6AtCap, at_cap[6])
   `RB_COVER(Partition7AtCap, at_cap[7])
-  `RB_COVER(SharedPoolEmpty, pool_used == CAP_W'(SHARED_POOL))
   `RB_COVER(ReservedCreditsAllInUse, reserved_full)
 
 endmodule
 
 bind rb_ingress rb_cover_ingress u_cover_ingress (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .reserved_used(reserved_used_q),
-    .demand       (demand_q),
-    .io_req_valid (io_req_valid_i),
-    .io_credit    (io_credit_q),
-    .part         (part_map),
-    .charge       (u_charges.charge_q),
-    .cap          (part_cap_i),
-    .pool_used    (u_charges.pool_used_q)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .reserved_used (reserved_used_q),
+    .demand        (demand_q),
+    .unused        (unused_q),
+    .io_req_valid  (io_req_valid_i),
+    .io_credit     (io_credit_q),
+    .part          (part_map),
+    .cap           (part_cap_i),
+    .grant         (grant_onehot),
+    .alloc_valid   (alloc_valid_q),
+    .alloc_shared  (alloc_shared_q),
+    .alloc_part    (alloc_part_q),
+    .release_valid (release_valid_i),
+    .release_shared(release_shared_i),
+    .release_part  (release_part_i)
 );
