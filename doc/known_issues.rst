@@ -300,21 +300,15 @@ Limits of the proofs
 Code
 ----
 
-* Two checks read state inside a submodule by hierarchical name:
+* One check reads state inside a submodule by hierarchical name:
   ``NewHitIsNotOwned`` in ``rb_filter`` reads the F4 owner and hit of
-  ``rb_filter_commit``, and the ``rb_cover_ingress`` bind reads the charge
-  and pool counts inside ``rb_ingress_charges``. Both are left out of
-  synthesis.
-* Four ports exist for checks only: ``alloc_*_i`` of
-  ``rb_ingress_charges`` and ``list_head_o`` and ``list_tail_o`` of
-  ``rb_req_lists``. Synthesis of the parent units removes the logic behind
+  ``rb_filter_commit``. It is left out of synthesis.
+* Two ports exist for checks only: ``list_head_o`` and ``list_tail_o`` of
+  ``rb_req_lists``. Synthesis of the parent unit removes the logic behind
   them, but the cell count of ``rb_req_lists`` synthesized alone includes
   it.
 * The filter's row and forward types are declared in both ``rb_filter``
-  and ``rb_filter_commit``, and the ingress's width parameters in both
-  ``rb_ingress`` and ``rb_ingress_charges``, instead of once in the
-  package. ``move_valid`` and ``move_idx`` of ``rb_ingress_charges`` are
-  registers without the ``_q`` suffix.
+  and ``rb_filter_commit`` instead of once in the package.
 * The package's prefix functions work on ``PREFIX_W`` bits (128 at the
   default build) for every caller, so the ``io_port`` unit test takes
   about 20 to 40 % more simulation time than with the per-module copies of
