@@ -306,17 +306,9 @@ Limits of the proofs
 Code
 ----
 
-* The ``rb_cover_ingress`` bind reads the charge and pool counts inside
-  ``rb_ingress_charges`` by hierarchical name. It is left out of synthesis.
-* The ``alloc_*_i`` ports of ``rb_ingress_charges`` exist for checks
-  only. Synthesis of the parent unit removes the logic behind them.
 * ``f3_owner_pinned_i`` of ``rb_filter_commit`` exists for
   ``NewHitIsNotOwned`` only, because that check sees the pins in F2 of
   ``rb_filter`` and the hit in F4. Synthesis removes the logic behind it.
-* The ingress's width parameters are declared in both ``rb_ingress`` and
-  ``rb_ingress_charges``, instead of once in the package. ``move_valid``
-  and ``move_idx`` of ``rb_ingress_charges`` are registers without the
-  ``_q`` suffix.
 * The package's prefix functions work on ``PREFIX_W`` bits (128 at the
   default build) for every caller, so simulation pays for the widest
   caller. The ``io_port`` unit test ran about 10 % faster with the steps at

@@ -4,9 +4,7 @@
 
 module rb_ingress
   import rb_pkg::*;
-#(
-    localparam int CAP_W = $clog2(SHARED_POOL + 1)
-) (
+(
     input logic               clk_i,
     input logic               rst_ni,
     input logic [SLICE_W-1:0] slice_id_i,
@@ -48,15 +46,12 @@ module rb_ingress
     output rb_err_t err_o
 );
 
-  localparam int REQ_W = $clog2(REQUESTERS);
   localparam int SOURCES = IO_PORTS + 1;  // mesh REQ is source 0
   localparam int SOURCE_W = $clog2(SOURCES);
-  localparam int RESERVED_W = $clog2(RESERVED_CREDITS + 1);
   localparam int LINK_W = $clog2(LINK_CREDITS + 1);
   localparam logic [27:0] LINK_ERR_REQ = 28'd1;  // channel bit of REQ in a link-credit error
   localparam int ERRQ_DEPTH = 4;
   localparam logic [COUNT_W-1:0] UNUSED_MAX = '1;  // shared credits an agent may hold
-  localparam int IO_HELD_W = 2;  // a port holds at most two shared credits
 
   typedef struct packed {
     logic [AGENT_W-1:0] agent;
@@ -164,10 +159,7 @@ module rb_ingress
       .return_count_i  (link_head.count),
       .release_valid_i (release_valid_i),
       .release_shared_i(release_shared_i),
-      .release_part_i  (release_part_i),
-      .alloc_valid_i   (alloc_valid_q),
-      .alloc_shared_i  (alloc_shared_q),
-      .alloc_part_i    (alloc_part_q)
+      .release_part_i  (release_part_i)
   );
 
   // SOURCE SELECTION
@@ -649,47 +641,48 @@ module rb_ingress
   // register and out make four. The counts may wrap where an agent spends a
   // credit still in flight, which the equations allow.
 `ifndef SYNTHESIS
-  localparam int TALLY_W = CAP_W + 4;
-
   logic [AGENTS-1:0][TALLY_W-1:0] reserved_out_q;
   logic [AGENTS-1:0][TALLY_W-1:0] shared_out_q;
+  logic [AGENTS-1:0][TALLY_W-1:0] reserved_out_d;
+  logic [AGENTS-1:0][TALLY_W-1:0] shared_out_d;
   logic                           rsp_grant_sent;
   logic [AGENTS-1:0][TALLY_W-1:0] reserved_total;
   logic [AGENTS-1:0][TALLY_W-1:0] shared_total;
 
   assign rsp_grant_sent = rsp_valid_q && ing_rsp_ready_i && (rsp_q.opcode == RSP_CREDIT_GRANT);
 
+  always_comb begin
+    for (int a = 0; a < AGENTS; a++) begin
+      reserved_out_d[a] = reserved_out_q[a];
+      shared_out_d[a]   = shared_out_q[a];
+      if (rsp_grant_sent && (rsp_q.agent == AGENT_W'(a))) begin
+        if (rsp_q.shared_credit) begin
+          shared_out_d[a] = shared_out_d[a] + TALLY_W'(rsp_q.count);
+        end else begin
+          reserved_out_d[a] = reserved_out_d[a] + TALLY_W'(rsp_q.count);
+        end
+      end
+      if (take_mesh && (mesh_src == AGENT_W'(a))) begin
+        if (mesh_return_take) begin
+          shared_out_d[a] = shared_out_d[a] - TALLY_W'(link_head.count);
+        end else if (!mesh_return && mesh_has_credit) begin
+          if (link_head.shared_credit) begin
+            shared_out_d[a] = shared_out_d[a] - 1'b1;
+          end else begin
+            reserved_out_d[a] = reserved_out_d[a] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reserved_out_q <= '0;
       shared_out_q   <= '0;
     end else begin
-      for (int a = 0; a < AGENTS; a++) begin
-        logic [TALLY_W-1:0] reserved_next;
-        logic [TALLY_W-1:0] shared_next;
-        reserved_next = reserved_out_q[a];
-        shared_next   = shared_out_q[a];
-        if (rsp_grant_sent && (rsp_q.agent == AGENT_W'(a))) begin
-          if (rsp_q.shared_credit) begin
-            shared_next = shared_next + TALLY_W'(rsp_q.count);
-          end else begin
-            reserved_next = reserved_next + TALLY_W'(rsp_q.count);
-          end
-        end
-        if (take_mesh && (mesh_src == AGENT_W'(a))) begin
-          if (mesh_return_take) begin
-            shared_next = shared_next - TALLY_W'(link_head.count);
-          end else if (!mesh_return && mesh_has_credit) begin
-            if (link_head.shared_credit) begin
-              shared_next = shared_next - 1'b1;
-            end else begin
-              reserved_next = reserved_next - 1'b1;
-            end
-          end
-        end
-        reserved_out_q[a] <= reserved_next;
-        shared_out_q[a]   <= shared_next;
-      end
+      reserved_out_q <= reserved_out_d;
+      shared_out_q   <= shared_out_d;
     end
   end
 
@@ -710,6 +703,49 @@ module rb_ingress
                !sweep_seen_q || (reserved_total[a] == TALLY_W'(RESERVED_CREDITS)))
     `RB_ASSERT(SharedConserved, TALLY_W'(unused_q[a]) == shared_total[a])
   end
+
+  // SPENT SHARED CREDITS
+  // A shared credit that leaves a requester's unused count other than by a
+  // CreditReturn is spent, and the I1 register holds its entry in the next
+  // cycle, charged to the requester's partition. The charges unit counts
+  // spends the same way from its own inputs, so the two checks together
+  // hold every charge to its members' unused credits and their entries.
+  logic [REQUESTERS-1:0][TALLY_W-1:0] unused_kept_q;  // unused count without a spend
+  logic [PARTITIONS-1:0][TALLY_W-1:0] spent_in;
+  logic [PARTITIONS-1:0][TALLY_W-1:0] entry_in;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unused_kept_q <= '0;
+    end else begin
+      for (int a = 0; a < AGENTS; a++) begin
+        unused_kept_q[a] <= TALLY_W'(unused_q[a]) + TALLY_W'(grant_onehot[a]) -
+            ((mesh_return_take && (mesh_src == AGENT_W'(a))) ? TALLY_W'(link_head.count) : '0);
+      end
+      for (int i = 0; i < IO_PORTS; i++) begin
+        unused_kept_q[AGENTS+i] <= TALLY_W'(io_credit_q[i]) + TALLY_W'(grant_onehot[AGENTS+i]);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      spent_in[p] = '0;
+      entry_in[p] = TALLY_W'(alloc_valid_q && alloc_shared_q && (alloc_part_q == PART_W'(p)));
+      for (int a = 0; a < AGENTS; a++) begin
+        if (part_map[a] == PART_W'(p)) begin
+          spent_in[p] = spent_in[p] + unused_kept_q[a] - TALLY_W'(unused_q[a]);
+        end
+      end
+      for (int i = 0; i < IO_PORTS; i++) begin
+        if (part_map[AGENTS+i] == PART_W'(p)) begin
+          spent_in[p] = spent_in[p] + unused_kept_q[AGENTS+i] - TALLY_W'(io_credit_q[i]);
+        end
+      end
+    end
+  end
+
+  `RB_ASSERT(SpendBecomesEntry, spent_in == entry_in)
 `endif
 
 endmodule

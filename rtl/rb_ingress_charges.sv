@@ -4,11 +4,7 @@
 
 module rb_ingress_charges
   import rb_pkg::*;
-#(
-    localparam int CAP_W = $clog2(SHARED_POOL + 1),
-    localparam int REQ_W = $clog2(REQUESTERS),
-    localparam int IO_HELD_W = 2  // a port holds at most two shared credits
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -38,15 +34,7 @@ module rb_ingress_charges
     input logic [COUNT_W-1:0] return_count_i,
     input logic               release_valid_i,
     input logic               release_shared_i,
-    input logic [ PART_W-1:0] release_part_i,
-
-    // I1 ENTRY TOWARDS THE BUFFER
-    // Read by the checks only.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic              alloc_valid_i,
-    input logic              alloc_shared_i,
-    input logic [PART_W-1:0] alloc_part_i
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [ PART_W-1:0] release_part_i
 );
 
   // REGISTERED STATE
@@ -68,12 +56,12 @@ module rb_ingress_charges
   logic [REQUESTERS-1:0][PART_W-1:0] part_reg;
   logic [REQUESTERS-1:0]             pick_wanted;
   logic [REQUESTERS-1:0]             pick_first;
-  logic                              pick_valid;
-  logic [     REQ_W-1:0]             pick_idx;
-  logic [    PART_W-1:0]             pick_to;
-  logic [    PART_W-1:0]             pick_from;
-  logic                              move_valid;
-  logic [     REQ_W-1:0]             move_idx;
+  logic                              move_valid_d;
+  logic [     REQ_W-1:0]             move_idx_d;
+  logic [    PART_W-1:0]             move_to_d;
+  logic [    PART_W-1:0]             move_from_d;
+  logic                              move_valid_q;
+  logic [     REQ_W-1:0]             move_idx_q;
   logic [    PART_W-1:0]             move_to_q;
   logic [    PART_W-1:0]             move_from_q;
   logic [   COUNT_W-1:0]             move_count;
@@ -86,26 +74,26 @@ module rb_ingress_charges
       part_reg[AGENTS+i] = io_part_i[i];
     end
     for (int r = 0; r < REQUESTERS; r++) begin
-      pick_wanted[r] = part_reg[r] != part_q[r] && !(move_valid && move_idx == REQ_W'(r));
+      pick_wanted[r] = part_reg[r] != part_q[r] && !(move_valid_q && move_idx_q == REQ_W'(r));
     end
     pick_first = REQUESTERS'(lowest_one(PREFIX_W'(pick_wanted), REQUESTERS));
-    pick_valid = |pick_wanted;
-    pick_idx   = '0;
-    pick_to    = '0;
-    pick_from  = '0;
+    move_valid_d = |pick_wanted;
+    move_idx_d   = '0;
+    move_to_d    = '0;
+    move_from_d  = '0;
     for (int r = 0; r < REQUESTERS; r++) begin
-      pick_idx  = pick_idx | (pick_first[r] ? REQ_W'(r) : '0);
-      pick_to   = pick_to | (pick_first[r] ? part_reg[r] : '0);
-      pick_from = pick_from | (pick_first[r] ? part_q[r] : '0);
+      move_idx_d  = move_idx_d | (pick_first[r] ? REQ_W'(r) : '0);
+      move_to_d   = move_to_d | (pick_first[r] ? part_reg[r] : '0);
+      move_from_d = move_from_d | (pick_first[r] ? part_q[r] : '0);
     end
     move_count = '0;
     for (int a = 0; a < AGENTS; a++) begin
-      if (move_idx == REQ_W'(a)) begin
+      if (move_idx_q == REQ_W'(a)) begin
         move_count = unused_i[a];
       end
     end
     for (int i = 0; i < IO_PORTS; i++) begin
-      if (move_idx == REQ_W'(AGENTS + i)) begin
+      if (move_idx_q == REQ_W'(AGENTS + i)) begin
         move_count = COUNT_W'(io_credit_i[i]);
       end
     end
@@ -113,15 +101,15 @@ module rb_ingress_charges
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      move_valid  <= 1'b0;
-      move_idx    <= '0;
-      move_to_q   <= '0;
-      move_from_q <= '0;
+      move_valid_q <= 1'b0;
+      move_idx_q   <= '0;
+      move_to_q    <= '0;
+      move_from_q  <= '0;
     end else begin
-      move_valid  <= pick_valid;
-      move_idx    <= pick_idx;
-      move_to_q   <= pick_to;
-      move_from_q <= pick_from;
+      move_valid_q <= move_valid_d;
+      move_idx_q   <= move_idx_d;
+      move_to_q    <= move_to_d;
+      move_from_q  <= move_from_d;
     end
   end
 
@@ -172,7 +160,7 @@ module rb_ingress_charges
       if (grant_held_in_q[p]) begin
         charge_add[p] = charge_add[p] + 1'b1;
       end
-      if (move_valid && (move_to_q == PART_W'(p))) begin
+      if (move_valid_q && (move_to_q == PART_W'(p))) begin
         charge_add[p] = charge_add[p] + CAP_W'(move_count);
       end
       if (return_valid_i && (return_part == PART_W'(p))) begin
@@ -181,7 +169,7 @@ module rb_ingress_charges
       if (release_valid_i && release_shared_i && (release_part_i == PART_W'(p))) begin
         charge_sub[p] = charge_sub[p] + 1'b1;
       end
-      if (move_valid && (move_from_q == PART_W'(p))) begin
+      if (move_valid_q && (move_from_q == PART_W'(p))) begin
         charge_sub[p] = charge_sub[p] + CAP_W'(move_count);
       end
       charge_d[p] = charge_q[p] + charge_add[p] - charge_sub[p];
@@ -216,8 +204,8 @@ module rb_ingress_charges
       grant_held_in_q <= '0;
       part_open_q     <= '0;
     end else begin
-      if (move_valid) begin
-        part_q[move_idx] <= move_to_q;
+      if (move_valid_q) begin
+        part_q[move_idx_q] <= move_to_q;
       end
       pool_used_q     <= pool_used_d;
       charge_q        <= charge_d;
@@ -231,14 +219,12 @@ module rb_ingress_charges
 
   // OUTPUTS
   assign part_o       = part_q;
-  assign move_valid_o = move_valid;
-  assign move_idx_o   = move_idx;
+  assign move_valid_o = move_valid_q;
+  assign move_idx_o   = move_idx_q;
   assign part_open_o  = part_open_q;
 
   // CHECKS
 `ifndef SYNTHESIS
-  localparam int TALLY_W = CAP_W + 4;
-
   logic [PARTITIONS-1:0][CAP_W-1:0] part_cap_q;  // caps the cap tests were made against
   logic [   TALLY_W-1:0]            pool_held;  // pool count with the held grant
   logic [   TALLY_W-1:0]            charge_sum;
@@ -294,32 +280,53 @@ module rb_ingress_charges
   `RB_ASSERT_KNOWN(PoolOpenKnown, pool_open_o)
 
   // CHARGE CONSERVATION
-  // Shared entries in use are counted per partition they were charged to, the
-  // one in the I1 register included, and every charge is its members' unused
-  // credits plus those entries.
+  // Shared entries in use are counted per partition they were charged to, and
+  // every charge is its members' unused credits plus those entries. A shared
+  // credit that leaves a requester's unused count other than by a
+  // CreditReturn is spent on an entry, which counts from the cycle after the
+  // spend. The ingress checks that the I1 register holds that entry.
 `ifndef SYNTHESIS
+  logic [REQUESTERS-1:0][TALLY_W-1:0] unused_kept_q;  // unused count without a spend
   logic [PARTITIONS-1:0][TALLY_W-1:0] shared_entries_q;
+  logic [PARTITIONS-1:0][TALLY_W-1:0] spent_in;
   logic [PARTITIONS-1:0][TALLY_W-1:0] charge_expected;
   logic [   TALLY_W-1:0]              entries_sum;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      unused_kept_q    <= '0;
       shared_entries_q <= '0;
     end else begin
+      for (int a = 0; a < AGENTS; a++) begin
+        unused_kept_q[a] <= TALLY_W'(unused_i[a]) + TALLY_W'(grant_i[a]) -
+            ((return_valid_i && (return_src_i == AGENT_W'(a))) ? TALLY_W'(return_count_i) : '0);
+      end
+      for (int i = 0; i < IO_PORTS; i++) begin
+        unused_kept_q[AGENTS+i] <= TALLY_W'(io_credit_i[i]) + TALLY_W'(grant_i[AGENTS+i]);
+      end
       for (int p = 0; p < PARTITIONS; p++) begin
-        shared_entries_q[p] <= shared_entries_q[p] +
-            TALLY_W'(alloc_valid_i && alloc_shared_i && (alloc_part_i == PART_W'(p))) -
+        shared_entries_q[p] <= shared_entries_q[p] + spent_in[p] -
             TALLY_W'(release_valid_i && release_shared_i && (release_part_i == PART_W'(p)));
       end
     end
   end
 
   always_comb begin
-    entries_sum = TALLY_W'(alloc_valid_i && alloc_shared_i);
+    entries_sum = '0;
     for (int p = 0; p < PARTITIONS; p++) begin
-      charge_expected[p] = shared_entries_q[p] +
-          TALLY_W'(alloc_valid_i && alloc_shared_i && (alloc_part_i == PART_W'(p)));
-      entries_sum = entries_sum + shared_entries_q[p];
+      spent_in[p] = '0;
+      for (int a = 0; a < AGENTS; a++) begin
+        if (part_q[a] == PART_W'(p)) begin
+          spent_in[p] = spent_in[p] + unused_kept_q[a] - TALLY_W'(unused_i[a]);
+        end
+      end
+      for (int i = 0; i < IO_PORTS; i++) begin
+        if (part_q[AGENTS+i] == PART_W'(p)) begin
+          spent_in[p] = spent_in[p] + unused_kept_q[AGENTS+i] - TALLY_W'(io_credit_i[i]);
+        end
+      end
+      charge_expected[p] = shared_entries_q[p] + spent_in[p];
+      entries_sum = entries_sum + shared_entries_q[p] + spent_in[p];
       for (int a = 0; a < AGENTS; a++) begin
         if (part_q[a] == PART_W'(p)) begin
           charge_expected[p] = charge_expected[p] + TALLY_W'(unused_i[a]);
