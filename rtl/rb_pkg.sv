@@ -304,11 +304,12 @@ package rb_pkg;
   } rb_req_t;
 
   // PIPELINE REQUEST (request side to filter)
-  typedef enum logic [1:0] {
-    PK_NEW    = 2'd0,  // queued head from a partition queue
-    PK_REPLAY = 2'd1,  // pending-list head taking over its owner
-    PK_RETRY  = 2'd2,  // parked tracker, replayed by HTID
-    PK_DECLINE = 2'd3  // declined stash, replayed by HTID to take T out of the entry
+  typedef enum logic [2:0] {
+    PK_NEW     = 3'd0,  // queued head from a partition queue
+    PK_REPLAY  = 3'd1,  // pending-list head taking over its owner
+    PK_RETRY   = 3'd2,  // parked tracker, replayed by HTID
+    PK_DECLINE = 3'd3,  // declined stash, replayed by HTID to take T out of the entry
+    PK_SCRUB   = 3'd4   // background scrub of the set in the line's set bits
   } rb_pipe_kind_e;
 
   typedef struct packed {
