@@ -21,6 +21,9 @@ module rb_tracker
     input rb_commit_t commit_i,
     input logic commit_pin_i,  // commit_i.htid pins commit_i.way
     input logic [HTID_W-1:0] commit_owner_i,  // tracker taking the line
+    // a scrub invalidated an uncorrectable way
+    input logic scrub_free_valid_i,
+    input logic [SET_W-1:0] scrub_free_set_i,
     // owner view
     output logic [HTIDS-1:0] owner_valid_o,
     output logic [HTIDS-1:0][LINE_W-1:0] owner_line_o,
@@ -619,25 +622,27 @@ module rb_tracker
   logic              gift_mark;
 
   rb_trk_park u_park (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .commit_valid_i  (commit_valid_i),
-      .commit_i        (owner_commit),
-      .free_valid_i    (free_valid),
-      .free_set_i      (free_out[SET_W-1:0]),
-      .gift_query_i    (gift_query_q),
-      .gift_query_set_i(gift_query_set),
-      .gift_found_o    (gift_found),
-      .gift_htid_o     (gift_target),
-      .gift_mark_i     (gift_mark),
-      .gift_mark_htid_i(gift_target),
-      .bi_ready_i      (bi_free_ok_o && handover_ok_o),
-      .bi_free_soon_i  (bi_free_soon),
-      .bi_wait_o       (bi_wait_o),
-      .retry_valid_o   (park_retry_valid),
-      .retry_htid_o    (park_retry_htid),
-      .retry_ready_i   (park_retry_ready),
-      .park_full_o     (park_full_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .commit_valid_i    (commit_valid_i),
+      .commit_i          (owner_commit),
+      .free_valid_i      (free_valid),
+      .free_set_i        (free_out[SET_W-1:0]),
+      .scrub_free_valid_i(scrub_free_valid_i),
+      .scrub_free_set_i  (scrub_free_set_i),
+      .gift_query_i      (gift_query_q),
+      .gift_query_set_i  (gift_query_set),
+      .gift_found_o      (gift_found),
+      .gift_htid_o       (gift_target),
+      .gift_mark_i       (gift_mark),
+      .gift_mark_htid_i  (gift_target),
+      .bi_ready_i        (bi_free_ok_o && handover_ok_o),
+      .bi_free_soon_i    (bi_free_soon),
+      .bi_wait_o         (bi_wait_o),
+      .retry_valid_o     (park_retry_valid),
+      .retry_htid_o      (park_retry_htid),
+      .retry_ready_i     (park_retry_ready),
+      .park_full_o       (park_full_o)
   );
 
   // WAY HAND-OVER

@@ -7,19 +7,22 @@ module rb_trk_park
     // commits
     input  logic                        commit_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rb_commit_t                  commit_i,          // shared bus, only park fields read
+    input  rb_commit_t                  commit_i,            // shared bus, only park fields read
     /* verilator lint_on UNUSEDSIGNAL */
     // a tracker freed its way
     input  logic                        free_valid_i,
     input  logic       [     SET_W-1:0] free_set_i,
+    // a scrub invalidated an uncorrectable way
+    input  logic                        scrub_free_valid_i,
+    input  logic       [     SET_W-1:0] scrub_free_set_i,
     // oldest way-wait tracker of a set, answered next cycle
     input  logic                        gift_query_i,
-    input  logic       [     SET_W-1:0] gift_query_set_i,  // a cycle ahead of the query
+    input  logic       [     SET_W-1:0] gift_query_set_i,    // a cycle ahead of the query
     output logic                        gift_found_o,
     output logic       [    HTID_W-1:0] gift_htid_o,
     input  logic                        gift_mark_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic       [    HTID_W-1:0] gift_mark_htid_i,  // the answer, marked by its slot
+    input  logic       [    HTID_W-1:0] gift_mark_htid_i,    // the answer, marked by its slot
     /* verilator lint_on UNUSEDSIGNAL */
     // a BI entry and a handover tracker are both free
     input  logic                        bi_ready_i,
@@ -97,6 +100,8 @@ module rb_trk_park
 
   logic [COMMIT_WINDOW-1:0] history_valid_q;
   logic [COMMIT_WINDOW-1:0][SET_W-1:0] history_set_q;
+  logic [COMMIT_WINDOW-1:0] scrub_history_valid_q;
+  logic [COMMIT_WINDOW-1:0][SET_W-1:0] scrub_history_set_q;
   logic commit_recent;
   logic recent_free_q;  // a free of the commit window hit the pending commit's set
 
@@ -171,6 +176,10 @@ module rb_trk_park
       end
       if (free_valid_i && slot_q[i].valid && view_kind[i] == PARK_WAY
           && slot_q[i].set == free_set_i) begin
+        slot_upd[i].wake = 1'b1;
+      end
+      if (scrub_free_valid_i && slot_q[i].valid && view_kind[i] == PARK_WAY
+          && slot_q[i].set == scrub_free_set_i) begin
         slot_upd[i].wake = 1'b1;
       end
       if (gift_mark_i && gift_slot_q[i]) begin
@@ -266,24 +275,34 @@ module rb_trk_park
   // A way freed within the pipeline depth may have been seen pinned by the
   // parking decision. The window is matched against the commit as it arrives,
   // and a free in the cycle the commit waits in its register is added after.
+  // A scrub free can come in the cycle of a tracker free, so it has a window
+  // of its own.
   always_comb begin
-    commit_recent = free_valid_i && (free_set_i == commit_i.set);
+    commit_recent = (free_valid_i && (free_set_i == commit_i.set))
+        || (scrub_free_valid_i && (scrub_free_set_i == commit_i.set));
     for (int i = 0; i < COMMIT_WINDOW; i++) begin
       if (history_valid_q[i] && history_set_q[i] == commit_i.set) commit_recent = 1'b1;
+      if (scrub_history_valid_q[i] && scrub_history_set_q[i] == commit_i.set) begin
+        commit_recent = 1'b1;
+      end
     end
-    recent_free = recent_free_q || (free_valid_i && (free_set_i == pending_q.set));
+    recent_free = recent_free_q || (free_valid_i && (free_set_i == pending_q.set))
+        || (scrub_free_valid_i && (scrub_free_set_i == pending_q.set));
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      history_valid_q <= '0;
+      history_valid_q       <= '0;
+      scrub_history_valid_q <= '0;
     end else begin
-      history_valid_q <= {history_valid_q[COMMIT_WINDOW-2:0], free_valid_i};
+      history_valid_q       <= {history_valid_q[COMMIT_WINDOW-2:0], free_valid_i};
+      scrub_history_valid_q <= {scrub_history_valid_q[COMMIT_WINDOW-2:0], scrub_free_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    history_set_q <= {history_set_q[COMMIT_WINDOW-2:0], free_set_i};
+    history_set_q       <= {history_set_q[COMMIT_WINDOW-2:0], free_set_i};
+    scrub_history_set_q <= {scrub_history_set_q[COMMIT_WINDOW-2:0], scrub_free_set_i};
   end
 
   // SLOTS AS THE PICKS SEE THEM

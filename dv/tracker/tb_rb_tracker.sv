@@ -250,6 +250,8 @@ module tb_rb_tracker;
   logic                                      stash_failed_valid;
   logic         [    PART_W-1:0]             stash_failed_part;
   logic         [    HTID_W-1:0]             commit_owner;
+  logic                                      scrub_free_valid;
+  logic         [     SET_W-1:0]             scrub_free_set;
   logic         [     HTIDS-1:0]             snp_done;
   logic         [     HTIDS-1:0]             snp_data;
   logic         [     HTIDS-1:0]             snp_dirty;
@@ -285,6 +287,8 @@ module tb_rb_tracker;
       .commit_i          (commit),
       .commit_pin_i      (1'b1),
       .commit_owner_i    (commit_owner),
+      .scrub_free_valid_i(scrub_free_valid),
+      .scrub_free_set_i  (scrub_free_set),
       .owner_valid_o     (owner_valid),
       .owner_line_o      (owner_line),
       .pin_valid_o       (pin_valid),
@@ -2074,6 +2078,8 @@ module tb_rb_tracker;
     commit_valid = 1'b0;
     commit = '0;
     commit_owner = '0;
+    scrub_free_valid = 1'b0;
+    scrub_free_set = '0;
     bi_job_ready = 1'b0;
     late_job_ready = 1'b0;
     retry_rd_htid = '0;
@@ -2366,6 +2372,8 @@ module tb_rb_tracker;
     int g2;
     int r1;
     int r2;
+    int s1;
+    int s2;
     int bi;
     int waited;
     int quads  [$];
@@ -2545,6 +2553,33 @@ module tb_rb_tracker;
     issue_retry(r2, ACT_START, PARK_NONE, 6, 1'b0, '0, 1'b0, 0);
     wait_complete(r1, 500);
     wait_complete(r2, 500);
+
+    // a scrub free wakes the way-wait trackers of its own set and no other
+    s1 = add_request(T_RS, line_in_set(27, 42), 19, 1, 1'b0, 1'b0);
+    s2 = add_request(T_RS, line_in_set(28, 43), 20, 2, 1'b0, 1'b0);
+    park_new(s1, PARK_WAY);
+    park_new(s2, PARK_WAY);
+    wait_cycles(20);
+    if (retry_seen.size() != 9) fail("a way-wait tracker woke before any free");
+    scrub_free_valid = 1'b1;
+    scrub_free_set   = SET_W'(42);
+    tick();
+    scrub_free_valid = 1'b0;
+    wait_retries(10, 100);
+    wait_cycles(20);
+    if (retry_seen.size() != 10 || retry_seen[9] != recs[s1].htid) begin
+      fail("a scrub free woke a tracker of another set");
+    end
+    issue_retry(s1, ACT_START, PARK_NONE, 3, 1'b0, '0, 1'b0, 0);
+    scrub_free_valid = 1'b1;
+    scrub_free_set   = SET_W'(43);
+    tick();
+    scrub_free_valid = 1'b0;
+    wait_retries(11, 100);
+    if (retry_seen[10] != recs[s2].htid) fail("a scrub free did not wake its set");
+    issue_retry(s2, ACT_START, PARK_NONE, 3, 1'b0, '0, 1'b0, 0);
+    wait_complete(s1, 500);
+    wait_complete(s2, 500);
 
     // park limit per partition
     for (int i = 0; i < PARK_LIMIT; i++) begin
