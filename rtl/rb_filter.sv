@@ -46,6 +46,9 @@ module rb_filter
     // errors
     output logic                                    err_valid_o,
     output rb_err_t                                 err_o,
+    // a scrub invalidated an uncorrectable way
+    output logic                                    scrub_free_valid_o,
+    output logic         [   SET_W-1:0]             scrub_free_set_o,
 
     // stash partition check
     input logic [    AGENTS-1:0][PART_W-1:0] agent_part_i,
@@ -118,10 +121,11 @@ module rb_filter
   rb_req_t                       f2_req_q;
   rb_req_t                       f3_req_q;
 
-  // F4, F5 and the cycle after it, for forwarding
-  logic                          f4_valid;
+  // F4, F5 and the cycle after it, for forwarding. The rows forward from
+  // every row write and the owners only from request commits.
+  logic                          f4_write;
   logic             [LINE_W-1:0] f4_line;
-  logic                          f5_valid;
+  logic                          f5_write;
   rb_frow_t                      f5_row;
   rb_filter_fwd_t                f5_fwd;
   logic             [FROW_W-1:0] f5_code;
@@ -142,7 +146,7 @@ module rb_filter
       f1_fresh_q   <= !hold_q;
       f2_valid_q   <= f1_valid_q && !hold_q;
       f3_valid_q   <= f2_valid_q;
-      hist_valid_q <= f5_valid;
+      hist_valid_q <= commit_valid_o;
     end
   end
 
@@ -239,13 +243,13 @@ module rb_filter
   logic f1_same_f5;
   logic f1_same_f4;
 
-  assign f1_same_f5 = f5_valid && (f5_set == f1_set);
-  assign f1_same_f4 = f4_valid && (set_of(f4_line) == f1_set);
+  assign f1_same_f5 = f5_write && (f5_set == f1_set);
+  assign f1_same_f4 = f4_write && (set_of(f4_line) == f1_set);
 
   rb_filter_wq u_wq (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .insert_valid_i(f5_valid),
+      .insert_valid_i(f5_write),
       .insert_set_i  (f5_set),
       .insert_row_i  (f5_code),
       .lookup_set_i  (f1_set),
@@ -280,7 +284,7 @@ module rb_filter
   logic                f1_line_f5;
   logic [TRACKERS-1:0] f1_this_line;
 
-  assign f5_moves_line = f5_valid && (commit_o.action inside {ACT_START, ACT_PARK}) &&
+  assign f5_moves_line = commit_valid_o && (commit_o.action inside {ACT_START, ACT_PARK}) &&
       (commit_o.kind != PK_DECLINE);
   assign f1_line_f5 = f5_fwd.owned.line == f1_tag_q.line;
 
@@ -309,6 +313,7 @@ module rb_filter
   end
 
   // F2: SECDED, OWNER, PINS
+  logic                               f2_scrub;
   logic             [      SET_W-1:0] f2_set;
   rb_frow_t                           f2_decoded;
   logic             [FILTER_WAYS-1:0] f2_single;
@@ -321,7 +326,8 @@ module rb_filter
   logic             [FILTER_WAYS-1:0] f2_busy;
   logic                               f2_same_f4;
 
-  assign f2_set = set_of(f2_tag_q.line);
+  assign f2_scrub = f2_tag_q.kind == PK_SCRUB;
+  assign f2_set   = set_of(f2_tag_q.line);
 
   for (genvar w = 0; w < FILTER_WAYS; w++) begin : g_decode
     rb_fentry_t corrected;
@@ -361,10 +367,11 @@ module rb_filter
     end
   end
 
+  // A scrub has no line and never owns one.
   always_comb begin
-    f2_owner = '{valid: cam_hit, htid: cam_htid};
-    f2_owner = forward_owner(f2_owner, hist_valid_q, hist_owned_q, f2_tag_q.line);
-    f2_owner = forward_owner(f2_owner, f5_valid, f5_fwd.owned, f2_tag_q.line);
+    f2_owner = '{valid: cam_hit && !f2_scrub, htid: cam_htid};
+    f2_owner = forward_owner(f2_owner, hist_valid_q && !f2_scrub, hist_owned_q, f2_tag_q.line);
+    f2_owner = forward_owner(f2_owner, commit_valid_o && !f2_scrub, f5_fwd.owned, f2_tag_q.line);
   end
 
   // A way pinned only by trackers of this line is free to it once its entry
@@ -383,7 +390,7 @@ module rb_filter
   end
 
   assign f2_busy = f2_pinned | way_mask(f2_same_f5_q && f5_fwd.pin, f5_fwd.way);
-  assign f2_same_f4 = f4_valid && (set_of(f4_line) == f2_set);
+  assign f2_same_f4 = f4_write && (set_of(f4_line) == f2_set);
 
   // F3 REGISTERS
   rb_frow_t                           f3_row_q;
@@ -405,6 +412,7 @@ module rb_filter
   end
 
   // F3: TAG COMPARE, BUSY WAYS, GIFT
+  logic                               f3_scrub;
   rb_frow_t                           f3_row;
   rb_filter_owner_t                   f3_owner;
   logic             [FILTER_WAYS-1:0] f3_busy;
@@ -420,8 +428,11 @@ module rb_filter
   logic             [     LINE_W-1:0] f3_gift_line;
   logic             [  TRACKER_W-1:0] f3_tracker;
 
+  assign f3_scrub = f3_tag_q.kind == PK_SCRUB;
   assign f3_row = f3_same_f5_q ? f5_row : f3_row_q;
-  assign f3_owner = forward_owner(f3_owner_q, f5_valid, f5_fwd.owned, f3_tag_q.line);
+  assign f3_owner = forward_owner(
+      f3_owner_q, commit_valid_o && !f3_scrub, f5_fwd.owned, f3_tag_q.line
+  );
   assign f3_line_busy = f3_line_pinned_q & f3_valid_ways;
   assign f3_busy = f3_busy_q | f3_line_busy | way_mask(f3_same_f5_q && f5_fwd.pin, f5_fwd.way);
 
@@ -436,7 +447,7 @@ module rb_filter
     f3_hit_way = '0;
     for (int unsigned w = 0; w < FILTER_WAYS; w++) begin
       f3_valid_ways[w] = f3_row[w].state != FS_I;
-      f3_match[w] = f3_valid_ways[w] && (f3_row[w].tag == tag_of(f3_tag_q.line));
+      f3_match[w] = f3_valid_ways[w] && !f3_scrub && (f3_row[w].tag == tag_of(f3_tag_q.line));
       f3_hit_way |= f3_match[w] ? WAY_W'(w) : '0;
     end
   end
@@ -515,19 +526,21 @@ module rb_filter
       .bi_free_ok_i      (bi_free_ok_i),
       .bi_free_id_i      (bi_free_id_i),
       .take_bi_o         (take_bi_o),
-      .f4_valid_o        (f4_valid),
+      .f4_write_o        (f4_write),
       .f4_line_o         (f4_line),
+      .f5_write_o        (f5_write),
       .f5_row_o          (f5_row),
       .f5_code_o         (f5_code),
       .f5_fwd_o          (f5_fwd),
       .commit_valid_o    (commit_valid_o),
       .commit_o          (commit_o),
       .err_valid_o       (err_valid_o),
-      .err_o             (err_o)
+      .err_o             (err_o),
+      .scrub_free_valid_o(scrub_free_valid_o),
+      .scrub_free_set_o  (scrub_free_set_o)
   );
 
-  assign f5_valid = commit_valid_o;
-  assign commit_pin_o = f5_fwd.pin;
+  assign commit_pin_o   = f5_fwd.pin;
   assign commit_owner_o = f5_fwd.owned.line_owner;
 
   // HISTORY
@@ -537,11 +550,62 @@ module rb_filter
   end
 
   // CHECKS
+`ifndef SYNTHESIS
+  // Each RAM write of a row makes a new version of it. A log names the version
+  // that its operation read, and a version is logged at most once.
+  typedef struct packed {
+    logic        from_ram;
+    logic [31:0] version;
+  } read_stamp_t;
+
+  logic        [31:0] ram_version   [FILTER_SETS];
+  logic        [31:0] logged_version[FILTER_SETS];  // version + 1, 0 for none
+  read_stamp_t        f1_stamp;
+  read_stamp_t        f2_stamp_q;
+  read_stamp_t        f3_stamp_q;
+  read_stamp_t        f4_stamp_q;
+  read_stamp_t        f5_stamp_q;
+
+  always_comb begin
+    f1_stamp.from_ram = !wq_hit && (f1_fresh_q || f2_stamp_q.from_ram);
+    f1_stamp.version  = f1_fresh_q ? ram_version[f1_set] : f2_stamp_q.version;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int set = 0; set < FILTER_SETS; set++) begin
+        ram_version[set]    <= '0;
+        logged_version[set] <= '0;
+      end
+    end else begin
+      for (int b = 0; b < FILTER_BANKS; b++) begin
+        if (!sweep_done_q || drain_valid[b]) begin
+          automatic logic [SET_W-1:0] set = {sweep_done_q ? drain_row[b] : sweep_row_q, BANK_W'(b)};
+          ram_version[set] <= ram_version[set] + 1;
+        end
+      end
+      if (err_valid_o) begin
+        logged_version[commit_o.set] <= f5_stamp_q.version + 1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    f2_stamp_q <= f1_stamp;
+    f3_stamp_q <= f2_stamp_q;
+    f4_stamp_q <= f3_stamp_q;
+    f5_stamp_q <= f4_stamp_q;
+  end
+
+  `RB_ASSERT_IMPL(LogOfOwnRamRead, err_valid_o, f5_stamp_q.from_ram)
+  `RB_ASSERT_IMPL(OneLogPerRamRead, err_valid_o,
+                  logged_version[commit_o.set] != f5_stamp_q.version + 1)
+`endif
   `RB_ASSERT_IMPL(NoRequestBeforeSweep, a1_valid_i, sweep_done_q)
   `RB_ASSERT_NEXT(A1StableOnHold, hold_q && a1_valid_i && sweep_done_q, a1_valid_i && $stable
                   (a1_tag_i))
   `RB_ASSERT_NEXT(F1StableOnHold, hold_q && f1_valid_q, $stable(f1_req_i))
-  `RB_ASSERT_IMPL(PayloadMatchesTag, f2_valid_q, f2_req_q.line == f2_tag_q.line)
+  `RB_ASSERT_IMPL(PayloadMatchesTag, f2_valid_q && !f2_scrub, f2_req_q.line == f2_tag_q.line)
   `RB_ASSERT_IMPL(DeclineNeverGifted, f3_valid_q && f3_tag_q.kind == PK_DECLINE, !f3_gift_valid)
   `RB_ASSERT_IMPL(OneTagMatch, f3_valid_q, $onehot0(f3_match))
   `RB_ASSERT_KNOWN(HoldKnown, hold_o)

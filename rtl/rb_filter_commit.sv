@@ -39,8 +39,9 @@ module rb_filter_commit
     input  logic             [     HTID_W-1:0]             bi_free_id_i,
     output logic                                           take_bi_o,
     // F4 and F5 as the older stages see them
-    output logic                                           f4_valid_o,
+    output logic                                           f4_write_o,
     output logic             [     LINE_W-1:0]             f4_line_o,
+    output logic                                           f5_write_o,
     output rb_frow_t                                       f5_row_o,
     output logic             [     FROW_W-1:0]             f5_code_o,
     output rb_filter_fwd_t                                 f5_fwd_o,
@@ -49,12 +50,21 @@ module rb_filter_commit
     output rb_commit_t                                     commit_o,
     // errors
     output logic                                           err_valid_o,
-    output rb_err_t                                        err_o
+    output rb_err_t                                        err_o,
+    // a scrub invalidated an uncorrectable way
+    output logic                                           scrub_free_valid_o,
+    output logic             [      SET_W-1:0]             scrub_free_set_o
 );
 
   // STAGE STATE
+  // A request sets f4_valid_q and a scrub f4_scrub_q. Only a request decides
+  // and commits, and a scrub writes its row only when it logs.
   logic                       f4_valid_q;
+  logic                       f4_scrub_q;
+  logic                       f4_write;
   logic                       f5_valid_q;
+  logic                       f5_write_q;
+  logic                       f5_scrub_q;
   rb_pipe_tag_t               f4_tag_q;
   rb_req_t                    f4_req_q;
   rb_commit_t                 f5_commit_q;
@@ -69,14 +79,20 @@ module rb_filter_commit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f4_valid_q <= 1'b0;
+      f4_scrub_q <= 1'b0;
       f5_valid_q <= 1'b0;
+      f5_write_q <= 1'b0;
+      f5_scrub_q <= 1'b0;
     end else begin
-      f4_valid_q <= f3_valid_i;
+      f4_valid_q <= f3_valid_i && (f3_tag_i.kind != PK_SCRUB);
+      f4_scrub_q <= f3_valid_i && (f3_tag_i.kind == PK_SCRUB);
       f5_valid_q <= f4_valid_q;
+      f5_write_q <= f4_write;
+      f5_scrub_q <= f4_scrub_q;
     end
   end
 
-  assign f4_valid_o = f4_valid_q;
+  assign f4_write_o = f4_write;
   assign f4_line_o  = f4_tag_q.line;
 
   // F3: COMPARE WITH F4
@@ -86,8 +102,9 @@ module rb_filter_commit
   logic              f4_gift_valid_q;
   logic [LINE_W-1:0] f4_gift_line_q;
 
-  assign f3_same_f4 = f4_valid_q && (set_of(f4_tag_q.line) == set_of(f3_tag_i.line));
-  assign f3_line_f4 = f4_valid_q && (f4_tag_q.line == f3_tag_i.line);
+  // A scrub has no line, so the line case never applies to it.
+  assign f3_same_f4 = f4_write && (set_of(f4_tag_q.line) == set_of(f3_tag_i.line));
+  assign f3_line_f4 = f4_valid_q && (f3_tag_i.kind != PK_SCRUB) && (f4_tag_q.line == f3_tag_i.line);
   assign f3_gift_line_f4 = f4_valid_q && f4_gift_valid_q && (f4_gift_line_q == f3_tag_i.line);
 
   // F4 REGISTERS
@@ -245,6 +262,10 @@ module rb_filter_commit
     end
   end
 
+  // Every request writes its row. A scrub writes only what its own decode
+  // corrected, so one that writes nothing forwards nothing.
+  assign f4_write = f4_valid_q || (f4_scrub_q && f4_ecc_q.valid && !f4_same_f5_q);
+
   // F4: DECISION
   logic [WAY_W-1:0] rotate_q;
 
@@ -398,7 +419,7 @@ module rb_filter_commit
     if (!rst_ni) begin
       f5_ecc_valid_q <= 1'b0;
     end else begin
-      f5_ecc_valid_q <= f4_valid_q && f4_ecc.valid;
+      f5_ecc_valid_q <= f4_write && f4_ecc.valid;
     end
   end
 
@@ -417,14 +438,32 @@ module rb_filter_commit
 
   assign commit_valid_o = f5_valid_q;
   assign commit_o = f5_commit_q;
+  assign f5_write_o = f5_write_q;
   assign err_valid_o = f5_ecc_valid_q;
   assign err_o = '{
           code: f5_ecc_fatal_q ? ERR_ECC_FATAL : ERR_ECC_CORRECTED,
-          info: {4'd0, 8'(f5_ecc_way_q), 16'(f5_commit_q.set)}
+          info: {3'd0, f5_scrub_q, 8'(f5_ecc_way_q), 16'(f5_commit_q.set)}
       };
 
   assign f5_row_o = f5_row_q;
   assign f5_fwd_o = f5_fwd_q;
+
+  // SCRUB FREE
+  logic             scrub_free_valid_q;
+  logic [SET_W-1:0] scrub_free_set_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_free_valid_q <= 1'b0;
+      scrub_free_set_q   <= '0;
+    end else begin
+      scrub_free_valid_q <= f5_scrub_q && f5_ecc_valid_q && f5_ecc_fatal_q;
+      scrub_free_set_q   <= f5_commit_q.set;
+    end
+  end
+
+  assign scrub_free_valid_o = scrub_free_valid_q;
+  assign scrub_free_set_o   = scrub_free_set_q;
 
   // CHECKS
   logic              take_alloc_q;
@@ -464,6 +503,15 @@ module rb_filter_commit
                   f4_valid_q && f4_tag_q.kind == PK_NEW && !f4_owner.valid && f4_hit,
                   !f4_owner_pinned_q[f4_hit_way])
 `endif
+  `RB_ASSERT_IMPL(
+      ScrubTakesNothing, f4_scrub_q,
+      !take_alloc_o && !take_handover_o && !take_bi_o && !drop_reservation_o && !decided.rotate)
+  `RB_ASSERT_IMPL(ScrubNeverCommits, f5_scrub_q, !commit_valid_o)
+  `RB_ASSERT_IMPL(ScrubKeepsItsRow, f4_scrub_q && f4_write, decided.row == f4_row_q)
+  `RB_ASSERT_IMPL(ScrubWritesOwnError, f5_write_q && f5_scrub_q, f5_ecc_valid_q)
+  `RB_ASSERT_IMPL(LogWritesRow, f5_ecc_valid_q, f5_write_q)
+  `RB_ASSERT_NEXT(ScrubFreeAfterWrite, !(f5_scrub_q && f5_ecc_valid_q && f5_ecc_fatal_q),
+                  !scrub_free_valid_o)
   `RB_ASSERT_KNOWN(CommitValidKnown, commit_valid_o)
   `RB_ASSERT_IMPL(CommitKnown, commit_valid_o, !$isunknown(commit_o))
   `RB_COVER(ParkWay, commit_valid_o && commit_o.park == PARK_WAY)

@@ -359,10 +359,11 @@ module rb_filter_decide
   end
 
   // Placement on a miss is decoded from the opcode, because next_entry settles
-  // too late for the way choice.
-  assign read_places  = op_i inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE};
+  // too late for the way choice. A scrub never hits, so it leaves its row as it came.
+  assign read_places = op_i inside {REQ_READ_SHARED, REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE};
   assign stash_places = is_stash(op_i) && !stash_blocked && free_found;
-  assign allocating   = !hit_i && (kind_i != PK_DECLINE) && (read_places || stash_places);
+  assign allocating   = !hit_i && !(kind_i inside {PK_DECLINE, PK_SCRUB})
+                     && (read_places || stash_places);
 
   // WAY CHOICE
   rb_filter_victim u_victim (

@@ -55,6 +55,8 @@ module tb_rb_filter;
   logic                                    ecc_inject_done_o;
   logic                                    err_valid_o;
   rb_err_t                                 err_o;
+  logic                                    scrub_free_valid_o;
+  logic         [   SET_W-1:0]             scrub_free_set_o;
 
   rb_filter u_dut (
       .clk_i             (clk_i),
@@ -92,7 +94,9 @@ module tb_rb_filter;
       .ecc_inject_mask_i (ecc_inject_mask_i),
       .ecc_inject_done_o (ecc_inject_done_o),
       .err_valid_o       (err_valid_o),
-      .err_o             (err_o)
+      .err_o             (err_o),
+      .scrub_free_valid_o(scrub_free_valid_o),
+      .scrub_free_set_o  (scrub_free_set_o)
   );
 
   // BANK WRITE PORTS
@@ -113,8 +117,9 @@ module tb_rb_filter;
     int            entry;
     int            htid;
     int            partition;
-    rb_req_t       req;
+    rb_req_t       req;        // a scrub keeps its set in the line
     longint        f1_first;
+    longint        f5_at;      // known once the item leaves F1
   } item_t;
 
   typedef enum {
@@ -158,6 +163,7 @@ module tb_rb_filter;
     int                victim_bi;
     bit                pin;
     int                way;
+    bit                scrub;          // a scrub's row write, which names no line
   } record_t;
 
   typedef struct {
@@ -226,6 +232,13 @@ module tb_rb_filter;
   int n_commit, n_link, n_park_way, n_park_bi, n_victim, n_gift, n_replay, n_retry;
   int n_drain_link;  // LINKs taken by an owner that had left the view
   int n_hold, n_err_corrected, n_err_fatal, n_inject;
+
+  // scrubs: issued, clean, found an error, decided on a newer row, held in A1 or F1
+  int scrub_rate = 0;  // percent of cycles that offer a scrub of a hot set
+  int n_scrub, n_scrub_clean, n_scrub_corrected, n_scrub_fatal, n_scrub_newer, n_scrub_held;
+  int n_scrub_free;
+  longint scrub_free_due = -1;  // cycle of the expected scrub free
+  int scrub_free_want;
 
   // stash decisions: placed by opcode and state, dropped by sole reason,
   // declines replayed by opcode and state at the replay
@@ -668,6 +681,7 @@ module tb_rb_filter;
     it.partition = 0;
     it.req = '0;
     it.f1_first = 0;
+    it.f5_at = -1;
     return it;
   endfunction
 
@@ -795,6 +809,7 @@ module tb_rb_filter;
     end
     records.delete();
     model_rotate = 0;
+    scrub_free_due = -1;
     for (int h = 0; h < HTIDS; h++) begin
       ost[h] = O_FREE;
       oline[h] = '0;
@@ -840,6 +855,105 @@ module tb_rb_filter;
     return last_commit >= 0 && last_commit >= last_drain;
   endfunction
 
+  // ECC EXPECTATION
+  // A row read from the RAM with a flipped bit is logged, unless the queue
+  // or an older row write in flight supplied a newer row. The row returned is
+  // the newest one, with an uncorrectable way read as invalid.
+  function automatic bit expect_error(input item_t it, input longint t, input int set,
+                                      output rb_frow_t row, output bit expect_err,
+                                      output bit expect_fatal, output int expect_way);
+    bit known;
+    bit from_ram = 1;
+    logic [FROW_W-1:0] raw = ram_at(set, it.f1_first - 1, known);
+    row = model_row[set];
+    expect_err = 0;
+    expect_fatal = 0;
+    expect_way = 0;
+    for (longint c = it.f1_first; c <= t - 4; c++) if (queued_at(set, c)) from_ram = 0;
+    foreach (records[i])
+    if (records[i].cycle >= t - 4 && records[i].cycle <= t - 1 && records[i].set == set)
+      from_ram = 0;
+    if (from_ram && known) begin
+      for (int w = FILTER_WAYS - 1; w >= 0; w--) begin
+        rb_fentry_t decoded;
+        int status = decode_way(raw[w*FCODE_W+:FCODE_W], decoded);
+        if (status == 2) begin
+          row[w] = '0;
+          if (!expect_fatal) expect_way = w;
+          expect_fatal = 1;
+        end
+        if (status == 1 && decoded != model_row[set][w])
+          fail("corrected way differs from the model");
+      end
+      for (int w = FILTER_WAYS - 1; w >= 0; w--) begin
+        rb_fentry_t decoded;
+        int status = decode_way(raw[w*FCODE_W+:FCODE_W], decoded);
+        if (!expect_fatal && status == 1) expect_way = w;
+        if (status != 0) expect_err = 1;
+      end
+    end
+    return from_ram;
+  endfunction
+
+  // SCRUB CHECK
+  // A scrub at F5 writes and logs only what its own decode found, and raises
+  // nothing else.
+  function automatic void check_scrub();
+    item_t it = pipe_q.pop_front();
+    longint t = now;
+    int set = set_of(it.req.line);
+    rb_frow_t row;
+    bit expect_err;
+    bit expect_fatal;
+    int expect_way;
+    bit from_ram;
+
+    from_ram = expect_error(it, t, set, row, expect_err, expect_fatal, expect_way);
+    if (commit_valid_o !== 1'b0) fail($sformatf("commit raised by a scrub of set %0d", set));
+    if (h_takes[slot(t-1)] !== '0) fail($sformatf("scrub of set %0d took a tracker or BI entry", set));
+    if (err_valid_o !== expect_err) begin
+      fail($sformatf("scrub of set %0d logged %0d, want %0d", set, err_valid_o, expect_err));
+    end else if (expect_err) begin
+      rb_err_t want;
+      want.code = expect_fatal ? ERR_ECC_FATAL : ERR_ECC_CORRECTED;
+      want.info = {3'd0, 1'b1, 8'(expect_way), 16'(set)};
+      if (err_o !== want) fail($sformatf("scrub error %p, want %p", err_o, want));
+    end
+
+    n_scrub++;
+    if (!from_ram) n_scrub_newer++;
+    if (!expect_err) begin
+      n_scrub_clean++;
+      return;
+    end
+
+    // the corrected row is written and forwarded like a request's
+    model_row[set] = row;
+    touched[set]   = 1;
+    commit_cycle[set].push_back(t);
+    if (commit_cycle[set].size() > 8) void'(commit_cycle[set].pop_front());
+    records.push_back('{
+        cycle: t,
+        set: set,
+        line: '0,
+        line_owner: 0,
+        line_origin: FROM_REQUEST,
+        victim_origin: FROM_VICTIM,
+        victim_valid: 0,
+        victim_line: '0,
+        victim_bi: 0,
+        pin: 0,
+        way: 0,
+        scrub: 1
+    });
+    while (records.size() > 8) void'(records.pop_front());
+    if (expect_fatal) begin
+      n_scrub_fatal++;
+      scrub_free_due  = t + 1;
+      scrub_free_want = set;
+    end else n_scrub_corrected++;
+  endfunction
+
   // COMMIT CHECK
   function automatic void check_commit(rb_commit_t got, bit got_pin);
     item_t it;
@@ -876,6 +990,7 @@ module tb_rb_filter;
     it   = pipe_q.pop_front();
     line = it.req.line;
     set  = set_of(line);
+    if (it.kind == PK_SCRUB) fail($sformatf("commit for a scrub of set %0d", set));
 
     // owner view at F1, then every decision that committed since
     for (int h = 0; h < HTIDS; h++) begin
@@ -888,7 +1003,8 @@ module tb_rb_filter;
     view_owned = owned;
     view_owner = owner;
     foreach (records[i]) begin
-      if (records[i].cycle >= t - FORWARD_DEPTH && records[i].cycle <= t - 1) begin
+      if (records[i].cycle >= t - FORWARD_DEPTH && records[i].cycle <= t - 1 && !records[i].scrub)
+      begin
         if (records[i].line == line) begin
           owned = 1;
           owner = records[i].line_owner;
@@ -928,37 +1044,7 @@ module tb_rb_filter;
       gift_line = h_owner_line[slot(t-2)][gift_from];
     end
 
-    // A row read from the RAM with a flipped bit is logged, unless the queue
-    // or an older request in flight supplied a newer row.
-    row = model_row[set];
-    begin
-      bit known;
-      bit from_ram = 1;
-      logic [FROW_W-1:0] raw = ram_at(set, it.f1_first - 1, known);
-      for (longint c = it.f1_first; c <= t - 4; c++) if (queued_at(set, c)) from_ram = 0;
-      foreach (records[i])
-      if (records[i].cycle >= t - 4 && records[i].cycle <= t - 1 && records[i].set == set)
-        from_ram = 0;
-      if (from_ram && known) begin
-        for (int w = FILTER_WAYS - 1; w >= 0; w--) begin
-          rb_fentry_t decoded;
-          int status = decode_way(raw[w*FCODE_W+:FCODE_W], decoded);
-          if (status == 2) begin
-            row[w] = '0;
-            if (!expect_fatal) expect_way = w;
-            expect_fatal = 1;
-          end
-          if (status == 1 && decoded != model_row[set][w])
-            fail("corrected way differs from the model");
-        end
-        for (int w = FILTER_WAYS - 1; w >= 0; w--) begin
-          rb_fentry_t decoded;
-          int status = decode_way(raw[w*FCODE_W+:FCODE_W], decoded);
-          if (!expect_fatal && status == 1) expect_way = w;
-          if (status != 0) expect_err = 1;
-        end
-      end
-    end
+    void'(expect_error(it, t, set, row, expect_err, expect_fatal, expect_way));
 
     // A way pinned by trackers of this line is free to it while its entry is I.
     for (int w = 0; w < FILTER_WAYS; w++) if (line_pinned[w] && row[w].state != FS_I) busy[w] = 1;
@@ -1037,7 +1123,8 @@ module tb_rb_filter;
         victim_line: ex.commit.victim_line,
         victim_bi: ex.commit.victim_bi,
         pin: ex.pin,
-        way: ex.commit.way
+        way: ex.commit.way,
+        scrub: 0
     };
     records.push_back(rec);
     while (records.size() > 8) void'(records.pop_front());
@@ -1375,15 +1462,26 @@ module tb_rb_filter;
     end
     if (take_bi_o) bi_taken[bi_free_id_i-TRACKERS] = 1;
 
-    // commit
-    if (commit_valid_o === 1'b1) check_commit(commit_o, commit_pin_o);
+    // scrub or commit at F5
+    if (pipe_q.size() > 0 && pipe_q[0].kind == PK_SCRUB && pipe_q[0].f5_at == now) check_scrub();
+    else if (commit_valid_o === 1'b1) check_commit(commit_o, commit_pin_o);
     else if (commit_valid_o !== 1'b0) fail("commit_valid unknown");
-    else if (err_valid_o !== 1'b0) fail("error without a commit");
+    else if (err_valid_o !== 1'b0) fail("error without a commit or scrub");
+    if (scrub_free_valid_o !== (scrub_free_due == now)) begin
+      fail($sformatf("scrub free %0d, want %0d", scrub_free_valid_o, scrub_free_due == now));
+    end else if (scrub_free_valid_o) begin
+      if (scrub_free_set_o !== SET_W'(scrub_free_want)) fail("scrub free names the wrong set");
+      n_scrub_free++;
+    end
+    if (hold_o && since_reset >= ROWS_PER_BANK && ((a1_busy && a1_item.kind == PK_SCRUB)
+                                                  || (f1_busy && f1_item.kind == PK_SCRUB)))
+      n_scrub_held++;
 
     step_owners();
 
     // pipeline entry
     if (!hold_o) begin
+      if (f1_busy) pipe_q[pipe_q.size()-1].f5_at = now + 4;
       if (a1_busy) begin
         f1_item = a1_item;
         f1_item.f1_first = now + 1;
@@ -1395,6 +1493,11 @@ module tb_rb_filter;
     if (!a1_busy && since_reset + 1 >= ROWS_PER_BANK && (!hold_o || since_reset + 1 == ROWS_PER_BANK)) begin
       if (replay_q.size() > 0) begin
         a1_item = replay_q.pop_front();
+        a1_busy = 1;
+      end else if (gen_on && scrub_rate > 0 && random_range(1, 100) <= scrub_rate) begin
+        a1_item = blank_item();
+        a1_item.kind = PK_SCRUB;
+        a1_item.req.line = LINE_W'(hot_sets[random_range(0, hot_sets.size()-1)]);
         a1_busy = 1;
       end else if (gen_on && random_range(
               1, 100
@@ -1417,7 +1520,8 @@ module tb_rb_filter;
         partition: PART_W'(a1_item.partition),
         line: a1_item.req.line
     };
-    f1_req_i <= f1_busy ? f1_item.req : rb_req_t'({$urandom, $urandom, $urandom});
+    if (f1_busy && f1_item.kind == PK_SCRUB) f1_req_i <= '0;
+    else f1_req_i <= f1_busy ? f1_item.req : rb_req_t'({$urandom, $urandom, $urandom});
     if (map_churn > 0 && random_range(1, 100) <= map_churn) churn_map();
     drive_views();
     if (now > CYCLE_LIMIT) $fatal(1, "FAIL tb_filter: cycle watchdog at %0d cycles", now);
@@ -1450,6 +1554,13 @@ module tb_rb_filter;
     n_err_corrected = 0;
     n_err_fatal = 0;
     n_inject = 0;
+    n_scrub = 0;
+    n_scrub_clean = 0;
+    n_scrub_corrected = 0;
+    n_scrub_fatal = 0;
+    n_scrub_newer = 0;
+    n_scrub_held = 0;
+    n_scrub_free = 0;
     for (int op = 0; op < 16; op++) begin
       for (int state = 0; state < 4; state++) begin
         n_stash_placed[op][state] = 0;
@@ -2258,6 +2369,124 @@ module tb_rb_filter;
   endtask
 
   // Stashes among random traffic, with full sets, declines and map writes.
+  // SCRUBS
+  task automatic issue_scrub(int set);
+    item_t it = blank_item();
+    it.kind = PK_SCRUB;
+    it.req.line = LINE_W'(set);
+    replay_q.push_back(it);
+  endtask
+
+  // Leaves an error of count bits in one way of the RAM row, carried by the
+  // write of a request that hits the row.
+  task automatic plant_error(int set, int count, int way);
+    inject(set, count, way * FCODE_W + 9);
+    issue(REQ_READ_SHARED, set, 0, 1);
+    wait_idle_pipe();
+    if (!inject_applied) fail($sformatf("no error planted in set %0d", set));
+  endtask
+
+  task automatic test_scrub_stage_hazards();
+    int set = 44;
+    int count_before;
+    int scrub_logs;
+    int request_logs;
+    hot_sets = '{44};
+    life_min = 1;
+    life_max = 4;
+    reset_dut();
+    wait_sweep();
+    for (int tag = 0; tag < 4; tag++) issue(REQ_READ_SHARED, set, tag, tag);
+    wait_idle_pipe();
+
+    // a clean row is neither written nor logged
+    issue_scrub(set);
+    wait_idle_pipe();
+    if (n_scrub_clean != 1) fail("a scrub of a clean row did something");
+
+    // A same-set request one to five slots ahead of the scrub and behind it.
+    // With an error in the row, the older of the two logs it, and the younger
+    // decides on the forwarded or queued row.
+    for (int corrupt = 0; corrupt < 2; corrupt++) begin
+      for (int scrub_first = 0; scrub_first < 2; scrub_first++) begin
+        for (int distance = 1; distance <= 5; distance++) begin
+          if (corrupt) plant_error(set, 1, distance % 4);
+          scrub_logs   = n_scrub_corrected;
+          request_logs = n_err_corrected;
+          @(negedge clk_i);
+          if (scrub_first) issue_scrub(set);
+          else issue(REQ_READ_UNIQUE, set, distance % 4, 4 + distance % 4);
+          repeat (distance) @(negedge clk_i);
+          if (scrub_first) issue(REQ_READ_UNIQUE, set, distance % 4, 4 + distance % 4);
+          else issue_scrub(set);
+          wait_idle_pipe();
+          scrub_logs   = n_scrub_corrected - scrub_logs;
+          request_logs = n_err_corrected - request_logs;
+          if (scrub_logs + request_logs != corrupt || (corrupt && (scrub_logs == 1) != scrub_first))
+            fail($sformatf(
+                 "distance %0d, scrub %0s: %0d logs by the scrub and %0d by the request",
+                 distance,
+                 scrub_first ? "first" : "second",
+                 scrub_logs,
+                 request_logs
+                 ));
+        end
+      end
+    end
+
+    // a single-bit error alone is written back corrected, and a second pass is clean
+    count_before = n_scrub_corrected;
+    plant_error(set, 1, 2);
+    issue_scrub(set);
+    wait_idle_pipe();
+    if (n_scrub_corrected != count_before + 1) fail("a scrub missed a single-bit error");
+    count_before = n_scrub_clean;
+    issue_scrub(set);
+    wait_idle_pipe();
+    if (n_scrub_clean != count_before + 1) fail("a corrected row was found again");
+
+    // an armed injection lands on the scrub's corrective write
+    plant_error(set, 1, 1);
+    inject(set, 1, 3 * FCODE_W + 5);
+    @(negedge clk_i);
+    @(negedge clk_i);
+    count_before = n_scrub_corrected;
+    issue_scrub(set);
+    wait_idle_pipe();
+    if (!inject_applied) fail("the scrub's write did not carry the armed injection");
+    issue_scrub(set);
+    wait_idle_pipe();
+    if (n_scrub_corrected != count_before + 2) fail("the error left by the scrub's write was not found");
+
+    // a double-bit error invalidates the way and frees it
+    count_before = n_scrub_free;
+    plant_error(set, 2, 0);
+    if (model_row[set][0].state == FS_I) fail("way 0 is not valid before the double-bit error");
+    issue_scrub(set);
+    wait_idle_pipe();
+    if (n_scrub_fatal != 1 || n_scrub_free != count_before + 1) fail("a scrub missed a double-bit error");
+    if (model_row[set][0].state != FS_I) fail("the uncorrectable way was not invalidated");
+    issue(REQ_READ_SHARED, set, 0, 6);
+    wait_idle_pipe();
+
+    // scrubs in traffic that fills the write queue
+    hot_sets.delete();
+    for (int row = 0; row < 24; row++) hot_sets.push_back(row * FILTER_BANKS + 3);
+    tag_count  = 4;
+    scrub_rate = 15;
+    gen_on     = 1;
+    gen_rate   = 100;
+    repeat (1500) @(posedge clk_i);
+    scrub_rate = 0;
+    quiesce();
+    check_rows();
+    expect_count("scrubs held by a full write queue", n_scrub_held, 1);
+    expect_count("scrubs that decided on a newer row", n_scrub_newer, 10);
+    $display("[%0s] scrubs %0d clean %0d corrected %0d fatal %0d on a newer row %0d held %0d",
+             test_name, n_scrub, n_scrub_clean, n_scrub_corrected, n_scrub_fatal, n_scrub_newer,
+             n_scrub_held);
+  endtask
+
   task automatic test_stash_random(int cycles);
     hot_sets  = '{90, 91, 98, 106};
     tag_count = 22;
@@ -2313,6 +2542,7 @@ module tb_rb_filter;
     stash_mix = 0;
     decline_rate = 50;
     map_churn = 0;
+    scrub_rate = 0;
     clear_map();
     case (name)
       "sweep_first_cycle": test_sweep_first_cycle();
@@ -2331,6 +2561,7 @@ module tb_rb_filter;
       "stash_freed_way": test_stash_freed_way();
       "stash_decline_lost": test_stash_decline_lost();
       "stash_random": test_stash_random(6000);
+      "scrub_stage_hazards": test_scrub_stage_hazards();
       default: fail("unknown test");
     endcase
     if (table_total(n_stash_placed) > 0 || n_stash_dropped > 0)
@@ -2375,6 +2606,7 @@ module tb_rb_filter;
       run("stash_freed_way");
       run("stash_decline_lost");
       run("stash_random");
+      run("scrub_stage_hazards");
     end
     $display("%0d passed, %0d failed in %0d cycles", passed, failed, now);
     if (failed > 0 || errors > 0) $fatal(1, "tb_filter: %0d errors", errors);
