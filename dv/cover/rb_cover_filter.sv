@@ -19,7 +19,11 @@ module rb_cover_filter
     input logic                      commit_valid,
     input rb_commit_t                commit,
     input logic                      ecc_valid,
-    input logic                      ecc_fatal
+    input logic                      ecc_fatal,
+    // scrubs
+    input logic                      scrub_f4,
+    input logic                      scrub_f4_forwarded,
+    input logic                      scrub_logged
 );
 
   // STATE AT THE DECISION
@@ -104,6 +108,11 @@ module rb_cover_filter
             ecc_valid && !ecc_fatal && f4_valid && !f4_case[F4_CASE_NONE])
   `RB_COVER(UncorrectableError, ecc_valid && ecc_fatal)
 
+  // SCRUBS
+  `RB_COVER(ScrubFoundCorrected, scrub_logged && !ecc_fatal)
+  `RB_COVER(ScrubFoundFatal, scrub_logged && ecc_fatal)
+  `RB_COVER(ScrubDecidedOnForwardedRow, scrub_f4 && scrub_f4_forwarded)
+
   // FULL SETS
   logic [TRACKERS-1:0] parked_on_set_q;
   logic                commit_tracker;
@@ -132,18 +141,21 @@ module rb_cover_filter
 endmodule
 
 bind rb_filter_commit rb_cover_filter u_cover_filter (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .f4_valid      (f4_valid_q),
-    .f4_case       (f4_case),
-    .case_hit      (case_hit),
-    .case_hit_entry(case_hit_entry),
-    .f4_evicted    (f4_evicted),
-    .f4_req        (f4_req_q),
-    .action        (decided.action),
-    .plan          (decided.plan),
-    .commit_valid  (commit_valid_o),
-    .commit        (commit_o),
-    .ecc_valid     (err_valid_o),
-    .ecc_fatal     (err_o.code == ERR_ECC_FATAL)
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .f4_valid          (f4_valid_q),
+    .f4_case           (f4_case),
+    .case_hit          (case_hit),
+    .case_hit_entry    (case_hit_entry),
+    .f4_evicted        (f4_evicted),
+    .f4_req            (f4_req_q),
+    .action            (decided.action),
+    .plan              (decided.plan),
+    .commit_valid      (commit_valid_o),
+    .commit            (commit_o),
+    .ecc_valid         (err_valid_o),
+    .ecc_fatal         (err_o.code == ERR_ECC_FATAL),
+    .scrub_f4          (f4_scrub_q),
+    .scrub_f4_forwarded(f4_same_f5_q),
+    .scrub_logged      (err_valid_o && f5_scrub_q)
 );
