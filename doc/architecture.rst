@@ -413,33 +413,45 @@ bits of its line, the other line bits zero, and no entry or HTID. A1 reads no
 payload, and ``f1_req`` is zero for a scrub. Through the stages:
 
 * F1 addresses the bank and overlays the write queue as for a request. The
-  line CAM compare, the tracker line compare and every owner forward are
-  masked for a scrub.
-* F2 decodes and takes forwarded rows as for a request. Its pins are not
-  used.
-* F3 makes no tag compare, busy mask or gift for a scrub. Its forwarding
-  step runs as usual.
-* F4 decides nothing. The scrub's row is the base row of its forwarding
-  case, and the line case never applies, because a scrub has no line. The
-  scrub writes only if its ECC result is still valid after the last
-  forwarding step, that is, if its own RAM decode found an error and no
-  newer row replaced it.
+  tracker line compare runs, but nothing uses its result for a scrub.
+* F2 decodes and takes forwarded rows as for a request. The line CAM hit
+  and the owner forwards are masked for a scrub, and its pins are not used.
+* F3 masks the tag compare, so a scrub never hits, and the owner forward
+  from F5 is masked. A scrub gets no gift, because only a retry does. Its
+  row forwarding step runs as usual.
+* F4 runs the decision module on the scrub with the scrub's kind, which
+  allocates nothing on a miss, so the decided row is the base row of its
+  forwarding case. The line case never applies, because a scrub has no
+  line. The scrub writes only if its ECC result is still valid after the
+  last forwarding step, that is, if its own RAM decode found an error and no
+  newer row replaced it. In that case no forwarding took place, and the row
+  written is its own corrected row.
 * F5 encodes the row and reports the error with ``INFO`` bit 24 set.
+
+``rb_filter_commit`` registers two stage flags at F4 from the F3 kind,
+``f4_valid_q`` for a request and ``f4_scrub_q`` for a scrub. The pool
+takes, the BI claim, the rotate pointer and ``commit_valid`` keep their
+gating on ``f4_valid_q`` and its F5 copy, so no scrub gating sits on the F4
+to F5 paths. The row write is ``f4_write``, the request flag or a scrub
+whose ECC result survived the F4 step, built from registers only.
 
 F5 keeps the row write apart from the commit. A request raises both, and a
 scrub only the row write, only when it logs. The write-queue insert, the F5
-and history forwarding into F1 to F4, and every same-set compare key on the
-row write. ``commit_valid``, the pool takes, the BI claim and the rotate
+and history row forwarding into F1 to F4, and every same-set compare key on
+the row write. The owner forwards and the tracker line compare of F1 key on
+the commit. ``commit_valid``, the pool takes, the BI claim and the rotate
 pointer never see a scrub. A scrub that writes nothing is therefore not a
 forwarding source, and the operation behind it decides on its own read. If
 that operation took the scrub's row instead, an error injected into the RAM
 between the two reads would be corrected by its write and never logged.
 
 When a scrub's row write invalidates an uncorrectable way, the filter raises
-``scrub_free_valid`` with the set in the cycle after the row write. The park
+``scrub_free_valid`` with the set in the cycle after the row write. It is
+raised whether or not the way held an entry before the error. The park
 queue takes it as it takes a tracker that frees: every way-wait tracker of
 the set wakes, and the set enters the free history of the commit window. It
-has a port of its own, because a tracker may free in the same cycle.
+has a port of its own, because a tracker may free in the same cycle, and a
+free history of its own beside the trackers' one, of the same depth.
 
 
 Victims, parking and back-invalidation

@@ -72,7 +72,8 @@ the listed modules from random two-state values.
        events and at wrap, two drops in one cycle, and code 11.
    * - ``tracker``
      - Tracker array with a decision model: random transactions,
-       write-then-read, handoff chains, the drain race, parking, BI handover,
+       write-then-read, handoff chains, the drain race, parking, a scrub
+       free waking the way-wait trackers of its own set only, BI handover,
        the tracker pool, unexpected answers, I/O transactions.
    * - ``snoop_engine``
      - Snoop fan-out and answer counting: latency, two transactions finishing
@@ -579,13 +580,13 @@ top-level test of the default build.
      - Points
    * - ``rb_cover_filter_lookup``
      - ``rb_filter``
-     - Rows and owners forwarded into F2 and F3, a set with every way pinned
+     - Rows and owners forwarded into F2 and F3, a set with every way pinned,
+       and scrubs held by a full write queue
    * - ``rb_cover_filter``
      - ``rb_filter_commit``
      - Request type against filter state at the decision, copies lost in
        flight, forwarding into F4, ECC, full sets and parking, and
-       scrubs that found an error, decided on a forwarded row or were held
-       by a full write queue
+       scrubs that found an error or decided on a forwarded row
    * - ``rb_cover_filter_wq``
      - ``rb_filter_wq``
      - Write-queue overlay, merges, drains and the full queue
@@ -632,7 +633,7 @@ A few points need a note:
   and declines are covered by the stash machine points.
 * ``ScrubFoundCorrected`` and ``ScrubFoundFatal`` count a scrub's row
   write with a corrected or uncorrectable error. ``ScrubDecidedOnForwardedRow``
-  counts a scrub at F4 whose row came from an older operation.
+  counts a scrub at F4 whose row came from the operation one ahead.
   ``ScrubHeldByFullQueue`` is a hold while a scrub sits in A1 or F1, and
   ``ScrubForcedAheadOfTraffic`` a scrub granted while a new request was
   eligible and a tracker could be reserved. ``ScrubPassWrapped`` counts
