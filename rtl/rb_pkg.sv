@@ -304,11 +304,12 @@ package rb_pkg;
   } rb_req_t;
 
   // PIPELINE REQUEST (request side to filter)
-  typedef enum logic [1:0] {
-    PK_NEW    = 2'd0,  // queued head from a partition queue
-    PK_REPLAY = 2'd1,  // pending-list head taking over its owner
-    PK_RETRY  = 2'd2,  // parked tracker, replayed by HTID
-    PK_DECLINE = 2'd3  // declined stash, replayed by HTID to take T out of the entry
+  typedef enum logic [2:0] {
+    PK_NEW    = 3'd0,  // queued head from a partition queue
+    PK_REPLAY = 3'd1,  // pending-list head taking over its owner
+    PK_RETRY  = 3'd2,  // parked tracker, replayed by HTID
+    PK_DECLINE = 3'd3,  // declined stash, replayed by HTID to take T out of the entry
+    PK_SCRUB = 3'd4  // background scrub of the set in the line's set bits
   } rb_pipe_kind_e;
 
   typedef struct packed {
@@ -419,6 +420,13 @@ package rb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_INFO = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] REG_ERR_COUNT = 12'h010;
   localparam logic [APB_ADDR_W-1:0] REG_ECC_INJECT = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_SCRUB_CTRL = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_SCRUB_INTERVAL = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_SCRUB_SET = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_SCRUB_PASSES = 12'h024;
+  localparam int SCRUB_INTERVAL_W = 16;
+  localparam logic [SCRUB_INTERVAL_W-1:0] SCRUB_INTERVAL_RESET = 16'd256;
+  localparam int SCRUB_PASSES_W = 32;
   localparam logic [APB_ADDR_W-1:0] REG_PART_WEIGHT = 12'h040;  // 8 words
   localparam logic [APB_ADDR_W-1:0] REG_PART_CAP = 12'h060;  // 8 words
   localparam logic [APB_ADDR_W-1:0] REG_AGENT_MAP = 12'h080;  // 4 bits per agent, 8 per word

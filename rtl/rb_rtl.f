@@ -15,6 +15,7 @@ rtl/rb_ingress.sv
 rtl/rb_req_lists.sv
 rtl/rb_req_buffer.sv
 rtl/rb_arbiter.sv
+rtl/rb_filter_scrub.sv
 rtl/rb_secded_enc.sv
 rtl/rb_secded_dec.sv
 rtl/rb_line_cam.sv
