@@ -1,11 +1,12 @@
-// Pipeline arbiter: replays first, then weighted round robin over the partition arrival queues.
+// Pipeline arbiter: replays, then weighted round robin over the partition queues, then scrubs.
 
 `include "rb_assert.svh"
 
 module rb_arbiter
   import rb_pkg::*;
 #(
-    localparam int WEIGHT_W = 8
+    localparam int WEIGHT_W = 8,
+    localparam int REQ_W = $bits(rb_req_t)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,6 +22,12 @@ module rb_arbiter
 
     // SNOOP ENGINE
     input logic skip_grant_i,
+
+    // SCRUBBER
+    input  logic             scrub_owed_i,
+    input  logic             scrub_forced_i,
+    input  logic [SET_W-1:0] scrub_set_i,
+    output logic             scrub_issue_o,
 
     // ARRIVAL QUEUES
     input  logic [PARTITIONS-1:0]              queue_nonempty_i,
@@ -61,6 +68,7 @@ module rb_arbiter
   rb_req_t                       a1_retry_req_q;
   logic                          f1_valid_q;
   logic                          f1_retry_q;
+  logic                          f1_payload_q;
   rb_req_t                       f1_retry_req_q;
 
   // PARTITION PICK
@@ -144,11 +152,23 @@ module rb_arbiter
   end
 
   // GRANT (A0)
+  // A scrub takes the slot when no new request can, and a forced one takes it
+  // from the new request. Neither rule touches a replay or a skipped grant.
+  logic slot_free;
+  logic new_ready;
+  logic scrub_forced;
+  logic scrub_pick;
   logic grant_replay;
   logic grant_new;
+  logic grant_scrub;
 
+  assign slot_free = !hold_i && !skip_q && !replay_valid_i;
+  assign new_ready = can_reserve_i && any_eligible;
+  assign scrub_forced = scrub_owed_i && scrub_forced_i;
+  assign scrub_pick = scrub_forced || !new_ready;
   assign grant_replay = !hold_i && !skip_q && replay_valid_i;
-  assign grant_new = !hold_i && !skip_q && !replay_valid_i && can_reserve_i && any_eligible;
+  assign grant_new = slot_free && new_ready && !scrub_forced;
+  assign grant_scrub = slot_free && scrub_owed_i && scrub_pick;
 
   assign replay_pop_o = grant_replay;
   assign queue_pop_o = grant_new;
@@ -156,6 +176,7 @@ module rb_arbiter
   assign reserve_o = grant_new;
   assign lookup_entry_o = replay_valid_i ? replay_entry_i : pick_head;
   assign retry_rd_htid_o = replay_htid_i;
+  assign scrub_issue_o = grant_scrub;
 
   rb_pipe_tag_t grant_tag;
 
@@ -163,6 +184,11 @@ module rb_arbiter
   // request is read from the tracker by HTID.
   function automatic logic by_htid(rb_pipe_kind_e kind);
     return kind inside {PK_RETRY, PK_DECLINE};
+  endfunction
+
+  // A scrub reads no payload and carries only its set.
+  function automatic logic by_entry(rb_pipe_kind_e kind);
+    return kind inside {PK_NEW, PK_REPLAY};
   endfunction
 
   always_comb begin
@@ -177,6 +203,9 @@ module rb_arbiter
         grant_tag.partition = lookup_part_i;
         grant_tag.line      = lookup_line_i;
       end
+    end else if (scrub_pick) begin
+      grant_tag.kind = PK_SCRUB;
+      grant_tag.line[SET_W-1:0] = scrub_set_i;
     end else begin
       grant_tag.kind      = PK_NEW;
       grant_tag.entry     = pick_head;
@@ -198,6 +227,7 @@ module rb_arbiter
       a1_tag_q      <= '0;
       f1_valid_q    <= 1'b0;
       f1_retry_q    <= 1'b0;
+      f1_payload_q  <= 1'b1;
     end else begin
       if (grant_new) begin
         if (continue_turn) begin
@@ -210,12 +240,13 @@ module rb_arbiter
         end
       end
       if (!hold_i) begin
-        a1_valid_q <= grant_replay || grant_new;
-        if (grant_replay || grant_new) begin
+        a1_valid_q <= grant_replay || grant_new || grant_scrub;
+        if (grant_replay || grant_new || grant_scrub) begin
           a1_tag_q <= grant_tag;
         end
-        f1_valid_q <= a1_valid_q;
-        f1_retry_q <= a1_valid_q && by_htid(a1_tag_q.kind);
+        f1_valid_q   <= a1_valid_q;
+        f1_retry_q   <= a1_valid_q && by_htid(a1_tag_q.kind);
+        f1_payload_q <= !a1_valid_q || by_entry(a1_tag_q.kind);
       end
     end
   end
@@ -232,17 +263,18 @@ module rb_arbiter
   end
 
   // The payload RAM output holds while nothing is read, which keeps f1_req
-  // stable through a hold.
-  assign payload_re_o = !hold_i && a1_valid_q && !by_htid(a1_tag_q.kind);
+  // stable through a hold. A scrub takes neither source and sees zero.
+  assign payload_re_o = !hold_i && a1_valid_q && by_entry(a1_tag_q.kind);
   assign payload_raddr_o = a1_tag_q.entry;
   assign a1_valid_o = a1_valid_q;
   assign a1_tag_o = a1_tag_q;
-  assign f1_req_o = f1_retry_q ? f1_retry_req_q : payload_rdata_i;
+  assign f1_req_o = ({REQ_W{f1_retry_q}} & f1_retry_req_q)
+      | ({REQ_W{f1_payload_q}} & payload_rdata_i);
 
   // CHECKS
   `RB_ASSERT_IMPL(ReplayBeforeNew, replay_valid_i && !hold_i && !skip_q,
                   replay_pop_o && !queue_pop_o)
-  `RB_ASSERT_IMPL(NothingDuringHold, hold_i, !replay_pop_o && !queue_pop_o)
+  `RB_ASSERT_IMPL(NothingDuringHold, hold_i, !replay_pop_o && !queue_pop_o && !scrub_issue_o)
   `RB_ASSERT_IMPL(NewNeedsReservation, queue_pop_o, can_reserve_i && reserve_o)
   `RB_ASSERT_IMPL(NewNotParkFull, queue_pop_o, !park_full_i[queue_pop_part_o])
   `RB_ASSERT_IMPL(NewFromNonEmpty, queue_pop_o, queue_nonempty_i[queue_pop_part_o])
@@ -265,6 +297,9 @@ module rb_arbiter
   `RB_ASSERT_KNOWN(ReserveKnown, reserve_o)
   `RB_ASSERT_IMPL(A1TagKnown, a1_valid_o, !$isunknown(a1_tag_o))
   `RB_ASSERT_KNOWN(SkipGrantKnown, skip_grant_i)
+  `RB_ASSERT_KNOWN(ScrubControlKnown, {scrub_owed_i, scrub_forced_i, scrub_issue_o})
+  `RB_ASSERT(OneSource, $onehot0({replay_pop_o, queue_pop_o, scrub_issue_o}))
+  `RB_ASSERT(F1SourcesExclusive, !(f1_retry_q && f1_payload_q))
   `RB_COVER(SkipTaken, skip_q && !hold_i && (replay_valid_i || (can_reserve_i && any_eligible)))
 
   // SKIP COST
@@ -301,9 +336,27 @@ module rb_arbiter
 
   `RB_ASSERT_NEXT(SkipEmptiesSlot, skip_owed_q && !hold_i, !a1_valid_o)
   `RB_ASSERT_IMPL(NoSkipNoLoss, !hold_i && !skip_owed_q && grant_wanted,
-                  replay_pop_o || queue_pop_o)
+                  replay_pop_o || queue_pop_o || scrub_issue_o)
   `RB_ASSERT_IMPL(SkipGap, skip_grant_i, since_skip_q == GAP_W'(SNOOP_WAIT_LIMIT))
 `endif
+
+  // SCRUB SLOTS
+  // A scrub never goes ahead of a replay and never fills a held or skipped
+  // slot. Unforced, it only fills a slot no new request could take. Forced,
+  // it issues in the first slot without a hold, a skip or a replay.
+  `RB_ASSERT_IMPL(ScrubNotAheadOfReplay, scrub_issue_o, !replay_valid_i)
+  `RB_ASSERT_IMPL(ScrubNotInHeldOrSkippedSlot, scrub_issue_o, !hold_i && !skip_q)
+  `RB_ASSERT_IMPL(ScrubOnlyWhenOwed, scrub_issue_o, scrub_owed_i)
+  `RB_ASSERT_IMPL(ScrubOnlyInFreeSlot, scrub_issue_o && !scrub_forced_i,
+                  !(can_reserve_i && any_eligible))
+  `RB_ASSERT_IMPL(ForcedScrubWithinBound,
+                  scrub_owed_i && scrub_forced_i && !hold_i && !skip_q && !replay_valid_i,
+                  scrub_issue_o && !queue_pop_o)
+  `RB_ASSERT_NEXT(ScrubGoesOut, scrub_issue_o,
+                  a1_valid_o && a1_tag_o.kind == PK_SCRUB && a1_tag_o.line[SET_W-1:0] == $past
+                  (scrub_set_i))
+  `RB_ASSERT_IMPL(ScrubReadsNoPayload, a1_valid_o && a1_tag_o.kind == PK_SCRUB, !payload_re_o)
+  `RB_ASSERT_IMPL(ScrubReservesNothing, scrub_issue_o, !reserve_o && !replay_pop_o && !queue_pop_o)
 
   // WAIT BOUND
   // While a partition stays eligible, every other partition takes at most its

@@ -21,7 +21,10 @@ module formal_arbiter_share
     input logic          [        LINE_W-1:0]  lookup_line_i,
     input logic          [        PART_W-1:0]  lookup_part_i,
     input rb_req_t                             retry_rd_req_i,
-    input rb_req_t                             payload_rdata_i
+    input rb_req_t                             payload_rdata_i,
+    input logic                                scrub_owed_i,
+    input logic                                scrub_forced_i,
+    input logic          [         SET_W-1:0]  scrub_set_i
 );
 
   // RESET
@@ -56,6 +59,10 @@ module formal_arbiter_share
       .park_full_i     (park_full_i),
       .part_weight_i   (weight),
       .skip_grant_i    (skip_grant_i),
+      .scrub_owed_i    (scrub_owed_i),
+      .scrub_forced_i  (scrub_forced_i),
+      .scrub_set_i     (scrub_set_i),
+      .scrub_issue_o   (),
       .queue_nonempty_i(queue_nonempty_i),
       .queue_head_i    (queue_head_i),
       .queue_pop_o     (queue_pop),

@@ -26,7 +26,12 @@ module formal_replay_progress
     input logic    [PARTITIONS-1:0][WEIGHT_W-1:0]         part_weight_i,
     input logic    [PARTITIONS-1:0]                       queue_nonempty_i,
     input logic    [PARTITIONS-1:0][   ENTRY_W-1:0]       queue_head_i,
-    input rb_req_t                                        retry_rd_req_i
+    input rb_req_t                                        retry_rd_req_i,
+
+    // SCRUBBER
+    input logic                                           scrub_owed_i,
+    input logic                                           scrub_forced_i,
+    input logic    [SET_W-1:0]                            scrub_set_i
 );
 
   // RESET
@@ -106,6 +111,10 @@ module formal_replay_progress
       .park_full_i     (park_full_i),
       .part_weight_i   (part_weight_i),
       .skip_grant_i    (skip_grant_i),
+      .scrub_owed_i    (scrub_owed_i),
+      .scrub_forced_i  (scrub_forced_i),
+      .scrub_set_i     (scrub_set_i),
+      .scrub_issue_o   (),
       .queue_nonempty_i(queue_nonempty_i),
       .queue_head_i    (queue_head_i),
       .queue_pop_o     (),
