@@ -1,4 +1,4 @@
-// APB register block: status, error log, ECC injection, partition setup and counters.
+// APB register block: status, error log, ECC injection, scrubber, partition setup and counters.
 
 `include "rb_assert.svh"
 
@@ -36,6 +36,13 @@ module rb_regs
     output logic [  WAY_W-1:0] ecc_inject_way_o,
     output logic [FCODE_W-1:0] ecc_inject_mask_o,   // bits of the stored word to flip
     input  logic               ecc_inject_done_i,
+
+    // SCRUBBER
+    output logic                        scrub_enable_o,
+    output logic [SCRUB_INTERVAL_W-1:0] scrub_interval_o,
+    output logic                        scrub_interval_write_o,  // INTERVAL written this cycle
+    input  logic [           SET_W-1:0] scrub_set_i,
+    input  logic [  SCRUB_PASSES_W-1:0] scrub_passes_i,
 
     // PARTITION SETUP
     output logic [PARTITIONS-1:0][WEIGHT_W-1:0] part_weight_o,
@@ -83,6 +90,9 @@ module rb_regs
   localparam int INJECT_SET_LSB = 16;
   localparam int INJECT_SET_W = 11;
 
+  localparam int SCRUB_ENABLE = 0;
+  localparam int SCRUB_SET_FIELD_W = 11;
+
   localparam int MAP_SLOT_W = 4;  // map field pitch, PART_W bits used
   localparam int MAP_WORD_W = 3;  // eight AGENT_MAP words
   localparam int MAP_AGENTS_PER_WORD = APB_DATA_W / MAP_SLOT_W;
@@ -116,6 +126,10 @@ module rb_regs
   logic                  sel_err_info;
   logic                  sel_err_count;
   logic                  sel_ecc_inject;
+  logic                  sel_scrub_ctrl;
+  logic                  sel_scrub_interval;
+  logic                  sel_scrub_set;
+  logic                  sel_scrub_passes;
   logic                  sel_weight;
   logic                  sel_cap;
   logic                  sel_agent_map;
@@ -138,6 +152,10 @@ module rb_regs
   assign sel_err_info = aligned && apb_paddr_i == REG_ERR_INFO;
   assign sel_err_count = aligned && apb_paddr_i == REG_ERR_COUNT;
   assign sel_ecc_inject = aligned && apb_paddr_i == REG_ECC_INJECT;
+  assign sel_scrub_ctrl = aligned && apb_paddr_i == REG_SCRUB_CTRL;
+  assign sel_scrub_interval = aligned && apb_paddr_i == REG_SCRUB_INTERVAL;
+  assign sel_scrub_set = aligned && apb_paddr_i == REG_SCRUB_SET;
+  assign sel_scrub_passes = aligned && apb_paddr_i == REG_SCRUB_PASSES;
   assign sel_weight = aligned &&
       apb_paddr_i[APB_ADDR_W-1:ARRAY_LSB] == REG_PART_WEIGHT[APB_ADDR_W-1:ARRAY_LSB];
   assign sel_cap = aligned &&
@@ -156,7 +174,8 @@ module rb_regs
       apb_paddr_i[APB_ADDR_W-1:ARRAY_LSB] == REG_STASH_DROPPED[APB_ADDR_W-1:ARRAY_LSB];
 
   assign mapped = sel_status || sel_irq_enable || sel_err_first || sel_err_info || sel_err_count
-      || sel_ecc_inject || sel_weight || sel_cap || sel_agent_map || sel_io_map || sel_counter
+      || sel_ecc_inject || sel_scrub_ctrl || sel_scrub_interval || sel_scrub_set
+      || sel_scrub_passes || sel_weight || sel_cap || sel_agent_map || sel_io_map || sel_counter
       || sel_stash_cross || sel_stash_placed || sel_stash_declined || sel_stash_dropped;
 
   assign array_index = apb_paddr_i[BYTE_W+:PART_W];
@@ -177,6 +196,8 @@ module rb_regs
   logic                  write_irq_enable_q;
   logic                  write_err_count_q;
   logic                  write_ecc_inject_q;
+  logic                  write_scrub_ctrl_q;
+  logic                  write_scrub_interval_q;
   logic                  write_weight_q;
   logic                  write_cap_q;
   logic                  write_agent_map_q;
@@ -190,32 +211,36 @@ module rb_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q             <= 1'b0;
-      read_data_q         <= '0;
-      slverr_q            <= 1'b0;
-      write_irq_enable_q  <= 1'b0;
-      write_err_count_q   <= 1'b0;
-      write_ecc_inject_q  <= 1'b0;
-      write_weight_q      <= 1'b0;
-      write_cap_q         <= 1'b0;
-      write_agent_map_q   <= 1'b0;
-      write_io_map_q      <= 1'b0;
-      write_stash_cross_q <= 1'b0;
-      write_index_q       <= '0;
+      ready_q                <= 1'b0;
+      read_data_q            <= '0;
+      slverr_q               <= 1'b0;
+      write_irq_enable_q     <= 1'b0;
+      write_err_count_q      <= 1'b0;
+      write_ecc_inject_q     <= 1'b0;
+      write_scrub_ctrl_q     <= 1'b0;
+      write_scrub_interval_q <= 1'b0;
+      write_weight_q         <= 1'b0;
+      write_cap_q            <= 1'b0;
+      write_agent_map_q      <= 1'b0;
+      write_io_map_q         <= 1'b0;
+      write_stash_cross_q    <= 1'b0;
+      write_index_q          <= '0;
     end else begin
       ready_q <= 1'b1;
       if (read_sample) begin
-        read_data_q         <= apb_pwrite_i ? '0 : read_value;
-        slverr_q            <= !mapped;
-        write_irq_enable_q  <= apb_pwrite_i && sel_irq_enable;
-        write_err_count_q   <= apb_pwrite_i && sel_err_count;
-        write_ecc_inject_q  <= apb_pwrite_i && sel_ecc_inject;
-        write_weight_q      <= apb_pwrite_i && sel_weight;
-        write_cap_q         <= apb_pwrite_i && sel_cap;
-        write_agent_map_q   <= apb_pwrite_i && sel_agent_map;
-        write_io_map_q      <= apb_pwrite_i && sel_io_map;
-        write_stash_cross_q <= apb_pwrite_i && sel_stash_cross;
-        write_index_q       <= map_index;
+        read_data_q            <= apb_pwrite_i ? '0 : read_value;
+        slverr_q               <= !mapped;
+        write_irq_enable_q     <= apb_pwrite_i && sel_irq_enable;
+        write_err_count_q      <= apb_pwrite_i && sel_err_count;
+        write_ecc_inject_q     <= apb_pwrite_i && sel_ecc_inject;
+        write_scrub_ctrl_q     <= apb_pwrite_i && sel_scrub_ctrl;
+        write_scrub_interval_q <= apb_pwrite_i && sel_scrub_interval;
+        write_weight_q         <= apb_pwrite_i && sel_weight;
+        write_cap_q            <= apb_pwrite_i && sel_cap;
+        write_agent_map_q      <= apb_pwrite_i && sel_agent_map;
+        write_io_map_q         <= apb_pwrite_i && sel_io_map;
+        write_stash_cross_q    <= apb_pwrite_i && sel_stash_cross;
+        write_index_q          <= map_index;
       end else if (access_done) begin
         read_data_q <= '0;
         slverr_q    <= 1'b0;
@@ -388,6 +413,31 @@ module rb_regs
   assign ecc_inject_set_o = inject_set_q[SET_W-1:0];
   assign ecc_inject_way_o = inject_way_q[WAY_W-1:0];
 
+  // SCRUBBER
+  // The write pulse leaves a flop with the new INTERVAL, so the scrubber
+  // reloads its counter in the cycle the write takes effect.
+  logic                        scrub_enable_q;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval_q;
+  logic                        scrub_interval_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_enable_q         <= 1'b0;
+      scrub_interval_q       <= SCRUB_INTERVAL_RESET;
+      scrub_interval_write_q <= 1'b0;
+    end else begin
+      scrub_interval_write_q <= write_access && write_scrub_interval_q;
+      if (write_access && write_scrub_ctrl_q) scrub_enable_q <= apb_pwdata_i[SCRUB_ENABLE];
+      if (write_access && write_scrub_interval_q) begin
+        scrub_interval_q <= apb_pwdata_i[SCRUB_INTERVAL_W-1:0];
+      end
+    end
+  end
+
+  assign scrub_enable_o         = scrub_enable_q;
+  assign scrub_interval_o       = scrub_interval_q;
+  assign scrub_interval_write_o = scrub_interval_write_q;
+
   // PARTITION SETUP
   logic [PARTITIONS-1:0][WEIGHT_W-1:0] weight_q;
   logic [PARTITIONS-1:0][   CAP_W-1:0] cap_q;
@@ -524,6 +574,8 @@ module rb_regs
   logic [APB_DATA_W-1:0] irq_enable_word;
   logic [APB_DATA_W-1:0] err_count_word;
   logic [APB_DATA_W-1:0] ecc_inject_word;
+  logic [APB_DATA_W-1:0] scrub_ctrl_word;
+  logic [APB_DATA_W-1:0] scrub_set_word;
   logic [APB_DATA_W-1:0] weight_word;
   logic [APB_DATA_W-1:0] cap_word;
   logic [APB_DATA_W-1:0] agent_map_word;
@@ -554,6 +606,12 @@ module rb_regs
     ecc_inject_word[INJECT_BIT_LSB+:INJECT_BIT_W] = inject_bit_q;
     ecc_inject_word[INJECT_SET_LSB+:INJECT_SET_W] = inject_set_q;
 
+    scrub_ctrl_word = '0;
+    scrub_ctrl_word[SCRUB_ENABLE] = scrub_enable_q;
+
+    scrub_set_word = '0;
+    scrub_set_word[SCRUB_SET_FIELD_W-1:0] = SCRUB_SET_FIELD_W'(scrub_set_i);
+
     weight_word = APB_DATA_W'(weight_q[array_index]);
     cap_word = APB_DATA_W'(cap_q[array_index]);
 
@@ -581,6 +639,10 @@ module rb_regs
       | ({APB_DATA_W{sel_err_info}} & err_latest_q)
       | ({APB_DATA_W{sel_err_count}} & err_count_word)
       | ({APB_DATA_W{sel_ecc_inject}} & ecc_inject_word)
+      | ({APB_DATA_W{sel_scrub_ctrl}} & scrub_ctrl_word)
+      | ({APB_DATA_W{sel_scrub_interval}} & APB_DATA_W'(scrub_interval_q))
+      | ({APB_DATA_W{sel_scrub_set}} & scrub_set_word)
+      | ({APB_DATA_W{sel_scrub_passes}} & APB_DATA_W'(scrub_passes_i))
       | ({APB_DATA_W{sel_weight}} & weight_word)
       | ({APB_DATA_W{sel_cap}} & cap_word)
       | ({APB_DATA_W{sel_agent_map}} & agent_map_word)
@@ -613,6 +675,11 @@ module rb_regs
   `RB_ASSERT_IMPL(FirstSetWhileCounted, err_count_q != '0, err_first_q.code != ERR_NONE)
   `RB_ASSERT(IrqFollowsPending, irq_q == |(pending_q & irq_enable_q))
   `RB_ASSERT_IMPL(InjectDoneWhileArmed, ecc_inject_done_i, inject_arm_q)
+
+  // SCRUBBER
+  `RB_ASSERT_KNOWN(ScrubValuesKnown, {scrub_set_i, scrub_passes_i})
+  `RB_ASSERT_IMPL(IntervalWriteAfterAccess, scrub_interval_write_o,
+                  $past(write_access && write_scrub_interval_q))
 
   // COUNTER INPUTS
   `RB_ASSERT_KNOWN(DoneValidKnown, done_valid_i)

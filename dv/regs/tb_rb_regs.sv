@@ -19,6 +19,10 @@ module tb_rb_regs;
   localparam logic [11:0] ERR_INFO = 12'h00C;
   localparam logic [11:0] ERR_COUNT = 12'h010;
   localparam logic [11:0] ECC_INJECT = 12'h014;
+  localparam logic [11:0] SCRUB_CTRL = 12'h018;
+  localparam logic [11:0] SCRUB_INTERVAL = 12'h01C;
+  localparam logic [11:0] SCRUB_SET = 12'h020;
+  localparam logic [11:0] SCRUB_PASSES = 12'h024;
   localparam logic [11:0] PART_WEIGHT = 12'h040;
   localparam logic [11:0] PART_CAP = 12'h060;
   localparam logic [11:0] AGENT_MAP = 12'h080;
@@ -32,10 +36,12 @@ module tb_rb_regs;
   localparam int STASH_COUNTERS = STASH_KINDS * PARTITIONS;
   localparam int CODE_HIGH = 11;  // ERR_BAD_STASH
   localparam logic [31:0] PENDING_ALL = 32'h0000_0FFE;
-  localparam int MAPPED_WORDS = 88;
+  localparam int MAPPED_WORDS = 92;
   localparam logic [31:0] CLEAR = 32'h8000_0000;
   localparam logic [31:0] IRQ_ENABLE_RESET = 32'h0000_0014;
   localparam logic [31:0] ECC_INJECT_FIELDS = 32'h07FF_7FF3;
+  localparam logic [31:0] SCRUB_INTERVAL_RESET_VALUE = 32'd256;
+  localparam int SCRUB_INFO_BIT = 24;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -73,6 +79,11 @@ module tb_rb_regs;
   logic    [     PART_W-1:0]                  stash_answer_part = '0;
   logic    [            1:0]                  stash_dropped = '0;
   logic    [            1:0][     PART_W-1:0] stash_dropped_part = '0;
+  logic                                       scrub_enable;
+  logic    [           15:0]                  scrub_interval;
+  logic                                       scrub_interval_write;
+  logic    [      SET_W-1:0]                  scrub_set = '0;
+  logic    [           31:0]                  scrub_passes = '0;
 
   rb_regs #(
       .ERR_SOURCES(ERR_SOURCES)
@@ -97,6 +108,11 @@ module tb_rb_regs;
       .ecc_inject_way_o      (inject_way),
       .ecc_inject_mask_o     (inject_mask),
       .ecc_inject_done_i     (inject_done),
+      .scrub_enable_o        (scrub_enable),
+      .scrub_interval_o      (scrub_interval),
+      .scrub_interval_write_o(scrub_interval_write),
+      .scrub_set_i           (scrub_set),
+      .scrub_passes_i        (scrub_passes),
       .part_weight_o         (part_weight),
       .part_cap_o            (part_cap),
       .agent_part_o          (agent_part),
@@ -144,6 +160,10 @@ module tb_rb_regs;
     add_reg(ERR_INFO, '0, '0, "ERR_INFO");
     add_reg(ERR_COUNT, '0, '0, "ERR_COUNT");
     add_reg(ECC_INJECT, '0, ECC_INJECT_FIELDS, "ECC_INJECT");
+    add_reg(SCRUB_CTRL, '0, 32'h0000_0001, "SCRUB_CTRL");
+    add_reg(SCRUB_INTERVAL, SCRUB_INTERVAL_RESET_VALUE, 32'h0000_FFFF, "SCRUB_INTERVAL");
+    add_reg(SCRUB_SET, '0, '0, "SCRUB_SET");
+    add_reg(SCRUB_PASSES, '0, '0, "SCRUB_PASSES");
     for (int p = 0; p < 8; p++) begin
       add_reg(PART_WEIGHT + 12'(4 * p), 32'd1, 32'h0000_00FF, $sformatf("PART_WEIGHT[%0d]", p));
       add_reg(PART_CAP + 12'(4 * p), 32'(SHARED_POOL), 32'h0000_01FF, $sformatf("PART_CAP[%0d]", p
@@ -271,6 +291,30 @@ stash_cross
   task automatic idle(input int cycles);
     repeat (cycles) @(negedge clk);
   endtask
+
+  // SCRUBBER OUTPUTS
+  // A write of INTERVAL pulses scrub_interval_write in the cycle after its
+  // access phase, the cycle in which the new value is out.
+  bit interval_access_q = 1'b0;
+  int interval_writes = 0;
+  int interval_pulses = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      interval_access_q <= 1'b0;
+    end else begin
+      automatic bit access = psel && penable && pready && pwrite && paddr == SCRUB_INTERVAL;
+      check(scrub_interval_write === interval_access_q, $sformatf(
+            "scrub_interval_write %0b, expected %0b", scrub_interval_write, interval_access_q));
+      if (scrub_interval_write) interval_pulses++;
+      if (access) interval_writes++;
+      interval_access_q <= access;
+    end
+  end
+
+  function automatic bit scrub_outputs_ok();
+    return scrub_enable === shadow[SCRUB_CTRL][0] && scrub_interval === shadow[SCRUB_INTERVAL][15:0];
+  endfunction
 
   // ERROR SOURCES
   function automatic rb_err_t make_err(int code, logic [27:0] info);
@@ -441,6 +485,8 @@ stash_cross
     check(inject_valid === 1'b0, {what, ": injection armed in reset"});
     reset_shadow();
     check(setup_seen() === setup_expected(), {what, ": partition outputs not at reset values"});
+    check(scrub_enable === 1'b0 && scrub_interval === 16'd256 && scrub_interval_write === 1'b0,
+          {what, ": scrubber outputs not at reset values"});
   endtask
 
   task automatic expect_all_registers(input string what);
@@ -448,6 +494,8 @@ stash_cross
       logic [31:0] expected;
       expected = reg_mask[a] != 0 ? shadow[a] : reg_reset[a];
       if (a == STATUS) expected = {24'h0, slice_id, 2'b0, irq, sweep_done};
+      if (a == SCRUB_SET) expected = 32'(scrub_set);
+      if (a == SCRUB_PASSES) expected = scrub_passes;
       expect_read(12'(a), expected, {what, " ", reg_name[a]});
     end
   endtask
@@ -482,6 +530,8 @@ stash_cross
         logic [31:0] expected;
         expected = reg_mask[a] != 0 ? shadow[a] : reg_reset[a];
         if (a == STATUS) expected = {24'h0, slice_id, 2'b0, irq, sweep_done};
+        if (a == SCRUB_SET) expected = 32'(scrub_set);
+        if (a == SCRUB_PASSES) expected = scrub_passes;
         check(!error && data == expected, $sformatf(
               "read of 0x%03h: PSLVERR %0b data 0x%08h, expected 0x%08h", a, error, data, expected
               ));
@@ -512,6 +562,7 @@ stash_cross
       if (a == STATUS) expected = {24'h0, slice_id, 2'b0, irq, sweep_done};
       expect_read(12'(a), expected, {"all ones written to ", reg_name[a]});
       check(setup_seen() === setup_expected(), {"outputs after all ones to ", reg_name[a]});
+      check(scrub_outputs_ok(), {"scrubber outputs after all ones to ", reg_name[a]});
       if (a == ECC_INJECT) begin
         check(inject_valid && inject_set == '1 && inject_way == '1 && inject_mask == '0,
               "injection outputs after all ones (BIT 127 flips nothing)");
@@ -521,6 +572,7 @@ stash_cross
       if (a == STATUS) expected = {24'h0, slice_id, 2'b0, irq, sweep_done};
       expect_read(12'(a), expected, {"zero written to ", reg_name[a]});
       check(setup_seen() === setup_expected(), {"outputs after zero to ", reg_name[a]});
+      check(scrub_outputs_ok(), {"scrubber outputs after zero to ", reg_name[a]});
       reg_write(12'(a), reg_reset[a]);
     end
     expect_all_registers("after access type pass");
@@ -1049,6 +1101,85 @@ stash_cross
     empty_log();
   endtask
 
+  task automatic test_scrub_registers();
+    int values[] = '{0, 1, 15, 16, 17, 256, 1000, 65535};
+    int pulses_before = interval_pulses;
+    int writes_before = interval_writes;
+    logic [27:0] info;
+
+    // INTERVAL reads back as written, also below 16
+    foreach (values[k]) begin
+      reg_write(SCRUB_INTERVAL, 32'(values[k]));
+      check(scrub_interval === 16'(values[k]), $sformatf(
+            "scrub_interval %0d after a write of %0d", scrub_interval, values[k]));
+      expect_read(SCRUB_INTERVAL, 32'(values[k]), "SCRUB_INTERVAL as written");
+    end
+    reg_write(SCRUB_INTERVAL, 32'hABCD_0013);
+    expect_read(SCRUB_INTERVAL, 32'h0000_0013, "SCRUB_INTERVAL reserved bits");
+    check(interval_pulses - pulses_before == values.size() + 1 &&
+          interval_writes - writes_before == values.size() + 1, $sformatf(
+          "%0d interval pulses for %0d writes", interval_pulses - pulses_before, values.size() + 1));
+
+    // ENABLE alone, and no interval pulse from it
+    pulses_before = interval_pulses;
+    reg_write(SCRUB_CTRL, 32'hFFFF_FFFE);
+    expect_read(SCRUB_CTRL, '0, "SCRUB_CTRL reserved bits");
+    check(scrub_enable === 1'b0, "reserved bits of SCRUB_CTRL set the enable");
+    reg_write(SCRUB_CTRL, 32'h0000_0001);
+    expect_read(SCRUB_CTRL, 32'h1, "SCRUB_CTRL enabled");
+    check(scrub_enable === 1'b1 && scrub_outputs_ok(), "enable not out after its write");
+    reg_write(SCRUB_CTRL, 32'h0000_0001);
+    check(scrub_enable === 1'b1, "a second enable changed the output");
+    check(interval_pulses == pulses_before, "SCRUB_CTRL writes pulsed the interval write");
+
+    // SCRUB_SET and SCRUB_PASSES follow the scrubber and ignore writes
+    for (int k = 0; k < 8; k++) begin
+      scrub_set = (k == 0) ? '1 : SET_W'($urandom());
+      scrub_passes = (k == 0) ? '1 : 32'($urandom());
+      reg_write(SCRUB_SET, ~32'(scrub_set));
+      reg_write(SCRUB_PASSES, ~scrub_passes);
+      expect_read(SCRUB_SET, 32'(scrub_set), "SCRUB_SET");
+      expect_read(SCRUB_PASSES, scrub_passes, "SCRUB_PASSES");
+    end
+    check(scrub_outputs_ok(), "writes of the read-only scrubber registers changed an output");
+
+    // an error found by a scrub is logged with INFO bit 24 as it came
+    info = 28'h000_0000;
+    info[SCRUB_INFO_BIT] = 1'b1;
+    info[23:16] = 8'h0D;
+    info[15:0] = 16'(FILTER_SETS - 1);
+    pulse_one_error(1, ERR_ECC_CORRECTED, info);
+    idle(MAX_LATENCY);
+    expect_read(ERR_INFO, {4'(ERR_ECC_CORRECTED), info}, "corrected error found by a scrub");
+    expect_read(ERR_FIRST, {4'(ERR_ECC_CORRECTED), info}, "first error found by a scrub");
+    info[23:16] = 8'h02;
+    pulse_one_error(1, ERR_ECC_FATAL, info);
+    idle(MAX_LATENCY);
+    expect_read(ERR_INFO, {4'(ERR_ECC_FATAL), info}, "uncorrectable error found by a scrub");
+    check(irq, "uncorrectable error found by a scrub raised no interrupt");
+    empty_log();
+
+    // reset clears all four, and the first access after it is an INTERVAL write
+    scrub_set = '0;
+    scrub_passes = '0;
+    #2 rst_n = 1'b0;
+    #1;
+    check_in_reset("scrubber reset");
+    idle(2);
+    @(posedge clk);
+    #1 rst_n = 1'b1;
+    @(negedge clk);
+    reg_write(SCRUB_INTERVAL, 32'd20);
+    check(scrub_interval_write === 1'b1 && scrub_interval === 16'd20,
+          "first INTERVAL write after reset not out in the cycle after its access phase");
+    reg_write(SCRUB_CTRL, 32'h1);
+    check(scrub_enable === 1'b1, "first enable after reset not out");
+    expect_all_registers("scrubber after reset and first writes");
+    reg_write(SCRUB_CTRL, 32'h0);
+    reg_write(SCRUB_INTERVAL, SCRUB_INTERVAL_RESET_VALUE);
+    check(scrub_outputs_ok(), "scrubber outputs after restoring the reset values");
+  endtask
+
   task automatic test_reset_in_traffic();
     rb_err_t values[ERR_SOURCES];
     setup_t outputs_before;
@@ -1125,6 +1256,7 @@ stash_cross
     test_stash_counters();
     test_stash_per_partition();
     test_stash_wrap();
+    test_scrub_registers();
     test_reset_in_traffic();
 
     if (failures == 0) begin
