@@ -115,20 +115,25 @@ module rb_filter_scrub
   assign forced_o = forced_flag_q && enable_i;
 
   // SET POINTER AND PASSES
+  // The grant reaches issue_i late in its cycle, so it only selects between
+  // flops. The count plus one is kept ready in a register of its own, which
+  // is exact because two wraps are at least FILTER_SETS issues apart.
   logic [         SET_W-1:0] set_q;
   logic [SCRUB_PASSES_W-1:0] passes_q;
+  logic [SCRUB_PASSES_W-1:0] passes_next_q;  // passes_q + 1
+  logic                      wrap;
+
+  assign wrap = issue_i && (set_q == LAST_SET);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      set_q    <= '0;
-      passes_q <= '0;
-    end else if (issue_i) begin
-      if (set_q == LAST_SET) begin
-        set_q    <= '0;
-        passes_q <= passes_q + 1'b1;
-      end else begin
-        set_q <= set_q + 1'b1;
-      end
+      set_q         <= '0;
+      passes_q      <= '0;
+      passes_next_q <= SCRUB_PASSES_W'(1);
+    end else begin
+      passes_next_q <= passes_q + 1'b1;
+      if (wrap) passes_q <= passes_next_q;
+      if (issue_i) set_q <= (set_q == LAST_SET) ? '0 : set_q + 1'b1;
     end
   end
 
@@ -146,5 +151,6 @@ module rb_filter_scrub
   `RB_ASSERT(CountWithinPeriod, count_q != '0)
   `RB_ASSERT_KNOWN(ControlKnown, {enable_i, interval_write_i, issue_i, sweep_done_i})
   `RB_ASSERT_KNOWN(FlagsKnown, {owed_o, forced_o})
+  `RB_ASSERT_IMPL(NextPassReady, wrap, passes_next_q == passes_q + 1'b1)
 
 endmodule
