@@ -230,6 +230,12 @@ module rb_home_slice
   rb_req_t                                 f1_req;
   logic                                    hold;
   logic                                    skip_grant;
+  logic                                    scrub_owed;
+  logic                                    scrub_forced;
+  logic         [   SET_W-1:0]             scrub_set;
+  logic                                    scrub_issue;
+  logic                                    scrub_free_valid;
+  logic         [   SET_W-1:0]             scrub_free_set;
   logic         [   HTIDS-1:0]             owner_valid;
   logic         [   HTIDS-1:0][LINE_W-1:0] owner_line;
   logic         [TRACKERS-1:0]             pin_valid;
@@ -302,6 +308,10 @@ module rb_home_slice
       .park_full_i     (park_full),
       .part_weight_i   (part_weight),
       .skip_grant_i    (skip_grant),
+      .scrub_owed_i    (scrub_owed),
+      .scrub_forced_i  (scrub_forced),
+      .scrub_set_i     (scrub_set),
+      .scrub_issue_o   (scrub_issue),
       .queue_nonempty_i(queue_nonempty),
       .queue_head_i    (queue_head),
       .queue_pop_o     (queue_pop),
@@ -322,6 +332,26 @@ module rb_home_slice
       .a1_valid_o      (a1_valid),
       .a1_tag_o        (a1_tag),
       .f1_req_o        (f1_req)
+  );
+
+  // FILTER SCRUBBER
+  logic                        scrub_enable;
+  logic [SCRUB_INTERVAL_W-1:0] scrub_interval;
+  logic                        scrub_interval_write;
+  logic [  SCRUB_PASSES_W-1:0] scrub_passes;
+
+  rb_filter_scrub u_filter_scrub (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .sweep_done_i    (sweep_done),
+      .enable_i        (scrub_enable),
+      .interval_i      (scrub_interval),
+      .interval_write_i(scrub_interval_write),
+      .set_o           (scrub_set),
+      .passes_o        (scrub_passes),
+      .owed_o          (scrub_owed),
+      .forced_o        (scrub_forced),
+      .issue_i         (scrub_issue)
   );
 
   // SNOOP FILTER
@@ -361,6 +391,8 @@ module rb_home_slice
       .ecc_inject_way_i  (ecc_inject_way),
       .ecc_inject_mask_i (ecc_inject_mask),
       .ecc_inject_done_o (ecc_inject_done),
+      .scrub_free_valid_o(scrub_free_valid),
+      .scrub_free_set_o  (scrub_free_set),
       .err_valid_o       (err_valid[1]),
       .err_o             (err[1])
   );
@@ -464,6 +496,8 @@ module rb_home_slice
       .commit_i              (commit),
       .commit_pin_i          (commit_pin),
       .commit_owner_i        (commit_owner),
+      .scrub_free_valid_i    (scrub_free_valid),
+      .scrub_free_set_i      (scrub_free_set),
       .owner_valid_o         (owner_valid),
       .owner_line_o          (owner_line),
       .pin_valid_o           (pin_valid),
@@ -972,6 +1006,11 @@ module rb_home_slice
       .ecc_inject_way_o      (ecc_inject_way),
       .ecc_inject_mask_o     (ecc_inject_mask),
       .ecc_inject_done_i     (ecc_inject_done),
+      .scrub_enable_o        (scrub_enable),
+      .scrub_interval_o      (scrub_interval),
+      .scrub_interval_write_o(scrub_interval_write),
+      .scrub_set_i           (scrub_set),
+      .scrub_passes_i        (scrub_passes),
       .part_weight_o         (part_weight),
       .part_cap_o            (part_cap_reg),
       .agent_part_o          (agent_part),

@@ -30,6 +30,9 @@ module rb_cover_slice
     input logic                            handoff_valid,
     input logic                            handoff_ready,
     input logic          [     HTID_W-1:0] handoff_htid,
+    // scrubber
+    input logic                            scrub_issue,
+    input logic          [      SET_W-1:0] scrub_set,
     // commit and errors
     input logic                            commit_valid,
     input rb_commit_t                      commit,
@@ -273,6 +276,10 @@ module rb_cover_slice
   `RB_COVER(BackInvalidationHandsListOver, handoff_valid && handoff_ready && !is_tracker(
             handoff_htid))
 
+  // SCRUBS
+  `RB_COVER(ScrubForcedAheadOfTraffic, scrub_issue && new_waiting)
+  `RB_COVER(ScrubPassWrapped, scrub_issue && scrub_set == SET_W'(FILTER_SETS - 1))
+
   // ERROR LOG
   logic [15:0] logged;
   logic [11:0] io_refused;  // two bits per reason, the upper one for a write
@@ -338,6 +345,8 @@ bind rb_home_slice rb_cover_slice u_cover_slice (
     .handoff_valid (handoff_valid),
     .handoff_ready (handoff_ready),
     .handoff_htid  (handoff_htid),
+    .scrub_issue   (scrub_issue),
+    .scrub_set     (scrub_set),
     .commit_valid  (commit_valid),
     .commit        (commit),
     .err_valid     (err_valid),
