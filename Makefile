@@ -63,7 +63,8 @@ KNOWN_FAILURES := dv/known_failures.txt
 # RANDOM_START_NAME says otherwise
 RANDOM_START_ram := rb_ram_1p rb_ram_1r1w
 RANDOM_START_mem_side := rb_mem_port rb_data_buffer rb_mesh_in rb_egress
-RANDOM_START_req_side := rb_ingress rb_ingress_charges rb_req_buffer rb_req_lists rb_arbiter rb_ram_fifo
+RANDOM_START_req_side := rb_ingress rb_ingress_charges rb_req_buffer rb_req_lists rb_arbiter rb_filter_scrub \
+  rb_ram_fifo
 RANDOM_START_filter := rb_filter rb_filter_commit rb_filter_wq rb_filter_bank
 RANDOM_START_tracker := rb_tracker rb_tracker_pool rb_trk_park rb_trk_io rb_io_mask
 RANDOM_START_snoop_engine := rb_snoop_engine rb_ram_fifo

@@ -1,4 +1,4 @@
-// Testbench of the request side: ingress, request buffer and arbiter against filter and tracker models.
+// Testbench of the request side: ingress, request buffer, arbiter and scrubber against filter and tracker models.
 
 module tb_rb_req_side;
   import rb_pkg::*;
@@ -102,6 +102,14 @@ module tb_rb_req_side;
   logic                                         a1_valid;
   rb_pipe_tag_t                                 a1_tag;
   rb_req_t                                      f1_req;
+  logic                                         scrub_enable;
+  logic          [SCRUB_INTERVAL_W-1:0]         scrub_interval;
+  logic                                         scrub_interval_write;
+  logic          [   SET_W-1:0]                 scrub_set;
+  logic          [SCRUB_PASSES_W-1:0]           scrub_passes;
+  logic                                         scrub_owed;
+  logic                                         scrub_forced;
+  logic                                         scrub_issue;
 
   // DUT
   rb_ingress u_ingress (
@@ -186,6 +194,10 @@ module tb_rb_req_side;
       .park_full_i     (park_full),
       .part_weight_i   (part_weight),
       .skip_grant_i    (skip_grant),
+      .scrub_owed_i    (scrub_owed),
+      .scrub_forced_i  (scrub_forced),
+      .scrub_set_i     (scrub_set),
+      .scrub_issue_o   (scrub_issue),
       .queue_nonempty_i(queue_nonempty),
       .queue_head_i    (queue_head),
       .queue_pop_o     (queue_pop),
@@ -208,6 +220,20 @@ module tb_rb_req_side;
       .f1_req_o        (f1_req)
   );
 
+  rb_filter_scrub u_scrub (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .sweep_done_i    (sweep_done),
+      .enable_i        (scrub_enable),
+      .interval_i      (scrub_interval),
+      .interval_write_i(scrub_interval_write),
+      .set_o           (scrub_set),
+      .passes_o        (scrub_passes),
+      .owed_o          (scrub_owed),
+      .forced_o        (scrub_forced),
+      .issue_i         (scrub_issue)
+  );
+
   // FAILURE COUNT
   int failures = 0;
 
@@ -216,6 +242,107 @@ module tb_rb_req_side;
     failures++;
     $error("t=%0d %s", now, msg);
     if (failures >= 20) $fatal(1, "FAIL tb_req_side: stopped after %0d failures", failures);
+  endfunction
+
+  // SCRUBBER MODEL
+  // An owed scrub is kept as the cycle its raise is seen in. The next raise
+  // is due E cycles after the scrubber starts to run, after an INTERVAL write
+  // while it runs, or after the raise before it.
+  localparam int SCRUB_INTERVAL_MIN = 16;
+  localparam int SCRUB_FORCE_AGE = 64;
+
+  longint unsigned scrub_raised[$];  // owed scrubs, oldest first
+  longint unsigned scrub_next_raise = 0;
+  bit scrub_was_running = 0;
+  int scrub_model_set = 0;
+  longint unsigned scrub_model_passes = 0;
+  int scrub_expect_sets[$];  // sets of the scrubs on their way to F1
+  longint unsigned scrub_issue_cycles[$];  // issue cycles since the last clear
+  longint unsigned scrub_wrap_cycles[$];  // issue cycles of the last set
+  int scrub_waits = 0;  // cycles a forced scrub was kept out by a hold, skip or replay
+  int scrub_waits_at[$];  // scrub_waits when each issue was made
+  int scrub_lost = 0;
+  int scrub_issues = 0;
+  int scrub_forced_ahead = 0;  // forced scrubs granted while a new request was ready
+  int scrub_free_slots = 0;  // scrubs granted while no new request was ready
+  int scrub_replay_waits = 0;  // forced scrubs kept out by a replay
+  int scrub_skip_waits = 0;  // forced scrubs kept out by a skipped grant
+  int scrub_hold_waits = 0;
+  int scrub_dropped = 0;  // owed scrubs dropped by a disable
+  int scrub_commits = 0;  // scrubs that reached F4
+
+  function automatic int scrub_period(logic [SCRUB_INTERVAL_W-1:0] interval);
+    return (int'(interval) < SCRUB_INTERVAL_MIN) ? SCRUB_INTERVAL_MIN : int'(interval);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      scrub_raised.delete();
+      scrub_was_running = 0;
+      scrub_model_set = 0;
+      scrub_model_passes = 0;
+    end else begin
+      automatic bit running = scrub_enable && sweep_done;
+      automatic bit owed = scrub_enable && scrub_raised.size() > 0;
+      automatic bit forced = owed && (scrub_raised.size() == 2 ||
+                                      now - scrub_raised[0] >= SCRUB_FORCE_AGE);
+      if (scrub_owed !== owed || scrub_forced !== forced) begin
+        fail($sformatf("scrubber owed %0b forced %0b, the model gives %0b %0b with %0d owed",
+                       scrub_owed, scrub_forced, owed, forced, scrub_raised.size()));
+      end
+      if (int'(scrub_set) != scrub_model_set || longint'(scrub_passes) != scrub_model_passes) begin
+        fail($sformatf("scrubber at set %0d pass %0d, the model at %0d %0d", scrub_set,
+                       scrub_passes, scrub_model_set, scrub_model_passes));
+      end
+
+      if (scrub_issue) begin
+        if (!owed) fail("scrub issued with none owed");
+        else void'(scrub_raised.pop_front());
+        scrub_expect_sets.push_back(scrub_model_set);
+        scrub_issue_cycles.push_back(now);
+        scrub_waits_at.push_back(scrub_waits);
+        scrub_issues++;
+        if (scrub_model_set == FILTER_SETS - 1) begin
+          scrub_model_set = 0;
+          scrub_model_passes++;
+          scrub_wrap_cycles.push_back(now);
+        end else begin
+          scrub_model_set++;
+        end
+      end else if (forced) begin
+        scrub_waits++;
+      end
+
+      if (!running) begin
+        scrub_dropped += scrub_raised.size();
+        scrub_raised.delete();
+        scrub_was_running = 0;
+      end else begin
+        if (!scrub_was_running || scrub_interval_write) begin
+          scrub_next_raise = now + longint'(scrub_period(scrub_interval));
+        end
+        if (scrub_next_raise == now + 1) begin
+          if (scrub_raised.size() < 2) scrub_raised.push_back(now + 1);
+          else scrub_lost++;
+          scrub_next_raise = now + 1 + longint'(scrub_period(scrub_interval));
+        end
+        scrub_was_running = 1;
+      end
+    end
+  end
+
+  function automatic void scrub_clear_log();
+    scrub_issue_cycles.delete();
+    scrub_wrap_cycles.delete();
+    scrub_waits_at.delete();
+    scrub_waits = 0;
+    scrub_lost = 0;
+    scrub_forced_ahead = 0;
+    scrub_free_slots = 0;
+    scrub_replay_waits = 0;
+    scrub_skip_waits = 0;
+    scrub_hold_waits = 0;
+    scrub_commits = 0;
   endfunction
 
   // TEST CONTROLS
@@ -494,6 +621,7 @@ module tb_rb_req_side;
     f4_stage = f1_stage;
     commit_stage = f1_stage;
     order_watch_key = -1;
+    scrub_expect_sets.delete();
   endtask
 
   // TRAFFIC HELPERS
@@ -1001,10 +1129,37 @@ module tb_rb_req_side;
         fail("new request granted ahead of a replay");
       end
 
+      // SCRUB SLOT
+      // A scrub fills a slot without a hold, a skip or a replay, when no new
+      // request is ready or once it is forced.
+      begin
+        automatic bit slot = !hold && !skip_owed && !replay_valid;
+        automatic bit new_ready = can_reserve && |(queue_nonempty & ~park_full);
+        automatic bit want = slot && scrub_owed && (scrub_forced || !new_ready);
+        if (scrub_issue !== want) begin
+          fail($sformatf("scrub issue %0b, expected %0b (hold %0b skip %0b replay %0b owed %0b forced %0b new %0b)",
+                         scrub_issue, want, hold, skip_owed, replay_valid, scrub_owed,
+                         scrub_forced, new_ready));
+        end
+        if (scrub_issue && (queue_pop || replay_pop || reserve)) begin
+          fail("scrub granted together with a request");
+        end
+        if (slot && new_ready && scrub_owed && scrub_forced && queue_pop) begin
+          fail("new request granted in place of a forced scrub");
+        end
+        if (scrub_issue && new_ready) scrub_forced_ahead++;
+        if (scrub_issue && !new_ready) scrub_free_slots++;
+        if (scrub_owed && scrub_forced && !scrub_issue) begin
+          if (hold) scrub_hold_waits++;
+          else if (skip_owed) scrub_skip_waits++;
+          else if (replay_valid) scrub_replay_waits++;
+        end
+      end
+
       // A skip request withholds the grant of the next cycle without a hold,
       // and only that one.
       if (!hold && skip_owed) begin
-        if (replay_pop || queue_pop) fail("grant in the cycle of a skip request");
+        if (replay_pop || queue_pop || scrub_issue) fail("grant in the cycle of a skip request");
         if (replay_valid || (can_reserve && |(queue_nonempty & ~park_full))) skips_with_work++;
         skips_taken++;
       end
@@ -1012,7 +1167,7 @@ module tb_rb_req_side;
         fail("replay not granted in a cycle without a hold or a skip");
       end
       if (!hold && !skip_owed && !replay_valid && can_reserve && |(queue_nonempty & ~park_full) &&
-          !queue_pop) begin
+          !(scrub_owed && scrub_forced) && !queue_pop) begin
         fail("new request not granted in a cycle without a hold or a skip");
       end
       if (a1_valid && a1_tag.kind == PK_NEW && order_watch_key >= 0 && key_entry.exists(
@@ -1079,9 +1234,10 @@ module tb_rb_req_side;
       moving = take_move(1'b1, 1'b0, '0);
 
       // PIPELINE AND COMMIT
-      next_commit_valid = f4_stage.valid;
+      next_commit_valid = f4_stage.valid && f4_stage.tag.kind != PK_SCRUB;
       next_commit = '0;
-      if (f4_stage.valid) begin
+      if (f4_stage.valid && f4_stage.tag.kind == PK_SCRUB) scrub_commits++;
+      if (next_commit_valid) begin
         next_commit = decide(f4_stage);
         commit_valid <= 1'b1;
         commit       <= next_commit;
@@ -1093,7 +1249,16 @@ module tb_rb_req_side;
       f4_stage = f3_stage;
       f3_stage = f2_stage;
       if (!hold) begin
-        if (f1_stage.valid) begin
+        if (f1_stage.valid && f1_stage.tag.kind == PK_SCRUB) begin
+          automatic rb_pipe_tag_t scrub_tag = '0;
+          scrub_tag.kind = PK_SCRUB;
+          if (scrub_expect_sets.size() == 0) fail("scrub at F1 that was never issued");
+          else scrub_tag.line = LINE_W'(scrub_expect_sets.pop_front());
+          if (f1_stage.tag != scrub_tag) begin
+            fail($sformatf("scrub tag %p, expected %p", f1_stage.tag, scrub_tag));
+          end
+          if (f1_req != '0) fail("scrub with a request payload at F1");
+        end else if (f1_stage.valid) begin
           automatic key_t key = key_of(f1_req.io, f1_req.src, f1_req.txn_id);
           if (f1_req.line != f1_stage.tag.line) fail("F1 payload does not match the A1 line");
           if (f1_stage.tag.kind != PK_RETRY) begin
@@ -1298,6 +1463,9 @@ module tb_rb_req_side;
     #3;
     rst_n = 1'b0;
     sweep_done = 1'b0;
+    scrub_enable = 1'b0;
+    scrub_interval = SCRUB_INTERVAL_RESET;
+    scrub_interval_write = 1'b0;
     resets_applied++;
     reset_models();
     repeat (cycles) @(negedge clk);
@@ -2291,9 +2459,372 @@ module tb_rb_req_side;
     if (links_at_move == 0) fail("moves ahead: no LINK reached a list in the cycle it moved there");
   endtask
 
+  // SCRUB HELPERS
+  // A write is driven as the register block drives it: the new value and the
+  // strobe appear together in the cycle the write takes effect.
+  task automatic scrub_write_interval(int value);
+    scrub_interval = SCRUB_INTERVAL_W'(value);
+    scrub_interval_write = 1'b1;
+    @(negedge clk);
+    scrub_interval_write = 1'b0;
+  endtask
+
+  task automatic wait_scrub_issues(int count, int limit);
+    int cycles = 0;
+    while (scrub_issue_cycles.size() < count && cycles < limit) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (scrub_issue_cycles.size() < count) begin
+      fail($sformatf("%0d of %0d scrubs issued in %0d cycles", scrub_issue_cycles.size(), count,
+                     limit));
+    end
+  endtask
+
+  task automatic keep_backlogged(int cycles, int depth);
+    for (int c = 0; c < cycles; c++) begin
+      @(negedge clk);
+      for (int a = 0; a < AGENTS; a++) begin
+        while (backlog[a].size() < depth) add_agent_job(a, random_line(0), REQ_READ_SHARED);
+      end
+    end
+  endtask
+
+  function automatic void stop_backlog();
+    for (int a = 0; a < AGENTS; a++) backlog[a].delete();
+  endfunction
+
+  // The n-th scrub of a run issues within n x E + min(E, 64) cycles of its
+  // start, plus one cycle for every cycle a forced scrub was kept out.
+  function automatic void check_issue_bound(string name, longint unsigned start, int period,
+                                            int first, int count);
+    int late = 0;
+    for (int n = 1; n <= count && first + n - 1 < scrub_issue_cycles.size(); n++) begin
+      longint unsigned bound = start + longint'(n * period) +
+          longint'((period < SCRUB_FORCE_AGE) ? period : SCRUB_FORCE_AGE) +
+          longint'(scrub_waits_at[first+n-1]);
+      if (scrub_issue_cycles[first+n-1] > bound) begin
+        if (late == 0) begin
+          fail($sformatf("%s: scrub %0d issued at cycle %0d, bound %0d", name, n,
+                         scrub_issue_cycles[first+n-1] - start, bound - start));
+        end
+        late++;
+      end
+    end
+  endfunction
+
+  // SCRUB TESTS
+  // With nothing else to issue a scrub issues in the cycle it is raised, so
+  // the n-th scrub of a run issues E x n cycles after the start.
+  task automatic scrub_idle_passes(int interval, int passes);
+    longint unsigned start;
+    int period = (interval < SCRUB_INTERVAL_MIN) ? SCRUB_INTERVAL_MIN : interval;
+    int exact = 0;
+    scrub_clear_log();
+    scrub_write_interval(interval);
+    start = now;
+    scrub_enable = 1'b1;
+    wait_scrub_issues(passes * FILTER_SETS, passes * FILTER_SETS * period + 100);
+    for (int n = 1; n <= scrub_issue_cycles.size(); n++) begin
+      if (scrub_issue_cycles[n-1] == start + longint'(n * period)) exact++;
+      else if (exact == n - 1) begin
+        fail($sformatf("idle E=%0d: scrub %0d issued at cycle %0d, expected %0d", period, n,
+                       scrub_issue_cycles[n-1] - start, n * period));
+      end
+    end
+    for (int k = 1; k <= scrub_wrap_cycles.size(); k++) begin
+      $display("scrub idle E=%0d: pass %0d ended %0d cycles after the start, bound %0d", period,
+               k, scrub_wrap_cycles[k-1] - start, k * FILTER_SETS * period + 64);
+      if (scrub_wrap_cycles[k-1] - start > longint'(k * FILTER_SETS * period + 64)) begin
+        fail($sformatf("idle E=%0d: pass %0d took too long", period, k));
+      end
+    end
+    if (scrub_wrap_cycles.size() != passes) fail($sformatf("idle: %0d wraps", scrub_wrap_cycles.size()));
+    if (scrub_free_slots != scrub_issue_cycles.size()) fail("idle: a scrub was not in a free slot");
+    if (scrub_lost != 0) fail("idle: a raise was lost");
+  endtask
+
+  task automatic test_scrub_idle_and_reset();
+    start_test("scrub passes on an idle slice, then a reset in mid-pass");
+    skip_pct = 0;
+    scrub_idle_passes(0, 2);
+    if (scrub_passes != 2 || scrub_set != '0) fail("scrubber not at set 0 after two passes");
+    scrub_enable = 1'b0;
+    scrub_idle_passes(100, 1);
+    if (scrub_passes != 3) fail($sformatf("%0d passes, expected 3", scrub_passes));
+
+    // reset in mid-pass under traffic, with the enable written in the first
+    // cycle after the reset
+    scrub_write_interval(16);
+    skip_pct = 20;
+    hold_pct = 10;
+    random_traffic(600, 32, 16, 0);
+    if (scrub_set == '0) fail("no scrub issued before the reset");
+    apply_reset(3);
+    if (scrub_set != '0 || scrub_passes != '0 || scrub_owed || scrub_forced) begin
+      fail("scrubber not at its reset values in reset");
+    end
+    default_registers();
+    scrub_enable = 1'b1;
+    scrub_clear_log();
+    repeat (SWEEP_CYCLES) begin
+      @(negedge clk);
+      if (scrub_issue_cycles.size() != 0) fail("scrub issued before the sweep ended");
+    end
+    sweep_done = 1'b1;
+    begin
+      longint unsigned start = now;
+      hold_pct = 0;
+      skip_pct = 0;
+      wait_scrub_issues(2, 3 * int'(SCRUB_INTERVAL_RESET));
+      if (scrub_issue_cycles.size() > 0 &&
+          scrub_issue_cycles[0] != start + longint'(SCRUB_INTERVAL_RESET)) begin
+        fail($sformatf("first scrub after reset at cycle %0d, expected %0d",
+                       scrub_issue_cycles[0] - start, SCRUB_INTERVAL_RESET));
+      end
+      if (scrub_passes != '0 || scrub_set != SET_W'(2)) fail("first scrubs after reset not sets 0 and 1");
+    end
+    scrub_enable = 1'b0;
+    drain_and_check("scrub idle and reset", 20000);
+  endtask
+
+  // A stream that fills every slot. The queues are filled behind a hold first
+  // and kept backlogged, so a scrub goes in only once forced.
+  task automatic test_scrub_saturated();
+    longint unsigned start;
+    int issues;
+    int window;
+    start_test("scrub pass under a saturated stream");
+    walk_enable = 0;
+    life_min = 1;
+    life_max = 3;
+    hold_force = 1;
+    keep_backlogged(200, 16);
+    hold_force = 0;
+    keep_backlogged(20, 16);
+    scrub_clear_log();
+    scrub_write_interval(16);
+    start = now;
+    scrub_enable = 1'b1;
+    count_grants = 1;
+    new_grants = 0;
+    while (scrub_wrap_cycles.size() == 0 && now < start + longint'(FILTER_SETS * 16 + 2000)) begin
+      keep_backlogged(1, 16);
+    end
+    count_grants = 0;
+    window = int'(now - start);
+    issues = scrub_issue_cycles.size();
+    check_issue_bound("saturated", start, 16, 0, issues);
+    if (scrub_wrap_cycles.size() == 0) begin
+      fail("saturated: no pass ended");
+    end else begin
+      $display("scrub saturated E=16: pass ended %0d cycles after the start, bound %0d + %0d waits",
+               scrub_wrap_cycles[0] - start, FILTER_SETS * 16 + 64, scrub_waits_at[FILTER_SETS-1]);
+      if (scrub_wrap_cycles[0] - start >
+          longint'(FILTER_SETS * 16 + 64 + scrub_waits_at[FILTER_SETS-1])) begin
+        fail("saturated: the pass took too long");
+      end
+    end
+    $display("scrub saturated: %0d scrubs, %0d forced ahead of new requests, %0d in free slots",
+             issues, scrub_forced_ahead, scrub_free_slots);
+    $display("scrub saturated: %0d new grants in %0d cycles, %0d skip and %0d hold waits", new_grants,
+             window, scrub_skip_waits, scrub_hold_waits);
+    if (scrub_forced_ahead * 2 < issues) fail("saturated: most scrubs were not forced ahead");
+    if (issues > (window + 15) / 16 + 2) fail("saturated: scrubs took more than their share of slots");
+    if (scrub_lost != 0) fail($sformatf("saturated: %0d raises lost", scrub_lost));
+    scrub_enable = 1'b0;
+    stop_backlog();
+    walk_enable = 1;
+    drain_and_check("scrub saturated", 20000);
+  endtask
+
+  // Random traffic with every other source of an empty or taken slot, at the
+  // shortest interval.
+  task automatic test_scrub_random();
+    longint unsigned start;
+    start_test("scrubs in random traffic with holds, skips, replays and parking");
+    hold_pct = 10;
+    park_pct = 5;
+    skip_pct = 50;
+    gift_pct = 30;
+    victim_pct = 5;
+    victim_lines = 48;
+    scrub_clear_log();
+    scrub_write_interval(16);
+    start = now;
+    scrub_enable = 1'b1;
+    random_traffic(6000, 24, 24, 1);
+    check_issue_bound("random", start, 16, 0, scrub_issue_cycles.size());
+    $display("scrub random: %0d scrubs, %0d forced ahead, %0d free, waits: %0d hold %0d skip %0d replay",
+             scrub_issue_cycles.size(), scrub_forced_ahead, scrub_free_slots, scrub_hold_waits,
+             scrub_skip_waits, scrub_replay_waits);
+    if (scrub_forced_ahead == 0 || scrub_free_slots == 0) fail("random: a scrub slot rule unused");
+    scrub_enable = 1'b0;
+    drain_and_check("scrub random", 20000);
+    if (scrub_commits != scrub_issue_cycles.size()) begin
+      fail($sformatf("random: %0d scrubs issued, %0d passed F4", scrub_issue_cycles.size(),
+                     scrub_commits));
+    end
+  endtask
+
+  // Replays queue behind a hold while scrubs become forced. Every replay is
+  // granted before the scrub.
+  task automatic test_scrub_behind_replays();
+    int replays_before;
+    start_test("forced scrubs behind replays");
+    skip_pct = 0;
+    life_min = 200;
+    life_max = 200;
+    for (int k = 0; k < 4; k++) add_agent_job(k, LINE_W'(300 + k), REQ_READ_UNIQUE);
+    repeat (30) @(negedge clk);
+    for (int k = 4; k < ((AGENTS < 12) ? AGENTS : 12); k++) begin
+      add_agent_job(k, LINE_W'(300 + (k % 4)), REQ_READ_UNIQUE);
+    end
+    repeat (REQUESTERS + 40) @(negedge clk);
+    hold_force = 1;
+    scrub_clear_log();
+    scrub_write_interval(16);
+    scrub_enable = 1'b1;
+    for (int k = 0; k < AGENTS; k++) add_agent_job(k, random_line(0), REQ_READ_SHARED);
+    life_min = 2;
+    life_max = 2;
+    for (int h = 0; h < TRACKERS; h++) begin
+      if (tstate[h] == T_BUSY) tdone[h] = now;
+    end
+    wait_until_replays(4);
+    repeat (40) @(negedge clk);
+    if (!scrub_owed || !scrub_forced) fail("no forced scrub behind the hold");
+    if (scrub_issue_cycles.size() != 0) fail("scrub issued during the hold");
+    replays_before = replay_grants;
+    hold_force = 0;
+    while (scrub_issue_cycles.size() == 0 && replay_grants - replays_before < 100) @(negedge clk);
+    if (replay_grants - replays_before < 4) begin
+      fail($sformatf("a forced scrub issued after only %0d of 4 replays",
+                     replay_grants - replays_before));
+    end
+    if (scrub_replay_waits == 0) fail("the forced scrub never waited behind a replay");
+    wait_scrub_issues(2, 100);
+    scrub_enable = 1'b0;
+    drain_and_check("scrub behind replays", 20000);
+  endtask
+
+  // A skip request in a cycle with a forced scrub owed leaves the slot empty.
+  task automatic test_scrub_skip();
+    int skipped = 0;
+    start_test("forced scrubs and skipped grants");
+    skip_pct = 100;
+    hold_force = 1;
+    keep_backlogged(100, 8);
+    hold_force = 0;
+    scrub_clear_log();
+    scrub_write_interval(16);
+    scrub_enable = 1'b1;
+    keep_backlogged(3000, 8);
+    if (scrub_skip_waits == 0) fail("no forced scrub met a skipped grant");
+    $display("scrub skip: %0d scrubs, %0d forced scrub cycles skipped", scrub_issue_cycles.size(),
+             scrub_skip_waits);
+    scrub_enable = 1'b0;
+    stop_backlog();
+    drain_and_check("scrub skip", 20000);
+  endtask
+
+  // INTERVAL lowered and raised in mid-count on an idle slice, and owed
+  // scrubs kept across a write.
+  task automatic test_scrub_interval_change();
+    longint unsigned write_at;
+    int first;
+    start_test("scrub interval changed in mid-count");
+    skip_pct = 0;
+    scrub_clear_log();
+    scrub_write_interval(1000);
+    scrub_enable = 1'b1;
+    repeat (400) @(negedge clk);
+    write_at = now;
+    scrub_write_interval(16);
+    wait_scrub_issues(3, 100);
+    if (scrub_issue_cycles.size() >= 3 && (scrub_issue_cycles[0] != write_at + 16 ||
+        scrub_issue_cycles[2] != write_at + 48)) begin
+      fail($sformatf("lowered: scrubs at %0d and %0d after the write, expected 16 and 48",
+                     scrub_issue_cycles[0] - write_at, scrub_issue_cycles[2] - write_at));
+    end
+
+    // raised just after a scrub
+    first = scrub_issue_cycles.size();
+    while (scrub_issue_cycles.size() == first) @(negedge clk);
+    write_at = now;
+    scrub_write_interval(1000);
+    wait_scrub_issues(first + 2, 2100);
+    if (scrub_issue_cycles.size() >= first + 2 && scrub_issue_cycles[first+1] != write_at + 1000)
+    begin
+      fail($sformatf("raised: next scrub %0d cycles after the write, expected 1000",
+                     scrub_issue_cycles[first+1] - write_at));
+    end
+
+    // owed scrubs stay owed across a write
+    scrub_write_interval(16);
+    hold_force = 1;
+    repeat (40) @(negedge clk);
+    if (scrub_raised.size() != 2) fail("two scrubs not owed behind the hold");
+    first = scrub_issue_cycles.size();
+    scrub_write_interval(2000);
+    repeat (4) @(negedge clk);
+    if (!scrub_owed || !scrub_forced || scrub_raised.size() != 2) fail("owed scrubs lost at a write");
+    if (scrub_hold_waits == 0) fail("the forced scrubs did not wait behind the hold");
+    hold_force = 0;
+    wait_scrub_issues(first + 2, 10);
+    scrub_enable = 1'b0;
+    drain_and_check("scrub interval change", 20000);
+  endtask
+
+  // A disable drops the owed scrub and keeps the pointer, and the next enable
+  // scrubs the set that was owed, E cycles later.
+  task automatic test_scrub_disable();
+    int owed_set;
+    int passes;
+    int issued;
+    longint unsigned enable_at;
+    start_test("scrubber disabled with a scrub owed");
+    skip_pct = 0;
+    scrub_clear_log();
+    scrub_write_interval(100);
+    scrub_enable = 1'b1;
+    keep_backlogged(450, 8);
+    hold_force = 1;
+    while (!scrub_owed) keep_backlogged(1, 8);
+    keep_backlogged(2, 8);
+    if (!scrub_owed || scrub_forced) fail("no scrub owed and waiting behind the hold");
+    owed_set = scrub_set;
+    passes = scrub_passes;
+    issued = scrub_issue_cycles.size();
+    scrub_enable = 1'b0;
+    @(negedge clk);
+    if (scrub_owed || scrub_raised.size() != 0) fail("owed scrub kept after the disable");
+    hold_force = 0;
+    keep_backlogged(300, 8);
+    if (scrub_issue_cycles.size() != issued) fail("scrub issued while disabled");
+    if (int'(scrub_set) != owed_set || int'(scrub_passes) != passes) begin
+      fail("pointer or pass count changed while disabled");
+    end
+    stop_backlog();
+    repeat (200) @(negedge clk);
+    enable_at = now;
+    scrub_enable = 1'b1;
+    wait_scrub_issues(issued + 1, 200);
+    if (scrub_issue_cycles.size() > issued && scrub_issue_cycles[issued] != enable_at + 100) begin
+      fail($sformatf("first scrub %0d cycles after the enable, expected 100",
+                     scrub_issue_cycles[issued] - enable_at));
+    end
+    if (int'(scrub_set) != (owed_set + 1) % FILTER_SETS) fail("the owed set was skipped");
+    scrub_enable = 1'b0;
+    drain_and_check("scrub disable", 20000);
+  endtask
+
   // MAIN
   initial begin
     sweep_done = 1'b0;
+    scrub_enable = 1'b0;
+    scrub_interval = SCRUB_INTERVAL_RESET;
+    scrub_interval_write = 1'b0;
     default_registers();
     for (int a = 0; a < AGENTS; a++) next_txn[a] = 0;
     for (int i = 0; i < IO_PORTS; i++) io_txn[i] = 0;
@@ -2316,6 +2847,13 @@ module tb_rb_req_side;
     test_hold_from_reset();
     test_link_at_move();
     test_moves_ahead();
+    test_scrub_idle_and_reset();
+    test_scrub_saturated();
+    test_scrub_random();
+    test_scrub_behind_replays();
+    test_scrub_skip();
+    test_scrub_interval_change();
+    test_scrub_disable();
 
     if (source_rr_checks == 0) fail("no cycle had two request sources to arbitrate");
     if (demand_grant_checks == 0 || demand_clears == 0) fail("demand flags were not exercised");
