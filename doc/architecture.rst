@@ -378,8 +378,9 @@ and no I/O READY until it is set.
 Scrubs
 ^^^^^^
 
-The scrubber (``rb_scrubber``) sits beside the arbiter and reads the filter
-through the pipeline. It keeps these registers:
+The scrubber (``rb_filter_scrub``) sits beside the arbiter and reads the
+filter through the pipeline. It runs while ``ENABLE`` is set and
+``sweep_done`` is set. It keeps these registers:
 
 .. list-table::
    :header-rows: 1
@@ -388,24 +389,33 @@ through the pipeline. It keeps these registers:
    * - State
      - Use
    * - down-counter
-     - Loaded with E, the interval from the register or 16 when that is
-       smaller. Counts every cycle while the scrubber is enabled and
-       ``sweep_done`` is set, raises one owed scrub when it expires and
-       reloads. An ``INTERVAL`` write reloads it, and it holds while
-       disabled.
+     - Cycles left to the next raise. E is the interval from the register,
+       or 16 when that is smaller. While the scrubber does not run, the
+       counter is kept loaded with E, so it holds while disabled and the
+       first raise comes E cycles after a start. While it runs, it counts
+       down every cycle, raises one owed scrub when it reaches 1 and reloads
+       with E. A write of ``INTERVAL`` while it runs loads E - 1, because
+       the cycle of the write counts, as the first cycle of a start does. A
+       raise due in the cycle of the write is dropped.
    * - owed count
-     - 0 to 2. A raise at 2 is lost, and a disable clears it.
+     - 0 to 2. A raise at 2 is lost, unless the oldest scrub issues in that
+       cycle, and a disable clears it.
    * - raise ages
-     - One per owed scrub, counting up to 64 and stopping there. When the
-       oldest issues, the second age moves into its place.
+     - One per owed scrub, 0 in the cycle the raise is seen, counting up to
+       64 and stopping there. When the oldest issues, the second age moves
+       into its place.
    * - set pointer
      - ``SET_W`` bits, advanced by one at each issue and wrapping to 0.
    * - pass count
-     - 32 bits, stepped when the pointer wraps.
+     - 32 bits, stepped when the pointer wraps. A second register holds the
+       count plus one, so the late grant only selects between flops.
 
-It gives the arbiter ``scrub_owed`` and ``scrub_forced`` from registers, the
-second set when two are owed or the oldest age has reached 64. The arbiter
-grants by the rule under Arbiter and answers with ``scrub_issue``.
+It gives the arbiter ``scrub_owed`` and ``scrub_forced`` from flops, the
+second set when two are owed or the oldest age has reached 64. Both are
+gated by ``ENABLE``, so no scrub issues in the cycle a disable takes effect.
+The arbiter grants by the rule under Arbiter and answers with
+``scrub_issue``. With nothing else to issue, a scrub therefore issues in the
+cycle its raise is seen.
 
 A scrub travels as a pipe tag of a fifth kind, ``PK_SCRUB``, so
 ``rb_pipe_kind_e`` grows to three bits. The tag carries the set in the set
@@ -1746,12 +1756,13 @@ the filter's own ports (see Request side and filter). The filter takes
      - Meaning
    * - ``scrub_enable``, ``scrub_interval``, ``scrub_interval_write``
      - From the registers. The enable, the ``INTERVAL`` field, and a
-       one-cycle pulse when ``INTERVAL`` is written.
+       one-cycle pulse in the cycle an ``INTERVAL`` write takes effect,
+       together with the new value.
    * - ``scrub_set``, ``scrub_passes``
      - To the registers, read-only values.
    * - ``scrub_owed``, ``scrub_forced``
-     - To the arbiter, registered. A scrub is owed, and the oldest is
-       forced ahead of new requests.
+     - To the arbiter, from flops gated by the enable. A scrub is owed, and
+       the oldest is forced ahead of new requests.
    * - ``scrub_issue``
      - From the arbiter, the scrub is granted at A0 this cycle. Its set is
        ``scrub_set``.

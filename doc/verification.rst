@@ -51,7 +51,13 @@ the listed modules from random two-state values.
        from a snoop-engine model at random, each of which must cost exactly
        one grant. The hold is asserted in reset, as the filter's is, and
        once it lasts from reset until requests have queued, so that the
-       first cycle without a hold must grant.
+       first cycle without a hold must grant. The scrubber runs beside the
+       arbiter against a model of its owed scrubs, pointer and passes, and
+       the scrub grant is checked in every cycle: passes idle at an
+       ``INTERVAL`` of 0 and 100 and under a saturated stream at 16 against
+       ``FILTER_SETS`` × E + 64, a reset in mid-pass, random traffic,
+       forced scrubs behind replays, skipped grants and a hold, ``INTERVAL``
+       lowered and raised in mid-count, and a disable with a scrub owed.
    * - ``filter``
      - Filter pipeline against a row model: sweep and first access, random
        decisions, same-set hazards, single and double ECC errors, a full write
@@ -69,7 +75,11 @@ the listed modules from random two-state values.
        interrupt latency and W1C, simultaneous errors, clear races, ECC
        injection, counters under traffic and at wrap, reset under traffic,
        ``STASH_CROSS``, the stash counters against a model under random
-       events and at wrap, two drops in one cycle, and code 11.
+       events and at wrap, two drops in one cycle, and code 11. The scrubber
+       registers: reset values, ``INTERVAL`` below 16 read back as written,
+       the interval write strobe, the read-only ``SCRUB_SET`` and
+       ``SCRUB_PASSES``, a scrub's error with ``INFO`` bit 24, and writes in
+       the first cycle after reset.
    * - ``tracker``
      - Tracker array with a decision model: random transactions,
        write-then-read, handoff chains, the drain race, parking, BI handover,
