@@ -5,8 +5,8 @@
 module rb_arbiter
   import rb_pkg::*;
 #(
-    localparam int WEIGHT_W = 8,
-    localparam int REQ_W = $bits(rb_req_t)
+    localparam int WEIGHT_W  = 8,
+    localparam int PAYLOAD_W = $bits(rb_req_t)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -268,8 +268,8 @@ module rb_arbiter
   assign payload_raddr_o = a1_tag_q.entry;
   assign a1_valid_o = a1_valid_q;
   assign a1_tag_o = a1_tag_q;
-  assign f1_req_o = ({REQ_W{f1_retry_q}} & f1_retry_req_q)
-      | ({REQ_W{f1_payload_q}} & payload_rdata_i);
+  assign f1_req_o = ({PAYLOAD_W{f1_retry_q}} & f1_retry_req_q)
+      | ({PAYLOAD_W{f1_payload_q}} & payload_rdata_i);
 
   // CHECKS
   `RB_ASSERT_IMPL(ReplayBeforeNew, replay_valid_i && !hold_i && !skip_q,
