@@ -1100,6 +1100,13 @@ the skipped grant and the side-job wait count (``m084`` to ``m090``) were
 drawn this way, from the arbiter for ``req_side`` and from the snoop engine
 for ``snoop_engine``.
 
+The rows on the filter scrubber (``m091`` to ``m100``) were drawn the same
+way. The scrubber file was drawn whole for ``req_side``, and the lines that
+name a scrub were drawn from the arbiter for ``req_side``, from the filter
+for ``filter``, from the park queue for ``tracker`` and from the registers
+for ``regs``. We ran each of the ten rows alone against its unit test, not
+in a full ``make mutants`` run, and all ten were killed.
+
 A row that survives and that no legal stimulus can catch goes into
 ``dv/mutants/waived.tsv`` with its reason. ``make mutants`` counts such a
 row as waived rather than failed, and fails if the list holds more than two
