@@ -13,7 +13,7 @@ describes, with the first later feature, stashing into a named agent's
 cache: StashOnceShared and StashOnceUnique from the agents, write stashes
 from I/O bursts, the offer to the target, the drop rules, the decline
 replay, the cross-partition bit and the stash counters. The release runs
-below were all made on one commit of the RTL: every unit routes clean at
+below were all made on one commit of the RTL (a43b722): every unit routes clean at
 both corners with its routed netlist proved equal to the RTL, synthesis
 meets the clock by its estimate on the full-size slice and on every unit,
 the synthesized reduced slice passes its gate-level test and reset, and
@@ -128,8 +128,29 @@ The builds with 32 trackers have 4 BI entries instead of 16. Layout
 Each figure comes from the make target named beside it, at the default build
 and seed 1. The target tests run with a one-way mesh latency of 4 cycles and
 an agent turnaround of 1 cycle, as the specification sets out. Every
-figure was measured on the release RTL, and the runs of this section all
-used one commit. Only documents changed after them.
+figure was measured on the release RTL (commit a43b722) unless its row or
+table names another commit.
+
+After the release, the filter, the ingress and the request buffer were
+restructured without a change of function: their types and widths are
+declared once, their checks sit in the modules that hold the state, and
+three check-only ports are gone. We repeated `make pnr` on the release RTL,
+which gave the layout table below figure for figure, and `make pnr-equiv`
+then proved the RTL of commit 4dab307 equal to all 13 of those routed
+netlists. The layout and gate-level figures therefore hold for 4dab307 too.
+`make synth-units` of the changed units on 4dab307 gave these figures
+(default build, slow corner, 1.876 ns):
+
+| Unit | Cells | Estimate (ps) | Netlist wns (ps, informative) |
+| --- | ---: | ---: | ---: |
+| `rb_filter` | 171,501 | 16.2 | -41.7 |
+| `rb_filter_commit` | 17,672 | 26.5 | 162.3 |
+| `rb_filter_decide` | 3,974 | 0.1 | 75.5 |
+| `rb_ingress` | 12,683 | 3.8 | 21.2 |
+| `rb_ingress_charges` | 2,194 | 133.3 | 58.0 |
+| `rb_req_buffer` | 131,134 | 19.1 | 45.0 |
+| `rb_req_lists` | 26,483 | 40.2 | -32.8 |
+| `rb_regs` | 9,013 | 160.0 | 141.5 |
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
