@@ -226,6 +226,11 @@ Limits
   6; a run by hand with 6 and 6 found no error in 568 s. At its
   size the model is not expected to reach a way-wait tracker woken by a
   free, which only ``way_wait_wake`` checks.
+* The pipeline model's scrubs read one set, one at a time, only where they
+  can meet the error or an operation of their set, and never while a
+  tracker is parked or a BI entry is in use. Its one error is correctable
+  and sits in the RAM from reset. With scrubs it took 504 s on three
+  threads (223 s without) and was not timed on all threads.
 * The reference model of the top-level testbench applies a stash's
   decision when it first sees the StashDone, snoop or offer of the stash,
   so it reads its copies of the partition maps and ``STASH_CROSS`` a few

@@ -320,6 +320,19 @@ tracker of its set, oldest first, and a way-wait park that commits within
 BI-wait tracker wakes when a BI entry and a free tracker are both there, and
 gives back what its replay does not use.
 
+Scrubs run beside the requests, because a scrub is one more operation that
+reads and writes rows under the same forwarding rules. A scrub takes an A0
+slot that no replay takes, either a free one or in place of a new request,
+and carries its set instead of a line. It reads the RAM row and the
+write-queue row at F1 and takes the F5 commit of its set at every stage, as
+a request does, but it has no line, owner, pin or tracker and decides
+nothing at F4. The RAM row of set 1 may start with a correctable error,
+which the next RAM write of the row removes. An operation logs the error
+when it decides on its own RAM read of it, with no write-queue row or later
+commit in its place. An operation that logs always writes its row, and a
+scrub writes its row only then. A commit that writes no row is not taken by
+the stages behind it.
+
 Sizes
 ^^^^^
 
@@ -360,6 +373,12 @@ Sizes
    * - ``COMMIT_WINDOW``
      - 3 cycles
      - 6 in the RTL
+   * - Scrubs
+     - set 1, one in flight
+     - no pointer, interval or owed count
+   * - Errors
+     - one, correctable
+     - in the RAM row of set 1 at reset, or none
 
 Abstractions
 ^^^^^^^^^^^^
@@ -388,6 +407,21 @@ Abstractions
 * A gift goes only to a parked tracker whose retry is not in flight, so a
   receiver never starts without the handed way. The RTL case in which a
   receiver starts elsewhere and releases the giver is not modeled.
+* A scrub may take any slot that no replay takes, so the scrubber's issue
+  rules are left out. Scrubs read set 1 only, at most one is in flight, and
+  one issues only while the error is in the RAM or an operation of set 1 is
+  in the pipeline or an arrival queue. Anywhere else a scrub reads the
+  committed row, writes nothing and is no different from an idle slot. In
+  the slice two scrubs in flight always read different sets.
+* No scrub issues while a tracker is parked or a BI entry is in use. Only
+  set 0 can fill and take victims, so these states add nothing to what a
+  scrub of set 1 meets. At this size the model does not reach a scrub held
+  by a full write queue, which ``scrub_stage_hazards`` checks.
+* While the error is in the RAM only requests of set 1 arrive. Once it has
+  left the RAM and no operation carries it, the log count is cleared, so
+  that the state joins those of a run without the error. Uncorrectable
+  errors, the wake-up from a way that a scrub frees and the fields of the
+  log are not modeled.
 
 Checks
 ^^^^^^
@@ -415,6 +449,10 @@ Idle fields are undefined. The checks are the following.
 * A replayed head is the head of its owner's list, a link finds the owner it
   decided on, and a request that takes a new way passes no parked tracker of
   its set.
+* A scrub decides on the committed row and writes back that row unchanged.
+  The error is logged at most once, and once a scrub that read it from the
+  RAM has committed, the RAM row holds no error or the write queue holds a
+  row of its set.
 * Progress is checked by draining. From any state with an empty pipeline
   the model may stop arrivals and finish the lowest running transaction
   every cycle. The drain must reach a slice with no tracker, BI entry or
@@ -470,6 +508,59 @@ threads.
      - over 820,000
      - stopped after 7 min
      - no error up to there
+
+Scrubs and the correctable error are part of the default run since the
+scrubber was specified. Its 5,658,202 states took 504 s on three threads
+(``MODEL_THREADS=3``) at a load average of about 6, against 223 s for the
+4,000,667 states of the run without them, measured just before on the same
+threads. Both are past five minutes only on three threads. We did not time
+the run on all eight threads, because the machine was shared, so the figure
+that ``make model`` is meant to meet is not measured for the run with
+scrubs. Setting ``SCRUBS`` and ``ERRORS`` to false gives back the run
+without them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 15 25
+
+   * - Run, with scrubs and the error
+     - States
+     - Time
+     - Result
+   * - Default, three threads
+     - 5,658,202
+     - 504 s
+     - no error, every cover point hit
+   * - Scrubs also while a tracker is parked or a BI entry is in use
+     - 8,946,112
+     - 1218 s
+     - no invariant failed, no scrub held by a full write queue
+   * - Scrubs of both sets, the error striking either row at any cycle
+     - over 4,460,000
+     - stopped after 9 min
+     - no error up to there, 1.1 million states queued
+   * - Planted: a scrub keeps its error when a newer row replaces its own
+     - 865
+     - 1 s
+     - error logged twice
+   * - Planted: a request keeps its error when a newer row replaces its own
+     - 743
+     - 0 s
+     - error logged twice
+   * - Planted: a scrub that logs writes nothing
+     - 707
+     - 0 s
+     - error a scrub has read stays in the RAM
+   * - Planted: a scrub takes no forwarded row
+     - 767
+     - 0 s
+     - scrub row is not the newest row
+
+The second and third runs were made under a load average of 20 to 40. The
+cover points of the scrubs are a scrub that writes a corrected row (31
+hits), a scrub that decides on a newer row while the error is in the RAM
+(20) and a request that logs the error (38). The scrub runs found no
+counterexample, so no test comes from them.
 
 The cover points of the drain are a LINK to a draining owner and a new
 tracker on the way of a draining one. A way-wait tracker woken by a free,
@@ -558,6 +649,14 @@ The model fixes the following points, which the RTL must follow.
   way is invalid.
 * A takeover uses the pinned way of its tracker, whether or not the line
   is still valid there.
+* Only the operation that decided on its own RAM read of an error logs it,
+  and it writes its row even when its decision changes nothing (a LINK or a
+  park). A scrub writes its row exactly when it logs.
+* A scrub that writes no row is not a forwarding source, and the operation
+  behind it decides on its own read. The model cannot show why, because its
+  error is there from reset: in the RTL an injection can corrupt the RAM
+  row between the two reads, and the operation behind would then correct
+  the error by its write without logging it.
 
 Cases found
 ^^^^^^^^^^^

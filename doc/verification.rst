@@ -988,7 +988,8 @@ Protocol models
 
 ``make model`` runs the three Murphi models described in the protocol models
 notes: the message protocol with three agents and one line, the filter
-pipeline cycle by cycle, and stashing with the offer to a named target. The
+pipeline cycle by cycle with scrubs and a correctable error, and stashing
+with the offer to a named target. The
 traces of the stashing model are kept as ``stash_decline_upgrade``,
 ``stash_write_slow_holder``, ``stash_unique_held_owner``,
 ``stash_write_held_owner``, ``stash_dropped_owner`` and

@@ -22,7 +22,10 @@ const
 -- COVERAGE AND RUN TIME
   DROPS: false;               -- a hit or takeover may leave the line invalid
   VICTIM_CHOICE: false;       -- try both valid victims, not only the lowest way
-  SCRUB_WRITES: false;        -- links and parks also write their row back
+  LINK_WRITES: false;         -- links and parks also write their row back
+  SCRUBS: true;               -- scrubs take slots that no replay takes, one in flight
+  ERRORS: true;               -- the RAM row of SCRUB_SET may start with an error
+  SCRUB_SET: 1;               -- the one set that scrubs read
   VERSIONS: 1;                -- 2 marks every hit rewrite in the row
   DRAIN_PATIENCE: 16;         -- draining cycles allowed without progress
 
@@ -96,15 +99,18 @@ type
     ticket: Ticket;
   end;
 
-  Source: enum { S_NEW, S_HEAD, S_PARKED };
-  Action: enum { D_LINK, D_TAKE, D_ALLOC, D_PARK };
+  Source: enum { S_NEW, S_HEAD, S_PARKED, S_SCRUB };
+  Action: enum { D_LINK, D_TAKE, D_ALLOC, D_PARK, D_SCRUB };
 
   Request: record
     valid: boolean;
     source: Source;
     entry: EntryId;
     tracker: TrackerId;       -- reserved tracker of a new request, or the parked tracker
-    line: LineId;
+    line: LineId;             -- every source but a scrub
+    set: SetId;               -- a scrub's set
+    err: boolean;             -- own RAM read found the error, no newer row since
+    covers: boolean;          -- read while the RAM row held the error
     owned: boolean;           -- line CAM view
     owner: HtId;
     row: Row;                 -- set row view
@@ -167,6 +173,9 @@ var
   stage_f5: Request;
   outstanding: array[LineId] of LiveCount;
   freed: array[SetId] of WindowCount;         -- cycles left in the wake window of a free
+  ram_err: array[SetId] of boolean;           -- the RAM row holds the error
+  logs: 0..2;                                  -- times that error was logged
+  scrubbed: array[SetId] of boolean;           -- a scrub that read the error has committed
   draining: boolean;                           -- no arrivals, every transaction ends at once
   stalled: 0..DRAIN_PATIENCE;                  -- draining cycles since the last progress
 
@@ -178,6 +187,51 @@ begin
   else
     return 1;
   endif;
+end;
+
+function OpSet(r: Request): SetId;
+begin
+  if r.source = S_SCRUB then
+    return r.set;
+  endif;
+  return SetOf(r.line);
+end;
+
+function ScrubInFlight(): boolean;
+begin
+  return (stage_a1.valid & stage_a1.source = S_SCRUB)
+       | (stage_f1.valid & stage_f1.source = S_SCRUB)
+       | (stage_f2.valid & stage_f2.source = S_SCRUB)
+       | (stage_f3.valid & stage_f3.source = S_SCRUB)
+       | (stage_f4.valid & stage_f4.source = S_SCRUB)
+       | (stage_f5.valid & stage_f5.source = S_SCRUB);
+end;
+
+-- A scrub issues only where it can meet something: the error in its RAM
+-- row, or an operation of its set in the pipeline or an arrival queue.
+-- Elsewhere it reads the committed row, writes nothing and is an idle slot.
+-- Parking and back-invalidation happen only in set 0, which has the victims,
+-- so scrubs are left out while a tracker is parked or a BI entry is in use.
+function ScrubUseful(): boolean;
+begin
+  if parked.count > 0 | (exists b: BiId do bi[b].state != B_FREE end) then
+    return false;
+  endif;
+  return ram_err[SCRUB_SET]
+       | (stage_a1.valid & OpSet(stage_a1) = SCRUB_SET)
+       | (stage_f1.valid & OpSet(stage_f1) = SCRUB_SET)
+       | (stage_f2.valid & OpSet(stage_f2) = SCRUB_SET)
+       | (stage_f3.valid & OpSet(stage_f3) = SCRUB_SET)
+       | (stage_f4.valid & OpSet(stage_f4) = SCRUB_SET)
+       | (stage_f5.valid & OpSet(stage_f5) = SCRUB_SET)
+       | (exists p: RequesterId do exists i: 0..ENTRIES-1 do
+            i < arrival[p].count & SetOf(buffer[arrival[p].item[i]].line) = SCRUB_SET
+          end end);
+end;
+
+function WqHasSet(s: SetId): boolean;
+begin
+  return exists i: 0..WQ_ROWS-1 do i < wq.count & wq.set[i] = s end;
 end;
 
 function EntryEqual(a: FilterEntry; b: FilterEntry): boolean;
@@ -521,6 +575,7 @@ begin
         kept := kept + 1;
       else
         ram[wq.set[i]] := wq.row[i];
+        ram_err[wq.set[i]] := false;
       endif;
     endif;
   end;
@@ -688,6 +743,20 @@ begin
   info.updates := 0;
   info.pin := false;
   if !r.valid then return; endif;
+
+  -- a scrub writes its row back unchanged, and only when it logged
+  if r.source = S_SCRUB then
+    s := r.set;
+    if r.covers & ram_err[s] then scrubbed[s] := true; endif;
+    if r.write_row then
+      assert RowEqual(r.new_row, golden[s]) "scrub changes a row";
+      WqWrite(s, r.new_row);
+      info.row_written := true;
+      info.set := s;
+      info.row := r.new_row;
+    endif;
+    return;
+  endif;
 
   s := SetOf(r.line);
   if r.write_row then
@@ -862,9 +931,19 @@ end;
 procedure Snoop(var r: Request; info: CommitInfo; pins: boolean);
 begin
   if !r.valid then return; endif;
+  if r.source = S_SCRUB then
+    if info.row_written then
+      if r.set = info.set then
+        r.row := info.row;
+        r.err := false;
+      endif;
+    endif;
+    return;
+  endif;
   if info.row_written then
     if SetOf(r.line) = info.set then
       r.row := info.row;
+      r.err := false;
       if pins & info.pin then r.busy[info.pin_way] := true; endif;
     endif;
   endif;
@@ -905,12 +984,12 @@ begin
   d.new_row[w].version := 0;
 end;
 
-procedure Park(var d: Request; reason: TrackerState; scrub: boolean);
+procedure Park(var d: Request; reason: TrackerState; rewrite: boolean);
 begin
   d.action := D_PARK;
   d.park_state := reason;
-  d.write_row := scrub;
-  if scrub then d.new_row := d.row; endif;
+  d.write_row := rewrite;
+  if rewrite then d.new_row := d.row; endif;
 end;
 
 procedure Miss(var d: Request; pick: WayId);
@@ -971,7 +1050,7 @@ begin
   endif;
 end;
 
-procedure Decide(r: Request; var d: Request; kind: 0..1; pick: WayId);
+procedure DecideRequest(r: Request; var d: Request; kind: 0..1; pick: WayId);
 var s: SetId;
 var o: HtId;
 var t: TrackerId;
@@ -998,7 +1077,7 @@ begin
 
   if r.source = S_NEW & r.owned then
     d.action := D_LINK;
-    d.write_row := SCRUB_WRITES & kind = 1;
+    d.write_row := LINK_WRITES & kind = 1;
     if d.write_row then d.new_row := r.row; endif;
     return;
   endif;
@@ -1067,6 +1146,42 @@ begin
   endif;
 end;
 
+-- Only the operation that decided on its own RAM read of the error logs it,
+-- and it always writes its row, which takes the error out of the RAM.
+procedure Decide(r: Request; var d: Request; kind: 0..1; pick: WayId);
+var s: SetId;
+begin
+  if r.valid & r.source = S_SCRUB then
+    d := r;
+    s := r.set;
+    assert RowEqual(r.row, golden[s]) "scrub row is not the newest row";
+    d.action := D_SCRUB;
+    d.write_row := r.err;
+    if r.err then
+      d.new_row := r.row;
+      cover "scrub writes a corrected row" true;
+    endif;
+    if r.covers & !r.err then
+      cover "scrub decides on a newer row over the error" true;
+    endif;
+  else
+    DecideRequest(r, d, kind, pick);
+  endif;
+  if r.valid & r.err then
+    logs := logs + 1;
+    if !d.write_row then
+      d.write_row := true;
+      d.new_row := r.row;
+    endif;
+    if r.source != S_SCRUB then
+      cover "request logs the error" true;
+    endif;
+  endif;
+  if r.valid then
+    undefine d.err;
+  endif;
+end;
+
 -- INGRESS
 function IsHead(r: Request; l: LineId): boolean;
 begin
@@ -1125,6 +1240,7 @@ begin
 end;
 
 -- START
+ruleset faulty: 0..1 do
 startstate "reset"
 begin
   for e: EntryId do
@@ -1162,9 +1278,16 @@ begin
   end;
   for s: SetId do
     freed[s] := 0;
+    ram_err[s] := false;
+    scrubbed[s] := false;
   end;
+  if faulty = 1 & ERRORS then
+    ram_err[SCRUB_SET] := true;
+  endif;
+  logs := 0;
   draining := false;
   stalled := 0;
+end;
 end;
 
 -- DRAIN
@@ -1227,18 +1350,23 @@ ruleset finish: 0..TRACKERS+BI_ENTRIES do
 ruleset choice: 0..1 do
 ruleset kind: 0..1 do
 ruleset pick: WayId do
+ruleset scrub: 0..1 do
 rule "cycle"
   (incoming = 0 | !buffer[(incoming - 1) / LINES].used | SharedFree())
+  & (incoming = 0 | !ram_err[SCRUB_SET] | SetOf((incoming - 1) % LINES) = SCRUB_SET)
   & (finish = 0
     | (finish <= TRACKERS & tracker[finish - 1].state = T_RUN)
     | (finish > TRACKERS & bi[finish - TRACKERS - 1].state = B_RUN))
   & (choice = 0
     | (arrival[0].count > 0 & arrival[1].count > 0 & replay.count = 0
-       & wq.count < WQ_ROWS & FreeTrackers() > HANDOVER_RESERVE))
+       & wq.count < WQ_ROWS & FreeTrackers() > HANDOVER_RESERVE & scrub = 0))
   & ((kind = 0 & pick = 0) | stage_f4.valid)
   & (pick = 0 | VICTIM_CHOICE)
-  & (kind = 0 | DROPS | SCRUB_WRITES)
-  & (!draining | (incoming = 0 & choice = 0 & kind = 0 & pick = 0 & finish = EagerFinish()))
+  & (kind = 0 | DROPS | LINK_WRITES)
+  & (scrub = 0 | (SCRUBS & replay.count = 0 & wq.count < WQ_ROWS & !ScrubInFlight()
+                  & ScrubUseful()))
+  & (!draining | (incoming = 0 & choice = 0 & kind = 0 & pick = 0 & scrub = 0
+                  & finish = EagerFinish()))
 ==>
 var hold: boolean;
 var reading: boolean;
@@ -1260,7 +1388,7 @@ begin
   ClearRequest(grant);
 
   -- F2 samples the pins of its set
-  if stage_f2.valid then
+  if stage_f2.valid & stage_f2.source != S_SCRUB then
     for w: WayId do
       stage_f2.busy[w] := WayPinned(SetOf(stage_f2.line), w);
     end;
@@ -1280,6 +1408,11 @@ begin
         grant.line := tracker[grant.tracker].line;
       endif;
       ReplayPop();
+    elsif scrub > 0 then
+      -- a free slot, or a forced scrub in place of a new request
+      grant.valid := true;
+      grant.source := S_SCRUB;
+      grant.set := SCRUB_SET;
     elsif (arrival[0].count > 0 | arrival[1].count > 0)
           & FreeTrackers() > HANDOVER_RESERVE then
       if arrival[0].count > 0 & arrival[1].count > 0 then
@@ -1306,16 +1439,25 @@ begin
   ClearRequest(view);
   if reading then
     view := stage_f1;
-    read_set := SetOf(stage_f1.line);
+    read_set := OpSet(stage_f1);
     view.row := ram[read_set];
+    view.err := ram_err[read_set];
+    if view.source = S_SCRUB then
+      view.covers := ram_err[read_set];
+    endif;
     for i := 0 to WQ_ROWS-1 do
       if i < wq.count then
-        if wq.set[i] = read_set then view.row := wq.row[i]; endif;
+        if wq.set[i] = read_set then
+          view.row := wq.row[i];
+          view.err := false;
+        endif;
       endif;
     end;
-    view.owned := LineOwned(view.line);
-    if view.owned then
-      view.owner := LineOwner(view.line);
+    if view.source != S_SCRUB then
+      view.owned := LineOwned(view.line);
+      if view.owned then
+        view.owner := LineOwner(view.line);
+      endif;
     endif;
   else
     read_set := 0;
@@ -1375,6 +1517,20 @@ begin
     endif;
   endif;
 
+  -- Once the error is out of the RAM and no operation carries it, no log
+  -- can follow, so the state joins the runs that had no error.
+  if !(exists s: SetId do ram_err[s] end) then
+    for s: SetId do scrubbed[s] := false; end;
+    if view.valid & view.source = S_SCRUB then view.covers := false; endif;
+    if stage_f2.valid & stage_f2.source = S_SCRUB then stage_f2.covers := false; endif;
+    if stage_f3.valid & stage_f3.source = S_SCRUB then stage_f3.covers := false; endif;
+    if decision.valid & decision.source = S_SCRUB then decision.covers := false; endif;
+    if !(view.valid & view.err) & !(stage_f2.valid & stage_f2.err)
+       & !(stage_f3.valid & stage_f3.err) then
+      logs := 0;
+    endif;
+  endif;
+
   -- advance
   stage_f5 := decision;
   stage_f4 := stage_f3;
@@ -1386,6 +1542,7 @@ begin
     stage_f1 := stage_a1;
     stage_a1 := grant;
   endif;
+end;
 end;
 end;
 end;
@@ -1527,3 +1684,9 @@ invariant "replayed heads are list heads"
    end)
   & ReplayedHeadValid(stage_a1) & ReplayedHeadValid(stage_f1) & ReplayedHeadValid(stage_f2)
   & ReplayedHeadValid(stage_f3) & ReplayedHeadValid(stage_f4);
+
+invariant "an error is logged at most once"
+  logs <= 1;
+
+invariant "an error a scrub has read is on its way out of the RAM"
+  forall s: SetId do (scrubbed[s] & ram_err[s]) -> WqHasSet(s) end;
