@@ -621,6 +621,7 @@ void Reference::holder_changed(int agent, uint64_t address, Moesi state) {
   RefLine& entry = line(address);
   if (state == Moesi::I) {
     entry.holders.erase(agent);
+    entry.lost &= ~bit(agent);
   } else {
     entry.holders[agent] = state;
   }
@@ -629,12 +630,14 @@ void Reference::holder_changed(int agent, uint64_t address, Moesi state) {
 
 // One writer or many readers, and every holder has its filter bit or a live transaction
 void Reference::check_holders(uint64_t address, const RefLine& entry) {
-  int writers = 0, owners = 0;
+  int writers = 0, owners = 0, coherent_holders = 0;
   for (auto& [holder, held] : entry.holders) {
+    if (entry.lost & bit(holder)) continue;
+    coherent_holders++;
     if (held == Moesi::E || held == Moesi::M) writers++;
     if (held == Moesi::O) owners++;
   }
-  if ((writers > 1) || (writers == 1 && entry.holders.size() > 1) || owners > 1) {
+  if ((writers > 1) || (writers == 1 && coherent_holders > 1) || owners > 1) {
     std::string list;
     for (auto& [holder, held] : entry.holders) list += " " + std::to_string(holder) + ":" + name(held);
     checker().error("line %010llx: more than one writer or a writer beside readers:%s", (unsigned long long)address,
@@ -644,7 +647,7 @@ void Reference::check_holders(uint64_t address, const RefLine& entry) {
   uint64_t removing = entry.stash.active ? entry.stash.removing : 0;
   for (auto& [holder, held] : entry.holders) {
     if (!(entry.filter.sharers & bit(holder)) && !live(holder, address) && !(entry.invalidating & bit(holder)) &&
-        !(removing & bit(holder)))
+        !(removing & bit(holder)) && !(entry.lost & bit(holder)))
       checker().error("line %010llx: agent %d holds %s but the home records neither its bit nor a transaction",
                       (unsigned long long)address, holder, name(held));
   }
@@ -835,9 +838,14 @@ void Reference::memory_write_response(uint64_t pa, bool error) {
 
 void Reference::entry_lost(uint64_t address) {
   RefLine& state = line(address);
-  FilterEntry before = state.filter;
+  for (auto& [holder, held] : state.holders)
+    if (state.filter.sharers & bit(holder)) state.lost |= bit(holder);
   state.filter = FilterEntry();
-  check_filter_removal(address, before, state.filter);
+}
+
+uint64_t Reference::lost_holders(uint64_t address) const {
+  auto found = lines_.find(address);
+  return found == lines_.end() ? 0 : found->second.lost;
 }
 
 std::vector<int> Reference::filter_load() const {

@@ -143,6 +143,7 @@ struct RefLine {
   LineData once_data{};         // the line as the holder answered it
   LineData io_expected{};       // what the current I/O read returns
   std::map<int, Moesi> holders; // agents' own states, cache and writeback buffer
+  uint64_t lost = 0;            // holders whose entry an uncorrectable error took, no longer snooped
   StashTxn stash;
 };
 
@@ -197,8 +198,10 @@ class Reference {
   void memory_read_data(uint64_t pa, bool error);
   void memory_write_response(uint64_t pa, bool error);
 
-  // Filter entries lost to an uncorrectable ECC error
+  // A filter entry lost to an uncorrectable ECC error. Its holders keep their copies, which the home no longer
+  // snoops, so they are left out of the invariants until they drop them
   void entry_lost(uint64_t line);
+  uint64_t lost_holders(uint64_t address) const;
   // Valid filter entries per set
   std::vector<int> filter_load() const;
   bool known(uint64_t line) const { return lines_.count(line) > 0; }
