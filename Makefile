@@ -52,6 +52,8 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   stash_handoff_free_way@ways8 stash_double_compack \
   stash_bad_target stash_io_partial_dirty stash_reset stash_counters io_stash_stream \
   snoop_storm snoop_storm@ways8 \
+  scrub_single_bit scrub_double_bit scrub_adjacent_read scrub_way_wait filter_hit_scrub scrub_pass_time@ways16 \
+  scrub_interval_change scrub_disable scrub_reset \
   $(addprefix layout@,$(BUILDS))
 
 TEST_BUILD   ?= default

@@ -13,6 +13,7 @@
 #include "io_cases.h"
 #include "model_cases.h"
 #include "options.h"
+#include "scrub_cases.h"
 #include "stash_cases.h"
 #include "storm_cases.h"
 #include "testbench.h"
@@ -2076,6 +2077,15 @@ const Test tests[] = {
     {"stash_counters", stash_counters, false},
     {"io_stash_stream", io_stash_stream, false},
     {"snoop_storm", snoop_storm, false},
+    {"scrub_single_bit", scrub_single_bit, false},
+    {"scrub_double_bit", scrub_double_bit, false},
+    {"scrub_adjacent_read", scrub_adjacent_read, false},
+    {"scrub_way_wait", scrub_way_wait, false},
+    {"filter_hit_scrub", filter_hit_scrub, false},
+    {"scrub_pass_time", scrub_pass_time, false},
+    {"scrub_interval_change", scrub_interval_change, false},
+    {"scrub_disable", scrub_disable, false},
+    {"scrub_reset", scrub_reset, false},
 };
 
 }  // namespace
