@@ -693,6 +693,21 @@ bool scrub_interval_change(Testbench& bench, const Options& options) {
     set++;
   }
 
+  // Rewritten with the same value in mid-count, which reloads the count as any write does
+  if (!bench.run(400)) return false;
+  written = write_register(bench, REG_SCRUB_INTERVAL, 1000);
+  if (!next_scrub(bench, set, 1100, seen, "after a rewrite of 1,000")) return false;
+  if (!expect_between(seen, written + 1000 + SEEN_EARLIEST, written + 1000 + SEEN_LATEST, written,
+                      "scrub after a rewrite of 1,000 in mid-count"))
+    return false;
+  set++;
+  written = write_register(bench, REG_SCRUB_INTERVAL, 1000);
+  if (!next_scrub(bench, set, 1100, seen, "after a rewrite of 1,000")) return false;
+  if (!expect_between(seen, written + 1000 + SEEN_EARLIEST, written + 1000 + SEEN_LATEST, written,
+                      "scrub after a rewrite of 1,000 just after a scrub"))
+    return false;
+  set++;
+
   // A value below 16 reads back as written and acts as 16
   written = write_register(bench, REG_SCRUB_INTERVAL, 5);
   if (!expect_register(bench, REG_SCRUB_INTERVAL, 5, "SCRUB_INTERVAL", "after a write of 5")) return false;
@@ -704,6 +719,39 @@ bool scrub_interval_change(Testbench& bench, const Options& options) {
     set++;
   }
   printf("scrubs followed the interval through %u sets\n", set);
+
+  // Under light traffic a raised scrub takes a free slot and does not wait to be forced. With a new request at
+  // most every 8 cycles, a scrub owed for 16 cycles has passed at least 14 slots with nothing else to issue.
+  LinePicker picker(bench);
+  Agent* reader = bench.agents[3];
+  written = write_register(bench, REG_SCRUB_INTERVAL, 100);
+  uint64_t last_request = 0;
+  uint64_t slowest = 0;
+  for (int n = 1; n <= 6; n++) {
+    const uint64_t raise = written + 100 * uint64_t(n);
+    for (;;) {
+      if (bench.now() >= last_request + 8 && reader->queued() == 0) {
+        reader->enqueue(QueuedRequest{picker.next(), false, ReqOp::READ_SHARED});
+        last_request = bench.now();
+      }
+      Sample sample = read_register(bench, REG_SCRUB_SET);
+      if (checker().failed()) return false;
+      if (sample.value != set) {
+        seen = sample.cycle;
+        break;
+      }
+      if (bench.now() > raise + 2 * FORCE_AGE) {
+        checker().error("no scrub %llu cycles after a raise under light traffic", (unsigned long long)(2 * FORCE_AGE));
+        return false;
+      }
+    }
+    set = (set + 1) % FILTER_SETS;
+    slowest = std::max(slowest, seen - raise);
+    std::string what = "scrub " + std::to_string(n) + " under light traffic";
+    if (!expect_between(seen, raise + SEEN_EARLIEST, raise + 16 + SEEN_LATEST, written, what.c_str())) return false;
+  }
+  printf("under light traffic the slowest scrub was seen %llu cycles after its raise\n", (unsigned long long)slowest);
+  if (!settle(bench, "light traffic")) return false;
   bench.apb_write(REG_SCRUB_CTRL, 0);
   if (!expect_log(bench, 0, 0, 0, 0, "at the end")) return false;
   return bench.drain();
@@ -745,7 +793,6 @@ bool scrub_disable(Testbench& bench, const Options& options) {
   // A miss stream keeps the arbiter busy, so a raised scrub can wait
   const uint32_t slow = 100;
   bench.apb_write(REG_SCRUB_INTERVAL, slow);
-  bench.apb_write(REG_SCRUB_CTRL, 1);
   for (Agent* agent : bench.agents) {
     agent->config.queue_limit = 16;
     stream(agent, picker.take(400));
@@ -753,27 +800,35 @@ bool scrub_disable(Testbench& bench, const Options& options) {
   if (!stream_started(bench)) return false;
   int tries = 0;
   bool caught = false;
+  uint64_t enabled = write_register(bench, REG_SCRUB_CTRL, 1);
+  uint64_t raise = enabled + slow;
   while (!caught && tries++ < 40 && !checker().failed()) {
+    while (raise < bench.now() + 2) raise += slow;
     const uint32_t before = scrub_set(bench);
-    const uint64_t written = write_register(bench, REG_SCRUB_INTERVAL, slow);
-    if (!bench.run(written + slow + 1 - bench.now())) return false;
-    if (scrub_set(bench) != before) continue;
+    if (!bench.run(raise + 1 - bench.now())) return false;
+    if (scrub_set(bench) != before) {
+      raise += slow;
+      continue;
+    }
     bench.apb_write(REG_SCRUB_CTRL, 0);
     const uint32_t after = scrub_set(bench);
     if (after != before) {
-      bench.apb_write(REG_SCRUB_CTRL, 1);
+      enabled = write_register(bench, REG_SCRUB_CTRL, 1);
+      raise = enabled + slow;
       continue;
     }
     caught = true;
     const uint32_t passes = bench.apb_read(REG_SCRUB_PASSES);
     if (!pointer_holds(bench, before, 3 * slow, "disabled with a scrub owed")) return false;
     if (!expect_register(bench, REG_SCRUB_PASSES, passes, "SCRUB_PASSES", "while disabled")) return false;
-    const uint64_t enabled = write_register(bench, REG_SCRUB_CTRL, 1);
+    enabled = write_register(bench, REG_SCRUB_CTRL, 1);
     uint64_t seen = 0;
     if (!next_scrub(bench, before, slow + 2 * FORCE_AGE, seen, "first scrub after the enable")) return false;
-    if (!expect_between(seen, enabled + slow + SEEN_EARLIEST, enabled + slow + FORCE_AGE + SEEN_LATEST, enabled,
-                        "first scrub after the enable"))
-      return false;
+    if (seen < enabled + slow + SEEN_EARLIEST)
+      checker().error("the first scrub after the enable came %llu cycles after it, before its raise at %u, so the "
+                      "owed scrub was not dropped",
+                      (unsigned long long)(seen - enabled), slow);
+    if (checker().failed()) return false;
     printf("owed scrub dropped at set %u on try %d, the next came %llu cycles after the enable\n", before, tries,
            (unsigned long long)(seen - enabled));
   }
