@@ -491,13 +491,14 @@ bool scrub_adjacent_read(Testbench& bench, const Options& options) {
   return bench.drain();
 }
 
-// A double-bit error in a set whose every way has a live transaction (CompAck held) and a miss parked on it. The
+// A double-bit error in a set whose every way has a live transaction (CompAck held) and two misses parked on it. The
 // scrub invalidates the way, whose transaction keeps it until it finishes. In the first round that transaction is
-// released first and the miss takes its way, in the second it is released last and the miss takes a victim.
+// released first and the older miss takes its way, in the second it is released last and the older miss takes a
+// victim.
 bool scrub_way_wait(Testbench& bench, const Options& options) {
   (void)options;
-  if (AGENTS < FILTER_WAYS + 1) {
-    checker().error("scrub_way_wait needs %d agents, the build has %d", FILTER_WAYS + 1, AGENTS);
+  if (AGENTS < FILTER_WAYS + 2) {
+    checker().error("scrub_way_wait needs %d agents, the build has %d", FILTER_WAYS + 2, AGENTS);
     return false;
   }
   if (!idle_start(bench)) return false;
@@ -523,26 +524,25 @@ bool scrub_way_wait(Testbench& bench, const Options& options) {
       lines.push_back(picker.in_set(set));
       bench.agents[i]->hold_acks = true;
     }
-    for (int i = 0; i + 1 < FILTER_WAYS; i++)
+    for (int i = 0; i < FILTER_WAYS; i++)
       if (!read_line(bench, bench.agents[i], lines[i], "filling the set")) return false;
 
-    // The last fill carries the error. The miss follows it by one cycle, so it decides on the forwarded row and
-    // parks without reading the corrupted one.
-    Agent* last = bench.agents[FILTER_WAYS - 1];
+    // A miss parks on the full set. A second one parks behind it, and its row write is the last one to the set, so
+    // it carries the error and no request reads the set after it.
     Agent* parked = bench.agents[FILTER_WAYS];
-    const uint64_t miss = picker.in_set(set);
+    Agent* second = bench.agents[FILTER_WAYS + 1];
+    const uint64_t miss = picker.in_set(set), second_miss = picker.in_set(set);
+    parked->enqueue(QueuedRequest{miss, false, ReqOp::READ_SHARED});
+    if (!bench.run(100)) return false;
     const uint32_t word = inject_word(true, way, 9, set);
     bench.apb_write(REG_ECC_INJECT, word | INJECT_ARM);
-    last->enqueue(QueuedRequest{lines.back(), false, ReqOp::READ_SHARED});
-    if (!bench.run(1)) return false;
-    parked->enqueue(QueuedRequest{miss, false, ReqOp::READ_SHARED});
-    if (!bench.run_until([&] { return last->queued() == 0 && last->outstanding() == 0; }, 3000, "last fill"))
-      return false;
-    if (!expect_register(bench, REG_ECC_INJECT, word, "ECC_INJECT", "after the last fill")) return false;
-    if (!expect_log(bench, 0, 0, 0, 0, "with the miss parked")) return false;
-    if (!bench.run(300)) return false;
-    if (parked->outstanding() == 0) {
-      checker().error("round %d: the miss completed while every way of its set had a live transaction", round);
+    second->enqueue(QueuedRequest{second_miss, false, ReqOp::READ_SHARED});
+    if (!bench.run(100)) return false;
+    if (!expect_register(bench, REG_ECC_INJECT, word, "ECC_INJECT", "after the second miss parked")) return false;
+    if (!expect_log(bench, 0, 0, 0, 0, "with the misses parked")) return false;
+    if (!bench.run(200)) return false;
+    if (parked->outstanding() == 0 || second->outstanding() == 0) {
+      checker().error("round %d: a miss completed while every way of its set had a live transaction", round);
       return false;
     }
 
@@ -556,9 +556,9 @@ bool scrub_way_wait(Testbench& bench, const Options& options) {
     if (!expect_log(bench, 1u << ERR_ECC_FATAL, 1, info, info, "after the scrub")) return false;
     bench.reference().entry_lost(lines[way]);
 
-    // The invalidated way still has its transaction, so the miss stays parked
+    // The invalidated way still has its transaction, so the misses stay parked
     if (!bench.run(300)) return false;
-    if (parked->outstanding() == 0) {
+    if (parked->outstanding() == 0 || second->outstanding() == 0) {
       checker().error("round %d: the miss took the invalidated way while its transaction was live", round);
       return false;
     }
