@@ -516,12 +516,14 @@ also checks that ``ERR_COUNT`` counts exactly the errors the case expects.
        enabled with ``INTERVAL`` 16 and runs two full passes. The first pass
        logs ``ERR_ECC_CORRECTED`` once, with the set, the way and ``INFO``
        bit 24. The second logs nothing. A request to the line afterwards is
-       decided as the tables give and logs nothing.
+       decided as the tables give and logs nothing. The first pass must end
+       within ``FILTER_SETS`` × E + 64 cycles of the enable.
    * - ``scrub_double_bit``
      - As ``scrub_single_bit`` with a double-bit error. ``ERR_ECC_FATAL`` is
        logged once with bit 24 and the interrupt rises. The line's next
-       request is served as a miss, as in the uncorrectable case of
-       ``ecc_inject``, and a second pass logs nothing.
+       request is served as a miss with one memory read and no snoop, while
+       the holder keeps its copy, which the home no longer snoops. A second
+       pass logs nothing.
    * - ``scrub_adjacent_read``
      - A single-bit error in a set, and a ReadShared to a line of the set
        timed so that its RAM read comes from 8 cycles before to 8 cycles
@@ -530,20 +532,21 @@ also checks that ``ERR_COUNT`` counts exactly the errors the case expects.
        set exactly when the scrub read first, and a later read of the row
        logs nothing.
    * - ``scrub_way_wait``
-     - A double-bit error is injected into one way of a set. Every way of
-       the set then holds a line whose transaction is kept open (its
-       CompAck held), and a miss to the set parks. The scrubber finds the
-       error and logs it once with bit 24. The held transactions are
-       released one at a time, with the tracker of the invalidated way
-       released first in one round and last in another. The parked miss
-       completes, every request completes in arrival order, and no request
-       reaches the age limit.
+     - Every way of a set holds a line whose transaction is kept open (its
+       CompAck held), and two misses to the set park. The second one's row
+       write carries a double-bit error in one way, because a parked miss
+       writes its row. The scrubber finds the error and logs it once with
+       bit 24, and both misses stay parked while the invalidated way's
+       transaction lives. The held transactions are released one at a time,
+       with the tracker of the invalidated way released first in one round
+       and last in another. The older miss takes the freed way with no
+       back-invalidation in the first round, and a victim after the first
+       release in the second. Every request completes in arrival order.
    * - ``filter_hit_scrub``
      - The filter-hit target with the scrubber enabled and ``INTERVAL``
        written as 0, which acts as 16. At least 0.9 requests per cycle are
-       accepted, and ``SCRUB_SET`` advances by the window over 16, within 2.
-       A second phase sends the stream of ``same_bank``, so that the write
-       queue fills and holds scrubs.
+       accepted, and ``SCRUB_SET`` advances by the window over 16, within 3
+       (two owed scrubs at either end and one raise of rounding).
    * - ``scrub_pass_time@ways16``
      - 64 sets. Idle at an ``INTERVAL`` of 16 and of 100, and under the
        saturated filter-hit stream at 16, the k-th wrap of ``SCRUB_PASSES``
@@ -554,22 +557,28 @@ also checks that ``ERR_COUNT`` counts exactly the errors the case expects.
        mid-count, and the next scrub issues 16 cycles after the write takes
        effect instead of at the old count. It is raised from 16 to 1,000
        just after a scrub, and the next scrub issues 1,000 cycles after the
-       write. A scrub owed under traffic stays owed across a write. The
-       test follows the scrubs by polling ``SCRUB_SET`` and allows for the
-       polling period.
+       write. A rewrite of the same value, in mid-count and just after a
+       scrub, reloads the count, and a value of 5 reads back as 5 and acts
+       as 16. Under one request every 8 cycles, each scrub issues within 16
+       cycles of its raise instead of waiting to be forced. The test follows
+       the scrubs by polling ``SCRUB_SET`` and allows 1 to 5 cycles from a
+       raise to the read that sees it.
    * - ``scrub_disable``
-     - Under a saturated stream at an ``INTERVAL`` of 100, the scrubber is
+     - Under a miss stream at an ``INTERVAL`` of 100, the scrubber is
        disabled while a scrub is owed and not yet issued. ``SCRUB_SET`` and
-       ``SCRUB_PASSES`` keep their values, and after the enable the next
-       scrub reads the set that was owed, so no set is skipped. A scrub that
-       had issued before the disable, on a set with an injected error,
-       completes and logs it.
+       ``SCRUB_PASSES`` keep their values, no scrub issues while disabled,
+       and after the enable the next scrub reads the set that was owed, no
+       earlier than the first raise. A scrub that had issued before the
+       disable, on a set with an injected error, completes and logs it.
    * - ``scrub_reset``
      - Three resets in mid-pass with the scrubber enabled at 16 under
        traffic. After each, ``SCRUB_CTRL``, ``SCRUB_INTERVAL``,
        ``SCRUB_SET`` and ``SCRUB_PASSES`` read their reset values, and no
-       scrub issues until an enable, which is written in the first cycle
-       after reset. The first scrub after the sweep reads set 0.
+       scrub issues until an enable. The first access after each reset, in
+       the first cycle out of reset, is the enable or a read of
+       ``SCRUB_SET``, in turn. The first scrub after the sweep reads set 0.
+       The first reset comes after a full pass, and an error planted ahead
+       of the pointer before each reset is not found after it.
 
 Cover points
 ------------
@@ -1071,4 +1080,6 @@ What is not covered
   agents than a set has ways.
 * The pass-time bound of the scrubber is measured at 64 sets only
   (``scrub_pass_time@ways16``). At the default build a pass is timed only
-  idle, by ``scrub_single_bit``, which checks no bound.
+  idle, by ``scrub_single_bit`` and ``scrub_double_bit``.
+* No test fills the write queue while scrubs run, and no test checks that a
+  scrub owed under traffic stays owed across an ``INTERVAL`` write.
