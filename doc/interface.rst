@@ -23,6 +23,12 @@ request reads is corrected before a second one makes it uncorrectable. The
 scrubber is specified in this document but not built in this release, which
 has none of its registers and never sets the scrub bit of an error.
 
+A bandwidth regulator per partition can limit the lines that the
+partition's transactions move through the memory port, so that one tenant's
+miss stream cannot take the memory bandwidth of the others. The regulators
+are specified in this document but not built in this release, which has
+none of their registers and throttles no partition.
+
 The slice has one clock and one active-low asynchronous reset for all of its
 logic and every port. The target clock is 533 MHz.
 
@@ -1090,15 +1096,15 @@ first two line requests in the port's queue has no credit yet.
 
 The home hands out at most one shared credit per cycle. It goes to the next
 requester, in round-robin order over the agents and the I/O ports, that has
-its demand flag set, while the pool has room and that requester's partition
-is below its cap. An agent holds at most 15 unused shared credits, and one
-at that limit is passed over. An I/O port holds at most two, and never more
-than the line requests in its queue, so one port can send a line request
-every cycle. An agent's
-shared credits are sent in CreditGrants with ``shared_credit`` = 1. The
-number of shared credits an agent collects therefore depends on timing, and
-a reference model should check the conservation rules below rather than
-exact grants.
+its demand flag set, while the pool has room, that requester's partition
+is below its cap and the partition's regulator does not stop its grants (see
+Memory bandwidth regulators, Throttled partitions). An agent holds at most
+15 unused shared credits, and one at that limit is passed over. An I/O port
+holds at most two, and never more than the line requests in its queue, so
+one port can send a line request every cycle. An agent's shared credits
+are sent in CreditGrants with ``shared_credit`` = 1. The number of shared
+credits an agent collects therefore depends on timing, and a reference
+model should check the conservation rules below rather than exact grants.
 
 An agent whose request queue is empty returns every shared credit it still
 holds with a CreditReturn. The CreditReturn takes no entry and spends no
@@ -1881,6 +1887,9 @@ line's physical address, built from the line address and ``slice_id_i``.
   read of that line is outstanding.
 * RREADY and BREADY may be held low. The memory must wait.
 * An RRESP or BRESP other than OKAY is an error.
+* The regulator of a partition can hold its transactions' reads and writes
+  back before they reach the port (see Memory bandwidth regulators). The
+  rules above apply to what reaches the port.
 
 
 I/O ports
@@ -2063,6 +2072,170 @@ be seen. An uncorrectable error found by a scrub loses the coherence of its
 line exactly as one found by a request does.
 
 
+Memory bandwidth regulators
+---------------------------
+
+One partition's miss stream can take the whole memory port and raise the
+memory latency that every other partition sees. A regulator per partition
+limits the lines that the partition's transactions read and write through
+the memory port to a rate and a burst set in ``BW_CTRL``. It frees memory
+bandwidth for the other partitions, not trackers. A throttled partition
+keeps the trackers that its waiting transactions hold, within the bound
+given under Progress bounds. Every regulator is disabled after reset, and a
+disabled regulator changes nothing that can be seen at the ports apart from
+its counters.
+
+A transaction belongs to the partition its request was charged to at
+arrival, as for the completion counters, and a later map write does not
+move it.
+
+Token bucket
+^^^^^^^^^^^^
+
+Each partition has a level, a signed number of lines with eight fraction
+bits. It is held as a 19-bit two's-complement count of 1/256 lines, so a
+count of 256 is one line. The fields of ``BW_CTRL`` are used as follows.
+
+* The rate R is ``RATE`` in units of 1/256 line per cycle, an unsigned
+  number with eight fraction bits, so 256 is one line per cycle. A
+  ``RATE`` of 0 acts as 1 (1/256 line per cycle), and a value above 512
+  acts as 512 (two lines per cycle).
+* The burst B is ``BURST`` in whole lines. A value below 32, zero included,
+  acts as 32, the smallest burst that holds what the level gains while the
+  gate reopens (see Gate and guarantee).
+
+While a regulator is enabled, every line that the memory port reads or
+writes for a transaction is charged to the transaction's partition. That
+covers each line of a miss, of
+a failed forward, of an I/O read or write, of a copy-back with dirty data,
+of a stash, and both the read and the write of an Atomic. A line of a
+tracker is charged in the cycle the tracker is granted its turn at the
+memory port, before the access reaches AR or AW. A back-invalidation write
+is charged to the partition of the request whose decision chose the victim
+(see Back-invalidation writes).
+
+While the regulator is enabled, the level gains R and loses 256 for each
+line charged in that cycle, and is then limited to 256 × B above and to the
+floor below. In counts of 1/256 line, with c the lines charged in the
+cycle (0 to 3), the next level is::
+
+   max(-8192, min(256 × B, level + R - 256 × c))
+
+While the regulator is disabled, nothing is charged and the level stays at
+256 × B, so an enable always starts from a full bucket, however long the
+partition ran unregulated.
+
+The floor is -32 lines (-8192). The trackers' own charges never take the
+level below -3 lines (see Gate and guarantee). Only back-invalidation
+writes, which are never held back, can take it further, and the floor
+stops them there. A charge that the floor cuts off is not paid for. The
+floor keeps the count from wrapping and limits the time for which a burst
+of back-invalidation writes can hold the partition back to 33 × 256 / R
+cycles, 8,448 cycles at the lowest rate.
+
+Gate and guarantee
+^^^^^^^^^^^^^^^^^^
+
+Trackers reach the memory port through a read scheduler and a write
+scheduler, each of which picks one tracker per cycle and grants it a cycle
+later. A tracker whose partition has its regulator enabled is eligible at
+either scheduler only while the partition's gate is open. The gate is a
+flag registered from the level. It is open in a cycle when, at the end of
+the previous cycle, the regulator was disabled or the level was one line or
+more.
+
+A pick in cycle n therefore sees the charges of the picks up to n - 2, but
+not the charge of the pick of n - 1, which lands in cycle n. The picks of
+two cycles, one read and one write in each, can follow the last level of
+one line or more, so the trackers' charges take the level at most 4 lines
+down from one line, to -3 lines. A pick that has been made is granted and
+charged even if the gate has closed in the meantime.
+
+Over any W consecutive cycles in which the regulator stays enabled and
+``BW_CTRL`` is not written, the lines granted to the partition's trackers,
+reads and writes together, are at most::
+
+   B + W × R / 256 + 3
+
+Back-invalidation writes of the partition come on top of this bound. Each
+lowers the level by a line, down to the floor, so the trackers' later lines
+pay for it.
+
+When the last waiting tracker of a partition is picked, the partition's
+next new request reaches the read scheduler 10 cycles later if the arbiter
+grants it at once (see the Riverbank-HN microarchitecture notes, section
+Bandwidth regulators). At the highest rate the level gains at most 24 lines
+in that time, which a burst of 32 holds. A partition that keeps asking for
+more than R therefore loses no tokens to that loop and moves close to R
+over a long window.
+
+A tracker waits on its regulator from the first cycle in which its read or
+write is held back by a closed gate until that read or write is granted.
+The partition's wait flag is set in each cycle that follows a cycle in
+which one of its trackers waits, and it clears in the cycle after the
+regulator is disabled. ``BW_THROTTLED`` counts the cycles in which the flag
+is set.
+
+Back-invalidation writes
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+A back-invalidation entry records the partition of the request whose
+decision chose its victim, which for a way handed to a parked tracker is
+the parked tracker's partition. The entry's memory write is charged to that
+partition in the cycle the back-invalidation engine sends it to the port.
+The write is never held back by a regulator, because the entry holds a line
+and a pending list that may carry other partitions' requests, and a full
+set may wait for the entry to finish. The charge may take the level below
+zero, down to the floor.
+
+Throttled partitions
+^^^^^^^^^^^^^^^^^^^^
+
+A throttled partition must not fill the trackers or the shared pool with
+requests that wait on its regulator. While the wait flag of a partition is
+set:
+
+* The arbiter issues no new request of the partition. Replays, retries and
+  decline replays of its requests are issued as usual, because they keep
+  each line's order across partitions.
+* The ingress grants no shared credit to the partition's agents and I/O
+  ports. Reserved credits are returned as usual.
+
+The partition's agents also get no shared credit while its regulator is
+enabled and its gate is closed. The wait flag clears for about eight cycles
+after the last waiting tracker is granted, until the next request reaches
+the gate, and the agents would otherwise collect the pool in those
+windows. They keep their reserved credits, which are enough to keep the
+partition's arrival queue fed at its rate. The I/O ports have no reserved
+credits and follow the wait flag alone.
+
+Register changes and reset
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A write of ``BW_CTRL`` takes effect in the cycle after its access phase, as
+every register write does, and the level uses the new fields from that
+cycle. The gate and the wait flag follow a cycle later, because they are
+registered.
+
+* Enable. The level is at B when the write takes effect, so the partition
+  starts with a full bucket.
+* Disable. The level returns to B and nothing more is charged. The gate
+  opens and the wait flag clears in the next cycle, so the waiting trackers
+  are eligible again and the arbiter and the ingress take the partition's
+  requests and grants again two cycles after the access phase.
+* ``RATE``. The level keeps its value and gains the new R from the cycle
+  the write takes effect.
+* ``BURST``. A level above the new B is cut to it in that cycle. A raised
+  B lets the level grow on at R.
+* A pick made before the write is granted as usual, and its line is charged
+  under the fields in force in the cycle of its grant.
+
+Reset leaves every regulator disabled with ``RATE`` at 512 and ``BURST`` at
+32, its level at 32 lines, its gate open, its wait flag clear and its
+counters at zero. Trackers that were waiting on a regulator are lost with
+the rest of the slice's state (see Reset).
+
+
 Ordering and collisions
 -----------------------
 
@@ -2228,6 +2401,34 @@ The cases below are where requests can meet on one line or one resource.
      - A scrub that has issued completes, writes and logs whatever is
        written. A disable drops only the scrubs still owed, and an interval
        write restarts the down-counter (see Filter scrubber).
+   * - Same line behind a throttled partition
+     - Arrival order decides, as for any two partitions. A request that
+       arrives behind a queued request of a throttled partition for its line
+       waits until that request has been served, which takes about that
+       partition's rate per line queued ahead (see Progress bounds).
+   * - Copy-back or I/O write of a throttled partition
+     - The memory write waits at the gate as a read does, so the tracker
+       keeps its line and way and the line's next request, of any partition,
+       waits behind it. A later read of the line returns the written data
+       (see Memory read after write).
+   * - Back-invalidation chosen by a throttled partition
+     - The back-invalidation write is never held back, so the victim line and
+       the requests waiting for it are not delayed by the chooser's rate. The
+       write is charged to the chooser's partition, and its level may go
+       below zero, down to the floor.
+   * - Full set held by a throttled partition
+     - A request parked on a set whose ways are pinned by trackers waiting on
+       a regulator gets a way when one of them finishes, so it waits at about
+       that partition's rate. Its order on its own line is kept.
+   * - Shared pool and a throttled partition
+     - While the partition's wait flag is set it gets no new shared credit,
+       so credits freed in the pool go to the other requesters. Credits it
+       already holds stay charged to it until its entries free.
+   * - Regulator and a write of ``BW_CTRL``
+     - A pick made before the write takes effect is granted and charged
+       under the fields in force at its grant. A disable releases the
+       waiting trackers two cycles after the access phase (see Memory
+       bandwidth regulators).
 
 Every credited request completes exactly once. The completion is the
 CompData, Comp or StashDone to the requester, or for a WriteBack with r = 1
@@ -2259,8 +2460,9 @@ clock.
   cycle it is first offered, held cycles included. While a job of the other
   kind also waits, the two take turns and the bound is
   2 x (``SNOOP_WAIT_LIMIT`` + 7) + 1 cycles (31).
-* Partitions. While a partition has a request in its arrival queue and
-  fewer than ``PARK_LIMIT`` parked trackers, every other partition receives
+* Partitions. While a partition has a request in its arrival queue, fewer
+  than ``PARK_LIMIT`` parked trackers and its regulator's wait flag clear
+  (see Memory bandwidth regulators), every other partition receives
   at most its weight in new-request grants before that partition is
   granted (a weight of 0 counts as 1), as long as no weight is written
   during the wait. Replays are not counted, because they always go first.
@@ -2268,6 +2470,38 @@ clock.
 Scrubs change none of these bounds. A scrub never takes the slot of a
 replay or a skipped grant, and the partition bound counts new-request grants
 only, so a forced scrub delays new requests without reordering them.
+
+Apart from the wait flag in the partition bound, the regulators change
+none of these bounds. A regulator adds waits of its own, which the bounds
+below limit. R is the partition's effective rate, and v the number of its
+back-invalidation writes charged during the wait.
+
+* Gate. While a tracker of partition p waits on its regulator, p's gate
+  opens within (4 + v) × 256 / R cycles of closing, because the trackers'
+  charges leave the level at -3 lines or above. An open gate stays open
+  until a line is charged to p, and the scheduler's round robin picks among
+  the waiting trackers while it is open. A tracker of a partition whose
+  regulator is disabled never waits.
+* Trackers. While p's wait flag stays set, p takes a tracker from the
+  pool only for its new requests already between A1 and F5 when the flag
+  was raised, at most six. A replay of p takes over the tracker of the
+  owner ahead of it or the reserved handover tracker of a BI entry, both
+  already held. p therefore holds at most the trackers it held or had
+  reserved when the flag was raised, plus one for each of its requests that
+  replays during the wait behind an owner of another partition or a BI
+  entry.
+* Same line. A request Q of another partition that is chained behind a
+  queued request P of a throttled partition A for the same line is decided
+  after P. A's arrival queue drains at about A's rate, because the arbiter
+  issues A's new requests only while A's wait flag is clear. Q's wait
+  therefore grows by about (n + 3 + v) × 256 / R cycles, where n counts
+  the lines that P and the requests ahead of P in A's arrival queue read
+  or write in memory (one for a miss or a copy-back with dirty data, two
+  for an Atomic, none for a hit) and R and v are A's. A's queued entries
+  are at most 4 × (A's agents) + ``CAP`` of A, so A's cap is the register
+  that bounds this wait. For 24 agents, the cap
+  at reset and one miss per entry, n is at most 224, which gives 7,264
+  cycles at a ``RATE`` of 8 (1/32 line per cycle).
 
 
 Reset
@@ -2401,6 +2635,22 @@ A write takes effect in the cycle after its access phase.
      - ``STASH_DROPPED[p]``
      - RO
      - Stashes of partition p that the home dropped.
+   * - 0x200 + 4p
+     - ``BW_CTRL[p]``
+     - RW
+     - Bandwidth regulator of partition p: enable, rate and burst.
+   * - 0x220 + 4p
+     - ``BW_READS[p]``
+     - RO
+     - Lines read for partition p.
+   * - 0x240 + 4p
+     - ``BW_WRITES[p]``
+     - RO
+     - Lines written for partition p.
+   * - 0x260 + 4p
+     - ``BW_THROTTLED[p]``
+     - RO
+     - Cycles in which partition p waited on its regulator.
 
 ``AGENT_MAP`` words for agents at or above ``AGENTS`` read 0 and ignore
 writes.
@@ -2591,6 +2841,39 @@ writes.
      - RO
      - 0
      - ``COUNT``, stashes dropped by the home.
+   * - ``BW_CTRL[p]``
+     - [0]
+     - RW
+     - 0
+     - ``ENABLE``, the regulator limits the partition's memory lines.
+   * - ``BW_CTRL[p]``
+     - [13:4]
+     - RW
+     - 512
+     - ``RATE``, lines per cycle in units of 1/256. 0 acts as 1 and a value
+       above 512 as 512. Reads back as written.
+   * - ``BW_CTRL[p]``
+     - [25:16]
+     - RW
+     - 32
+     - ``BURST``, the largest level in lines. A value below 32 acts as 32.
+       Reads back as written.
+   * - ``BW_READS[p]``
+     - [31:0]
+     - RO
+     - 0
+     - ``COUNT``, lines read for the partition's transactions.
+   * - ``BW_WRITES[p]``
+     - [31:0]
+     - RO
+     - 0
+     - ``COUNT``, lines written for the partition's transactions and for the
+       back-invalidations its requests chose.
+   * - ``BW_THROTTLED[p]``
+     - [31:0]
+     - RO
+     - 0
+     - ``COUNT``, cycles with the partition's wait flag set.
 
 ``irq_o`` is 1 while any bit of ``PENDING`` is set whose bit in
 ``IRQ_ENABLE`` is also set. When several errors are logged in one cycle,
@@ -2616,10 +2899,19 @@ at its decision and a partial write stash whose memory read failed, neither
 of which sends an offer. A stash whose target names no agent is logged as an
 error and counted in none of them. The counters are 32 bits and wrap.
 
+``BW_CTRL`` reads 0x0020_2000 after reset. The regulator counters count
+whether or not the regulator is enabled. ``BW_READS`` and ``BW_WRITES``
+step in the cycle a line is charged, or would be charged if the regulator
+were enabled (see Memory bandwidth regulators, Token bucket), so they count
+lines granted at the memory port's schedulers, not handshakes at AR and
+AW. ``BW_WRITES`` can step by two in one cycle. The counters are 32 bits
+and wrap.
+
 A change to a weight or cap applies from the next arbitration or grant
 after the write. A map write takes effect as described under Request
-credits, Partition charging, and a write of the scrubber registers as
-described under Filter scrubber.
+credits, Partition charging, a write of the scrubber registers as described
+under Filter scrubber, and a write of ``BW_CTRL`` as described under Memory
+bandwidth regulators.
 
 
 Errors
@@ -2781,6 +3073,8 @@ channel. The miss-stream target does not apply to such a stream.
 
 The filter-hit target must also be met with the scrubber enabled at an
 ``INTERVAL`` of 16.
+
+The target tests run with every regulator disabled, as after reset.
 
 Stashing has no throughput target. Its RSP flits per stash are listed under
 Transactions, Stashes.

@@ -24,6 +24,10 @@
 #define RB_HOME_STASH_PLACED(p)   (0x180u + 4u * (p))
 #define RB_HOME_STASH_DECLINED(p) (0x1A0u + 4u * (p))
 #define RB_HOME_STASH_DROPPED(p)  (0x1C0u + 4u * (p))
+#define RB_HOME_BW_CTRL(p)        (0x200u + 4u * (p))
+#define RB_HOME_BW_READS(p)       (0x220u + 4u * (p))
+#define RB_HOME_BW_WRITES(p)      (0x240u + 4u * (p))
+#define RB_HOME_BW_THROTTLED(p)   (0x260u + 4u * (p))
 
 #define RB_HOME_PARTITIONS       8u
 #define RB_HOME_AGENT_MAP_WORDS  8u
@@ -98,10 +102,24 @@
 #define RB_HOME_STASH_CROSS_BIT(p)      (1u << (p))
 #define RB_HOME_STASH_CROSS_MASK        0x000000FFu
 
+/* BW_CTRL */
+/* RATE is in 1/256 line per cycle. BURST is in lines. */
+#define RB_HOME_BW_CTRL_ENABLE_SHIFT    0
+#define RB_HOME_BW_CTRL_ENABLE_MASK     0x00000001u
+#define RB_HOME_BW_CTRL_RATE_SHIFT      4
+#define RB_HOME_BW_CTRL_RATE_MASK       0x00003FF0u
+#define RB_HOME_BW_CTRL_BURST_SHIFT     16
+#define RB_HOME_BW_CTRL_BURST_MASK      0x03FF0000u
+#define RB_HOME_BW_CTRL_RESET           0x00202000u
+#define RB_HOME_BW_RATE_ONE_LINE        256u
+#define RB_HOME_BW_RATE_MIN             1u    /* 0 acts as this */
+#define RB_HOME_BW_RATE_MAX             512u  /* larger values act as this */
+#define RB_HOME_BW_BURST_MIN            32u   /* smaller values act as this */
+
 /* COUNTERS */
 /* Read the low word first. That read captures bits [47:32], which the high word then returns. */
 #define RB_HOME_COUNTER_HI_MASK         0x0000FFFFu
-/* The stash counters are single 32-bit words that wrap. */
+/* The stash and regulator counters are single 32-bit words that wrap. */
 
 /* ERROR CODES */
 #define RB_HOME_ERR_NONE                0u
