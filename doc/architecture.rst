@@ -77,11 +77,20 @@ Units
    * - scrubber
      - Set pointer, pass count, interval down-counter and owed scrubs. Asks
        the arbiter for pipeline slots to scrub filter rows.
+   * - regulators
+     - A token bucket per partition for its memory lines, the gates of the
+       trackers' memory schedulers and the wait flags.
 
 The scrubber is specified but not built in this release. Besides its own
 unit, it will touch the arbiter (the scrub grant), the filter (the scrub
 through F1 to F5, the row write apart from the commit, the freed-way event),
 the park queue (a second free input) and the registers.
+
+The bandwidth regulators are specified but not built either. Besides their
+own unit, they will touch the tracker schedulers (the gate, the charges and
+the per-partition request flags), the back-invalidation engine (the
+recorded partition and its write charge), the arbiter (the issue gate), the
+ingress (the grant stop) and the registers.
 
 Request path
 ------------
@@ -168,6 +177,12 @@ room test and the registered cap test of each partition. Each of these
 comes from a register or a short compare of registers, so the grant pick
 still starts from flops.
 
+A partition gets no shared grant while its regulator's wait flag is set,
+and its agents get none while its gate is closed either (see Bandwidth
+regulators). The agents keep their reserved credits. Without this stop, a
+throttled partition's entries wait long, and its many agents collect every
+credit freed in the pool until the pool is theirs.
+
 Request buffer
 ^^^^^^^^^^^^^^
 
@@ -230,6 +245,9 @@ from taking the whole pool.
 * The arbiter issues no new request from a partition that has
   ``PARK_LIMIT`` (4) or more parked trackers. Replays are never held, so
   this cannot stop a parked tracker from being retried.
+* The arbiter issues no new request from a partition whose regulator's
+  wait flag is set (see Bandwidth regulators). Replays are never held here
+  either, because they keep each line's order across partitions.
 
 The snoop engine can ask for a skipped grant (``skip_grant``, one cycle,
 from a register). The arbiter keeps the request in a register until the
@@ -510,14 +528,16 @@ gave its way away until its pending list has been handed over. An entry runs
 these steps.
 
 #. Take: F4 claims the lowest free entry, and the commit brings the victim
-   line, its filter entry and the reserved handover tracker. With
-   ``victim_from_valid`` the finished tracker's pending list moves to the
-   entry in the same cycle.
+   line, its filter entry, the reserved handover tracker and the partition
+   of the committing request, to which the entry's memory write is charged.
+   With ``victim_from_valid`` the finished tracker's pending list moves to
+   the entry in the same cycle.
 #. Snoop: one job to the snoop engine, SnpUnique to every agent in the
    victim's sharer vector. An entry with no sharers skips this step.
 #. Write: if the snoop engine reports dirty data, the entry writes the line
    from its own data-buffer line to memory and waits until the memory port
-   has taken the write.
+   has taken the write. The write is charged to the recorded partition at
+   the engine's write grant and is never held back by a regulator.
 #. Hand over: with a non-empty list (or a LINK that has just arrived), the
    entry pushes the head of its own list on the replay queue and stays the
    visible owner, taking LINKs, until the head's replay commits. That replay
@@ -594,9 +614,11 @@ upgrade, copy-back and evict, atomic, I/O read and write, stash). Its HTID index
 its data-buffer line, its snoop counter and its memory read ID. BI entries
 take the HTIDs above the trackers. Trackers ask for shared resources (memory
 read, memory write, RSP out, DAT out, I/O data) through round-robin
-schedulers, one grant per resource per cycle. Snoops need no scheduler,
-because the job goes to the snoop engine with the START commit. Only a
-stash asks for a snoop later (see Stashing).
+schedulers, one grant per resource per cycle. The memory read and write
+schedulers also take the gates of the bandwidth regulators (see Bandwidth
+regulators). Snoops need no scheduler, because the job goes to the snoop
+engine with the START commit. Only a stash asks for a snoop later (see
+Stashing).
 
 Each scheduler picks in two levels, over groups of 16 trackers. The group is
 picked round robin from a registered flag per group, and the tracker is then
@@ -924,9 +946,11 @@ Data, memory, I/O, atomics and registers
   goes to memory (see Atomic sequence).
 * Registers. APB, 32-bit. A register change applies to the next decision or
   grant. The scrubber's enable and interval go to the scrubber, and its set
-  pointer and pass count are read back from it. Error reports from every unit (``err_valid_o``, ``err_o``) are
-  merged into one log. Up to two unexpected-message errors can be logged per
-  cycle.
+  pointer and pass count are read back from it. The fields of ``BW_CTRL``
+  go to the regulators, whose charges and wait flags step the line and
+  throttle counters. Error reports from every unit (``err_valid_o``,
+  ``err_o``) are merged into one log. Up to two unexpected-message errors
+  can be logged per cycle.
 
 Atomic sequence
 ^^^^^^^^^^^^^^^
@@ -1374,6 +1398,87 @@ picked until the second visit has been pushed. Without this, R could commit
 to the burst while its remaining lines wait for slots that only older bursts
 of other IDs hold, and the port would deadlock.
 
+Bandwidth regulators
+^^^^^^^^^^^^^^^^^^^^
+
+The regulators (``rb_regulator``) sit beside the tracker unit and keep one
+token bucket per partition, with these registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Use
+   * - level
+     - 19 bits, two's complement, in 1/256 line. Loaded with 256 × B in
+       every cycle in which the regulator is disabled.
+   * - gate
+     - Registered from the next level. Open while disabled or at one line
+       or more.
+   * - wait flag
+     - Set while a tracker of the partition waits on the gate, registered.
+       Cleared by a disable.
+
+A line is charged in the cycle of its grant. ``rb_trk_resources`` ANDs the
+registered one-hot grants of the read and write schedulers with a
+membership mask per partition, built from the trackers' partition
+registers, and the BI engine reports its write grant with the partition
+that the entry recorded. At most three lines reach one partition in a
+cycle. The regulator registers the charges again for the line counters in
+the registers, which count them whether or not the regulator is enabled.
+
+The gate is applied to each tracker's ``mrd_req`` and ``mwr_req`` ahead of
+the two schedulers, by an 8-to-1 select of the registered gates with the
+tracker's partition register. The masked requests therefore settle as
+early as the requests themselves. A pick in cycle n is granted and charged
+in n + 1, and the gate of n + 2 is the first to see that charge, so the
+picks of n and n + 1 can both pass on one line of level. That is the
+four-line overshoot of the interface specification.
+
+The gate breaks a rule that ``rb_group_arb`` relies on, that a request is
+held until it is granted. A gate that closes removes requests without a
+grant, so a group flag raised in the previous cycle can name a group with
+no request left. The read and write schedulers must raise valid only for a
+group that still has a request, and their held-request checks apply to
+ungated requests only. The cost is one empty pick in the cycle a gate
+closes. A pick already made is granted whatever the gate does next, because
+the grant comes from a register.
+
+``rb_trk_resources`` keeps a waited bit per tracker. It is set when the
+tracker's memory read or write is held back by a closed gate and stays set
+until that request drops after its grant or the regulator is disabled, so
+a tracker that the gate let through but the scheduler has not yet picked
+still counts as waiting. The bits are reduced per partition into
+``bw_waiting``, which the regulator registers as the wait flag while the
+regulator is enabled. A tracker's request drops a cycle after its grant, so
+when the last waiting tracker of a partition is picked in cycle g, the wait
+flag clears in g + 3. A new request issued at A0 in g + 3 commits at F5 in
+g + 9, and its tracker asks for memory in g + 10.
+
+That loop sets the smallest BURST. Between the pick of the last waiting
+tracker and the pick of the next new request of the partition, the level
+gains at most 12 × R / 256 lines, counting the cycle of the pick and the
+one before it. At the highest rate that is 24 lines. A burst of 32 lines
+holds it with four cycles to spare for holds and skipped grants, so no
+token is lost while the partition's requests keep coming. A smaller burst
+loses the tokens above it at every reopening.
+
+The arbiter takes the wait flags as it takes ``park_full``, and a partition
+with its flag set is not eligible for a new grant. The ingress takes the
+wait flags and the gates from registers beside ``part_open``, so its grant
+pick still starts from flops. An agent's grant request needs its
+partition's wait flag clear and its gate open, and an I/O port's needs the
+wait flag clear only.
+
+A throttled partition with a steady demand holds the trackers of the lines
+in flight after the gate, about R / 256 times a miss's tracker life, plus
+those waiting at the gate. Each release lets the arbiter issue its new
+requests for the eight cycles before the wait flag sets again, and with one
+other partition at the same weight about four of them issue and wait. At a
+``RATE`` of 8 (1/32 line per cycle) that is about 7 trackers, and at 32
+(1/8) about 20 (see Budgets).
+
 Stashing
 --------
 
@@ -1762,6 +1867,36 @@ the filter's own ports (see Request side and filter). The filter takes
      - From the filter to the park queue, registered. A scrub's row write
        invalidated an uncorrectable way of that set.
 
+.. list-table:: Bandwidth regulators
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Signal
+     - Meaning
+   * - ``bw_enable``, ``bw_rate``, ``bw_burst``
+     - From the registers, per partition. The fields of ``BW_CTRL`` as
+       written. The regulator applies the smallest and largest values.
+   * - ``bw_open``
+     - From the regulator to the trackers and the ingress, registered. The
+       gate of each partition.
+   * - ``bw_wait``
+     - From the regulator to the arbiter, the ingress and the registers,
+       registered. The wait flag of each partition.
+   * - ``bw_waiting``
+     - From the trackers, per partition. A tracker of the partition has a
+       memory read or write that a closed gate held back and that has not
+       been granted yet.
+   * - ``bw_read_charge``, ``bw_write_charge``
+     - From the trackers, per partition. The read or write scheduler granted
+       a tracker of the partition in this cycle.
+   * - ``bi_charge_valid``, ``bi_charge_part``
+     - From the BI engine. An entry's write was granted, and the partition
+       that the entry recorded.
+   * - ``bw_lines_read``, ``bw_lines_written``
+     - From the regulator to the registers, registered. Lines charged to
+       each partition in a cycle, 0 or 1 read and 0 to 2 written, counted
+       whether or not the regulator is enabled.
+
 .. list-table:: Trackers and the data and memory side
    :header-rows: 1
    :widths: 28 72
@@ -1929,6 +2064,18 @@ the target tests.
        and REQ channel. When the second is a back-invalidation, the limit
        is the inbound RSP channel instead, which carries the victim's
        SnpResp and the new line's CompAck.
+   * - regulator loop
+     - ``BURST`` of at least 32 lines
+     - From the pick of a partition's last waiting tracker to the pick of its
+       next new request takes 10 cycles, in which the level gains at most 24
+       lines at the highest rate of two lines per cycle.
+   * - other partitions' trackers beside a throttled one
+     - (128 - n) / (136 + 2L + t)
+     - A throttled partition holds n trackers, about 7 at a ``RATE`` of 8
+       (1/32 line per cycle) and 20 at 32 (1/8). A partition streaming
+       misses beside it then reaches about 0.83 and 0.74 lines per cycle,
+       94% and 84% of the 0.88 it reaches alone. A regulator frees memory
+       bandwidth, not trackers.
    * - per-stage logic
      - about one 32-bit add
      - 1.1 ns per 32-bit add at the slow corner. SECDED encode sits in F5 and
