@@ -523,3 +523,75 @@ minor ones, and every row below was taken into the plan. Tests named
        will not write first, or keep it disabled.
      - ``scrub_single_bit`` and ``scrub_double_bit``, which inject with the
        scrubber disabled; ``ecc_inject``, which keeps it at reset
+
+Memory bandwidth regulators
+---------------------------
+
+The regulators change the architecture, so their plan was reviewed in the
+same way before their RTL was written. The review found five serious
+faults, and every row below was taken into the plan. Tests named
+``regulate_*`` run at the top level.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 32 24
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - With caps at reset and partition A throttled, A's entries waited
+       long, and every freed shared credit went round robin to A's 24
+       agents among the other requesters. Within a few hundred cycles A held
+       the pool, and another partition's I/O port got about one credit in
+       33.
+     - serious
+     - While a tracker of a partition waits on its regulator, the ingress
+       grants the partition no shared credit, as the arbiter issues none of
+       its new requests. Its agents, which keep their reserved credits, also
+       get none while its gate is closed, so the few cycles between two
+       waits give them nothing.
+     - ``regulate_io_credit``
+   * - A request of partition C for line X chained behind A's queued
+       request for X, 200 deep in A's queue, which drains at A's rate. C
+       waited about 1,600 cycles at 1/8 line per cycle and far longer at
+       1/256, where the plan claimed a wait of one transaction.
+     - serious
+     - No change of mechanism. Arrival order across partitions stands. The
+       specification states the wait, the lines that A's queued requests
+       ahead charge over A's rate, and A's cap as the register that bounds
+       it.
+     - ``regulate_same_line``, which measures the wait against that figure
+   * - Trackers bind B, not the memory port. B alone reaches 128 / 145 =
+       0.88 lines per cycle, and A at 1/8 holds about 20 trackers, which
+       leaves B about 0.74, 84 % of its figure alone. The test's 90 % for B
+       could not be met.
+     - serious
+     - B's 90 % figure is set at 1/32, where A holds about 7 trackers. At
+       1/8, A's figures are checked and B's is reported beside the tracker
+       budget. The specification states that a regulator frees memory
+       bandwidth, not trackers.
+     - ``regulate``
+   * - With a BURST of 0 the level never reached one line, so every read
+       and write of the partition, its copy-backs included, waited forever
+       and held their lines and ways. With a BURST of 1 at 1/8, the tokens
+       gained while the gate reopened were lost, and A moved 89 % of its
+       rate.
+     - serious
+     - A BURST below 32 lines acts as 32, which holds what the level gains
+       in the 10-cycle reopening loop at the highest rate. A RATE of 0 acts
+       as 1/256 line per cycle.
+     - ``regulate_zero``; ``regulate_writeback``, in which the copy-backs
+       of a throttled partition complete; ``regulate``, which needs 95 % of
+       the rate
+   * - Charged and refilled while disabled, an unregulated stream drove the
+       level to about -9,500 lines in 20,000 cycles, and an enable then
+       blocked the partition for about 76,000 cycles. A longer run would
+       wrap it.
+     - serious
+     - While a regulator is disabled its level stays at BURST and nothing is
+       charged. The level has a floor of -32 lines.
+     - ``regulate_change``, with an enable after 20,000 cycles of a disabled
+       stream; ``regulate_writeback``, whose back-invalidation writes take
+       the level to the floor; ``regulate_reset``; the target tests, which
+       run with every regulator disabled
