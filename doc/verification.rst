@@ -69,7 +69,10 @@ the listed modules from random two-state values.
        interrupt latency and W1C, simultaneous errors, clear races, ECC
        injection, counters under traffic and at wrap, reset under traffic,
        ``STASH_CROSS``, the stash counters against a model under random
-       events and at wrap, two drops in one cycle, and code 11.
+       events and at wrap, two drops in one cycle, and code 11. The
+       regulator registers: ``BW_CTRL`` fields read back as written, and
+       the line and throttle counters against a model under random events,
+       two writes in one cycle and at wrap.
    * - ``tracker``
      - Tracker array with a decision model: random transactions,
        write-then-read, handoff chains, the drain race, parking, BI handover,
@@ -141,6 +144,10 @@ and agent state change, and checks the following:
 * Scrubs are not modeled, because they change no coherence state. The
   scrubber tests check the error log, ``SCRUB_SET`` and ``SCRUB_PASSES``
   against their own reading of the specification.
+* The regulators are not modeled either, because they change only when
+  transactions move, never their outcome or order. The regulator tests
+  check lines, counters and waits against their own reading of the
+  specification.
 * No request waits longer than an age limit (20,000 cycles by default), and
   the harness fails if no completion happens for 4,000 cycles while requests
   wait.
@@ -258,16 +265,27 @@ module that holds them.
      - ``ScrubFoundCorrected``, ``ScrubFoundFatal``,
        ``ScrubForcedAheadOfTraffic``, ``ScrubDecidedOnForwardedRow``,
        ``ScrubHeldByFullQueue``, ``ScrubPassWrapped``
+   * - Memory bandwidth regulators
+     - The regulator tests below; the target tests, which run with every
+       regulator disabled; ``regs``
+     - ``RegulatorGateCloses``, ``RegulatorHoldsRead``,
+       ``RegulatorHoldsWrite``, ``RegulatorHoldsNewRequests``,
+       ``RegulatorStopsSharedGrant``, ``RegulatorLevelAtFloor``,
+       ``BackInvalidationTakesLevelBelowZero``,
+       ``RegulatorEnabledUnderTraffic``, ``RegulatorDisabledWhileWaiting``,
+       ``RateChangedWhileWaiting``, ``BurstChangedWhileWaiting``,
+       ``BurstCutsLevel``
    * - Reset
      - ``random_init``, ``first_access``, ``reset_traffic``, ``reset_snoop``,
-       ``io_reset``, ``stash_reset``, ``scrub_reset``; a reset case in most
-       unit tests
+       ``io_reset``, ``stash_reset``, ``scrub_reset``, ``regulate_reset``;
+       a reset case in most unit tests
      - none
    * - Registers
      - ``counters``, ``remap``, ``ecc_inject``, ``partitions``,
        ``stash_counters``, ``stash_cross_partition``,
-       ``scrub_interval_change``, ``scrub_disable``; ``regs``
-     - none beyond the error log points
+       ``scrub_interval_change``, ``scrub_disable``, ``regulate_change``;
+       ``regs``
+     - none beyond the error log points and the regulator points
    * - Errors
      - ``read_error``, ``write_error``, ``credit_overflow``, ``wrong_slice``,
        ``link_credit_error``, ``req_link_overrun``, ``stray_answers``,
@@ -560,6 +578,107 @@ also checks that ``ERR_COUNT`` counts exactly the errors the case expects.
        scrub issues until an enable, which is written in the first cycle
        after reset. The first scrub after the sweep reads set 0.
 
+Regulator tests
+^^^^^^^^^^^^^^^
+
+The regulator tests run on the default build with L = 4 and t = 1 and a
+memory that answers after 120 cycles without backpressure, unless the table
+says otherwise. Partition A holds agents 0 to 23 and partition B agents 24
+to 31. Weights and caps are at their reset values, and every regulator but
+A's is disabled. Both partitions stream ReadShared misses to lines that fit
+in the agents' caches and the filter, so nothing is evicted unless the case
+says so.
+
+R is the effective ``RATE`` and B the effective ``BURST`` of A. A window of
+W cycles starts at least 1,000 cycles after the first request, and a
+partition's lines in it are the growth of ``BW_READS`` and ``BW_WRITES``
+between two reads at its ends. The guarantee of the interface
+specification is then B + W × R / 256 + 3 lines for A's trackers. Every
+test also checks at its end that each line counter equals the reads and
+writes that the memory model saw for the partition's transactions, and
+that ``BW_THROTTLED`` of every disabled regulator is 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Case and expected outcome
+   * - ``regulate``
+     - Three runs on one seed. In the first, B streams with A idle, which
+       gives B's reference lines. In the second, A streams beside B with
+       ``RATE`` 8 (1/32 line per cycle) and ``BURST`` at reset (32). Over
+       10,000 cycles A moves at least 297 lines (95 % of W × R / 256) and
+       at most 347 (the guarantee), and B moves at least 90 % of its
+       reference. ``BW_THROTTLED`` of A steps. The third run uses ``RATE``
+       32 (1/8). A moves at least 1,188 and at most 1,285 lines. B's lines
+       are printed beside the tracker budget (128 - n) / T, where n is the
+       trackers that A holds on average, from A's completions per cycle
+       times their mean time after the request buffer (latency less
+       ``WAIT`` / ``COMPLETIONS``), and T is B's mean time after the
+       request buffer in the first run. B's figure is not checked at this
+       rate, because A then holds about 20 trackers.
+   * - ``regulate_change``
+     - A streams with its regulator disabled for 20,000 cycles, and
+       ``BW_THROTTLED`` of A stays 0. The regulator is then enabled with
+       ``RATE`` 8 and ``BURST`` 64, and in the next 5,000 cycles A moves at
+       least 212 lines (the full bucket and 95 % of the rate) and at most
+       223. ``RATE`` is raised to 32 while A waits, and A moves 594 to 692
+       lines in the next 5,000 cycles, then lowered to 8 again, with 149 to
+       223. ``BURST`` is raised to 200 while A waits, A's agents pause for
+       10,000 cycles and resume, and A moves at least 190 and at most 234
+       lines in the first 1,000 cycles. They pause again for 10,000 cycles,
+       ``BURST`` is lowered to 40, and in the first 1,000 cycles after they
+       resume A moves at least 40 and at most 74 lines. Last, the regulator
+       is disabled while A's trackers wait. ``BW_THROTTLED`` of A no longer
+       steps from 10 cycles after the write, and over the next 2,000 cycles
+       A moves at least 90 % of its lines per cycle in the first phase.
+   * - ``regulate_writeback``
+     - ``RATE`` 8. First A's agents take lines with ReadUnique, store to
+       them and write them back, so that about half of A's lines are
+       copy-back writes. Every WriteBack completes, and over 10,000 cycles
+       A's reads and writes stay within the guarantee. Then B fills 8 sets
+       with dirty lines, A idles for 3,000 cycles so that its level is back
+       at B, and A sends 40 ReadShared misses into those sets at once. Every
+       victim is chosen by A, so every back-invalidation write counts for A.
+       Each reaches AW within 32 cycles of B's dirty SnpRespData, whatever
+       A's level, and ``BW_WRITES`` of A grows by 40. The writes take the
+       level to the floor (``RegulatorLevelAtFloor``). Every request
+       completes in arrival order.
+   * - ``regulate_zero``
+     - B is idle. A's agents take 8 lines in M with the regulator
+       disabled. A's ``BW_CTRL`` is then written with ``ENABLE`` alone, so
+       ``RATE`` and ``BURST`` are 0 and act as 1 and 32, and A's agents send
+       48 ReadShared misses and the 8 WriteBacks at once. ``BW_THROTTLED``
+       of A does not step before A's counters have grown by 32 lines.
+       Every request completes. The last one does so at least 5,376 cycles
+       ((56 - 35) × 256) and at most 8,168 cycles ((56 - 32 + 4) × 256 +
+       1,000) after the first request.
+   * - ``regulate_io_credit``
+     - A streams at ``RATE`` 8 while I/O port 0, in partition 2, streams
+       16-line ReadOnce bursts of idle lines under four IDs and B is idle.
+       A reference run has A idle. Over 10,000 cycles the port moves at
+       least 90 % of its reference lines, A stays within the guarantee, and
+       A's agents receive no CreditGrant with ``shared_credit`` = 1.
+   * - ``regulate_same_line``
+     - ``RATE`` 32. Agents 1 to 23 send four misses each to idle lines, so
+       A is throttled with most of them queued, and then agent 0 sends
+       ReadShared for line X (P). Agent 24 of B sends ReadShared for X 20
+       cycles later (Q). Q completes after P, and no later than
+       (n + 3) × 256 / R + 400 cycles after it arrives, where n counts A's
+       misses sent before P and not yet completed when P arrived, plus one
+       for P. The 400 cycles
+       cover P's and Q's own transactions. The measured wait is printed
+       beside the figure.
+   * - ``regulate_reset``
+     - Three resets in mid-traffic while A is throttled at ``RATE`` 8 and
+       its trackers wait. After each, every ``BW_CTRL`` reads 0x0020_2000
+       and every regulator counter reads 0. After one reset A's ``BW_CTRL``
+       is written in the first cycle after reset, and A's lines over the
+       next 10,000 cycles stay within the guarantee. After the others A
+       streams unregulated for 2,000 cycles, with ``BW_THROTTLED`` of A at
+       0, before the enable.
+
 Check-only records
 ------------------
 
@@ -663,7 +782,13 @@ top-level test of the default build.
        CleanUniques, I/O writes meeting dirty copies, replay ahead of new
        traffic, BI list handover, every error code and I/O refusal reason,
        an upgrade with no snoop, a REQ flit past its link credit, a scrub
-       forced ahead of new traffic and a wrap of the scrub pointer
+       forced ahead of new traffic and a wrap of the scrub pointer, and a
+       regulator holding back a read, a write, a new request or a shared
+       grant
+   * - ``rb_cover_regulator``
+     - ``rb_regulator``
+     - A gate closing, the floor, a back-invalidation write taking the level
+       below zero, and each field of ``BW_CTRL`` written under traffic
 
 A few points need a note:
 
@@ -696,6 +821,24 @@ A few points need a note:
   the pointer going from the last set to 0. ``scrub_single_bit``,
   ``scrub_double_bit``, ``scrub_adjacent_read`` and ``filter_hit_scrub``
   reach them on the default build.
+* ``RegulatorGateCloses`` is a gate going from open to closed while its
+  regulator is enabled. ``RegulatorHoldsRead`` and ``RegulatorHoldsWrite``
+  count a tracker's memory request masked by a closed gate.
+  ``RegulatorHoldsNewRequests`` is an A0 cycle in which a partition with a
+  queued request and fewer than ``PARK_LIMIT`` parked trackers is not
+  eligible because of its wait flag. ``RegulatorStopsSharedGrant`` is a
+  requester with demand, room in the pool and room under its cap that gets
+  no grant request because of its partition's regulator.
+  ``RegulatorLevelAtFloor`` counts a cycle whose charges the floor cuts
+  short, and ``BackInvalidationTakesLevelBelowZero`` a cycle with a
+  back-invalidation charge in which the level goes from zero or above to
+  below zero. ``RegulatorEnabledUnderTraffic`` is an enable in a cycle in
+  which a line of the partition is charged or was in the cycle before.
+  ``RegulatorDisabledWhileWaiting``, ``RateChangedWhileWaiting`` and
+  ``BurstChangedWhileWaiting`` count a change of that field while the wait
+  flag is set, and ``BurstCutsLevel`` a new ``BURST`` below the level.
+  ``regulate``, ``regulate_change`` and ``regulate_writeback`` reach them
+  on the default build.
 * ``UpgradeWithoutSnoop`` is a Comp for a CleanUnique with no snoop sent
   under its HTID since it started. ``ReqFlitPastLinkCredit`` is a REQ flit
   in a cycle when every link credit the slice has returned on REQ is already
@@ -1127,3 +1270,9 @@ What is not covered
 * The pass-time bound of the scrubber is measured at 64 sets only
   (``scrub_pass_time@ways16``). At the default build a pass is timed only
   idle, by ``scrub_single_bit``, which checks no bound.
+* The regulators have no unit test of their own. The level, the floor and
+  the gate are seen through the line counters, the memory ports and the
+  cover points only, and the floor is reached by ``regulate_writeback``
+  alone.
+* B's figure beside a partition throttled at 1/8 line per cycle is reported,
+  not checked, because the trackers and not the memory port bind B there.
