@@ -1054,3 +1054,21 @@ directed top-level test.
      - A1 keeps M until the SnpSharedFwd, then forwards to A2 and holds O.
        A2 gets CompData(S) with A1's data.
      - ``stash_shared_owner_slow``
+
+Bandwidth regulators
+--------------------
+
+The protocol model is not affected by the memory bandwidth regulators,
+because they add no message and change no message or decision, only when a
+memory access is made.
+
+The pipeline model is not affected either. It checks the decision view,
+line ownership, the rows, the place and order of every entry and the
+progress of a drain, with the choice between partitions left free and
+transactions that run for any number of cycles. The arbiter's gate only
+keeps a partition's new requests in its arrival queue for longer. A head
+held there is in the same place as one that lost the partition choice or
+arrived later, both of which the model explores, and a tracker waiting on
+its regulator is a transaction that runs longer. Replays, which carry the
+hand-offs and retries that the model checks, are never gated. We therefore
+left the model unchanged.
