@@ -81,10 +81,10 @@ Units
      - A token bucket per partition for its memory lines, the gates of the
        trackers' memory schedulers and the wait flags.
 
-The scrubber is specified but not built in this release. Besides its own
-unit, it will touch the arbiter (the scrub grant), the filter (the scrub
-through F1 to F5, the row write apart from the commit, the freed-way event),
-the park queue (a second free input) and the registers.
+Besides its own unit (``rb_filter_scrub``), the scrubber touches the
+arbiter (the scrub grant), the filter (the scrub through F1 to F5, the row
+write apart from the commit, the freed-way event), the park queue (a second
+free input) and the registers.
 
 The bandwidth regulators are specified but not built either. Besides their
 own unit, they will touch the tracker schedulers (the gate, the charges and

@@ -19,9 +19,8 @@ the plain request would.
 
 A background scrubber reads every filter row in turn and writes back the
 rows that hold a correctable error, so that an error in a set that no
-request reads is corrected before a second one makes it uncorrectable. The
-scrubber is specified in this document but not built in this release, which
-has none of its registers and never sets the scrub bit of an error.
+request reads is corrected before a second one makes it uncorrectable. It
+is disabled at reset.
 
 A bandwidth regulator per partition can limit the lines that the
 partition's transactions move through the memory port, so that one tenant's

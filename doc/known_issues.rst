@@ -20,8 +20,6 @@ Failing tests
 Features not built
 ------------------
 
-* The filter scrubber is specified in the interface but not built, so its
-  registers are unmapped and no scrub runs.
 * The memory bandwidth regulators are specified in the interface but not
   built, so their registers are unmapped and no partition is throttled.
 

@@ -71,6 +71,13 @@ corruption or hang.
   stash is decided a second time to take the target out of the filter.
 - Per-partition counters of placed, declined and dropped stashes, and an
   error code for a target that names no agent.
+- A background filter scrubber, the second later feature. It reads one set
+  of the filter every `INTERVAL` cycles (16 at the shortest) through the
+  filter pipeline, in slots that requests leave free or, once a scrub has
+  waited 64 cycles, ahead of new requests but never ahead of a replay. A
+  row with an error is written back corrected and logged with a scrub bit,
+  and a way lost to an uncorrectable error wakes the requests parked on its
+  set. A pass takes at most `FILTER_SETS` × `INTERVAL` + 64 cycles.
 
 The interface, the decision table and every error case are specified in
 `doc/interface.rst`. The microarchitecture notes are in
