@@ -52,6 +52,8 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   stash_handoff_free_way@ways8 stash_double_compack \
   stash_bad_target stash_io_partial_dirty stash_reset stash_counters io_stash_stream \
   snoop_storm snoop_storm@ways8 \
+  scrub_single_bit scrub_double_bit scrub_adjacent_read scrub_way_wait filter_hit_scrub scrub_pass_time@ways16 \
+  scrub_interval_change scrub_disable scrub_reset \
   $(addprefix layout@,$(BUILDS))
 
 TEST_BUILD   ?= default
@@ -63,7 +65,8 @@ KNOWN_FAILURES := dv/known_failures.txt
 # RANDOM_START_NAME says otherwise
 RANDOM_START_ram := rb_ram_1p rb_ram_1r1w
 RANDOM_START_mem_side := rb_mem_port rb_data_buffer rb_mesh_in rb_egress
-RANDOM_START_req_side := rb_ingress rb_ingress_charges rb_req_buffer rb_req_lists rb_arbiter rb_ram_fifo
+RANDOM_START_req_side := rb_ingress rb_ingress_charges rb_req_buffer rb_req_lists rb_arbiter rb_filter_scrub \
+  rb_ram_fifo
 RANDOM_START_filter := rb_filter rb_filter_commit rb_filter_wq rb_filter_bank
 RANDOM_START_tracker := rb_tracker rb_tracker_pool rb_trk_park rb_trk_io rb_io_mask
 RANDOM_START_snoop_engine := rb_snoop_engine rb_ram_fifo
@@ -498,7 +501,7 @@ synth-units: $(SYNTH_RUNS)
 # below it are laid out one by one.
 LAYOUT_BUILD   ?= trackers32_ways8
 LAYOUT_UNITS   ?= rb_ingress rb_req_buffer rb_arbiter rb_filter rb_tracker rb_snoop_engine \
-  rb_data_buffer rb_atomic rb_mem_port rb_mesh_in rb_egress rb_io_port rb_regs
+  rb_data_buffer rb_atomic rb_mem_port rb_mesh_in rb_egress rb_io_port rb_regs rb_filter_scrub
 LAYOUT_CONFIG  := syn/config.mk
 LAYOUT_CHECK   := python3 syn/pnr_check.py
 LAYOUT_TIMEOUT ?= 5400

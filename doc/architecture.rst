@@ -81,10 +81,10 @@ Units
      - A token bucket per partition for its memory lines, the gates of the
        trackers' memory schedulers and the wait flags.
 
-The scrubber is specified but not built in this release. Besides its own
-unit, it will touch the arbiter (the scrub grant), the filter (the scrub
-through F1 to F5, the row write apart from the commit, the freed-way event),
-the park queue (a second free input) and the registers.
+Besides its own unit (``rb_filter_scrub``), the scrubber touches the
+arbiter (the scrub grant), the filter (the scrub through F1 to F5, the row
+write apart from the commit, the freed-way event), the park queue (a second
+free input) and the registers.
 
 The bandwidth regulators are specified but not built either. Besides their
 own unit, they will touch the tracker schedulers (the gate, the charges and
@@ -396,8 +396,9 @@ and no I/O READY until it is set.
 Scrubs
 ^^^^^^
 
-The scrubber (``rb_scrubber``) sits beside the arbiter and reads the filter
-through the pipeline. It keeps these registers:
+The scrubber (``rb_filter_scrub``) sits beside the arbiter and reads the
+filter through the pipeline. It runs while ``ENABLE`` is set and
+``sweep_done`` is set. It keeps these registers:
 
 .. list-table::
    :header-rows: 1
@@ -406,24 +407,33 @@ through the pipeline. It keeps these registers:
    * - State
      - Use
    * - down-counter
-     - Loaded with E, the interval from the register or 16 when that is
-       smaller. Counts every cycle while the scrubber is enabled and
-       ``sweep_done`` is set, raises one owed scrub when it expires and
-       reloads. An ``INTERVAL`` write reloads it, and it holds while
-       disabled.
+     - Cycles left to the next raise. E is the interval from the register,
+       or 16 when that is smaller. While the scrubber does not run, the
+       counter is kept loaded with E, so it holds while disabled and the
+       first raise comes E cycles after a start. While it runs, it counts
+       down every cycle, raises one owed scrub when it reaches 1 and reloads
+       with E. A write of ``INTERVAL`` while it runs loads E - 1, because
+       the cycle of the write counts, as the first cycle of a start does. A
+       raise due in the cycle of the write is dropped.
    * - owed count
-     - 0 to 2. A raise at 2 is lost, and a disable clears it.
+     - 0 to 2. A raise at 2 is lost, unless the oldest scrub issues in that
+       cycle, and a disable clears it.
    * - raise ages
-     - One per owed scrub, counting up to 64 and stopping there. When the
-       oldest issues, the second age moves into its place.
+     - One per owed scrub, 0 in the cycle the raise is seen, counting up to
+       64 and stopping there. When the oldest issues, the second age moves
+       into its place.
    * - set pointer
      - ``SET_W`` bits, advanced by one at each issue and wrapping to 0.
    * - pass count
-     - 32 bits, stepped when the pointer wraps.
+     - 32 bits, stepped when the pointer wraps. A second register holds the
+       count plus one, so the late grant only selects between flops.
 
-It gives the arbiter ``scrub_owed`` and ``scrub_forced`` from registers, the
-second set when two are owed or the oldest age has reached 64. The arbiter
-grants by the rule under Arbiter and answers with ``scrub_issue``.
+It gives the arbiter ``scrub_owed`` and ``scrub_forced`` from flops, the
+second set when two are owed or the oldest age has reached 64. Both are
+gated by ``ENABLE``, so no scrub issues in the cycle a disable takes effect.
+The arbiter grants by the rule under Arbiter and answers with
+``scrub_issue``. With nothing else to issue, a scrub therefore issues in the
+cycle its raise is seen.
 
 A scrub travels as a pipe tag of a fifth kind, ``PK_SCRUB``, so
 ``rb_pipe_kind_e`` grows to three bits. The tag carries the set in the set
@@ -431,33 +441,45 @@ bits of its line, the other line bits zero, and no entry or HTID. A1 reads no
 payload, and ``f1_req`` is zero for a scrub. Through the stages:
 
 * F1 addresses the bank and overlays the write queue as for a request. The
-  line CAM compare, the tracker line compare and every owner forward are
-  masked for a scrub.
-* F2 decodes and takes forwarded rows as for a request. Its pins are not
-  used.
-* F3 makes no tag compare, busy mask or gift for a scrub. Its forwarding
-  step runs as usual.
-* F4 decides nothing. The scrub's row is the base row of its forwarding
-  case, and the line case never applies, because a scrub has no line. The
-  scrub writes only if its ECC result is still valid after the last
-  forwarding step, that is, if its own RAM decode found an error and no
-  newer row replaced it.
+  tracker line compare runs, but nothing uses its result for a scrub.
+* F2 decodes and takes forwarded rows as for a request. The line CAM hit
+  and the owner forwards are masked for a scrub, and its pins are not used.
+* F3 masks the tag compare, so a scrub never hits, and the owner forward
+  from F5 is masked. A scrub gets no gift, because only a retry does. Its
+  row forwarding step runs as usual.
+* F4 runs the decision module on the scrub with the scrub's kind, which
+  allocates nothing on a miss, so the decided row is the base row of its
+  forwarding case. The line case never applies, because a scrub has no
+  line. The scrub writes only if its ECC result is still valid after the
+  last forwarding step, that is, if its own RAM decode found an error and no
+  newer row replaced it. In that case no forwarding took place, and the row
+  written is its own corrected row.
 * F5 encodes the row and reports the error with ``INFO`` bit 24 set.
+
+``rb_filter_commit`` registers two stage flags at F4 from the F3 kind,
+``f4_valid_q`` for a request and ``f4_scrub_q`` for a scrub. The pool
+takes, the BI claim, the rotate pointer and ``commit_valid`` keep their
+gating on ``f4_valid_q`` and its F5 copy, so no scrub gating sits on the F4
+to F5 paths. The row write is ``f4_write``, the request flag or a scrub
+whose ECC result survived the F4 step, built from registers only.
 
 F5 keeps the row write apart from the commit. A request raises both, and a
 scrub only the row write, only when it logs. The write-queue insert, the F5
-and history forwarding into F1 to F4, and every same-set compare key on the
-row write. ``commit_valid``, the pool takes, the BI claim and the rotate
+and history row forwarding into F1 to F4, and every same-set compare key on
+the row write. The owner forwards and the tracker line compare of F1 key on
+the commit. ``commit_valid``, the pool takes, the BI claim and the rotate
 pointer never see a scrub. A scrub that writes nothing is therefore not a
 forwarding source, and the operation behind it decides on its own read. If
 that operation took the scrub's row instead, an error injected into the RAM
 between the two reads would be corrected by its write and never logged.
 
 When a scrub's row write invalidates an uncorrectable way, the filter raises
-``scrub_free_valid`` with the set in the cycle after the row write. The park
+``scrub_free_valid`` with the set in the cycle after the row write. It is
+raised whether or not the way held an entry before the error. The park
 queue takes it as it takes a tracker that frees: every way-wait tracker of
 the set wakes, and the set enters the free history of the commit window. It
-has a port of its own, because a tracker may free in the same cycle.
+has a port of its own, because a tracker may free in the same cycle, and a
+free history of its own beside the trackers' one, of the same depth.
 
 
 Victims, parking and back-invalidation
@@ -1851,12 +1873,13 @@ the filter's own ports (see Request side and filter). The filter takes
      - Meaning
    * - ``scrub_enable``, ``scrub_interval``, ``scrub_interval_write``
      - From the registers. The enable, the ``INTERVAL`` field, and a
-       one-cycle pulse when ``INTERVAL`` is written.
+       one-cycle pulse in the cycle an ``INTERVAL`` write takes effect,
+       together with the new value.
    * - ``scrub_set``, ``scrub_passes``
      - To the registers, read-only values.
    * - ``scrub_owed``, ``scrub_forced``
-     - To the arbiter, registered. A scrub is owed, and the oldest is
-       forced ahead of new requests.
+     - To the arbiter, from flops gated by the enable. A scrub is owed, and
+       the oldest is forced ahead of new requests.
    * - ``scrub_issue``
      - From the arbiter, the scrub is granted at A0 this cycle. Its set is
        ``scrub_set``.

@@ -51,7 +51,13 @@ the listed modules from random two-state values.
        from a snoop-engine model at random, each of which must cost exactly
        one grant. The hold is asserted in reset, as the filter's is, and
        once it lasts from reset until requests have queued, so that the
-       first cycle without a hold must grant.
+       first cycle without a hold must grant. The scrubber runs beside the
+       arbiter against a model of its owed scrubs, pointer and passes, and
+       the scrub grant is checked in every cycle: passes idle at an
+       ``INTERVAL`` of 0 and 100 and under a saturated stream at 16 against
+       ``FILTER_SETS`` × E + 64, a reset in mid-pass, random traffic,
+       forced scrubs behind replays, skipped grants and a hold, ``INTERVAL``
+       lowered and raised in mid-count, and a disable with a scrub owed.
    * - ``filter``
      - Filter pipeline against a row model: sweep and first access, random
        decisions, same-set hazards, single and double ECC errors, a full write
@@ -69,13 +75,18 @@ the listed modules from random two-state values.
        interrupt latency and W1C, simultaneous errors, clear races, ECC
        injection, counters under traffic and at wrap, reset under traffic,
        ``STASH_CROSS``, the stash counters against a model under random
-       events and at wrap, two drops in one cycle, and code 11. The
-       regulator registers: ``BW_CTRL`` fields read back as written, and
-       the line and throttle counters against a model under random events,
-       two writes in one cycle and at wrap.
+       events and at wrap, two drops in one cycle, and code 11. The scrubber
+       registers: reset values, ``INTERVAL`` below 16 read back as written,
+       the interval write strobe, the read-only ``SCRUB_SET`` and
+       ``SCRUB_PASSES``, a scrub's error with ``INFO`` bit 24, and writes in
+       the first cycle after reset. The regulator registers: ``BW_CTRL``
+       fields read back as written, and the line and throttle counters
+       against a model under random events, two writes in one cycle and at
+       wrap.
    * - ``tracker``
      - Tracker array with a decision model: random transactions,
-       write-then-read, handoff chains, the drain race, parking, BI handover,
+       write-then-read, handoff chains, the drain race, parking, a scrub
+       free waking the way-wait trackers of its own set only, BI handover,
        the tracker pool, unexpected answers, I/O transactions.
    * - ``snoop_engine``
      - Snoop fan-out and answer counting: latency, two transactions finishing
@@ -523,12 +534,14 @@ also checks that ``ERR_COUNT`` counts exactly the errors the case expects.
        enabled with ``INTERVAL`` 16 and runs two full passes. The first pass
        logs ``ERR_ECC_CORRECTED`` once, with the set, the way and ``INFO``
        bit 24. The second logs nothing. A request to the line afterwards is
-       decided as the tables give and logs nothing.
+       decided as the tables give and logs nothing. The first pass must end
+       within ``FILTER_SETS`` × E + 64 cycles of the enable.
    * - ``scrub_double_bit``
      - As ``scrub_single_bit`` with a double-bit error. ``ERR_ECC_FATAL`` is
        logged once with bit 24 and the interrupt rises. The line's next
-       request is served as a miss, as in the uncorrectable case of
-       ``ecc_inject``, and a second pass logs nothing.
+       request is served as a miss with one memory read and no snoop, while
+       the holder keeps its copy, which the home no longer snoops. A second
+       pass logs nothing.
    * - ``scrub_adjacent_read``
      - A single-bit error in a set, and a ReadShared to a line of the set
        timed so that its RAM read comes from 8 cycles before to 8 cycles
@@ -537,20 +550,21 @@ also checks that ``ERR_COUNT`` counts exactly the errors the case expects.
        set exactly when the scrub read first, and a later read of the row
        logs nothing.
    * - ``scrub_way_wait``
-     - A double-bit error is injected into one way of a set. Every way of
-       the set then holds a line whose transaction is kept open (its
-       CompAck held), and a miss to the set parks. The scrubber finds the
-       error and logs it once with bit 24. The held transactions are
-       released one at a time, with the tracker of the invalidated way
-       released first in one round and last in another. The parked miss
-       completes, every request completes in arrival order, and no request
-       reaches the age limit.
+     - Every way of a set holds a line whose transaction is kept open (its
+       CompAck held), and two misses to the set park. The second one's row
+       write carries a double-bit error in one way, because a parked miss
+       writes its row. The scrubber finds the error and logs it once with
+       bit 24, and both misses stay parked while the invalidated way's
+       transaction lives. The held transactions are released one at a time,
+       with the tracker of the invalidated way released first in one round
+       and last in another. The older miss takes the freed way with no
+       back-invalidation in the first round, and a victim after the first
+       release in the second. Every request completes in arrival order.
    * - ``filter_hit_scrub``
      - The filter-hit target with the scrubber enabled and ``INTERVAL``
        written as 0, which acts as 16. At least 0.9 requests per cycle are
-       accepted, and ``SCRUB_SET`` advances by the window over 16, within 2.
-       A second phase sends the stream of ``same_bank``, so that the write
-       queue fills and holds scrubs.
+       accepted, and ``SCRUB_SET`` advances by the window over 16, within 3
+       (two owed scrubs at either end and one raise of rounding).
    * - ``scrub_pass_time@ways16``
      - 64 sets. Idle at an ``INTERVAL`` of 16 and of 100, and under the
        saturated filter-hit stream at 16, the k-th wrap of ``SCRUB_PASSES``
@@ -561,22 +575,28 @@ also checks that ``ERR_COUNT`` counts exactly the errors the case expects.
        mid-count, and the next scrub issues 16 cycles after the write takes
        effect instead of at the old count. It is raised from 16 to 1,000
        just after a scrub, and the next scrub issues 1,000 cycles after the
-       write. A scrub owed under traffic stays owed across a write. The
-       test follows the scrubs by polling ``SCRUB_SET`` and allows for the
-       polling period.
+       write. A rewrite of the same value, in mid-count and just after a
+       scrub, reloads the count, and a value of 5 reads back as 5 and acts
+       as 16. Under one request every 8 cycles, each scrub issues within 16
+       cycles of its raise instead of waiting to be forced. The test follows
+       the scrubs by polling ``SCRUB_SET`` and allows 1 to 5 cycles from a
+       raise to the read that sees it.
    * - ``scrub_disable``
-     - Under a saturated stream at an ``INTERVAL`` of 100, the scrubber is
+     - Under a miss stream at an ``INTERVAL`` of 100, the scrubber is
        disabled while a scrub is owed and not yet issued. ``SCRUB_SET`` and
-       ``SCRUB_PASSES`` keep their values, and after the enable the next
-       scrub reads the set that was owed, so no set is skipped. A scrub that
-       had issued before the disable, on a set with an injected error,
-       completes and logs it.
+       ``SCRUB_PASSES`` keep their values, no scrub issues while disabled,
+       and after the enable the next scrub reads the set that was owed, no
+       earlier than the first raise. A scrub that had issued before the
+       disable, on a set with an injected error, completes and logs it.
    * - ``scrub_reset``
      - Three resets in mid-pass with the scrubber enabled at 16 under
        traffic. After each, ``SCRUB_CTRL``, ``SCRUB_INTERVAL``,
        ``SCRUB_SET`` and ``SCRUB_PASSES`` read their reset values, and no
-       scrub issues until an enable, which is written in the first cycle
-       after reset. The first scrub after the sweep reads set 0.
+       scrub issues until an enable. The first access after each reset, in
+       the first cycle out of reset, is the enable or a read of
+       ``SCRUB_SET``, in turn. The first scrub after the sweep reads set 0.
+       The first reset comes after a full pass, and an error planted ahead
+       of the pointer before each reset is not found after it.
 
 Regulator tests
 ^^^^^^^^^^^^^^^
@@ -748,13 +768,13 @@ top-level test of the default build.
      - Points
    * - ``rb_cover_filter_lookup``
      - ``rb_filter``
-     - Rows and owners forwarded into F2 and F3, a set with every way pinned
+     - Rows and owners forwarded into F2 and F3, a set with every way pinned,
+       and scrubs held by a full write queue
    * - ``rb_cover_filter``
      - ``rb_filter_commit``
      - Request type against filter state at the decision, copies lost in
        flight, forwarding into F4, ECC, full sets and parking, and
-       scrubs that found an error, decided on a forwarded row or were held
-       by a full write queue
+       scrubs that found an error or decided on a forwarded row
    * - ``rb_cover_filter_wq``
      - ``rb_filter_wq``
      - Write-queue overlay, merges, drains and the full queue
@@ -814,7 +834,7 @@ A few points need a note:
   and declines are covered by the stash machine points.
 * ``ScrubFoundCorrected`` and ``ScrubFoundFatal`` count a scrub's row
   write with a corrected or uncorrectable error. ``ScrubDecidedOnForwardedRow``
-  counts a scrub at F4 whose row came from an older operation.
+  counts a scrub at F4 whose row came from the operation one ahead.
   ``ScrubHeldByFullQueue`` is a hold while a scrub sits in A1 or F1, and
   ``ScrubForcedAheadOfTraffic`` a scrub granted while a new request was
   eligible and a tracker could be reserved. ``ScrubPassWrapped`` counts
@@ -1233,6 +1253,13 @@ the skipped grant and the side-job wait count (``m084`` to ``m090``) were
 drawn this way, from the arbiter for ``req_side`` and from the snoop engine
 for ``snoop_engine``.
 
+The rows on the filter scrubber (``m091`` to ``m100``) were drawn the same
+way. The scrubber file was drawn whole for ``req_side``, and the lines that
+name a scrub were drawn from the arbiter for ``req_side``, from the filter
+for ``filter``, from the park queue for ``tracker`` and from the registers
+for ``regs``. We ran each of the ten rows alone against its unit test, not
+in a full ``make mutants`` run, and all ten were killed.
+
 A row that survives and that no legal stimulus can catch goes into
 ``dv/mutants/waived.tsv`` with its reason. ``make mutants`` counts such a
 row as waived rather than failed, and fails if the list holds more than two
@@ -1269,7 +1296,9 @@ What is not covered
   agents than a set has ways.
 * The pass-time bound of the scrubber is measured at 64 sets only
   (``scrub_pass_time@ways16``). At the default build a pass is timed only
-  idle, by ``scrub_single_bit``, which checks no bound.
+  idle, by ``scrub_single_bit`` and ``scrub_double_bit``.
+* No test fills the write queue while scrubs run, and no test checks that a
+  scrub owed under traffic stays owed across an ``INTERVAL`` write.
 * The regulators have no unit test of their own. The level, the floor and
   the gate are seen through the line counters, the memory ports and the
   cover points only, and the floor is reached by ``regulate_writeback``
