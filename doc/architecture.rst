@@ -968,8 +968,10 @@ one request of each per cycle.
    return dirty data.
 #. The tracker asks for a slot and waits until the unit reports it taken.
    Only then does it send the DataPull, so AtomicData always has a place to
-   land. While every slot is in use the request waits in the scheduler's
-   queue.
+   land. While the partition's regulator is enabled, the slot request waits
+   until a memory grant has paid for the Atomic's lines (see Bandwidth
+   regulators). While every slot is in use the request waits in the
+   scheduler's queue.
 #. AtomicData is written into the slot. An entry in O or U waits for the
    snoop engine's ``done`` and reads memory unless dirty snoop data came.
 #. Once the operand, the line and every snoop answer are in, the tracker
@@ -1412,7 +1414,9 @@ token bucket per partition, with these registers:
      - Use
    * - level
      - 19 bits, two's complement, in 1/256 line. Loaded with 256 × B in
-       every cycle in which the regulator is disabled.
+       every cycle in which the regulator is disabled, and with the new B
+       in the cycle an enable takes effect, ahead of that cycle's gain and
+       charges. The next level is summed in 20 bits and then limited.
    * - gate
      - Registered from the next level. Open while disabled or at one line
        or more.
@@ -1424,17 +1428,23 @@ A line is charged in the cycle of its grant. ``rb_trk_resources`` ANDs the
 registered one-hot grants of the read and write schedulers with a
 membership mask per partition, built from the trackers' partition
 registers, and the BI engine reports its write grant with the partition
-that the entry recorded. At most three lines reach one partition in a
-cycle. The regulator registers the charges again for the line counters in
-the registers, which count them whether or not the regulator is enabled.
+that the entry recorded. An Atomic pays for its write at the read
+scheduler, so a second mask, of the Atomics whose read-scheduler grant
+pays their write, adds a write line to those grants and takes their later
+write grants out of the write charge. At most four lines reach one
+partition in a cycle. The regulator registers the charges again for the
+line counters in the registers, which count them whether or not the
+regulator is enabled.
 
 The gate is applied to each tracker's ``mrd_req`` and ``mwr_req`` ahead of
 the two schedulers, by an 8-to-1 select of the registered gates with the
-tracker's partition register. The masked requests therefore settle as
-early as the requests themselves. A pick in cycle n is granted and charged
-in n + 1, and the gate of n + 2 is the first to see that charge, so the
-picks of n and n + 1 can both pass on one line of level. That is the
-four-line overshoot of the interface specification.
+tracker's partition register. An Atomic's ``mwr_req`` is left ungated,
+because its line was paid at the read scheduler. The masked requests
+therefore settle as early as the requests themselves. A pick in cycle n is
+granted and charged in n + 1, and the gate of n + 2 is the first to see
+that charge, so the picks of n and n + 1 can both pass on one line of
+level. That is the overshoot of the interface specification, six lines at
+most, and four for a partition that sends no Atomic.
 
 The gate breaks a rule that ``rb_group_arb`` relies on, that a request is
 held until it is granted. A gate that closes removes requests without a
@@ -1446,7 +1456,7 @@ closes. A pick already made is granted whatever the gate does next, because
 the grant comes from a register.
 
 ``rb_trk_resources`` keeps a waited bit per tracker. It is set when the
-tracker's memory read or write is held back by a closed gate and stays set
+tracker's memory request is held back by a closed gate and stays set
 until that request drops after its grant or the regulator is disabled, so
 a tracker that the gate let through but the scheduler has not yet picked
 still counts as waiting. The bits are reduced per partition into
@@ -1470,6 +1480,16 @@ wait flags and the gates from registers beside ``part_open``, so its grant
 pick still starts from flops. An agent's grant request needs its
 partition's wait flag clear and its gate open, and an I/O port's needs the
 wait flag clear only.
+
+``rb_trk_atomic`` holds back its slot request while its partition's
+regulator is enabled and its lines are not yet paid. An Atomic that reads
+memory pays both lines at its read grant. One that got dirty snoop data
+raises ``mrd_req`` with ``mrd_charge_only`` set while the regulator is
+enabled, and the memory side drops that grant instead of sending a read.
+We added this because a throttled partition's Atomics otherwise took every
+operand slot between their read and their write, which needs a later
+opening of the gate, and other partitions' Atomics then waited for slots
+at the throttled rate.
 
 A throttled partition with a steady demand holds the trackers of the lines
 in flight after the gate, about R / 256 times a miss's tracker life, plus
@@ -1886,15 +1906,19 @@ the filter's own ports (see Request side and filter). The filter takes
      - From the trackers, per partition. A tracker of the partition has a
        memory read or write that a closed gate held back and that has not
        been granted yet.
-   * - ``bw_read_charge``, ``bw_write_charge``
-     - From the trackers, per partition. The read or write scheduler granted
-       a tracker of the partition in this cycle.
+   * - ``bw_read_charge``
+     - From the trackers, per partition. The read scheduler granted a read
+       of the partition in this cycle.
+   * - ``bw_write_charge``
+     - From the trackers, per partition, 0 to 2. Write lines charged in this
+       cycle: a write grant other than an Atomic's, and the write that an
+       Atomic pays at its read or charge-only grant.
    * - ``bi_charge_valid``, ``bi_charge_part``
      - From the BI engine. An entry's write was granted, and the partition
        that the entry recorded.
    * - ``bw_lines_read``, ``bw_lines_written``
      - From the regulator to the registers, registered. Lines charged to
-       each partition in a cycle, 0 or 1 read and 0 to 2 written, counted
+       each partition in a cycle, 0 or 1 read and 0 to 3 written, counted
        whether or not the regulator is enabled.
 
 .. list-table:: Trackers and the data and memory side

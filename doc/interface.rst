@@ -2110,25 +2110,34 @@ covers each line of a miss, of
 a failed forward, of an I/O read or write, of a copy-back with dirty data,
 of a stash, and both the read and the write of an Atomic. A line of a
 tracker is charged in the cycle the tracker is granted its turn at the
-memory port, before the access reaches AR or AW. A back-invalidation write
-is charged to the partition of the request whose decision chose the victim
-(see Back-invalidation writes).
+memory port, before the access reaches AR or AW. An Atomic's write is the
+exception. It is charged together with the Atomic's read, or at a pick of
+its own when the Atomic reads nothing (see Atomics). A back-invalidation
+write is charged to the partition of the request whose decision chose the
+victim (see Back-invalidation writes).
 
 While the regulator is enabled, the level gains R and loses 256 for each
 line charged in that cycle, and is then limited to 256 × B above and to the
 floor below. In counts of 1/256 line, with c the lines charged in the
-cycle (0 to 3), the next level is::
+cycle (0 to 4), the next level is::
 
    max(-8192, min(256 × B, level + R - 256 × c))
 
+The sum is formed in 20 bits before the limits are applied. A 19-bit sum
+would wrap at a ``BURST`` of 1023 and an R of 256 or more, because
+256 × 1023 + 256 is 2^18.
+
 While the regulator is disabled, nothing is charged and the level stays at
 256 × B, so an enable always starts from a full bucket, however long the
-partition ran unregulated.
+partition ran unregulated. In the cycle an enabling write takes effect, the
+level is loaded with 256 × B of the new fields before that cycle's gain and
+charges, so the bucket is full at the new burst even when the same write
+changes ``BURST``.
 
 The floor is -32 lines (-8192). The trackers' own charges never take the
-level below -3 lines (see Gate and guarantee). Only back-invalidation
-writes, which are never held back, can take it further, and the floor
-stops them there. A charge that the floor cuts off is not paid for. The
+level below -5 lines, or -3 lines for a partition that sends no Atomic
+(see Gate and guarantee). Only back-invalidation writes, which are never
+held back, can take it further, and the floor stops them there. A charge that the floor cuts off is not paid for. The
 floor keeps the count from wrapping and limits the time for which a burst
 of back-invalidation writes can hold the partition back to 33 × 256 / R
 cycles, 8,448 cycles at the lowest rate.
@@ -2147,19 +2156,25 @@ more.
 A pick in cycle n therefore sees the charges of the picks up to n - 2, but
 not the charge of the pick of n - 1, which lands in cycle n. The picks of
 two cycles, one read and one write in each, can follow the last level of
-one line or more, so the trackers' charges take the level at most 4 lines
-down from one line, to -3 lines. A pick that has been made is granted and
-charged even if the gate has closed in the meantime.
+one line or more. A read pick charges two lines when it pays for an
+Atomic and one otherwise, and a write pick at most one, so the trackers'
+charges take the level at most 6 lines down from one line, to -5 lines.
+For a partition that sends no Atomic they take it at most 4 lines down, to
+-3 lines. A pick that has been made is granted and charged even if the
+gate has closed in the meantime.
 
 Over any W consecutive cycles in which the regulator stays enabled and
-``BW_CTRL`` is not written, the lines granted to the partition's trackers,
+``BW_CTRL`` is not written, the lines charged to the partition's trackers,
 reads and writes together, are at most::
 
-   B + W × R / 256 + 3
+   B + W × R / 256 + 5
 
-Back-invalidation writes of the partition come on top of this bound. Each
-lowers the level by a line, down to the floor, so the trackers' later lines
-pay for it.
+The constant is 3 for a partition that sends no Atomic. An Atomic's write
+is the only line charged before its grant, so the lines granted in the
+window can exceed the bound only by Atomic writes that were paid before
+it. Back-invalidation writes of the partition come on top of this bound.
+Each lowers the level by a line, down to the floor, so the trackers' later
+lines pay for it.
 
 When the last waiting tracker of a partition is picked, the partition's
 next new request reaches the read scheduler 10 cycles later if the arbiter
@@ -2169,12 +2184,12 @@ in that time, which a burst of 32 holds. A partition that keeps asking for
 more than R therefore loses no tokens to that loop and moves close to R
 over a long window.
 
-A tracker waits on its regulator from the first cycle in which its read or
-write is held back by a closed gate until that read or write is granted.
-The partition's wait flag is set in each cycle that follows a cycle in
-which one of its trackers waits, and it clears in the cycle after the
-regulator is disabled. ``BW_THROTTLED`` counts the cycles in which the flag
-is set.
+A tracker waits on its regulator from the first cycle in which its read,
+write or charge-only pick (see Atomics) is held back by a closed gate until
+that request is granted. The partition's wait flag is set in each cycle
+that follows a cycle in which one of its trackers waits, and it clears in
+the cycle after the regulator is disabled. ``BW_THROTTLED`` counts the
+cycles in which the flag is set.
 
 Back-invalidation writes
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -2187,6 +2202,36 @@ The write is never held back by a regulator, because the entry holds a line
 and a pending list that may carry other partitions' requests, and a full
 set may wait for the entry to finish. The charge may take the level below
 zero, down to the floor.
+
+Atomics
+^^^^^^^
+
+The home keeps an Atomic's operand in one of eight operand slots, which
+every partition shares. It sends the Atomic's DataPull only once it holds a
+slot, and frees the slot when the Atomic's memory write has been taken. A
+slot held across a closed gate would make other partitions' Atomics wait at
+the throttled partition's rate. While an Atomic's partition has its
+regulator enabled, the Atomic therefore pays for its lines before it asks
+for a slot.
+
+* An Atomic that reads memory is charged its read and its write at the
+  grant of its read, two lines at one pick. An entry in I or S asks for the
+  read at the START commit, and an entry in O or U once every snoop answer
+  is in and none brought dirty data.
+* An Atomic whose line came with dirty snoop data reads nothing. Once every
+  snoop answer is in, it takes a pick of the read scheduler that sends no
+  read (a charge-only pick) and is charged its write there.
+* Only then does the Atomic ask for a slot. Its memory write passes the
+  gate whatever the level and is not charged again.
+
+A throttled partition's Atomics therefore never hold a slot while they wait
+on the gate. An Atomic whose memory read returns an error writes nothing,
+and the write it paid for stays charged and counted.
+
+While the regulator is disabled, an Atomic asks for its slot without
+waiting for its picks and takes no charge-only pick. The line counters
+then count an Atomic's write with its read, or at the grant of the write
+when the Atomic reads nothing.
 
 Throttled partitions
 ^^^^^^^^^^^^^^^^^^^^
@@ -2209,6 +2254,18 @@ windows. They keep their reserved credits, which are enough to keep the
 partition's arrival queue fed at its rate. The I/O ports have no reserved
 credits and follow the wait flag alone.
 
+Shared credits that the partition held when its gate first closed stay
+charged to it until its entries free, and its entries free at its rate. A
+partition that took the whole pool before it was throttled therefore leaves
+the I/O ports of other partitions, which have no reserved credits, with
+only the credits that other requesters free. The partition has at most
+4 × a + ``CAP`` entries for a agents, and they free within the same-line
+bound (see Progress bounds) with n + w counting the lines of all of them.
+With one line per entry that is about (4 × a + ``CAP``) × 256 / R cycles,
+so the partition's cap is the register that bounds this time. For 24
+agents and the cap at reset it is 57,344 cycles at a ``RATE`` of 1 and
+7,168 at 8.
+
 Register changes and reset
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -2217,8 +2274,9 @@ every register write does, and the level uses the new fields from that
 cycle. The gate and the wait flag follow a cycle later, because they are
 registered.
 
-* Enable. The level is at B when the write takes effect, so the partition
-  starts with a full bucket.
+* Enable. The level is loaded with 256 × the new B in the cycle the write
+  takes effect, before that cycle's gain and charges, so the partition
+  starts with a full bucket even when the same write changes ``BURST``.
 * Disable. The level returns to B and nothing more is charged. The gate
   opens and the wait flag clears in the next cycle, so the waiting trackers
   are eligible again and the arbiter and the ingress take the partition's
@@ -2420,10 +2478,19 @@ The cases below are where requests can meet on one line or one resource.
      - A request parked on a set whose ways are pinned by trackers waiting on
        a regulator gets a way when one of them finishes, so it waits at about
        that partition's rate. Its order on its own line is kept.
+   * - Operand slots and a throttled partition
+     - An Atomic of a partition whose regulator is enabled asks for an
+       operand slot only after its lines have been charged, and its memory
+       write is not held back. The throttled partition's Atomics hold no
+       slot while they wait on the gate, so another partition's Atomic
+       waits for a slot no longer than with that regulator disabled (see
+       Memory bandwidth regulators, Atomics).
    * - Shared pool and a throttled partition
      - While the partition's wait flag is set it gets no new shared credit,
        so credits freed in the pool go to the other requesters. Credits it
-       already holds stay charged to it until its entries free.
+       already holds stay charged to it until its entries free, which takes
+       up to about (4 × a + ``CAP``) × 256 / R cycles for a agents (see
+       Memory bandwidth regulators, Throttled partitions).
    * - Regulator and a write of ``BW_CTRL``
      - A pick made before the write takes effect is granted and charged
        under the fields in force at its grant. A disable releases the
@@ -2477,11 +2544,13 @@ below limit. R is the partition's effective rate, and v the number of its
 back-invalidation writes charged during the wait.
 
 * Gate. While a tracker of partition p waits on its regulator, p's gate
-  opens within (4 + v) × 256 / R cycles of closing, because the trackers'
-  charges leave the level at -3 lines or above. An open gate stays open
-  until a line is charged to p, and the scheduler's round robin picks among
-  the waiting trackers while it is open. A tracker of a partition whose
-  regulator is disabled never waits.
+  opens within (1 - ℓ + v) × 256 / R cycles of the start of the wait,
+  where ℓ is p's level in lines when the wait starts. ℓ is -32 or above,
+  and without back-invalidation writes -5 or above (-3 for a partition
+  that sends no Atomic), because that is as far as the trackers' charges
+  take it. An open gate stays open until a line is charged to p, and the
+  scheduler's round robin picks among the waiting trackers while it is
+  open. A tracker of a partition whose regulator is disabled never waits.
 * Trackers. While p's wait flag stays set, p takes a tracker from the
   pool only for its new requests already between A1 and F5 when the flag
   was raised, at most six. A replay of p takes over the tracker of the
@@ -2494,14 +2563,23 @@ back-invalidation writes charged during the wait.
   queued request P of a throttled partition A for the same line is decided
   after P. A's arrival queue drains at about A's rate, because the arbiter
   issues A's new requests only while A's wait flag is clear. Q's wait
-  therefore grows by about (n + 3 + v) × 256 / R cycles, where n counts
-  the lines that P and the requests ahead of P in A's arrival queue read
-  or write in memory (one for a miss or a copy-back with dirty data, two
-  for an Atomic, none for a hit) and R and v are A's. A's queued entries
-  are at most 4 × (A's agents) + ``CAP`` of A, so A's cap is the register
-  that bounds this wait. For 24 agents, the cap
-  at reset and one miss per entry, n is at most 224, which gives 7,264
-  cycles at a ``RATE`` of 8 (1/32 line per cycle).
+  therefore grows by about (n + w - ℓ + v) × 256 / R cycles, with R and v
+  A's and these terms:
+
+  * n counts the lines that P and the requests ahead of P in A's arrival
+    queue read or write in memory (one for a miss or a copy-back with
+    dirty data, two for an Atomic, none for a hit).
+  * w counts the lines of A's trackers that are still waiting for a
+    memory grant when Q arrives, because they share A's gate with P.
+  * ℓ is A's level in lines when Q arrives, with the limits given under
+    Gate above. Back-invalidation writes charged to A before Q arrived
+    can leave it at the floor.
+
+  A's entries are at most 4 × (A's agents) + ``CAP`` of A, so A's cap is
+  the register that bounds this wait. For 24 agents, the cap at reset and
+  one miss per entry, n + w is at most 224, which gives 7,264 cycles at a
+  ``RATE`` of 8 (1/32 line per cycle) with ℓ at -3, and 8,192 with ℓ at
+  the floor.
 
 
 Reset
@@ -2904,7 +2982,9 @@ whether or not the regulator is enabled. ``BW_READS`` and ``BW_WRITES``
 step in the cycle a line is charged, or would be charged if the regulator
 were enabled (see Memory bandwidth regulators, Token bucket), so they count
 lines granted at the memory port's schedulers, not handshakes at AR and
-AW. ``BW_WRITES`` can step by two in one cycle. The counters are 32 bits
+AW. An Atomic's write is counted at the pick that paid it (see Memory
+bandwidth regulators, Atomics). ``BW_WRITES`` can step by three in one
+cycle. The counters are 32 bits
 and wrap.
 
 A change to a weight or cap applies from the next arbitration or grant

@@ -1060,7 +1060,9 @@ Bandwidth regulators
 
 The protocol model is not affected by the memory bandwidth regulators,
 because they add no message and change no message or decision, only when a
-memory access is made.
+memory access is made and how long an Atomic's DataPull waits. A DataPull
+can already wait for an operand slot, and the model leaves its timing
+against the snoops free.
 
 The pipeline model is not affected either. It checks the decision view,
 line ownership, the rows, the place and order of every entry and the

@@ -72,7 +72,7 @@ the listed modules from random two-state values.
        events and at wrap, two drops in one cycle, and code 11. The
        regulator registers: ``BW_CTRL`` fields read back as written, and
        the line and throttle counters against a model under random events,
-       two writes in one cycle and at wrap.
+       three writes in one cycle and at wrap.
    * - ``tracker``
      - Tracker array with a decision model: random transactions,
        write-then-read, handoff chains, the drain race, parking, BI handover,
@@ -274,7 +274,9 @@ module that holds them.
        ``BackInvalidationTakesLevelBelowZero``,
        ``RegulatorEnabledUnderTraffic``, ``RegulatorDisabledWhileWaiting``,
        ``RateChangedWhileWaiting``, ``BurstChangedWhileWaiting``,
-       ``BurstCutsLevel``
+       ``BurstCutsLevel``, ``EnableChangesBurst``,
+       ``LargestBurstAtTopRate``, ``RegulatorPaysAtomic``,
+       ``RegulatorChargeOnlyPick``
    * - Reset
      - ``random_init``, ``first_access``, ``reset_traffic``, ``reset_snoop``,
        ``io_reset``, ``stash_reset``, ``scrub_reset``, ``regulate_reset``;
@@ -593,7 +595,8 @@ R is the effective ``RATE`` and B the effective ``BURST`` of A. A window of
 W cycles starts at least 1,000 cycles after the first request, and a
 partition's lines in it are the growth of ``BW_READS`` and ``BW_WRITES``
 between two reads at its ends. The guarantee of the interface
-specification is then B + W × R / 256 + 3 lines for A's trackers. Every
+specification is then B + W × R / 256 + 3 lines for A's trackers, and
+B + W × R / 256 + 5 in the runs in which A sends Atomics. Every
 test also checks at its end that each line counter equals the reads and
 writes that the memory model saw for the partition's transactions, and
 that ``BW_THROTTLED`` of every disabled regulator is 0.
@@ -621,18 +624,24 @@ that ``BW_THROTTLED`` of every disabled regulator is 0.
    * - ``regulate_change``
      - A streams with its regulator disabled for 20,000 cycles, and
        ``BW_THROTTLED`` of A stays 0. The regulator is then enabled with
-       ``RATE`` 8 and ``BURST`` 64, and in the next 5,000 cycles A moves at
-       least 212 lines (the full bucket and 95 % of the rate) and at most
-       223. ``RATE`` is raised to 32 while A waits, and A moves 594 to 692
-       lines in the next 5,000 cycles, then lowered to 8 again, with 149 to
-       223. ``BURST`` is raised to 200 while A waits, A's agents pause for
+       ``RATE`` 8 and ``BURST`` 64 in one write, which raises ``BURST``
+       from 32, and in the next 5,000 cycles A moves at least 212 lines (the
+       full bucket of 64 and 95 % of the rate) and at most 223. ``RATE``
+       is raised to 32 while A waits, and A moves 594 to 692 lines in the
+       next 5,000 cycles, then lowered to 8 again, with 149 to 223. ``BURST`` is raised to 200 while A waits, A's agents pause for
        10,000 cycles and resume, and A moves at least 190 and at most 234
        lines in the first 1,000 cycles. They pause again for 10,000 cycles,
        ``BURST`` is lowered to 40, and in the first 1,000 cycles after they
-       resume A moves at least 40 and at most 74 lines. Last, the regulator
-       is disabled while A's trackers wait. ``BW_THROTTLED`` of A no longer
-       steps from 10 cycles after the write, and over the next 2,000 cycles
-       A moves at least 90 % of its lines per cycle in the first phase.
+       resume A moves at least 40 and at most 74 lines. ``BURST`` 1023 and
+       ``RATE`` 512 are then written, A's agents pause for 2,000 cycles so
+       that the level reaches 1,023 lines, and in the 5,000 cycles after
+       they resume ``BW_THROTTLED`` of A does not step. A asks for less
+       than two lines per cycle, so only a wrapped level could close its
+       gate. ``RATE`` 8 and ``BURST`` 40 are written again, and once
+       ``BW_THROTTLED`` of A steps, the regulator is disabled while A's
+       trackers wait. ``BW_THROTTLED`` of A no longer steps from 10 cycles
+       after the write, and over the next 2,000 cycles A moves at least
+       90 % of its lines per cycle in the first phase.
    * - ``regulate_writeback``
      - ``RATE`` 8. First A's agents take lines with ReadUnique, store to
        them and write them back, so that about half of A's lines are
@@ -659,17 +668,54 @@ that ``BW_THROTTLED`` of every disabled regulator is 0.
        16-line ReadOnce bursts of idle lines under four IDs and B is idle.
        A reference run has A idle. Over 10,000 cycles the port moves at
        least 90 % of its reference lines, A stays within the guarantee, and
-       A's agents receive no CreditGrant with ``shared_credit`` = 1.
+       A's agents receive no CreditGrant with ``shared_credit`` = 1. In a
+       second run the port starts only after A holds the pool. A streams
+       unregulated with B and the port idle until A's charge, which the
+       agent models count from their shared grants, returns and completed
+       requests, reaches 128. A's regulator is then enabled at ``RATE`` 8,
+       and the port starts 1,000 cycles later. From 7,168 cycles
+       ((4 × 24 + 128) × 256 / R) after the port starts, it moves at least
+       90 % of its reference lines over 10,000 cycles. The cycles to its
+       first 16 lines are printed beside that figure.
    * - ``regulate_same_line``
-     - ``RATE`` 32. Agents 1 to 23 send four misses each to idle lines, so
-       A is throttled with most of them queued, and then agent 0 sends
-       ReadShared for line X (P). Agent 24 of B sends ReadShared for X 20
-       cycles later (Q). Q completes after P, and no later than
-       (n + 3) × 256 / R + 400 cycles after it arrives, where n counts A's
-       misses sent before P and not yet completed when P arrived, plus one
-       for P. The 400 cycles
-       cover P's and Q's own transactions. The measured wait is printed
-       beside the figure.
+     - Two cases. In the first, ``RATE`` 32, agents 1 to 23 send four
+       misses each to idle lines, so A is throttled with most of them
+       queued, and then agent 0 sends ReadShared for line X (P). Agent 24
+       of B sends ReadShared for X 20 cycles later (Q). Q completes after
+       P, and no later than (m + 3) × 256 / R + 400 cycles after it
+       arrives. Here m, A's misses sent before P and not yet completed when
+       P arrived plus one for P, bounds n + w of the interface
+       specification, and ℓ is -3 or above because A sends no Atomic and
+       no back-invalidation write is charged to it. The 400 cycles cover P's and Q's own
+       transactions.
+
+       The second case repeats the second phase of ``regulate_writeback``
+       at ``RATE`` 8, with its back-invalidation writes charged to A before
+       Q arrives. B fills 8 sets with dirty lines, A idles for 3,000
+       cycles, and agents 1 to 23 send 40 ReadShared misses into those sets
+       at once. Once every back-invalidation write has reached AW, agent 0
+       sends P and agent 24 sends Q 20 cycles later, both for an idle line
+       X in another set. Q completes after P, and no later than
+       (m + 32) × 256 / R + 400 cycles after it arrives, with m counted as
+       above, ℓ taken at the floor and v = 0.
+
+       In both cases the measured wait is printed beside the figure.
+   * - ``regulate_atomic``
+     - B's agents other than 24 are idle. A's agents send AtomicAdds to
+       distinct idle lines, two outstanding each, and agent 24 sends 100
+       AtomicAdds in turn to its own line Y, each after the CompData of the
+       one before. Three runs on one seed: A idle, which gives B's
+       reference, then A at ``RATE`` 1 and at ``RATE`` 8. A's Atomics hold
+       no operand slot while they wait on A's gate, so in the throttled
+       runs the time from each of B's Atomics to its DataPull exceeds the
+       longest such time in the reference by at most 32 cycles. The 32
+       cycles cover the arbitration and slot grants that A's few paid
+       Atomics take. Over 10,000 cycles A's lines stay within the
+       guarantee with the constant 5, and every old value and the final
+       memory match the reference model. In a last phase at ``RATE`` 8,
+       A's Atomics go to lines that other agents of A hold in M, so that
+       the line comes with the snoop data and a charge-only grant pays the
+       write. The same bounds hold.
    * - ``regulate_reset``
      - Three resets in mid-traffic while A is throttled at ``RATE`` 8 and
        its trackers wait. After each, every ``BW_CTRL`` reads 0x0020_2000
@@ -788,7 +834,9 @@ top-level test of the default build.
    * - ``rb_cover_regulator``
      - ``rb_regulator``
      - A gate closing, the floor, a back-invalidation write taking the level
-       below zero, and each field of ``BW_CTRL`` written under traffic
+       below zero, each field of ``BW_CTRL`` written under traffic, an
+       enable that changes ``BURST``, the largest burst at the top rate, and
+       an Atomic's lines paid at a read or charge-only grant
 
 A few points need a note:
 
@@ -837,8 +885,14 @@ A few points need a note:
   ``RegulatorDisabledWhileWaiting``, ``RateChangedWhileWaiting`` and
   ``BurstChangedWhileWaiting`` count a change of that field while the wait
   flag is set, and ``BurstCutsLevel`` a new ``BURST`` below the level.
-  ``regulate``, ``regulate_change`` and ``regulate_writeback`` reach them
-  on the default build.
+  ``EnableChangesBurst`` is an enabling write whose effective ``BURST``
+  differs from the one before it. ``LargestBurstAtTopRate`` counts a cycle
+  in which an enabled regulator has an effective ``BURST`` of 1023, an R of
+  512 and its level at 256 × 1023, so that the sum passes the 19-bit range.
+  ``RegulatorPaysAtomic`` is a read grant that charges an Atomic's two
+  lines, and ``RegulatorChargeOnlyPick`` a charge-only grant.
+  ``regulate``, ``regulate_change``, ``regulate_writeback`` and
+  ``regulate_atomic`` reach them on the default build.
 * ``UpgradeWithoutSnoop`` is a Comp for a CleanUnique with no snoop sent
   under its HTID since it started. ``ReqFlitPastLinkCredit`` is a REQ flit
   in a cycle when every link credit the slice has returned on REQ is already
