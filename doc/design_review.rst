@@ -532,6 +532,14 @@ same way before their RTL was written. The review found five serious
 faults, and every row below was taken into the plan. Tests named
 ``regulate_*`` run at the top level.
 
+The specification then departed from the reviewed plan in two places. A
+partition's agents get no shared credit while its gate is closed, and B's
+figure beside a partition throttled at 1/8 line per cycle is reported, not
+checked. The specification was therefore reviewed again in the same way,
+with cases worked by hand from its documents. That second review gives the
+last six rows. It found one serious fault and four minor ones, all taken
+into the specification, and one case that showed no fault.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 10 32 24
@@ -595,3 +603,72 @@ faults, and every row below was taken into the plan. Tests named
        stream; ``regulate_writeback``, whose back-invalidation writes take
        the level to the floor; ``regulate_reset``; the target tests, which
        run with every regulator disabled
+   * - Second review. A (agents 0 to 23) is throttled at 1/256 line per
+       cycle and sends AtomicAdds to distinct idle lines, and agent 24 of B
+       sends one AtomicAdd to its own line Y. After A's last waiting
+       tracker is picked in cycle g, the arbiter issues up to eight of A's
+       Atomics from g + 3, and they start from g + 9. Each asks for its
+       memory read and an operand slot at once, so A holds all eight slots
+       before g + 20. A slot frees only after the Atomic's read and then its
+       write have passed A's gate, and the write needs a later opening,
+       about 512 cycles after the read's. B's Atomic waits about 1,000
+       cycles for a slot, about 130 at 1/32, and none with A's regulator
+       disabled.
+     - serious
+     - While its partition's regulator is enabled, an Atomic asks for a slot
+       only after its lines have been charged at one gated pick. That is
+       its read grant, which pays the read and the write, or a charge-only
+       pick that pays the write alone when dirty snoop data makes the read
+       unnecessary. Its write then passes the gate.
+       One pick can now charge two lines, so the trackers' charges can take
+       the level to -5 lines, and the guarantee's constant is 5 (3 for a
+       partition that sends no Atomic). The collision table has a row for
+       operand slots.
+     - ``regulate_atomic``
+   * - Second review. The same-line bound left out two parts of the wait: a
+       level that back-invalidation writes had lowered before Q arrived,
+       and A's trackers already waiting at the gate. In the second phase of
+       ``regulate_writeback`` at 1/32 line per cycle, with P and Q added,
+       the stated formula gives 128 cycles and the wait is about 1,250.
+     - minor
+     - The wait is stated as (n + w - ℓ + v) × 256 / R, where ℓ is A's
+       level in lines when Q arrives (-32 or above, and without
+       back-invalidation writes -5 or above, -3 for a partition that sends
+       no Atomic) and w counts the lines of A's trackers still waiting for
+       a memory grant. The gate bound becomes (1 - ℓ + v) × 256 / R from
+       the start of the wait.
+     - ``regulate_same_line``, second case
+   * - Second review. A single ``BW_CTRL`` write that enables the regulator
+       and changes ``BURST`` gives no full bucket, because in the access
+       cycle the level is loaded with 256 times the old ``BURST``.
+     - minor
+     - In the cycle an enabling write takes effect, the level is loaded
+       with 256 times the new ``BURST`` before that cycle's gain and
+       charges, and the specification says so.
+     - ``regulate_change``, whose enable raises ``BURST`` from 32 to 64 in
+       the same write
+   * - Second review. The 19-bit level overflows in the sum. At a ``BURST``
+       of 1023 and a ``RATE`` of 256, level + R is 262,144 and wraps.
+     - minor
+     - The sum is formed in 20 bits before the limits, and the
+       specification says so.
+     - ``LargestBurstAtTopRate`` in ``regulate_change``, with ``BURST``
+       1023 and ``RATE`` 512
+   * - Second review. A throttled partition keeps the shared credits it
+       held when its gate first closed. If it held the pool, the I/O ports
+       of other partitions, which have no reserved credits, are starved for
+       up to about (96 + 128) × 256 cycles at 1/256 line per cycle.
+     - minor
+     - No change of mechanism. The specification states the release time,
+       about (4 × agents + ``CAP``) × 256 / R, and names the
+       partition's cap as the register that bounds it.
+     - ``regulate_io_credit``, second run, in which the port starts only
+       after A holds the pool
+   * - Second review. B's figure beside A at 1/8 line per cycle is reported
+       and never checked.
+     - no fault
+     - No change. The trackers, not the memory port, bind B at that rate,
+       and the only figure to check it against would be derived from the
+       design's own tracker holding, not from the requirements or a model.
+     - ``regulate``, third run, which prints B's lines beside the tracker
+       budget
