@@ -96,6 +96,13 @@ proves every routed netlist equal to its RTL. The figures are in the
 README. The hold slack of ``rb_io_port`` at the slow corner is the
 smallest margin of the run (4.8 ps).
 
+After the release only the five units that the scrubber changed
+(``rb_filter``, ``rb_arbiter``, ``rb_regs``, ``rb_tracker`` and the new
+``rb_filter_scrub``) were laid out again, all clean and proved. The other
+eight keep their release layouts. Of those, ``rb_ingress`` and
+``rb_req_buffer`` changed only in the restructuring, which ``make
+pnr-equiv`` proved equal to their release netlists.
+
 The register files of ``rb_data_buffer``, ``rb_io_port`` and
 ``rb_req_buffer`` are placed by a script, with the via layer above their
 pins blocked over the strip behind each pin edge. Without it the router
@@ -252,6 +259,24 @@ Limits
 * The reference model of the top-level testbench cannot order an I/O write
   against an agent request to the same line, so ``snoop_storm`` gives its
   I/O write stashes lines of their own.
+
+Filter scrubber
+---------------
+
+* No top-level test fills the write queue while scrubs run. A scrub held by
+  a full write queue is reached only by ``scrub_stage_hazards`` in the
+  ``filter`` unit test (cover point ``ScrubHeldByFullQueue``).
+* No test checks that a scrub owed under traffic stays owed across a write
+  of ``INTERVAL``. ``scrub_interval_change`` runs idle.
+* The pass bound is checked under a saturated stream at 64 sets only
+  (``scrub_pass_time@ways16``). At the default build a pass is timed idle
+  only (``scrub_single_bit``).
+* Under a miss stream of about 0.73 accepted requests per cycle, owed scrubs
+  at ``INTERVAL`` 100 issued only when forced, 64 to 71 cycles after their
+  raise (``scrub_disable``). The interface allows this, because the arbiter
+  leaves no free slot while new requests wait and the pipeline is often
+  held, but no test measures how often a scrub finds a free slot under
+  load.
 
 Planted faults
 --------------

@@ -510,14 +510,13 @@ threads.
      - no error up to there
 
 Scrubs and the correctable error are part of the default run since the
-scrubber was specified. Its 5,658,202 states took 504 s on three threads
-(``MODEL_THREADS=3``) at a load average of about 6, against 223 s for the
-4,000,667 states of the run without them, measured just before on the same
-threads. Both are past five minutes only on three threads. We did not time
-the run on all eight threads, because the machine was shared, so the figure
-that ``make model`` is meant to meet is not measured for the run with
-scrubs. Setting ``SCRUBS`` and ``ERRORS`` to false gives back the run
-without them.
+scrubber was specified. On all eight threads, as ``make model`` runs it,
+its 5,658,202 states took 240 s, within the five minutes, with other jobs
+on the machine at a load average of about 5. The same run took 314 s while
+a layout run shared the machine, and 504 s on three threads
+(``MODEL_THREADS=3``), against 223 s for the 4,000,667 states of the run
+without scrubs on those three threads. Setting ``SCRUBS`` and ``ERRORS`` to
+false gives back the run without them.
 
 .. list-table::
    :header-rows: 1
@@ -527,6 +526,10 @@ without them.
      - States
      - Time
      - Result
+   * - Default, eight threads
+     - 5,658,202
+     - 240 s
+     - no error, every cover point hit
    * - Default, three threads
      - 5,658,202
      - 504 s

@@ -22,6 +22,12 @@ throughput test, two waived planted faults and the limits of the proofs)
 are listed in `doc/known_issues.rst`. None of them is a known data
 corruption or hang.
 
+After the release, the second later feature, a background filter scrubber,
+was built, tested at the top level and closed on RTL commit 74d5030 (see
+Results after the release). The third, per-partition bandwidth regulators
+on the memory port, is specified and reviewed in `doc/interface.rst` but not
+built.
+
 ```
  mesh REQ ──► ingress ──► request buffer ──► arbiter ──► filter pipeline ──► trackers ──┬──► egress ──► mesh SNP/RSP/DAT
  I/O AXI ×4 ─► I/O ports ┘  credits,         replay first,   A1, F1..F5,       state      │
@@ -234,6 +240,43 @@ module.
 
 The full-size slice is synthesized by `make synth`.
 
+## Results after the release
+
+These figures were measured on RTL commit 74d5030, which holds the filter
+scrubber and the restructured filter, ingress and request buffer, at the
+default build and seed 1 unless the row says otherwise.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| Filter-hit reads with the scrubber at `INTERVAL` 16 | ≥ 0.9 accepted per cycle | 0.955 (626 scrubs in 10,006 cycles) | `make test` (`filter_hit_scrub`) |
+| Scrub pass, 64 sets, `INTERVAL` 16 | ≤ 64 × 16 + 64 = 1,088 cycles | 1,027 idle; 1,043 under a filter-hit stream of 0.942 accepted per cycle | `make test` (`scrub_pass_time@ways16`) |
+| Scrub pass, 64 sets, `INTERVAL` 100, idle | ≤ 6,464 cycles | 6,403 | `make test` (`scrub_pass_time@ways16`) |
+| Scrub pass, 2048 sets, `INTERVAL` 16, idle | ≤ 32,832 cycles | 32,771 | `make test` (`scrub_single_bit`) |
+| Layout of the changed units at trackers32_ways8 (`rb_filter`, `rb_arbiter`, `rb_regs`, `rb_tracker`, `rb_filter_scrub`) | every net routed, no DRC, no negative setup or hold slack | 5 of 5 meet every criterion (see the layout table) | `make pnr LAYOUT_UNITS="..."` |
+| Their routed netlists against RTL | proved equal | 5 of 5 proved | `make pnr-equiv LAYOUT_UNITS="..."` |
+| Synthesized slice of trackers32_ways8, 627,753 cells | passes a top-level test; every control output known after reset from X | `random_main` passes; every control output known | `make gl-test`, `make gl-reset` |
+| Slice synthesis, slow corner, 1.876 ns, 945,252 cells | the estimate meets the clock | estimate +58.6 ps; bare netlist -160.9 ps (informative) | `make synth` |
+
+Synthesis of the units that the scrubber changed, on the same commit (default
+build, slow corner, 1.876 ns):
+
+| Unit | Cells | Estimate (ps) | Netlist wns (ps, informative) |
+| --- | ---: | ---: | ---: |
+| `rb_filter` | 172,069 | 83.9 | -17.2 |
+| `rb_filter_commit` | 16,793 | 65.5 | 187.1 |
+| `rb_filter_decide` | 3,937 | 10.8 | 72.0 |
+| `rb_filter_scrub` | 486 | 389.7 | 396.2 |
+| `rb_arbiter` | 1,031 | 60.7 | 117.4 |
+| `rb_regs` | 9,116 | 166.4 | 133.8 |
+| `rb_tracker` | 240,016 | 3.3 | 62.7 |
+| `rb_trk_park` | 28,908 | 4.5 | 77.9 |
+
+The other units were not laid out again. Their RTL did not change after the
+release, or changed only in the restructuring that `make pnr-equiv` proved
+equal to the release's routed netlists (see Measured results), so the
+layout table gives their release figures. The glue of `rb_home_slice`,
+which now also holds the scrubber's connections, is timed by synthesis only.
+
 ## Layout
 
 Layout runs at the trackers32_ways8 build (32 agents, 32 trackers, 4 BI
@@ -266,6 +309,17 @@ synthesis and the tests shared the machine, and took 65 minutes.
 | `rb_egress` | 3,546 | 429.5 | 0 | 614.8 | 32.5 | 683.3 | 37.5 | proved |
 | `rb_io_port` | 94,580 | 14,831.1 | 0 | 212.2 | 4.8 | 739.0 | 17.4 | proved |
 | `rb_regs` | 11,414 | 1,888.4 | 0 | 270.8 | 37.2 | 967.7 | 34.8 | proved |
+
+The units that the scrubber changed were laid out again on commit 74d5030,
+five at a time with two threads each, in about 10 minutes:
+
+| Unit | Cells | Area (um²) | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `rb_filter` | 84,463 | 43,827.9 | 0 | 108.1 | 52.3 | 455.4 | 24.4 | proved |
+| `rb_arbiter` | 1,573 | 189.6 | 0 | 154.7 | 43.0 | 464.5 | 40.7 | proved |
+| `rb_regs` | 11,813 | 1,920.8 | 0 | 212.8 | 44.2 | 989.6 | 34.6 | proved |
+| `rb_tracker` | 80,782 | 10,422.6 | 0 | 192.0 | 34.2 | 477.6 | 23.0 | proved |
+| `rb_filter_scrub` | 545 | 78.4 | 0 | 549.5 | 55.0 | 712.2 | 32.2 | proved |
 
 Every unit meets every criterion. The register files of `rb_data_buffer`,
 `rb_io_port` and `rb_req_buffer` are placed by a script, with the via layer
