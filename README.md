@@ -256,6 +256,7 @@ default build and seed 1 unless the row says otherwise.
 | Their routed netlists against RTL | proved equal | 5 of 5 proved | `make pnr-equiv LAYOUT_UNITS="..."` |
 | Synthesized slice of trackers32_ways8, 627,753 cells | passes a top-level test; every control output known after reset from X | `random_main` passes; every control output known | `make gl-test`, `make gl-reset` |
 | Slice synthesis, slow corner, 1.876 ns, 945,252 cells | the estimate meets the clock | estimate +58.6 ps; bare netlist -160.9 ps (informative) | `make synth` |
+| `.ci/run` on a fresh clone of commit 2b16684 (same RTL) | passes | passed in 2,410 s: 142 tests and the one known failure, 20 proofs, lines 4107 of 4107, branches 1863 of 1864, 213 of 213 cover points, 90 planted faults killed and 2 waived | `.ci/run` |
 
 Synthesis of the units that the scrubber changed, on the same commit (default
 build, slow corner, 1.876 ns):
