@@ -278,6 +278,11 @@ Filter scrubber
   held, but no test measures how often a scrub finds a free slot under
   load.
 
+* ``.ci/run`` took 2,410 s on a fresh clone, against about 1,700 s before
+  the scrubber, past the half-hour aim. The step of coverage, proofs, tests
+  and elab grew from 1,404 s to 1,984 s, which includes the coverage runs of
+  the scrubber tests, two of which time full passes of 2048 sets.
+
 Planted faults
 --------------
 
