@@ -444,6 +444,27 @@ package rb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_STASH_PLACED = 12'h180;  // 8 words
   localparam logic [APB_ADDR_W-1:0] REG_STASH_DECLINED = 12'h1A0;  // 8 words
   localparam logic [APB_ADDR_W-1:0] REG_STASH_DROPPED = 12'h1C0;  // 8 words
+  localparam logic [APB_ADDR_W-1:0] REG_BW_CTRL = 12'h200;  // 8 words
+  localparam logic [APB_ADDR_W-1:0] REG_BW_READS = 12'h220;  // 8 words
+  localparam logic [APB_ADDR_W-1:0] REG_BW_WRITES = 12'h240;  // 8 words
+  localparam logic [APB_ADDR_W-1:0] REG_BW_THROTTLED = 12'h260;  // 8 words
+
+  // BANDWIDTH REGULATORS
+  localparam int BW_RATE_W = 10;  // 1/256 line per cycle
+  localparam int BW_BURST_W = 10;  // whole lines
+  localparam int BW_LEVEL_W = 19;  // two's complement, 1/256 line
+  localparam int BW_COUNT_W = 32;
+  localparam logic [BW_RATE_W-1:0] BW_RATE_MAX = 10'd512;
+  localparam logic [BW_RATE_W-1:0] BW_RATE_RESET = 10'd512;
+  localparam logic [BW_BURST_W-1:0] BW_BURST_MIN = 10'd32;
+  localparam logic [BW_BURST_W-1:0] BW_BURST_RESET = 10'd32;
+  localparam logic signed [BW_LEVEL_W-1:0] BW_FLOOR = -19'sd8192;  // -32 lines
+
+  typedef struct packed {
+    logic [BW_BURST_W-1:0] burst;   // as written
+    logic [BW_RATE_W-1:0]  rate;    // as written
+    logic                  enable;
+  } rb_bw_ctrl_t;
 
   // ERROR CODES (error log)
   typedef enum logic [3:0] {
