@@ -88,6 +88,11 @@ run_row() {
   fi
   echo "$outcome" > "$copy/outcome"
   echo "$message"
+
+  # Only the logs are kept, since a hundred built copies fill the disk.
+  if [[ -d $copy/build ]]; then
+    find "$copy/build" -type f ! -name '*.log' ! -name result -delete
+  fi
 }
 
 # ALL ROWS
