@@ -20,6 +20,9 @@ module rb_arbiter
     // REGISTERS
     input logic [PARTITIONS-1:0][WEIGHT_W-1:0] part_weight_i,
 
+    // REGULATORS
+    input logic [PARTITIONS-1:0] bw_wait_i,
+
     // SNOOP ENGINE
     input logic skip_grant_i,
 
@@ -74,6 +77,8 @@ module rb_arbiter
   // PARTITION PICK
   // A partition keeps the grant for as many grants as its weight while it has
   // work. Otherwise the next eligible partition after it starts a new turn.
+  // A partition with its wait flag set is passed over like a park-full one,
+  // which leaves replays, retries and scrubs alone.
   logic         [PARTITIONS-1:0] eligible;
   logic                          any_eligible;
   logic                          continue_turn;
@@ -95,7 +100,7 @@ module rb_arbiter
     logic [    PART_W-1:0] pick_high;
     logic [PARTITIONS-1:0] low_onehot;
     logic [PARTITIONS-1:0] high_onehot;
-    eligible = queue_nonempty_i & ~park_full_i;
+    eligible = queue_nonempty_i & ~park_full_i & ~bw_wait_i;
     any_eligible = |eligible;
     continue_turn = |(eligible & turn_onehot_q) && (left_q != '0);
     found_high = 1'b0;
@@ -277,6 +282,7 @@ module rb_arbiter
   `RB_ASSERT_IMPL(NothingDuringHold, hold_i, !replay_pop_o && !queue_pop_o && !scrub_issue_o)
   `RB_ASSERT_IMPL(NewNeedsReservation, queue_pop_o, can_reserve_i && reserve_o)
   `RB_ASSERT_IMPL(NewNotParkFull, queue_pop_o, !park_full_i[queue_pop_part_o])
+  `RB_ASSERT_IMPL(NewNotThrottled, queue_pop_o, !bw_wait_i[queue_pop_part_o])
   `RB_ASSERT_IMPL(NewFromNonEmpty, queue_pop_o, queue_nonempty_i[queue_pop_part_o])
   `RB_ASSERT(TurnOnehotMatches, turn_onehot_q == (PARTITIONS'(1) << turn_q))
 `ifndef SYNTHESIS
@@ -297,6 +303,7 @@ module rb_arbiter
   `RB_ASSERT_KNOWN(ReserveKnown, reserve_o)
   `RB_ASSERT_IMPL(A1TagKnown, a1_valid_o, !$isunknown(a1_tag_o))
   `RB_ASSERT_KNOWN(SkipGrantKnown, skip_grant_i)
+  `RB_ASSERT_KNOWN(WaitFlagsKnown, bw_wait_i)
   `RB_ASSERT_KNOWN(ScrubControlKnown, {scrub_owed_i, scrub_forced_i, scrub_issue_o})
   `RB_ASSERT(OneSource, $onehot0({replay_pop_o, queue_pop_o, scrub_issue_o}))
   `RB_ASSERT(F1SourcesExclusive, !(f1_retry_q && f1_payload_q))

@@ -12,6 +12,7 @@ module formal_arbiter_share
     input logic                                skip_grant_i,
     input logic                                can_reserve_i,
     input logic          [    PARTITIONS-1:0]  park_full_i,
+    input logic          [    PARTITIONS-1:0]  bw_wait_i,
     input logic          [    PARTITIONS-1:0]  queue_nonempty_i,
     input logic          [    PARTITIONS-1:0][ENTRY_W-1:0] queue_head_i,
     input logic                                replay_valid_i,
@@ -58,6 +59,7 @@ module formal_arbiter_share
       .reserve_o       (),
       .park_full_i     (park_full_i),
       .part_weight_i   (weight),
+      .bw_wait_i       (bw_wait_i),
       .skip_grant_i    (skip_grant_i),
       .scrub_owed_i    (scrub_owed_i),
       .scrub_forced_i  (scrub_forced_i),
@@ -99,12 +101,13 @@ module formal_arbiter_share
 
   // GRANTS DURING A WAIT
   // Grants to each partition while the watched one stays eligible. The count
-  // starts again when it leaves eligibility or is served.
+  // starts again when it leaves eligibility or is served. A set wait flag
+  // takes the partition out of eligibility as a full park queue does.
   logic                                waiting;
   logic                                served;
   logic [PARTITIONS-1:0][WEIGHT_W:0]   taken_q;
 
-  assign waiting = queue_nonempty_i[watched] && !park_full_i[watched];
+  assign waiting = queue_nonempty_i[watched] && !park_full_i[watched] && !bw_wait_i[watched];
   assign served  = queue_pop && (queue_pop_part == watched);
 
   always_ff @(posedge clk_i) begin
