@@ -26,6 +26,10 @@ module rb_ingress
     input logic [  IO_PORTS-1:0][PART_W-1:0] io_part_i,
     input logic [PARTITIONS-1:0][ CAP_W-1:0] part_cap_i,
 
+    // REGULATORS
+    input logic [PARTITIONS-1:0] bw_wait_i,
+    input logic [PARTITIONS-1:0] bw_open_i,
+
     // REQUEST BUFFER
     output logic                  alloc_valid_o,
     output rb_req_t               alloc_req_o,
@@ -251,12 +255,19 @@ module rb_ingress
   // SHARED CREDIT GRANTS
   // One shared credit per cycle, round robin over every requester with demand,
   // while the pool has room and the requester's partition is under its cap.
+  // A partition's agents also need its wait flag clear and its gate open, and
+  // its I/O ports the wait flag alone, because they have no reserved credits.
   logic [REQUESTERS-1:0] grant_req;
   logic [  IO_PORTS-1:0] io_want;
+  logic [PARTITIONS-1:0] agent_open;
+  logic [PARTITIONS-1:0] io_open;
+
+  assign agent_open = part_open & ~bw_wait_i & bw_open_i;
+  assign io_open    = part_open & ~bw_wait_i;
 
   always_comb begin
     for (int a = 0; a < AGENTS; a++) begin
-      grant_req[a] = demand_q[a] && (unused_q[a] != UNUSED_MAX) && part_open[part_map[a]];
+      grant_req[a] = demand_q[a] && (unused_q[a] != UNUSED_MAX) && agent_open[part_map[a]];
     end
     // A port asks for a credit for each of its first two queued requests. A
     // grant reaches io_credit_q a cycle after the pick, and with one credit
@@ -264,7 +275,7 @@ module rb_ingress
     for (int i = 0; i < IO_PORTS; i++) begin
       io_want[i] = (io_credit_q[i] == IO_HELD_W'(0)) ? io_req_valid_i[i] :
           (io_credit_q[i] == IO_HELD_W'(1)) && io_req_next_i[i];
-      grant_req[AGENTS+i] = io_want[i] && part_open[part_map[AGENTS+i]];
+      grant_req[AGENTS+i] = io_want[i] && io_open[part_map[AGENTS+i]];
     end
     if (move_valid) begin
       grant_req[move_idx] = 1'b0;
@@ -619,7 +630,22 @@ module rb_ingress
   `RB_ASSERT(LinkCreditsConserved, (lcrd_owed_q + LINK_W'(link_count)) <= LINK_W'(LINK_CREDITS))
   `RB_ASSERT(IoCreditsBacked, io_credits_backed)
   `RB_ASSERT(OneSourcePerCycle, $onehot0({take_mesh, take_io}))
+
+  // REGULATOR STOP
+  logic [REQUESTERS-1:0] throttled;
+
+  always_comb begin
+    for (int a = 0; a < AGENTS; a++) begin
+      throttled[a] = bw_wait_i[part_map[a]] || !bw_open_i[part_map[a]];
+    end
+    for (int i = 0; i < IO_PORTS; i++) begin
+      throttled[AGENTS+i] = bw_wait_i[part_map[AGENTS+i]];
+    end
+  end
+
+  `RB_ASSERT_IMPL(NoSharedGrantWhileThrottled, grant_valid, (grant_onehot & throttled) == '0)
 `endif
+  `RB_ASSERT_KNOWN(RegulatorFlagsKnown, {bw_wait_i, bw_open_i})
   for (genvar i = 0; i < IO_PORTS; i++) begin : g_io_checks
     `RB_ASSERT_HANDSHAKE(IoRequestHeld, io_req_valid_i[i], io_req_ready_o[i], io_req_i[i])
     `RB_ASSERT_IMPL(IoNextBehindValid, io_req_next_i[i], io_req_valid_i[i])
