@@ -35,6 +35,9 @@ module rb_bi_engine
     output rb_mem_wr_t mwr_o,
     input logic mwr_taken_valid_i,
     input logic [HTID_W-1:0] mwr_taken_htid_i,
+    // regulators
+    output logic bw_charge_o,  // an entry's write leaves for the port this cycle
+    output logic [PART_W-1:0] bw_charge_part_o,
     // tracker pool
     output logic free_valid_o,
     output logic [HTID_W-1:0] free_htid_o
@@ -63,6 +66,7 @@ module rb_bi_engine
     logic [LINE_W-1:0] line;
     logic [AGENTS-1:0] sharers;
     logic [HTID_W-1:0] handover_htid;
+    logic [PART_W-1:0] partition;  // of the request whose commit chose the victim
   } bi_record_t;
 
   function automatic logic owns_line(bi_state_e state);
@@ -194,7 +198,13 @@ module rb_bi_engine
       .data_o (mwr_out),
       .ready_i(mwr_ready_i)
   );
-  assign mwr_o = rb_mem_wr_t'(mwr_out);
+  assign mwr_o            = rb_mem_wr_t'(mwr_out);
+
+  // WRITE CHARGE
+  // The charge goes with the handshake, never with the grant, and the write
+  // is not held back for it.
+  assign bw_charge_o      = mwr_valid_o && mwr_ready_i;
+  assign bw_charge_part_o = record_q[entry_of(mwr_o.htid)].partition;
 
   rb_trk_sched #(
       .N(BI_ENTRIES),
@@ -289,7 +299,8 @@ module rb_bi_engine
       record_q[victim_idx] <= '{
           line: commit_i.victim_line,
           sharers: commit_i.victim_entry.sharers,
-          handover_htid: commit_i.handover_htid
+          handover_htid: commit_i.handover_htid,
+          partition: commit_i.partition
       };
     end
   end
@@ -400,13 +411,16 @@ module rb_bi_engine
 
   `RB_ASSERT_HANDSHAKE(a_job_held, bi_job_valid_o, bi_job_ready_i, bi_job_o)
   `RB_ASSERT_HANDSHAKE(a_mwr_held, mwr_valid_o, mwr_ready_i, mwr_o)
+  `RB_ASSERT_IMPL(a_charge_own_entry, bw_charge_o, in_entries(mwr_o.htid) && state_q[entry_of(
+                  mwr_o.htid)] == BI_WRITE_WAIT)
+  `RB_ASSERT_IMPL(a_charge_part_known, bw_charge_o, !$isunknown(bw_charge_part_o))
   `RB_ASSERT_HANDSHAKE(a_handoff_held, handoff_valid_o, handoff_ready_i, handoff_htid_o)
   `RB_ASSERT_IMPL(a_job_snoops, bi_job_valid_o, bi_job_o.op == SNP_UNIQUE && bi_job_o.targets != '0)
   `RB_ASSERT_IMPL(a_handoff_own_entry, handoff_valid_o, in_entries(handoff_htid_o))
   `RB_ASSERT_IMPL(a_free_tracker, free_valid_o, is_tracker(free_htid_o))
   `RB_ASSERT_IMPL(a_move_entry_to_tracker, list_move_valid_o, is_tracker(list_move_to_o))
   `RB_ASSERT_KNOWN(a_outputs_known, {bi_free_ok_o, bi_job_valid_o, mwr_valid_o, list_move_valid_o,
-                                     handoff_valid_o, free_valid_o, owner_valid_o})
+                                     handoff_valid_o, free_valid_o, owner_valid_o, bw_charge_o})
   `RB_COVER(c_all_busy, free_ok_q == 1'b0)
   `RB_COVER(
       c_list_from_link,

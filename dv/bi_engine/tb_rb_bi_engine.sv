@@ -36,6 +36,9 @@ module tb_rb_bi_engine;
     bit                pushed;
     int                replay_at;
     bit                replayed;
+    int                partition;        // of the commit that chose the victim
+    bit                gifted;
+    int                giver_partition;
   } entry_t;
 
   typedef struct {
@@ -87,6 +90,8 @@ module tb_rb_bi_engine;
   logic        [    HTID_W-1:0]             mwr_taken_htid;
   logic                                     free_valid;
   logic        [    HTID_W-1:0]             free_htid;
+  logic                                     bw_charge;
+  logic        [    PART_W-1:0]             bw_charge_part;
 
   rb_bi_engine dut (
       .clk_i            (clk),
@@ -116,6 +121,8 @@ module tb_rb_bi_engine;
       .mwr_o            (mwr),
       .mwr_taken_valid_i(mwr_taken_valid),
       .mwr_taken_htid_i (mwr_taken_htid),
+      .bw_charge_o      (bw_charge),
+      .bw_charge_part_o (bw_charge_part),
       .free_valid_o     (free_valid),
       .free_htid_o      (free_htid)
   );
@@ -165,6 +172,8 @@ module tb_rb_bi_engine;
   int          early_links;
   int          max_busy;
   int          max_snooping;
+  int          charges;
+  int          gift_charges;  // charged to a parked tracker of another partition than the giver
 
   // HELPERS
   function automatic bit chance(int percent);
@@ -373,6 +382,7 @@ module tb_rb_bi_engine;
     c.action      = ACT_START;
     c.htid        = HTID_W'($urandom_range(TRACKERS - 1));
     c.req.line    = {$urandom(), $urandom()};
+    c.partition   = PART_W'($urandom_range(PARTITIONS - 1));
     commit_valid  = chance(50);
     last_replay   = 1'b0;
     replay_target = due_replay();
@@ -420,13 +430,22 @@ module tb_rb_bi_engine;
           relinked: 1'b0,
           pushed: 1'b0,
           replay_at: NEVER,
-          replayed: 1'b0
+          replayed: 1'b0,
+          partition: int'(c.partition),
+          gifted: 1'b0,
+          giver_partition: -1
       };
       lives++;
+      // A gifted way commits with the parked tracker's retry, so the commit
+      // carries the parked tracker's partition, and the finished giver is
+      // put in another one.
       if (gift) begin
-        c.kind              = PK_RETRY;
-        c.victim_from_valid = 1'b1;
-        c.victim_from_htid  = HTID_W'(t);
+        c.kind                 = PK_RETRY;
+        c.victim_from_valid    = 1'b1;
+        c.victim_from_htid     = HTID_W'(t);
+        ent[b].gifted          = 1'b1;
+        ent[b].giver_partition = (ent[b].partition + 1 + $urandom_range(PARTITIONS - 2)) %
+            PARTITIONS;
         gifts++;
         if (chance(70)) add_to_list(b);
       end
@@ -594,13 +613,22 @@ module tb_rb_bi_engine;
       end
     end
 
-    // memory writes
+    // memory writes, each charged to its entry's partition as it is sent
+    if (bw_charge !== (mwr_valid && mwr_ready)) begin
+      fail($sformatf("charge %b with write valid %b and ready %b", bw_charge, mwr_valid, mwr_ready));
+    end
     if (mwr_valid && mwr_ready) begin
       int b;
       b = entry_of(int'(mwr.htid));
       if (b < 0 || b >= BI_ENTRIES || ent[b].state != E_LIVE) begin
         fail($sformatf("write for HTID %0d, which is no live entry", mwr.htid));
       end else begin
+        if (int'(bw_charge_part) != ent[b].partition) begin
+          fail($sformatf("write of entry %0d charged to partition %0d, its victim's commit was %0d",
+                         b, bw_charge_part, ent[b].partition));
+        end
+        charges++;
+        if (ent[b].gifted && ent[b].giver_partition != ent[b].partition) gift_charges++;
         if (!ent[b].done_sent || !ent[b].dirty) fail($sformatf("entry %0d writes clean data", b));
         if (ent[b].mwr_seen) fail($sformatf("second write for entry %0d", b));
         if (mwr.line != ent[b].line) fail($sformatf("write for entry %0d has a wrong line", b));
@@ -755,7 +783,8 @@ module tb_rb_bi_engine;
     quiet_inputs();
     repeat (3) begin
       @(negedge clk);
-      if ({bi_job_valid, mwr_valid, list_move_valid, handoff_valid, free_valid, owner_valid} != '0)
+      if ({bi_job_valid, mwr_valid, list_move_valid, handoff_valid, free_valid, owner_valid,
+           bw_charge} != '0)
         fail("a valid output is high in reset");
     end
     @(posedge clk);
@@ -831,6 +860,22 @@ module tb_rb_bi_engine;
     if (done_links == done_before) fail("no LINK reached an entry in the cycle of its snoop end");
   endtask
 
+  // Every victim a gifted way, so each charge goes to a parked tracker whose
+  // partition differs from its giver's.
+  task automatic test_gift_charges();
+    int gift_before;
+    gift_before = gift_charges;
+    set_knobs(60, 5, 70, 20, 0, 100);
+    takes_on = 1'b1;
+    repeat (1500) begin
+      tick();
+    end
+    wait_idle(4000, "gift charges");
+    $display("gift charges: %0d writes charged to the parked tracker's partition",
+             gift_charges - gift_before);
+    if (gift_charges - gift_before < 20) fail("too few writes of gifted ways were charged");
+  endtask
+
   // Reset with entries in every step, then a take in the first cycle after reset.
   task automatic test_reset_mid_traffic();
     set_knobs(60, 10, 60, 30, 20, 20);
@@ -865,6 +910,8 @@ module tb_rb_bi_engine;
     late_links  = 0;
     done_links  = 0;
     early_links = 0;
+    charges     = 0;
+    gift_charges = 0;
     takes_on    = 1'b0;
     set_knobs(50, 8, 70, 40, 25, 20);
     apply_reset();
@@ -884,12 +931,14 @@ module tb_rb_bi_engine;
     test_concurrency();
     test_late_links();
     test_links_at_done();
+    test_gift_charges();
     test_reset_mid_traffic();
 
     $display(
         "%0d lives: %0d jobs, %0d writes, %0d gifts, %0d LINKs (%0d in the cycle after the commit, %0d at the end of the window, %0d after leaving the owner view), %0d handoffs, %0d replays, %0d frees",
         lives, jobs, writes, gifts, links, early_links, late_links, relinks, handoffs, replays,
         frees);
+    $display("%0d writes charged, %0d of them for gifted ways", charges, gift_charges);
     if (jobs == 0 || writes == 0 || gifts == 0 || handoffs == 0 || replays == 0 || frees == 0 ||
         early_links == 0 || relinks == 0)
       fail("a step of the engine was never exercised");

@@ -62,6 +62,8 @@ module formal_bi_owner
       .mwr_o            (mwr),
       .mwr_taken_valid_i(mwr_taken_valid_i),
       .mwr_taken_htid_i (mwr_taken_htid_i),
+      .bw_charge_o      (),
+      .bw_charge_part_o (),
       .free_valid_o     (free_valid),
       .free_htid_o      (free_htid)
   );
