@@ -109,6 +109,8 @@ module tb_rb_req_side;
   logic                                         scrub_owed;
   logic                                         scrub_forced;
   logic                                         scrub_issue;
+  logic          [PARTITIONS-1:0]               bw_wait;
+  logic          [PARTITIONS-1:0]               bw_open;
 
   // DUT
   rb_ingress u_ingress (
@@ -126,6 +128,8 @@ module tb_rb_req_side;
       .agent_part_i    (agent_part),
       .io_part_i       (io_part),
       .part_cap_i      (part_cap),
+      .bw_wait_i       (bw_wait),
+      .bw_open_i       (bw_open),
       .alloc_valid_o   (alloc_valid),
       .alloc_req_o     (alloc_req),
       .alloc_part_o    (alloc_part),
@@ -192,6 +196,7 @@ module tb_rb_req_side;
       .reserve_o       (reserve),
       .park_full_i     (park_full),
       .part_weight_i   (part_weight),
+      .bw_wait_i       (bw_wait),
       .skip_grant_i    (skip_grant),
       .scrub_owed_i    (scrub_owed),
       .scrub_forced_i  (scrub_forced),
@@ -532,6 +537,13 @@ module tb_rb_req_side;
   longint unsigned move_seen_at = 0;
   int move_seen_to = -1;
   bit watch_enable = 0;
+  int gate_replays = 0;  // replays of a partition with its wait flag set
+  int gate_retries = 0;  // retries of a parked tracker of such a partition
+  int gate_held_cycles = 0;  // cycles with such a partition's request queued
+  int agent_shared_grants[PARTITIONS];
+  int io_shared_grants[IO_PORTS];
+  int reserved_grants[PARTITIONS];  // reserved credits sent to a partition's agents
+  int agent_arrivals[PARTITIONS];
   logic [LINE_W-1:0] watch_line = '0;
   int watch_served[$];  // arrival numbers of the watched line, in service order
 
@@ -561,7 +573,14 @@ module tb_rb_req_side;
           fail($sformatf("shared credit granted to agent %0d, whose demand flag is clear", r));
         end else if (r >= AGENTS && !io_valid[r-AGENTS]) begin
           fail($sformatf("shared credit granted to I/O port %0d, which has no request", r - AGENTS));
+        end else if (r < AGENTS && (bw_wait[agent_part[r]] || !bw_open[agent_part[r]])) begin
+          fail($sformatf("shared credit granted to agent %0d, whose regulator stops it", r));
+        end else if (r >= AGENTS && bw_wait[io_part[r-AGENTS]]) begin
+          fail($sformatf("shared credit granted to I/O port %0d, whose wait flag is set",
+                         r - AGENTS));
         end
+        if (r < AGENTS) agent_shared_grants[agent_part[r]]++;
+        else io_shared_grants[r-AGENTS]++;
         demand_grant_checks++;
       end
       if (req_valid) link_flits.push_back(req_flit);
@@ -1059,8 +1078,12 @@ module tb_rb_req_side;
         automatic int a = rsp_flit.agent;
         if (rsp_flit.opcode == RSP_CREDIT_GRANT) begin
           if (rsp_flit.count == 0) fail("empty credit grant");
-          if (rsp_flit.shared_credit) sh_cred[a] += rsp_flit.count;
-          else res_cred[a] += rsp_flit.count;
+          if (rsp_flit.shared_credit) begin
+            sh_cred[a] += rsp_flit.count;
+          end else begin
+            res_cred[a] += rsp_flit.count;
+            reserved_grants[agent_part[a]] += rsp_flit.count;
+          end
           if (res_cred[a] > RESERVED_CREDITS) fail($sformatf("agent %0d over reserved", a));
         end else if (rsp_flit.opcode == RSP_COMP && rsp_flit.err) begin
           automatic key_t key = key_of(1'b0, rsp_flit.agent, rsp_flit.txn_id);
@@ -1095,6 +1118,7 @@ module tb_rb_req_side;
         key_queued[key] = 1;
         key_seq[key] = arrival_count++;
         if (alloc_shared) key_shared_part[key] = alloc_part;
+        if (!alloc_req.io) agent_arrivals[alloc_part]++;
       end
 
       if (u_buffer.commit_bypass) bypass_hits++;
@@ -1128,12 +1152,23 @@ module tb_rb_req_side;
         fail("new request granted ahead of a replay");
       end
 
+      // ISSUE GATE
+      // A partition with its wait flag set gets no new grant, and its replays
+      // and retries go on as usual.
+      if (queue_pop && bw_wait[queue_pop_part]) begin
+        fail($sformatf("new request of partition %0d granted with its wait flag set",
+                       queue_pop_part));
+      end
+      if (replay_pop && replay_kind == PK_REPLAY && bw_wait[lookup_part]) gate_replays++;
+      if (replay_pop && replay_kind == PK_RETRY && bw_wait[tpart[replay_htid]]) gate_retries++;
+      if ((queue_nonempty & bw_wait) != '0) gate_held_cycles++;
+
       // SCRUB SLOT
       // A scrub fills a slot without a hold, a skip or a replay, when no new
       // request is ready or once it is forced.
       begin
         automatic bit slot = !hold && !skip_owed && !replay_valid;
-        automatic bit new_ready = can_reserve && |(queue_nonempty & ~park_full);
+        automatic bit new_ready = can_reserve && |(queue_nonempty & ~park_full & ~bw_wait);
         automatic bit want = slot && scrub_owed && (scrub_forced || !new_ready);
         if (scrub_issue !== want) begin
           fail($sformatf("scrub issue %0b, expected %0b (hold %0b skip %0b replay %0b owed %0b forced %0b new %0b)",
@@ -1159,13 +1194,16 @@ module tb_rb_req_side;
       // and only that one.
       if (!hold && skip_owed) begin
         if (replay_pop || queue_pop || scrub_issue) fail("grant in the cycle of a skip request");
-        if (replay_valid || (can_reserve && |(queue_nonempty & ~park_full))) skips_with_work++;
+        if (replay_valid || (can_reserve && |(queue_nonempty & ~park_full & ~bw_wait))) begin
+          skips_with_work++;
+        end
         skips_taken++;
       end
       if (!hold && !skip_owed && replay_valid && !replay_pop) begin
         fail("replay not granted in a cycle without a hold or a skip");
       end
-      if (!hold && !skip_owed && !replay_valid && can_reserve && |(queue_nonempty & ~park_full) &&
+      if (!hold && !skip_owed && !replay_valid && can_reserve &&
+          |(queue_nonempty & ~park_full & ~bw_wait) &&
           !(scrub_owed && scrub_forced) && !queue_pop) begin
         fail("new request not granted in a cycle without a hold or a skip");
       end
@@ -1477,6 +1515,8 @@ module tb_rb_req_side;
   endtask
 
   task automatic default_registers();
+    bw_wait = '0;
+    bw_open = '1;
     for (int a = 0; a < AGENTS; a++) agent_part[a] = PART_W'(a % PARTITIONS);
     for (int i = 0; i < IO_PORTS; i++) io_part[i] = PART_W'(i);
     for (int p = 0; p < PARTITIONS; p++) begin
@@ -2818,6 +2858,153 @@ module tb_rb_req_side;
     drain_and_check("scrub disable", 20000);
   endtask
 
+  // REGULATOR TESTS
+  // The wait flags and gates are driven between edges, as the registers of
+  // the regulator would drive them.
+  task automatic keep_partition_busy(int first, int last, int hot_lines, int depth);
+    for (int a = first; a <= last; a++) begin
+      while (backlog[a].size() < depth) add_agent_job(a, random_line(hot_lines), REQ_READ_UNIQUE);
+    end
+  endtask
+
+  task automatic clear_regulator_counts();
+    gate_replays = 0;
+    gate_retries = 0;
+    gate_held_cycles = 0;
+    for (int p = 0; p < PARTITIONS; p++) begin
+      agent_shared_grants[p] = 0;
+      reserved_grants[p] = 0;
+      agent_arrivals[p] = 0;
+      grants_by_part[p] = 0;
+    end
+    for (int i = 0; i < IO_PORTS; i++) io_shared_grants[i] = 0;
+  endtask
+
+  task automatic test_issue_gate();
+    int half;
+    int released;
+    start_test("issue gate of a partition with its wait flag set");
+    half = AGENTS / 2;
+    for (int a = 0; a < AGENTS; a++) agent_part[a] = PART_W'((a < half) ? 1 : 0);
+    repeat (REQUESTERS + 40) @(negedge clk);
+    life_min = 10;
+    life_max = 40;
+    park_pct = 30;
+
+    // Partition 1 sends to a few hot lines, so its requests link behind
+    // owners and replay, and some of its trackers park and retry. The flag
+    // is raised while one of its trackers is parked.
+    for (int c = 0; c < 2000; c++) begin
+      bit parked = 0;
+      @(negedge clk);
+      keep_partition_busy(0, half - 1, 6, 6);
+      keep_partition_busy(half, AGENTS - 1, 0, 6);
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (tstate[t] == T_PARKED && tpart[t] == PART_W'(1) && now + 10 < tdone[t]) parked = 1;
+      end
+      if (c >= 300 && parked) break;
+    end
+    clear_regulator_counts();
+    count_grants = 1;
+    bw_wait[1] = 1'b1;
+    for (int c = 0; c < 2000; c++) begin
+      @(negedge clk);
+      keep_partition_busy(0, half - 1, 6, 6);
+      keep_partition_busy(half, AGENTS - 1, 0, 6);
+    end
+    $display("issue gate: %0d replays and %0d retries of the flagged partition, %0d new grants of the other, %0d cycles held",
+             gate_replays, gate_retries, grants_by_part[0], gate_held_cycles);
+    if (grants_by_part[1] != 0) fail("the flagged partition was granted new requests");
+    if (gate_replays == 0) fail("no replay of the flagged partition was issued");
+    if (gate_retries == 0) fail("no retry of the flagged partition was issued");
+    if (grants_by_part[0] < 200) fail("the other partition was not served while the flag was set");
+    if (gate_held_cycles < 1500) fail("the flagged partition had no queued request to hold");
+
+    // The partition is eligible again in the cycle its flag clears.
+    bw_wait[1] = 1'b0;
+    released = 0;
+    for (int c = 0; c < 40 && grants_by_part[1] == 0; c++) begin
+      @(negedge clk);
+      released++;
+    end
+    $display("issue gate: first new grant of the partition %0d cycles after the flag cleared",
+             released);
+    if (grants_by_part[1] == 0) fail("the partition got no new grant after its flag cleared");
+    count_grants = 0;
+    for (int a = 0; a < AGENTS; a++) backlog[a].delete();
+    drain_and_check("issue gate", 40000);
+  endtask
+
+  task automatic test_credit_stop();
+    int quarter;
+    int stopped_port;
+    start_test("shared credits stopped by a regulator");
+    quarter = AGENTS / 4;
+    stopped_port = 2;  // I/O port 2 is in partition 2 by default
+    for (int a = 0; a < AGENTS; a++) agent_part[a] = PART_W'((a < quarter) ? 2 : 0);
+    repeat (REQUESTERS + 40) @(negedge clk);
+    life_min = 20;
+    life_max = 60;
+    hold_pct = 30;
+
+    // Wait flag set: no shared credit to the partition's agents or its port.
+    // The agents share hot lines with the other partition, so their requests
+    // link behind its owners and replay, which frees their reserved entries.
+    for (int c = 0; c < 300; c++) begin
+      @(negedge clk);
+      keep_partition_busy(0, quarter - 1, 6, 20);
+      keep_partition_busy(quarter, AGENTS - 1, 6, 4);
+    end
+    clear_regulator_counts();
+    bw_wait[2] = 1'b1;
+    for (int c = 0; c < 1500; c++) begin
+      @(negedge clk);
+      keep_partition_busy(0, quarter - 1, 6, 20);
+      keep_partition_busy(quarter, AGENTS - 1, 6, 4);
+      if (io_backlog[stopped_port].size() < 4) add_io_job(stopped_port, random_line(0));
+      if (io_backlog[0].size() < 4) add_io_job(0, random_line(0));
+    end
+    $display("credit stop, wait flag: %0d reserved credits and %0d arrivals for the agents, %0d shared grants to the others",
+             reserved_grants[2], agent_arrivals[2], agent_shared_grants[0] + io_shared_grants[0]);
+    if (agent_shared_grants[2] != 0 || io_shared_grants[stopped_port] != 0) begin
+      fail("the flagged partition was granted a shared credit");
+    end
+    if (reserved_grants[2] < 8 || agent_arrivals[2] < 8) begin
+      fail("the flagged partition's agents did not keep their reserved credits");
+    end
+    if (io_shared_grants[0] == 0) fail("the port of another partition got no shared credit");
+
+    // Gate closed with the flag clear: the agents still get none, the port
+    // gets its credits again.
+    clear_regulator_counts();
+    bw_wait[2] = 1'b0;
+    bw_open[2] = 1'b0;
+    for (int c = 0; c < 1500; c++) begin
+      @(negedge clk);
+      keep_partition_busy(0, quarter - 1, 0, 20);
+      keep_partition_busy(quarter, AGENTS - 1, 0, 4);
+      if (io_backlog[stopped_port].size() < 4) add_io_job(stopped_port, random_line(0));
+    end
+    $display("credit stop, gate closed: %0d shared grants to the port, %0d reserved credits for the agents",
+             io_shared_grants[stopped_port], reserved_grants[2]);
+    if (agent_shared_grants[2] != 0) fail("an agent got a shared credit while its gate was closed");
+    if (io_shared_grants[stopped_port] < 5) fail("the port got no shared credit with the flag clear");
+    if (reserved_grants[2] < 20) fail("the agents' reserved credits stopped while the gate was closed");
+
+    // Both clear: the agents get shared credits again.
+    clear_regulator_counts();
+    bw_open[2] = 1'b1;
+    for (int c = 0; c < 600; c++) begin
+      @(negedge clk);
+      keep_partition_busy(0, quarter - 1, 0, 20);
+    end
+    $display("credit stop, released: %0d shared grants to the agents", agent_shared_grants[2]);
+    if (agent_shared_grants[2] == 0) fail("the agents got no shared credit after the release");
+    for (int a = 0; a < AGENTS; a++) backlog[a].delete();
+    for (int i = 0; i < IO_PORTS; i++) io_backlog[i].delete();
+    drain_and_check("credit stop", 40000);
+  endtask
+
   // MAIN
   initial begin
     sweep_done = 1'b0;
@@ -2853,6 +3040,8 @@ module tb_rb_req_side;
     test_scrub_skip();
     test_scrub_interval_change();
     test_scrub_disable();
+    test_issue_gate();
+    test_credit_stop();
 
     if (source_rr_checks == 0) fail("no cycle had two request sources to arbitrate");
     if (demand_grant_checks == 0 || demand_clears == 0) fail("demand flags were not exercised");
