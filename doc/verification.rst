@@ -58,6 +58,12 @@ the listed modules from random two-state values.
        ``FILTER_SETS`` × E + 64, a reset in mid-pass, random traffic,
        forced scrubs behind replays, skipped grants and a hold, ``INTERVAL``
        lowered and raised in mid-count, and a disable with a scrub owed.
+       The regulator flags: a partition with its wait flag set gets no new
+       grant while its replays and retries go on, and is granted again in
+       the first eligible cycle after the flag clears. No shared credit goes
+       to the agents of a partition whose wait flag is set or whose gate is
+       closed, or to an I/O port of a partition whose wait flag is set,
+       while the agents' reserved credits keep coming back.
    * - ``filter``
      - Filter pipeline against a row model: sweep and first access, random
        decisions, same-set hazards, single and double ECC errors, a full write
@@ -114,7 +120,10 @@ the listed modules from random two-state values.
        target range, and stash bursts that cross lines, wrap or stream.
    * - ``bi_engine``
      - Back-invalidation entries: random victims, concurrent entries, LINKs
-       late in the drain window, reset in mid-traffic.
+       late in the drain window, reset in mid-traffic. Every write is charged
+       in the cycle the port takes it, to the partition of the commit that
+       chose its victim, and a gifted way to the parked tracker's partition
+       rather than the giver's.
 
 Top-level harness
 ^^^^^^^^^^^^^^^^^
@@ -826,7 +835,12 @@ top-level test of the default build.
      - Write-queue overlay, merges, drains and the full queue
    * - ``rb_cover_ingress``
      - ``rb_ingress``
-     - Partitions at their caps, an agent's reserved credits all in use
+     - Partitions at their caps, an agent's reserved credits all in use, and
+       a shared grant that only a regulator stops
+   * - ``rb_cover_arbiter``
+     - ``rb_arbiter``
+     - A partition with a queued request kept from a new grant by its wait
+       flag
    * - ``rb_cover_ingress_charges``
      - ``rb_ingress_charges``
      - The empty shared pool
@@ -849,8 +863,7 @@ top-level test of the default build.
        traffic, BI list handover, every error code and I/O refusal reason,
        an upgrade with no snoop, a REQ flit past its link credit, a scrub
        forced ahead of new traffic and a wrap of the scrub pointer, and a
-       regulator holding back a read, a write, a new request or a shared
-       grant
+       regulator holding back a read or a write
    * - ``rb_cover_regulator``
      - ``rb_regulator``
      - A gate closing, the floor, a back-invalidation write taking the level

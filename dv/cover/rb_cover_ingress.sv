@@ -19,7 +19,13 @@ module rb_cover_ingress
     input logic [    PART_W-1:0]                 alloc_part,
     input logic                                  release_valid,
     input logic                                  release_shared,
-    input logic [    PART_W-1:0]                 release_part
+    input logic [    PART_W-1:0]                 release_part,
+    input logic                                  sweep_seen,
+    input logic                                  pool_open,
+    input logic [PARTITIONS-1:0]                 part_open,
+    input logic [  IO_PORTS-1:0]                 io_want,
+    input logic [PARTITIONS-1:0]                 bw_wait,
+    input logic [PARTITIONS-1:0]                 bw_open
 );
 
   // PARTITION CHARGES
@@ -96,6 +102,28 @@ module rb_cover_ingress
   `RB_COVER(Partition7AtCap, at_cap[7])
   `RB_COVER(ReservedCreditsAllInUse, reserved_full)
 
+  // REGULATOR STOP
+  // A requester that the pool and its cap would serve, held back by its
+  // partition's regulator alone.
+  logic regulator_stop;
+
+  always_comb begin
+    regulator_stop = 1'b0;
+    for (int a = 0; a < AGENTS; a++) begin
+      if (demand[a] && unused[a] != '1 && part_open[part[a]] &&
+          (bw_wait[part[a]] || !bw_open[part[a]])) begin
+        regulator_stop = 1'b1;
+      end
+    end
+    for (int i = 0; i < IO_PORTS; i++) begin
+      if (io_want[i] && part_open[part[AGENTS+i]] && bw_wait[part[AGENTS+i]]) begin
+        regulator_stop = 1'b1;
+      end
+    end
+  end
+
+  `RB_COVER(RegulatorStopsSharedGrant, sweep_seen && pool_open && regulator_stop)
+
 endmodule
 
 bind rb_ingress rb_cover_ingress u_cover_ingress (
@@ -114,5 +142,11 @@ bind rb_ingress rb_cover_ingress u_cover_ingress (
     .alloc_part    (alloc_part_q),
     .release_valid (release_valid_i),
     .release_shared(release_shared_i),
-    .release_part  (release_part_i)
+    .release_part  (release_part_i),
+    .sweep_seen    (sweep_seen_q),
+    .pool_open     (pool_open),
+    .part_open     (part_open),
+    .io_want       (io_want),
+    .bw_wait       (bw_wait_i),
+    .bw_open       (bw_open_i)
 );
