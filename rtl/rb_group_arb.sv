@@ -4,6 +4,7 @@ module rb_group_arb
 #(
     parameter int N = 128,
     parameter int GROUP = 16,  // a power of two
+    parameter bit GATED = 1'b0,  // a request may drop before its grant
     localparam int GROUPS = (N + GROUP - 1) / GROUP,
     localparam int PADDED = GROUPS * GROUP,
     localparam int IDX_W = (N > 1) ? $clog2(N) : 1,
@@ -12,7 +13,7 @@ module rb_group_arb
 ) (
     input  logic             clk_i,
     input  logic             rst_ni,
-    input  logic [    N-1:0] req_i,      // held until granted, cleared the cycle after
+    input  logic [    N-1:0] req_i,      // cleared the cycle after its grant
     input  logic             advance_i,  // a grant of this cycle will be used
     output logic             valid_o,
     output logic [    N-1:0] grant_o,
@@ -117,7 +118,13 @@ module rb_group_arb
       end
     end
 
-    assign valid_o = !idle || (|any);
+    // A gate that closes takes requests away without a grant, so a flagged group can be empty
+    // and its pick is then lost.
+    if (GATED) begin : g_gated_valid
+      assign valid_o = |(win & any);
+    end else begin : g_held_valid
+      assign valid_o = !idle || (|any);
+    end
     assign grant_o = N'(grant);
     assign idx_o   = IDX_W'({win_idx, picked_inner});
 
@@ -125,7 +132,7 @@ module rb_group_arb
     // A flag says that the group will still have a request in the next cycle. The request
     // granted now is still set in that cycle but is cleared by the requester, so a winning group
     // keeps its flag only with a second request. Requests are held until granted, so a flag is
-    // never stale.
+    // never stale unless GATED.
     always_comb begin
       for (int g = 0; g < GROUPS; g++) begin
         group_d[g] = (advance_i && win[g]) ? two_or_more(req[g]) : any[g];
@@ -140,14 +147,29 @@ module rb_group_arb
       end
     end
 
-    `RB_ASSERT(a_flag_has_request, (group_q & ~any) == '0)
-    `RB_ASSERT_IMPL(a_flagged_group_wins, !idle, win == win_flagged && |(win & any))
+    // requests left after this cycle's grant
+    logic [GROUPS-1:0] left;
+
+    always_comb begin
+      for (int g = 0; g < GROUPS; g++) begin
+        left[g] = |(req[g] & ~((advance_i && valid_o) ? grant[g] : '0));
+      end
+    end
+
+    `RB_ASSERT_NEXT(a_flag_from_request, 1'b1, (group_q & ~$past(left)) == '0)
+    if (!GATED) begin : g_held_checks
+      `RB_ASSERT(a_flag_has_request, (group_q & ~any) == '0)
+      `RB_ASSERT_IMPL(a_flagged_group_wins, !idle, win == win_flagged && |(win & any))
+    end
   end
 
   `RB_ASSERT(a_grant_onehot, $onehot0(grant_o))
   `RB_ASSERT(a_grant_requested, (grant_o & ~req_i) == '0)
   `RB_ASSERT(a_valid_is_grant, valid_o == (grant_o != '0))
-  `RB_ASSERT_NEXT(a_request_held, 1'b1, ($past(req_i & ~(advance_i ? grant_o : '0)) & ~req_i) == '0)
+  if (!GATED) begin : g_held_request
+    `RB_ASSERT_NEXT(a_request_held, 1'b1, ($past(req_i & ~(advance_i ? grant_o : '0)
+                    ) & ~req_i) == '0)
+  end
   `RB_ASSERT_NEXT(a_grant_cleared, advance_i && valid_o, (req_i & $past(grant_o)) == '0)
 
 endmodule

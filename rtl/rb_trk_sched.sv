@@ -4,6 +4,7 @@ module rb_trk_sched #(
     parameter int W = 1,
     parameter int DEPTH = 3,
     parameter bit BYPASS = 1'b0,  // an empty queue passes the pick out in its grant cycle
+    parameter bit GATED = 1'b0,  // a request may drop before its grant
     localparam int PTR_W = $clog2(DEPTH),
     localparam int SPAN = 2 ** PTR_W,
     localparam int CNT_W = $clog2(DEPTH + 1)
@@ -39,7 +40,8 @@ module rb_trk_sched #(
   // PICK
   // The previous pick is masked because its requester drops only a cycle after its grant.
   rb_group_arb #(
-      .N(N)
+      .N    (N),
+      .GATED(GATED)
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
