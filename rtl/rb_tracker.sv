@@ -61,6 +61,12 @@ module rb_tracker
     input logic mwr_ready_i,
     input logic mwr_taken_valid_i,
     input logic [HTID_W-1:0] mwr_taken_htid_i,
+    // bandwidth regulators
+    input logic [PARTITIONS-1:0] bw_open_i,
+    input logic [PARTITIONS-1:0] bw_enabled_i,
+    output logic [PARTITIONS-1:0] bw_waiting_o,
+    output logic [PARTITIONS-1:0] bw_rd_line_o,
+    output logic [PARTITIONS-1:0][1:0] bw_wr_lines_o,
     // egress
     output logic trk_rsp_valid_o,
     output rb_rsp_flit_t trk_rsp_o,
@@ -210,8 +216,12 @@ module rb_tracker
 
   logic       [TRACKERS-1:0]               mrd_req;
   logic       [TRACKERS-1:0][   MRD_W-1:0] mrd_data;
+  logic       [TRACKERS-1:0]               mrd_charge_only;
+  logic       [TRACKERS-1:0]               mrd_pays_write;
   logic       [TRACKERS-1:0]               mwr_req;
   rb_mem_wr_t [TRACKERS-1:0]               mwr_entry;
+  logic       [TRACKERS-1:0]               mwr_paid;
+  logic       [TRACKERS-1:0]               paced;
   logic       [TRACKERS-1:0]               mwr_masked;
   logic       [TRACKERS-1:0]               rsp_req;
   logic       [TRACKERS-1:0][   RSP_W-1:0] rsp_data;
@@ -327,6 +337,10 @@ module rb_tracker
   end
 
   // TRACKER TABLE
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) paced[t] = bw_enabled_i[partition[t]];
+  end
+
   for (genvar t = 0; t < TRACKERS; t++) begin : g_entry
     rb_trk_entry #(
         .IDX(t)
@@ -345,6 +359,7 @@ module rb_tracker
         .snp_data_i       (snp_data_i[t]),
         .snp_dirty_i      (snp_dirty_i[t]),
         .snp_fwd_failed_i (snp_fwd_failed_i[t]),
+        .bw_enabled_i     (paced[t]),
         .ack_i            (ack[t]),
         .copy_back_i      (copy_back[t]),
         .copy_back_dirty_i(dat_ev_i.dirty),
@@ -386,8 +401,11 @@ module rb_tracker
         .wdone_grant_i    (wdone_grant[t]),
         .mrd_req_o        (mrd_req[t]),
         .mrd_o            (mrd_data[t]),
+        .mrd_charge_only_o(mrd_charge_only[t]),
+        .mrd_pays_write_o (mrd_pays_write[t]),
         .mwr_req_o        (mwr_req[t]),
         .mwr_o            (mwr_entry[t]),
+        .mwr_paid_o       (mwr_paid[t]),
         .rsp_req_o        (rsp_req[t]),
         .rsp_o            (rsp_data[t]),
         .dat_req_o        (dat_req[t]),
@@ -513,8 +531,11 @@ module rb_tracker
       .rst_ni            (rst_ni),
       .mrd_req_i         (mrd_req),
       .mrd_i             (mrd_data),
+      .mrd_charge_only_i (mrd_charge_only),
+      .mrd_pays_write_i  (mrd_pays_write),
       .mwr_req_i         (mwr_req),
       .mwr_i             (mwr_entry),
+      .mwr_paid_i        (mwr_paid),
       .mwr_masked_i      (mwr_masked),
       .io_cmd_req_i      (io_cmd_req),
       .io_cmd_i          (io_cmd_data),
@@ -554,6 +575,11 @@ module rb_tracker
       .late_job_grant_o  (late_job_grant),
       .decline_grant_o   (decline_grant),
       .wdone_grant_o     (wdone_grant),
+      .bw_open_i         (bw_open_i),
+      .bw_enabled_i      (bw_enabled_i),
+      .bw_waiting_o      (bw_waiting_o),
+      .bw_rd_line_o      (bw_rd_line_o),
+      .bw_wr_lines_o     (bw_wr_lines_o),
       .bi_mwr_valid_i    (bi_mwr_valid),
       .bi_mwr_ready_o    (bi_mwr_ready),
       .bi_mwr_i          (bi_mwr),

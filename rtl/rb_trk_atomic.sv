@@ -6,35 +6,38 @@ module rb_trk_atomic
     input  logic     rst_ni,
     input  logic     start_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  rb_plan_t plan_i,          // snoop targets are read by the snoop engine
+    input  rb_plan_t plan_i,             // snoop targets are read by the snoop engine
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic     snp_done_i,
     input  logic     snp_data_i,
     input  logic     snp_dirty_i,
+    input  logic     bw_enabled_i,       // the partition's regulator is enabled
     input  logic     slot_grant_i,
     input  logic     slot_done_i,
     input  logic     rsp_grant_i,
-    input  logic     operand_i,       // AtomicData is in the slot
+    input  logic     operand_i,          // AtomicData is in the slot
     input  logic     mrd_grant_i,
     input  logic     mrd_done_i,
     input  logic     mrd_err_i,
     input  logic     run_grant_i,
-    input  logic     line_done_i,     // the new bytes are in the buffer line
+    input  logic     line_done_i,        // the new bytes are in the buffer line
     input  logic     mwr_grant_i,
     input  logic     mwr_taken_i,
     input  logic     old_grant_i,
-    input  logic     old_done_i,      // the old-value line is in the buffer, the slot is free
+    input  logic     old_done_i,         // the old-value line is in the buffer, the slot is free
     input  logic     dat_grant_i,
     input  logic     dat_sent_i,
     input  logic     ack_i,
     input  logic     done_ready_i,
     output logic     slot_req_o,
-    output logic     rsp_req_o,       // DataPull
+    output logic     rsp_req_o,          // DataPull
     output logic     mrd_req_o,
+    output logic     mrd_charge_only_o,  // the pick pays the write and reads nothing
     output logic     run_req_o,
     output logic     mwr_req_o,
+    output logic     mwr_paid_o,         // the write was paid at the read scheduler
     output logic     old_req_o,
-    output logic     old_write_o,     // else release the slot alone
+    output logic     old_write_o,        // else release the slot alone
     output logic     dat_req_o,
     output logic     dat_poison_o,
     output logic     wait_operand_o,
@@ -69,11 +72,12 @@ module rb_trk_atomic
     OP_READY     = 3'd4
   } op_state_e;
 
-  typedef enum logic [1:0] {
-    LN_SNOOP    = 2'd0,  // dirty snoop data, else memory after the snoop
-    LN_MEM_REQ  = 2'd1,
-    LN_MEM_WAIT = 2'd2,
-    LN_READY    = 2'd3
+  typedef enum logic [2:0] {
+    LN_SNOOP      = 3'd0,  // dirty snoop data, else memory after the snoop
+    LN_MEM_REQ    = 3'd1,
+    LN_MEM_WAIT   = 3'd2,
+    LN_READY      = 3'd3,
+    LN_CHARGE_REQ = 3'd4   // dirty snoop data under a regulator, the write still to pay
   } ln_state_e;
 
   at_state_e state_q;
@@ -83,6 +87,9 @@ module rb_trk_atomic
   ln_state_e line_q;
   ln_state_e line_d;
   logic      snooping_q;
+  logic      paid_q;
+  logic      slot_asked_q;
+  logic      slot_ready;
   logic      poison_q;
   logic      acked_q;
   logic      sent_q;
@@ -116,11 +123,13 @@ module rb_trk_atomic
     line_d = line_q;
     case (line_q)
       LN_SNOOP: begin
-        if (snp_done_i) line_d = (snp_data_i && snp_dirty_i) ? LN_READY : LN_MEM_REQ;
+        if (snp_done_i && !(snp_data_i && snp_dirty_i)) line_d = LN_MEM_REQ;
+        else if (snp_done_i) line_d = bw_enabled_i ? LN_CHARGE_REQ : LN_READY;
       end
-      LN_MEM_REQ:  if (mrd_grant_i) line_d = LN_MEM_WAIT;
-      LN_MEM_WAIT: if (mrd_done_i) line_d = LN_READY;
-      default:     line_d = line_q;
+      LN_MEM_REQ:    if (mrd_grant_i) line_d = LN_MEM_WAIT;
+      LN_MEM_WAIT:   if (mrd_done_i) line_d = LN_READY;
+      LN_CHARGE_REQ: if (mrd_grant_i) line_d = LN_READY;
+      default:       line_d = line_q;
     endcase
     if (start_i) line_d = plan_i.mem_read ? LN_MEM_REQ : LN_SNOOP;
   end
@@ -146,25 +155,30 @@ module rb_trk_atomic
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= AT_IDLE;
-      op_q       <= OP_READY;
-      line_q     <= LN_READY;
-      snooping_q <= 1'b0;
-      poison_q   <= 1'b0;
-      acked_q    <= 1'b0;
-      sent_q     <= 1'b0;
+      state_q      <= AT_IDLE;
+      op_q         <= OP_READY;
+      line_q       <= LN_READY;
+      snooping_q   <= 1'b0;
+      paid_q       <= 1'b0;
+      slot_asked_q <= 1'b0;
+      poison_q     <= 1'b0;
+      acked_q      <= 1'b0;
+      sent_q       <= 1'b0;
     end else begin
-      state_q <= state_d;
-      op_q    <= op_d;
-      line_q  <= line_d;
+      state_q      <= state_d;
+      op_q         <= op_d;
+      line_q       <= line_d;
+      slot_asked_q <= slot_req_o && !start_i;
       if (start_i) begin
         snooping_q <= plan_i.snp_op != SNP_NONE;
+        paid_q     <= 1'b0;
         poison_q   <= 1'b0;
         acked_q    <= 1'b0;
         sent_q     <= 1'b0;
       end else if (snp_done_i) begin
         snooping_q <= 1'b0;
       end
+      if (mrd_grant_i) paid_q <= 1'b1;
       if (line_q == LN_MEM_WAIT && mrd_done_i) poison_q <= mrd_err_i;
       if (state_q == AT_ACK_WAIT) begin
         acked_q <= acked;
@@ -173,24 +187,33 @@ module rb_trk_atomic
     end
   end
 
+  // SLOT AFTER PAYMENT
+  // While the regulator is enabled the slot waits until the read grant or the charge-only grant
+  // has paid for the lines. A line that came with dirty data while the regulator was disabled
+  // is not paid ahead, and its write is charged at its own grant. A request once raised is held
+  // until granted, whatever the enable does.
+  assign slot_ready = slot_asked_q || !bw_enabled_i || line_q == LN_MEM_WAIT || line_q == LN_READY;
+
   // OUTPUTS
-  assign slot_req_o     = (state_q == AT_GATHER) && (op_q == OP_SLOT_REQ);
-  assign rsp_req_o      = (state_q == AT_GATHER) && (op_q == OP_PULL_REQ);
-  assign mrd_req_o      = (state_q == AT_GATHER) && (line_q == LN_MEM_REQ);
-  assign run_req_o      = state_q == AT_RUN_REQ;
-  assign mwr_req_o      = state_q == AT_WRITE_REQ;
-  assign old_req_o      = state_q == AT_OLD_REQ;
-  assign old_write_o    = !poison_q;
-  assign dat_req_o      = state_q == AT_DATA_REQ;
-  assign dat_poison_o   = poison_q;
+  assign slot_req_o = (state_q == AT_GATHER) && (op_q == OP_SLOT_REQ) && slot_ready;
+  assign rsp_req_o = (state_q == AT_GATHER) && (op_q == OP_PULL_REQ);
+  assign mrd_req_o = (state_q == AT_GATHER) && (line_q inside {LN_MEM_REQ, LN_CHARGE_REQ});
+  assign mrd_charge_only_o = (state_q == AT_GATHER) && (line_q == LN_CHARGE_REQ);
+  assign run_req_o = state_q == AT_RUN_REQ;
+  assign mwr_req_o = state_q == AT_WRITE_REQ;
+  assign mwr_paid_o = paid_q;
+  assign old_req_o = state_q == AT_OLD_REQ;
+  assign old_write_o = !poison_q;
+  assign dat_req_o = state_q == AT_DATA_REQ;
+  assign dat_poison_o = poison_q;
   assign wait_operand_o = (state_q == AT_GATHER) && (op_q == OP_DATA_WAIT);
-  assign wait_mrd_o     = (state_q == AT_GATHER) && (line_q == LN_MEM_WAIT);
-  assign wait_taken_o   = state_q == AT_TAKEN_WAIT;
-  assign wait_sent_o    = (state_q == AT_ACK_WAIT) && !sent_q;
-  assign wait_ack_o     = (state_q == AT_ACK_WAIT) && !acked_q;
-  assign snoop_wait_o   = (state_q != AT_IDLE) && snooping_q;
-  assign busy_o         = state_q != AT_IDLE;
-  assign done_o         = finish || (state_q == AT_DONE);
+  assign wait_mrd_o = (state_q == AT_GATHER) && (line_q == LN_MEM_WAIT);
+  assign wait_taken_o = state_q == AT_TAKEN_WAIT;
+  assign wait_sent_o = (state_q == AT_ACK_WAIT) && !sent_q;
+  assign wait_ack_o = (state_q == AT_ACK_WAIT) && !acked_q;
+  assign snoop_wait_o = (state_q != AT_IDLE) && snooping_q;
+  assign busy_o = state_q != AT_IDLE;
+  assign done_o = finish || (state_q == AT_DONE);
 
   `include "rb_assert.svh"
   `RB_ASSERT_IMPL(a_start_idle, start_i, state_q == AT_IDLE)
@@ -206,5 +229,39 @@ module rb_trk_atomic
   `RB_ASSERT_IMPL(a_old_requested, old_grant_i, old_req_o)
   `RB_ASSERT_IMPL(a_old_done_waited, old_done_i, state_q == AT_OLD_WAIT)
   `RB_ASSERT_IMPL(a_data_requested, dat_grant_i, dat_req_o)
+
+  // REGULATOR CHECKS
+  // One pick of the read scheduler pays for the Atomic, and a charge-only pick needs the line
+  // from dirty snoop data. A slot request that starts while the regulator is enabled follows
+  // that pick, unless the dirty data came while it was disabled.
+`ifndef SYNTHESIS
+  logic read_granted_q;
+  logic dirty_line_q;
+  logic dirty_unpaid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_granted_q <= 1'b0;
+      dirty_line_q   <= 1'b0;
+      dirty_unpaid_q <= 1'b0;
+    end else if (start_i) begin
+      read_granted_q <= 1'b0;
+      dirty_line_q   <= 1'b0;
+      dirty_unpaid_q <= 1'b0;
+    end else begin
+      if (mrd_grant_i) read_granted_q <= 1'b1;
+      if (snp_done_i && snp_data_i && snp_dirty_i) begin
+        dirty_line_q   <= 1'b1;
+        dirty_unpaid_q <= !bw_enabled_i;
+      end
+    end
+  end
+
+  `RB_ASSERT_IMPL(a_one_paying_pick, mrd_grant_i, !read_granted_q)
+  `RB_ASSERT_IMPL(a_charge_only_dirty_line, mrd_charge_only_o, dirty_line_q)
+  `RB_ASSERT_IMPL(a_slot_after_payment, slot_req_o && !slot_asked_q && bw_enabled_i,
+                  read_granted_q || dirty_unpaid_q)
+  `RB_ASSERT_IMPL(a_paid_write_after_read, mwr_req_o && mwr_paid_o, read_granted_q)
+`endif
 
 endmodule

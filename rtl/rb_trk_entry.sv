@@ -22,6 +22,7 @@ module rb_trk_entry
     input logic snp_data_i,
     input logic snp_dirty_i,
     input logic snp_fwd_failed_i,
+    input logic bw_enabled_i,  // the regulator of this tracker's partition
     // events
     input logic ack_i,
     input logic [AGENT_W-1:0] ack_agent_i,  // sender of ack_i
@@ -68,8 +69,11 @@ module rb_trk_entry
     // requests
     output logic mrd_req_o,
     output rb_mem_rd_t mrd_o,
+    output logic mrd_charge_only_o,
+    output logic mrd_pays_write_o,
     output logic mwr_req_o,
     output rb_mem_wr_t mwr_o,
+    output logic mwr_paid_o,
     output logic rsp_req_o,
     output rb_rsp_flit_t rsp_o,
     output logic dat_req_o,
@@ -204,7 +208,9 @@ module rb_trk_entry
   logic                    io_done;
   logic                    at_rsp_req;
   logic                    at_mrd_req;
+  logic                    at_charge_only;
   logic                    at_mwr_req;
+  logic                    at_mwr_paid;
   logic                    at_dat_req;
   logic                    at_dat_poison;
   logic                    at_wait_mrd;
@@ -412,47 +418,50 @@ module rb_trk_entry
   );
 
   rb_trk_atomic u_atomic (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_i       (atomic_start),
-      .plan_i        (commit_i.plan),
-      .snp_done_i    (snp_done_i),
-      .snp_data_i    (snp_data_i),
-      .snp_dirty_i   (snp_dirty_i),
-      .slot_grant_i  (slot_grant_i),
-      .slot_done_i   (slot_done_i),
-      .rsp_grant_i   (rsp_grant_i && at_rsp_req),
-      .operand_i     (operand_i),
-      .mrd_grant_i   (mrd_grant_i && at_mrd_req),
-      .mrd_done_i    (mrd_done_i),
-      .mrd_err_i     (mrd_err_i),
-      .run_grant_i   (run_grant_i),
-      .line_done_i   (line_done_i),
-      .mwr_grant_i   (mwr_grant_i && at_mwr_req),
-      .mwr_taken_i   (mwr_taken_i),
-      .old_grant_i   (old_grant_i),
-      .old_done_i    (old_done_i),
-      .dat_grant_i   (dat_grant_i && at_dat_req),
-      .dat_sent_i    (dat_sent_i),
-      .ack_i         (ack_i),
-      .done_ready_i  (done_ready),
-      .slot_req_o    (slot_req_o),
-      .rsp_req_o     (at_rsp_req),
-      .mrd_req_o     (at_mrd_req),
-      .run_req_o     (run_req_o),
-      .mwr_req_o     (at_mwr_req),
-      .old_req_o     (old_req_o),
-      .old_write_o   (old_write_o),
-      .dat_req_o     (at_dat_req),
-      .dat_poison_o  (at_dat_poison),
-      .wait_operand_o(wait_operand_o),
-      .wait_mrd_o    (at_wait_mrd),
-      .wait_taken_o  (at_wait_taken),
-      .wait_sent_o   (at_wait_sent),
-      .wait_ack_o    (at_wait_ack),
-      .snoop_wait_o  (at_snoop_wait),
-      .busy_o        (at_busy),
-      .done_o        (at_done)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .start_i          (atomic_start),
+      .plan_i           (commit_i.plan),
+      .snp_done_i       (snp_done_i),
+      .snp_data_i       (snp_data_i),
+      .snp_dirty_i      (snp_dirty_i),
+      .bw_enabled_i     (bw_enabled_i),
+      .slot_grant_i     (slot_grant_i),
+      .slot_done_i      (slot_done_i),
+      .rsp_grant_i      (rsp_grant_i && at_rsp_req),
+      .operand_i        (operand_i),
+      .mrd_grant_i      (mrd_grant_i && at_mrd_req),
+      .mrd_done_i       (mrd_done_i),
+      .mrd_err_i        (mrd_err_i),
+      .run_grant_i      (run_grant_i),
+      .line_done_i      (line_done_i),
+      .mwr_grant_i      (mwr_grant_i && at_mwr_req),
+      .mwr_taken_i      (mwr_taken_i),
+      .old_grant_i      (old_grant_i),
+      .old_done_i       (old_done_i),
+      .dat_grant_i      (dat_grant_i && at_dat_req),
+      .dat_sent_i       (dat_sent_i),
+      .ack_i            (ack_i),
+      .done_ready_i     (done_ready),
+      .slot_req_o       (slot_req_o),
+      .rsp_req_o        (at_rsp_req),
+      .mrd_req_o        (at_mrd_req),
+      .mrd_charge_only_o(at_charge_only),
+      .run_req_o        (run_req_o),
+      .mwr_req_o        (at_mwr_req),
+      .mwr_paid_o       (at_mwr_paid),
+      .old_req_o        (old_req_o),
+      .old_write_o      (old_write_o),
+      .dat_req_o        (at_dat_req),
+      .dat_poison_o     (at_dat_poison),
+      .wait_operand_o   (wait_operand_o),
+      .wait_mrd_o       (at_wait_mrd),
+      .wait_taken_o     (at_wait_taken),
+      .wait_sent_o      (at_wait_sent),
+      .wait_ack_o       (at_wait_ack),
+      .snoop_wait_o     (at_snoop_wait),
+      .busy_o           (at_busy),
+      .done_o           (at_done)
   );
 
   rb_trk_stash u_stash (
@@ -593,6 +602,11 @@ module rb_trk_entry
   assign mrd_o = '{htid: HTID_W'(IDX), line: req_q.line};
   assign mwr_o = '{htid: HTID_W'(IDX), line: req_q.line, strb: '1};
   assign mwr_req_o = cb_mwr_req || at_mwr_req || io_mwr_req || stash_mwr_req;
+
+  // An Atomic's pick pays its write, enabled or not, so the line counters see it once.
+  assign mrd_charge_only_o = at_charge_only;
+  assign mrd_pays_write_o = at_mrd_req;
+  assign mwr_paid_o = at_mwr_req && at_mwr_paid;
 
   assign run_o = '{
           htid: HTID_W'(IDX),

@@ -8,8 +8,11 @@ module rb_trk_resources
     // per-tracker requests
     input logic [TRACKERS-1:0] mrd_req_i,
     input rb_mem_rd_t [TRACKERS-1:0] mrd_i,
+    input logic [TRACKERS-1:0] mrd_charge_only_i,  // pays an Atomic's write and reads nothing
+    input logic [TRACKERS-1:0] mrd_pays_write_i,  // an Atomic's pick, which pays its write too
     input logic [TRACKERS-1:0] mwr_req_i,
     input rb_mem_wr_t [TRACKERS-1:0] mwr_i,
+    input logic [TRACKERS-1:0] mwr_paid_i,  // paid at the read scheduler, so ungated
     input logic [TRACKERS-1:0] mwr_masked_i,  // strobes come from the landed mask
     input logic [TRACKERS-1:0] io_cmd_req_i,
     input rb_io_cmd_t [TRACKERS-1:0] io_cmd_i,
@@ -57,6 +60,13 @@ module rb_trk_resources
     output logic [TRACKERS-1:0] late_job_grant_o,
     output logic [TRACKERS-1:0] decline_grant_o,
     output logic [TRACKERS-1:0] wdone_grant_o,
+
+    // bandwidth regulators
+    input  logic [PARTITIONS-1:0]      bw_open_i,
+    input  logic [PARTITIONS-1:0]      bw_enabled_i,
+    output logic [PARTITIONS-1:0]      bw_waiting_o,
+    output logic [PARTITIONS-1:0]      bw_rd_line_o,
+    output logic [PARTITIONS-1:0][1:0] bw_wr_lines_o,
 
     // back-invalidation engine
     input  logic                    bi_mwr_valid_i,
@@ -206,21 +216,97 @@ module rb_trk_resources
       .ready_i(late_job_ready_i)
   );
 
+  // REGULATOR GATES
+  logic [  TRACKERS-1:0]               gate_open;
+  logic [  TRACKERS-1:0]               paced;  // the partition's regulator is enabled
+  logic [PARTITIONS-1:0][TRACKERS-1:0] member;
+  logic [  TRACKERS-1:0]               mrd_gated;
+  logic [  TRACKERS-1:0]               mwr_gated;
+  logic [  TRACKERS-1:0]               mrd_held;
+  logic [  TRACKERS-1:0]               mwr_held;
+  logic [  TRACKERS-1:0]               rd_waited_d;
+  logic [  TRACKERS-1:0]               rd_waited_q;
+  logic [  TRACKERS-1:0]               wr_waited_d;
+  logic [  TRACKERS-1:0]               wr_waited_q;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      gate_open[t] = bw_open_i[partition_i[t]];
+      paced[t]     = bw_enabled_i[partition_i[t]];
+      for (int p = 0; p < PARTITIONS; p++) member[p][t] = partition_i[t] == PART_W'(p);
+    end
+  end
+
+  assign mrd_gated = mrd_req_i & gate_open;
+  assign mwr_gated = mwr_req_i & (gate_open | mwr_paid_i);
+
+  // A request in its grant cycle is past the gate, whatever the gate does now.
+  assign mrd_held = paced & mrd_req_i & ~mrd_gated & ~mrd_grant_o;
+  assign mwr_held = paced & mwr_req_i & ~mwr_gated & ~mwr_grant_o;
+
+  // WAITED BITS
+  // A bit stays set through the grant, so a tracker that the gate let through but the scheduler
+  // has not yet picked still counts as waiting.
+  assign rd_waited_d = paced & (mrd_held | (rd_waited_q & ~mrd_grant_o));
+  assign wr_waited_d = paced & (mwr_held | (wr_waited_q & ~mwr_grant_o));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_waited_q <= '0;
+      wr_waited_q <= '0;
+    end else begin
+      rd_waited_q <= rd_waited_d;
+      wr_waited_q <= wr_waited_d;
+    end
+  end
+
+  // The hold of this cycle counts too, so the wait flag that the regulator registers from these
+  // is set in the cycle after the first hold.
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      bw_waiting_o[p] = |((rd_waited_q | wr_waited_q | mrd_held | mwr_held) & member[p]);
+    end
+  end
+
+  // CHARGES
+  // The grants are registered and one-hot, so each term is one line at most.
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) begin
+      bw_rd_line_o[p] = |(mrd_grant_o & member[p] & ~mrd_charge_only_i);
+      bw_wr_lines_o[p] = 2'(|(mrd_grant_o & member[p] & mrd_pays_write_i))
+                       + 2'(|(mwr_grant_o & member[p] & ~mwr_paid_i));
+    end
+  end
+
   // MEMORY READS
+  // A charge-only pick leaves the queue without reaching the memory port.
+  logic       [TRACKERS-1:0][MRD_W:0] mrd_data;  // charge-only flag above the request
+  logic                               mrd_sched_valid;
+  logic                               mrd_sched_charge_only;
+  rb_mem_rd_t                         mrd_sched;
+
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) mrd_data[t] = {mrd_charge_only_i[t], mrd_i[t]};
+  end
+
   rb_trk_sched #(
       .N     (TRACKERS),
-      .W     (MRD_W),
-      .BYPASS(1'b1)
+      .W     (MRD_W + 1),
+      .BYPASS(1'b1),
+      .GATED (1'b1)
   ) u_mrd_sched (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (mrd_req_i),
-      .data_i (mrd_i),
+      .req_i  (mrd_gated),
+      .data_i (mrd_data),
       .grant_o(mrd_grant_o),
-      .valid_o(mrd_valid_o),
-      .data_o (mrd_o),
-      .ready_i(mrd_ready_i)
+      .valid_o(mrd_sched_valid),
+      .data_o ({mrd_sched_charge_only, mrd_sched}),
+      .ready_i(mrd_ready_i || mrd_sched_charge_only)
   );
+
+  assign mrd_valid_o = mrd_sched_valid && !mrd_sched_charge_only;
+  assign mrd_o       = mrd_sched;
 
   // MEMORY WRITES
   logic       mwr_sched_valid;
@@ -232,12 +318,13 @@ module rb_trk_resources
   rb_mem_wr_t trk_mwr;
 
   rb_trk_sched #(
-      .N(TRACKERS),
-      .W(MWR_W + 1)
+      .N    (TRACKERS),
+      .W    (MWR_W + 1),
+      .GATED(1'b1)
   ) u_mwr_sched (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (mwr_req_i),
+      .req_i  (mwr_gated),
       .data_i (mwr_data),
       .grant_o(mwr_grant_o),
       .valid_o(mwr_sched_valid),
@@ -541,8 +628,42 @@ module rb_trk_resources
   `RB_ASSERT(a_wdone_grant_requested, (wdone_grant_o & ~wdone_req_i) == '0)
   `RB_ASSERT(a_stash_wdone_io, (wdone_req_i & ~io_request) == '0)
 
+  // The memory schedulers see gated requests, so their requests are checked here.
+  `RB_ASSERT_NEXT(a_mrd_request_held, 1'b1, ($past(mrd_req_i & ~mrd_grant_o) & ~mrd_req_i) == '0)
+  `RB_ASSERT_NEXT(a_mwr_request_held, 1'b1, ($past(mwr_req_i & ~mwr_grant_o) & ~mwr_req_i) == '0)
+  `RB_ASSERT_NEXT(a_mrd_request_cleared, 1'b1, (mrd_req_i & $past(mrd_grant_o)) == '0)
+  `RB_ASSERT_NEXT(a_mwr_request_cleared, 1'b1, (mwr_req_i & $past(mwr_grant_o)) == '0)
+  `RB_ASSERT(a_charge_only_pays_write, (mrd_req_i & mrd_charge_only_i & ~mrd_pays_write_i) == '0)
+
+  // REGULATOR CHECKS
+  // A charge-only grant must never become a memory read. Each tracker's last read grant is kept
+  // here to check the reads that leave the queue.
+`ifndef SYNTHESIS
+  logic [ TRACKERS-1:0] charge_pick_q;
+  logic [TRACKER_W-1:0] read_slot;
+  logic                 read_charge_only;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      charge_pick_q <= '0;
+    end else begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        if (mrd_grant_o[t]) charge_pick_q[t] <= mrd_charge_only_i[t];
+      end
+    end
+  end
+
+  assign read_slot = slot_of(mrd_o.htid);
+  assign read_charge_only = mrd_grant_o[read_slot] ? mrd_charge_only_i[read_slot] :
+      charge_pick_q[read_slot];
+
+  `RB_ASSERT_IMPL(a_no_read_for_charge_only, mrd_valid_o, in_trackers(mrd_o.htid
+                  ) && !read_charge_only)
+`endif
+
   `RB_ASSERT_IMPL(a_mwr_taken_in_range, mwr_taken_valid_i, is_htid(mwr_taken_htid_i))
   `RB_ASSERT_KNOWN(a_outputs_known, {free_valid_o, done_valid_o, io_wdone_valid_o,
                                      late_job_valid_o, retry_valid_o})
+  `RB_ASSERT_KNOWN(a_regulator_outputs_known, {bw_waiting_o, bw_rd_line_o, bw_wr_lines_o})
 
 endmodule
