@@ -25,7 +25,8 @@ module tb_rb_tracker;
     T_SO_SHARED,     // StashOnceShared to T
     T_SO_UNIQUE,     // StashOnceUnique to T
     T_WS_FULL,       // WriteUniqueFullStash
-    T_WS_PTL         // WriteUniquePtlStash
+    T_WS_PTL,        // WriteUniquePtlStash
+    T_ATOMIC         // AtomicAdd, drawn only by the regulator tests
   } ttype_e;
 
   // Random traffic draws the first TTYPES types. Stashes are drawn by their own test.
@@ -90,6 +91,14 @@ module tb_rb_tracker;
     bit                decline_seen;     // decline replay taken from the retry port
     bit                decline_done;     // and committed
     bit                wdone_queued;
+    bit                mem_first;        // an Atomic on I or S reads memory at its START
+    int                snp_delay;
+    bit                slot_seen;        // the Atomic's slot request left the scheduler
+    bit                slot_done;
+    bit                operand;
+    bit                run_seen;
+    bit                line_done;
+    bit                old_seen;
   } rec_t;
 
   typedef struct {
@@ -268,6 +277,24 @@ module tb_rb_tracker;
   logic         [    PART_W-1:0]             done_partition;
   logic                                      err_valid;
   rb_err_t                                   err;
+  logic                                      atm_slot_valid;
+  logic         [    HTID_W-1:0]             atm_slot_htid;
+  logic                                      atm_slot_done_valid;
+  logic         [    HTID_W-1:0]             atm_slot_done_htid;
+  logic                                      atm_run_valid;
+  rb_atomic_run_t                            atm_run;
+  logic                                      atm_line_done_valid;
+  logic         [    HTID_W-1:0]             atm_line_done_htid;
+  logic                                      atm_old_valid;
+  logic         [    HTID_W-1:0]             atm_old_htid;
+  logic                                      atm_old_write;
+  logic                                      atm_old_done_valid;
+  logic         [    HTID_W-1:0]             atm_old_done_htid;
+  logic         [PARTITIONS-1:0]             bw_open;
+  logic         [PARTITIONS-1:0]             bw_enabled;
+  logic         [PARTITIONS-1:0]             bw_waiting;
+  logic         [PARTITIONS-1:0]             bw_rd_line;
+  logic         [PARTITIONS-1:0][       1:0] bw_wr_lines;
 
   rb_tracker dut (
       .clk_i             (clk),
@@ -322,6 +349,11 @@ module tb_rb_tracker;
       .mwr_ready_i       (mwr_ready),
       .mwr_taken_valid_i (mwr_taken_valid),
       .mwr_taken_htid_i  (mwr_taken_htid),
+      .bw_open_i         (bw_open),
+      .bw_enabled_i      (bw_enabled),
+      .bw_waiting_o      (bw_waiting),
+      .bw_rd_line_o      (bw_rd_line),
+      .bw_wr_lines_o     (bw_wr_lines),
       .trk_rsp_valid_o   (rsp_valid),
       .trk_rsp_o         (rsp),
       .trk_rsp_ready_i   (rsp_ready),
@@ -341,22 +373,22 @@ module tb_rb_tracker;
       .io_wdone_valid_o  (io_wdone_valid),
       .io_wdone_port_o   (io_wdone_port),
       .io_wdone_slot_o   (io_wdone_slot),
-      .atm_slot_valid_o  (),
-      .atm_slot_htid_o   (),
+      .atm_slot_valid_o  (atm_slot_valid),
+      .atm_slot_htid_o   (atm_slot_htid),
       .atm_slot_ready_i  (1'b1),
-      .atm_slot_done_valid_i(1'b0),
-      .atm_slot_done_htid_i('0),
-      .atm_run_valid_o   (),
-      .atm_run_o         (),
+      .atm_slot_done_valid_i(atm_slot_done_valid),
+      .atm_slot_done_htid_i(atm_slot_done_htid),
+      .atm_run_valid_o   (atm_run_valid),
+      .atm_run_o         (atm_run),
       .atm_run_ready_i   (1'b1),
-      .atm_line_done_valid_i(1'b0),
-      .atm_line_done_htid_i('0),
-      .atm_old_valid_o   (),
-      .atm_old_htid_o    (),
-      .atm_old_write_o   (),
+      .atm_line_done_valid_i(atm_line_done_valid),
+      .atm_line_done_htid_i(atm_line_done_htid),
+      .atm_old_valid_o   (atm_old_valid),
+      .atm_old_htid_o    (atm_old_htid),
+      .atm_old_write_o   (atm_old_write),
       .atm_old_ready_i   (1'b1),
-      .atm_old_done_valid_i(1'b0),
-      .atm_old_done_htid_i('0),
+      .atm_old_done_valid_i(atm_old_done_valid),
+      .atm_old_done_htid_i(atm_old_done_htid),
       .snp_job_valid_o   (snp_job_valid),
       .snp_job_o         (snp_job),
       .bi_job_valid_o    (bi_job_valid),
@@ -395,6 +427,12 @@ module tb_rb_tracker;
   for (genvar t = 0; t < TRACKERS; t++) begin : g_probe
     assign probe_life[t] = 4'(dut.g_entry[t].u_entry.life_q);
   end
+
+  // Group flags of the read scheduler, read only to prove that a flagged group was found empty.
+  logic [TRACKERS/16-1:0] probe_read_flags;
+  logic [TRACKERS/16-1:0] probe_read_any;
+  assign probe_read_flags = dut.u_resources.u_mrd_sched.u_arb.g_grouped.group_q;
+  assign probe_read_any   = dut.u_resources.u_mrd_sched.u_arb.g_grouped.any;
 
   // MODEL STATE
   rec_t      recs             [         $];
@@ -468,6 +506,23 @@ module tb_rb_tracker;
   int        stash_late_jobs;
   int        stash_declines;  // decline replays taken from the retry port
   int        late_pct;
+  int        rd_charged       [PARTITIONS];  // lines charged by the trackers' outputs
+  int        wr_charged       [PARTITIONS];
+  int        port_reads       [PARTITIONS];  // lines that reached the memory port
+  int        port_writes      [PARTITIONS];
+  int        paid_unwritten   [PARTITIONS];  // Atomic writes paid at a read that never follow
+  bit        enabled_before   [PARTITIONS];
+  int        empty_flag_picks;  // a flagged read group found empty after a gate closed
+  ev_t       slot_done_q      [         $];
+  ev_t       line_done_q      [         $];
+  ev_t       old_done_q       [         $];
+  int        slot_rd_base;  // charges of the Atomic's partition before it started
+  int        slot_wr_base;
+
+  // Sampled at the edge, because the gates change after it.
+  always @(posedge clk) begin
+    if (rst_n && (probe_read_flags & ~probe_read_any) != '0) empty_flag_picks++;
+  end
 
   // HELPERS
   function automatic bit chance(int percent);
@@ -559,6 +614,16 @@ module tb_rb_tracker;
       T_WS_FULL, T_WS_PTL: begin
         plan.txn   = TXN_IO_WRITE;
         plan.stash = r.placed;
+        if (r.targets != '0) begin
+          plan.snp_op      = SNP_UNIQUE;
+          plan.snp_targets = r.targets;
+        end
+      end
+      T_ATOMIC: begin
+        plan.txn       = TXN_ATOMIC;
+        plan.pull      = 1'b1;
+        plan.comp_data = 1'b1;
+        plan.mem_read  = r.mem_first;
         if (r.targets != '0) begin
           plan.snp_op      = SNP_UNIQUE;
           plan.snp_targets = r.targets;
@@ -682,6 +747,7 @@ module tb_rb_tracker;
   // A read goes to memory when nothing snoops, a forward fails, or no snoop data came.
   function automatic bit reads_memory(rec_t r);
     if (any_stash(r.ttype)) return stash_reads_memory(r);
+    if (r.ttype == T_ATOMIC) return r.mem_first || !(r.snp_data && r.snp_dirty);
     if (io_read(r.ttype)) return r.ttype == T_IO_READ || !r.snp_data;
     if (!is_read(r.ttype)) return 1'b0;
     if (forwards(r.ttype)) return r.snp_fail;
@@ -1197,11 +1263,15 @@ module tb_rb_tracker;
           end
         end else if (rsp.opcode == RSP_DATA_PULL) begin
           dat_item_t copy;
-          if (r.ttype != T_WB_PULL || r.pull_seen) fail($sformatf("unexpected DataPull %0d", id));
+          if (r.ttype == T_ATOMIC) begin
+            if (!r.slot_done || r.pull_seen) fail($sformatf("DataPull of Atomic %0d early", id));
+          end else if (r.ttype != T_WB_PULL || r.pull_seen) begin
+            fail($sformatf("unexpected DataPull %0d", id));
+          end
           recs[id].pull_seen = 1'b1;
           copy.due           = cycle + $urandom_range(2, 9);
           copy.hdr           = '0;
-          copy.hdr.opcode    = DAT_COPY_BACK;
+          copy.hdr.opcode    = (r.ttype == T_ATOMIC) ? DAT_ATOMIC_DATA : DAT_COPY_BACK;
           copy.hdr.agent     = rsp.agent;
           copy.hdr.htid      = rsp.htid;
           copy.hdr.txn_id    = rsp.txn_id;
@@ -1221,6 +1291,8 @@ module tb_rb_tracker;
         fail($sformatf("DAT for tracker %0d with no request", dat.htid));
       end else if (any_stash(recs[id].ttype)) begin
         stash_comp_data(id);
+      end else if (recs[id].ttype == T_ATOMIC) begin
+        atomic_comp_data(id);
       end else begin
         rec_t r;
         rsp_item_t ack;
@@ -1250,10 +1322,36 @@ module tb_rb_tracker;
       end
     end
 
+    if (mrd_valid && mrd_ready && mrd.htid < TRACKERS && trk_req[mrd.htid] >= 0) begin
+      int p;
+      p = recs[trk_req[mrd.htid]].partition;
+      port_reads[p]++;
+      if (port_reads[p] > rd_charged[p]) begin
+        fail($sformatf("memory read of partition %0d ahead of its charge", p));
+      end
+    end
+    if (mwr_valid && mwr_ready && mwr.htid < TRACKERS && trk_req[mwr.htid] >= 0) begin
+      int p;
+      p = recs[trk_req[mwr.htid]].partition;
+      port_writes[p]++;
+      if (port_writes[p] > wr_charged[p]) begin
+        fail($sformatf("memory write of partition %0d ahead of its charge", p));
+      end
+    end
+
     if (mrd_valid && mrd_ready) begin
       int id;
       id = (mrd.htid < TRACKERS) ? trk_req[mrd.htid] : -1;
-      if (id < 0 || recs[id].mrd_seen || recs[id].line != mrd.line
+      if (id >= 0 && recs[id].ttype == T_ATOMIC) begin
+        if (recs[id].mrd_seen || !reads_memory(recs[id])
+            || (!recs[id].mem_first && !recs[id].snp_done)) begin
+          fail($sformatf("unexpected memory read for Atomic %0d", id));
+        end else begin
+          recs[id].mrd_seen = 1'b1;
+          mrd_q.push_back('{due: cycle + $urandom_range(3, mem_latency_max), htid: mrd.htid,
+                            err: recs[id].mem_err});
+        end
+      end else if (id < 0 || recs[id].mrd_seen || recs[id].line != mrd.line
           || (any_stash(recs[id].ttype) ? !stash_may_read(recs[id]) :
               (!reads_memory(recs[id]) || (snoops(recs[id].ttype) && !recs[id].snp_done)))) begin
         fail($sformatf("unexpected memory read for tracker %0d", mrd.htid));
@@ -1307,6 +1405,17 @@ module tb_rb_tracker;
     end
 
     if (mwr_valid && mwr_ready && mwr.htid < TRACKERS && trk_req[mwr.htid] >= 0
+        && recs[trk_req[mwr.htid]].ttype == T_ATOMIC) begin
+      int id;
+      id = trk_req[mwr.htid];
+      if (!recs[id].line_done || recs[id].mwr_seen || recs[id].line != mwr.line
+          || mwr.strb != '1) begin
+        fail($sformatf("unexpected memory write for Atomic %0d", id));
+      end else begin
+        recs[id].mwr_seen = 1'b1;
+        taken_q.push_back('{due: cycle + $urandom_range(2, 10), htid: mwr.htid, err: 1'b0});
+      end
+    end else if (mwr_valid && mwr_ready && mwr.htid < TRACKERS && trk_req[mwr.htid] >= 0
         && io_write(recs[trk_req[mwr.htid]].ttype)) begin
       int id;
       id = trk_req[mwr.htid];
@@ -1437,7 +1546,7 @@ module tb_rb_tracker;
         recs[id].taken_cycle = cycle;
         if (io_write(recs[id].ttype)) wdone_wait.push_back(id);
         if (any_stash(recs[id].ttype) && recs[id].placed) stash_check_end(id);
-        else complete(id);
+        else if (recs[id].ttype != T_ATOMIC) complete(id);
         taken_q.delete(index);
       end
     end
@@ -1513,7 +1622,7 @@ module tb_rb_tracker;
           if (rsp_ev.opcode == RSP_COMP_ACK) recs[id].acked = 1'b1;
         end else begin
           recs[id].acked = 1'b1;
-          if (is_read(recs[id].ttype)) check_acked_read(id);
+          if (is_read(recs[id].ttype) || recs[id].ttype == T_ATOMIC) check_acked_read(id);
           else complete(id);
         end
         agent_rsp_q.delete(index);
@@ -1530,8 +1639,12 @@ module tb_rb_tracker;
       end else begin
         int id;
         id               = trk_req[hdr_last.htid];
-        recs[id].cb_done = 1'b1;
-        if (!recs[id].dirty) complete(id);
+        if (recs[id].ttype == T_ATOMIC) begin
+          recs[id].operand = 1'b1;
+        end else begin
+          recs[id].cb_done = 1'b1;
+          if (!recs[id].dirty) complete(id);
+        end
       end
       if (hdr_accepted) begin
         dat_ev_valid = 1'b1;
@@ -1580,6 +1693,17 @@ module tb_rb_tracker;
     r = recs[id];
     if (any_stash(r.ttype)) begin
       stash_start_job(id);
+      return;
+    end
+    if (r.ttype == T_ATOMIC && r.targets != '0 && !r.job_seen) begin
+      recs[id].job_seen = 1'b1;
+      if (snp_job.op != SNP_UNIQUE || snp_job.targets != r.targets || snp_job.line != r.line) begin
+        fail($sformatf("snoop job of Atomic %0d wrong", id));
+      end
+      snp_data[r.htid]  = 1'b0;
+      snp_dirty[r.htid] = 1'b0;
+      snp_q.push_back('{due: cycle + r.snp_delay, htid: r.htid, data: r.snp_data,
+                        dirty: r.snp_dirty, failed: 1'b0});
       return;
     end
     if (!snoops(r.ttype) || r.job_seen) begin
@@ -1890,7 +2014,35 @@ module tb_rb_tracker;
   endtask
 
   // MONITORS
+  // Charges of the cycle are counted ahead of the port handshakes, because a line is charged at
+  // its grant, no later than it reaches the port.
+  task automatic regulator_step();
+    for (int p = 0; p < PARTITIONS; p++) begin
+      rd_charged[p] += int'(bw_rd_line[p]);
+      wr_charged[p] += int'(bw_wr_lines[p]);
+      if (bw_wr_lines[p] == 2'd3) fail($sformatf("three write lines charged to partition %0d", p));
+      if (bw_waiting[p] && !bw_enabled[p] && !enabled_before[p]) begin
+        fail($sformatf("partition %0d waits with its regulator disabled", p));
+      end
+      enabled_before[p] = bw_enabled[p];
+    end
+  endtask
+
+  task automatic check_charges(string phase);
+    for (int p = 0; p < PARTITIONS; p++) begin
+      if (rd_charged[p] != port_reads[p]) begin
+        fail($sformatf("%s: partition %0d charged %0d read lines for %0d reads", phase, p,
+                       rd_charged[p], port_reads[p]));
+      end
+      if (wr_charged[p] != port_writes[p] + paid_unwritten[p]) begin
+        fail($sformatf("%s: partition %0d charged %0d write lines for %0d writes", phase, p,
+                       wr_charged[p], port_writes[p] + paid_unwritten[p]));
+      end
+    end
+  endtask
+
   task automatic monitor_step();
+    regulator_step();
     if (snp_job_valid) check_job();
     if (bi_job_valid && bi_job_ready) begin
       if (!bi_handover.exists(int'(bi_job.htid)) || bi_job.op != SNP_UNIQUE)
@@ -1970,6 +2122,7 @@ module tb_rb_tracker;
     request_side_step();
     egress_step();
     events_step();
+    atomic_step();
     filter_step();
   endtask
 
@@ -1981,7 +2134,8 @@ module tb_rb_tracker;
     return pipe.size() == 0 && new_q.size() == 0 && replay_q.size() == 0 && mrd_q.size() == 0
         && taken_q.size() == 0 && sent_q.size() == 0 && agent_rsp_q.size() == 0
         && agent_dat_q.size() == 0 && snp_q.size() == 0 && !hdr_pending && landed_q.size() == 0
-        && read_out_q.size() == 0 && wdone_wait.size() == 0 && stash_ev_q.size() == 0;
+        && read_out_q.size() == 0 && wdone_wait.size() == 0 && stash_ev_q.size() == 0
+        && slot_done_q.size() == 0 && line_done_q.size() == 0 && old_done_q.size() == 0;
   endfunction
 
   task automatic wait_quiet(int limit, string phase);
@@ -2000,6 +2154,7 @@ module tb_rb_tracker;
   endtask
 
   task automatic check_all_done(string phase);
+    check_charges(phase);
     foreach (recs[i]) begin
       if (!recs[i].complete) fail($sformatf("%s: request %0d never completed", phase, i));
       if (snoops(recs[i].ttype) && recs[i].started && !recs[i].job_seen) begin
@@ -2061,10 +2216,19 @@ module tb_rb_tracker;
     last_victim_bi = -1;
     expect_move    = 1'b0;
     stash_ev_q.delete();
+    slot_done_q.delete();
+    line_done_q.delete();
+    old_done_q.delete();
     for (int p = 0; p < PARTITIONS; p++) begin
-      completed[p]   = 0;
-      done_count[p]  = 0;
-      errors_open[p] = 0;
+      completed[p]      = 0;
+      done_count[p]     = 0;
+      errors_open[p]    = 0;
+      rd_charged[p]     = 0;
+      wr_charged[p]     = 0;
+      port_reads[p]     = 0;
+      port_writes[p]    = 0;
+      paid_unwritten[p] = 0;
+      enabled_before[p] = bw_enabled[p];
     end
   endtask
 
@@ -2114,6 +2278,14 @@ module tb_rb_tracker;
     io_landed_strb = '0;
     io_read_out_valid = 1'b0;
     io_read_out_htid = '0;
+    atm_slot_done_valid = 1'b0;
+    atm_slot_done_htid = '0;
+    atm_line_done_valid = 1'b0;
+    atm_line_done_htid = '0;
+    atm_old_done_valid = 1'b0;
+    atm_old_done_htid = '0;
+    bw_open = '1;
+    bw_enabled = '0;
     repeat (3) @(posedge clk);
     #1;
     rst_n = 1'b1;
@@ -2658,6 +2830,370 @@ module tb_rb_tracker;
     bi_job_ready = 1'b0;
   endtask
 
+  // ATOMIC UNIT MODEL
+  // One event of each kind per cycle, two cycles after the request it answers. While the
+  // Atomic's regulator is enabled its slot request must follow the charge of its lines.
+  task automatic pop_due(ref ev_t queue[$], output bit valid, output logic [HTID_W-1:0] htid);
+    int dues[$];
+    int index;
+    valid = 1'b0;
+    htid  = '0;
+    foreach (queue[i]) dues.push_back(queue[i].due);
+    index = first_due(dues);
+    if (index >= 0) begin
+      valid = 1'b1;
+      htid  = HTID_W'(queue[index].htid);
+      queue.delete(index);
+    end
+  endtask
+
+  task automatic atomic_step();
+    pop_due(slot_done_q, atm_slot_done_valid, atm_slot_done_htid);
+    if (atm_slot_done_valid) recs[trk_req[atm_slot_done_htid]].slot_done = 1'b1;
+    pop_due(line_done_q, atm_line_done_valid, atm_line_done_htid);
+    if (atm_line_done_valid) recs[trk_req[atm_line_done_htid]].line_done = 1'b1;
+    pop_due(old_done_q, atm_old_done_valid, atm_old_done_htid);
+
+    if (atm_slot_valid) begin
+      int id;
+      id = (atm_slot_htid < TRACKERS) ? trk_req[atm_slot_htid] : -1;
+      if (id < 0 || recs[id].ttype != T_ATOMIC || recs[id].slot_seen) begin
+        fail($sformatf("slot request for tracker %0d without an Atomic", atm_slot_htid));
+      end else begin
+        int p;
+        p = recs[id].partition;
+        if (bw_enabled[p] && wr_charged[p] == slot_wr_base) begin
+          fail($sformatf("Atomic %0d asked for a slot before it paid its write", id));
+        end
+        if (bw_enabled[p] && reads_memory(recs[id]) && rd_charged[p] == slot_rd_base) begin
+          fail($sformatf("Atomic %0d asked for a slot before it paid its read", id));
+        end
+        recs[id].slot_seen = 1'b1;
+        slot_done_q.push_back('{due: cycle + 2, htid: int'(atm_slot_htid), err: 1'b0});
+      end
+    end
+
+    if (atm_run_valid) begin
+      int id;
+      id = (atm_run.htid < TRACKERS) ? trk_req[atm_run.htid] : -1;
+      if (id < 0 || recs[id].ttype != T_ATOMIC || recs[id].run_seen || !recs[id].operand
+          || (recs[id].targets != '0 && !recs[id].snp_done)
+          || (reads_memory(recs[id]) && !recs[id].mrd_done) || recs[id].mem_err) begin
+        fail($sformatf("unexpected run for tracker %0d", atm_run.htid));
+      end else begin
+        recs[id].run_seen = 1'b1;
+        line_done_q.push_back('{due: cycle + 3, htid: int'(atm_run.htid), err: 1'b0});
+      end
+    end
+
+    if (atm_old_valid) begin
+      int id;
+      id = (atm_old_htid < TRACKERS) ? trk_req[atm_old_htid] : -1;
+      if (id < 0 || recs[id].ttype != T_ATOMIC || recs[id].old_seen
+          || atm_old_write == recs[id].mem_err || (!recs[id].mem_err && !recs[id].taken)) begin
+        fail($sformatf("unexpected old-value request for tracker %0d", atm_old_htid));
+      end else begin
+        recs[id].old_seen = 1'b1;
+        old_done_q.push_back('{due: cycle + 2, htid: int'(atm_old_htid), err: 1'b0});
+      end
+    end
+  endtask
+
+  task automatic atomic_comp_data(int id);
+    rec_t r;
+    rsp_item_t ack;
+    r = recs[id];
+    if (!r.old_seen || r.data_seen || dat.opcode != DAT_COMP_DATA || dat.state != ST_I
+        || dat.poison != r.mem_err || dat.agent != AGENT_W'(r.agent)
+        || dat.txn_id != TXN_W'(r.txn)) begin
+      fail($sformatf("CompData of Atomic %0d wrong or early", id));
+    end
+    recs[id].data_seen = 1'b1;
+    sent_q.push_back('{due: cycle + $urandom_range(1, 4), htid: int'(dat.htid), err: 1'b0});
+    ack.due         = cycle + $urandom_range(3, 10);
+    ack.flit        = '0;
+    ack.flit.opcode = RSP_COMP_ACK;
+    ack.flit.agent  = dat.agent;
+    ack.flit.htid   = dat.htid;
+    ack.flit.txn_id = dat.txn_id;
+    ack.take        = 1'b0;
+    ack.role        = ROLE_NONE;
+    ack.sid         = 0;
+    agent_rsp_q.push_back(ack);
+  endtask
+
+  // An Atomic on I reads memory at its START, one on O or U snoops its holders first.
+  function automatic int add_atomic(int line, int agent, int partition, bit mem_first, bit dirty,
+                                    bit mem_err, int snp_delay);
+    int id;
+    id = add_request(T_ATOMIC, line_in_set(line, line % FILTER_SETS), agent, partition, 1'b0,
+                     1'b0);
+    recs[id].mem_first = mem_first;
+    recs[id].snp_delay = snp_delay;
+    if (!mem_first) begin
+      recs[id].targets[(agent + 1) % AGENTS] = 1'b1;
+      recs[id].snp_data  = dirty;
+      recs[id].snp_dirty = dirty;
+    end
+    recs[id].mem_err = mem_err && reads_memory(recs[id]);
+    slot_rd_base = rd_charged[partition];
+    slot_wr_base = wr_charged[partition];
+    return id;
+  endfunction
+
+  // BANDWIDTH REGULATORS
+  // The gates and enables are driven here as the regulator would leave them. A gate set in a
+  // cycle stops the picks of that cycle, and a pick made before it is still granted and charged.
+  task automatic wait_requests(int ids[$], int limit, string phase);
+    foreach (ids[i]) wait_complete(ids[i], limit);
+  endtask
+
+  task automatic check_no_reads(int partition, int charged, string phase);
+    if (rd_charged[partition] != charged || port_reads[partition] > charged) begin
+      fail($sformatf("%s: partition %0d read %0d lines past a closed gate", phase, partition,
+                     rd_charged[partition] - charged));
+    end
+  endtask
+
+  // The last waiting tracker is granted in the cycle of the last charge, so the partition still
+  // waits in that cycle and stops in the next one. The registered wait flag then clears a cycle
+  // later, three cycles after the pick.
+  task automatic reopen_reads(int partition, int lines, string phase);
+    int waited;
+    waited = 0;
+    bw_open[partition] = 1'b1;
+    while (rd_charged[partition] < lines && waited < 2000) begin
+      tick();
+      waited++;
+    end
+    if (rd_charged[partition] != lines) begin
+      fail($sformatf("%s: %0d of %0d reads charged after the gate opened", phase,
+                     rd_charged[partition], lines));
+    end
+    if (!bw_waiting[partition]) fail($sformatf("%s: no wait in the last grant cycle", phase));
+    tick();
+    if (bw_waiting[partition]) fail($sformatf("%s: still waiting after the last grant", phase));
+  endtask
+
+  task automatic test_regulator_reads();
+    int held[$];
+    int others[$];
+    int charged;
+    int base;
+    set_backpressure(100);
+
+    // A closed gate from the start holds every read of its partition.
+    bw_enabled[2] = 1'b1;
+    bw_open[2] = 1'b0;
+    for (int i = 0; i < 6; i++) begin
+      held.push_back(add_request(T_RS, line_in_set(300 + i, 40 + i), i, 2, 1'b0, 1'b0));
+      others.push_back(add_request(T_RS, line_in_set(400 + i, 60 + i), 10 + i, 5, 1'b0, 1'b0));
+      issue(held[i]);
+      issue(others[i]);
+    end
+    wait_requests(others, 2000, "reads beside a closed gate");
+    wait_cycles(20);
+    check_no_reads(2, 0, "closed gate");
+    foreach (held[i]) if (recs[held[i]].mrd_seen) fail("a read passed a closed gate");
+    if (!bw_waiting[2] || bw_waiting[5]) fail("waiting partitions wrong under a closed gate");
+    reopen_reads(2, 6, "closed gate");
+    wait_quiet(5000, "closed gate");
+    check_all_done("closed gate");
+
+    // The gate closes on reads that the scheduler is still picking. Partition 2 fills the read
+    // groups 0 and 2 and partition 5 group 1, so flagged groups lose every request at once.
+    held = {};
+    others = {};
+    base = rd_charged[2];
+    mrd_pct = 20;
+    for (int i = 0; i < 48; i++) begin
+      int part;
+      part = (i / 16 == 1) ? 5 : 2;
+      if (part == 2) held.push_back(add_request(T_RS, line_in_set(500 + i, i), i % AGENTS, 2, 1'b0, 1'b0));
+      else others.push_back(add_request(T_RS, line_in_set(500 + i, i), i % AGENTS, 5, 1'b0, 1'b0));
+      issue((part == 2) ? held[$] : others[$]);
+    end
+    while (rd_charged[2] < base + 6) tick();
+    bw_open[2] = 1'b0;
+    charged = rd_charged[2];
+    mrd_pct = 100;
+    wait_requests(others, 3000, "reads beside a closing gate");
+    wait_cycles(20);
+    check_no_reads(2, charged, "closing gate");
+    if (port_reads[2] != charged) fail("reads picked before the gate closed were not sent");
+    if (!bw_waiting[2]) fail("no wait under a closing gate");
+    reopen_reads(2, base + 32, "closing gate");
+    wait_quiet(5000, "closing gate");
+    check_all_done("closing gate");
+    if (empty_flag_picks == 0) fail("no flagged read group was found empty");
+
+    // A disable clears the waits at once, even while the gate is still closed.
+    held = {};
+    bw_open[2] = 1'b0;
+    for (int i = 0; i < 4; i++) begin
+      held.push_back(add_request(T_RS, line_in_set(700 + i, 90 + i), i, 2, 1'b0, 1'b0));
+      issue(held[i]);
+    end
+    wait_cycles(40);
+    if (!bw_waiting[2]) fail("no wait before the disable");
+    bw_enabled[2] = 1'b0;
+    tick();
+    for (int i = 0; i < 3; i++) begin
+      tick();
+      if (bw_waiting[2]) fail("a wait left after the disable");
+    end
+    bw_open[2] = 1'b1;
+    wait_requests(held, 2000, "disable");
+    wait_quiet(5000, "disable");
+    check_all_done("disable");
+    $display("[%0d] regulator reads: %0d empty flagged picks", cycle, empty_flag_picks);
+  endtask
+
+  task automatic test_regulator_writes();
+    int held[$];
+    int others[$];
+    int charged;
+    int base;
+    set_backpressure(100);
+    base = wr_charged[3];
+    bw_enabled[3] = 1'b1;
+    mwr_pct = 20;
+    for (int i = 0; i < 12; i++) begin
+      held.push_back(add_request(T_WB_PULL, line_in_set(800 + i, 100 + i), i, 3, 1'b1, 1'b0));
+      others.push_back(add_request(T_WB_PULL, line_in_set(900 + i, 120 + i), 16 + i, 6, 1'b1,
+                                   1'b0));
+      issue(held[i]);
+      issue(others[i]);
+    end
+    while (wr_charged[3] < base + 3) tick();
+    bw_open[3] = 1'b0;
+    charged = wr_charged[3];
+    mwr_pct = 100;
+    wait_requests(others, 3000, "writes beside a closing gate");
+    wait_cycles(20);
+    if (wr_charged[3] != charged || port_writes[3] != charged) begin
+      fail($sformatf("partition 3 wrote %0d lines past a closed gate", wr_charged[3] - charged));
+    end
+    if (!bw_waiting[3] || bw_waiting[6]) fail("waiting partitions wrong under a closed write gate");
+    bw_open[3] = 1'b1;
+    wait_requests(held, 3000, "writes after the gate opened");
+    wait_quiet(5000, "closing write gate");
+    check_all_done("closing write gate");
+    if (bw_waiting[3]) fail("partition 3 still waits after its writes");
+    bw_enabled[3] = 1'b0;
+  endtask
+
+  // Ticks until the partition is charged, and checks the lines of that one grant.
+  task automatic wait_charge(int partition, bit read, int writes, string what);
+    int rd_before;
+    int wr_before;
+    int waited;
+    rd_before = rd_charged[partition];
+    wr_before = wr_charged[partition];
+    waited = 0;
+    while (rd_charged[partition] == rd_before && wr_charged[partition] == wr_before
+           && waited < 2000) begin
+      tick();
+      waited++;
+    end
+    if (bw_rd_line[partition] != read || int'(bw_wr_lines[partition]) != writes) begin
+      fail($sformatf("%s charged %0d read and %0d write lines at its grant, expected %0d and %0d",
+                     what, bw_rd_line[partition], bw_wr_lines[partition], read, writes));
+    end
+  endtask
+
+  task automatic test_regulator_atomics();
+    int id;
+    int reads;
+    int writes;
+    set_backpressure(100);
+    bw_enabled[4] = 1'b1;
+
+    // An Atomic on I waits at a closed gate without a slot, pays both lines at its read grant,
+    // and its write then passes the closed gate uncharged.
+    bw_open[4] = 1'b0;
+    id = add_atomic(1000, 3, 4, 1'b1, 1'b0, 1'b0, 10);
+    issue(id);
+    wait_cycles(40);
+    if (recs[id].slot_seen || recs[id].mrd_seen || rd_charged[4] != 0 || wr_charged[4] != 0) begin
+      fail("an Atomic passed a closed gate");
+    end
+    if (!bw_waiting[4]) fail("an Atomic held at the gate does not wait");
+    bw_open[4] = 1'b1;
+    wait_charge(4, 1'b1, 1, "an Atomic read");
+    bw_open[4] = 1'b0;
+    wait_complete(id, 2000);
+    if (wr_charged[4] != 1 || port_writes[4] != 1) fail("a paid Atomic write was held or charged");
+    bw_open[4] = 1'b1;
+
+    // Dirty snoop data: no read, and a charge-only pick pays the write before the slot.
+    id = add_atomic(1001, 5, 4, 1'b0, 1'b1, 1'b0, 30);
+    issue(id);
+    while (!recs[id].snp_done) begin
+      tick();
+      if (recs[id].slot_seen) fail("an Atomic asked for a slot before its snoops were in");
+    end
+    wait_charge(4, 1'b0, 1, "a charge-only pick");
+    bw_open[4] = 1'b0;
+    wait_complete(id, 2000);
+    if (recs[id].mrd_seen || port_reads[4] != 1) fail("a charge-only pick reached the memory port");
+    if (wr_charged[4] != 2 || port_writes[4] != 2) fail("a charge-only Atomic charged its write twice");
+
+    // A charge-only pick waits at a closed gate like a read.
+    id = add_atomic(1002, 6, 4, 1'b0, 1'b1, 1'b0, 8);
+    issue(id);
+    wait_cycles(60);
+    if (!recs[id].snp_done || recs[id].slot_seen || wr_charged[4] != 2) begin
+      fail("a charge-only pick passed a closed gate");
+    end
+    if (!bw_waiting[4]) fail("a held charge-only pick does not wait");
+    bw_open[4] = 1'b1;
+    wait_charge(4, 1'b0, 1, "a held charge-only pick");
+    wait_complete(id, 2000);
+
+    // An Atomic on O or U without dirty data reads after its snoops and pays both lines there.
+    id = add_atomic(1003, 7, 4, 1'b0, 1'b0, 1'b0, 20);
+    issue(id);
+    wait_charge(4, 1'b1, 1, "an Atomic read after its snoops");
+    if (!recs[id].snp_done) fail("an Atomic read before its snoops were in");
+    wait_complete(id, 2000);
+
+    // A read error writes nothing, and the paid write stays charged.
+    id = add_atomic(1004, 8, 4, 1'b1, 1'b0, 1'b1, 10);
+    issue(id);
+    wait_charge(4, 1'b1, 1, "an Atomic read that fails");
+    paid_unwritten[4]++;
+    wait_complete(id, 2000);
+    if (recs[id].mwr_seen) fail("an Atomic wrote after a failed read");
+
+    // Disabled: the slot comes at once, no charge-only pick, and a write without a read is
+    // charged at its own grant.
+    bw_enabled[4] = 1'b0;
+    reads = rd_charged[4];
+    writes = wr_charged[4];
+    id = add_atomic(1005, 9, 4, 1'b0, 1'b1, 1'b0, 40);
+    issue(id);
+    while (!recs[id].slot_seen && !recs[id].complete) tick();
+    if (recs[id].snp_done) fail("a disabled Atomic waited for its snoops to ask for a slot");
+    while (!recs[id].snp_done) tick();
+    wait_cycles(4);
+    if (wr_charged[4] != writes) fail("a disabled Atomic took a charge-only pick");
+    wait_charge(4, 1'b0, 1, "a disabled Atomic write");
+    wait_complete(id, 2000);
+    id = add_atomic(1006, 10, 4, 1'b1, 1'b0, 1'b0, 10);
+    issue(id);
+    wait_charge(4, 1'b1, 1, "a disabled Atomic read");
+    wait_complete(id, 2000);
+    if (rd_charged[4] != reads + 1 || wr_charged[4] != writes + 2) begin
+      fail("disabled Atomics charged the wrong lines");
+    end
+
+    wait_quiet(5000, "regulated Atomics");
+    check_all_done("regulated Atomics");
+    $display("[%0d] regulated Atomics: %0d reads and %0d writes charged to partition 4", cycle,
+             rd_charged[4], wr_charged[4]);
+  endtask
+
   // POOL AND ITS HANDOVER RESERVE
   task automatic raw_tick();
     @(posedge clk);
@@ -3123,6 +3659,7 @@ module tb_rb_tracker;
     stash_fwd_fails = 0;
     stash_late_jobs = 0;
     stash_declines  = 0;
+    empty_flag_picks = 0;
     set_backpressure(100);
     apply_reset();
 
@@ -3144,6 +3681,11 @@ module tb_rb_tracker;
     test_io();
     apply_reset();
     test_stash();
+    apply_reset();
+    test_regulator_reads();
+    test_regulator_writes();
+    apply_reset();
+    test_regulator_atomics();
 
     if (snoop_jobs < 100) fail($sformatf("only %0d snoop jobs ran", snoop_jobs));
     if (errors == 0) begin
