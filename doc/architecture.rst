@@ -1483,7 +1483,8 @@ until that request drops after its grant or the regulator is disabled, so
 a tracker that the gate let through but the scheduler has not yet picked
 still counts as waiting. The bits are reduced per partition into
 ``bw_waiting``, which the regulator registers as the wait flag while the
-regulator is enabled. A tracker's request drops a cycle after its grant, so
+regulator is enabled. The holds of the current cycle are ORed in beside the
+bits, so the flag is set in the cycle after the first hold. A tracker's request drops a cycle after its grant, so
 when the last waiting tracker of a partition is picked in cycle g, the wait
 flag clears in g + 3. A new request issued at A0 in g + 3 commits at F5 in
 g + 9, and its tracker asks for memory in g + 10.
@@ -1507,7 +1508,12 @@ wait flag clear only.
 regulator is enabled and its lines are not yet paid. An Atomic that reads
 memory pays both lines at its read grant. One that got dirty snoop data
 raises ``mrd_req`` with ``mrd_charge_only`` set while the regulator is
-enabled, and the memory side drops that grant instead of sending a read.
+enabled, and ``rb_trk_resources`` drops that grant after the read scheduler
+instead of sending a read. A slot or charge-only request, once raised, is
+held until its grant whatever the enable does next. An Atomic whose dirty
+data came while the regulator was disabled has nothing paid ahead, so it
+asks for its slot even if the regulator is enabled before it does, and its
+write is then gated and charged at its own grant.
 We added this because a throttled partition's Atomics otherwise took every
 operand slot between their read and their write, which needs a later
 opening of the gate, and other partitions' Atomics then waited for slots

@@ -87,7 +87,19 @@ the listed modules from random two-state values.
      - Tracker array with a decision model: random transactions,
        write-then-read, handoff chains, the drain race, parking, a scrub
        free waking the way-wait trackers of its own set only, BI handover,
-       the tracker pool, unexpected answers, I/O transactions.
+       the tracker pool, unexpected answers, I/O transactions. The regulator
+       gates and enables are driven directly. Reads and writes are held by
+       a gate closed from the start and by one that closes while the
+       scheduler is picking, in which flagged read groups lose every
+       request. The partition's waiting output must drop in the cycle after
+       the last grant and at once after a disable. Atomics on I and on O or
+       U, with and without dirty snoop data and with a failed read, must
+       ask for a slot only after their lines are paid while enabled and at
+       once while disabled, pay two lines at one read grant or one at a
+       charge-only grant that never reaches the memory port, and write past
+       a closed gate. In every test the lines charged to each partition
+       must come no later than the port accesses and match them once the
+       traffic drains.
    * - ``snoop_engine``
      - Snoop fan-out and answer counting: latency, two transactions finishing
        together, long streams, late jobs beside BI jobs, offers answered,
@@ -849,14 +861,16 @@ top-level test of the default build.
        traffic, BI list handover, every error code and I/O refusal reason,
        an upgrade with no snoop, a REQ flit past its link credit, a scrub
        forced ahead of new traffic and a wrap of the scrub pointer, and a
-       regulator holding back a read, a write, a new request or a shared
-       grant
+       regulator holding back a new request or a shared grant
    * - ``rb_cover_regulator``
      - ``rb_regulator``
      - A gate closing, the floor, a back-invalidation write taking the level
        below zero, each field of ``BW_CTRL`` written under traffic, an
-       enable that changes ``BURST``, the largest burst at the top rate, and
-       an Atomic's lines paid at a read or charge-only grant
+       enable that changes ``BURST``, and the largest burst at the top rate
+   * - ``rb_cover_trk_resources``
+     - ``rb_trk_resources``
+     - A tracker's read or write held back by a closed gate, an Atomic's two
+       lines paid at one read grant, and a charge-only grant
 
 A few points need a note:
 
