@@ -229,11 +229,17 @@ module rb_trk_resources
   logic [  TRACKERS-1:0]               wr_waited_d;
   logic [  TRACKERS-1:0]               wr_waited_q;
 
+  // The gates arrive late, so each is ANDed with the early membership decode rather than
+  // passing through a select tree.
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
-      gate_open[t] = bw_open_i[partition_i[t]];
-      paced[t]     = bw_enabled_i[partition_i[t]];
-      for (int p = 0; p < PARTITIONS; p++) member[p][t] = partition_i[t] == PART_W'(p);
+      gate_open[t] = 1'b0;
+      paced[t]     = 1'b0;
+      for (int p = 0; p < PARTITIONS; p++) begin
+        member[p][t] = partition_i[t] == PART_W'(p);
+        gate_open[t] |= bw_open_i[p] && member[p][t];
+        paced[t] |= bw_enabled_i[p] && member[p][t];
+      end
     end
   end
 
