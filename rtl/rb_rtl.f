@@ -26,6 +26,7 @@ rtl/rb_filter_decide.sv
 rtl/rb_filter_commit.sv
 rtl/rb_filter.sv
 rtl/rb_regs.sv
+rtl/rb_regulator.sv
 rtl/rb_rr_arb.sv
 rtl/rb_group_arb.sv
 rtl/rb_trk_sched.sv
