@@ -1,4 +1,4 @@
-// APB register block: status, error log, ECC injection, scrubber, partition setup and counters.
+// APB register block: status, error log, ECC injection, scrubber, partition setup, regulators and counters.
 
 `include "rb_assert.svh"
 
@@ -61,7 +61,13 @@ module rb_regs
     input logic                          stash_declined_valid_i,
     input logic [PART_W-1:0]             stash_answer_part_i,
     input logic [       1:0]             stash_dropped_valid_i,   // decision, failed memory read
-    input logic [       1:0][PART_W-1:0] stash_dropped_part_i
+    input logic [       1:0][PART_W-1:0] stash_dropped_part_i,
+
+    // BANDWIDTH REGULATORS
+    output rb_bw_ctrl_t [PARTITIONS-1:0]                 bw_ctrl_o,
+    input  logic        [PARTITIONS-1:0][BW_COUNT_W-1:0] bw_reads_i,
+    input  logic        [PARTITIONS-1:0][BW_COUNT_W-1:0] bw_writes_i,
+    input  logic        [PARTITIONS-1:0][BW_COUNT_W-1:0] bw_throttled_i
 );
 
   // REGISTER LAYOUT
@@ -111,6 +117,10 @@ module rb_regs
   localparam int KIND_DECLINED = 1;
   localparam int KIND_DROPPED = 2;
 
+  localparam int BW_ENABLE = 0;
+  localparam int BW_RATE_LSB = 4;
+  localparam int BW_BURST_LSB = 16;
+
   // block decode compares the address above the block's own index bits
   localparam int ARRAY_LSB = BYTE_W + PART_W;
   localparam int MAP_LSB = BYTE_W + MAP_WORD_W;
@@ -139,6 +149,10 @@ module rb_regs
   logic                  sel_stash_placed;
   logic                  sel_stash_declined;
   logic                  sel_stash_dropped;
+  logic                  sel_bw_ctrl;
+  logic                  sel_bw_reads;
+  logic                  sel_bw_writes;
+  logic                  sel_bw_throttled;
   logic                  mapped;
   logic [    PART_W-1:0] array_index;
   logic [MAP_WORD_W-1:0] map_index;
@@ -172,11 +186,20 @@ module rb_regs
       apb_paddr_i[APB_ADDR_W-1:ARRAY_LSB] == REG_STASH_DECLINED[APB_ADDR_W-1:ARRAY_LSB];
   assign sel_stash_dropped = aligned &&
       apb_paddr_i[APB_ADDR_W-1:ARRAY_LSB] == REG_STASH_DROPPED[APB_ADDR_W-1:ARRAY_LSB];
+  assign sel_bw_ctrl = aligned &&
+      apb_paddr_i[APB_ADDR_W-1:ARRAY_LSB] == REG_BW_CTRL[APB_ADDR_W-1:ARRAY_LSB];
+  assign sel_bw_reads = aligned &&
+      apb_paddr_i[APB_ADDR_W-1:ARRAY_LSB] == REG_BW_READS[APB_ADDR_W-1:ARRAY_LSB];
+  assign sel_bw_writes = aligned &&
+      apb_paddr_i[APB_ADDR_W-1:ARRAY_LSB] == REG_BW_WRITES[APB_ADDR_W-1:ARRAY_LSB];
+  assign sel_bw_throttled = aligned &&
+      apb_paddr_i[APB_ADDR_W-1:ARRAY_LSB] == REG_BW_THROTTLED[APB_ADDR_W-1:ARRAY_LSB];
 
   assign mapped = sel_status || sel_irq_enable || sel_err_first || sel_err_info || sel_err_count
       || sel_ecc_inject || sel_scrub_ctrl || sel_scrub_interval || sel_scrub_set
       || sel_scrub_passes || sel_weight || sel_cap || sel_agent_map || sel_io_map || sel_counter
-      || sel_stash_cross || sel_stash_placed || sel_stash_declined || sel_stash_dropped;
+      || sel_stash_cross || sel_stash_placed || sel_stash_declined || sel_stash_dropped
+      || sel_bw_ctrl || sel_bw_reads || sel_bw_writes || sel_bw_throttled;
 
   assign array_index = apb_paddr_i[BYTE_W+:PART_W];
   assign map_index = apb_paddr_i[BYTE_W+:MAP_WORD_W];
@@ -203,6 +226,7 @@ module rb_regs
   logic                  write_agent_map_q;
   logic                  write_io_map_q;
   logic                  write_stash_cross_q;
+  logic                  write_bw_ctrl_q;
   logic [MAP_WORD_W-1:0] write_index_q;
 
   assign read_sample  = apb_psel_i && (!apb_penable_i || !ready_q);
@@ -224,6 +248,7 @@ module rb_regs
       write_agent_map_q      <= 1'b0;
       write_io_map_q         <= 1'b0;
       write_stash_cross_q    <= 1'b0;
+      write_bw_ctrl_q        <= 1'b0;
       write_index_q          <= '0;
     end else begin
       ready_q <= 1'b1;
@@ -240,6 +265,7 @@ module rb_regs
         write_agent_map_q      <= apb_pwrite_i && sel_agent_map;
         write_io_map_q         <= apb_pwrite_i && sel_io_map;
         write_stash_cross_q    <= apb_pwrite_i && sel_stash_cross;
+        write_bw_ctrl_q        <= apb_pwrite_i && sel_bw_ctrl;
         write_index_q          <= map_index;
       end else if (access_done) begin
         read_data_q <= '0;
@@ -569,6 +595,29 @@ module rb_regs
     end
   end
 
+  // BANDWIDTH REGULATORS
+  rb_bw_ctrl_t [PARTITIONS-1:0] bw_ctrl_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < PARTITIONS; p++) begin
+        bw_ctrl_q[p].enable <= 1'b0;
+        bw_ctrl_q[p].rate   <= BW_RATE_RESET;
+        bw_ctrl_q[p].burst  <= BW_BURST_RESET;
+      end
+    end else if (write_access && write_bw_ctrl_q) begin
+      for (int p = 0; p < PARTITIONS; p++) begin
+        if (write_index_q == MAP_WORD_W'(p)) begin
+          bw_ctrl_q[p].enable <= apb_pwdata_i[BW_ENABLE];
+          bw_ctrl_q[p].rate   <= apb_pwdata_i[BW_RATE_LSB+:BW_RATE_W];
+          bw_ctrl_q[p].burst  <= apb_pwdata_i[BW_BURST_LSB+:BW_BURST_W];
+        end
+      end
+    end
+  end
+
+  assign bw_ctrl_o = bw_ctrl_q;
+
   // READ MUX
   logic [APB_DATA_W-1:0] status_word;
   logic [APB_DATA_W-1:0] irq_enable_word;
@@ -585,6 +634,7 @@ module rb_regs
   logic [APB_DATA_W-1:0] stash_placed_word;
   logic [APB_DATA_W-1:0] stash_declined_word;
   logic [APB_DATA_W-1:0] stash_dropped_word;
+  logic [APB_DATA_W-1:0] bw_ctrl_word;
 
   always_comb begin
     status_word = '0;
@@ -631,6 +681,11 @@ module rb_regs
     stash_placed_word = stash_count_q[KIND_PLACED*PARTITIONS+int'(array_index)];
     stash_declined_word = stash_count_q[KIND_DECLINED*PARTITIONS+int'(array_index)];
     stash_dropped_word = stash_count_q[KIND_DROPPED*PARTITIONS+int'(array_index)];
+
+    bw_ctrl_word = '0;
+    bw_ctrl_word[BW_ENABLE] = bw_ctrl_q[array_index].enable;
+    bw_ctrl_word[BW_RATE_LSB+:BW_RATE_W] = bw_ctrl_q[array_index].rate;
+    bw_ctrl_word[BW_BURST_LSB+:BW_BURST_W] = bw_ctrl_q[array_index].burst;
   end
 
   assign read_value = ({APB_DATA_W{sel_status}} & status_word)
@@ -651,7 +706,11 @@ module rb_regs
       | ({APB_DATA_W{sel_stash_cross}} & stash_cross_word)
       | ({APB_DATA_W{sel_stash_placed}} & stash_placed_word)
       | ({APB_DATA_W{sel_stash_declined}} & stash_declined_word)
-      | ({APB_DATA_W{sel_stash_dropped}} & stash_dropped_word);
+      | ({APB_DATA_W{sel_stash_dropped}} & stash_dropped_word)
+      | ({APB_DATA_W{sel_bw_ctrl}} & bw_ctrl_word)
+      | ({APB_DATA_W{sel_bw_reads}} & bw_reads_i[array_index])
+      | ({APB_DATA_W{sel_bw_writes}} & bw_writes_i[array_index])
+      | ({APB_DATA_W{sel_bw_throttled}} & bw_throttled_i[array_index]);
 
   // APB HANDSHAKE
   `RB_ASSERT_KNOWN(ApbControlKnown, {apb_psel_i, apb_penable_i})
@@ -697,6 +756,9 @@ module rb_regs
                   (stash_dropped_part_i[0]))
   `RB_ASSERT_IMPL(StashFailPartitionKnown, stash_dropped_valid_i[1], !$isunknown
                   (stash_dropped_part_i[1]))
+
+  // REGULATOR COUNTERS
+  `RB_ASSERT_KNOWN(RegulatorCountersKnown, {bw_reads_i, bw_writes_i, bw_throttled_i})
 
 `ifndef SYNTHESIS
   int occupancy_total;
