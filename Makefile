@@ -29,7 +29,7 @@ ELAB_BLACKBOXES :=
 
 # TESTS
 # Unit test NAME compiles dv/NAME/tb.f with top module tb_rb_NAME.
-UNIT_TESTS := ram mem_side req_side filter regs tracker snoop_engine atomic_alu atomic io_port bi_engine
+UNIT_TESTS := ram mem_side req_side filter regs regulator tracker snoop_engine atomic_alu atomic io_port bi_engine
 TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read read_error \
   write_error credit_overflow wrong_slice link_credit_error line_reuse miss_stream stale_hit \
   same_bank random_main@agents8 random_main@agents16 random_main@agents64 \

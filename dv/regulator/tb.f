@@ -1,0 +1,1 @@
+dv/regulator/tb_rb_regulator.sv
