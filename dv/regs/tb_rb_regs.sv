@@ -32,11 +32,17 @@ module tb_rb_regs;
   localparam logic [11:0] STASH_PLACED = 12'h180;
   localparam logic [11:0] STASH_DECLINED = 12'h1A0;
   localparam logic [11:0] STASH_DROPPED = 12'h1C0;
+  localparam logic [11:0] BW_CTRL = 12'h200;
+  localparam logic [11:0] BW_READS = 12'h220;
+  localparam logic [11:0] BW_WRITES = 12'h240;
+  localparam logic [11:0] BW_THROTTLED = 12'h260;
+  localparam logic [31:0] BW_CTRL_RESET = 32'h0020_2000;
+  localparam logic [31:0] BW_CTRL_FIELDS = 32'h03FF_3FF1;
   localparam int STASH_KINDS = 3;  // placed, declined, dropped, in address order
   localparam int STASH_COUNTERS = STASH_KINDS * PARTITIONS;
   localparam int CODE_HIGH = 11;  // ERR_BAD_STASH
   localparam logic [31:0] PENDING_ALL = 32'h0000_0FFE;
-  localparam int MAPPED_WORDS = 92;
+  localparam int MAPPED_WORDS = 124;
   localparam logic [31:0] CLEAR = 32'h8000_0000;
   localparam logic [31:0] IRQ_ENABLE_RESET = 32'h0000_0014;
   localparam logic [31:0] ECC_INJECT_FIELDS = 32'h07FF_7FF3;
@@ -84,6 +90,10 @@ module tb_rb_regs;
   logic                                       scrub_interval_write;
   logic    [      SET_W-1:0]                  scrub_set = '0;
   logic    [           31:0]                  scrub_passes = '0;
+  rb_bw_ctrl_t [PARTITIONS-1:0]                 bw_ctrl;
+  logic    [ PARTITIONS-1:0][           31:0] bw_reads = '0;
+  logic    [ PARTITIONS-1:0][           31:0] bw_writes = '0;
+  logic    [ PARTITIONS-1:0][           31:0] bw_throttled = '0;
 
   rb_regs #(
       .ERR_SOURCES(ERR_SOURCES)
@@ -125,7 +135,11 @@ module tb_rb_regs;
       .stash_declined_valid_i(stash_declined),
       .stash_answer_part_i   (stash_answer_part),
       .stash_dropped_valid_i (stash_dropped),
-      .stash_dropped_part_i  (stash_dropped_part)
+      .stash_dropped_part_i  (stash_dropped_part),
+      .bw_ctrl_o             (bw_ctrl),
+      .bw_reads_i            (bw_reads),
+      .bw_writes_i           (bw_writes),
+      .bw_throttled_i        (bw_throttled)
   );
 
   // CHECKING
@@ -186,6 +200,21 @@ module tb_rb_regs;
       add_reg(STASH_DECLINED + 12'(4 * p), '0, '0, $sformatf("STASH_DECLINED[%0d]", p));
       add_reg(STASH_DROPPED + 12'(4 * p), '0, '0, $sformatf("STASH_DROPPED[%0d]", p));
     end
+    for (int p = 0; p < 8; p++) begin
+      add_reg(BW_CTRL + 12'(4 * p), BW_CTRL_RESET, BW_CTRL_FIELDS, $sformatf("BW_CTRL[%0d]", p));
+      add_reg(BW_READS + 12'(4 * p), '0, '0, $sformatf("BW_READS[%0d]", p));
+      add_reg(BW_WRITES + 12'(4 * p), '0, '0, $sformatf("BW_WRITES[%0d]", p));
+      add_reg(BW_THROTTLED + 12'(4 * p), '0, '0, $sformatf("BW_THROTTLED[%0d]", p));
+    end
+  endfunction
+
+  // The regulator counters are inputs, and their registers read them as they are.
+  function automatic logic [31:0] live_value(int addr, logic [31:0] otherwise);
+    int p = (addr % 32) / 4;
+    if (addr >= BW_READS && addr < BW_READS + 32) return bw_reads[p];
+    if (addr >= BW_WRITES && addr < BW_WRITES + 32) return bw_writes[p];
+    if (addr >= BW_THROTTLED && addr < BW_THROTTLED + 32) return bw_throttled[p];
+    return otherwise;
   endfunction
 
   function automatic void reset_shadow();
@@ -197,21 +226,12 @@ module tb_rb_regs;
   endfunction
 
   // PARTITION OUTPUTS
-  typedef logic [$bits(
-part_weight
-)+$bits(
-part_cap
-)+$bits(
-agent_part
-)+$bits(
-io_part
-)+
-      $bits(
-stash_cross
-)-1:0] setup_t;
+  localparam int SETUP_W = $bits(part_weight) + $bits(part_cap) + $bits(agent_part)
+      + $bits(io_part) + $bits(stash_cross) + $bits(bw_ctrl);
+  typedef logic [SETUP_W-1:0] setup_t;
 
   function automatic setup_t setup_seen();
-    return {part_weight, part_cap, agent_part, io_part, stash_cross};
+    return {part_weight, part_cap, agent_part, io_part, stash_cross, bw_ctrl};
   endfunction
 
   function automatic setup_t setup_expected();
@@ -219,13 +239,17 @@ stash_cross
     logic [PARTITIONS-1:0][8:0] cap;
     logic [AGENTS-1:0][PART_W-1:0] agent;
     logic [IO_PORTS-1:0][PART_W-1:0] port;
+    rb_bw_ctrl_t [PARTITIONS-1:0] bw;
     for (int p = 0; p < PARTITIONS; p++) begin
       weight[p] = shadow[PART_WEIGHT+4*p][7:0];
       cap[p] = shadow[PART_CAP+4*p][8:0];
+      bw[p].enable = shadow[BW_CTRL+4*p][0];
+      bw[p].rate = shadow[BW_CTRL+4*p][13:4];
+      bw[p].burst = shadow[BW_CTRL+4*p][25:16];
     end
     for (int a = 0; a < AGENTS; a++) agent[a] = shadow[AGENT_MAP+4*(a/8)][4*(a%8)+:PART_W];
     for (int i = 0; i < IO_PORTS; i++) port[i] = shadow[IO_MAP][4*i+:PART_W];
-    return {weight, cap, agent, port, shadow[STASH_CROSS][PARTITIONS-1:0]};
+    return {weight, cap, agent, port, shadow[STASH_CROSS][PARTITIONS-1:0], bw};
   endfunction
 
   // APB MASTER
@@ -496,6 +520,7 @@ stash_cross
       if (a == STATUS) expected = {24'h0, slice_id, 2'b0, irq, sweep_done};
       if (a == SCRUB_SET) expected = 32'(scrub_set);
       if (a == SCRUB_PASSES) expected = scrub_passes;
+      expected = live_value(a, expected);
       expect_read(12'(a), expected, {what, " ", reg_name[a]});
     end
   endtask
@@ -532,6 +557,7 @@ stash_cross
         if (a == STATUS) expected = {24'h0, slice_id, 2'b0, irq, sweep_done};
         if (a == SCRUB_SET) expected = 32'(scrub_set);
         if (a == SCRUB_PASSES) expected = scrub_passes;
+        expected = live_value(a, expected);
         check(!error && data == expected, $sformatf(
               "read of 0x%03h: PSLVERR %0b data 0x%08h, expected 0x%08h", a, error, data, expected
               ));
@@ -560,6 +586,7 @@ stash_cross
       reg_write(12'(a), '1);
       expected = (reg_reset[a] & ~reg_mask[a]) | reg_mask[a];
       if (a == STATUS) expected = {24'h0, slice_id, 2'b0, irq, sweep_done};
+      expected = live_value(a, expected);
       expect_read(12'(a), expected, {"all ones written to ", reg_name[a]});
       check(setup_seen() === setup_expected(), {"outputs after all ones to ", reg_name[a]});
       check(scrub_outputs_ok(), {"scrubber outputs after all ones to ", reg_name[a]});
@@ -570,6 +597,7 @@ stash_cross
       reg_write(12'(a), '0);
       expected = reg_reset[a] & ~reg_mask[a];
       if (a == STATUS) expected = {24'h0, slice_id, 2'b0, irq, sweep_done};
+      expected = live_value(a, expected);
       expect_read(12'(a), expected, {"zero written to ", reg_name[a]});
       check(setup_seen() === setup_expected(), {"outputs after zero to ", reg_name[a]});
       check(scrub_outputs_ok(), {"scrubber outputs after zero to ", reg_name[a]});
@@ -584,8 +612,9 @@ stash_cross
     setup_t outputs_before;
     for (int n = 0; n < 300; n++) begin
       case ($urandom_range(
-          4
+          5
       ))
+        4: addr = BW_CTRL + 12'(4 * $urandom_range(7));
         0: addr = PART_WEIGHT + 12'(4 * $urandom_range(7));
         1: addr = PART_CAP + 12'(4 * $urandom_range(7));
         2: addr = AGENT_MAP + 12'(4 * $urandom_range(7));
@@ -1187,6 +1216,7 @@ stash_cross
     reg_write(IRQ_ENABLE, PENDING_ALL);
     reg_write(ECC_INJECT, 32'h0005_0301);
     reg_write(STASH_CROSS, 32'h0000_00A5);
+    reg_write(BW_CTRL + 12'h8, 32'h0123_0451);
     for (int p = 0; p < PARTITIONS; p++) begin
       pulse_stash(1'b1, 1'b0, p, 2'b11, p, p);
       pulse_stash(1'b0, 1'b1, p, 2'b00, 0, 0);
@@ -1235,6 +1265,64 @@ stash_cross
     expect_stash_exact("after reset in traffic");
   endtask
 
+  // BW_CTRL fields read back as written, whatever value the regulator
+  // applies, and the counters read straight through.
+  task automatic test_regulator_registers();
+    logic [31:0] values[] = '{32'h0000_0001, 32'h0000_0000, 32'h03FF_0001, 32'h0000_3FF1,
+                              32'h0001_0201, 32'hFFFF_FFFF, 32'hFC00_C00E, 32'h0020_2000};
+    logic [31:0] data;
+    logic        error;
+    setup_t      outputs_before;
+
+    for (int p = 0; p < PARTITIONS; p++) begin
+      foreach (values[k]) begin
+        outputs_before = setup_expected();
+        reg_write(BW_CTRL + 12'(4 * p), values[k]);
+        check(setup_at_access === outputs_before, $sformatf(
+              "BW_CTRL[%0d] write changed bw_ctrl_o in its access phase", p));
+        check(setup_seen() === setup_expected(), $sformatf(
+              "BW_CTRL[%0d] write of 0x%08h not on bw_ctrl_o in the next cycle", p, values[k]));
+        expect_read(BW_CTRL + 12'(4 * p), values[k] & BW_CTRL_FIELDS,
+                    $sformatf("BW_CTRL[%0d] read back", p));
+      end
+      check(bw_ctrl[p].enable == 1'b0 && bw_ctrl[p].rate == 10'd512 && bw_ctrl[p].burst == 10'd32,
+            $sformatf("bw_ctrl_o[%0d] after writing the reset value", p));
+    end
+
+    // one partition written leaves the others alone
+    reg_write(BW_CTRL + 12'h14, 32'h0155_0AB1);
+    for (int p = 0; p < PARTITIONS; p++) begin
+      expect_read(BW_CTRL + 12'(4 * p), (p == 5) ? 32'h0155_0AB1 : BW_CTRL_RESET,
+                  $sformatf("BW_CTRL[%0d] after a write of BW_CTRL[5]", p));
+    end
+    check(bw_ctrl[5].enable && bw_ctrl[5].rate == 10'h0AB && bw_ctrl[5].burst == 10'h155,
+          "bw_ctrl_o[5] fields");
+
+    // counters read through, writes ignored
+    for (int n = 0; n < 4; n++) begin
+      for (int p = 0; p < PARTITIONS; p++) begin
+        bw_reads[p] = (n == 0) ? 32'hFFFF_FFFF : $urandom();
+        bw_writes[p] = (n == 1) ? 32'h8000_0000 + 32'(p) : $urandom();
+        bw_throttled[p] = (n == 2) ? 32'(p) : $urandom();
+      end
+      for (int p = 0; p < PARTITIONS; p++) begin
+        apb_transfer(1'b1, BW_READS + 12'(4 * p), ~bw_reads[p], data, error);
+        check(!error, "PSLVERR on a write of BW_READS");
+        apb_transfer(1'b1, BW_THROTTLED + 12'(4 * p), '1, data, error);
+        check(!error, "PSLVERR on a write of BW_THROTTLED");
+        expect_read(BW_READS + 12'(4 * p), bw_reads[p], $sformatf("BW_READS[%0d]", p));
+        expect_read(BW_WRITES + 12'(4 * p), bw_writes[p], $sformatf("BW_WRITES[%0d]", p));
+        expect_read(BW_THROTTLED + 12'(4 * p), bw_throttled[p], $sformatf("BW_THROTTLED[%0d]",
+                                                                            p));
+      end
+    end
+    check(setup_seen() === setup_expected(), "counter writes changed an output");
+    for (int p = 0; p < PARTITIONS; p++) begin
+      expect_read(BW_CTRL + 12'(4 * p), shadow[BW_CTRL+4*p], $sformatf(
+                  "BW_CTRL[%0d] after counter writes", p));
+    end
+  endtask
+
   initial begin
     build_table();
     reset_shadow();
@@ -1256,6 +1344,7 @@ stash_cross
     test_stash_counters();
     test_stash_per_partition();
     test_stash_wrap();
+    test_regulator_registers();
     test_scrub_registers();
     test_reset_in_traffic();
 
