@@ -51,6 +51,7 @@ module rb_arbiter
     input  logic    [ PART_W-1:0] lookup_part_i,
     output logic    [ HTID_W-1:0] retry_rd_htid_o,
     input  rb_req_t               retry_rd_req_i,
+    input  logic    [ PART_W-1:0] retry_rd_part_i,
     output logic                  payload_re_o,
     output logic    [ENTRY_W-1:0] payload_raddr_o,
     input  rb_req_t               payload_rdata_i,
@@ -202,7 +203,8 @@ module rb_arbiter
       grant_tag.kind = replay_kind_i;
       grant_tag.htid = replay_htid_i;
       if (by_htid(replay_kind_i)) begin
-        grant_tag.line = retry_rd_req_i.line;
+        grant_tag.partition = retry_rd_part_i;
+        grant_tag.line      = retry_rd_req_i.line;
       end else begin
         grant_tag.entry     = replay_entry_i;
         grant_tag.partition = lookup_part_i;

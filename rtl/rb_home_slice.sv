@@ -113,26 +113,38 @@ module rb_home_slice
   localparam int REG_CAP_W = 9;
 
   // REGISTERS
-  logic    [ PARTITIONS-1:0][ WEIGHT_W-1:0] part_weight;
-  logic    [ PARTITIONS-1:0][REG_CAP_W-1:0] part_cap_reg;
-  logic    [ PARTITIONS-1:0][    CAP_W-1:0] part_cap;
-  logic    [     AGENTS-1:0][   PART_W-1:0] agent_part;
-  logic    [   IO_PORTS-1:0][   PART_W-1:0] io_part;
-  logic    [ PARTITIONS-1:0]                stash_cross;
-  logic                                     stash_placed_valid;
-  logic                                     stash_declined_valid;
-  logic    [     PART_W-1:0]                stash_answer_part;
-  logic    [            1:0]                stash_dropped_valid;
-  logic    [            1:0][   PART_W-1:0] stash_dropped_part;
-  logic                                     ecc_inject_valid;
-  logic    [      SET_W-1:0]                ecc_inject_set;
-  logic    [      WAY_W-1:0]                ecc_inject_way;
-  logic    [    FCODE_W-1:0]                ecc_inject_mask;
-  logic                                     ecc_inject_done;
-  logic    [ERR_SOURCES-1:0]                err_valid;
-  rb_err_t [ERR_SOURCES-1:0]                err;
-  logic                                     done_valid;
-  logic    [     PART_W-1:0]                done_partition;
+  logic        [ PARTITIONS-1:0][  WEIGHT_W-1:0] part_weight;
+  logic        [ PARTITIONS-1:0][ REG_CAP_W-1:0] part_cap_reg;
+  logic        [ PARTITIONS-1:0][     CAP_W-1:0] part_cap;
+  logic        [     AGENTS-1:0][    PART_W-1:0] agent_part;
+  logic        [   IO_PORTS-1:0][    PART_W-1:0] io_part;
+  logic        [ PARTITIONS-1:0]                 stash_cross;
+  logic                                          stash_placed_valid;
+  logic                                          stash_declined_valid;
+  logic        [     PART_W-1:0]                 stash_answer_part;
+  logic        [            1:0]                 stash_dropped_valid;
+  logic        [            1:0][    PART_W-1:0] stash_dropped_part;
+  logic                                          ecc_inject_valid;
+  logic        [      SET_W-1:0]                 ecc_inject_set;
+  logic        [      WAY_W-1:0]                 ecc_inject_way;
+  logic        [    FCODE_W-1:0]                 ecc_inject_mask;
+  logic                                          ecc_inject_done;
+  logic        [ERR_SOURCES-1:0]                 err_valid;
+  rb_err_t     [ERR_SOURCES-1:0]                 err;
+  logic                                          done_valid;
+  logic        [     PART_W-1:0]                 done_partition;
+  rb_bw_ctrl_t [ PARTITIONS-1:0]                 bw_ctrl;
+  logic        [ PARTITIONS-1:0]                 bw_enabled;
+  logic        [ PARTITIONS-1:0]                 bw_open;
+  logic        [ PARTITIONS-1:0]                 bw_wait;
+  logic        [ PARTITIONS-1:0]                 bw_waiting;
+  logic        [ PARTITIONS-1:0]                 bw_rd_line;
+  logic        [ PARTITIONS-1:0][           1:0] bw_wr_lines;
+  logic                                          bw_bi_charge;
+  logic        [     PART_W-1:0]                 bw_bi_charge_part;
+  logic        [ PARTITIONS-1:0][BW_COUNT_W-1:0] bw_reads;
+  logic        [ PARTITIONS-1:0][BW_COUNT_W-1:0] bw_writes;
+  logic        [ PARTITIONS-1:0][BW_COUNT_W-1:0] bw_throttled;
 
   // A cap above the pool behaves as the whole pool.
   always_comb begin
@@ -184,6 +196,7 @@ module rb_home_slice
   logic                                        retry_decline;
   logic          [    HTID_W-1:0]              retry_rd_htid;
   rb_req_t                                     retry_rd_req;
+  logic          [    PART_W-1:0]              retry_rd_part;
   logic                                        reserve;
   logic                                        can_reserve;
   logic          [PARTITIONS-1:0]              park_full;
@@ -207,6 +220,8 @@ module rb_home_slice
       .agent_part_i    (agent_part),
       .io_part_i       (io_part),
       .part_cap_i      (part_cap),
+      .bw_wait_i       (bw_wait),
+      .bw_open_i       (bw_open),
       .alloc_valid_o   (alloc_valid),
       .alloc_req_o     (alloc_req),
       .alloc_part_o    (alloc_part),
@@ -305,6 +320,7 @@ module rb_home_slice
       .can_reserve_i   (can_reserve),
       .reserve_o       (reserve),
       .park_full_i     (park_full),
+      .bw_wait_i       (bw_wait),
       .part_weight_i   (part_weight),
       .skip_grant_i    (skip_grant),
       .scrub_owed_i    (scrub_owed),
@@ -325,6 +341,7 @@ module rb_home_slice
       .lookup_part_i   (lookup_part),
       .retry_rd_htid_o (retry_rd_htid),
       .retry_rd_req_i  (retry_rd_req),
+      .retry_rd_part_i (retry_rd_part),
       .payload_re_o    (payload_re),
       .payload_raddr_o (payload_raddr),
       .payload_rdata_i (payload_rdata),
@@ -507,6 +524,14 @@ module rb_home_slice
       .bi_wait_o             (),
       .retry_rd_htid_i       (retry_rd_htid),
       .retry_rd_req_o        (retry_rd_req),
+      .retry_rd_part_o       (retry_rd_part),
+      .bw_open_i             (bw_open),
+      .bw_enabled_i          (bw_enabled),
+      .bw_waiting_o          (bw_waiting),
+      .bw_rd_line_o          (bw_rd_line),
+      .bw_wr_lines_o         (bw_wr_lines),
+      .bw_bi_charge_o        (bw_bi_charge),
+      .bw_bi_charge_part_o   (bw_bi_charge_part),
       .list_nonempty_i       (list_nonempty),
       .handoff_valid_o       (handoff_valid),
       .handoff_htid_o        (handoff_htid),
@@ -1022,7 +1047,32 @@ module rb_home_slice
       .stash_dropped_part_i  (stash_dropped_part),
       .done_valid_i          (done_valid),
       .done_partition_i      (done_partition),
-      .part_occupancy_i      (occupancy_q)
+      .part_occupancy_i      (occupancy_q),
+      .bw_ctrl_o             (bw_ctrl),
+      .bw_reads_i            (bw_reads),
+      .bw_writes_i           (bw_writes),
+      .bw_throttled_i        (bw_throttled)
+  );
+
+  // BANDWIDTH REGULATORS
+  always_comb begin
+    for (int p = 0; p < PARTITIONS; p++) bw_enabled[p] = bw_ctrl[p].enable;
+  end
+
+  rb_regulator u_regulator (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ctrl_i         (bw_ctrl),
+      .rd_line_i      (bw_rd_line),
+      .wr_lines_i     (bw_wr_lines),
+      .bi_write_i     (bw_bi_charge),
+      .bi_write_part_i(bw_bi_charge_part),
+      .waiting_i      (bw_waiting),
+      .open_o         (bw_open),
+      .wait_o         (bw_wait),
+      .reads_o        (bw_reads),
+      .writes_o       (bw_writes),
+      .throttled_o    (bw_throttled)
   );
 
 endmodule

@@ -36,6 +36,7 @@ module rb_tracker
     // parked request read for retries
     input logic [HTID_W-1:0] retry_rd_htid_i,
     output rb_req_t retry_rd_req_o,
+    output logic [PART_W-1:0] retry_rd_part_o,
     // request side
     input logic [HTIDS-1:0] list_nonempty_i,
     output logic handoff_valid_o,
@@ -67,6 +68,8 @@ module rb_tracker
     output logic [PARTITIONS-1:0] bw_waiting_o,
     output logic [PARTITIONS-1:0] bw_rd_line_o,
     output logic [PARTITIONS-1:0][1:0] bw_wr_lines_o,
+    output logic bw_bi_charge_o,
+    output logic [PART_W-1:0] bw_bi_charge_part_o,
     // egress
     output logic trk_rsp_valid_o,
     output rb_rsp_flit_t trk_rsp_o,
@@ -515,7 +518,9 @@ module rb_tracker
       .mwr_taken_valid_i(mwr_taken_valid_i),
       .mwr_taken_htid_i (mwr_taken_htid_i),
       .free_valid_o     (bi_free_valid),
-      .free_htid_o      (bi_free_htid)
+      .free_htid_o      (bi_free_htid),
+      .bw_charge_o      (bw_bi_charge_o),
+      .bw_charge_part_o (bw_bi_charge_part_o)
   );
 
   assign list_move_valid_o = bi_move_valid;
@@ -759,7 +764,8 @@ module rb_tracker
 
   // RETRY READ PORT
   // Read at A0, so the arbiter has the line for the bank address at A1.
-  assign retry_rd_req_o = req[slot_of(retry_rd_htid_i)];
+  assign retry_rd_req_o  = req[slot_of(retry_rd_htid_i)];
+  assign retry_rd_part_o = partition[slot_of(retry_rd_htid_i)];
 
   // OWNER VIEW
   always_comb begin

@@ -30,87 +30,89 @@ module tb_rb_req_side;
         if (u_ingress.source_req[s]) expect_source = s;
       end
       if (int'(u_ingress.source_sel) != expect_source) begin
-        fail($sformatf("ingress picked source %0d, round robin gives %0d",
-                       u_ingress.source_sel, expect_source));
+        fail($sformatf(
+             "ingress picked source %0d, round robin gives %0d", u_ingress.source_sel, expect_source
+             ));
       end
       if ($countones(u_ingress.source_req) > 1) source_rr_checks++;
     end
   end
 
   // DUT SIGNALS
-  logic                                         sweep_done;
-  logic                                         req_valid;
-  rb_req_flit_t                                 req_flit;
-  logic                                         req_lcrd;
-  logic          [  IO_PORTS-1:0]               io_valid;
-  logic          [  IO_PORTS-1:0]               io_next;
-  rb_req_t       [  IO_PORTS-1:0]               io_req;
-  logic          [  IO_PORTS-1:0]               io_ready;
-  logic          [    AGENTS-1:0][  PART_W-1:0] agent_part;
-  logic          [  IO_PORTS-1:0][  PART_W-1:0] io_part;
-  logic          [PARTITIONS-1:0][   CAP_W-1:0] part_cap;
-  logic          [PARTITIONS-1:0][WEIGHT_W-1:0] part_weight;
-  logic                                         alloc_valid;
-  rb_req_t                                      alloc_req;
-  logic          [    PART_W-1:0]               alloc_part;
-  logic                                         alloc_shared;
-  logic                                         release_valid;
-  logic                                         release_shared;
-  logic          [    PART_W-1:0]               release_part;
-  logic                                         release_io;
-  logic          [   AGENT_W-1:0]               release_src;
-  logic                                         rsp_valid;
-  rb_rsp_flit_t                                 rsp_flit;
-  logic                                         rsp_ready;
-  logic                                         err_valid;
-  rb_err_t                                      err;
-  logic          [PARTITIONS-1:0]               queue_nonempty;
-  logic          [PARTITIONS-1:0][ ENTRY_W-1:0] queue_head;
-  logic                                         queue_pop;
-  logic          [    PART_W-1:0]               queue_pop_part;
-  logic                                         replay_valid;
-  rb_pipe_kind_e                                replay_kind;
-  logic          [   ENTRY_W-1:0]               replay_entry;
-  logic          [    HTID_W-1:0]               replay_htid;
-  logic                                         replay_pop;
-  logic          [   ENTRY_W-1:0]               lookup_entry;
-  logic          [    LINE_W-1:0]               lookup_line;
-  logic          [    PART_W-1:0]               lookup_part;
-  logic                                         payload_re;
-  logic          [   ENTRY_W-1:0]               payload_raddr;
-  rb_req_t                                      payload_rdata;
-  logic                                         commit_valid;
-  rb_commit_t                                   commit;
-  logic          [     HTIDS-1:0]               list_nonempty;
-  logic                                         handoff_valid;
-  logic          [    HTID_W-1:0]               handoff_htid;
-  logic                                         handoff_ready;
-  logic                                         retry_valid;
-  logic          [    HTID_W-1:0]               retry_htid;
-  logic                                         retry_ready;
-  logic                                         list_move_valid;
-  logic          [    HTID_W-1:0]               list_move_from;
-  logic          [    HTID_W-1:0]               list_move_to;
-  logic                                         hold;
-  logic                                         skip_grant;
-  logic                                         can_reserve;
-  logic                                         reserve;
-  logic          [PARTITIONS-1:0]               park_full;
-  logic          [    HTID_W-1:0]               retry_rd_htid;
-  rb_req_t                                      retry_rd_req;
-  logic                                         a1_valid;
-  rb_pipe_tag_t                                 a1_tag;
-  rb_req_t                                      f1_req;
-  logic                                         scrub_enable;
-  logic          [SCRUB_INTERVAL_W-1:0]         scrub_interval;
-  logic                                         scrub_interval_write;
-  logic          [   SET_W-1:0]                 scrub_set;
-  logic          [SCRUB_PASSES_W-1:0]           scrub_passes;
-  logic                                         scrub_owed;
-  logic                                         scrub_forced;
-  logic                                         scrub_issue;
-  logic          [PARTITIONS-1:0]               bw_wait;
-  logic          [PARTITIONS-1:0]               bw_open;
+  logic                                               sweep_done;
+  logic                                               req_valid;
+  rb_req_flit_t                                       req_flit;
+  logic                                               req_lcrd;
+  logic          [        IO_PORTS-1:0]               io_valid;
+  logic          [        IO_PORTS-1:0]               io_next;
+  rb_req_t       [        IO_PORTS-1:0]               io_req;
+  logic          [        IO_PORTS-1:0]               io_ready;
+  logic          [          AGENTS-1:0][  PART_W-1:0] agent_part;
+  logic          [        IO_PORTS-1:0][  PART_W-1:0] io_part;
+  logic          [      PARTITIONS-1:0][   CAP_W-1:0] part_cap;
+  logic          [      PARTITIONS-1:0][WEIGHT_W-1:0] part_weight;
+  logic                                               alloc_valid;
+  rb_req_t                                            alloc_req;
+  logic          [          PART_W-1:0]               alloc_part;
+  logic                                               alloc_shared;
+  logic                                               release_valid;
+  logic                                               release_shared;
+  logic          [          PART_W-1:0]               release_part;
+  logic                                               release_io;
+  logic          [         AGENT_W-1:0]               release_src;
+  logic                                               rsp_valid;
+  rb_rsp_flit_t                                       rsp_flit;
+  logic                                               rsp_ready;
+  logic                                               err_valid;
+  rb_err_t                                            err;
+  logic          [      PARTITIONS-1:0]               queue_nonempty;
+  logic          [      PARTITIONS-1:0][ ENTRY_W-1:0] queue_head;
+  logic                                               queue_pop;
+  logic          [          PART_W-1:0]               queue_pop_part;
+  logic                                               replay_valid;
+  rb_pipe_kind_e                                      replay_kind;
+  logic          [         ENTRY_W-1:0]               replay_entry;
+  logic          [          HTID_W-1:0]               replay_htid;
+  logic                                               replay_pop;
+  logic          [         ENTRY_W-1:0]               lookup_entry;
+  logic          [          LINE_W-1:0]               lookup_line;
+  logic          [          PART_W-1:0]               lookup_part;
+  logic                                               payload_re;
+  logic          [         ENTRY_W-1:0]               payload_raddr;
+  rb_req_t                                            payload_rdata;
+  logic                                               commit_valid;
+  rb_commit_t                                         commit;
+  logic          [           HTIDS-1:0]               list_nonempty;
+  logic                                               handoff_valid;
+  logic          [          HTID_W-1:0]               handoff_htid;
+  logic                                               handoff_ready;
+  logic                                               retry_valid;
+  logic          [          HTID_W-1:0]               retry_htid;
+  logic                                               retry_ready;
+  logic                                               list_move_valid;
+  logic          [          HTID_W-1:0]               list_move_from;
+  logic          [          HTID_W-1:0]               list_move_to;
+  logic                                               hold;
+  logic                                               skip_grant;
+  logic                                               can_reserve;
+  logic                                               reserve;
+  logic          [      PARTITIONS-1:0]               park_full;
+  logic          [          HTID_W-1:0]               retry_rd_htid;
+  rb_req_t                                            retry_rd_req;
+  logic          [          PART_W-1:0]               retry_rd_part;
+  logic                                               a1_valid;
+  rb_pipe_tag_t                                       a1_tag;
+  rb_req_t                                            f1_req;
+  logic                                               scrub_enable;
+  logic          [SCRUB_INTERVAL_W-1:0]               scrub_interval;
+  logic                                               scrub_interval_write;
+  logic          [           SET_W-1:0]               scrub_set;
+  logic          [  SCRUB_PASSES_W-1:0]               scrub_passes;
+  logic                                               scrub_owed;
+  logic                                               scrub_forced;
+  logic                                               scrub_issue;
+  logic          [      PARTITIONS-1:0]               bw_wait;
+  logic          [      PARTITIONS-1:0]               bw_open;
 
   // DUT
   rb_ingress u_ingress (
@@ -216,6 +218,7 @@ module tb_rb_req_side;
       .lookup_part_i   (lookup_part),
       .retry_rd_htid_o (retry_rd_htid),
       .retry_rd_req_i  (retry_rd_req),
+      .retry_rd_part_i (retry_rd_part),
       .payload_re_o    (payload_re),
       .payload_raddr_o (payload_raddr),
       .payload_rdata_i (payload_rdata),
@@ -288,15 +291,27 @@ module tb_rb_req_side;
     end else begin
       automatic bit running = scrub_enable && sweep_done;
       automatic bit owed = scrub_enable && scrub_raised.size() > 0;
-      automatic bit forced = owed && (scrub_raised.size() == 2 ||
-                                      now - scrub_raised[0] >= SCRUB_FORCE_AGE);
+      automatic
+      bit
+      forced = owed && (scrub_raised.size() == 2 || now - scrub_raised[0] >= SCRUB_FORCE_AGE);
       if (scrub_owed !== owed || scrub_forced !== forced) begin
-        fail($sformatf("scrubber owed %0b forced %0b, the model gives %0b %0b with %0d owed",
-                       scrub_owed, scrub_forced, owed, forced, scrub_raised.size()));
+        fail($sformatf(
+             "scrubber owed %0b forced %0b, the model gives %0b %0b with %0d owed",
+             scrub_owed,
+             scrub_forced,
+             owed,
+             forced,
+             scrub_raised.size()
+             ));
       end
       if (int'(scrub_set) != scrub_model_set || longint'(scrub_passes) != scrub_model_passes) begin
-        fail($sformatf("scrubber at set %0d pass %0d, the model at %0d %0d", scrub_set,
-                       scrub_passes, scrub_model_set, scrub_model_passes));
+        fail($sformatf(
+             "scrubber at set %0d pass %0d, the model at %0d %0d",
+             scrub_set,
+             scrub_passes,
+             scrub_model_set,
+             scrub_model_passes
+             ));
       end
 
       if (scrub_issue) begin
@@ -468,23 +483,23 @@ module tb_rb_req_side;
     T_LINGER,
     T_HANDOFF_REQ,
     T_HANDOFF_WAIT,
-    T_GIVER,     // finished, keeps line and list for a parked tracker's retry
-    T_HANDOVER,  // reserved by a BI entry
-    T_MOVED      // took a BI entry's list in the last cycle
+    T_GIVER,         // finished, keeps line and list for a parked tracker's retry
+    T_HANDOVER,      // reserved by a BI entry
+    T_MOVED          // took a BI entry's list in the last cycle
   } tstate_e;
 
-  tstate_e                      tstate             [TRACKERS];
-  logic            [LINE_W-1:0] tline              [TRACKERS];
-  rb_req_t                      treq               [TRACKERS];
-  logic            [PART_W-1:0] tpart              [TRACKERS];
-  longint unsigned              tdone              [TRACKERS];
-  int                           reserved_count = 0;
-  int                           handoff_q          [       $];
-  int                           retry_q            [       $];
-  int                           gift_from          [TRACKERS];  // giver promised to a parked tracker
-  int                           gift_bi            [TRACKERS];
-  bit                           moved_nonempty     [TRACKERS];
-  longint unsigned              moved_at           [TRACKERS];
+  tstate_e tstate[TRACKERS];
+  logic [LINE_W-1:0] tline[TRACKERS];
+  rb_req_t treq[TRACKERS];
+  logic [PART_W-1:0] tpart[TRACKERS];
+  longint unsigned tdone[TRACKERS];
+  int reserved_count = 0;
+  int handoff_q[$];
+  int retry_q[$];
+  int gift_from[TRACKERS];  // giver promised to a parked tracker
+  int gift_bi[TRACKERS];
+  bit moved_nonempty[TRACKERS];
+  longint unsigned moved_at[TRACKERS];
 
   // BI ENTRY MODEL
   // A BI entry owns its victim line until it moves its pending list to its
@@ -495,14 +510,15 @@ module tb_rb_req_side;
     B_BUSY
   } bstate_e;
 
-  bstate_e                      bstate             [BI_ENTRIES];
-  logic            [LINE_W-1:0] bline              [BI_ENTRIES];
-  int                           bhand              [BI_ENTRIES];
-  longint unsigned              bdone              [BI_ENTRIES];
-  bit                           bwait_link         [BI_ENTRIES];
-  bit                           bmove_ahead        [BI_ENTRIES];
+  bstate_e                      bstate     [BI_ENTRIES];
+  logic            [LINE_W-1:0] bline      [BI_ENTRIES];
+  int                           bhand      [BI_ENTRIES];
+  longint unsigned              bdone      [BI_ENTRIES];
+  bit                           bwait_link [BI_ENTRIES];
+  bit                           bmove_ahead[BI_ENTRIES];
 
-  assign retry_rd_req = treq[retry_rd_htid];
+  assign retry_rd_req  = treq[retry_rd_htid];
+  assign retry_rd_part = tpart[retry_rd_htid];
 
   // PIPELINE MODEL (F1 to F4, then the commit register)
   typedef struct {
@@ -572,12 +588,13 @@ module tb_rb_req_side;
         end else if (r < AGENTS && !demand_flag[r]) begin
           fail($sformatf("shared credit granted to agent %0d, whose demand flag is clear", r));
         end else if (r >= AGENTS && !io_valid[r-AGENTS]) begin
-          fail($sformatf("shared credit granted to I/O port %0d, which has no request", r - AGENTS));
+          fail($sformatf("shared credit granted to I/O port %0d, which has no request", r - AGENTS
+               ));
         end else if (r < AGENTS && (bw_wait[agent_part[r]] || !bw_open[agent_part[r]])) begin
           fail($sformatf("shared credit granted to agent %0d, whose regulator stops it", r));
         end else if (r >= AGENTS && bw_wait[io_part[r-AGENTS]]) begin
-          fail($sformatf("shared credit granted to I/O port %0d, whose wait flag is set",
-                         r - AGENTS));
+          fail($sformatf("shared credit granted to I/O port %0d, whose wait flag is set", r - AGENTS
+               ));
         end
         if (r < AGENTS) agent_shared_grants[agent_part[r]]++;
         else io_shared_grants[r-AGENTS]++;
@@ -668,8 +685,7 @@ module tb_rb_req_side;
     backlog[a].push_back(job);
   endfunction
 
-  function automatic void add_stash_job(int a, logic [LINE_W-1:0] line, rb_req_op_e op,
-                                        int target);
+  function automatic void add_stash_job(int a, logic [LINE_W-1:0] line, rb_req_op_e op, int target);
     job_t job;
     job.op        = op;
     job.addr      = addr_of(line);
@@ -913,8 +929,9 @@ module tb_rb_req_side;
     end
     b = free_bi();
     handover = highest_free_tracker();
-    if (line == c.req.line || find_owner(line) >= 0 || b < 0 || handover < 0 ||
-        free_trackers() - reserved_count < 1) begin
+    if (line == c.req.line || find_owner(
+            line
+        ) >= 0 || b < 0 || handover < 0 || free_trackers() - reserved_count < 1) begin
       return;
     end
     c.victim_valid  = 1'b1;
@@ -1050,19 +1067,19 @@ module tb_rb_req_side;
   // PER-CYCLE MODEL
   always @(posedge clk) begin
     if (!rst_n) begin
-      req_valid     <= 1'b0;
-      io_valid      <= '0;
-      io_next       <= '0;
-      rsp_ready     <= 1'b0;
-      commit_valid  <= 1'b0;
-      handoff_valid <= 1'b0;
-      retry_valid   <= 1'b0;
-      can_reserve   <= 1'b0;
-      hold          <= 1'b1;  // the filter holds from reset
-      skip_grant    <= 1'b0;
-      skip_owed     <= 1'b0;
-      skip_gap      <= 0;
-      park_full     <= '0;
+      req_valid       <= 1'b0;
+      io_valid        <= '0;
+      io_next         <= '0;
+      rsp_ready       <= 1'b0;
+      commit_valid    <= 1'b0;
+      handoff_valid   <= 1'b0;
+      retry_valid     <= 1'b0;
+      can_reserve     <= 1'b0;
+      hold            <= 1'b1;  // the filter holds from reset
+      skip_grant      <= 1'b0;
+      skip_owed       <= 1'b0;
+      skip_gap        <= 0;
+      park_full       <= '0;
       list_move_valid <= 1'b0;
     end else begin
       rb_commit_t next_commit;
@@ -1107,11 +1124,15 @@ module tb_rb_req_side;
         automatic key_t key = key_of(alloc_req.io, alloc_req.src, alloc_req.txn_id);
         if (!key_sent.exists(key)) fail($sformatf("arrival %0h was never sent", key));
         else if (key_line[key] != alloc_req.line) fail("arrival with the wrong line");
-        else if (key_op[key] != alloc_req.op) fail($sformatf("arrival %0h with opcode %0d", key,
-                                                             alloc_req.op));
+        else if (key_op[key] != alloc_req.op)
+          fail($sformatf("arrival %0h with opcode %0d", key, alloc_req.op));
         else if (key_stash_tgt[key] != alloc_req.stash_tgt) begin
-          fail($sformatf("arrival %0h with stash target %0d, sent %0d", key, alloc_req.stash_tgt,
-                         key_stash_tgt[key]));
+          fail($sformatf(
+               "arrival %0h with stash target %0d, sent %0d",
+               key,
+               alloc_req.stash_tgt,
+               key_stash_tgt[key]
+               ));
         end
         if (is_stash(alloc_req.op)) stash_arrivals++;
         key_sent.delete(key);
@@ -1156,8 +1177,8 @@ module tb_rb_req_side;
       // A partition with its wait flag set gets no new grant, and its replays
       // and retries go on as usual.
       if (queue_pop && bw_wait[queue_pop_part]) begin
-        fail($sformatf("new request of partition %0d granted with its wait flag set",
-                       queue_pop_part));
+        fail($sformatf("new request of partition %0d granted with its wait flag set", queue_pop_part
+             ));
       end
       if (replay_pop && replay_kind == PK_REPLAY && bw_wait[lookup_part]) gate_replays++;
       if (replay_pop && replay_kind == PK_RETRY && bw_wait[tpart[replay_htid]]) gate_retries++;
@@ -1171,9 +1192,17 @@ module tb_rb_req_side;
         automatic bit new_ready = can_reserve && |(queue_nonempty & ~park_full & ~bw_wait);
         automatic bit want = slot && scrub_owed && (scrub_forced || !new_ready);
         if (scrub_issue !== want) begin
-          fail($sformatf("scrub issue %0b, expected %0b (hold %0b skip %0b replay %0b owed %0b forced %0b new %0b)",
-                         scrub_issue, want, hold, skip_owed, replay_valid, scrub_owed,
-                         scrub_forced, new_ready));
+          fail($sformatf(
+               "scrub issue %0b, expected %0b (hold %0b skip %0b replay %0b owed %0b forced %0b new %0b)",
+               scrub_issue,
+               want,
+               hold,
+               skip_owed,
+               replay_valid,
+               scrub_owed,
+               scrub_forced,
+               new_ready
+               ));
         end
         if (scrub_issue && (queue_pop || replay_pop || reserve)) begin
           fail("scrub granted together with a request");
@@ -1298,13 +1327,26 @@ module tb_rb_req_side;
         end else if (f1_stage.valid) begin
           automatic key_t key = key_of(f1_req.io, f1_req.src, f1_req.txn_id);
           if (f1_req.line != f1_stage.tag.line) fail("F1 payload does not match the A1 line");
+          if (f1_stage.tag.kind inside {PK_RETRY, PK_DECLINE} &&
+              f1_stage.tag.partition != tpart[f1_stage.tag.htid]) begin
+            fail($sformatf(
+                 "retry of tracker %0d tagged with partition %0d, not %0d",
+                 f1_stage.tag.htid,
+                 f1_stage.tag.partition,
+                 tpart[f1_stage.tag.htid]
+                 ));
+          end
           if (f1_stage.tag.kind != PK_RETRY) begin
             if (!key_queued.exists(key)) fail($sformatf("F1 payload %0h is not waiting", key));
             else if (key_entry[key] != int'(f1_stage.tag.entry))
               fail("F1 payload of another entry");
             else if (f1_req.op != key_op[key] || f1_req.stash_tgt != key_stash_tgt[key])
-              fail($sformatf("F1 payload %0h has opcode %0d and stash target %0d", key, f1_req.op,
-                             f1_req.stash_tgt));
+              fail($sformatf(
+                   "F1 payload %0h has opcode %0d and stash target %0d",
+                   key,
+                   f1_req.op,
+                   f1_req.stash_tgt
+                   ));
             else if (is_stash(f1_req.op)) stash_payloads++;
           end
         end
@@ -1400,7 +1442,7 @@ module tb_rb_req_side;
             if (is_stash_once(job.op)) begin
               {flit.atomic_op, flit.atomic_size, flit.count} = job.stash_tgt;
             end
-            next_txn[a]        = (next_txn[a] + 1) % 256;
+            next_txn[a] = (next_txn[a] + 1) % 256;
             if (flit.shared_credit) sh_cred[a]--;
             else res_cred[a]--;
             if (wrong_slice_enable && $urandom_range(99) < wrong_slice_pct) begin
@@ -1411,13 +1453,16 @@ module tb_rb_req_side;
               expect_err[err_key(ERR_WRONG_SLICE, 28'(a))] += 1;
               expect_err_comp[key] = 1;
             end else if (is_stash_once(job.op) && int'(job.stash_tgt) >= AGENTS) begin
-              automatic int code = err_key(ERR_BAD_STASH,
-                                           bad_stash_info(a, flit.txn_id, job.stash_tgt));
+              automatic
+              int
+              code = err_key(
+                  ERR_BAD_STASH, bad_stash_info(a, flit.txn_id, job.stash_tgt)
+              );
               expect_err[code] += 1;
               expect_err_comp[key] = 1;
             end else begin
-              expect_arrival(key, line_of(flit.addr), job.op,
-                             is_stash_once(job.op) ? AGENT_W'(job.stash_tgt) : '0);
+              expect_arrival(key, line_of(flit.addr), job.op, is_stash_once(job.op
+                             ) ? AGENT_W'(job.stash_tgt) : '0);
               sent_count++;
             end
           end else if (backlog[a].size() == 0 && sh_cred[a] > 0) begin
@@ -1456,8 +1501,8 @@ module tb_rb_req_side;
       end
 
       // DRIVE: RSP READY, HOLD, TRACKER SIDE
-      rsp_ready     <= ($urandom_range(99) < rsp_ready_pct);
-      hold          <= hold_force || ($urandom_range(99) < hold_pct);
+      rsp_ready <= ($urandom_range(99) < rsp_ready_pct);
+      hold      <= hold_force || ($urandom_range(99) < hold_pct);
 
       // DRIVE: SKIP REQUESTS
       // At least SNOOP_WAIT_LIMIT cycles without a hold lie between two
@@ -2039,8 +2084,7 @@ module tb_rb_req_side;
       send_checked(REQ_STASH_ONCE_UNIQUE, a, 11, LINE_W'(300 + a), SLICE,
                    STASH_TGT_W'((a * 7 + 3) % AGENTS));
       send_checked(REQ_STASH_ONCE_SHARED, a, 12, LINE_W'(400 + a), SLICE, STASH_TGT_W'(a));
-      send_checked(REQ_STASH_ONCE_UNIQUE, a, 13, LINE_W'(400 + a), SLICE,
-                   STASH_TGT_W'(AGENTS - 1));
+      send_checked(REQ_STASH_ONCE_UNIQUE, a, 13, LINE_W'(400 + a), SLICE, STASH_TGT_W'(AGENTS - 1));
     end
     wait_for_credits();
     directed = stash_arrivals;
@@ -2105,12 +2149,18 @@ module tb_rb_req_side;
     for (int c = 0; c < 2000; c++) begin
       if (c % 4 == 0) begin
         automatic int a = $urandom_range(AGENTS - 1);
-        automatic int target = ($urandom_range(99) < 85) ? $urandom_range(AGENTS - 1) :
-            $urandom_range(TARGETS - 1, AGENTS);
+        automatic
+        int
+        target = ($urandom_range(
+            99
+        ) < 85) ? $urandom_range(
+            AGENTS - 1
+        ) : $urandom_range(
+            TARGETS - 1, AGENTS
+        );
         if (backlog[a].size() < 8) begin
-          add_stash_job(a, random_line(16),
-                        ($urandom_range(1) != 0) ? REQ_STASH_ONCE_UNIQUE : REQ_STASH_ONCE_SHARED,
-                        target);
+          add_stash_job(a, random_line(16), ($urandom_range(1
+                        ) != 0) ? REQ_STASH_ONCE_UNIQUE : REQ_STASH_ONCE_SHARED, target);
         end
       end
       random_traffic(1, 16, 8, 0);
@@ -2289,11 +2339,13 @@ module tb_rb_req_side;
 
   task automatic check_watched(string name, int expected);
     if (watch_served.size() != expected) begin
-      fail($sformatf("%s: %0d requests of the line served, expected %0d", name,
-                     watch_served.size(), expected));
+      fail($sformatf(
+           "%s: %0d requests of the line served, expected %0d", name, watch_served.size(), expected
+           ));
     end
     for (int k = 1; k < watch_served.size(); k++) begin
-      if (watch_served[k] <= watch_served[k-1]) fail($sformatf("%s: line served out of order", name));
+      if (watch_served[k] <= watch_served[k-1])
+        fail($sformatf("%s: line served out of order", name));
     end
   endtask
 
@@ -2346,8 +2398,13 @@ module tb_rb_req_side;
     bi_htid = TRACKERS + bi;
     repeat (3) @(negedge clk);
     if (list_nonempty[giver] || !list_nonempty[bi_htid]) begin
-      fail($sformatf("hand-over left the list at %0d (%0b) instead of BI entry %0d (%0b)", giver,
-                     list_nonempty[giver], bi_htid, list_nonempty[bi_htid]));
+      fail($sformatf(
+           "hand-over left the list at %0d (%0b) instead of BI entry %0d (%0b)",
+           giver,
+           list_nonempty[giver],
+           bi_htid,
+           list_nonempty[bi_htid]
+           ));
     end
 
     // three more link behind the BI entry, which then waits for a fourth
@@ -2362,8 +2419,11 @@ module tb_rb_req_side;
     for (int c = 0; c < 400 && bstate[bi] == B_BUSY; c++) @(negedge clk);
     repeat (3) @(negedge clk);
     if (list_moves != 1 || moves_with_link != 1) begin
-      fail($sformatf("%0d moves, %0d with a LINK to the source list, expected one each", list_moves,
-                     moves_with_link));
+      fail($sformatf(
+           "%0d moves, %0d with a LINK to the source list, expected one each",
+           list_moves,
+           moves_with_link
+           ));
     end
     if (moves_then_handoff != 1) fail("the new owner did not hand off in the cycle after the move");
     if (list_nonempty[bi_htid]) fail("the BI entry kept a list after the move");
@@ -2405,11 +2465,12 @@ module tb_rb_req_side;
     // six requests wait behind the BI entry
     send_requests(1, 6, LineC);
     repeat (REQUESTERS + 40) @(negedge clk);
-    if (!list_nonempty[bi_htid] || list_nonempty[handover]) fail("line C list is not at the BI entry");
+    if (!list_nonempty[bi_htid] || list_nonempty[handover])
+      fail("line C list is not at the BI entry");
 
     // the BI entry moves its list at once, then newcomers link to the new owner
-    life_min = 30;
-    life_max = 30;
+    life_min  = 30;
+    life_max  = 30;
     bdone[bi] = now;
     for (int c = 0; c < 20 && bstate[bi] == B_BUSY; c++) @(negedge clk);
     repeat (3) @(negedge clk);
@@ -2448,16 +2509,17 @@ module tb_rb_req_side;
       fail("line E was not evicted");
       return;
     end
-    bi_htid  = TRACKERS + bi;
+    bi_htid = TRACKERS + bi;
     handover = bhand[bi];
     bmove_ahead[bi] = 1;
 
     // six requests wait behind the BI entry, which is done but keeps its list
     send_requests(1, 6, LineE);
     repeat (REQUESTERS + 40) @(negedge clk);
-    if (!list_nonempty[bi_htid] || list_nonempty[handover]) fail("line E list is not at the BI entry");
-    life_min = 30;
-    life_max = 30;
+    if (!list_nonempty[bi_htid] || list_nonempty[handover])
+      fail("line E list is not at the BI entry");
+    life_min  = 30;
+    life_max  = 30;
     move_wait = 1000;
     bdone[bi] = now;
     repeat (20) @(negedge clk);
@@ -2468,8 +2530,11 @@ module tb_rb_req_side;
     for (int c = 0; c < 400 && bstate[bi] == B_BUSY; c++) @(negedge clk);
     repeat (3) @(negedge clk);
     if (list_moves != 1 || links_at_move != 1) begin
-      fail($sformatf("%0d moves, %0d with a LINK to the destination list, expected one each",
-                     list_moves, links_at_move));
+      fail($sformatf(
+           "%0d moves, %0d with a LINK to the destination list, expected one each",
+           list_moves,
+           links_at_move
+           ));
     end
     if (list_nonempty[bi_htid] || !list_nonempty[handover]) begin
       fail("the move did not take line E list to the handover tracker");
@@ -2515,8 +2580,8 @@ module tb_rb_req_side;
       cycles++;
     end
     if (scrub_issue_cycles.size() < count) begin
-      fail($sformatf("%0d of %0d scrubs issued in %0d cycles", scrub_issue_cycles.size(), count,
-                     limit));
+      fail($sformatf(
+           "%0d of %0d scrubs issued in %0d cycles", scrub_issue_cycles.size(), count, limit));
     end
   endtask
 
@@ -2544,8 +2609,13 @@ module tb_rb_req_side;
           longint'(scrub_waits_at[first+n-1]);
       if (scrub_issue_cycles[first+n-1] > bound) begin
         if (late == 0) begin
-          fail($sformatf("%s: scrub %0d issued at cycle %0d, bound %0d", name, n,
-                         scrub_issue_cycles[first+n-1] - start, bound - start));
+          fail($sformatf(
+               "%s: scrub %0d issued at cycle %0d, bound %0d",
+               name,
+               n,
+               scrub_issue_cycles[first+n-1] - start,
+               bound - start
+               ));
         end
         late++;
       end
@@ -2567,18 +2637,24 @@ module tb_rb_req_side;
     for (int n = 1; n <= scrub_issue_cycles.size(); n++) begin
       if (scrub_issue_cycles[n-1] == start + longint'(n * period)) exact++;
       else if (exact == n - 1) begin
-        fail($sformatf("idle E=%0d: scrub %0d issued at cycle %0d, expected %0d", period, n,
-                       scrub_issue_cycles[n-1] - start, n * period));
+        fail($sformatf(
+             "idle E=%0d: scrub %0d issued at cycle %0d, expected %0d",
+             period,
+             n,
+             scrub_issue_cycles[n-1] - start,
+             n * period
+             ));
       end
     end
     for (int k = 1; k <= scrub_wrap_cycles.size(); k++) begin
-      $display("scrub idle E=%0d: pass %0d ended %0d cycles after the start, bound %0d", period,
-               k, scrub_wrap_cycles[k-1] - start, k * FILTER_SETS * period + 64);
+      $display("scrub idle E=%0d: pass %0d ended %0d cycles after the start, bound %0d", period, k,
+               scrub_wrap_cycles[k-1] - start, k * FILTER_SETS * period + 64);
       if (scrub_wrap_cycles[k-1] - start > longint'(k * FILTER_SETS * period + 64)) begin
         fail($sformatf("idle E=%0d: pass %0d took too long", period, k));
       end
     end
-    if (scrub_wrap_cycles.size() != passes) fail($sformatf("idle: %0d wraps", scrub_wrap_cycles.size()));
+    if (scrub_wrap_cycles.size() != passes)
+      fail($sformatf("idle: %0d wraps", scrub_wrap_cycles.size()));
     if (scrub_free_slots != scrub_issue_cycles.size()) fail("idle: a scrub was not in a free slot");
     if (scrub_lost != 0) fail("idle: a raise was lost");
   endtask
@@ -2618,10 +2694,14 @@ module tb_rb_req_side;
       wait_scrub_issues(2, 3 * int'(SCRUB_INTERVAL_RESET));
       if (scrub_issue_cycles.size() > 0 &&
           scrub_issue_cycles[0] != start + longint'(SCRUB_INTERVAL_RESET)) begin
-        fail($sformatf("first scrub after reset at cycle %0d, expected %0d",
-                       scrub_issue_cycles[0] - start, SCRUB_INTERVAL_RESET));
+        fail($sformatf(
+             "first scrub after reset at cycle %0d, expected %0d",
+             scrub_issue_cycles[0] - start,
+             SCRUB_INTERVAL_RESET
+             ));
       end
-      if (scrub_passes != '0 || scrub_set != SET_W'(2)) fail("first scrubs after reset not sets 0 and 1");
+      if (scrub_passes != '0 || scrub_set != SET_W'(2))
+        fail("first scrubs after reset not sets 0 and 1");
     end
     scrub_enable = 1'b0;
     drain_and_check("scrub idle and reset", 20000);
@@ -2666,10 +2746,11 @@ module tb_rb_req_side;
     end
     $display("scrub saturated: %0d scrubs, %0d forced ahead of new requests, %0d in free slots",
              issues, scrub_forced_ahead, scrub_free_slots);
-    $display("scrub saturated: %0d new grants in %0d cycles, %0d skip and %0d hold waits", new_grants,
-             window, scrub_skip_waits, scrub_hold_waits);
+    $display("scrub saturated: %0d new grants in %0d cycles, %0d skip and %0d hold waits",
+             new_grants, window, scrub_skip_waits, scrub_hold_waits);
     if (scrub_forced_ahead * 2 < issues) fail("saturated: most scrubs were not forced ahead");
-    if (issues > (window + 15) / 16 + 2) fail("saturated: scrubs took more than their share of slots");
+    if (issues > (window + 15) / 16 + 2)
+      fail("saturated: scrubs took more than their share of slots");
     if (scrub_lost != 0) fail($sformatf("saturated: %0d raises lost", scrub_lost));
     scrub_enable = 1'b0;
     stop_backlog();
@@ -2694,15 +2775,16 @@ module tb_rb_req_side;
     scrub_enable = 1'b1;
     random_traffic(6000, 24, 24, 1);
     check_issue_bound("random", start, 16, 0, scrub_issue_cycles.size());
-    $display("scrub random: %0d scrubs, %0d forced ahead, %0d free, waits: %0d hold %0d skip %0d replay",
-             scrub_issue_cycles.size(), scrub_forced_ahead, scrub_free_slots, scrub_hold_waits,
-             scrub_skip_waits, scrub_replay_waits);
+    $display(
+        "scrub random: %0d scrubs, %0d forced ahead, %0d free, waits: %0d hold %0d skip %0d replay",
+        scrub_issue_cycles.size(), scrub_forced_ahead, scrub_free_slots, scrub_hold_waits,
+        scrub_skip_waits, scrub_replay_waits);
     if (scrub_forced_ahead == 0 || scrub_free_slots == 0) fail("random: a scrub slot rule unused");
     scrub_enable = 1'b0;
     drain_and_check("scrub random", 20000);
     if (scrub_commits != scrub_issue_cycles.size()) begin
-      fail($sformatf("random: %0d scrubs issued, %0d passed F4", scrub_issue_cycles.size(),
-                     scrub_commits));
+      fail($sformatf(
+           "random: %0d scrubs issued, %0d passed F4", scrub_issue_cycles.size(), scrub_commits));
     end
   endtask
 
@@ -2738,8 +2820,8 @@ module tb_rb_req_side;
     hold_force = 0;
     while (scrub_issue_cycles.size() == 0 && replay_grants - replays_before < 100) @(negedge clk);
     if (replay_grants - replays_before < 4) begin
-      fail($sformatf("a forced scrub issued after only %0d of 4 replays",
-                     replay_grants - replays_before));
+      fail($sformatf(
+           "a forced scrub issued after only %0d of 4 replays", replay_grants - replays_before));
     end
     if (scrub_replay_waits == 0) fail("the forced scrub never waited behind a replay");
     wait_scrub_issues(2, 100);
@@ -2751,7 +2833,7 @@ module tb_rb_req_side;
   task automatic test_scrub_skip();
     int skipped = 0;
     start_test("forced scrubs and skipped grants");
-    skip_pct = 100;
+    skip_pct   = 100;
     hold_force = 1;
     keep_backlogged(100, 8);
     hold_force = 0;
@@ -2783,8 +2865,11 @@ module tb_rb_req_side;
     wait_scrub_issues(3, 100);
     if (scrub_issue_cycles.size() >= 3 && (scrub_issue_cycles[0] != write_at + 16 ||
         scrub_issue_cycles[2] != write_at + 48)) begin
-      fail($sformatf("lowered: scrubs at %0d and %0d after the write, expected 16 and 48",
-                     scrub_issue_cycles[0] - write_at, scrub_issue_cycles[2] - write_at));
+      fail($sformatf(
+           "lowered: scrubs at %0d and %0d after the write, expected 16 and 48",
+           scrub_issue_cycles[0] - write_at,
+           scrub_issue_cycles[2] - write_at
+           ));
     end
 
     // raised just after a scrub
@@ -2795,8 +2880,10 @@ module tb_rb_req_side;
     wait_scrub_issues(first + 2, 2100);
     if (scrub_issue_cycles.size() >= first + 2 && scrub_issue_cycles[first+1] != write_at + 1000)
     begin
-      fail($sformatf("raised: next scrub %0d cycles after the write, expected 1000",
-                     scrub_issue_cycles[first+1] - write_at));
+      fail($sformatf(
+           "raised: next scrub %0d cycles after the write, expected 1000",
+           scrub_issue_cycles[first+1] - write_at
+           ));
     end
 
     // owed scrubs stay owed across a write
@@ -2807,7 +2894,8 @@ module tb_rb_req_side;
     first = scrub_issue_cycles.size();
     scrub_write_interval(2000);
     repeat (4) @(negedge clk);
-    if (!scrub_owed || !scrub_forced || scrub_raised.size() != 2) fail("owed scrubs lost at a write");
+    if (!scrub_owed || !scrub_forced || scrub_raised.size() != 2)
+      fail("owed scrubs lost at a write");
     if (scrub_hold_waits == 0) fail("the forced scrubs did not wait behind the hold");
     hold_force = 0;
     wait_scrub_issues(first + 2, 10);
@@ -2850,8 +2938,10 @@ module tb_rb_req_side;
     scrub_enable = 1'b1;
     wait_scrub_issues(issued + 1, 200);
     if (scrub_issue_cycles.size() > issued && scrub_issue_cycles[issued] != enable_at + 100) begin
-      fail($sformatf("first scrub %0d cycles after the enable, expected 100",
-                     scrub_issue_cycles[issued] - enable_at));
+      fail($sformatf(
+           "first scrub %0d cycles after the enable, expected 100",
+           scrub_issue_cycles[issued] - enable_at
+           ));
     end
     if (int'(scrub_set) != (owed_set + 1) % FILTER_SETS) fail("the owed set was skipped");
     scrub_enable = 1'b0;
@@ -2906,14 +2996,15 @@ module tb_rb_req_side;
     end
     clear_regulator_counts();
     count_grants = 1;
-    bw_wait[1] = 1'b1;
+    bw_wait[1]   = 1'b1;
     for (int c = 0; c < 2000; c++) begin
       @(negedge clk);
       keep_partition_busy(0, half - 1, 6, 6);
       keep_partition_busy(half, AGENTS - 1, 0, 6);
     end
-    $display("issue gate: %0d replays and %0d retries of the flagged partition, %0d new grants of the other, %0d cycles held",
-             gate_replays, gate_retries, grants_by_part[0], gate_held_cycles);
+    $display(
+        "issue gate: %0d replays and %0d retries of the flagged partition, %0d new grants of the other, %0d cycles held",
+        gate_replays, gate_retries, grants_by_part[0], gate_held_cycles);
     if (grants_by_part[1] != 0) fail("the flagged partition was granted new requests");
     if (gate_replays == 0) fail("no replay of the flagged partition was issued");
     if (gate_retries == 0) fail("no retry of the flagged partition was issued");
@@ -2922,7 +3013,7 @@ module tb_rb_req_side;
 
     // The partition is eligible again in the cycle its flag clears.
     bw_wait[1] = 1'b0;
-    released = 0;
+    released   = 0;
     for (int c = 0; c < 40 && grants_by_part[1] == 0; c++) begin
       @(negedge clk);
       released++;
@@ -2964,8 +3055,9 @@ module tb_rb_req_side;
       if (io_backlog[stopped_port].size() < 4) add_io_job(stopped_port, random_line(0));
       if (io_backlog[0].size() < 4) add_io_job(0, random_line(0));
     end
-    $display("credit stop, wait flag: %0d reserved credits and %0d arrivals for the agents, %0d shared grants to the others",
-             reserved_grants[2], agent_arrivals[2], agent_shared_grants[0] + io_shared_grants[0]);
+    $display(
+        "credit stop, wait flag: %0d reserved credits and %0d arrivals for the agents, %0d shared grants to the others",
+        reserved_grants[2], agent_arrivals[2], agent_shared_grants[0] + io_shared_grants[0]);
     if (agent_shared_grants[2] != 0 || io_shared_grants[stopped_port] != 0) begin
       fail("the flagged partition was granted a shared credit");
     end
@@ -2985,11 +3077,14 @@ module tb_rb_req_side;
       keep_partition_busy(quarter, AGENTS - 1, 0, 4);
       if (io_backlog[stopped_port].size() < 4) add_io_job(stopped_port, random_line(0));
     end
-    $display("credit stop, gate closed: %0d shared grants to the port, %0d reserved credits for the agents",
-             io_shared_grants[stopped_port], reserved_grants[2]);
+    $display(
+        "credit stop, gate closed: %0d shared grants to the port, %0d reserved credits for the agents",
+        io_shared_grants[stopped_port], reserved_grants[2]);
     if (agent_shared_grants[2] != 0) fail("an agent got a shared credit while its gate was closed");
-    if (io_shared_grants[stopped_port] < 5) fail("the port got no shared credit with the flag clear");
-    if (reserved_grants[2] < 20) fail("the agents' reserved credits stopped while the gate was closed");
+    if (io_shared_grants[stopped_port] < 5)
+      fail("the port got no shared credit with the flag clear");
+    if (reserved_grants[2] < 20)
+      fail("the agents' reserved credits stopped while the gate was closed");
 
     // Both clear: the agents get shared credits again.
     clear_regulator_counts();
@@ -3046,11 +3141,15 @@ module tb_rb_req_side;
     if (source_rr_checks == 0) fail("no cycle had two request sources to arbitrate");
     if (demand_grant_checks == 0 || demand_clears == 0) fail("demand flags were not exercised");
     if (skips_taken > skips_requested || skips_taken + resets_applied < skips_requested) begin
-      fail($sformatf("%0d skip requests but %0d grants skipped, over %0d resets", skips_requested,
-                     skips_taken, resets_applied));
+      fail($sformatf(
+           "%0d skip requests but %0d grants skipped, over %0d resets",
+           skips_requested,
+           skips_taken,
+           resets_applied
+           ));
     end
-    if (skips_with_work < 100) fail($sformatf("only %0d skips withheld a due grant",
-                                              skips_with_work));
+    if (skips_with_work < 100)
+      fail($sformatf("only %0d skips withheld a due grant", skips_with_work));
     $display("%0d skip requests, %0d withheld a due grant", skips_requested, skips_with_work);
     $display("demand flag checked on %0d shared grants, cleared %0d times", demand_grant_checks,
              demand_clears);

@@ -36,69 +36,69 @@ module tb_rb_tracker;
   localparam int WDONE_LIMIT = 1;  // the write-done follows the memory port's take by a cycle
 
   typedef struct {
-    ttype_e            ttype;
-    logic [LINE_W-1:0] line;
-    int                agent;
-    int                txn;
-    int                partition;
-    bit                dirty;
-    bit                mem_err;
-    rb_moesi_e         grant;       // state the requester is given
-    rb_moesi_e         plan_grant;
-    logic [AGENTS-1:0] targets;
-    bit                data_one;    // one target gets SnpUniqueData
-    bit                m_if_dirty;
-    bit                snp_fail;    // the forward fails
-    bit                snp_data;    // snoop data arrives
-    bit                snp_dirty;
-    bit                job_seen;
-    bit                snp_done;
-    int                arrival;
-    int                htid;
-    bit                hold_ack;
-    bit                started;
-    bit                mrd_seen;
-    bit                mrd_done;
-    bit                data_seen;
-    bit                sent;
-    bit                comp_seen;
-    bit                pull_seen;
-    bit                cb_done;
-    bit                mwr_seen;
-    bit                taken;
-    bit                acked;
-    bit                complete;
-    logic [LINE_BYTES-1:0] io_mask;  // bytes of an I/O write
-    bit                cmd_seen;
-    bit                landed;
-    bit                read_out;
-    bit                wdone;
-    int                taken_cycle;
-    int                tgt;              // stash target T
-    bit                placed;           // the stash was not dropped
-    bit                accept;           // T accepts the offer
-    int                u_txn;            // T's txn_id for the stash
-    bit                fwd;              // a StashOnceShared served by a holder's forward
-    int                holder;
-    int                phase;            // stash snoop job open: 1 holders, 2 offer, 3 forward
-    bit                offer_seen;
-    bit                answered;
-    bit                fwd_seen;
-    bit                fwd_ok;           // the holder served T, and T's CompAck retired it
-    bit                stash_done_seen;  // StashDone to R
-    bit                r_acked;
-    bit                t_acked;
-    bit                decline_seen;     // decline replay taken from the retry port
-    bit                decline_done;     // and committed
-    bit                wdone_queued;
-    bit                mem_first;        // an Atomic on I or S reads memory at its START
-    int                snp_delay;
-    bit                slot_seen;        // the Atomic's slot request left the scheduler
-    bit                slot_done;
-    bit                operand;
-    bit                run_seen;
-    bit                line_done;
-    bit                old_seen;
+    ttype_e                ttype;
+    logic [LINE_W-1:0]     line;
+    int                    agent;
+    int                    txn;
+    int                    partition;
+    bit                    dirty;
+    bit                    mem_err;
+    rb_moesi_e             grant;            // state the requester is given
+    rb_moesi_e             plan_grant;
+    logic [AGENTS-1:0]     targets;
+    bit                    data_one;         // one target gets SnpUniqueData
+    bit                    m_if_dirty;
+    bit                    snp_fail;         // the forward fails
+    bit                    snp_data;         // snoop data arrives
+    bit                    snp_dirty;
+    bit                    job_seen;
+    bit                    snp_done;
+    int                    arrival;
+    int                    htid;
+    bit                    hold_ack;
+    bit                    started;
+    bit                    mrd_seen;
+    bit                    mrd_done;
+    bit                    data_seen;
+    bit                    sent;
+    bit                    comp_seen;
+    bit                    pull_seen;
+    bit                    cb_done;
+    bit                    mwr_seen;
+    bit                    taken;
+    bit                    acked;
+    bit                    complete;
+    logic [LINE_BYTES-1:0] io_mask;          // bytes of an I/O write
+    bit                    cmd_seen;
+    bit                    landed;
+    bit                    read_out;
+    bit                    wdone;
+    int                    taken_cycle;
+    int                    tgt;              // stash target T
+    bit                    placed;           // the stash was not dropped
+    bit                    accept;           // T accepts the offer
+    int                    u_txn;            // T's txn_id for the stash
+    bit                    fwd;              // a StashOnceShared served by a holder's forward
+    int                    holder;
+    int                    phase;            // stash snoop job open: 1 holders, 2 offer, 3 forward
+    bit                    offer_seen;
+    bit                    answered;
+    bit                    fwd_seen;
+    bit                    fwd_ok;           // the holder served T, and T's CompAck retired it
+    bit                    stash_done_seen;  // StashDone to R
+    bit                    r_acked;
+    bit                    t_acked;
+    bit                    decline_seen;     // decline replay taken from the retry port
+    bit                    decline_done;     // and committed
+    bit                    wdone_queued;
+    bit                    mem_first;        // an Atomic on I or S reads memory at its START
+    int                    snp_delay;
+    bit                    slot_seen;        // the Atomic's slot request left the scheduler
+    bit                    slot_done;
+    bit                    operand;
+    bit                    run_seen;
+    bit                    line_done;
+    bit                    old_seen;
   } rec_t;
 
   typedef struct {
@@ -180,246 +180,252 @@ module tb_rb_tracker;
     forever #5 clk = ~clk;
   end
 
-  logic                                      reserve;
-  logic                                      can_reserve;
-  logic                                      take_alloc;
-  logic                                      take_handover;
-  logic                                      drop_reservation;
-  logic         [    HTID_W-1:0]             alloc_htid;
-  logic         [    HTID_W-1:0]             handover_htid;
-  logic                                      handover_ok;
-  logic                                      take_bi;
-  logic                                      bi_free_ok;
-  logic         [    HTID_W-1:0]             bi_free_id;
-  logic                                      commit_valid;
-  rb_commit_t                                commit;
-  logic         [     HTIDS-1:0]             owner_valid;
-  logic         [     HTIDS-1:0][LINE_W-1:0] owner_line;
-  logic         [  TRACKERS-1:0]             pin_valid;
-  logic         [  TRACKERS-1:0][ WAY_W-1:0] pin_way;
-  logic         [  TRACKERS-1:0]             gift_valid;
-  logic         [  TRACKERS-1:0][ WAY_W-1:0] gift_way;
-  logic         [  TRACKERS-1:0][HTID_W-1:0] gift_from;
-  logic                                      bi_wait;
-  logic         [    HTID_W-1:0]             retry_rd_htid;
-  rb_req_t                                   retry_rd_req;
-  logic         [     HTIDS-1:0]             list_nonempty;
-  logic                                      handoff_valid;
-  logic         [    HTID_W-1:0]             handoff_htid;
-  logic                                      handoff_ready;
-  logic                                      retry_valid;
-  logic         [    HTID_W-1:0]             retry_htid;
-  logic                                      retry_decline;
-  logic                                      retry_ready;
-  logic         [PARTITIONS-1:0]             park_full;
-  logic                                      list_move_valid;
-  logic         [    HTID_W-1:0]             list_move_from;
-  logic         [    HTID_W-1:0]             list_move_to;
-  logic                                      mrd_valid;
-  rb_mem_rd_t                                mrd;
-  logic                                      mrd_ready;
-  logic                                      mrd_done_valid;
-  logic         [    HTID_W-1:0]             mrd_done_htid;
-  logic                                      mrd_done_err;
-  logic                                      mwr_valid;
-  rb_mem_wr_t                                mwr;
-  logic                                      mwr_ready;
-  logic                                      mwr_taken_valid;
-  logic                                      io_cmd_valid;
-  rb_io_cmd_t                                io_cmd;
-  logic                                      io_cmd_ready;
-  logic                                      io_landed_valid;
-  logic         [    HTID_W-1:0]             io_landed_htid;
-  logic         [LINE_BYTES-1:0]             io_landed_strb;
-  logic                                      io_read_out_valid;
-  logic         [    HTID_W-1:0]             io_read_out_htid;
-  logic                                      io_wdone_valid;
-  logic         [      IO_W-1:0]             io_wdone_port;
-  logic         [     TXN_W-1:0]             io_wdone_slot;
-  logic         [    HTID_W-1:0]             mwr_taken_htid;
-  logic                                      rsp_valid;
-  rb_rsp_flit_t                              rsp;
-  logic                                      rsp_ready;
-  logic                                      dat_valid;
-  rb_dat_hdr_t                               dat;
-  logic                                      dat_ready;
-  logic                                      dat_sent_valid;
-  logic         [    HTID_W-1:0]             dat_sent_htid;
-  logic                                      snp_job_valid;
-  rb_snp_job_t                               snp_job;
-  logic                                      bi_job_valid;
-  logic                                      bi_job_ready;
-  rb_snp_job_t                               bi_job;
-  logic                                      late_job_valid;
-  rb_snp_job_t                               late_job;
-  logic                                      late_job_ready;
-  logic                                      stash_placed_valid;
-  logic                                      stash_declined_valid;
-  logic         [    PART_W-1:0]             stash_answer_part;
-  logic                                      stash_failed_valid;
-  logic         [    PART_W-1:0]             stash_failed_part;
-  logic         [    HTID_W-1:0]             commit_owner;
-  logic                                      scrub_free_valid;
-  logic         [     SET_W-1:0]             scrub_free_set;
-  logic         [     HTIDS-1:0]             snp_done;
-  logic         [     HTIDS-1:0]             snp_data;
-  logic         [     HTIDS-1:0]             snp_dirty;
-  logic         [     HTIDS-1:0]             snp_fwd_failed;
-  logic                                      rsp_take;
-  logic                                      rsp_ev_valid;
-  rb_rsp_flit_t                              rsp_ev;
-  logic                                      dat_hdr_valid;
-  rb_dat_hdr_t                               dat_hdr;
-  logic                                      dat_accept;
-  logic                                      dat_ev_valid;
-  rb_dat_hdr_t                               dat_ev;
-  logic                                      done_valid;
-  logic         [    PART_W-1:0]             done_partition;
-  logic                                      err_valid;
-  rb_err_t                                   err;
-  logic                                      atm_slot_valid;
-  logic         [    HTID_W-1:0]             atm_slot_htid;
-  logic                                      atm_slot_done_valid;
-  logic         [    HTID_W-1:0]             atm_slot_done_htid;
-  logic                                      atm_run_valid;
-  rb_atomic_run_t                            atm_run;
-  logic                                      atm_line_done_valid;
-  logic         [    HTID_W-1:0]             atm_line_done_htid;
-  logic                                      atm_old_valid;
-  logic         [    HTID_W-1:0]             atm_old_htid;
-  logic                                      atm_old_write;
-  logic                                      atm_old_done_valid;
-  logic         [    HTID_W-1:0]             atm_old_done_htid;
-  logic         [PARTITIONS-1:0]             bw_open;
-  logic         [PARTITIONS-1:0]             bw_enabled;
-  logic         [PARTITIONS-1:0]             bw_waiting;
-  logic         [PARTITIONS-1:0]             bw_rd_line;
-  logic         [PARTITIONS-1:0][       1:0] bw_wr_lines;
+  logic                                        reserve;
+  logic                                        can_reserve;
+  logic                                        take_alloc;
+  logic                                        take_handover;
+  logic                                        drop_reservation;
+  logic           [    HTID_W-1:0]             alloc_htid;
+  logic           [    HTID_W-1:0]             handover_htid;
+  logic                                        handover_ok;
+  logic                                        take_bi;
+  logic                                        bi_free_ok;
+  logic           [    HTID_W-1:0]             bi_free_id;
+  logic                                        commit_valid;
+  rb_commit_t                                  commit;
+  logic           [     HTIDS-1:0]             owner_valid;
+  logic           [     HTIDS-1:0][LINE_W-1:0] owner_line;
+  logic           [  TRACKERS-1:0]             pin_valid;
+  logic           [  TRACKERS-1:0][ WAY_W-1:0] pin_way;
+  logic           [  TRACKERS-1:0]             gift_valid;
+  logic           [  TRACKERS-1:0][ WAY_W-1:0] gift_way;
+  logic           [  TRACKERS-1:0][HTID_W-1:0] gift_from;
+  logic                                        bi_wait;
+  logic           [    HTID_W-1:0]             retry_rd_htid;
+  rb_req_t                                     retry_rd_req;
+  logic           [     HTIDS-1:0]             list_nonempty;
+  logic                                        handoff_valid;
+  logic           [    HTID_W-1:0]             handoff_htid;
+  logic                                        handoff_ready;
+  logic                                        retry_valid;
+  logic           [    HTID_W-1:0]             retry_htid;
+  logic                                        retry_decline;
+  logic                                        retry_ready;
+  logic           [PARTITIONS-1:0]             park_full;
+  logic                                        list_move_valid;
+  logic           [    HTID_W-1:0]             list_move_from;
+  logic           [    HTID_W-1:0]             list_move_to;
+  logic                                        mrd_valid;
+  rb_mem_rd_t                                  mrd;
+  logic                                        mrd_ready;
+  logic                                        mrd_done_valid;
+  logic           [    HTID_W-1:0]             mrd_done_htid;
+  logic                                        mrd_done_err;
+  logic                                        mwr_valid;
+  rb_mem_wr_t                                  mwr;
+  logic                                        mwr_ready;
+  logic                                        mwr_taken_valid;
+  logic                                        io_cmd_valid;
+  rb_io_cmd_t                                  io_cmd;
+  logic                                        io_cmd_ready;
+  logic                                        io_landed_valid;
+  logic           [    HTID_W-1:0]             io_landed_htid;
+  logic           [LINE_BYTES-1:0]             io_landed_strb;
+  logic                                        io_read_out_valid;
+  logic           [    HTID_W-1:0]             io_read_out_htid;
+  logic                                        io_wdone_valid;
+  logic           [      IO_W-1:0]             io_wdone_port;
+  logic           [     TXN_W-1:0]             io_wdone_slot;
+  logic           [    HTID_W-1:0]             mwr_taken_htid;
+  logic                                        rsp_valid;
+  rb_rsp_flit_t                                rsp;
+  logic                                        rsp_ready;
+  logic                                        dat_valid;
+  rb_dat_hdr_t                                 dat;
+  logic                                        dat_ready;
+  logic                                        dat_sent_valid;
+  logic           [    HTID_W-1:0]             dat_sent_htid;
+  logic                                        snp_job_valid;
+  rb_snp_job_t                                 snp_job;
+  logic                                        bi_job_valid;
+  logic                                        bi_job_ready;
+  rb_snp_job_t                                 bi_job;
+  logic                                        late_job_valid;
+  rb_snp_job_t                                 late_job;
+  logic                                        late_job_ready;
+  logic                                        stash_placed_valid;
+  logic                                        stash_declined_valid;
+  logic           [    PART_W-1:0]             stash_answer_part;
+  logic                                        stash_failed_valid;
+  logic           [    PART_W-1:0]             stash_failed_part;
+  logic           [    HTID_W-1:0]             commit_owner;
+  logic                                        scrub_free_valid;
+  logic           [     SET_W-1:0]             scrub_free_set;
+  logic           [     HTIDS-1:0]             snp_done;
+  logic           [     HTIDS-1:0]             snp_data;
+  logic           [     HTIDS-1:0]             snp_dirty;
+  logic           [     HTIDS-1:0]             snp_fwd_failed;
+  logic                                        rsp_take;
+  logic                                        rsp_ev_valid;
+  rb_rsp_flit_t                                rsp_ev;
+  logic                                        dat_hdr_valid;
+  rb_dat_hdr_t                                 dat_hdr;
+  logic                                        dat_accept;
+  logic                                        dat_ev_valid;
+  rb_dat_hdr_t                                 dat_ev;
+  logic                                        done_valid;
+  logic           [    PART_W-1:0]             done_partition;
+  logic                                        err_valid;
+  rb_err_t                                     err;
+  logic                                        atm_slot_valid;
+  logic           [    HTID_W-1:0]             atm_slot_htid;
+  logic                                        atm_slot_done_valid;
+  logic           [    HTID_W-1:0]             atm_slot_done_htid;
+  logic                                        atm_run_valid;
+  rb_atomic_run_t                              atm_run;
+  logic                                        atm_line_done_valid;
+  logic           [    HTID_W-1:0]             atm_line_done_htid;
+  logic                                        atm_old_valid;
+  logic           [    HTID_W-1:0]             atm_old_htid;
+  logic                                        atm_old_write;
+  logic                                        atm_old_done_valid;
+  logic           [    HTID_W-1:0]             atm_old_done_htid;
+  logic           [PARTITIONS-1:0]             bw_open;
+  logic           [PARTITIONS-1:0]             bw_enabled;
+  logic           [PARTITIONS-1:0]             bw_waiting;
+  logic           [PARTITIONS-1:0]             bw_rd_line;
+  logic           [PARTITIONS-1:0][       1:0] bw_wr_lines;
+  logic                                        bw_bi_charge;
+  logic           [    PART_W-1:0]             bw_bi_charge_part;
+  logic           [    PART_W-1:0]             retry_rd_part;
 
   rb_tracker dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .reserve_i         (reserve),
-      .can_reserve_o     (can_reserve),
-      .take_alloc_i      (take_alloc),
-      .take_handover_i   (take_handover),
-      .drop_reservation_i(drop_reservation),
-      .alloc_htid_o      (alloc_htid),
-      .handover_htid_o   (handover_htid),
-      .handover_ok_o     (handover_ok),
-      .take_bi_i         (take_bi),
-      .bi_free_ok_o      (bi_free_ok),
-      .bi_free_id_o      (bi_free_id),
-      .commit_valid_i    (commit_valid),
-      .commit_i          (commit),
-      .commit_pin_i      (1'b1),
-      .commit_owner_i    (commit_owner),
-      .scrub_free_valid_i(scrub_free_valid),
-      .scrub_free_set_i  (scrub_free_set),
-      .owner_valid_o     (owner_valid),
-      .owner_line_o      (owner_line),
-      .pin_valid_o       (pin_valid),
-      .pin_way_o         (pin_way),
-      .gift_valid_o      (gift_valid),
-      .gift_way_o        (gift_way),
-      .gift_from_htid_o  (gift_from),
-      .bi_wait_o         (bi_wait),
-      .retry_rd_htid_i   (retry_rd_htid),
-      .retry_rd_req_o    (retry_rd_req),
-      .list_nonempty_i   (list_nonempty),
-      .handoff_valid_o   (handoff_valid),
-      .handoff_htid_o    (handoff_htid),
-      .handoff_ready_i   (handoff_ready),
-      .retry_valid_o     (retry_valid),
-      .retry_htid_o      (retry_htid),
-      .retry_decline_o   (retry_decline),
-      .retry_ready_i     (retry_ready),
-      .park_full_o       (park_full),
-      .list_move_valid_o (list_move_valid),
-      .list_move_from_o  (list_move_from),
-      .list_move_to_o    (list_move_to),
-      .mrd_valid_o       (mrd_valid),
-      .mrd_o             (mrd),
-      .mrd_ready_i       (mrd_ready),
-      .mrd_done_valid_i  (mrd_done_valid),
-      .mrd_done_htid_i   (mrd_done_htid),
-      .mrd_done_err_i    (mrd_done_err),
-      .mwr_valid_o       (mwr_valid),
-      .mwr_o             (mwr),
-      .mwr_ready_i       (mwr_ready),
-      .mwr_taken_valid_i (mwr_taken_valid),
-      .mwr_taken_htid_i  (mwr_taken_htid),
-      .bw_open_i         (bw_open),
-      .bw_enabled_i      (bw_enabled),
-      .bw_waiting_o      (bw_waiting),
-      .bw_rd_line_o      (bw_rd_line),
-      .bw_wr_lines_o     (bw_wr_lines),
-      .trk_rsp_valid_o   (rsp_valid),
-      .trk_rsp_o         (rsp),
-      .trk_rsp_ready_i   (rsp_ready),
-      .trk_dat_valid_o   (dat_valid),
-      .trk_dat_o         (dat),
-      .trk_dat_ready_i   (dat_ready),
-      .dat_sent_valid_i  (dat_sent_valid),
-      .dat_sent_htid_i   (dat_sent_htid),
-      .io_cmd_valid_o    (io_cmd_valid),
-      .io_cmd_o          (io_cmd),
-      .io_cmd_ready_i    (io_cmd_ready),
-      .io_landed_valid_i (io_landed_valid),
-      .io_landed_htid_i  (io_landed_htid),
-      .io_landed_strb_i  (io_landed_strb),
-      .io_read_out_valid_i(io_read_out_valid),
-      .io_read_out_htid_i(io_read_out_htid),
-      .io_wdone_valid_o  (io_wdone_valid),
-      .io_wdone_port_o   (io_wdone_port),
-      .io_wdone_slot_o   (io_wdone_slot),
-      .atm_slot_valid_o  (atm_slot_valid),
-      .atm_slot_htid_o   (atm_slot_htid),
-      .atm_slot_ready_i  (1'b1),
-      .atm_slot_done_valid_i(atm_slot_done_valid),
-      .atm_slot_done_htid_i(atm_slot_done_htid),
-      .atm_run_valid_o   (atm_run_valid),
-      .atm_run_o         (atm_run),
-      .atm_run_ready_i   (1'b1),
-      .atm_line_done_valid_i(atm_line_done_valid),
-      .atm_line_done_htid_i(atm_line_done_htid),
-      .atm_old_valid_o   (atm_old_valid),
-      .atm_old_htid_o    (atm_old_htid),
-      .atm_old_write_o   (atm_old_write),
-      .atm_old_ready_i   (1'b1),
-      .atm_old_done_valid_i(atm_old_done_valid),
-      .atm_old_done_htid_i(atm_old_done_htid),
-      .snp_job_valid_o   (snp_job_valid),
-      .snp_job_o         (snp_job),
-      .bi_job_valid_o    (bi_job_valid),
-      .bi_job_ready_i    (bi_job_ready),
-      .bi_job_o          (bi_job),
-      .late_job_valid_o  (late_job_valid),
-      .late_job_o        (late_job),
-      .late_job_ready_i  (late_job_ready),
-      .snp_done_i        (snp_done),
-      .snp_data_i        (snp_data),
-      .snp_dirty_i       (snp_dirty),
-      .snp_fwd_failed_i  (snp_fwd_failed),
-      .rsp_take_i        (rsp_take),
-      .rsp_ev_valid_i    (rsp_ev_valid),
-      .rsp_ev_i          (rsp_ev),
-      .dat_hdr_valid_i   (dat_hdr_valid),
-      .dat_hdr_i         (dat_hdr),
-      .dat_ev_valid_i    (dat_ev_valid),
-      .dat_ev_i          (dat_ev),
-      .dat_accept_o      (dat_accept),
-      .done_valid_o      (done_valid),
-      .done_partition_o  (done_partition),
-      .stash_placed_valid_o(stash_placed_valid),
+      .clk_i                 (clk),
+      .rst_ni                (rst_n),
+      .reserve_i             (reserve),
+      .can_reserve_o         (can_reserve),
+      .take_alloc_i          (take_alloc),
+      .take_handover_i       (take_handover),
+      .drop_reservation_i    (drop_reservation),
+      .alloc_htid_o          (alloc_htid),
+      .handover_htid_o       (handover_htid),
+      .handover_ok_o         (handover_ok),
+      .take_bi_i             (take_bi),
+      .bi_free_ok_o          (bi_free_ok),
+      .bi_free_id_o          (bi_free_id),
+      .commit_valid_i        (commit_valid),
+      .commit_i              (commit),
+      .commit_pin_i          (1'b1),
+      .commit_owner_i        (commit_owner),
+      .scrub_free_valid_i    (scrub_free_valid),
+      .scrub_free_set_i      (scrub_free_set),
+      .owner_valid_o         (owner_valid),
+      .owner_line_o          (owner_line),
+      .pin_valid_o           (pin_valid),
+      .pin_way_o             (pin_way),
+      .gift_valid_o          (gift_valid),
+      .gift_way_o            (gift_way),
+      .gift_from_htid_o      (gift_from),
+      .bi_wait_o             (bi_wait),
+      .retry_rd_htid_i       (retry_rd_htid),
+      .retry_rd_req_o        (retry_rd_req),
+      .retry_rd_part_o       (retry_rd_part),
+      .list_nonempty_i       (list_nonempty),
+      .handoff_valid_o       (handoff_valid),
+      .handoff_htid_o        (handoff_htid),
+      .handoff_ready_i       (handoff_ready),
+      .retry_valid_o         (retry_valid),
+      .retry_htid_o          (retry_htid),
+      .retry_decline_o       (retry_decline),
+      .retry_ready_i         (retry_ready),
+      .park_full_o           (park_full),
+      .list_move_valid_o     (list_move_valid),
+      .list_move_from_o      (list_move_from),
+      .list_move_to_o        (list_move_to),
+      .mrd_valid_o           (mrd_valid),
+      .mrd_o                 (mrd),
+      .mrd_ready_i           (mrd_ready),
+      .mrd_done_valid_i      (mrd_done_valid),
+      .mrd_done_htid_i       (mrd_done_htid),
+      .mrd_done_err_i        (mrd_done_err),
+      .mwr_valid_o           (mwr_valid),
+      .mwr_o                 (mwr),
+      .mwr_ready_i           (mwr_ready),
+      .mwr_taken_valid_i     (mwr_taken_valid),
+      .mwr_taken_htid_i      (mwr_taken_htid),
+      .bw_open_i             (bw_open),
+      .bw_enabled_i          (bw_enabled),
+      .bw_waiting_o          (bw_waiting),
+      .bw_rd_line_o          (bw_rd_line),
+      .bw_wr_lines_o         (bw_wr_lines),
+      .bw_bi_charge_o        (bw_bi_charge),
+      .bw_bi_charge_part_o   (bw_bi_charge_part),
+      .trk_rsp_valid_o       (rsp_valid),
+      .trk_rsp_o             (rsp),
+      .trk_rsp_ready_i       (rsp_ready),
+      .trk_dat_valid_o       (dat_valid),
+      .trk_dat_o             (dat),
+      .trk_dat_ready_i       (dat_ready),
+      .dat_sent_valid_i      (dat_sent_valid),
+      .dat_sent_htid_i       (dat_sent_htid),
+      .io_cmd_valid_o        (io_cmd_valid),
+      .io_cmd_o              (io_cmd),
+      .io_cmd_ready_i        (io_cmd_ready),
+      .io_landed_valid_i     (io_landed_valid),
+      .io_landed_htid_i      (io_landed_htid),
+      .io_landed_strb_i      (io_landed_strb),
+      .io_read_out_valid_i   (io_read_out_valid),
+      .io_read_out_htid_i    (io_read_out_htid),
+      .io_wdone_valid_o      (io_wdone_valid),
+      .io_wdone_port_o       (io_wdone_port),
+      .io_wdone_slot_o       (io_wdone_slot),
+      .atm_slot_valid_o      (atm_slot_valid),
+      .atm_slot_htid_o       (atm_slot_htid),
+      .atm_slot_ready_i      (1'b1),
+      .atm_slot_done_valid_i (atm_slot_done_valid),
+      .atm_slot_done_htid_i  (atm_slot_done_htid),
+      .atm_run_valid_o       (atm_run_valid),
+      .atm_run_o             (atm_run),
+      .atm_run_ready_i       (1'b1),
+      .atm_line_done_valid_i (atm_line_done_valid),
+      .atm_line_done_htid_i  (atm_line_done_htid),
+      .atm_old_valid_o       (atm_old_valid),
+      .atm_old_htid_o        (atm_old_htid),
+      .atm_old_write_o       (atm_old_write),
+      .atm_old_ready_i       (1'b1),
+      .atm_old_done_valid_i  (atm_old_done_valid),
+      .atm_old_done_htid_i   (atm_old_done_htid),
+      .snp_job_valid_o       (snp_job_valid),
+      .snp_job_o             (snp_job),
+      .bi_job_valid_o        (bi_job_valid),
+      .bi_job_ready_i        (bi_job_ready),
+      .bi_job_o              (bi_job),
+      .late_job_valid_o      (late_job_valid),
+      .late_job_o            (late_job),
+      .late_job_ready_i      (late_job_ready),
+      .snp_done_i            (snp_done),
+      .snp_data_i            (snp_data),
+      .snp_dirty_i           (snp_dirty),
+      .snp_fwd_failed_i      (snp_fwd_failed),
+      .rsp_take_i            (rsp_take),
+      .rsp_ev_valid_i        (rsp_ev_valid),
+      .rsp_ev_i              (rsp_ev),
+      .dat_hdr_valid_i       (dat_hdr_valid),
+      .dat_hdr_i             (dat_hdr),
+      .dat_ev_valid_i        (dat_ev_valid),
+      .dat_ev_i              (dat_ev),
+      .dat_accept_o          (dat_accept),
+      .done_valid_o          (done_valid),
+      .done_partition_o      (done_partition),
+      .stash_placed_valid_o  (stash_placed_valid),
       .stash_declined_valid_o(stash_declined_valid),
-      .stash_answer_part_o(stash_answer_part),
-      .stash_failed_valid_o(stash_failed_valid),
-      .stash_failed_part_o(stash_failed_part),
-      .err_valid_o       (err_valid),
-      .err_o             (err),
-      .bad_atomic_valid_o(),
-      .bad_atomic_o      ()
+      .stash_answer_part_o   (stash_answer_part),
+      .stash_failed_valid_o  (stash_failed_valid),
+      .stash_failed_part_o   (stash_failed_part),
+      .err_valid_o           (err_valid),
+      .err_o                 (err),
+      .bad_atomic_valid_o    (),
+      .bad_atomic_o          ()
   );
 
   // Life state of each tracker, read only to prove that the drain race was reached.
@@ -435,89 +441,89 @@ module tb_rb_tracker;
   assign probe_read_any   = dut.u_resources.u_mrd_sched.u_arb.g_grouped.any;
 
   // MODEL STATE
-  rec_t      recs             [         $];
-  int        trk_req          [  TRACKERS];
-  int        by_txn           [int];
-  int        errors_open      [PARTITIONS];
-  int        lists            [     HTIDS]                [$];
-  int        arrivals         [logic        [LINE_W-1:0]];
-  int        last_done_arrival[logic        [LINE_W-1:0]];
-  pitem_t    pipe             [         $];
-  pitem_t    new_q            [         $];
-  pitem_t    replay_q         [         $];
-  clog_t     clog             [         $];
-  ev_t       mrd_q            [         $];
-  ev_t       taken_q          [         $];
-  ev_t       sent_q           [         $];
-  rsp_item_t agent_rsp_q      [         $];
-  dat_item_t agent_dat_q      [         $];
-  rsp_item_t inject_rsp_q     [         $];
-  dat_item_t inject_dat_q     [         $];
-  snp_item_t snp_q            [         $];
-  bit        hdr_pending;  // a DAT header was presented last cycle
-  bit        hdr_injected;  // and nothing waits for it
-  bit        hdr_accepted;  // dat_accept as sampled before the edge
+  rec_t recs[$];
+  int trk_req[TRACKERS];
+  int by_txn[int];
+  int errors_open[PARTITIONS];
+  int lists[HTIDS][$];
+  int arrivals[logic [LINE_W-1:0]];
+  int last_done_arrival[logic [LINE_W-1:0]];
+  pitem_t pipe[$];
+  pitem_t new_q[$];
+  pitem_t replay_q[$];
+  clog_t clog[$];
+  ev_t mrd_q[$];
+  ev_t taken_q[$];
+  ev_t sent_q[$];
+  rsp_item_t agent_rsp_q[$];
+  dat_item_t agent_dat_q[$];
+  rsp_item_t inject_rsp_q[$];
+  dat_item_t inject_dat_q[$];
+  snp_item_t snp_q[$];
+  bit hdr_pending;  // a DAT header was presented last cycle
+  bit hdr_injected;  // and nothing waits for it
+  bit hdr_accepted;  // dat_accept as sampled before the edge
   rb_dat_hdr_t hdr_last;
-  bit        dup_copy_back;  // repeat the next CopyBack header at once
-  int        refused;
-  int        snoop_jobs;
-  rb_err_t   expect_err_q     [         $];
-  int        retry_seen       [         $];
-  int        completed        [PARTITIONS];
-  int        done_count       [PARTITIONS];
-  int        txn_counter      [    AGENTS];
-  int        slot_counter     [  IO_PORTS];
-  ev_t       landed_q         [         $];
-  ev_t       read_out_q       [         $];
-  int        wdone_wait       [         $];  // I/O writes taken and not yet done at the port
-  int        io_pct;
-  int        io_reads;
-  int        io_writes;
-  int        io_read_errors;
-  int        io_snoop_once;
-  int        io_merged;  // partial writes over snoop data, written as a full line
-  int        io_masked;  // partial writes under the byte mask
-  int        mrd_pct;
-  int        mwr_pct;
-  int        rsp_pct;
-  int        dat_pct;
-  int        handoff_pct;
-  int        retry_pct;
-  int        mem_latency_max;
-  bit        hold_taken;
-  bit        manual_retry;
-  int        link_last_seen;
-  int        link_in_drain;
-  int        owner_fall       [  TRACKERS];  // first cycle with the owner view low
-  bit        owner_seen       [  TRACKERS];
-  int        handoffs;
-  int        bi_handover      [int];  // BI entry HTID -> its handover tracker
-  int        bi_done_at       [int];  // BI entry HTID -> cycle of its clean snoop answer
-  int        last_victim_bi;
-  bit        expect_move;  // a BI replay committed last cycle
-  int        expect_move_from;
-  int        expect_move_to;
-  int        bi_moves;
-  int        bi_jobs;
-  stash_ev_t stash_ev_q       [         $];
-  int        stash_events     [3];  // placed, declined and failed events seen
-  int        stash_forwards;  // forwards served by the holder
-  int        stash_fwd_fails;
-  int        stash_late_jobs;
-  int        stash_declines;  // decline replays taken from the retry port
-  int        late_pct;
-  int        rd_charged       [PARTITIONS];  // lines charged by the trackers' outputs
-  int        wr_charged       [PARTITIONS];
-  int        port_reads       [PARTITIONS];  // lines that reached the memory port
-  int        port_writes      [PARTITIONS];
-  int        paid_unwritten   [PARTITIONS];  // Atomic writes paid at a read that never follow
-  bit        enabled_before   [PARTITIONS];
-  int        empty_flag_picks;  // a flagged read group found empty after a gate closed
-  ev_t       slot_done_q      [         $];
-  ev_t       line_done_q      [         $];
-  ev_t       old_done_q       [         $];
-  int        slot_rd_base;  // charges of the Atomic's partition before it started
-  int        slot_wr_base;
+  bit dup_copy_back;  // repeat the next CopyBack header at once
+  int refused;
+  int snoop_jobs;
+  rb_err_t expect_err_q[$];
+  int retry_seen[$];
+  int completed[PARTITIONS];
+  int done_count[PARTITIONS];
+  int txn_counter[AGENTS];
+  int slot_counter[IO_PORTS];
+  ev_t landed_q[$];
+  ev_t read_out_q[$];
+  int wdone_wait[$];  // I/O writes taken and not yet done at the port
+  int io_pct;
+  int io_reads;
+  int io_writes;
+  int io_read_errors;
+  int io_snoop_once;
+  int io_merged;  // partial writes over snoop data, written as a full line
+  int io_masked;  // partial writes under the byte mask
+  int mrd_pct;
+  int mwr_pct;
+  int rsp_pct;
+  int dat_pct;
+  int handoff_pct;
+  int retry_pct;
+  int mem_latency_max;
+  bit hold_taken;
+  bit manual_retry;
+  int link_last_seen;
+  int link_in_drain;
+  int owner_fall[TRACKERS];  // first cycle with the owner view low
+  bit owner_seen[TRACKERS];
+  int handoffs;
+  int bi_handover[int];  // BI entry HTID -> its handover tracker
+  int bi_done_at[int];  // BI entry HTID -> cycle of its clean snoop answer
+  int last_victim_bi;
+  bit expect_move;  // a BI replay committed last cycle
+  int expect_move_from;
+  int expect_move_to;
+  int bi_moves;
+  int bi_jobs;
+  stash_ev_t stash_ev_q[$];
+  int stash_events[3];  // placed, declined and failed events seen
+  int stash_forwards;  // forwards served by the holder
+  int stash_fwd_fails;
+  int stash_late_jobs;
+  int stash_declines;  // decline replays taken from the retry port
+  int late_pct;
+  int rd_charged[PARTITIONS];  // lines charged by the trackers' outputs
+  int wr_charged[PARTITIONS];
+  int port_reads[PARTITIONS];  // lines that reached the memory port
+  int port_writes[PARTITIONS];
+  int paid_unwritten[PARTITIONS];  // Atomic writes paid at a read that never follow
+  bit enabled_before[PARTITIONS];
+  int empty_flag_picks;  // a flagged read group found empty after a gate closed
+  ev_t slot_done_q[$];
+  ev_t line_done_q[$];
+  ev_t old_done_q[$];
+  int slot_rd_base;  // charges of the Atomic's partition before it started
+  int slot_wr_base;
 
   // Sampled at the edge, because the gates change after it.
   always @(posedge clk) begin
@@ -558,14 +564,14 @@ module tb_rb_tracker;
         plan.pull    = 1'b1;
         plan.req_bit = 1'b1;
       end
-      T_WB_NOPULL: plan.txn = TXN_COPY_BACK;
-      T_EVICT: plan.txn = TXN_EVICT;
+      T_WB_NOPULL:           plan.txn = TXN_COPY_BACK;
+      T_EVICT:               plan.txn = TXN_EVICT;
       T_RS_FWD, T_RU_FWD, T_RU_SNOOP: begin
-        plan.txn         = (r.ttype == T_RS_FWD) ? TXN_READ : TXN_READ_UNIQUE;
+        plan.txn = (r.ttype == T_RS_FWD) ? TXN_READ : TXN_READ_UNIQUE;
         plan.snp_op      = (r.ttype == T_RS_FWD) ? SNP_SHARED_FWD :
                            (r.ttype == T_RU_FWD) ? SNP_UNIQUE_FWD : SNP_UNIQUE;
         plan.snp_targets = r.targets;
-        plan.comp_data   = 1'b1;
+        plan.comp_data = 1'b1;
         plan.grant_m_if_dirty = r.m_if_dirty;
         if (r.data_one) begin
           plan.snp_data_valid = 1'b1;
@@ -629,7 +635,7 @@ module tb_rb_tracker;
           plan.snp_targets = r.targets;
         end
       end
-      default: plan.txn = TXN_ERROR;
+      default:               plan.txn = TXN_ERROR;
     endcase
     plan.grant = r.plan_grant;
     return plan;
@@ -764,11 +770,11 @@ module tb_rb_tracker;
     r.agent = agent;
     r.txn   = txn_counter[agent] % 256;
     txn_counter[agent]++;
-    r.partition = partition;
-    r.dirty     = dirty;
-    r.mem_err   = mem_err;
-    r.htid      = -1;
-    r.io_mask   = '1;
+    r.partition   = partition;
+    r.dirty       = dirty;
+    r.mem_err     = mem_err;
+    r.htid        = -1;
+    r.io_mask     = '1;
     r.taken_cycle = -1;
     unique case (ttype)
       T_RS: r.grant = chance(50) ? ST_E : ST_S;
@@ -808,11 +814,12 @@ module tb_rb_tracker;
       r.plan_grant = ST_I;
       r.targets    = '0;
       if (partial(ttype)) begin
-        do r.io_mask = {$urandom(), $urandom()} & {$urandom(), $urandom()};
+        do
+        r.io_mask = {$urandom(), $urandom()} & {$urandom(), $urandom()};
         while (r.io_mask == '0 || r.io_mask == '1);
       end
       if (snoops(ttype)) begin
-        r.targets[$urandom_range(AGENTS - 1)] = 1'b1;
+        r.targets[$urandom_range(AGENTS-1)] = 1'b1;
         if (io_write(ttype)) for (int a = 0; a < AGENTS; a++) if (chance(8)) r.targets[a] = 1'b1;
         r.snp_data  = chance(60);
         r.snp_dirty = r.snp_data && (io_write(ttype) || chance(50));
@@ -858,7 +865,7 @@ module tb_rb_tracker;
           recs[id].targets[tgt] = 1'b0;
         end
         default: begin
-          recs[id].targets[$urandom_range(AGENTS - 1)] = 1'b1;
+          recs[id].targets[$urandom_range(AGENTS-1)] = 1'b1;
           if (chance(50)) recs[id].targets[tgt] = 1'b1;
           for (int a = 0; a < AGENTS; a++) if (chance(8)) recs[id].targets[a] = 1'b1;
         end
@@ -884,22 +891,22 @@ module tb_rb_tracker;
                                              int htid);
     rb_commit_t c;
     rec_t r;
-    r            = recs[id];
-    c            = '0;
-    c.kind       = kind;
-    c.action     = action;
-    c.htid       = HTID_W'(htid);
-    c.entry      = ENTRY_W'(id);
-    c.partition  = PART_W'(r.partition);
-    c.req.op     = op_of(r.ttype);
-    c.req.io     = is_io(r.ttype);
-    c.req.src    = AGENT_W'(r.agent);
-    c.req.txn_id = TXN_W'(r.txn);
-    c.req.line   = r.line;
+    r               = recs[id];
+    c               = '0;
+    c.kind          = kind;
+    c.action        = action;
+    c.htid          = HTID_W'(htid);
+    c.entry         = ENTRY_W'(id);
+    c.partition     = PART_W'(r.partition);
+    c.req.op        = op_of(r.ttype);
+    c.req.io        = is_io(r.ttype);
+    c.req.src       = AGENT_W'(r.agent);
+    c.req.txn_id    = TXN_W'(r.txn);
+    c.req.line      = r.line;
     c.req.stash_tgt = any_stash(r.ttype) ? AGENT_W'(r.tgt) : '0;
-    c.set        = set_of(r.line);
-    c.way        = WAY_W'($urandom_range(FILTER_WAYS - 1));
-    c.plan       = plan_of(r);
+    c.set           = set_of(r.line);
+    c.way           = WAY_W'($urandom_range(FILTER_WAYS - 1));
+    c.plan          = plan_of(r);
     return c;
   endfunction
 
@@ -953,8 +960,9 @@ module tb_rb_tracker;
     bit   over;
     r = recs[id];
     if (r.complete || !r.started) return;
-    if (write_stash(r.ttype) && r.accept && r.data_seen && r.sent && r.t_acked
-        && !r.wdone_queued) begin
+    if (write_stash(
+            r.ttype
+        ) && r.accept && r.data_seen && r.sent && r.t_acked && !r.wdone_queued) begin
       recs[id].wdone_queued = 1'b1;
       recs[id].taken_cycle  = cycle;
       wdone_wait.push_back(id);
@@ -980,17 +988,17 @@ module tb_rb_tracker;
   task automatic schedule_offer_answer(int id);
     rsp_item_t answer;
     rec_t      r;
-    r                  = recs[id];
-    answer.due         = cycle + $urandom_range(6, 24);
-    answer.take        = 1'b1;
-    answer.role        = ROLE_OFFER;
-    answer.sid         = id;
-    answer.flit        = '0;
-    answer.flit.opcode = RSP_SNP_RESP;
-    answer.flit.agent  = AGENT_W'(r.tgt);
-    answer.flit.htid   = HTID_W'(r.htid);
-    answer.flit.state  = ST_I;
-    answer.flit.txn_id = r.accept ? TXN_W'(r.u_txn) : TXN_W'($urandom);
+    r                         = recs[id];
+    answer.due                = cycle + $urandom_range(6, 24);
+    answer.take               = 1'b1;
+    answer.role               = ROLE_OFFER;
+    answer.sid                = id;
+    answer.flit               = '0;
+    answer.flit.opcode        = RSP_SNP_RESP;
+    answer.flit.agent         = AGENT_W'(r.tgt);
+    answer.flit.htid          = HTID_W'(r.htid);
+    answer.flit.state         = ST_I;
+    answer.flit.txn_id        = r.accept ? TXN_W'(r.u_txn) : TXN_W'($urandom);
     answer.flit.shared_credit = r.accept;  // stash_accept
     agent_rsp_q.push_back(answer);
   endtask
@@ -1023,7 +1031,7 @@ module tb_rb_tracker;
     end else begin
       recs[id].phase = 1;
       snp_q.push_back('{due: cycle + $urandom_range(6, 30), htid: r.htid, data: r.snp_data,
-                        dirty: r.snp_dirty, failed: 1'b0});
+                      dirty: r.snp_dirty, failed: 1'b0});
     end
   endtask
 
@@ -1045,9 +1053,15 @@ module tb_rb_tracker;
     want.htid = HTID_W'(r.htid);
     want.line = r.line;
     if (!r.offer_seen) begin
-      if (r.ttype == T_SO_SHARED || (r.targets != '0 && !r.snp_done)
-          || (write_stash(r.ttype) && !r.landed) || read_failed(r)
-          || (stash_reads_memory(r) && write_stash(r.ttype) && !r.mrd_done)) begin
+      if (r.ttype == T_SO_SHARED || (r.targets != '0 && !r.snp_done) || (write_stash(
+              r.ttype
+          ) && !r.landed) || read_failed(
+              r
+          ) || (stash_reads_memory(
+              r
+          ) && write_stash(
+              r.ttype
+          ) && !r.mrd_done)) begin
         fail($sformatf("offer of stash %0d before its line is ready", id));
       end
       want.op             = SNP_STASH_UNIQUE;
@@ -1111,7 +1125,7 @@ module tb_rb_tracker;
       ROLE_OFFER: begin
         recs[id].answered = 1'b1;
         stash_ev_q.push_back('{kind: recs[id].accept ? 0 : 1, partition: recs[id].partition,
-                               due: cycle + 1});
+                             due: cycle + 1});
       end
       ROLE_R_ACK: recs[id].r_acked = 1'b1;
       ROLE_T_ACK: recs[id].t_acked = 1'b1;
@@ -1132,7 +1146,9 @@ module tb_rb_tracker;
     from_memory = stash_reads_memory(r);
     if (!r.placed || !r.answered || !r.accept || r.data_seen || r.phase != 0
         || (r.fwd && !(r.fwd_seen && r.snp_fail)) || (from_memory && !r.mrd_done)
-        || (write_stash(r.ttype) && !r.landed)) begin
+        || (write_stash(
+            r.ttype
+        ) && !r.landed)) begin
       fail($sformatf("unexpected CompData for stash %0d", id));
     end
     if (dat.opcode != DAT_COMP_DATA || dat.state != want || dat.dirty != (want == ST_M)
@@ -1223,15 +1239,15 @@ module tb_rb_tracker;
             fail($sformatf("unexpected StashDone for request %0d", id));
           end
           recs[id].stash_done_seen = 1'b1;
-          ack.due         = r.hold_ack ? NEVER : cycle + $urandom_range(2, 9);
-          ack.take        = 1'b0;
-          ack.role        = ROLE_R_ACK;
-          ack.sid         = id;
-          ack.flit        = '0;
-          ack.flit.opcode = RSP_COMP_ACK;
-          ack.flit.agent  = rsp.agent;
-          ack.flit.htid   = rsp.htid;
-          ack.flit.txn_id = rsp.txn_id;
+          ack.due                  = r.hold_ack ? NEVER : cycle + $urandom_range(2, 9);
+          ack.take                 = 1'b0;
+          ack.role                 = ROLE_R_ACK;
+          ack.sid                  = id;
+          ack.flit                 = '0;
+          ack.flit.opcode          = RSP_COMP_ACK;
+          ack.flit.agent           = rsp.agent;
+          ack.flit.htid            = rsp.htid;
+          ack.flit.txn_id          = rsp.txn_id;
           agent_rsp_q.push_back(ack);
         end else if (rsp.opcode == RSP_COMP) begin
           if (r.comp_seen) fail($sformatf("second Comp for request %0d", id));
@@ -1244,7 +1260,7 @@ module tb_rb_tracker;
             T_WB_NOPULL, T_EVICT: begin
               if (rsp.state != ST_I || rsp.err) fail($sformatf("bad Comp for request %0d", id));
             end
-            T_ERR: if (!rsp.err) fail($sformatf("error Comp without err for request %0d", id));
+            T_ERR:   if (!rsp.err) fail($sformatf("error Comp without err for request %0d", id));
             default: fail($sformatf("Comp for request %0d of type %s", id, r.ttype.name()));
           endcase
           if (r.ttype == T_ERR) begin
@@ -1298,8 +1314,13 @@ module tb_rb_tracker;
         rsp_item_t ack;
         ev_t sent;
         r = recs[id];
-        if (!is_read(r.ttype) || (reads_memory(r) ? !r.mrd_done : !r.snp_done) || r.data_seen
-            || (forwards(r.ttype) && !r.snp_fail)) begin
+        if (!is_read(
+                r.ttype
+            ) || (reads_memory(
+                r
+            ) ? !r.mrd_done : !r.snp_done) || r.data_seen || (forwards(
+                r.ttype
+            ) && !r.snp_fail)) begin
           fail($sformatf("unexpected CompData for request %0d", id));
         end
         if (dat.opcode != DAT_COMP_DATA || dat.state != r.grant || dat.dirty != (r.grant == ST_M)
@@ -1343,17 +1364,24 @@ module tb_rb_tracker;
       int id;
       id = (mrd.htid < TRACKERS) ? trk_req[mrd.htid] : -1;
       if (id >= 0 && recs[id].ttype == T_ATOMIC) begin
-        if (recs[id].mrd_seen || !reads_memory(recs[id])
-            || (!recs[id].mem_first && !recs[id].snp_done)) begin
+        if (recs[id].mrd_seen || !reads_memory(
+                recs[id]
+            ) || (!recs[id].mem_first && !recs[id].snp_done)) begin
           fail($sformatf("unexpected memory read for Atomic %0d", id));
         end else begin
           recs[id].mrd_seen = 1'b1;
           mrd_q.push_back('{due: cycle + $urandom_range(3, mem_latency_max), htid: mrd.htid,
-                            err: recs[id].mem_err});
+                          err: recs[id].mem_err});
         end
-      end else if (id < 0 || recs[id].mrd_seen || recs[id].line != mrd.line
-          || (any_stash(recs[id].ttype) ? !stash_may_read(recs[id]) :
-              (!reads_memory(recs[id]) || (snoops(recs[id].ttype) && !recs[id].snp_done)))) begin
+      end else if (id < 0 || recs[id].mrd_seen || recs[id].line != mrd.line || (any_stash(
+              recs[id].ttype
+          ) ? !stash_may_read(
+              recs[id]
+          ) : (!reads_memory(
+              recs[id]
+          ) || (snoops(
+              recs[id].ttype
+          ) && !recs[id].snp_done)))) begin
         fail($sformatf("unexpected memory read for tracker %0d", mrd.htid));
       end else begin
         ev_t ev;
@@ -1384,14 +1412,19 @@ module tb_rb_tracker;
         want.htid  = HTID_W'(r.htid);
         want.err   = io_read(r.ttype) && r.mem_err;
         if (io_cmd != want) fail($sformatf("I/O command %p, expected %p", io_cmd, want));
-        if (io_write(r.ttype) ? ((snoops(r.ttype) || r.targets != '0) && !r.snp_done)
-            : (reads_memory(r) ? !r.mrd_done : !r.snp_done)) begin
+        if (io_write(
+                r.ttype
+            ) ? ((snoops(
+                r.ttype
+            ) || r.targets != '0) && !r.snp_done) : (reads_memory(
+                r
+            ) ? !r.mrd_done : !r.snp_done)) begin
           fail($sformatf("I/O command for request %0d before its snoops or data", id));
         end
         recs[id].cmd_seen = 1'b1;
-        ev.due  = cycle + $urandom_range(2, 10);
+        ev.due = cycle + $urandom_range(2, 10);
         ev.htid = int'(io_cmd.htid);
-        ev.err  = 1'b0;
+        ev.err = 1'b0;
         if (io_write(r.ttype)) begin
           landed_q.push_back(ev);
           io_writes++;
@@ -1416,19 +1449,30 @@ module tb_rb_tracker;
         taken_q.push_back('{due: cycle + $urandom_range(2, 10), htid: mwr.htid, err: 1'b0});
       end
     end else if (mwr_valid && mwr_ready && mwr.htid < TRACKERS && trk_req[mwr.htid] >= 0
-        && io_write(recs[trk_req[mwr.htid]].ttype)) begin
+        && io_write(
+            recs[trk_req[mwr.htid]].ttype
+        )) begin
       int id;
       id = trk_req[mwr.htid];
       if (!recs[id].landed || recs[id].mwr_seen || recs[id].line != mwr.line) begin
         fail($sformatf("unexpected memory write for I/O request %0d", id));
-      end else if (write_stash(recs[id].ttype) && recs[id].placed && !read_failed(recs[id])
-                   && !(recs[id].answered && !recs[id].accept)) begin
+      end else if (write_stash(
+              recs[id].ttype
+          ) && recs[id].placed && !read_failed(
+              recs[id]
+          ) && !(recs[id].answered && !recs[id].accept)) begin
         fail($sformatf("memory write for write stash %0d, which T did not decline", id));
       end else begin
         ev_t ev;
         if (mwr.strb != io_strobes(recs[id])) begin
-          fail($sformatf("I/O write %0d went to memory with strobes %h, expected %h", id,
-                         mwr.strb, io_strobes(recs[id])));
+          fail($sformatf(
+               "I/O write %0d went to memory with strobes %h, expected %h",
+               id,
+               mwr.strb,
+               io_strobes(
+                   recs[id]
+               )
+               ));
         end
         if (partial(recs[id].ttype)) begin
           if (recs[id].snp_data) io_merged++;
@@ -1441,11 +1485,15 @@ module tb_rb_tracker;
         taken_q.push_back(ev);
       end
     end else if (mwr_valid && mwr_ready && mwr.htid < TRACKERS && trk_req[mwr.htid] >= 0
-                 && stash_once(recs[trk_req[mwr.htid]].ttype)) begin
+                 && stash_once(
+            recs[trk_req[mwr.htid]].ttype
+        )) begin
       int id;
       id = trk_req[mwr.htid];
-      if (!stash_writes(recs[id]) || !recs[id].answered || recs[id].accept || recs[id].mwr_seen
-          || recs[id].line != mwr.line || mwr.strb != '1) begin
+      if (!stash_writes(
+              recs[id]
+          ) || !recs[id].answered || recs[id].accept || recs[id].mwr_seen ||
+              recs[id].line != mwr.line || mwr.strb != '1) begin
         fail($sformatf("unexpected memory write for stash %0d", id));
       end else begin
         ev_t ev;
@@ -1497,7 +1545,7 @@ module tb_rb_tracker;
     for (int i = snp_q.size() - 1; i >= 0; i--) begin
       if (snp_q[i].due <= cycle) begin
         int id;
-        id = trk_req[snp_q[i].htid];
+        id                            = trk_req[snp_q[i].htid];
         snp_done[snp_q[i].htid]       = 1'b1;
         snp_data[snp_q[i].htid]       = snp_q[i].data;
         snp_dirty[snp_q[i].htid]      = snp_q[i].dirty;
@@ -1518,7 +1566,7 @@ module tb_rb_tracker;
       end
     end
 
-    dues            = {};
+    dues = {};
     foreach (mrd_q[i]) dues.push_back(mrd_q[i].due);
     index = first_due(dues);
     if (index >= 0) begin
@@ -1528,7 +1576,7 @@ module tb_rb_tracker;
       recs[trk_req[mrd_q[index].htid]].mrd_done = 1'b1;
       if (read_failed(recs[trk_req[mrd_q[index].htid]])) begin
         stash_ev_q.push_back('{kind: 2, partition: recs[trk_req[mrd_q[index].htid]].partition,
-                               due: cycle + 1});
+                             due: cycle + 1});
       end
       mrd_q.delete(index);
     end
@@ -1564,8 +1612,8 @@ module tb_rb_tracker;
       int id;
       id = trk_req[landed_q[index].htid];
       io_landed_valid = 1'b1;
-      io_landed_htid  = HTID_W'(landed_q[index].htid);
-      io_landed_strb  = recs[id].io_mask;
+      io_landed_htid = HTID_W'(landed_q[index].htid);
+      io_landed_strb = recs[id].io_mask;
       recs[id].landed = 1'b1;
       landed_q.delete(index);
     end
@@ -1576,7 +1624,7 @@ module tb_rb_tracker;
       int id;
       id = trk_req[read_out_q[index].htid];
       io_read_out_valid = 1'b1;
-      io_read_out_htid  = HTID_W'(read_out_q[index].htid);
+      io_read_out_htid = HTID_W'(read_out_q[index].htid);
       recs[id].read_out = 1'b1;
       complete(id);
       read_out_q.delete(index);
@@ -1612,13 +1660,13 @@ module tb_rb_tracker;
         if (agent_rsp_q[index].role != ROLE_NONE) begin
           if (rsp_take) begin
             snp_q.push_back('{due: cycle + 1, htid: int'(rsp_ev.htid), data: 1'b0, dirty: 1'b0,
-                              failed: rsp_ev.fwd_failed});
+                            failed: rsp_ev.fwd_failed});
           end
           stash_rsp_event(agent_rsp_q[index]);
         end else if (rsp_take) begin
           // the engine's done follows the answer that retires its last target
           snp_q.push_back('{due: cycle + 1, htid: int'(rsp_ev.htid), data: 1'b0, dirty: 1'b0,
-                            failed: rsp_ev.fwd_failed});
+                          failed: rsp_ev.fwd_failed});
           if (rsp_ev.opcode == RSP_COMP_ACK) recs[id].acked = 1'b1;
         end else begin
           recs[id].acked = 1'b1;
@@ -1638,7 +1686,7 @@ module tb_rb_tracker;
         fail($sformatf("CopyBack for HTID %0d was refused", hdr_last.htid));
       end else begin
         int id;
-        id               = trk_req[hdr_last.htid];
+        id = trk_req[hdr_last.htid];
         if (recs[id].ttype == T_ATOMIC) begin
           recs[id].operand = 1'b1;
         end else begin
@@ -1703,7 +1751,7 @@ module tb_rb_tracker;
       snp_data[r.htid]  = 1'b0;
       snp_dirty[r.htid] = 1'b0;
       snp_q.push_back('{due: cycle + r.snp_delay, htid: r.htid, data: r.snp_data,
-                        dirty: r.snp_dirty, failed: 1'b0});
+                      dirty: r.snp_dirty, failed: 1'b0});
       return;
     end
     if (!snoops(r.ttype) || r.job_seen) begin
@@ -1730,10 +1778,10 @@ module tb_rb_tracker;
     snp_fwd_failed[r.htid] = 1'b0;
     if (forwards(r.ttype)) begin
       rsp_item_t answer;
-      answer.due         = cycle + $urandom_range(6, 24);
-      answer.take        = 1'b1;
-      answer.flit        = '0;
-      answer.flit.htid   = HTID_W'(r.htid);
+      answer.due       = cycle + $urandom_range(6, 24);
+      answer.take      = 1'b1;
+      answer.flit      = '0;
+      answer.flit.htid = HTID_W'(r.htid);
       if (r.snp_fail) begin
         answer.flit.opcode     = RSP_SNP_RESP;
         answer.flit.fwd_failed = 1'b1;
@@ -1746,7 +1794,7 @@ module tb_rb_tracker;
       agent_rsp_q.push_back(answer);
     end else begin
       snp_q.push_back('{due: cycle + $urandom_range(6, 30), htid: r.htid, data: r.snp_data,
-                        dirty: r.snp_dirty, failed: 1'b0});
+                      dirty: r.snp_dirty, failed: 1'b0});
     end
   endtask
 
@@ -1756,8 +1804,8 @@ module tb_rb_tracker;
     if (expect_move) begin
       if (!list_move_valid || int'(list_move_from) != expect_move_from
           || int'(list_move_to) != expect_move_to) begin
-        fail($sformatf("BI list move %0d -> %0d missing or wrong", expect_move_from,
-                       expect_move_to));
+        fail($sformatf("BI list move %0d -> %0d missing or wrong", expect_move_from, expect_move_to
+             ));
       end
       expect_move = 1'b0;
     end else if (list_move_valid) begin
@@ -1894,13 +1942,13 @@ module tb_rb_tracker;
       c.park = item.park;
       if (item.way >= 0) c.way = WAY_W'(item.way);
       if (item.victim) begin
-        take_bi        = 1'b1;
-        c.victim_valid = 1'b1;
-        c.victim_bi    = bi_free_id;
-        c.victim_line  = item.victim_line;
+        take_bi                = 1'b1;
+        c.victim_valid         = 1'b1;
+        c.victim_bi            = bi_free_id;
+        c.victim_line          = item.victim_line;
         // A victim with a sharer waits for its snoop, so its BI entry keeps the line until the
         // test answers it.
-        c.victim_entry = '0;
+        c.victim_entry         = '0;
         c.victim_entry.sharers = AGENTS'(1);
         if (item.victim_from) begin
           c.victim_from_valid = 1'b1;
@@ -2002,8 +2050,12 @@ module tb_rb_tracker;
     foreach (stash_ev_q[i]) begin
       if (stash_ev_q[i].kind == kind) begin
         if (stash_ev_q[i].partition != partition) begin
-          fail($sformatf("stash event %0d for partition %0d, expected partition %0d", kind,
-                         partition, stash_ev_q[i].partition));
+          fail($sformatf(
+               "stash event %0d for partition %0d, expected partition %0d",
+               kind,
+               partition,
+               stash_ev_q[i].partition
+               ));
         end
         stash_ev_q.delete(i);
         stash_events[kind]++;
@@ -2031,12 +2083,22 @@ module tb_rb_tracker;
   task automatic check_charges(string phase);
     for (int p = 0; p < PARTITIONS; p++) begin
       if (rd_charged[p] != port_reads[p]) begin
-        fail($sformatf("%s: partition %0d charged %0d read lines for %0d reads", phase, p,
-                       rd_charged[p], port_reads[p]));
+        fail($sformatf(
+             "%s: partition %0d charged %0d read lines for %0d reads",
+             phase,
+             p,
+             rd_charged[p],
+             port_reads[p]
+             ));
       end
       if (wr_charged[p] != port_writes[p] + paid_unwritten[p]) begin
-        fail($sformatf("%s: partition %0d charged %0d write lines for %0d writes", phase, p,
-                       wr_charged[p], port_writes[p] + paid_unwritten[p]));
+        fail($sformatf(
+             "%s: partition %0d charged %0d write lines for %0d writes",
+             phase,
+             p,
+             wr_charged[p],
+             port_writes[p] + paid_unwritten[p]
+             ));
       end
     end
   endtask
@@ -2063,12 +2125,15 @@ module tb_rb_tracker;
         end
       end
       if (found < 0) begin
-        fail($sformatf("write-done for port %0d slot %0d with no write taken", io_wdone_port,
-                       io_wdone_slot));
+        fail($sformatf(
+             "write-done for port %0d slot %0d with no write taken", io_wdone_port, io_wdone_slot));
       end else begin
         if (cycle - recs[wdone_wait[found]].taken_cycle > wdone_limit(wdone_wait[found])) begin
-          fail($sformatf("write-done for I/O request %0d came %0d cycles after its write was taken",
-                         wdone_wait[found], cycle - recs[wdone_wait[found]].taken_cycle));
+          fail($sformatf(
+               "write-done for I/O request %0d came %0d cycles after its write was taken",
+               wdone_wait[found],
+               cycle - recs[wdone_wait[found]].taken_cycle
+               ));
         end
         recs[wdone_wait[found]].wdone = 1'b1;
         wdone_wait.delete(found);
@@ -2076,8 +2141,13 @@ module tb_rb_tracker;
     end
     foreach (wdone_wait[i]) begin
       if (cycle - recs[wdone_wait[i]].taken_cycle > wdone_limit(wdone_wait[i])) begin
-        fail($sformatf("no write-done for I/O request %0d %0d cycles after its write was taken",
-                       wdone_wait[i], wdone_limit(wdone_wait[i])));
+        fail($sformatf(
+             "no write-done for I/O request %0d %0d cycles after its write was taken",
+             wdone_wait[i],
+             wdone_limit(
+                 wdone_wait[i]
+             )
+             ));
         wdone_wait.delete(i);
         break;
       end
@@ -2090,8 +2160,10 @@ module tb_rb_tracker;
     if (stash_failed_valid) match_stash_event(2, int'(stash_failed_part));
     foreach (stash_ev_q[i]) begin
       if (stash_ev_q[i].due + 2 < cycle) begin
-        fail($sformatf("stash event %0d for partition %0d missing", stash_ev_q[i].kind,
-                       stash_ev_q[i].partition));
+        fail(
+            $sformatf(
+            "stash event %0d for partition %0d missing", stash_ev_q[i].kind, stash_ev_q[i].partition
+            ));
         stash_ev_q.delete(i);
         break;
       end
@@ -2163,12 +2235,18 @@ module tb_rb_tracker;
       if (io_write(recs[i].ttype) && !recs[i].wdone) begin
         fail($sformatf("%s: I/O write %0d never reported done to its port", phase, i));
       end
-      if (any_stash(recs[i].ttype) && recs[i].placed && !read_failed(recs[i])
-          && !recs[i].answered) begin
+      if (any_stash(
+              recs[i].ttype
+          ) && recs[i].placed && !read_failed(
+              recs[i]
+          ) && !recs[i].answered) begin
         fail($sformatf("%s: stash %0d never had its offer answered", phase, i));
       end
-      if (any_stash(recs[i].ttype) && recs[i].placed && (read_failed(recs[i]) || !recs[i].accept)
-          && !recs[i].decline_done) begin
+      if (any_stash(
+              recs[i].ttype
+          ) && recs[i].placed && (read_failed(
+              recs[i]
+          ) || !recs[i].accept) && !recs[i].decline_done) begin
         fail($sformatf("%s: declined stash %0d was never replayed", phase, i));
       end
     end
@@ -2408,7 +2486,11 @@ module tb_rb_tracker;
           chance(
               60
           ),
-          (is_read(ttype) || io_read(ttype)) && chance(
+          (is_read(
+              ttype
+          ) || io_read(
+              ttype
+          )) && chance(
               10)
       );
       issue(id);
@@ -2485,8 +2567,8 @@ module tb_rb_tracker;
     check_all_done("drain race");
     if (link_last_seen == 0) fail("no LINK came from the last cycle of an owner view");
     if (link_in_drain == 0) fail("no LINK landed in the drain");
-    $display("[%0d] drain race: %0d LINKs from the last owner view cycle, %0d in the drain",
-             cycle, link_last_seen, link_in_drain);
+    $display("[%0d] drain race: %0d LINKs from the last owner view cycle, %0d in the drain", cycle,
+             link_last_seen, link_in_drain);
   endtask
 
   // RESET IN MID-TRAFFIC
@@ -2587,7 +2669,8 @@ module tb_rb_tracker;
     if (retry_seen.size() != 0 || gift_valid != '0) fail("a parked tracker woke with no way free");
     retry_rd_htid = HTID_W'(recs[p2].htid);
     #1;
-    if (retry_rd_req.line != recs[p2].line || retry_rd_req.src != AGENT_W'(recs[p2].agent)) begin
+    if (retry_rd_req.line != recs[p2].line || retry_rd_req.src != AGENT_W'(recs[p2].agent)
+        || retry_rd_part != PART_W'(recs[p2].partition)) begin
       fail("retry read port returned the wrong request");
     end
 
@@ -2687,7 +2770,7 @@ module tb_rb_tracker;
     bi = int'(bi_job.htid);
     bi_job_ready = 1'b1;
     tick();
-    bi_job_ready = 1'b0;
+    bi_job_ready   = 1'b0;
     bi_done_at[bi] = cycle + 3;
     wait_retries(7, 100);
     wait_cycles(20);
@@ -2773,7 +2856,7 @@ module tb_rb_tracker;
   // the list. A victim with no list drains and gives its handover tracker back instead.
   task automatic test_bi_handover();
     int                holder;
-    int                waiters [$];
+    int                waiters        [$];
     int                bi;
     int                handover;
     int                refused_before;
@@ -2834,7 +2917,7 @@ module tb_rb_tracker;
   // One event of each kind per cycle, two cycles after the request it answers. While the
   // Atomic's regulator is enabled its slot request must follow the charge of its lines.
   task automatic pop_due(ref ev_t queue[$], output bit valid, output logic [HTID_W-1:0] htid);
-    int dues[$];
+    int dues  [$];
     int index;
     valid = 1'b0;
     htid  = '0;
@@ -2878,7 +2961,9 @@ module tb_rb_tracker;
       id = (atm_run.htid < TRACKERS) ? trk_req[atm_run.htid] : -1;
       if (id < 0 || recs[id].ttype != T_ATOMIC || recs[id].run_seen || !recs[id].operand
           || (recs[id].targets != '0 && !recs[id].snp_done)
-          || (reads_memory(recs[id]) && !recs[id].mrd_done) || recs[id].mem_err) begin
+          || (reads_memory(
+              recs[id]
+          ) && !recs[id].mrd_done) || recs[id].mem_err) begin
         fail($sformatf("unexpected run for tracker %0d", atm_run.htid));
       end else begin
         recs[id].run_seen = 1'b1;
@@ -2926,13 +3011,12 @@ module tb_rb_tracker;
   function automatic int add_atomic(int line, int agent, int partition, bit mem_first, bit dirty,
                                     bit mem_err, int snp_delay);
     int id;
-    id = add_request(T_ATOMIC, line_in_set(line, line % FILTER_SETS), agent, partition, 1'b0,
-                     1'b0);
+    id = add_request(T_ATOMIC, line_in_set(line, line % FILTER_SETS), agent, partition, 1'b0, 1'b0);
     recs[id].mem_first = mem_first;
     recs[id].snp_delay = snp_delay;
     if (!mem_first) begin
-      recs[id].targets[(agent + 1) % AGENTS] = 1'b1;
-      recs[id].snp_data  = dirty;
+      recs[id].targets[(agent+1)%AGENTS] = 1'b1;
+      recs[id].snp_data = dirty;
       recs[id].snp_dirty = dirty;
     end
     recs[id].mem_err = mem_err && reads_memory(recs[id]);
@@ -2950,8 +3034,12 @@ module tb_rb_tracker;
 
   task automatic check_no_reads(int partition, int charged, string phase);
     if (rd_charged[partition] != charged || port_reads[partition] > charged) begin
-      fail($sformatf("%s: partition %0d read %0d lines past a closed gate", phase, partition,
-                     rd_charged[partition] - charged));
+      fail($sformatf(
+           "%s: partition %0d read %0d lines past a closed gate",
+           phase,
+           partition,
+           rd_charged[partition] - charged
+           ));
     end
   endtask
 
@@ -2967,8 +3055,9 @@ module tb_rb_tracker;
       waited++;
     end
     if (rd_charged[partition] != lines) begin
-      fail($sformatf("%s: %0d of %0d reads charged after the gate opened", phase,
-                     rd_charged[partition], lines));
+      fail($sformatf(
+           "%s: %0d of %0d reads charged after the gate opened", phase, rd_charged[partition], lines
+           ));
     end
     if (!bw_waiting[partition]) fail($sformatf("%s: no wait in the last grant cycle", phase));
     tick();
@@ -3009,7 +3098,8 @@ module tb_rb_tracker;
     for (int i = 0; i < 48; i++) begin
       int part;
       part = (i / 16 == 1) ? 5 : 2;
-      if (part == 2) held.push_back(add_request(T_RS, line_in_set(500 + i, i), i % AGENTS, 2, 1'b0, 1'b0));
+      if (part == 2)
+        held.push_back(add_request(T_RS, line_in_set(500 + i, i), i % AGENTS, 2, 1'b0, 1'b0));
       else others.push_back(add_request(T_RS, line_in_set(500 + i, i), i % AGENTS, 5, 1'b0, 1'b0));
       issue((part == 2) ? held[$] : others[$]);
     end
@@ -3060,8 +3150,8 @@ module tb_rb_tracker;
     mwr_pct = 20;
     for (int i = 0; i < 12; i++) begin
       held.push_back(add_request(T_WB_PULL, line_in_set(800 + i, 100 + i), i, 3, 1'b1, 1'b0));
-      others.push_back(add_request(T_WB_PULL, line_in_set(900 + i, 120 + i), 16 + i, 6, 1'b1,
-                                   1'b0));
+      others.push_back(add_request(T_WB_PULL, line_in_set(900 + i, 120 + i), 16 + i, 6, 1'b1, 1'b0
+                       ));
       issue(held[i]);
       issue(others[i]);
     end
@@ -3097,8 +3187,14 @@ module tb_rb_tracker;
       waited++;
     end
     if (bw_rd_line[partition] != read || int'(bw_wr_lines[partition]) != writes) begin
-      fail($sformatf("%s charged %0d read and %0d write lines at its grant, expected %0d and %0d",
-                     what, bw_rd_line[partition], bw_wr_lines[partition], read, writes));
+      fail($sformatf(
+           "%s charged %0d read and %0d write lines at its grant, expected %0d and %0d",
+           what,
+           bw_rd_line[partition],
+           bw_wr_lines[partition],
+           read,
+           writes
+           ));
     end
   endtask
 
@@ -3137,7 +3233,8 @@ module tb_rb_tracker;
     bw_open[4] = 1'b0;
     wait_complete(id, 2000);
     if (recs[id].mrd_seen || port_reads[4] != 1) fail("a charge-only pick reached the memory port");
-    if (wr_charged[4] != 2 || port_writes[4] != 2) fail("a charge-only Atomic charged its write twice");
+    if (wr_charged[4] != 2 || port_writes[4] != 2)
+      fail("a charge-only Atomic charged its write twice");
 
     // A charge-only pick waits at a closed gate like a read.
     id = add_atomic(1002, 6, 4, 1'b0, 1'b1, 1'b0, 8);
@@ -3341,24 +3438,33 @@ module tb_rb_tracker;
   // partial write over a dirty owner copy, a chain that mixes I/O and mesh requests on one
   // line, and a write whose memory write is held.
   task automatic test_io();
-    ttype_e            io_types       [6];
-    ttype_e            chain_types    [8];
-    int                ids            [$];
-    int                merged_before;
-    int                handoffs_before;
-    int                write;
-    int                read;
-    int                open_at_reset;
-    logic [LINE_W-1:0] line;
-    io_types    = '{T_IO_READ, T_IO_READ_SNP, T_IO_WFULL, T_IO_WFULL_SNP, T_IO_WPTL, T_IO_WPTL_SNP};
-    chain_types = '{T_WB_PULL, T_IO_WPTL_SNP, T_RS, T_IO_READ_SNP, T_IO_WFULL, T_RU, T_IO_READ,
-                    T_IO_WPTL};
+    ttype_e              io_types        [6];
+    ttype_e              chain_types     [8];
+    int                  ids             [$];
+    int                  merged_before;
+    int                  handoffs_before;
+    int                  write;
+    int                  read;
+    int                  open_at_reset;
+    logic   [LINE_W-1:0] line;
+    io_types = '{T_IO_READ, T_IO_READ_SNP, T_IO_WFULL, T_IO_WFULL_SNP, T_IO_WPTL, T_IO_WPTL_SNP};
+    chain_types = '{
+        T_WB_PULL,
+        T_IO_WPTL_SNP,
+        T_RS,
+        T_IO_READ_SNP,
+        T_IO_WFULL,
+        T_RU,
+        T_IO_READ,
+        T_IO_WPTL
+    };
 
     set_backpressure(100);
     foreach (io_types[t]) begin
       for (int k = 0; k < 8; k++) begin
-        ids.push_back(add_io(io_types[t], line_in_set(700 + 8 * t + k, 60 + k), k % IO_PORTS,
-                             k % 2, k % 4 == 2));
+        ids.push_back(
+            add_io(
+            io_types[t], line_in_set(700 + 8 * t + k, 60 + k), k % IO_PORTS, k % 2, k % 4 == 2));
         issue(ids[$]);
         wait_cycles($urandom_range(0, 2));
       end
@@ -3369,8 +3475,22 @@ module tb_rb_tracker;
     set_backpressure(40);
     for (int i = 0; i < 200; i++) begin
       int id;
-      id = add_io(io_types[$urandom_range(5)], line_in_set($urandom_range(720, 725), 70),
-                  $urandom_range(IO_PORTS - 1), chance(50), chance(10));
+      id = add_io(
+          io_types[$urandom_range(
+              5
+          )],
+          line_in_set(
+              $urandom_range(720, 725), 70
+          ),
+          $urandom_range(
+              IO_PORTS - 1
+          ),
+          chance(
+              50
+          ),
+          chance(
+              10)
+      );
       issue(id);
       wait_cycles($urandom_range(0, 3));
     end
@@ -3399,8 +3519,13 @@ module tb_rb_tracker;
     wait_quiet(5000, "I/O chain");
     check_all_done("I/O chain");
     if (handoffs - handoffs_before != $size(chain_types) - 1) begin
-      fail($sformatf("I/O chain took %0d handoffs, expected %0d", handoffs - handoffs_before,
-                     $size(chain_types) - 1));
+      fail($sformatf(
+           "I/O chain took %0d handoffs, expected %0d",
+           handoffs - handoffs_before,
+           $size(
+               chain_types
+           ) - 1
+           ));
     end
 
     // no write-done and no next request while the memory port has not taken the write
@@ -3427,15 +3552,15 @@ module tb_rb_tracker;
     hold_taken = 1'b1;
     for (int i = 0; i < 24; i++) begin
       int id;
-      id = add_io(io_types[i % 6], line_in_set(740 + i, 74 + i % 3), i % IO_PORTS, i % 2,
-                  1'b0);
+      id = add_io(io_types[i%6], line_in_set(740 + i, 74 + i % 3), i % IO_PORTS, i % 2, 1'b0);
       issue(id);
       wait_cycles($urandom_range(0, 2));
     end
     wait_cycles(30);
     open_at_reset = 0;
     foreach (recs[i]) if (recs[i].started && !recs[i].complete) open_at_reset++;
-    if (open_at_reset < 4) fail($sformatf("only %0d I/O requests open at the reset", open_at_reset));
+    if (open_at_reset < 4)
+      fail($sformatf("only %0d I/O requests open at the reset", open_at_reset));
     hold_taken = 1'b0;
     apply_reset();
     if (owner_valid != '0 || pin_valid != '0 || !can_reserve) begin
@@ -3443,8 +3568,22 @@ module tb_rb_tracker;
     end
     for (int i = 0; i < 60; i++) begin
       int id;
-      id = add_io(io_types[$urandom_range(5)], line_in_set($urandom_range(740, 745), 74),
-                  $urandom_range(IO_PORTS - 1), chance(50), chance(10));
+      id = add_io(
+          io_types[$urandom_range(
+              5
+          )],
+          line_in_set(
+              $urandom_range(740, 745), 74
+          ),
+          $urandom_range(
+              IO_PORTS - 1
+          ),
+          chance(
+              50
+          ),
+          chance(
+              10)
+      );
       issue(id);
       if (i % 4 == 3) wait_cycles($urandom_range(0, 3));
     end
@@ -3453,11 +3592,19 @@ module tb_rb_tracker;
 
     if (io_reads < 100 || io_writes < 150 || io_read_errors < 5 || io_snoop_once < 10
         || io_merged < 20 || io_masked < 20) begin
-      fail($sformatf("I/O activity: %0d reads (%0d errors, %0d from SnpOnce data), %0d writes (%0d merged, %0d masked)", io_reads, io_read_errors, io_snoop_once, io_writes, io_merged,
-                     io_masked));
+      fail($sformatf(
+           "I/O activity: %0d reads (%0d errors, %0d from SnpOnce data), %0d writes (%0d merged, %0d masked)",
+           io_reads,
+           io_read_errors,
+           io_snoop_once,
+           io_writes,
+           io_merged,
+           io_masked
+           ));
     end
-    $display("[%0d] I/O: %0d reads (%0d errors, %0d from SnpOnce data), %0d writes (%0d merged, %0d masked)",
-             cycle, io_reads, io_read_errors, io_snoop_once, io_writes, io_merged, io_masked);
+    $display(
+        "[%0d] I/O: %0d reads (%0d errors, %0d from SnpOnce data), %0d writes (%0d merged, %0d masked)",
+        cycle, io_reads, io_read_errors, io_snoop_once, io_writes, io_merged, io_masked);
   endtask
 
   // STASHES
@@ -3468,8 +3615,29 @@ module tb_rb_tracker;
     agent = $urandom_range(AGENTS - 1);
     tgt   = $urandom_range(AGENTS - 1);
     if (stash_once(ttype)) while (tgt == agent) tgt = $urandom_range(AGENTS - 1);
-    return add_stash(ttype, line, agent, tgt, $urandom_range(PARTITIONS - 1), chance(placed_pct),
-                     chance(50), chance(50), chance(50), chance(15));
+    return add_stash(
+        ttype,
+        line,
+        agent,
+        tgt,
+        $urandom_range(
+            PARTITIONS - 1
+        ),
+        chance(
+            placed_pct
+        ),
+        chance(
+            50
+        ),
+        chance(
+            50
+        ),
+        chance(
+            50
+        ),
+        chance(
+            15)
+    );
   endfunction
 
   task automatic wait_answered(int id, int limit);
@@ -3487,17 +3655,17 @@ module tb_rb_tracker;
   // until its replay commits, a decline replay beside a parked tracker's retry on the shared
   // port, a CompAck from an agent that is neither R nor T, and stashes among plain traffic.
   task automatic test_stash();
-    ttype_e            kinds      [4];
-    int                want       [3];
-    int                seen       [3];
-    int                id;
-    int                held;
-    int                parked;
-    int                reader;
-    int                waited;
-    int                retries_before;
-    logic [LINE_W-1:0] line;
-    logic [LINE_W-1:0] line_pool  [$];
+    ttype_e              kinds          [4];
+    int                  want           [3];
+    int                  seen           [3];
+    int                  id;
+    int                  held;
+    int                  parked;
+    int                  reader;
+    int                  waited;
+    int                  retries_before;
+    logic   [LINE_W-1:0] line;
+    logic   [LINE_W-1:0] line_pool      [$];
     kinds = '{T_SO_SHARED, T_SO_UNIQUE, T_WS_FULL, T_WS_PTL};
     foreach (want[k]) want[k] = 0;
     foreach (seen[k]) seen[k] = stash_events[k];
@@ -3508,9 +3676,21 @@ module tb_rb_tracker;
         int agent;
         int tgt;
         agent = (3 * combo + k) % AGENTS;
-        tgt   = (agent + 1 + combo % (AGENTS - 1)) % AGENTS;
-        id = add_stash(kinds[k], line_in_set(800 + 16 * k + combo, 90 + combo % 8), agent, tgt,
-                       combo % PARTITIONS, combo != 0, combo[0], combo[1], combo[2], combo[3]);
+        tgt = (agent + 1 + combo % (AGENTS - 1)) % AGENTS;
+        id = add_stash(
+            kinds[k],
+            line_in_set(
+                800 + 16 * k + combo, 90 + combo % 8
+            ),
+            agent,
+            tgt,
+            combo % PARTITIONS,
+            combo != 0,
+            combo[0],
+            combo[1],
+            combo[2],
+            combo[3]
+        );
         issue(id);
         wait_cycles($urandom_range(0, 2));
       end
@@ -3520,13 +3700,17 @@ module tb_rb_tracker;
     foreach (recs[i]) begin
       if (any_stash(recs[i].ttype) && recs[i].placed) begin
         if (read_failed(recs[i])) want[2]++;
-        else want[recs[i].accept ? 0 : 1]++;
+        else want[recs[i].accept?0 : 1]++;
       end
     end
     for (int k = 0; k < 3; k++) begin
       if (stash_events[k] - seen[k] != want[k]) begin
-        fail($sformatf("stash kinds: %0d events of kind %0d, expected %0d",
-                       stash_events[k] - seen[k], k, want[k]));
+        fail($sformatf(
+             "stash kinds: %0d events of kind %0d, expected %0d",
+             stash_events[k] - seen[k],
+             k,
+             want[k]
+             ));
       end
     end
 
@@ -3553,11 +3737,10 @@ module tb_rb_tracker;
     check_all_done("stash decline held");
 
     // a parked tracker's retry and a decline replay wait together on the retry port
-    manual_retry   = 1'b1;
+    manual_retry = 1'b1;
     retries_before = retry_seen.size();
-    retry_pct      = 0;
-    held = add_stash(T_SO_UNIQUE, line_in_set(881, 101), 3, 6, 2, 1'b1, 1'b0, 1'b0, 1'b0,
-                     1'b0);
+    retry_pct = 0;
+    held = add_stash(T_SO_UNIQUE, line_in_set(881, 101), 3, 6, 2, 1'b1, 1'b0, 1'b0, 1'b0, 1'b0);
     issue(held);
     wait_answered(held, 500);
     parked = add_request(T_RS, line_in_set(882, 40), 0, 4, 1'b0, 1'b0);
@@ -3582,8 +3765,7 @@ module tb_rb_tracker;
     check_all_done("retry beside a decline replay");
 
     // a CompAck from a third agent while R's is owed is logged and dropped
-    held = add_stash(T_SO_SHARED, line_in_set(883, 102), 4, 1, 0, 1'b1, 1'b1, 1'b0, 1'b0,
-                     1'b0);
+    held = add_stash(T_SO_SHARED, line_in_set(883, 102), 4, 1, 0, 1'b1, 1'b1, 1'b0, 1'b0, 1'b0);
     recs[held].hold_ack = 1'b1;
     issue(held);
     waited = 0;
@@ -3603,12 +3785,29 @@ module tb_rb_tracker;
     set_backpressure(60);
     for (int i = 0; i < 6; i++) line_pool.push_back(line_in_set(890 + i, 103 + i % 3));
     for (int i = 0; i < 600; i++) begin
-      line = line_pool[$urandom_range(line_pool.size() - 1)];
+      line = line_pool[$urandom_range(line_pool.size()-1)];
       if (chance(50)) begin
         ttype_e ttype;
         ttype = ttype_e'($urandom_range(0, TTYPES - 1));
-        id = add_request(ttype, line, $urandom_range(AGENTS - 1), $urandom_range(PARTITIONS - 1),
-                         chance(60), (is_read(ttype) || io_read(ttype)) && chance(10));
+        id = add_request(
+            ttype,
+            line,
+            $urandom_range(
+                AGENTS - 1
+            ),
+            $urandom_range(
+                PARTITIONS - 1
+            ),
+            chance(
+                60
+            ),
+            (is_read(
+                ttype
+            ) || io_read(
+                ttype
+            )) && chance(
+                10)
+        );
       end else begin
         id = random_stash(chance(40) ? T_SO_SHARED : kinds[$urandom_range(3)], line, 85);
       end
@@ -3620,32 +3819,40 @@ module tb_rb_tracker;
 
     if (stash_events[0] < 60 || stash_events[1] < 60 || stash_events[2] < 3
         || stash_forwards < 10 || stash_fwd_fails < 5 || stash_declines < 60) begin
-      fail($sformatf("stash activity: %0d placed, %0d declined, %0d failed reads, %0d forwards served, %0d failed, %0d decline replays", stash_events[0], stash_events[1], stash_events[2],
-                     stash_forwards, stash_fwd_fails, stash_declines));
+      fail($sformatf(
+           "stash activity: %0d placed, %0d declined, %0d failed reads, %0d forwards served, %0d failed, %0d decline replays",
+           stash_events[0],
+           stash_events[1],
+           stash_events[2],
+           stash_forwards,
+           stash_fwd_fails,
+           stash_declines
+           ));
     end
-    $display("[%0d] stashes: %0d placed, %0d declined, %0d failed reads, %0d forwards (%0d failed), %0d late jobs, %0d decline replays",
-             cycle, stash_events[0], stash_events[1], stash_events[2], stash_forwards,
-             stash_fwd_fails, stash_late_jobs, stash_declines);
+    $display(
+        "[%0d] stashes: %0d placed, %0d declined, %0d failed reads, %0d forwards (%0d failed), %0d late jobs, %0d decline replays",
+        cycle, stash_events[0], stash_events[1], stash_events[2], stash_forwards, stash_fwd_fails,
+        stash_late_jobs, stash_declines);
   endtask
 
   // MAIN
   initial begin
-    errors           = 0;
-    cycle            = 0;
-    mem_latency_max  = 30;
-    hold_taken       = 1'b0;
-    manual_retry     = 1'b0;
-    link_last_seen   = 0;
-    link_in_drain    = 0;
+    errors          = 0;
+    cycle           = 0;
+    mem_latency_max = 30;
+    hold_taken      = 1'b0;
+    manual_retry    = 1'b0;
+    link_last_seen  = 0;
+    link_in_drain   = 0;
     for (int t = 0; t < TRACKERS; t++) begin
       owner_fall[t] = NEVER;
       owner_seen[t] = 1'b0;
     end
-    handoffs         = 0;
-    bi_moves         = 0;
-    bi_jobs          = 0;
-    refused          = 0;
-    snoop_jobs       = 0;
+    handoffs   = 0;
+    bi_moves   = 0;
+    bi_jobs    = 0;
+    refused    = 0;
+    snoop_jobs = 0;
     for (int a = 0; a < AGENTS; a++) txn_counter[a] = 0;
     for (int p = 0; p < IO_PORTS; p++) slot_counter[p] = 0;
     io_reads       = 0;
@@ -3655,10 +3862,10 @@ module tb_rb_tracker;
     io_merged      = 0;
     io_masked      = 0;
     foreach (stash_events[k]) stash_events[k] = 0;
-    stash_forwards  = 0;
-    stash_fwd_fails = 0;
-    stash_late_jobs = 0;
-    stash_declines  = 0;
+    stash_forwards   = 0;
+    stash_fwd_fails  = 0;
+    stash_late_jobs  = 0;
+    stash_declines   = 0;
     empty_flag_picks = 0;
     set_backpressure(100);
     apply_reset();

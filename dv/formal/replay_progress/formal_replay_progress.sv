@@ -28,6 +28,7 @@ module formal_replay_progress
     input logic    [PARTITIONS-1:0]                       queue_nonempty_i,
     input logic    [PARTITIONS-1:0][   ENTRY_W-1:0]       queue_head_i,
     input rb_req_t                                        retry_rd_req_i,
+    input logic [PART_W-1:0]                            retry_rd_part_i,
 
     // SCRUBBER
     input logic                                           scrub_owed_i,
@@ -131,6 +132,7 @@ module formal_replay_progress
       .lookup_part_i   ('0),
       .retry_rd_htid_o (),
       .retry_rd_req_i  (retry_rd_req_i),
+      .retry_rd_part_i (retry_rd_part_i),
       .payload_re_o    (),
       .payload_raddr_o (),
       .payload_rdata_i ('0),
