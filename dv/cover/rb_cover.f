@@ -7,3 +7,4 @@ dv/cover/rb_cover_atomic_alu.sv
 dv/cover/rb_cover_slice.sv
 dv/cover/rb_cover_stash_filter.sv
 dv/cover/rb_cover_stash_decide.sv
+dv/cover/rb_cover_regulator.sv
