@@ -32,6 +32,7 @@ module rb_regulator
   localparam int LINE_SHIFT = 8;  // 256 counts per line
   localparam int CHARGE_W = 3;
   localparam int CHARGE_MAX = 4;
+  localparam int TRACKER_OVERSHOOT = 5;  // lines past B + W x R / 256
   localparam logic signed [SUM_W-1:0] FLOOR = {BW_FLOOR[BW_LEVEL_W-1], BW_FLOOR};
   localparam logic signed [SUM_W-1:0] ONE_LINE = SUM_W'(256);
   localparam logic [BW_LEVEL_W-1:0] LEVEL_RESET = BW_LEVEL_W'({BW_BURST_RESET, 8'h00});
@@ -152,11 +153,39 @@ module rb_regulator
   `RB_ASSERT_IMPL(BiPartitionKnown, bi_write_i, !$isunknown(bi_write_part_i))
 
   // BUCKET INVARIANTS
+  // The window check keeps the largest excess of tracker lines over R of any
+  // window that ends in this cycle. A change of the fields, a disabled cycle
+  // or a tracker line charged after a cycle with the gate closed starts the
+  // windows afresh, because the guarantee covers neither.
   for (genvar p = 0; p < PARTITIONS; p++) begin : g_check
 `ifndef SYNTHESIS
     logic signed [SUM_W-1:0] level_wide;
+    rb_bw_ctrl_t             ctrl_before_q;
+    logic                    open_before_q;
+    logic                    window_goes_on;
+    int                      excess_d;
+    int                      excess_q;
 
     assign level_wide = {level_q[p][BW_LEVEL_W-1], level_q[p]};
+    assign window_goes_on = ctrl_i[p].enable && ctrl_i[p] == ctrl_before_q
+        && (open_before_q || (!rd_line_i[p] && wr_lines_i[p] == '0));
+    assign excess_d = (excess_q > 0 ? excess_q : 0)
+        + 256 * (int'(rd_line_i[p]) + int'(wr_lines_i[p])) - int'(rate[p]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctrl_before_q <= '0;
+        open_before_q <= 1'b1;
+        excess_q      <= 0;
+      end else begin
+        ctrl_before_q <= ctrl_i[p];
+        open_before_q <= open_q[p];
+        excess_q      <= window_goes_on ? excess_d : 0;
+      end
+    end
+
+    `RB_ASSERT_IMPL(WindowWithinGuarantee, window_goes_on,
+                    excess_d <= int'(ceiling[p]) + 256 * TRACKER_OVERSHOOT)
 `endif
 
     `RB_ASSERT(WriteLinesAtMostTwo, wr_lines_i[p] <= 2'd2)
