@@ -591,7 +591,8 @@ into the specification, and one case that showed no fault.
        as 1/256 line per cycle.
      - ``regulate_zero``; ``regulate_writeback``, in which the copy-backs
        of a throttled partition complete; ``regulate``, which needs 95 % of
-       the rate
+       the rate; the ``regulator`` unit test at ``BURST`` 0 and 1 and
+       ``RATE`` 0
    * - Charged and refilled while disabled, an unregulated stream drove the
        level to about -9,500 lines in 20,000 cycles, and an enable then
        blocked the partition for about 76,000 cycles. A longer run would
@@ -602,7 +603,8 @@ into the specification, and one case that showed no fault.
      - ``regulate_change``, with an enable after 20,000 cycles of a disabled
        stream; ``regulate_writeback``, whose back-invalidation writes take
        the level to the floor; ``regulate_reset``; the target tests, which
-       run with every regulator disabled
+       run with every regulator disabled; the ``regulator`` unit test and
+       proof
    * - Second review. A (agents 0 to 23) is throttled at 1/256 line per
        cycle and sends AtomicAdds to distinct idle lines, and agent 24 of B
        sends one AtomicAdd to its own line Y. After A's last waiting
@@ -624,7 +626,8 @@ into the specification, and one case that showed no fault.
        the level to -5 lines, and the guarantee's constant is 5 (3 for a
        partition that sends no Atomic). The collision table has a row for
        operand slots.
-     - ``regulate_atomic``
+     - ``regulate_atomic``; the ``regulator_guarantee`` proof, with up to
+       three tracker lines in a cycle
    * - Second review. The same-line bound left out two parts of the wait: a
        level that back-invalidation writes had lowered before Q arrived,
        and A's trackers already waiting at the gate. In the second phase of
@@ -646,14 +649,15 @@ into the specification, and one case that showed no fault.
        with 256 times the new ``BURST`` before that cycle's gain and
        charges, and the specification says so.
      - ``regulate_change``, whose enable raises ``BURST`` from 32 to 64 in
-       the same write
+       the same write; the ``regulator`` unit test
    * - Second review. The 19-bit level overflows in the sum. At a ``BURST``
        of 1023 and a ``RATE`` of 256, level + R is 262,144 and wraps.
      - minor
      - The sum is formed in 20 bits before the limits, and the
        specification says so.
      - ``LargestBurstAtTopRate`` in ``regulate_change``, with ``BURST``
-       1023 and ``RATE`` 512
+       1023 and ``RATE`` 512; the ``regulator`` unit test at ``BURST`` 1023
+       with ``RATE`` 256, 512 and 1023
    * - Second review. A throttled partition keeps the shared credits it
        held when its gate first closed. If it held the pool, the I/O ports
        of other partitions, which have no reserved credits, are starved for

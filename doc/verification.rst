@@ -80,9 +80,20 @@ the listed modules from random two-state values.
        the interval write strobe, the read-only ``SCRUB_SET`` and
        ``SCRUB_PASSES``, a scrub's error with ``INFO`` bit 24, and writes in
        the first cycle after reset. The regulator registers: ``BW_CTRL``
-       fields read back as written, and the line and throttle counters
-       against a model under random events, three writes in one cycle and at
-       wrap.
+       reset values, fields read back as written at both ends of their range,
+       unused bits, the output in the cycle after the access phase, and the
+       line and throttle counters read through from the regulators.
+   * - ``regulator``
+     - The eight token buckets against a model of the level, gate, wait flag
+       and counters, checked every cycle: a gate closing and reopening at
+       ``RATE`` 8, ``RATE`` 0 and values above 512, ``BURST`` 0, 1 and 1023
+       with ``RATE`` 512 (no wrap), back-invalidation writes down to the
+       floor, every field changed while charges come and trackers wait, an
+       enable that changes ``BURST``, random charges and fields, the counters
+       at wrap, and reset in mid-traffic with an enable in the first cycle
+       after it. In the pick phases a line is charged only after a cycle with
+       the gate open, and every window of unchanged fields is held to
+       B + W × R / 256 + 5 lines.
    * - ``tracker``
      - Tracker array with a decision model: random transactions,
        write-then-read, handoff chains, the drain race, parking, a scrub
@@ -278,7 +289,8 @@ module that holds them.
        ``ScrubHeldByFullQueue``, ``ScrubPassWrapped``
    * - Memory bandwidth regulators
      - The regulator tests below; the target tests, which run with every
-       regulator disabled; ``regs``
+       regulator disabled; ``regulator``, ``regs``; proofs ``regulator`` and
+       ``regulator_guarantee``
      - ``RegulatorGateCloses``, ``RegulatorHoldsRead``,
        ``RegulatorHoldsWrite``, ``RegulatorHoldsNewRequests``,
        ``RegulatorStopsSharedGrant``, ``RegulatorLevelAtFloor``,
@@ -1121,6 +1133,21 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
        burst and a refused burst's SLVERR. 2 slots, 1 extra entry, 2 IDs.
      - k-induction, depth 1
      - ``TakenInIdOrder``, ``OneHeadPerId``, ``BurstBeatsTogether``
+   * - ``regulator``
+     - Every level stays between the floor and 256 × B of the fields that
+       computed it and is 256 × B while disabled, the gate follows the level,
+       and the wait flag is set only after an enabled cycle. 8 partitions.
+     - k-induction, depth 2
+     - ``LevelAtOrAboveFloor``, ``LevelWithinBurst``, ``DisabledLevelFull``,
+       ``GateFollowsLevel``, ``WaitOnlyWhileEnabled``
+   * - ``regulator_guarantee``
+     - Over any window in which a regulator stays enabled with unchanged
+       fields, the lines charged through ``rd_line_i`` and ``wr_lines_i``
+       are at most B + W × R / 256 + 5, when every such line follows a
+       cycle in which the gate was open and back-invalidation writes come at
+       will. 8 partitions, one window at a time.
+     - k-induction, depth 3
+     - ``WindowWithinGuarantee``
 
 In one CI run, where the proofs shared 8 cores with the coverage runs and
 the tests, the jobs took 123 s (``ingress_charges``), 101 s
@@ -1143,6 +1170,24 @@ in its requester's partition.
 
 Only the two owner jobs are bounded. Their depths and the cases those
 depths reach are given below.
+
+The window guarantee holds only for charges that follow an open gate, so
+``WindowWithinGuarantee`` in ``rb_regulator`` starts its windows afresh after
+a tracker line that does not, as well as after a change of the fields. It
+keeps, per partition, the largest excess of tracker lines over W × R / 256
+of any window that ends in the cycle.
+
+The proof harness keeps the room left under the bound as a running sum. We
+hold it at 2^20 so that the induction cannot wrap it, which only makes the
+check stricter. A bounded run with the window length multiplied by R slowed
+past step 15. The harness shows that the room covers the level plus five
+lines, since a back-invalidation write lowers the level by at least the
+room it takes, and three lines for each of the two cycles that picks
+already made can still charge. ``regulator_cover`` reaches a window within
+two lines of the bound (step 12) and a back-invalidation write below -5
+lines inside a window (step 11). With the gate registered from the level
+before the charges, in a copy of ``rb_regulator``, the guarantee job fails,
+and with the constant of the bound lowered to 4 a bounded run of it fails.
 
 ``buffer_lists`` and ``ingress_charges`` close by 1-induction on the
 Bitwuzla solver. Their induction steps did not finish in five minutes on
@@ -1353,9 +1398,10 @@ What is not covered
   idle, by ``scrub_single_bit`` and ``scrub_double_bit``.
 * No test fills the write queue while scrubs run, and no test checks that a
   scrub owed under traffic stays owed across an ``INTERVAL`` write.
-* The regulators have no unit test of their own. The level, the floor and
-  the gate are seen through the line counters, the memory ports and the
-  cover points only, and the floor is reached by ``regulate_writeback``
-  alone.
+* At the top level the level, the floor and the gate are seen through the
+  line counters, the memory ports and the cover points only, and the floor
+  is reached by ``regulate_writeback`` alone. The ``regulator`` unit test
+  checks the level itself in every cycle, but its charges come from the
+  testbench and not from the trackers and the BI engine.
 * B's figure beside a partition throttled at 1/8 line per cycle is reported,
   not checked, because the trackers and not the memory port bind B there.
