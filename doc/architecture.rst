@@ -86,11 +86,11 @@ arbiter (the scrub grant), the filter (the scrub through F1 to F5, the row
 write apart from the commit, the freed-way event), the park queue (a second
 free input) and the registers.
 
-The bandwidth regulators are specified but not built either. Besides their
-own unit, they will touch the tracker schedulers (the gate, the charges and
-the per-partition request flags), the back-invalidation engine (the
-recorded partition and its write charge), the arbiter (the issue gate), the
-ingress (the grant stop) and the registers.
+Besides their own unit (``rb_regulator``), the bandwidth regulators touch
+the tracker schedulers (the gate, the charges and the waited bits), the
+Atomic state machine (the payment before the slot), the back-invalidation
+engine (the recorded partition and its write charge), the arbiter (the
+issue gate), the ingress (the grant stop) and the registers.
 
 Request path
 ------------
@@ -286,8 +286,8 @@ single-port macros, 40 macros in all.
    * - Stage
      - Work
    * - A0
-     - Arbiter grant and tracker reservation. A retry reads its request from
-       the tracker table here, so A1 has its line.
+     - Arbiter grant and tracker reservation. A retry reads its request and
+       partition from the tracker table here, so A1 has its line.
    * - A1
      - Payload read from the request buffer. Bank address sent to the macro.
    * - F1
@@ -1775,7 +1775,9 @@ valid/ready unless the table says otherwise.
    * - ``f1_req``
      - Payload (``rb_req_t``) of the request that was at A1 a cycle earlier,
        from the payload RAM or, for a retry, from the tracker table read
-       port (``retry_rd_htid``, ``retry_rd_req``).
+       port (``retry_rd_htid``, ``retry_rd_req``). The same port gives the
+       tracker's partition (``retry_rd_part``), which the retry's tag and
+       commit carry, so a victim that a retry chooses is charged to it.
    * - ``hold``
      - From a flop. The arbiter grants nothing and A1 and F1 keep their
        contents.
@@ -1922,33 +1924,35 @@ the filter's own ports (see Request side and filter). The filter takes
 
    * - Signal
      - Meaning
-   * - ``bw_enable``, ``bw_rate``, ``bw_burst``
-     - From the registers, per partition. The fields of ``BW_CTRL`` as
-       written. The regulator applies the smallest and largest values.
+   * - ``bw_ctrl``
+     - From the registers, per partition (``rb_bw_ctrl_t``). The fields of
+       ``BW_CTRL`` as written. The regulator applies the smallest and
+       largest values, and the trackers take the enable bits
+       (``bw_enabled``).
    * - ``bw_open``
      - From the regulator to the trackers and the ingress, registered. The
        gate of each partition.
    * - ``bw_wait``
-     - From the regulator to the arbiter, the ingress and the registers,
-       registered. The wait flag of each partition.
+     - From the regulator to the arbiter and the ingress, registered. The
+       wait flag of each partition.
    * - ``bw_waiting``
      - From the trackers, per partition. A tracker of the partition has a
        memory read or write that a closed gate held back and that has not
        been granted yet.
-   * - ``bw_read_charge``
+   * - ``bw_rd_line``
      - From the trackers, per partition. The read scheduler granted a read
        of the partition in this cycle.
-   * - ``bw_write_charge``
+   * - ``bw_wr_lines``
      - From the trackers, per partition, 0 to 2. Write lines charged in this
        cycle: a write grant other than an Atomic's, and the write that an
        Atomic pays at its read or charge-only grant.
-   * - ``bi_charge_valid``, ``bi_charge_part``
-     - From the BI engine. An entry's write was granted, and the partition
-       that the entry recorded.
-   * - ``bw_lines_read``, ``bw_lines_written``
-     - From the regulator to the registers, registered. Lines charged to
-       each partition in a cycle, 0 or 1 read and 0 to 3 written, counted
-       whether or not the regulator is enabled.
+   * - ``bw_bi_charge``, ``bw_bi_charge_part``
+     - From the BI engine through the tracker unit. An entry's write was
+       sent to the port, and the partition that the entry recorded.
+   * - ``bw_reads``, ``bw_writes``, ``bw_throttled``
+     - From the regulator to the registers. The counters ``BW_READS``,
+       ``BW_WRITES`` and ``BW_THROTTLED``, which count whether or not the
+       regulator is enabled.
 
 .. list-table:: Trackers and the data and memory side
    :header-rows: 1
