@@ -1341,6 +1341,25 @@ for ``filter``, from the park queue for ``tracker`` and from the registers
 for ``regs``. We ran each of the ten rows alone against its unit test, not
 in a full ``make mutants`` run, and all ten were killed.
 
+The rows on the memory bandwidth regulators (``m101`` to ``m114``) were
+drawn with ``--match`` as well: five from the regulator for ``regulator``,
+two each from the tracker's resource and Atomic files for ``tracker``, two
+from the ingress for ``req_side``, one from the back-invalidation engine for
+``bi_engine`` and two from the registers for ``regs``. They plant faults in
+the bucket's ``RATE`` of 0, ceiling, charge sum, gate compare and wait
+flag, in the trackers' gate, in the paid Atomic write and the slot after
+payment, in the shared-credit requests of agents and I/O ports, in the BI
+write charge and in the ``BW_CTRL`` write. We ran each of the fourteen rows
+alone against its unit test, and all fourteen were killed.
+
+Some regulator lines have no row. The arbiter's issue gate, the enable load
+and line counters of the bucket, the trackers' charge outputs and the
+partition recorded by the back-invalidation engine hold no operator of the
+fixed list. Every fault that the list makes in the floor
+and ceiling compares, or in the limits of ``RATE`` and ``BURST``, is
+equivalent, because at equality the limited value is the same. Those lines
+were kept out of the draw.
+
 A row that survives and that no legal stimulus can catch goes into
 ``dv/mutants/waived.tsv`` with its reason. ``make mutants`` counts such a
 row as waived rather than failed, and fails if the list holds more than two

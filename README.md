@@ -182,7 +182,7 @@ netlists. The layout and gate-level figures therefore hold for 4dab307 too.
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
 | Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 100.0 % of lines (3967 of 3967), 99.9 % of branches (1798 of 1799), 207 of 207 cover points, from the top-level tests of the default and ways8 builds and 10 of the 11 unit tests | `make coverage` |
 | Proofs at small sizes | every proof decided | 13 proofs pass: 11 unbounded, `io_order` among them at 2 slots, and the owner view bounded at 12 cycles on the real filter and 11 with ideal filter rows; 7 cover jobs reach their cases | `make formal` |
-| Planted faults | every one caught | 73 of 75 killed, 2 waived as unreachable or equivalent (see the known issues); 7 rows on the skipped grant and the side-job wait count were added after the release runs and run alone with their unit tests, not in a full run: 7 of 7 killed; 10 rows on the filter scrubber's lines were added later and run the same way: 10 of 10 killed | `make mutants` |
+| Planted faults | every one caught | 73 of 75 killed, 2 waived as unreachable or equivalent (see the known issues); 7 rows on the skipped grant and the side-job wait count were added after the release runs and run alone with their unit tests, not in a full run: 7 of 7 killed; 10 rows on the filter scrubber's lines were added later and run the same way: 10 of 10 killed; 14 rows on the bandwidth regulators' lines were added later and run the same way: 14 of 14 killed | `make mutants` |
 | Layout of the units at trackers32_ways8, both corners, 1.876 ns | every net routed, no DRC, no negative setup or hold slack | 13 of 13 units meet every criterion (see the layout table) | `make pnr` |
 | Routed netlists against RTL | proved equal | 13 of 13 proved | `make pnr-equiv` |
 | Synthesized slice of trackers32_ways8, 624,651 cells | passes a top-level test; every control output known after reset from X | `random_main` (4000 cycles) passes; every control output known | `make gl-test`, `make gl-reset` |
