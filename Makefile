@@ -501,7 +501,8 @@ synth-units: $(SYNTH_RUNS)
 # below it are laid out one by one.
 LAYOUT_BUILD   ?= trackers32_ways8
 LAYOUT_UNITS   ?= rb_ingress rb_req_buffer rb_arbiter rb_filter rb_tracker rb_snoop_engine \
-  rb_data_buffer rb_atomic rb_mem_port rb_mesh_in rb_egress rb_io_port rb_regs rb_filter_scrub
+  rb_data_buffer rb_atomic rb_mem_port rb_mesh_in rb_egress rb_io_port rb_regs rb_filter_scrub \
+  rb_regulator
 LAYOUT_CONFIG  := syn/config.mk
 LAYOUT_CHECK   := python3 syn/pnr_check.py
 LAYOUT_TIMEOUT ?= 5400

@@ -21,9 +21,10 @@ set_input_delay -min $port_min -clock clk_i $data_inputs
 set_output_delay -max $port_max -clock clk_i [all_outputs]
 set_output_delay -min $port_min -clock clk_i [all_outputs]
 
-# The regulators' gates, wait flags and enables leave registers in the slice,
-# so the units that take them keep only the neighbour's shortest delay there.
-set register_inputs [get_ports -quiet {bw_open_i* bw_wait_i* bw_enabled_i*}]
+# The regulators' fields, gates, wait flags and enables leave registers in the
+# slice, so the units that take them keep only the neighbour's shortest delay
+# there.
+set register_inputs [get_ports -quiet {ctrl_i* bw_open_i* bw_wait_i* bw_enabled_i*}]
 if {[llength $register_inputs] > 0} {
   set_input_delay -max $port_min -clock clk_i $register_inputs
 }
