@@ -1947,8 +1947,9 @@ the filter's own ports (see Request side and filter). The filter takes
        cycle: a write grant other than an Atomic's, and the write that an
        Atomic pays at its read or charge-only grant.
    * - ``bw_bi_charge``, ``bw_bi_charge_part``
-     - From the BI engine through the tracker unit. An entry's write was
-       sent to the port, and the partition that the entry recorded.
+     - From the BI engine through a register in the tracker unit. An
+       entry's write was sent to the port in the previous cycle, and the
+       partition that the entry recorded.
    * - ``bw_reads``, ``bw_writes``, ``bw_throttled``
      - From the regulator to the registers. The counters ``BW_READS``,
        ``BW_WRITES`` and ``BW_THROTTLED``, which count whether or not the

@@ -2196,7 +2196,8 @@ Back-invalidation writes
 A back-invalidation entry records the partition of the request whose
 decision chose its victim, which for a way handed to a parked tracker is
 the parked tracker's partition. The entry's memory write is charged to that
-partition in the cycle the back-invalidation engine sends it to the port.
+partition in the cycle after the back-invalidation engine sends it to the
+port, since the charge is registered on its way to the regulator.
 The write is never held back by a regulator, because the entry holds a line
 and a pending list that may carry other partitions' requests, and a full
 set may wait for the entry to finish. The charge may take the level below

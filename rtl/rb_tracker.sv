@@ -489,6 +489,9 @@ module rb_tracker
       .free_map_o        (free_map)
   );
 
+  logic              bi_charge;
+  logic [PART_W-1:0] bi_charge_part;
+
   rb_bi_engine u_bi (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -519,12 +522,24 @@ module rb_tracker
       .mwr_taken_htid_i (mwr_taken_htid_i),
       .free_valid_o     (bi_free_valid),
       .free_htid_o      (bi_free_htid),
-      .bw_charge_o      (bw_bi_charge_o),
-      .bw_charge_part_o (bw_bi_charge_part_o)
+      .bw_charge_o      (bi_charge),
+      .bw_charge_part_o (bi_charge_part)
   );
 
   assign list_move_valid_o = bi_move_valid;
   assign list_move_to_o    = bi_move_to;
+
+  // The engine's charge follows the memory port's ready, so it is registered here before it
+  // crosses to the regulator.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bw_bi_charge_o      <= 1'b0;
+      bw_bi_charge_part_o <= '0;
+    end else begin
+      bw_bi_charge_o      <= bi_charge;
+      bw_bi_charge_part_o <= bi_charge_part;
+    end
+  end
 
   // RESOURCE SCHEDULERS
   logic              park_retry_valid;
