@@ -23,10 +23,9 @@ are listed in `doc/known_issues.rst`. None of them is a known data
 corruption or hang.
 
 After the release, the second later feature, a background filter scrubber,
-was built, tested at the top level and closed on RTL commit 74d5030 (see
-Results after the release). The third, per-partition bandwidth regulators
-on the memory port, is specified and reviewed in `doc/interface.rst` but not
-built.
+was built, tested at the top level and closed on RTL commit 74d5030. The
+third, per-partition bandwidth regulators on the memory port, was built and
+tested next (see Results after the release).
 
 ```
  mesh REQ ──► ingress ──► request buffer ──► arbiter ──► filter pipeline ──► trackers ──┬──► egress ──► mesh SNP/RSP/DAT
@@ -84,6 +83,15 @@ built.
   row with an error is written back corrected and logged with a scrub bit,
   and a way lost to an uncorrectable error wakes the requests parked on its
   set. A pass takes at most `FILTER_SETS` × `INTERVAL` + 64 cycles.
+- Per-partition bandwidth regulators on the memory port, the third later
+  feature. Each partition has a token bucket with a rate of 1/256 to 2
+  lines per cycle and a burst of 32 to 1023 lines, charged for every line
+  that its transactions read or write. A closed gate holds the partition's
+  trackers at the memory schedulers, and while they wait the arbiter issues
+  no new request of the partition and the ingress grants it no shared
+  credit. Back-invalidation writes are charged but never held, and an
+  Atomic pays for its lines before it takes an operand slot. Counters of
+  lines read, lines written and throttled cycles are kept per partition.
 
 The interface, the decision table and every error case are specified in
 `doc/interface.rst`. The microarchitecture notes are in
