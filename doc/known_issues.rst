@@ -17,12 +17,6 @@ Failing tests
   cycle in its window goes idle. With 24 BI entries instead of 16 the stream
   completed 4,999 lines in the 10,000 cycles, one short of the threshold.
 
-Features not built
-------------------
-
-* The memory bandwidth regulators are specified in the interface but not
-  built, so their registers are unmapped and no partition is throttled.
-
 Targets with little margin
 --------------------------
 
@@ -282,6 +276,34 @@ Filter scrubber
   the scrubber, past the half-hour aim. The step of coverage, proofs, tests
   and elab grew from 1,404 s to 1,984 s, which includes the coverage runs of
   the scrubber tests, two of which time full passes of 2048 sets.
+
+Bandwidth regulators
+--------------------
+
+* The planted faults on the regulators (m101 to m114) leave out the
+  arbiter's issue gate, the level's floor and enable load, the line
+  counters, the trackers' charge outputs and waited bits, and the
+  partition that a back-invalidation entry records. The draw script's
+  operators give no row on those lines, or only rows that cannot change
+  behaviour. They are checked by the ``regulator``, ``tracker``,
+  ``req_side`` and ``bi_engine`` unit tests and the regulator proofs only.
+* The window guarantee is proved (``regulator_guarantee``) for a regulator
+  whose tracker lines come only in a cycle right after one with its gate
+  open. That the schedulers keep this rule is checked in simulation only,
+  by the ``tracker`` unit test and the assertion ``WindowWithinGuarantee``.
+* A retry's pipeline tag carried partition 0 until the regulators needed
+  it, and now carries its tracker's partition. The same field decides the
+  partition whose ``STASH_DROPPED`` counts a stash dropped at a retry's
+  decision. The request-side testbench checks the tag, but no top-level
+  test drops a stash at a retry.
+* The unit ports that carry the regulators' fields, gates, wait flags and
+  enables are timed with the minimum port delay, because registers drive
+  them in the slice. Without that exception ``rb_ingress`` missed by
+  144.1 ps and ``rb_regulator`` by 158.5 ps on the bare netlist.
+* ``rb_trk_resources`` synthesized alone misses by 43.3 ps on the bare
+  netlist (estimate +21.1 ps), from ``partition_i`` into a pointer of the
+  read scheduler, because the gate select adds to the request path.
+  ``rb_tracker``, which holds it, routes clean (see Layout in the README).
 
 Planted faults
 --------------
