@@ -2584,30 +2584,36 @@ module tb_rb_filter;
     end
   endtask
 
+  // Every test is reached through one call of run, because the coverage build
+  // copies a task's whole body, with every test below it, at each call.
   initial begin
     string only;
+    string names[$];
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
-    if ($value$plusargs("test=%s", only)) run(only);
+    if ($value$plusargs("test=%s", only)) names = '{only};
     else begin
-      run("sweep_first_cycle");
-      run("same_set");
-      run("ecc_single");
-      run("ecc_double");
-      run("queue_full");
-      run("way_wait");
-      run("bi_wait");
-      run("random");
-      run("reset_mid_traffic");
-      run("same_line");
-      run("stash_rows");
-      run("stash_drops");
-      run("stash_full_set");
-      run("stash_freed_way");
-      run("stash_decline_lost");
-      run("stash_random");
-      run("scrub_stage_hazards");
+      names = '{
+          "sweep_first_cycle",
+          "same_set",
+          "ecc_single",
+          "ecc_double",
+          "queue_full",
+          "way_wait",
+          "bi_wait",
+          "random",
+          "reset_mid_traffic",
+          "same_line",
+          "stash_rows",
+          "stash_drops",
+          "stash_full_set",
+          "stash_freed_way",
+          "stash_decline_lost",
+          "stash_random",
+          "scrub_stage_hazards"
+      };
     end
+    foreach (names[i]) run(names[i]);
     $display("%0d passed, %0d failed in %0d cycles", passed, failed, now);
     if (failed > 0 || errors > 0) $fatal(1, "tb_filter: %0d errors", errors);
     $finish;
