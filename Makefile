@@ -257,16 +257,23 @@ COVER_LIST     := dv/cover/rb_cover.f
 COVER_SOURCES  := $(if $(wildcard $(COVER_LIST)),$(filter %.sv,$(shell cat $(COVER_LIST))))
 COV_SOURCES    := $(RTL_SOURCES) $(MACRO_MODELS) $(COVER_SOURCES)
 
-# Everything is compiled without optimisation. The instrumented model is so
-# large that -O2 took the better part of an hour of CPU time per harness,
-# against about seven minutes at -O0, and the slower tests cost far less.
+# The unit testbenches are compiled without optimisation, since most of them
+# run for seconds. The harnesses are compiled at -O1, which took about ten
+# minutes of CPU time per harness against seven at -O0 and ran the long
+# top-level tests four to five times as fast. At -O2 a harness took the
+# better part of an hour. Start-up code (OPT_SLOW) stays at -O0 everywhere.
 COV_FLAGS     := --assert --coverage-line --coverage-user -Wno-fatal
 # The bind modules import the package, so they follow the design's file list.
 COV_BINDS     := $(if $(COVER_SOURCES),-f $(COVER_LIST))
 COV_MAKEFLAGS := $(addprefix -MAKEFLAGS ,OPT_FAST=-O0 OPT_GLOBAL=-O0 OPT_SLOW=-O0)
+COV_HARNESS_MAKEFLAGS := $(addprefix -MAKEFLAGS ,OPT_FAST=-O1 OPT_GLOBAL=-O0 OPT_SLOW=-O0)
 # The register test steps two WAIT counters through 2^32, which ran 814 s at
 # -O0 and 96 s at -O2, so its small testbench is optimised.
 COV_MAKEFLAGS_regs := $(addprefix -MAKEFLAGS ,OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0)
+# The request-side test ran 175 s at -O0 and 32 s at -O1, for 52 s more of
+# build. The snoop engine's testbench stays at -O0, because its build at -O1
+# had not finished after 12 minutes, against 154 s at -O0.
+COV_MAKEFLAGS_req_side := $(addprefix -MAKEFLAGS ,OPT_FAST=-O1 OPT_GLOBAL=-O0 OPT_SLOW=-O0)
 
 # Build of a top-level test entry NAME@BUILD+SEED
 test_build = $(or $(word 2,$(subst @, ,$(firstword $(subst +, ,$(1))))),default)
@@ -295,7 +302,7 @@ $(COV_DIR)/harness/%/built: $(HARNESS_SOURCES) $(wildcard dv/top/*.h) $(COV_SOUR
 	@mkdir -p $(@D); rm -f $@; \
 	start=$$(date +%s); \
 	if { $(call tool_check,$(VERILATOR),coverage) && \
-	     $(VERILATOR) --cc --exe --build -j $(NPROC) $(COV_FLAGS) $(COV_MAKEFLAGS) \
+	     $(VERILATOR) --cc --exe --build -j $(NPROC) $(COV_FLAGS) $(COV_HARNESS_MAKEFLAGS) \
 	       $(if $(call harness_defines,$*),-CFLAGS "$(call harness_defines,$*)") \
 	       --Mdir $(@D) --top-module $(HARNESS_TOP) \
 	       -f rtl/builds/$*.f -f $(MACRO_LIST) $(COV_BINDS) $(HARNESS_SOURCES); } > $(@D)/build.log 2>&1; then \

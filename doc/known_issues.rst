@@ -168,8 +168,6 @@ Coverage
   then see random outputs before reset.
 * ``make coverage`` repeats the top-level tests of the default and ways8
   builds only, so a branch that only another build reaches is not counted.
-  Its harnesses are compiled without optimisation to keep the build to a few
-  minutes.
 
 Limits
 ------

@@ -1002,6 +1002,12 @@ and conditional operator.
   and in the owner view.
 * ``tracker`` is left out because its testbench takes about 17 minutes to
   translate.
+* The harnesses and the ``req_side`` testbench are compiled at -O1, the
+  ``regs`` testbench at -O2 and the other testbenches without optimisation.
+  When they moved from -O0 to -O1, 17 top-level tests of both builds (the
+  six longest among them) and ``req_side`` were run on seed 1 at -O1, and
+  each gave the same log and the same count at every coverage point of
+  ``rtl/`` and ``dv/cover/`` as at -O0.
 
 Proofs
 ------
