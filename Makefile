@@ -56,6 +56,11 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   scrub_interval_change scrub_disable scrub_reset \
   $(addprefix layout@,$(BUILDS))
 
+# The longest entries of TOP_TESTS. A parallel make starts their runs of make
+# test and make coverage ahead of the others, so that it does not end on one.
+LONG_TOP_TESTS := $(filter $(TOP_TESTS),scrub_reset scrub_double_bit scrub_single_bit \
+  filter_hit_scrub io_coherent partition_conflict filter_hit random_stash)
+
 TEST_BUILD   ?= default
 SEED         ?= 1
 TEST_TIMEOUT ?= 900
@@ -130,7 +135,7 @@ TOP_RUNS  := $(addprefix test-top/,$(filter-out layout@%,$(TOP_TESTS)))
 LAYOUT_RUNS := $(addprefix test-top/,$(filter layout@%,$(TOP_TESTS)))
 .PHONY: $(UNIT_RUNS) $(TOP_RUNS) $(LAYOUT_RUNS)
 
-test: $(UNIT_RUNS) $(TOP_RUNS) $(LAYOUT_RUNS)
+test: $(addprefix test-top/,$(LONG_TOP_TESTS)) $(UNIT_RUNS) $(TOP_RUNS) $(LAYOUT_RUNS)
 	@passed=0; failed=0; unexpected=0; \
 	for name in $(UNIT_TESTS:%=unit/%) $(TOP_TESTS:%=top/%); do \
 	  test=$${name#*/}; \
@@ -345,9 +350,10 @@ $(COV_TOP_RUNS): coverage-top/%: $(COV_DIR)/harness/$$(call test_build,$$*)/buil
 	build=$(call test_build,$*); args="$(TOP_ARGS_default)"; [ $$build = default ] || args="$(TOP_ARGS_other)"; \
 	$(call coverage_run,$(COV_DIR)/top/$*,$*,$(COV_DIR)/harness/$$build/V$(HARNESS_TOP) +test=$${name%@*} +seed=$$seed $$args)
 
-# The unit runs come first, because the longest single run (regs, about 14
-# minutes under coverage) must not be left to the end.
-coverage: $(COV_UNIT_RUNS) $(COV_TOP_RUNS)
+# The harness builds, which every top-level run waits for, and the longest
+# runs come first.
+coverage: $(COV_HARNESSES) $(addprefix coverage-top/,$(filter $(COV_TOP_TESTS),$(LONG_TOP_TESTS))) \
+  $(COV_UNIT_RUNS) $(COV_TOP_RUNS)
 	@$(call tool_check,$(VERILATOR_COVERAGE),coverage)
 	@rm -f $(COV_DIR)/merged.dat $(COV_DIR)/merged.info $(COV_DIR)/report.txt; \
 	status=0; files=; \
