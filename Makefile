@@ -56,6 +56,11 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   scrub_interval_change scrub_disable scrub_reset \
   $(addprefix layout@,$(BUILDS))
 
+# The longest entries of TOP_TESTS. A parallel make starts their runs of make
+# test and make coverage ahead of the others, so that it does not end on one.
+LONG_TOP_TESTS := $(filter $(TOP_TESTS),scrub_reset scrub_double_bit scrub_single_bit \
+  filter_hit_scrub io_coherent partition_conflict filter_hit random_stash)
+
 TEST_BUILD   ?= default
 SEED         ?= 1
 TEST_TIMEOUT ?= 900
@@ -130,7 +135,7 @@ TOP_RUNS  := $(addprefix test-top/,$(filter-out layout@%,$(TOP_TESTS)))
 LAYOUT_RUNS := $(addprefix test-top/,$(filter layout@%,$(TOP_TESTS)))
 .PHONY: $(UNIT_RUNS) $(TOP_RUNS) $(LAYOUT_RUNS)
 
-test: $(UNIT_RUNS) $(TOP_RUNS) $(LAYOUT_RUNS)
+test: $(addprefix test-top/,$(LONG_TOP_TESTS)) $(UNIT_RUNS) $(TOP_RUNS) $(LAYOUT_RUNS)
 	@passed=0; failed=0; unexpected=0; \
 	for name in $(UNIT_TESTS:%=unit/%) $(TOP_TESTS:%=top/%); do \
 	  test=$${name#*/}; \
@@ -257,16 +262,23 @@ COVER_LIST     := dv/cover/rb_cover.f
 COVER_SOURCES  := $(if $(wildcard $(COVER_LIST)),$(filter %.sv,$(shell cat $(COVER_LIST))))
 COV_SOURCES    := $(RTL_SOURCES) $(MACRO_MODELS) $(COVER_SOURCES)
 
-# Everything is compiled without optimisation. The instrumented model is so
-# large that -O2 took the better part of an hour of CPU time per harness,
-# against about seven minutes at -O0, and the slower tests cost far less.
+# The unit testbenches are compiled without optimisation, since most of them
+# run for seconds. The harnesses are compiled at -O1, which took about ten
+# minutes of CPU time per harness against seven at -O0 and ran the long
+# top-level tests four to five times as fast. At -O2 a harness took the
+# better part of an hour. Start-up code (OPT_SLOW) stays at -O0 everywhere.
 COV_FLAGS     := --assert --coverage-line --coverage-user -Wno-fatal
 # The bind modules import the package, so they follow the design's file list.
 COV_BINDS     := $(if $(COVER_SOURCES),-f $(COVER_LIST))
 COV_MAKEFLAGS := $(addprefix -MAKEFLAGS ,OPT_FAST=-O0 OPT_GLOBAL=-O0 OPT_SLOW=-O0)
+COV_HARNESS_MAKEFLAGS := $(addprefix -MAKEFLAGS ,OPT_FAST=-O1 OPT_GLOBAL=-O0 OPT_SLOW=-O0)
 # The register test steps two WAIT counters through 2^32, which ran 814 s at
 # -O0 and 96 s at -O2, so its small testbench is optimised.
 COV_MAKEFLAGS_regs := $(addprefix -MAKEFLAGS ,OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0)
+# The request-side test ran 175 s at -O0 and 32 s at -O1, for 52 s more of
+# build. The snoop engine's testbench stays at -O0, because its build at -O1
+# had not finished after 12 minutes, against 154 s at -O0.
+COV_MAKEFLAGS_req_side := $(addprefix -MAKEFLAGS ,OPT_FAST=-O1 OPT_GLOBAL=-O0 OPT_SLOW=-O0)
 
 # Build of a top-level test entry NAME@BUILD+SEED
 test_build = $(or $(word 2,$(subst @, ,$(firstword $(subst +, ,$(1))))),default)
@@ -295,7 +307,7 @@ $(COV_DIR)/harness/%/built: $(HARNESS_SOURCES) $(wildcard dv/top/*.h) $(COV_SOUR
 	@mkdir -p $(@D); rm -f $@; \
 	start=$$(date +%s); \
 	if { $(call tool_check,$(VERILATOR),coverage) && \
-	     $(VERILATOR) --cc --exe --build -j $(NPROC) $(COV_FLAGS) $(COV_MAKEFLAGS) \
+	     $(VERILATOR) --cc --exe --build -j $(NPROC) $(COV_FLAGS) $(COV_HARNESS_MAKEFLAGS) \
 	       $(if $(call harness_defines,$*),-CFLAGS "$(call harness_defines,$*)") \
 	       --Mdir $(@D) --top-module $(HARNESS_TOP) \
 	       -f rtl/builds/$*.f -f $(MACRO_LIST) $(COV_BINDS) $(HARNESS_SOURCES); } > $(@D)/build.log 2>&1; then \
@@ -338,9 +350,10 @@ $(COV_TOP_RUNS): coverage-top/%: $(COV_DIR)/harness/$$(call test_build,$$*)/buil
 	build=$(call test_build,$*); args="$(TOP_ARGS_default)"; [ $$build = default ] || args="$(TOP_ARGS_other)"; \
 	$(call coverage_run,$(COV_DIR)/top/$*,$*,$(COV_DIR)/harness/$$build/V$(HARNESS_TOP) +test=$${name%@*} +seed=$$seed $$args)
 
-# The unit runs come first, because the longest single run (regs, about 14
-# minutes under coverage) must not be left to the end.
-coverage: $(COV_UNIT_RUNS) $(COV_TOP_RUNS)
+# The harness builds, which every top-level run waits for, and the longest
+# runs come first.
+coverage: $(COV_HARNESSES) $(addprefix coverage-top/,$(filter $(COV_TOP_TESTS),$(LONG_TOP_TESTS))) \
+  $(COV_UNIT_RUNS) $(COV_TOP_RUNS)
 	@$(call tool_check,$(VERILATOR_COVERAGE),coverage)
 	@rm -f $(COV_DIR)/merged.dat $(COV_DIR)/merged.info $(COV_DIR)/report.txt; \
 	status=0; files=; \
