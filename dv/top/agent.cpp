@@ -29,6 +29,7 @@ void Agent::reset() {
   offers_accepted = offers_declined = stashes_installed = bad_stash_targets = 0;
   first_grant = 0;
   reserved_granted = 0;
+  shared_granted = shared_returned = shared_done = 0;
   completed = 0;
   issued = 0;
 }
@@ -281,6 +282,7 @@ bool Agent::issue() {
         request.wrong_slice || request.bad_atomic || (is_stash_once(op) && target >= unsigned(AGENTS));
     bad_stash_targets += is_stash_once(op) && target >= unsigned(AGENTS);
     outstanding.credited = request.credited;
+    outstanding.shared_credit = request.credited && shared_credit;
     outstanding.atomic = atomic;
     outstanding.compare_matches = host_.random().chance(0.5);
     outstanding.request = host_.reference().request_sent(id_, flit, request.line, outstanding.refused,
@@ -343,7 +345,7 @@ void Agent::tick() {
     enqueue(backlog.front());
     backlog.pop_front();
   }
-  if (issue()) return;
+  if (!hold_issue && issue()) return;
 
   // Unused shared credits go back once nothing is queued
   if (queue_.empty() && backlog.empty() && shared_ > 0 && !hold_shared) {
@@ -352,6 +354,7 @@ void Agent::tick() {
     flit.src = unsigned(id_);
     flit.count = unsigned(std::min(shared_, (1 << COUNT_W) - 1));
     shared_ -= int(flit.count);
+    shared_returned += flit.count;
     Meta meta;
     meta.shared_credit = true;
     meta.credited = false;
@@ -366,6 +369,7 @@ void Agent::finish(const Outstanding& outstanding) {
   if (line != by_line_.end() && line->second == outstanding.txn) by_line_.erase(line);
   free_txn_.push_back(outstanding.txn);
   completed++;
+  if (outstanding.shared_credit) shared_done++;
   host_.progress();
 }
 
@@ -405,6 +409,7 @@ void Agent::receive_rsp(const RspFlit& flit, const Meta& meta) {
     if (flit.count == 0) checker().error("agent %d: credit grant of zero", id_);
     if (flit.shared_credit) {
       shared_ += int(flit.count);
+      shared_granted += flit.count;
     } else {
       reserved_ += int(flit.count);
       reserved_granted += flit.count;

@@ -74,6 +74,7 @@ class Agent {
   OfferPolicy offer_policy = OfferPolicy::RANDOM;
   bool hold_snoops = false;             // snoops wait in arrival order until this is cleared
   bool hold_acks = false;               // CompAcks wait in the agent until this is cleared
+  bool hold_issue = false;              // queued requests wait in the agent until this is cleared
 
   void reset();
   void tick();
@@ -102,6 +103,9 @@ class Agent {
   long completed = 0;
   uint64_t counter_added = 0;  // operands of the counter Atomics sent
   long reserved_granted = 0;
+  long shared_granted = 0;     // shared credits granted, returned, and freed by completed requests
+  long shared_returned = 0;
+  long shared_done = 0;
   long issued = 0;
   uint64_t first_grant = 0;
   long offers_accepted = 0;
@@ -121,6 +125,7 @@ class Agent {
     uint64_t line = 0;
     bool refused = false;     // answered with an error Comp
     bool credited = true;
+    bool shared_credit = false;
     AtomicOperand atomic;
     bool compare_matches = false;  // CAS compare taken from the line when pulled
     bool stash_target = false;     // accepted offer, keyed by the txn_id returned with it

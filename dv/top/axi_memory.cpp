@@ -136,6 +136,7 @@ void AxiMemory::step(const MemorySample& in, uint64_t now) {
     if (long(reads_.size()) >= MEM_READS)
       checker().error("memory AR: more than %d reads outstanding", MEM_READS);
     if (on_read_accept) on_read_accept(pa);
+    if (watch_read) watch_read(pa);
     Read read{in.arid, pa, 0, order_++, read_line(pa), AXI_OKAY};
     read.due = now + (config.fixed ? config.fixed_latency
                                    : random_.range(config.read_latency_min, config.read_latency_max));
@@ -173,6 +174,7 @@ void AxiMemory::step(const MemorySample& in, uint64_t now) {
     if (in.awid != fold)
       checker().error("memory AW: AWID %u for line %010llx, expected the folded line address %u", in.awid,
                       (unsigned long long)line, fold);
+    if (watch_write) watch_write(pa);
     aw_.push_back(Address{in.awid, pa});
     writes_open_[pa]++;
   }

@@ -59,6 +59,8 @@ class AxiMemory {
   std::function<void(uint64_t pa)> on_read_accept;
   std::function<void(uint64_t pa, bool error)> on_read_data;
   std::function<void(uint64_t pa, bool error)> on_write_response;
+  // A test's own watch of the AR and AW handshakes
+  std::function<void(uint64_t pa)> watch_read, watch_write;
 
   explicit AxiMemory(Random& random) : random_(random) {}
 
