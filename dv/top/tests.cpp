@@ -13,6 +13,7 @@
 #include "io_cases.h"
 #include "model_cases.h"
 #include "options.h"
+#include "regulate_cases.h"
 #include "scrub_cases.h"
 #include "stash_cases.h"
 #include "storm_cases.h"
@@ -2086,6 +2087,7 @@ const Test tests[] = {
     {"scrub_interval_change", scrub_interval_change, false},
     {"scrub_disable", scrub_disable, false},
     {"scrub_reset", scrub_reset, false},
+    {"regulate", regulate, false},
 };
 
 }  // namespace

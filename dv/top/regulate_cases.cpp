@@ -1,0 +1,413 @@
+#include "regulate_cases.h"
+
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdio>
+#include <functional>
+#include <set>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "directed.h"
+
+namespace rb {
+
+namespace {
+
+// REGISTERS
+constexpr uint32_t REG_AGENT_MAP = 0x080, REG_IO_MAP = 0x0C0, REG_COUNTERS = 0x100, REG_BW_CTRL = 0x200,
+                   REG_BW_READS = 0x220, REG_BW_WRITES = 0x240, REG_BW_THROTTLED = 0x260;
+constexpr uint32_t BW_CTRL_RESET = 0x00202000;
+
+// PARTITIONS
+// Agents 0 to 23 form partition A and agents 24 to 31 partition B. Only A's regulator is ever enabled.
+constexpr int PART_A = 0, PART_B = 1, PART_PORT = 2;
+constexpr int B_FIRST = 24;
+constexpr uint32_t ONLY_A = 1u << PART_A;
+
+constexpr uint64_t WINDOW = 10000;
+constexpr uint64_t WARM_UP = 1000;  // first request to the start of a window
+
+uint32_t bw_ctrl(bool enable, uint32_t rate, uint32_t burst) {
+  return uint32_t(enable) | (rate & 0x3ff) << 4 | (burst & 0x3ff) << 16;
+}
+
+double rate_lines(uint32_t rate) { return double(rate == 0 ? 1 : std::min<uint32_t>(rate, 512)) / 256; }
+
+double burst_lines(uint32_t burst) { return double(std::max<uint32_t>(burst, 32)); }
+
+int partition_of(int agent) { return agent < B_FIRST ? PART_A : PART_B; }
+
+uint64_t length(const Options& options, uint64_t fallback) { return options.cycles ? options.cycles : fallback; }
+
+bool default_build() {
+  if (AGENTS != 32) checker().error("the regulator tests need the 32 agents of the default build, not %d", AGENTS);
+  return !checker().failed();
+}
+
+// LINES
+// New lines round the filter sets, skipping the sets a test keeps for itself
+class LinePicker {
+ public:
+  explicit LinePicker(Testbench& bench) : bench_(bench) {}
+  void keep_out(unsigned set) { kept_.insert(set % FILTER_SETS); }
+  uint64_t in_set(unsigned set) {
+    for (;;) {
+      uint64_t tag = bench_.random().next() & ((1ULL << (LINE_W - SET_W)) - 1);
+      uint64_t line = (tag << SET_W) | (set % FILTER_SETS);
+      if (!bench_.reference().known(line) && used_.insert(line).second) return line;
+    }
+  }
+  uint64_t next() {
+    unsigned set;
+    do set = unsigned(set_++ % FILTER_SETS);
+    while (kept_.count(set));
+    return in_set(set);
+  }
+
+ private:
+  Testbench& bench_;
+  uint64_t set_ = 0;
+  std::set<uint64_t> used_;
+  std::set<unsigned> kept_;
+};
+
+// MEMORY LINES PER PARTITION
+// Every line a test sends is given the partition it is charged to, and the memory model's AR and AW handshakes are
+// counted against it. A back-invalidation write is charged to the partition that chose the victim, so such lines
+// get a write owner of their own.
+class MemoryTally {
+ public:
+  explicit MemoryTally(Testbench& bench) : bench_(bench) { attach(); }
+  ~MemoryTally() { detach(); }
+
+  void attach() {
+    bench_.memory.watch_read = [this](uint64_t pa) { seen(pa, false); };
+    bench_.memory.watch_write = [this](uint64_t pa) { seen(pa, true); };
+  }
+  void detach() {
+    bench_.memory.watch_read = nullptr;
+    bench_.memory.watch_write = nullptr;
+  }
+  void clear() {
+    reads.fill(0);
+    writes.fill(0);
+  }
+  void own(uint64_t line, int partition) { owner_[line] = partition; }
+  void own_write(uint64_t line, int partition) { write_owner_[line] = partition; }
+
+  std::array<long, PARTITIONS> reads{}, writes{};
+  std::function<void(uint64_t line, bool write)> on_access;
+
+ private:
+  void seen(uint64_t pa, bool write) {
+    const uint64_t line = line_of(pa);
+    auto owner = write_owner_.find(line);
+    if (!write || owner == write_owner_.end()) owner = owner_.find(line);
+    if (owner == owner_.end()) {
+      checker().error("memory %s of line %010llx, which the test charged to no partition", write ? "write" : "read",
+                      (unsigned long long)line);
+      return;
+    }
+    (write ? writes : reads)[owner->second]++;
+    if (on_access) on_access(line, write);
+  }
+
+  Testbench& bench_;
+  std::unordered_map<uint64_t, int> owner_, write_owner_;
+};
+
+// STREAMS
+// Keeps the backlog of every streaming agent topped up with ReadShared misses of new lines
+class Streams {
+ public:
+  Streams(Testbench& bench, LinePicker& picker, MemoryTally& tally) : bench_(bench), picker_(picker), tally_(tally) {}
+
+  void start(int first, int last) {
+    for (int a = first; a <= last; a++) {
+      Agent* agent = bench_.agents[a];
+      agent->config = AgentConfig();
+      agent->config.queue_limit = 16;
+      agent->hold_issue = false;
+      streaming_.insert(a);
+    }
+  }
+  void stop(int first, int last) {
+    for (int a = first; a <= last; a++) {
+      streaming_.erase(a);
+      bench_.agents[a]->backlog.clear();
+    }
+  }
+  void stop_all() { stop(0, AGENTS - 1); }
+  void feed() {
+    for (int a : streaming_) {
+      Agent* agent = bench_.agents[a];
+      while (agent->backlog.size() < 8) {
+        const uint64_t line = picker_.next();
+        tally_.own(line, partition_of(a));
+        agent->backlog.push_back(QueuedRequest{line, false, ReqOp::READ_SHARED});
+      }
+    }
+  }
+  bool run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles && !checker().failed(); i++) {
+      feed();
+      bench_.cycle();
+    }
+    return !checker().failed();
+  }
+  bool run_until(const std::function<bool()>& done, uint64_t limit, const char* what) {
+    const uint64_t start = bench_.now();
+    while (!done()) {
+      if (checker().failed()) return false;
+      if (bench_.now() - start >= limit) {
+        checker().error("%s did not happen within %llu cycles", what, (unsigned long long)limit);
+        return false;
+      }
+      feed();
+      bench_.cycle();
+    }
+    return !checker().failed();
+  }
+  // Waits for the first request of the given agents, and then the warm-up
+  bool warm_up(int first, int last) {
+    auto started = [&] {
+      for (int a = first; a <= last; a++)
+        if (bench_.agents[a]->issued) return true;
+      return false;
+    };
+    return run_until(started, SWEEP_CYCLES + 2000, "first request of the stream") && run(WARM_UP);
+  }
+  bool starved(int first, int last) {
+    for (int a = first; a <= last; a++)
+      if (bench_.agents[a]->queued() == 0) {
+        checker().error("agent %d ran out of requests inside the window, so the measurement is void", a);
+        return true;
+      }
+    return false;
+  }
+
+ private:
+  Testbench& bench_;
+  LinePicker& picker_;
+  MemoryTally& tally_;
+  std::set<int> streaming_;
+};
+
+// SET-UP
+// The setting of every regulator test: a plain mesh, a 120-cycle memory without backpressure, B's agents mapped
+void start_run(Testbench& bench, MemoryTally& tally) {
+  bench.configure(MeshConfig::plain(4));
+  bench.memory.config = MemoryConfig();
+  bench.memory.config.fixed = true;
+  bench.memory.config.fixed_latency = 120;
+  bench.reset();
+  tally.clear();
+  tally.attach();
+}
+
+void map_partitions(Testbench& bench) {
+  uint32_t map = 0;
+  for (int k = 0; k < 8; k++) map |= uint32_t(PART_B) << (4 * k);
+  bench.apb_write(REG_AGENT_MAP + 4 * (B_FIRST / 8), map);
+}
+
+uint64_t write_ctrl(Testbench& bench, int partition, uint32_t value) {
+  bench.apb_write(REG_BW_CTRL + 4 * partition, value);
+  return bench.now() - 1;
+}
+
+// LINE COUNTERS
+struct Counters {
+  uint32_t reads = 0, writes = 0;
+  uint64_t first = 0, last = 0;  // access phases of the two reads
+};
+
+Counters read_lines(Testbench& bench, int partition) {
+  Counters counters;
+  counters.reads = bench.apb_read(REG_BW_READS + 4 * partition);
+  counters.first = bench.now() - 1;
+  counters.writes = bench.apb_read(REG_BW_WRITES + 4 * partition);
+  counters.last = bench.now() - 1;
+  return counters;
+}
+
+// The lines between two reads of the counters. The two counters are read a few cycles apart, so the window is
+// taken as the longest span that either could have counted for the upper bounds and the shortest for the lower.
+struct Window {
+  long reads = 0, writes = 0, lines = 0;
+  uint64_t longest = 0, shortest = 0;
+};
+
+Window window_of(const Counters& start, const Counters& end) {
+  Window window;
+  window.reads = long(uint32_t(end.reads - start.reads));
+  window.writes = long(uint32_t(end.writes - start.writes));
+  window.lines = window.reads + window.writes;
+  window.longest = end.last - start.first;
+  window.shortest = end.first - start.last;
+  return window;
+}
+
+// B + W × R / 256 + c, the most A's trackers may be charged over W cycles
+long guarantee(uint64_t cycles, uint32_t rate, uint32_t burst, int constant) {
+  return long(std::floor(burst_lines(burst) + double(cycles) * rate_lines(rate) + constant));
+}
+
+// 95 % of W × R / 256, the least a partition that asks for more than its rate must get
+long rate_share(uint64_t cycles, uint32_t rate) { return long(std::ceil(0.95 * double(cycles) * rate_lines(rate))); }
+
+bool expect_lines(const char* what, const Window& window, long low, long high) {
+  printf("%s: %ld lines (%ld read, %ld written) in %llu cycles, expected %ld to %ld\n", what, window.lines,
+         window.reads, window.writes, (unsigned long long)window.longest, low, high);
+  if (window.lines < low || window.lines > high)
+    checker().error("%s: %ld lines, expected %ld to %ld", what, window.lines, low, high);
+  return !checker().failed();
+}
+
+uint32_t throttled(Testbench& bench, int partition) { return bench.apb_read(REG_BW_THROTTLED + 4 * partition); }
+
+// COMPLETION COUNTERS
+struct Service {
+  uint32_t completions = 0, wait = 0;  // low words of COMPLETIONS and WAIT
+};
+
+Service read_service(Testbench& bench, int partition) {
+  Service service;
+  service.completions = bench.apb_read(REG_COUNTERS + 16 * partition);
+  service.wait = bench.apb_read(REG_COUNTERS + 16 * partition + 8);
+  return service;
+}
+
+// Mean cycles from arrival to completion of a partition's requests that completed between two cycles
+double mean_latency(Testbench& bench, long first_request, int partition, uint64_t from, uint64_t to, long& count) {
+  double total = 0;
+  count = 0;
+  for (long id = first_request; const RefRequest* request = bench.reference().request(id); id++) {
+    if (partition_of(request->agent) != partition || !request->completed || !request->arrived) continue;
+    if (request->completion <= from || request->completion > to) continue;
+    total += double(request->completion - request->arrival);
+    count++;
+  }
+  return count ? total / double(count) : 0;
+}
+
+// Mean cycles a partition's requests spent after the request buffer over a window, their latency less the mean
+// wait for a tracker that WAIT / COMPLETIONS gives
+double time_after_buffer(Testbench& bench, long first_request, int partition, uint64_t from, uint64_t to,
+                         const Service& start, const Service& end, long& completed) {
+  const double latency = mean_latency(bench, first_request, partition, from, to, completed);
+  const uint32_t done = end.completions - start.completions;
+  const double wait = done ? double(uint32_t(end.wait - start.wait)) / double(done) : 0;
+  return latency - wait;
+}
+
+// END OF A RUN
+// Every line counter must equal what the memory saw for its partition, and every regulator that stayed disabled
+// must show no throttled cycle. A's regulator is disabled first, so that its trackers drain at once.
+bool finish_run(Testbench& bench, MemoryTally& tally, Streams& streams, uint32_t enabled) {
+  streams.stop_all();
+  bench.stop_traffic();
+  for (Agent* agent : bench.agents) agent->hold_issue = false;
+  for (int partition = 0; partition < PARTITIONS; partition++)
+    if ((enabled >> partition) & 1) bench.apb_write(REG_BW_CTRL + 4 * partition, BW_CTRL_RESET);
+  if (!bench.run_until([&] { return bench.quiet(); }, 40000, "the slice going quiet")) return false;
+  if (!bench.run(50)) return false;
+  for (int partition = 0; partition < PARTITIONS; partition++) {
+    const uint32_t reads = bench.apb_read(REG_BW_READS + 4 * partition);
+    const uint32_t writes = bench.apb_read(REG_BW_WRITES + 4 * partition);
+    const uint32_t waited = throttled(bench, partition);
+    if (reads || writes || waited)
+      printf("partition %d: BW_READS %u, BW_WRITES %u, BW_THROTTLED %u; the memory saw %ld reads and %ld writes\n",
+             partition, reads, writes, waited, tally.reads[partition], tally.writes[partition]);
+    if (reads != uint32_t(tally.reads[partition]) || writes != uint32_t(tally.writes[partition]))
+      checker().error("partition %d: BW_READS %u and BW_WRITES %u, but the memory saw %ld reads and %ld writes",
+                      partition, reads, writes, tally.reads[partition], tally.writes[partition]);
+    if (!((enabled >> partition) & 1) && waited != 0)
+      checker().error("partition %d: BW_THROTTLED reads %u, but its regulator was never enabled", partition, waited);
+  }
+  if (checker().failed()) return false;
+  tally.detach();
+  return bench.drain();
+}
+
+}  // namespace
+
+// SHARE OF THE MEMORY PORT
+// B streams alone, then beside A at RATE 8 and at RATE 32. A must move its rate within the guarantee, and at
+// RATE 8 B must keep 90 % of the lines it moved alone.
+bool regulate(Testbench& bench, const Options& options) {
+  if (!default_build()) return false;
+  const uint64_t window_cycles = length(options, WINDOW);
+  LinePicker picker(bench);
+  MemoryTally tally(bench);
+  Streams streams(bench, picker, tally);
+
+  long b_reference = 0;
+  double b_after_buffer = 0;
+  const uint32_t rates[] = {0, 8, 32};
+  for (uint32_t rate : rates) {
+    start_run(bench, tally);
+    map_partitions(bench);
+    const uint32_t burst = 32;
+    if (rate) write_ctrl(bench, PART_A, bw_ctrl(true, rate, burst));
+    const long first_request = next_request(bench);
+    streams.start(B_FIRST, AGENTS - 1);
+    if (rate) streams.start(0, B_FIRST - 1);
+    if (!streams.warm_up(0, AGENTS - 1)) return false;
+
+    // Window
+    const Counters a_start = read_lines(bench, PART_A), b_start = read_lines(bench, PART_B);
+    const Service a_service_start = read_service(bench, PART_A), b_service_start = read_service(bench, PART_B);
+    const uint32_t a_waited = throttled(bench, PART_A);
+    const uint64_t from = bench.now();
+    if (!streams.run(window_cycles) || streams.starved(rate ? 0 : B_FIRST, AGENTS - 1)) return false;
+    const Counters a_end = read_lines(bench, PART_A), b_end = read_lines(bench, PART_B);
+    const Service a_service_end = read_service(bench, PART_A), b_service_end = read_service(bench, PART_B);
+    const uint32_t a_waited_end = throttled(bench, PART_A);
+    const uint64_t to = bench.now();
+    const Window a = window_of(a_start, a_end), b = window_of(b_start, b_end);
+
+    if (!rate) {
+      long completed = 0;
+      b_reference = b.lines;
+      b_after_buffer =
+          time_after_buffer(bench, first_request, PART_B, from, to, b_service_start, b_service_end, completed);
+      printf("B alone: %ld lines in %llu cycles, %.1f cycles after the request buffer over %ld requests\n", b.lines,
+             (unsigned long long)b.longest, b_after_buffer, completed);
+      if (a.lines != 0) checker().error("A moved %ld lines while idle", a.lines);
+      if (b_reference == 0) checker().error("B moved no line alone, so the reference is void");
+    } else {
+      std::string what = "A at RATE " + std::to_string(rate);
+      if (!expect_lines(what.c_str(), a, rate_share(a.shortest, rate), guarantee(a.longest, rate, burst, 3)))
+        return false;
+      printf("A waited on its regulator for %u cycles of the window\n", a_waited_end - a_waited);
+      if (a_waited_end == a_waited) checker().error("BW_THROTTLED of A did not step while A streamed at RATE %u", rate);
+      if (rate == 8) {
+        const long b_floor = long(std::ceil(0.9 * double(b_reference)));
+        printf("B beside A at RATE 8: %ld lines, at least %ld (90 %% of %ld alone)\n", b.lines, b_floor, b_reference);
+        if (b.lines < b_floor)
+          checker().error("B moved %ld lines beside A at RATE 8, below 90 %% of the %ld it moved alone", b.lines,
+                          b_reference);
+      } else {
+        // B's figure against the trackers that A leaves it, which is printed but not checked
+        long completed = 0;
+        const double a_after_buffer =
+            time_after_buffer(bench, first_request, PART_A, from, to, a_service_start, a_service_end, completed);
+        const double a_trackers = double(completed) / double(to - from) * a_after_buffer;
+        const double budget =
+            b_after_buffer > 0 ? (TRACKERS - a_trackers) / b_after_buffer * double(b.longest) : 0;
+        printf("B beside A at RATE %u: %ld lines; A holds %.1f trackers on average, which leaves B a tracker budget "
+               "of %.0f lines ((%d - %.1f) / %.1f per cycle)\n",
+               rate, b.lines, a_trackers, budget, TRACKERS, a_trackers, b_after_buffer);
+      }
+    }
+    if (checker().failed()) return false;
+    if (!finish_run(bench, tally, streams, rate ? ONLY_A : 0)) return false;
+  }
+  return true;
+}
+
+}  // namespace rb

@@ -1,0 +1,11 @@
+#pragma once
+
+#include "options.h"
+#include "testbench.h"
+
+namespace rb {
+
+// Memory bandwidth regulators
+bool regulate(Testbench& bench, const Options& options);
+
+}  // namespace rb
