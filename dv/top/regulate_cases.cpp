@@ -333,6 +333,34 @@ bool finish_run(Testbench& bench, MemoryTally& tally, Streams& streams, uint32_t
   return bench.drain();
 }
 
+// A's requests are all ReadShared misses of new lines, so every one that has arrived and has not been read at AR is
+// still to be charged
+class PendingReads {
+ public:
+  PendingReads(Testbench& bench, const MemoryTally& tally) : bench_(bench), tally_(tally) {
+    bench.on_request = [this](const ReqFlit& flit, const Meta&) {
+      if (partition_of(int(flit.src)) == PART_A && flit.opcode == ReqOp::READ_SHARED) arrivals_++;
+    };
+  }
+  ~PendingReads() { bench_.on_request = nullptr; }
+  long pending() const { return arrivals_ - tally_.reads[PART_A]; }
+  bool none() const { return pending() == 0 && bench_.req_pending() == 0; }
+
+ private:
+  Testbench& bench_;
+  const MemoryTally& tally_;
+  long arrivals_ = 0;
+};
+
+void hold_partition_a(Testbench& bench, bool hold) {
+  for (int a = 0; a < B_FIRST; a++) bench.agents[a]->hold_issue = hold;
+}
+
+// Runs until the access phase of the next APB access can be no earlier than the given cycle
+bool run_to(Streams& streams, Testbench& bench, uint64_t cycle) {
+  return bench.now() + 1 >= cycle || streams.run(cycle - 1 - bench.now());
+}
+
 }  // namespace
 
 // SHARE OF THE MEMORY PORT
@@ -408,6 +436,146 @@ bool regulate(Testbench& bench, const Options& options) {
     if (!finish_run(bench, tally, streams, rate ? ONLY_A : 0)) return false;
   }
   return true;
+}
+
+// WRITES OF BW_CTRL
+// A streams alone. B stays idle, because only A's figures are checked and the first phase alone takes half the
+// filter. The windows that start on a write of BW_CTRL while A streams begin with A's agents held until every
+// request of A has been read, so that no line of the old setting falls into them.
+bool regulate_change(Testbench& bench, const Options& options) {
+  (void)options;
+  if (!default_build()) return false;
+  LinePicker picker(bench);
+  MemoryTally tally(bench);
+  Streams streams(bench, picker, tally);
+  start_run(bench, tally);
+  map_partitions(bench);
+  PendingReads pending(bench, tally);
+  const uint64_t watchdog = bench.watchdog;
+  auto drained = [&](const char* when) {
+    if (!pending.none())
+      checker().error("%s: %ld requests of A still to be read, so the window would start with old charges", when,
+                      pending.pending());
+    return !checker().failed();
+  };
+  auto held_drain = [&](uint64_t limit, const char* what) {
+    hold_partition_a(bench, true);
+    bool done = streams.run_until([&] { return pending.none(); }, limit, what) && streams.run(20);
+    return done && drained(what);
+  };
+
+  // Unregulated
+  streams.start(0, B_FIRST - 1);
+  if (!streams.warm_up(0, B_FIRST - 1)) return false;
+  Counters start = read_lines(bench, PART_A);
+  if (!streams.run(20000) || streams.starved(0, B_FIRST - 1)) return false;
+  Counters end = read_lines(bench, PART_A);
+  const Window free_run = window_of(start, end);
+  const double free_rate = double(free_run.lines) / double(free_run.longest);
+  printf("A unregulated: %ld lines in %llu cycles, %.3f lines per cycle\n", free_run.lines,
+         (unsigned long long)free_run.longest, free_rate);
+  uint32_t waited = throttled(bench, PART_A);
+  if (waited != 0) checker().error("BW_THROTTLED of A reads %u after 20,000 cycles with its regulator disabled", waited);
+  if (checker().failed()) return false;
+
+  // Enable with a raised BURST
+  if (!held_drain(3000, "A's reads before the enable")) return false;
+  start = read_lines(bench, PART_A);
+  uint64_t written = write_ctrl(bench, PART_A, bw_ctrl(true, 8, 64));
+  hold_partition_a(bench, false);
+  if (!run_to(streams, bench, written + 1 + 5000)) return false;
+  end = read_lines(bench, PART_A);
+  Window window = window_of(start, end);
+  if (!expect_lines("A after an enable at RATE 8 and BURST 64", window, 64 + rate_share(window.shortest, 8),
+                    guarantee(window.longest, 8, 64, 3)))
+    return false;
+
+  // RATE while A waits
+  const uint32_t rates[] = {32, 8};
+  for (uint32_t rate : rates) {
+    waited = throttled(bench, PART_A);
+    if (waited == 0) checker().error("A never waited on its regulator at RATE 8");
+    start = read_lines(bench, PART_A);
+    written = write_ctrl(bench, PART_A, bw_ctrl(true, rate, 64));
+    if (!run_to(streams, bench, written + 1 + 5000)) return false;
+    end = read_lines(bench, PART_A);
+    window = window_of(start, end);
+    if (throttled(bench, PART_A) == waited) checker().error("A stopped waiting on its regulator at RATE %u", rate);
+    const std::string what = "A after RATE written to " + std::to_string(rate) + " while A waits";
+    if (!expect_lines(what.c_str(), window, rate_share(window.shortest, rate), guarantee(window.longest, rate, 64, 3)))
+      return false;
+  }
+
+  // BURST raised while A waits, then a pause that fills the bucket. A pause keeps requests queued in the agents,
+  // so the watchdog is given the pause's length.
+  write_ctrl(bench, PART_A, bw_ctrl(true, 8, 200));
+  bench.watchdog = 12000;
+  hold_partition_a(bench, true);
+  if (!streams.run(10000) || !drained("after a pause of 10,000 cycles")) return false;
+  start = read_lines(bench, PART_A);
+  hold_partition_a(bench, false);
+  if (!streams.run(1000)) return false;
+  end = read_lines(bench, PART_A);
+  window = window_of(start, end);
+  if (!expect_lines("A in the first 1,000 cycles after a pause at BURST 200", window, 190,
+                    guarantee(window.longest, 8, 200, 3)))
+    return false;
+
+  // BURST lowered in a pause, which cuts the full bucket
+  hold_partition_a(bench, true);
+  if (!streams.run(8000)) return false;
+  write_ctrl(bench, PART_A, bw_ctrl(true, 8, 40));
+  if (!streams.run(2000) || !drained("after a pause of 10,000 cycles")) return false;
+  start = read_lines(bench, PART_A);
+  hold_partition_a(bench, false);
+  if (!streams.run(1000)) return false;
+  end = read_lines(bench, PART_A);
+  window = window_of(start, end);
+  if (!expect_lines("A in the first 1,000 cycles after BURST lowered to 40 in a pause", window, 40,
+                    guarantee(window.longest, 8, 40, 3)))
+    return false;
+  bench.watchdog = watchdog;
+
+  // The largest burst at the highest rate. A asks for less than two lines per cycle, so only a level that wrapped
+  // could close the gate.
+  write_ctrl(bench, PART_A, bw_ctrl(true, 512, 1023));
+  hold_partition_a(bench, true);
+  if (!streams.run(2000)) return false;
+  waited = throttled(bench, PART_A);
+  start = read_lines(bench, PART_A);
+  hold_partition_a(bench, false);
+  if (!streams.run(5000)) return false;
+  end = read_lines(bench, PART_A);
+  window = window_of(start, end);
+  const uint32_t waited_after = throttled(bench, PART_A);
+  printf("A at RATE 512 and BURST 1023: %ld lines in %llu cycles, BW_THROTTLED stepped by %u\n", window.lines,
+         (unsigned long long)window.longest, waited_after - waited);
+  if (waited_after != waited)
+    checker().error("BW_THROTTLED of A stepped by %u at RATE 512 and BURST 1023", waited_after - waited);
+  if (checker().failed()) return false;
+
+  // Disable while A's trackers wait
+  waited = throttled(bench, PART_A);
+  write_ctrl(bench, PART_A, bw_ctrl(true, 8, 40));
+  if (!streams.run_until([&] { return throttled(bench, PART_A) != waited; }, 2000, "A waiting at RATE 8")) return false;
+  written = write_ctrl(bench, PART_A, bw_ctrl(false, 8, 40));
+  if (!run_to(streams, bench, written + 10)) return false;
+  waited = throttled(bench, PART_A);
+  start = read_lines(bench, PART_A);
+  if (!streams.run(2000) || streams.starved(0, B_FIRST - 1)) return false;
+  end = read_lines(bench, PART_A);
+  window = window_of(start, end);
+  const uint32_t waited_end = throttled(bench, PART_A);
+  const long least = long(std::ceil(0.9 * free_rate * double(window.shortest)));
+  printf("A after the disable: %ld lines in %llu cycles, at least %ld (90 %% of %.3f lines per cycle)\n", window.lines,
+         (unsigned long long)window.longest, least, free_rate);
+  if (waited_end != waited)
+    checker().error("BW_THROTTLED of A stepped by %u from 10 cycles after the disable", waited_end - waited);
+  if (window.lines < least)
+    checker().error("A moved %ld lines in 2,000 cycles after the disable, below 90 %% of its unregulated rate",
+                    window.lines);
+  if (checker().failed()) return false;
+  return finish_run(bench, tally, streams, ONLY_A);
 }
 
 }  // namespace rb

@@ -2088,6 +2088,7 @@ const Test tests[] = {
     {"scrub_disable", scrub_disable, false},
     {"scrub_reset", scrub_reset, false},
     {"regulate", regulate, false},
+    {"regulate_change", regulate_change, false},
 };
 
 }  // namespace
