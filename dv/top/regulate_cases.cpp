@@ -361,6 +361,99 @@ bool run_to(Streams& streams, Testbench& bench, uint64_t cycle) {
   return bench.now() + 1 >= cycle || streams.run(cycle - 1 - bench.now());
 }
 
+// BACK-INVALIDATION BURST
+// B fills sets kept out of every stream with dirty lines. A's misses into those sets then choose every victim, so
+// every back-invalidation write is charged to A.
+constexpr int BI_SETS = 8, BI_MISSES = 40;
+constexpr unsigned BI_FIRST_SET = 1000;
+constexpr uint64_t BI_WRITE_LIMIT = 32;  // B's dirty SnpRespData at the home to the write's AW
+
+void keep_bi_sets(LinePicker& picker) {
+  for (int set = 0; set < BI_SETS; set++) picker.keep_out(BI_FIRST_SET + unsigned(set));
+}
+
+bool fill_bi_sets(Testbench& bench, LinePicker& picker, MemoryTally& tally) {
+  std::vector<std::vector<uint64_t>> lines(AGENTS - B_FIRST);
+  for (int set = 0; set < BI_SETS; set++)
+    for (int way = 0; way < FILTER_WAYS; way++) {
+      const uint64_t line = picker.in_set(BI_FIRST_SET + unsigned(set));
+      tally.own(line, PART_B);
+      tally.own_write(line, PART_A);
+      lines[size_t(set * FILTER_WAYS + way) % lines.size()].push_back(line);
+    }
+  for (size_t k = 0; k < lines.size(); k++) {
+    Agent* agent = bench.agents[B_FIRST + int(k)];
+    agent->config = AgentConfig();
+    agent->config.queue_limit = 16;
+    for (uint64_t line : lines[k]) agent->backlog.push_back(QueuedRequest{line, false, ReqOp::READ_UNIQUE});
+  }
+  if (!settle(bench, "B taking the lines of the full sets", 5000)) return false;
+  for (size_t k = 0; k < lines.size(); k++) {
+    Agent* agent = bench.agents[B_FIRST + int(k)];
+    agent->lines = lines[k];
+    agent->config.store_rate = 1.0;
+  }
+  auto dirty = [&] {
+    for (size_t k = 0; k < lines.size(); k++)
+      for (uint64_t line : lines[k])
+        if (bench.agents[B_FIRST + int(k)]->state(line) != Moesi::M) return false;
+    return true;
+  };
+  const bool done = bench.run_until(dirty, 3000, "B storing to every line of the full sets");
+  for (size_t k = 0; k < lines.size(); k++) {
+    Agent* agent = bench.agents[B_FIRST + int(k)];
+    agent->config.store_rate = 0;
+    agent->lines.clear();
+  }
+  return done;
+}
+
+// Every back-invalidation write must reach AW soon after its dirty data reaches the home
+class BiWatch {
+ public:
+  BiWatch(Testbench& bench, MemoryTally& tally) : bench_(bench), tally_(tally) {
+    bench.on_dat_in = [this](const DatFlit& flit, const Meta& meta) {
+      if (flit.opcode == DatOp::SNP_RESP_DATA && flit.dirty && flit.htid >= unsigned(TRACKERS))
+        answered_[meta.line] = bench_.now();
+    };
+    tally.on_access = [this](uint64_t line, bool write) {
+      auto found = answered_.find(line);
+      if (!write || found == answered_.end()) return;
+      const uint64_t delay = bench_.now() - found->second;
+      worst = std::max(worst, delay);
+      writes++;
+      if (delay > BI_WRITE_LIMIT)
+        checker().error("back-invalidation write of line %010llx reached AW %llu cycles after its dirty data, more "
+                        "than %llu", (unsigned long long)line, (unsigned long long)delay,
+                        (unsigned long long)BI_WRITE_LIMIT);
+      answered_.erase(found);
+    };
+  }
+  ~BiWatch() {
+    bench_.on_dat_in = nullptr;
+    tally_.on_access = nullptr;
+  }
+  long writes = 0;
+  uint64_t worst = 0;
+
+ private:
+  Testbench& bench_;
+  MemoryTally& tally_;
+  std::unordered_map<uint64_t, uint64_t> answered_;
+};
+
+// The misses go out in one cycle, spread over the given agents and the full sets
+void send_bi_misses(Testbench& bench, LinePicker& picker, MemoryTally& tally, int first, int last) {
+  for (int miss = 0; miss < BI_MISSES; miss++) {
+    const uint64_t line = picker.in_set(BI_FIRST_SET + unsigned(miss % BI_SETS));
+    tally.own(line, PART_A);
+    Agent* agent = bench.agents[first + miss % (last - first + 1)];
+    agent->config = AgentConfig();
+    agent->config.queue_limit = 16;
+    agent->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
+  }
+}
+
 }  // namespace
 
 // SHARE OF THE MEMORY PORT
@@ -574,6 +667,81 @@ bool regulate_change(Testbench& bench, const Options& options) {
   if (window.lines < least)
     checker().error("A moved %ld lines in 2,000 cycles after the disable, below 90 %% of its unregulated rate",
                     window.lines);
+  if (checker().failed()) return false;
+  return finish_run(bench, tally, streams, ONLY_A);
+}
+
+// COPY-BACKS AND BACK-INVALIDATIONS
+// A's agents take lines with ReadUnique, store to them and write them back, so that about half of A's lines are
+// copy-back writes. Then A's misses into B's full dirty sets choose 40 victims, whose writes are never held back.
+bool regulate_writeback(Testbench& bench, const Options& options) {
+  if (!default_build()) return false;
+  const uint64_t window_cycles = length(options, WINDOW);
+  LinePicker picker(bench);
+  keep_bi_sets(picker);
+  MemoryTally tally(bench);
+  Streams streams(bench, picker, tally);
+  start_run(bench, tally);
+  map_partitions(bench);
+  write_ctrl(bench, PART_A, bw_ctrl(true, 8, 32));
+
+  long writebacks = 0;
+  bench.on_request = [&](const ReqFlit& flit, const Meta&) {
+    writebacks += partition_of(int(flit.src)) == PART_A && flit.opcode == ReqOp::WRITE_BACK;
+  };
+  for (int a = 0; a < B_FIRST; a++) {
+    Agent* agent = bench.agents[a];
+    agent->config = AgentConfig();
+    agent->config.request_rate = 0.05;
+    agent->config.store_rate = 1.0;
+    agent->config.queue_limit = 4;
+    agent->config.weight_read_shared = 0;
+    agent->config.weight_read_unique = 1;
+    agent->config.weight_clean_unique = 0;
+    agent->config.weight_write_back = 1;
+    agent->config.weight_evict = 0;
+    agent->lines.clear();
+    for (int i = 0; i < 6; i++) {
+      agent->lines.push_back(picker.next());
+      tally.own(agent->lines.back(), PART_A);
+    }
+  }
+  streams.start(B_FIRST, AGENTS - 1);
+  if (!streams.warm_up(0, AGENTS - 1)) return false;
+  Counters start = read_lines(bench, PART_A);
+  if (!streams.run(window_cycles)) return false;
+  Counters end = read_lines(bench, PART_A);
+  const Window window = window_of(start, end);
+  if (!expect_lines("A's reads and copy-backs at RATE 8", window, 0, guarantee(window.longest, 8, 32, 3)))
+    return false;
+  const double written = window.lines ? double(window.writes) / double(window.lines) : 0;
+  if (written < 0.3 || written > 0.7)
+    checker().error("copy-backs are %.2f of A's lines, not about half, so the case is void", written);
+  if (checker().failed()) return false;
+
+  // Quiet, then B's full sets
+  for (int a = 0; a < B_FIRST; a++) bench.agents[a]->config = AgentConfig();
+  streams.stop_all();
+  if (!settle(bench, "A's copy-backs and B's stream draining", 20000)) return false;
+  bench.on_request = nullptr;
+  printf("%ld WriteBacks of A sent and completed\n", writebacks);
+  if (!fill_bi_sets(bench, picker, tally) || !bench.run(3000)) return false;
+
+  // The burst of victims
+  BiWatch watch(bench, tally);
+  start = read_lines(bench, PART_A);
+  send_bi_misses(bench, picker, tally, 0, B_FIRST - 1);
+  if (!settle(bench, "A's misses into the full sets", 10000) ||
+      !bench.run_until([&] { return watch.writes >= BI_MISSES; }, 1000, "every back-invalidation write"))
+    return false;
+  end = read_lines(bench, PART_A);
+  const Window burst = window_of(start, end);
+  printf("back-invalidations chosen by A: %ld writes at AW, at most %llu cycles after their dirty data (limit %llu); "
+         "BW_READS of A grew by %ld and BW_WRITES by %ld\n",
+         watch.writes, (unsigned long long)watch.worst, (unsigned long long)BI_WRITE_LIMIT, burst.reads, burst.writes);
+  if (watch.writes != BI_MISSES) checker().error("%ld back-invalidation writes, expected %d", watch.writes, BI_MISSES);
+  if (burst.writes != BI_MISSES)
+    checker().error("BW_WRITES of A grew by %ld over the burst, expected %d", burst.writes, BI_MISSES);
   if (checker().failed()) return false;
   return finish_run(bench, tally, streams, ONLY_A);
 }

@@ -8,5 +8,6 @@ namespace rb {
 // Memory bandwidth regulators
 bool regulate(Testbench& bench, const Options& options);
 bool regulate_change(Testbench& bench, const Options& options);
+bool regulate_writeback(Testbench& bench, const Options& options);
 
 }  // namespace rb

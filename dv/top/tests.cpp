@@ -2089,6 +2089,7 @@ const Test tests[] = {
     {"scrub_reset", scrub_reset, false},
     {"regulate", regulate, false},
     {"regulate_change", regulate_change, false},
+    {"regulate_writeback", regulate_writeback, false},
 };
 
 }  // namespace
