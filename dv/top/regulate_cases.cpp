@@ -746,4 +746,106 @@ bool regulate_writeback(Testbench& bench, const Options& options) {
   return finish_run(bench, tally, streams, ONLY_A);
 }
 
+// ZERO FIELDS
+// ENABLE alone leaves RATE and BURST at 0, which act as 1 and 32. A burst of 48 misses and 8 dirty WriteBacks then
+// passes 32 lines at once and the rest at 1/256 line per cycle.
+bool regulate_zero(Testbench& bench, const Options& options) {
+  (void)options;
+  if (!default_build()) return false;
+  constexpr int OWNERS = 8, MISSES = 48, LINES = MISSES + OWNERS;
+  LinePicker picker(bench);
+  MemoryTally tally(bench);
+  Streams streams(bench, picker, tally);
+  start_run(bench, tally);
+  map_partitions(bench);
+  if (!open_ports(bench)) return false;
+
+  // Dirty lines with the regulator disabled
+  std::vector<uint64_t> owned;
+  for (int a = 0; a < OWNERS; a++) {
+    owned.push_back(picker.next());
+    tally.own(owned.back(), PART_A);
+    bench.agents[a]->enqueue(QueuedRequest{owned.back(), false, ReqOp::READ_UNIQUE});
+  }
+  if (!settle(bench, "A's agents taking the lines to write back")) return false;
+  for (int a = 0; a < OWNERS; a++) {
+    Agent* agent = bench.agents[a];
+    agent->lines = {owned[a]};
+    agent->config.store_rate = 1.0;
+  }
+  if (!bench.run_until(
+          [&] {
+            for (int a = 0; a < OWNERS; a++)
+              if (bench.agents[a]->state(owned[a]) != Moesi::M) return false;
+            return true;
+          },
+          200, "stores to the lines to write back"))
+    return false;
+  for (int a = 0; a < OWNERS; a++) {
+    bench.agents[a]->config.store_rate = 0;
+    bench.agents[a]->lines.clear();
+  }
+
+  // Every request in one cycle
+  write_ctrl(bench, PART_A, bw_ctrl(true, 0, 0));
+  const Counters start = read_lines(bench, PART_A);
+  const long first_request = next_request(bench);
+  for (int a = 0; a < OWNERS; a++)
+    bench.agents[a]->enqueue(QueuedRequest{owned[a], false, ReqOp::WRITE_BACK});
+  for (int miss = 0; miss < MISSES; miss++) {
+    const uint64_t line = picker.next();
+    tally.own(line, PART_A);
+    bench.agents[miss % B_FIRST]->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
+  }
+
+  // The first wait comes only once the bucket of 32 lines has been charged. THROTTLED is read ahead of the line
+  // counters, so lines charged after the first wait can only add to the figure, never hide a wait that came early.
+  Window seen;
+  for (;;) {
+    const uint32_t waited = throttled(bench, PART_A);
+    seen = window_of(start, read_lines(bench, PART_A));
+    if (checker().failed()) return false;
+    if (waited) {
+      printf("BW_THROTTLED of A first read %u with %ld lines charged since the enable (at least 32)\n", waited,
+             seen.lines);
+      if (seen.lines < 32)
+        checker().error("BW_THROTTLED of A stepped with only %ld lines charged, below the burst of 32", seen.lines);
+      break;
+    }
+    if (seen.lines >= LINES) {
+      checker().error("all %d lines were charged and A never waited at RATE 1", LINES);
+      break;
+    }
+    if (bench.now() > start.last + 3000) {
+      checker().error("A did not wait on its regulator within 3,000 cycles of the burst");
+      break;
+    }
+  }
+  if (checker().failed()) return false;
+
+  // Completion of the last one
+  if (!settle(bench, "every request of the burst", 12000)) return false;
+  uint64_t first_arrival = UINT64_MAX, last_completion = 0;
+  long requests = 0;
+  for (long id = first_request; const RefRequest* request = bench.reference().request(id); id++) {
+    if (!request->completed) {
+      checker().error("request %ld of agent %d never completed", id, request->agent);
+      continue;
+    }
+    first_arrival = std::min(first_arrival, request->arrival);
+    last_completion = std::max(last_completion, request->completion);
+    requests++;
+  }
+  const uint64_t elapsed = last_completion - first_arrival;
+  const uint64_t earliest = (LINES - 35) * 256, latest = (LINES - 32 + 4) * 256 + 1000;
+  printf("%ld requests: the last completed %llu cycles after the first arrived, expected %llu to %llu\n", requests,
+         (unsigned long long)elapsed, (unsigned long long)earliest, (unsigned long long)latest);
+  if (requests != LINES) checker().error("%ld requests in the burst, expected %d", requests, LINES);
+  if (elapsed < earliest || elapsed > latest)
+    checker().error("the last request completed %llu cycles after the first, expected %llu to %llu",
+                    (unsigned long long)elapsed, (unsigned long long)earliest, (unsigned long long)latest);
+  if (checker().failed()) return false;
+  return finish_run(bench, tally, streams, ONLY_A);
+}
+
 }  // namespace rb

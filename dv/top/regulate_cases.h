@@ -9,5 +9,6 @@ namespace rb {
 bool regulate(Testbench& bench, const Options& options);
 bool regulate_change(Testbench& bench, const Options& options);
 bool regulate_writeback(Testbench& bench, const Options& options);
+bool regulate_zero(Testbench& bench, const Options& options);
 
 }  // namespace rb

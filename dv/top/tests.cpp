@@ -2090,6 +2090,7 @@ const Test tests[] = {
     {"regulate", regulate, false},
     {"regulate_change", regulate_change, false},
     {"regulate_writeback", regulate_writeback, false},
+    {"regulate_zero", regulate_zero, false},
 };
 
 }  // namespace
