@@ -848,4 +848,96 @@ bool regulate_zero(Testbench& bench, const Options& options) {
   return finish_run(bench, tally, streams, ONLY_A);
 }
 
+// SAME LINE BEHIND A THROTTLED PARTITION
+// P of A and then Q of B read one idle line while A's arrival queue is full of misses. Q is served after P, and
+// waits about A's rate per line queued ahead of P.
+namespace {
+
+// m: A's misses sent before P that had not completed when P arrived, and P itself
+long lines_ahead(Testbench& bench, long first_request, const RefRequest& p) {
+  long lines = 1;
+  for (long id = first_request; const RefRequest* request = bench.reference().request(id); id++) {
+    if (request->id == p.id || partition_of(request->agent) != PART_A) continue;
+    if (request->sent < p.sent && (!request->completed || request->completion > p.arrival)) lines++;
+  }
+  return lines;
+}
+
+bool same_line_pair(Testbench& bench, LinePicker& picker, MemoryTally& tally, long first_request, uint32_t rate,
+                    int level_lines, const char* what) {
+  Agent* p_agent = bench.agents[0];
+  Agent* q_agent = bench.agents[B_FIRST];
+  const uint64_t line = picker.next();
+  tally.own(line, PART_A);
+  const long mark = next_request(bench);
+  p_agent->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
+  if (!bench.run_until([&] { return p_agent->issued > 0; }, 200, "P leaving its agent") || !bench.run(20)) return false;
+  q_agent->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
+  if (!settle(bench, "P and Q", 40000)) return false;
+
+  const RefRequest* p = find_request(bench, mark, p_agent->id(), line);
+  const RefRequest* q = find_request(bench, mark, q_agent->id(), line);
+  if (!p || !q || !p->completed || !q->completed) {
+    checker().error("%s: P or Q did not complete", what);
+    return false;
+  }
+  const long ahead = lines_ahead(bench, first_request, *p);
+  const uint64_t wait = q->completion - q->arrival;
+  const uint64_t bound = uint64_t(double(ahead + level_lines) / rate_lines(rate)) + 400;
+  printf("%s: Q waited %llu cycles behind P with m = %ld, bound %llu ((m + %d) x 256 / %u + 400)\n", what,
+         (unsigned long long)wait, ahead, (unsigned long long)bound, level_lines, rate);
+  if (q->completion <= p->completion)
+    checker().error("%s: Q of B completed in cycle %llu, not after P of A in cycle %llu", what,
+                    (unsigned long long)q->completion, (unsigned long long)p->completion);
+  if (wait > bound)
+    checker().error("%s: Q waited %llu cycles, more than %llu", what, (unsigned long long)wait,
+                    (unsigned long long)bound);
+  return !checker().failed();
+}
+
+}  // namespace
+
+bool regulate_same_line(Testbench& bench, const Options& options) {
+  (void)options;
+  if (!default_build()) return false;
+  LinePicker picker(bench);
+  keep_bi_sets(picker);
+  MemoryTally tally(bench);
+  Streams streams(bench, picker, tally);
+
+  // A throttled at RATE 32 with most of its misses queued
+  start_run(bench, tally);
+  map_partitions(bench);
+  write_ctrl(bench, PART_A, bw_ctrl(true, 32, 32));
+  if (!open_ports(bench)) return false;
+  long first_request = next_request(bench);
+  for (int a = 1; a < B_FIRST; a++) {
+    for (int miss = 0; miss < 4; miss++) {
+      const uint64_t line = picker.next();
+      tally.own(line, PART_A);
+      bench.agents[a]->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
+    }
+  }
+  if (!bench.run_until([&] { return throttled(bench, PART_A) != 0; }, 2000, "A waiting at RATE 32")) return false;
+  if (!same_line_pair(bench, picker, tally, first_request, 32, 3, "behind queued misses at RATE 32")) return false;
+  if (!finish_run(bench, tally, streams, ONLY_A)) return false;
+
+  // A's level at the floor after its back-invalidation writes
+  start_run(bench, tally);
+  map_partitions(bench);
+  write_ctrl(bench, PART_A, bw_ctrl(true, 8, 32));
+  if (!open_ports(bench)) return false;
+  if (!fill_bi_sets(bench, picker, tally) || !bench.run(3000)) return false;
+  first_request = next_request(bench);
+  {
+    BiWatch watch(bench, tally);
+    send_bi_misses(bench, picker, tally, 1, B_FIRST - 1);
+    if (!bench.run_until([&] { return watch.writes >= BI_MISSES; }, 3000, "every back-invalidation write")) return false;
+    printf("%ld back-invalidation writes at AW before P, at most %llu cycles after their dirty data\n", watch.writes,
+           (unsigned long long)watch.worst);
+  }
+  if (!same_line_pair(bench, picker, tally, first_request, 8, 32, "behind back-invalidations at RATE 8")) return false;
+  return finish_run(bench, tally, streams, ONLY_A);
+}
+
 }  // namespace rb

@@ -2091,6 +2091,7 @@ const Test tests[] = {
     {"regulate_change", regulate_change, false},
     {"regulate_writeback", regulate_writeback, false},
     {"regulate_zero", regulate_zero, false},
+    {"regulate_same_line", regulate_same_line, false},
 };
 
 }  // namespace
