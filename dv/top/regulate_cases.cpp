@@ -60,6 +60,19 @@ class LinePicker {
       if (!bench_.reference().known(line) && used_.insert(line).second) return line;
     }
   }
+  // The first of count lines in a row in one 4 KiB page of the slice
+  uint64_t in_page(int count) {
+    constexpr int page_w = SLICE_LSB - OFFSET_W;
+    for (;;) {
+      const uint64_t first = (bench_.random().next() & ((1ULL << (LINE_W - page_w)) - 1)) << page_w;
+      bool free = true;
+      for (int i = 0; i < count; i++)
+        free &= !bench_.reference().known(first + i) && !used_.count(first + i) && !kept_.count(set_of(first + i));
+      if (!free) continue;
+      for (int i = 0; i < count; i++) used_.insert(first + i);
+      return first;
+    }
+  }
   uint64_t next() {
     unsigned set;
     do set = unsigned(set_++ % FILTER_SETS);
@@ -141,7 +154,9 @@ class Streams {
     }
   }
   void stop_all() { stop(0, AGENTS - 1); }
+  std::function<void()> also;  // another feeder, called every cycle
   void feed() {
+    if (also) also();
     for (int a : streaming_) {
       Agent* agent = bench_.agents[a];
       while (agent->backlog.size() < 8) {
@@ -309,6 +324,7 @@ double time_after_buffer(Testbench& bench, long first_request, int partition, ui
 // must show no throttled cycle. A's regulator is disabled first, so that its trackers drain at once.
 bool finish_run(Testbench& bench, MemoryTally& tally, Streams& streams, uint32_t enabled) {
   streams.stop_all();
+  streams.also = nullptr;
   bench.stop_traffic();
   for (Agent* agent : bench.agents) agent->hold_issue = false;
   for (int partition = 0; partition < PARTITIONS; partition++)
@@ -452,6 +468,77 @@ void send_bi_misses(Testbench& bench, LinePicker& picker, MemoryTally& tally, in
     agent->config.queue_limit = 16;
     agent->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
   }
+}
+
+// PORT STREAM
+// I/O port 0 keeps 16 ReadOnce bursts of 16 idle lines open under four IDs
+class PortStream {
+ public:
+  static constexpr int BURST_LINES = 16;
+  static constexpr size_t OPEN = 16;
+
+  PortStream(Testbench& bench, LinePicker& picker, MemoryTally& tally)
+      : bench_(bench), picker_(picker), tally_(tally), port_(bench.io[0]), reference_beat_(port_->on_read_beat) {
+    port_->on_read_beat = [this](int port, uint64_t pa, int bytes, const LineData& data, bool first) {
+      if (++lines == BURST_LINES) first_burst_done = bench_.now();
+      reference_beat_(port, pa, bytes, data, first);
+    };
+  }
+  ~PortStream() { port_->on_read_beat = reference_beat_; }
+
+  void start() {
+    port_->ready_chance = 1.0;
+    lines = 0;
+    first_burst_done = 0;
+    started = bench_.now();
+    reads_before_ = port_->ar_taken;
+    running_ = true;
+  }
+  bool reading() const { return port_->ar_taken > reads_before_; }
+  void stop() { running_ = false; }
+  void feed() {
+    while (running_ && port_->busy() < OPEN) {
+      const uint64_t first = picker_.in_page(BURST_LINES);
+      for (int i = 0; i < BURST_LINES; i++) tally_.own(first + uint64_t(i), PART_PORT);
+      IoBurst burst;
+      burst.id = next_id_++ % 4;
+      burst.addr = pa_of(first, bench_.slice());
+      burst.len = BURST_LINES - 1;
+      port_->submit(burst);
+    }
+  }
+  IoMaster* port() { return port_; }
+
+  long lines = 0;  // read beats, one line each
+  uint64_t started = 0, first_burst_done = 0;
+
+ private:
+  Testbench& bench_;
+  LinePicker& picker_;
+  MemoryTally& tally_;
+  IoMaster* port_;
+  std::function<void(int, uint64_t, int, const LineData&, bool)> reference_beat_;
+  bool running_ = false;
+  unsigned next_id_ = 0;
+  long reads_before_ = 0;
+};
+
+void map_port(Testbench& bench) { bench.apb_write(REG_IO_MAP, PART_PORT); }
+
+long shared_granted(Testbench& bench) {
+  long granted = 0;
+  for (int a = 0; a < B_FIRST; a++) granted += bench.agents[a]->shared_granted;
+  return granted;
+}
+
+// Shared credits charged to A as its agents count them: granted, less returned and less freed by completions
+long shared_charge(Testbench& bench) {
+  long charge = 0;
+  for (int a = 0; a < B_FIRST; a++) {
+    const Agent* agent = bench.agents[a];
+    charge += agent->shared_granted - agent->shared_returned - agent->shared_done;
+  }
+  return charge;
 }
 
 }  // namespace
@@ -937,6 +1024,100 @@ bool regulate_same_line(Testbench& bench, const Options& options) {
            (unsigned long long)watch.worst);
   }
   if (!same_line_pair(bench, picker, tally, first_request, 8, 32, "behind back-invalidations at RATE 8")) return false;
+  return finish_run(bench, tally, streams, ONLY_A);
+}
+
+// SHARED POOL AND A THROTTLED PARTITION
+// I/O port 0, in a partition of its own, streams reads beside A at RATE 8. The port has no reserved credits, so it
+// lives on the shared pool, which a throttled A must not collect. The last run starts the port only once A holds
+// the whole pool, and the port must recover once A's entries have freed at A's rate.
+bool regulate_io_credit(Testbench& bench, const Options& options) {
+  if (!default_build()) return false;
+  const uint64_t window_cycles = length(options, WINDOW);
+  LinePicker picker(bench);
+  MemoryTally tally(bench);
+  Streams streams(bench, picker, tally);
+  PortStream port(bench, picker, tally);
+  auto port_started = [&] {
+    return streams.run_until([&] { return port.reading(); }, SWEEP_CYCLES + 2000, "the port's first read") &&
+           streams.run(WARM_UP);
+  };
+
+  // Reference with A idle
+  start_run(bench, tally);
+  map_partitions(bench);
+  map_port(bench);
+  if (!open_ports(bench)) return false;
+  streams.also = [&] { port.feed(); };
+  port.start();
+  if (!port_started()) return false;
+  Counters start = read_lines(bench, PART_PORT);
+  if (!streams.run(window_cycles)) return false;
+  Counters end = read_lines(bench, PART_PORT);
+  const Window alone = window_of(start, end);
+  printf("port alone: %ld lines in %llu cycles\n", alone.lines, (unsigned long long)alone.longest);
+  if (alone.lines == 0) checker().error("the port moved no line alone, so the reference is void");
+  port.stop();
+  if (!finish_run(bench, tally, streams, 0)) return false;
+  const long least = long(std::ceil(0.9 * double(alone.lines)));
+
+  // Beside A at RATE 8
+  start_run(bench, tally);
+  map_partitions(bench);
+  map_port(bench);
+  write_ctrl(bench, PART_A, bw_ctrl(true, 8, 32));
+  streams.start(0, B_FIRST - 1);
+  streams.also = [&] { port.feed(); };
+  port.start();
+  if (!port_started()) return false;
+  const long granted = shared_granted(bench);
+  const Counters a_start = read_lines(bench, PART_A);
+  start = read_lines(bench, PART_PORT);
+  if (!streams.run(window_cycles) || streams.starved(0, B_FIRST - 1)) return false;
+  const Counters a_end = read_lines(bench, PART_A);
+  end = read_lines(bench, PART_PORT);
+  const long granted_in_window = shared_granted(bench) - granted;
+  const Window a = window_of(a_start, a_end), beside = window_of(start, end);
+  if (!expect_lines("A at RATE 8 beside the port", a, 0, guarantee(a.longest, 8, 32, 3))) return false;
+  printf("port beside A at RATE 8: %ld lines, at least %ld (90 %% of %ld alone); A's agents were granted %ld shared "
+         "credits before the window and %ld in it\n",
+         beside.lines, least, alone.lines, granted, granted_in_window);
+  if (beside.lines < least) checker().error("the port moved %ld lines beside A, below %ld", beside.lines, least);
+  if (granted_in_window != 0)
+    checker().error("A's agents were granted %ld shared credits while A streamed at RATE 8", granted_in_window);
+  if (checker().failed()) return false;
+  port.stop();
+  if (!finish_run(bench, tally, streams, ONLY_A)) return false;
+
+  // A holds the pool when it is throttled
+  start_run(bench, tally);
+  map_partitions(bench);
+  map_port(bench);
+  streams.start(0, B_FIRST - 1);
+  if (!streams.run_until([&] { return shared_charge(bench) >= SHARED_POOL; }, SWEEP_CYCLES + 5000,
+                         "A holding the whole shared pool"))
+    return false;
+  printf("A holds %ld shared credits in cycle %llu\n", shared_charge(bench), (unsigned long long)bench.now());
+  write_ctrl(bench, PART_A, bw_ctrl(true, 8, 32));
+  if (!streams.run(1000)) return false;
+  streams.also = [&] { port.feed(); };
+  port.start();
+  const uint64_t drain_cycles = uint64_t((4 * B_FIRST + SHARED_POOL) / rate_lines(8));
+  if (!streams.run(drain_cycles)) return false;
+  start = read_lines(bench, PART_PORT);
+  if (!streams.run(window_cycles)) return false;
+  end = read_lines(bench, PART_PORT);
+  const Window recovered = window_of(start, end);
+  printf("port started beside a throttled A that held the pool: first %d lines after %llu cycles; from %llu cycles "
+         "after its start, %ld lines, at least %ld\n",
+         PortStream::BURST_LINES, (unsigned long long)(port.first_burst_done - port.started),
+         (unsigned long long)drain_cycles, recovered.lines, least);
+  if (port.first_burst_done == 0) checker().error("the port never finished its first burst");
+  if (recovered.lines < least)
+    checker().error("the port moved %ld lines from %llu cycles after its start, below %ld", recovered.lines,
+                    (unsigned long long)drain_cycles, least);
+  if (checker().failed()) return false;
+  port.stop();
   return finish_run(bench, tally, streams, ONLY_A);
 }
 

@@ -2092,6 +2092,7 @@ const Test tests[] = {
     {"regulate_writeback", regulate_writeback, false},
     {"regulate_zero", regulate_zero, false},
     {"regulate_same_line", regulate_same_line, false},
+    {"regulate_io_credit", regulate_io_credit, false},
 };
 
 }  // namespace
