@@ -4,6 +4,7 @@
 #include <array>
 #include <cmath>
 #include <cstdio>
+#include <deque>
 #include <functional>
 #include <set>
 #include <string>
@@ -1119,6 +1120,167 @@ bool regulate_io_credit(Testbench& bench, const Options& options) {
   if (checker().failed()) return false;
   port.stop();
   return finish_run(bench, tally, streams, ONLY_A);
+}
+
+// ATOMICS AND THE OPERAND SLOTS
+// Agent 24 of B sends 100 AtomicAdds in turn to its own line while A's agents keep two AtomicAdds each open.
+// A's Atomics pay for their lines before they ask for a slot, so B's wait for its DataPull must stay close to its
+// wait with A idle. DataPull is timed by the operand that answers it, which reaches the home a fixed mesh delay
+// later in every run.
+bool regulate_atomic(Testbench& bench, const Options& options) {
+  if (!default_build()) return false;
+  constexpr int B_ATOMICS = 100, OPEN_PER_AGENT = 2, OWNED_PER_AGENT = 40;
+  constexpr uint64_t SLOT_ALLOWANCE = 32;
+  const uint64_t window_cycles = length(options, WINDOW);
+  LinePicker picker(bench);
+  MemoryTally tally(bench);
+  Streams streams(bench, picker, tally);
+
+  // At RATE 1 each of A's 48 open Atomics takes 512 cycles of tokens, so the last of them waits longer than the
+  // default age limit.
+  bench.reference().age_limit = 40000;
+
+  struct Phase {
+    uint32_t rate;
+    bool owned;  // A's Atomics go to lines another agent of A holds in M
+    const char* name;
+  };
+  const Phase phases[] = {{0, false, "A idle"},
+                          {1, false, "A at RATE 1"},
+                          {8, false, "A at RATE 8"},
+                          {8, true, "A at RATE 8 on lines held in M"}};
+  uint64_t reference_pull = 0;
+  for (const Phase& phase : phases) {
+    start_run(bench, tally);
+    map_partitions(bench);
+    if (!open_ports(bench)) return false;
+
+    // Lines in M for the last phase, taken with the regulator disabled. Agent a's Atomics go to agent a - 1's lines.
+    std::vector<std::vector<uint64_t>> targets(B_FIRST);
+    if (phase.owned) {
+      for (int holder = 0; holder < B_FIRST; holder++) {
+        Agent* agent = bench.agents[holder];
+        agent->config.queue_limit = 16;
+        for (int i = 0; i < OWNED_PER_AGENT; i++) {
+          const uint64_t line = picker.next();
+          tally.own(line, PART_A);
+          targets[(holder + 1) % B_FIRST].push_back(line);
+          agent->lines.push_back(line);
+          agent->backlog.push_back(QueuedRequest{line, false, ReqOp::READ_UNIQUE});
+        }
+      }
+      if (!settle(bench, "A's agents taking the lines for the Atomics", 10000)) return false;
+      for (int holder = 0; holder < B_FIRST; holder++) bench.agents[holder]->config.store_rate = 1.0;
+      auto dirty = [&] {
+        for (int holder = 0; holder < B_FIRST; holder++)
+          for (uint64_t line : bench.agents[holder]->lines)
+            if (bench.agents[holder]->state(line) != Moesi::M) return false;
+        return true;
+      };
+      if (!bench.run_until(dirty, 5000, "stores to the lines for the Atomics")) return false;
+      for (int holder = 0; holder < B_FIRST; holder++) {
+        bench.agents[holder]->config.store_rate = 0;
+        bench.agents[holder]->lines.clear();
+      }
+    }
+    if (phase.rate) write_ctrl(bench, PART_A, bw_ctrl(true, phase.rate, 32));
+
+    // B's Atomics, timed from arrival to the operand
+    Agent* b_agent = bench.agents[B_FIRST];
+    const uint64_t line = picker.next();
+    tally.own(line, PART_B);
+    const uint64_t counter = bench.memory.read_line(pa_of(line, bench.slice()))[0];
+    const uint64_t added = b_agent->counter_added;
+    b_agent->config = AgentConfig();
+    b_agent->config.counter_atomics = true;
+    for (int i = 0; i < B_ATOMICS; i++) b_agent->backlog.push_back(QueuedRequest{line, false, ReqOp::ATOMIC});
+    std::deque<uint64_t> arrivals;
+    std::vector<uint64_t> pulls;
+    bench.on_request = [&](const ReqFlit& flit, const Meta&) {
+      if (int(flit.src) == B_FIRST && flit.opcode == ReqOp::ATOMIC) arrivals.push_back(bench.now());
+    };
+    bench.on_dat_in = [&](const DatFlit& flit, const Meta&) {
+      if (int(flit.agent) != B_FIRST || flit.opcode != DatOp::ATOMIC_DATA) return;
+      if (arrivals.empty()) {
+        checker().error("operand of agent %d with no Atomic of its own waiting", B_FIRST);
+        return;
+      }
+      pulls.push_back(bench.now() - arrivals.front());
+      arrivals.pop_front();
+    };
+
+    // A's Atomics, two open per agent
+    bool feeding = phase.rate != 0, ran_out = false;
+    std::vector<size_t> next_target(B_FIRST, 0);
+    for (int a = 0; a < B_FIRST && feeding; a++) {
+      bench.agents[a]->config = AgentConfig();
+      bench.agents[a]->config.counter_atomics = true;
+    }
+    streams.also = [&] {
+      for (int a = 0; a < B_FIRST && feeding; a++) {
+        Agent* agent = bench.agents[a];
+        if (agent->queued() + agent->outstanding() >= OPEN_PER_AGENT) continue;
+        uint64_t target;
+        if (phase.owned) {
+          if (next_target[a] == targets[a].size()) {
+            ran_out = true;
+            continue;
+          }
+          target = targets[a][next_target[a]++];
+        } else {
+          target = picker.next();
+          tally.own(target, PART_A);
+        }
+        agent->enqueue(QueuedRequest{target, false, ReqOp::ATOMIC});
+      }
+    };
+
+    if (!streams.run_until([&] { return b_agent->issued > 0; }, 1000, "B's first Atomic") || !streams.run(WARM_UP))
+      return false;
+    const Counters start = read_lines(bench, PART_A);
+    if (!streams.run(window_cycles)) return false;
+    const Counters end = read_lines(bench, PART_A);
+    const Window window = window_of(start, end);
+    if (ran_out) checker().error("%s: A's agents ran out of lines held in M inside the window", phase.name);
+    if (phase.rate) {
+      const std::string what = std::string(phase.name) + ", Atomics";
+      if (!expect_lines(what.c_str(), window, 0, guarantee(window.longest, phase.rate, 32, 5))) return false;
+    }
+    if (!streams.run_until([&] { return b_agent->completed == B_ATOMICS; }, 100000, "B's Atomics")) return false;
+    feeding = false;
+
+    const uint64_t longest = pulls.empty() ? 0 : *std::max_element(pulls.begin(), pulls.end());
+    double mean = 0;
+    for (uint64_t pull : pulls) mean += double(pull);
+    mean = pulls.empty() ? 0 : mean / double(pulls.size());
+    if (pulls.size() != size_t(B_ATOMICS))
+      checker().error("%s: %zu of B's %d Atomics were answered with a DataPull", phase.name, pulls.size(), B_ATOMICS);
+    if (!phase.rate) {
+      reference_pull = longest;
+      printf("%s: B's Atomics waited %.1f cycles on average and at most %llu from arrival to operand\n", phase.name,
+             mean, (unsigned long long)longest);
+    } else {
+      printf("%s: B's Atomics waited %.1f cycles on average and at most %llu from arrival to operand, limit %llu\n",
+             phase.name, mean, (unsigned long long)longest, (unsigned long long)(reference_pull + SLOT_ALLOWANCE));
+      if (longest > reference_pull + SLOT_ALLOWANCE)
+        checker().error("%s: a DataPull of B came %llu cycles after its Atomic, more than %llu plus %llu with A idle",
+                        phase.name, (unsigned long long)longest, (unsigned long long)reference_pull,
+                        (unsigned long long)SLOT_ALLOWANCE);
+    }
+    if (checker().failed()) return false;
+    if (!finish_run(bench, tally, streams, phase.rate ? ONLY_A : 0)) return false;
+    bench.on_request = nullptr;
+    bench.on_dat_in = nullptr;
+
+    // B's counter
+    const uint64_t expected = counter + (b_agent->counter_added - added);
+    const uint64_t seen = bench.memory.read_line(pa_of(line, bench.slice()))[0];
+    if (seen != expected)
+      checker().error("%s: B's counter holds %llu in memory, expected %llu", phase.name, (unsigned long long)seen,
+                      (unsigned long long)expected);
+    if (checker().failed()) return false;
+  }
+  return true;
 }
 
 }  // namespace rb

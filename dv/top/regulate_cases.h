@@ -12,5 +12,6 @@ bool regulate_writeback(Testbench& bench, const Options& options);
 bool regulate_zero(Testbench& bench, const Options& options);
 bool regulate_same_line(Testbench& bench, const Options& options);
 bool regulate_io_credit(Testbench& bench, const Options& options);
+bool regulate_atomic(Testbench& bench, const Options& options);
 
 }  // namespace rb

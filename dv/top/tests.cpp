@@ -2093,6 +2093,7 @@ const Test tests[] = {
     {"regulate_zero", regulate_zero, false},
     {"regulate_same_line", regulate_same_line, false},
     {"regulate_io_credit", regulate_io_credit, false},
+    {"regulate_atomic", regulate_atomic, false},
 };
 
 }  // namespace
