@@ -55,7 +55,7 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   scrub_single_bit scrub_double_bit scrub_adjacent_read scrub_way_wait filter_hit_scrub scrub_pass_time@ways16 \
   scrub_interval_change scrub_disable scrub_reset \
   regulate regulate_change regulate_writeback regulate_zero regulate_same_line \
-  regulate_io_credit regulate_atomic \
+  regulate_io_credit regulate_atomic regulate_reset \
   $(addprefix layout@,$(BUILDS))
 
 TEST_BUILD   ?= default

@@ -1283,4 +1283,75 @@ bool regulate_atomic(Testbench& bench, const Options& options) {
   return true;
 }
 
+// RESET
+// Three resets while A's trackers wait at RATE 8. The regulator registers must be back at their reset values. The
+// last reset is followed by a write of A's BW_CTRL in the first cycle, and the others by an unregulated stream.
+bool regulate_reset(Testbench& bench, const Options& options) {
+  if (!default_build()) return false;
+  const uint64_t window_cycles = length(options, WINDOW);
+  LinePicker picker(bench);
+  MemoryTally tally(bench);
+  Streams streams(bench, picker, tally);
+  const uint32_t regulated = bw_ctrl(true, 8, 32);
+
+  auto expect_reset = [&](uint32_t a_ctrl, const char* when) {
+    for (int partition = 0; partition < PARTITIONS; partition++) {
+      const uint32_t expected = partition == PART_A ? a_ctrl : BW_CTRL_RESET;
+      const uint32_t ctrl = bench.apb_read(REG_BW_CTRL + 4 * partition);
+      if (ctrl != expected)
+        checker().error("%s: BW_CTRL[%d] reads %08x, expected %08x", when, partition, ctrl, expected);
+      const uint32_t counters[] = {bench.apb_read(REG_BW_READS + 4 * partition),
+                                   bench.apb_read(REG_BW_WRITES + 4 * partition), throttled(bench, partition)};
+      const char* names[] = {"BW_READS", "BW_WRITES", "BW_THROTTLED"};
+      for (int i = 0; i < 3; i++)
+        if (counters[i] != 0)
+          checker().error("%s: %s[%d] reads %u, expected 0", when, names[i], partition, counters[i]);
+    }
+    return !checker().failed();
+  };
+
+  start_run(bench, tally);
+  for (int round = 0; round < 4; round++) {
+    const bool last = round == 3;
+    if (round > 0) {
+      printf("reset %d with A waiting on its regulator, BW_THROTTLED of A at %u\n", round, throttled(bench, PART_A));
+      streams.stop_all();
+      bench.reset(int(bench.random().range(1, 12)));
+      tally.clear();
+    }
+    if (last) write_ctrl(bench, PART_A, regulated);
+    if (!expect_reset(last ? regulated : BW_CTRL_RESET, "after reset")) return false;
+    map_partitions(bench);
+    streams.start(0, AGENTS - 1);
+
+    if (last) {
+      if (!streams.warm_up(0, B_FIRST - 1)) return false;
+      const Counters start = read_lines(bench, PART_A);
+      if (!streams.run(window_cycles) || streams.starved(0, B_FIRST - 1)) return false;
+      const Counters end = read_lines(bench, PART_A);
+      const Window window = window_of(start, end);
+      if (!expect_lines("A at RATE 8 written in the first cycle after reset", window, 0,
+                        guarantee(window.longest, 8, 32, 3)))
+        return false;
+      break;
+    }
+
+    // Unregulated after a reset in traffic, then throttled until the next reset
+    if (round > 0) {
+      if (!streams.run_until([&] { return bench.agents[0]->issued > 0; }, SWEEP_CYCLES + 2000, "A's first request") ||
+          !streams.run(2000))
+        return false;
+      const uint32_t waited = throttled(bench, PART_A);
+      if (waited != 0)
+        checker().error("BW_THROTTLED of A reads %u after 2,000 cycles unregulated since reset", waited);
+      if (checker().failed()) return false;
+    }
+    write_ctrl(bench, PART_A, regulated);
+    if (!streams.run_until([&] { return throttled(bench, PART_A) != 0; }, SWEEP_CYCLES + 3000, "A waiting at RATE 8") ||
+        !streams.run(uint64_t(bench.random().range(200, 800))))
+      return false;
+  }
+  return finish_run(bench, tally, streams, ONLY_A);
+}
+
 }  // namespace rb

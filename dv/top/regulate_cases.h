@@ -13,5 +13,6 @@ bool regulate_zero(Testbench& bench, const Options& options);
 bool regulate_same_line(Testbench& bench, const Options& options);
 bool regulate_io_credit(Testbench& bench, const Options& options);
 bool regulate_atomic(Testbench& bench, const Options& options);
+bool regulate_reset(Testbench& bench, const Options& options);
 
 }  // namespace rb

@@ -2094,6 +2094,7 @@ const Test tests[] = {
     {"regulate_same_line", regulate_same_line, false},
     {"regulate_io_credit", regulate_io_credit, false},
     {"regulate_atomic", regulate_atomic, false},
+    {"regulate_reset", regulate_reset, false},
 };
 
 }  // namespace
