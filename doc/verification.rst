@@ -58,6 +58,12 @@ the listed modules from random two-state values.
        ``FILTER_SETS`` × E + 64, a reset in mid-pass, random traffic,
        forced scrubs behind replays, skipped grants and a hold, ``INTERVAL``
        lowered and raised in mid-count, and a disable with a scrub owed.
+       The regulator flags: a partition with its wait flag set gets no new
+       grant while its replays and retries go on, and is granted again in
+       the first eligible cycle after the flag clears. No shared credit goes
+       to the agents of a partition whose wait flag is set or whose gate is
+       closed, or to an I/O port of a partition whose wait flag is set,
+       while the agents' reserved credits keep coming back.
    * - ``filter``
      - Filter pipeline against a row model: sweep and first access, random
        decisions, same-set hazards, single and double ECC errors, a full write
@@ -80,14 +86,37 @@ the listed modules from random two-state values.
        the interval write strobe, the read-only ``SCRUB_SET`` and
        ``SCRUB_PASSES``, a scrub's error with ``INFO`` bit 24, and writes in
        the first cycle after reset. The regulator registers: ``BW_CTRL``
-       fields read back as written, and the line and throttle counters
-       against a model under random events, three writes in one cycle and at
-       wrap.
+       reset values, fields read back as written at both ends of their range,
+       unused bits, the output in the cycle after the access phase, and the
+       line and throttle counters read through from the regulators.
+   * - ``regulator``
+     - The eight token buckets against a model of the level, gate, wait flag
+       and counters, checked every cycle: a gate closing and reopening at
+       ``RATE`` 8, ``RATE`` 0 and values above 512, ``BURST`` 0, 1 and 1023
+       with ``RATE`` 512 (no wrap), back-invalidation writes down to the
+       floor, every field changed while charges come and trackers wait, an
+       enable that changes ``BURST``, random charges and fields, the counters
+       at wrap, and reset in mid-traffic with an enable in the first cycle
+       after it. In the pick phases a line is charged only after a cycle with
+       the gate open, and every window of unchanged fields is held to
+       B + W × R / 256 + 5 lines.
    * - ``tracker``
      - Tracker array with a decision model: random transactions,
        write-then-read, handoff chains, the drain race, parking, a scrub
        free waking the way-wait trackers of its own set only, BI handover,
-       the tracker pool, unexpected answers, I/O transactions.
+       the tracker pool, unexpected answers, I/O transactions. The regulator
+       gates and enables are driven directly. Reads and writes are held by
+       a gate closed from the start and by one that closes while the
+       scheduler is picking, in which flagged read groups lose every
+       request. The partition's waiting output must drop in the cycle after
+       the last grant and at once after a disable. Atomics on I and on O or
+       U, with and without dirty snoop data and with a failed read, must
+       ask for a slot only after their lines are paid while enabled and at
+       once while disabled, pay two lines at one read grant or one at a
+       charge-only grant that never reaches the memory port, and write past
+       a closed gate. In every test the lines charged to each partition
+       must come no later than the port accesses and match them once the
+       traffic drains.
    * - ``snoop_engine``
      - Snoop fan-out and answer counting: latency, two transactions finishing
        together, long streams, late jobs beside BI jobs, offers answered,
@@ -114,7 +143,10 @@ the listed modules from random two-state values.
        target range, and stash bursts that cross lines, wrap or stream.
    * - ``bi_engine``
      - Back-invalidation entries: random victims, concurrent entries, LINKs
-       late in the drain window, reset in mid-traffic.
+       late in the drain window, reset in mid-traffic. Every write is charged
+       in the cycle the port takes it, to the partition of the commit that
+       chose its victim, and a gifted way to the parked tracker's partition
+       rather than the giver's.
 
 Top-level harness
 ^^^^^^^^^^^^^^^^^
@@ -278,7 +310,8 @@ module that holds them.
        ``ScrubHeldByFullQueue``, ``ScrubPassWrapped``
    * - Memory bandwidth regulators
      - The regulator tests below; the target tests, which run with every
-       regulator disabled; ``regs``
+       regulator disabled; ``regulator``, ``regs``; proofs ``regulator`` and
+       ``regulator_guarantee``
      - ``RegulatorGateCloses``, ``RegulatorHoldsRead``,
        ``RegulatorHoldsWrite``, ``RegulatorHoldsNewRequests``,
        ``RegulatorStopsSharedGrant``, ``RegulatorLevelAtFloor``,
@@ -826,7 +859,12 @@ top-level test of the default build.
      - Write-queue overlay, merges, drains and the full queue
    * - ``rb_cover_ingress``
      - ``rb_ingress``
-     - Partitions at their caps, an agent's reserved credits all in use
+     - Partitions at their caps, an agent's reserved credits all in use, and
+       a shared grant that only a regulator stops
+   * - ``rb_cover_arbiter``
+     - ``rb_arbiter``
+     - A partition with a queued request kept from a new grant by its wait
+       flag
    * - ``rb_cover_ingress_charges``
      - ``rb_ingress_charges``
      - The empty shared pool
@@ -848,15 +886,16 @@ top-level test of the default build.
        CleanUniques, I/O writes meeting dirty copies, replay ahead of new
        traffic, BI list handover, every error code and I/O refusal reason,
        an upgrade with no snoop, a REQ flit past its link credit, a scrub
-       forced ahead of new traffic and a wrap of the scrub pointer, and a
-       regulator holding back a read, a write, a new request or a shared
-       grant
+       forced ahead of new traffic and a wrap of the scrub pointer
    * - ``rb_cover_regulator``
      - ``rb_regulator``
      - A gate closing, the floor, a back-invalidation write taking the level
        below zero, each field of ``BW_CTRL`` written under traffic, an
-       enable that changes ``BURST``, the largest burst at the top rate, and
-       an Atomic's lines paid at a read or charge-only grant
+       enable that changes ``BURST``, and the largest burst at the top rate
+   * - ``rb_cover_trk_resources``
+     - ``rb_trk_resources``
+     - A tracker's read or write held back by a closed gate, an Atomic's two
+       lines paid at one read grant, and a charge-only grant
 
 A few points need a note:
 
@@ -1121,6 +1160,21 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
        burst and a refused burst's SLVERR. 2 slots, 1 extra entry, 2 IDs.
      - k-induction, depth 1
      - ``TakenInIdOrder``, ``OneHeadPerId``, ``BurstBeatsTogether``
+   * - ``regulator``
+     - Every level stays between the floor and 256 × B of the fields that
+       computed it and is 256 × B while disabled, the gate follows the level,
+       and the wait flag is set only after an enabled cycle. 8 partitions.
+     - k-induction, depth 2
+     - ``LevelAtOrAboveFloor``, ``LevelWithinBurst``, ``DisabledLevelFull``,
+       ``GateFollowsLevel``, ``WaitOnlyWhileEnabled``
+   * - ``regulator_guarantee``
+     - Over any window in which a regulator stays enabled with unchanged
+       fields, the lines charged through ``rd_line_i`` and ``wr_lines_i``
+       are at most B + W × R / 256 + 5, when every such line follows a
+       cycle in which the gate was open and back-invalidation writes come at
+       will. 8 partitions, one window at a time.
+     - k-induction, depth 3
+     - ``WindowWithinGuarantee``
 
 In one CI run, where the proofs shared 8 cores with the coverage runs and
 the tests, the jobs took 123 s (``ingress_charges``), 101 s
@@ -1143,6 +1197,24 @@ in its requester's partition.
 
 Only the two owner jobs are bounded. Their depths and the cases those
 depths reach are given below.
+
+The window guarantee holds only for charges that follow an open gate, so
+``WindowWithinGuarantee`` in ``rb_regulator`` starts its windows afresh after
+a tracker line that does not, as well as after a change of the fields. It
+keeps, per partition, the largest excess of tracker lines over W × R / 256
+of any window that ends in the cycle.
+
+The proof harness keeps the room left under the bound as a running sum. We
+hold it at 2^20 so that the induction cannot wrap it, which only makes the
+check stricter. A bounded run with the window length multiplied by R slowed
+past step 15. The harness shows that the room covers the level plus five
+lines, since a back-invalidation write lowers the level by at least the
+room it takes, and three lines for each of the two cycles that picks
+already made can still charge. ``regulator_cover`` reaches a window within
+two lines of the bound (step 12) and a back-invalidation write below -5
+lines inside a window (step 11). With the gate registered from the level
+before the charges, in a copy of ``rb_regulator``, the guarantee job fails,
+and with the constant of the bound lowered to 4 a bounded run of it fails.
 
 ``buffer_lists`` and ``ingress_charges`` close by 1-induction on the
 Bitwuzla solver. Their induction steps did not finish in five minutes on
@@ -1353,9 +1425,10 @@ What is not covered
   idle, by ``scrub_single_bit`` and ``scrub_double_bit``.
 * No test fills the write queue while scrubs run, and no test checks that a
   scrub owed under traffic stays owed across an ``INTERVAL`` write.
-* The regulators have no unit test of their own. The level, the floor and
-  the gate are seen through the line counters, the memory ports and the
-  cover points only, and the floor is reached by ``regulate_writeback``
-  alone.
+* At the top level the level, the floor and the gate are seen through the
+  line counters, the memory ports and the cover points only, and the floor
+  is reached by ``regulate_writeback`` alone. The ``regulator`` unit test
+  checks the level itself in every cycle, but its charges come from the
+  testbench and not from the trackers and the BI engine.
 * B's figure beside a partition throttled at 1/8 line per cycle is reported,
   not checked, because the trackers and not the memory port bind B there.

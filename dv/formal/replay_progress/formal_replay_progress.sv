@@ -23,10 +23,12 @@ module formal_replay_progress
     input logic                                           skip_grant_i,
     input logic                                           can_reserve_i,
     input logic    [PARTITIONS-1:0]                       park_full_i,
+    input logic    [PARTITIONS-1:0]                       bw_wait_i,
     input logic    [PARTITIONS-1:0][WEIGHT_W-1:0]         part_weight_i,
     input logic    [PARTITIONS-1:0]                       queue_nonempty_i,
     input logic    [PARTITIONS-1:0][   ENTRY_W-1:0]       queue_head_i,
     input rb_req_t                                        retry_rd_req_i,
+    input logic [PART_W-1:0]                            retry_rd_part_i,
 
     // SCRUBBER
     input logic                                           scrub_owed_i,
@@ -110,6 +112,7 @@ module formal_replay_progress
       .reserve_o       (),
       .park_full_i     (park_full_i),
       .part_weight_i   (part_weight_i),
+      .bw_wait_i       (bw_wait_i),
       .skip_grant_i    (skip_grant_i),
       .scrub_owed_i    (scrub_owed_i),
       .scrub_forced_i  (scrub_forced_i),
@@ -129,6 +132,7 @@ module formal_replay_progress
       .lookup_part_i   ('0),
       .retry_rd_htid_o (),
       .retry_rd_req_i  (retry_rd_req_i),
+      .retry_rd_part_i (retry_rd_part_i),
       .payload_re_o    (),
       .payload_raddr_o (),
       .payload_rdata_i ('0),
