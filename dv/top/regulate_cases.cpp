@@ -429,9 +429,12 @@ bool fill_bi_sets(Testbench& bench, LinePicker& picker, MemoryTally& tally) {
 class BiWatch {
  public:
   BiWatch(Testbench& bench, MemoryTally& tally) : bench_(bench), tally_(tally) {
+    bench.on_snoop = [this](const SnpFlit& flit) { snoops += flit.htid >= unsigned(TRACKERS); };
     bench.on_dat_in = [this](const DatFlit& flit, const Meta& meta) {
-      if (flit.opcode == DatOp::SNP_RESP_DATA && flit.dirty && flit.htid >= unsigned(TRACKERS))
+      if (flit.opcode == DatOp::SNP_RESP_DATA && flit.dirty && flit.htid >= unsigned(TRACKERS)) {
         answered_[meta.line] = bench_.now();
+        answers++;
+      }
     };
     tally.on_access = [this](uint64_t line, bool write) {
       auto found = answered_.find(line);
@@ -447,10 +450,11 @@ class BiWatch {
     };
   }
   ~BiWatch() {
+    bench_.on_snoop = nullptr;
     bench_.on_dat_in = nullptr;
     tally_.on_access = nullptr;
   }
-  long writes = 0;
+  long snoops = 0, answers = 0, writes = 0;  // back-invalidation snoops, dirty answers, and their writes at AW
   uint64_t worst = 0;
 
  private:
@@ -459,16 +463,25 @@ class BiWatch {
   std::unordered_map<uint64_t, uint64_t> answered_;
 };
 
-// The misses go out in one cycle, spread over the given agents and the full sets
+// The misses go out in one cycle, spread over the given agents and the full sets. The one victim pointer moves on
+// round the ways, and a way of an earlier miss whose transaction has closed is a candidate like any other. The
+// misses' CompAcks are held until every write is seen, so that every victim is one of B's dirty lines.
 void send_bi_misses(Testbench& bench, LinePicker& picker, MemoryTally& tally, int first, int last) {
+  for (int a = first; a <= last; a++) {
+    Agent* agent = bench.agents[a];
+    agent->config = AgentConfig();
+    agent->config.queue_limit = 16;
+    agent->hold_acks = true;
+  }
   for (int miss = 0; miss < BI_MISSES; miss++) {
     const uint64_t line = picker.in_set(BI_FIRST_SET + unsigned(miss % BI_SETS));
     tally.own(line, PART_A);
-    Agent* agent = bench.agents[first + miss % (last - first + 1)];
-    agent->config = AgentConfig();
-    agent->config.queue_limit = 16;
-    agent->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
+    bench.agents[first + miss % (last - first + 1)]->enqueue(QueuedRequest{line, false, ReqOp::READ_SHARED});
   }
+}
+
+void release_acks(Testbench& bench) {
+  for (Agent* agent : bench.agents) agent->hold_acks = false;
 }
 
 // PORT STREAM
@@ -567,16 +580,17 @@ bool regulate(Testbench& bench, const Options& options) {
     if (rate) streams.start(0, B_FIRST - 1);
     if (!streams.warm_up(0, AGENTS - 1)) return false;
 
-    // Window
-    const Counters a_start = read_lines(bench, PART_A), b_start = read_lines(bench, PART_B);
+    // Window, with A's line counters read next to its ends so that A's span stays close to the window
+    const Counters b_start = read_lines(bench, PART_B);
     const Service a_service_start = read_service(bench, PART_A), b_service_start = read_service(bench, PART_B);
     const uint32_t a_waited = throttled(bench, PART_A);
+    const Counters a_start = read_lines(bench, PART_A);
     const uint64_t from = bench.now();
     if (!streams.run(window_cycles) || streams.starved(rate ? 0 : B_FIRST, AGENTS - 1)) return false;
+    const uint64_t to = bench.now();
     const Counters a_end = read_lines(bench, PART_A), b_end = read_lines(bench, PART_B);
     const Service a_service_end = read_service(bench, PART_A), b_service_end = read_service(bench, PART_B);
     const uint32_t a_waited_end = throttled(bench, PART_A);
-    const uint64_t to = bench.now();
     const Window a = window_of(a_start, a_end), b = window_of(b_start, b_end);
 
     if (!rate) {
@@ -819,14 +833,15 @@ bool regulate_writeback(Testbench& bench, const Options& options) {
   BiWatch watch(bench, tally);
   start = read_lines(bench, PART_A);
   send_bi_misses(bench, picker, tally, 0, B_FIRST - 1);
-  if (!settle(bench, "A's misses into the full sets", 10000) ||
-      !bench.run_until([&] { return watch.writes >= BI_MISSES; }, 1000, "every back-invalidation write"))
-    return false;
+  if (!settle(bench, "A's misses into the full sets", 10000)) return false;
+  for (int cycle = 0; cycle < 1000 && watch.writes < BI_MISSES; cycle++)
+    if (!bench.run(1)) return false;
+  release_acks(bench);
   end = read_lines(bench, PART_A);
   const Window burst = window_of(start, end);
-  printf("back-invalidations chosen by A: %ld writes at AW, at most %llu cycles after their dirty data (limit %llu); "
-         "BW_READS of A grew by %ld and BW_WRITES by %ld\n",
-         watch.writes, (unsigned long long)watch.worst, (unsigned long long)BI_WRITE_LIMIT, burst.reads, burst.writes);
+  printf("back-invalidations chosen by A: %ld snoops, %ld dirty answers, %ld writes at AW, at most %llu cycles after "
+         "their dirty data (limit %llu); BW_READS of A grew by %ld and BW_WRITES by %ld\n",
+         watch.snoops, watch.answers, watch.writes, (unsigned long long)watch.worst, (unsigned long long)BI_WRITE_LIMIT, burst.reads, burst.writes);
   if (watch.writes != BI_MISSES) checker().error("%ld back-invalidation writes, expected %d", watch.writes, BI_MISSES);
   if (burst.writes != BI_MISSES)
     checker().error("BW_WRITES of A grew by %ld over the burst, expected %d", burst.writes, BI_MISSES);
@@ -1020,9 +1035,15 @@ bool regulate_same_line(Testbench& bench, const Options& options) {
   {
     BiWatch watch(bench, tally);
     send_bi_misses(bench, picker, tally, 1, B_FIRST - 1);
-    if (!bench.run_until([&] { return watch.writes >= BI_MISSES; }, 3000, "every back-invalidation write")) return false;
-    printf("%ld back-invalidation writes at AW before P, at most %llu cycles after their dirty data\n", watch.writes,
-           (unsigned long long)watch.worst);
+    for (int cycle = 0; cycle < 3000 && watch.writes < BI_MISSES; cycle++)
+      if (!bench.run(1)) return false;
+    release_acks(bench);
+    printf("%ld back-invalidation snoops, %ld dirty answers and %ld writes at AW before P, at most %llu cycles after "
+           "their dirty data\n", watch.snoops, watch.answers, watch.writes, (unsigned long long)watch.worst);
+    if (watch.writes != BI_MISSES)
+      checker().error("%ld back-invalidation writes within 3,000 cycles of the misses, expected %d", watch.writes,
+                      BI_MISSES);
+    if (checker().failed()) return false;
   }
   if (!same_line_pair(bench, picker, tally, first_request, 8, 32, "behind back-invalidations at RATE 8")) return false;
   return finish_run(bench, tally, streams, ONLY_A);
@@ -1072,8 +1093,8 @@ bool regulate_io_credit(Testbench& bench, const Options& options) {
   port.start();
   if (!port_started()) return false;
   const long granted = shared_granted(bench);
-  const Counters a_start = read_lines(bench, PART_A);
   start = read_lines(bench, PART_PORT);
+  const Counters a_start = read_lines(bench, PART_A);
   if (!streams.run(window_cycles) || streams.starved(0, B_FIRST - 1)) return false;
   const Counters a_end = read_lines(bench, PART_A);
   end = read_lines(bench, PART_PORT);
