@@ -1214,7 +1214,6 @@ bool regulate_atomic(Testbench& bench, const Options& options) {
     const uint64_t added = b_agent->counter_added;
     b_agent->config = AgentConfig();
     b_agent->config.counter_atomics = true;
-    for (int i = 0; i < B_ATOMICS; i++) b_agent->backlog.push_back(QueuedRequest{line, false, ReqOp::ATOMIC});
     std::deque<uint64_t> arrivals;
     std::vector<uint64_t> pulls;
     bench.on_request = [&](const ReqFlit& flit, const Meta&) {
@@ -1256,7 +1255,15 @@ bool regulate_atomic(Testbench& bench, const Options& options) {
       }
     };
 
-    if (!streams.run_until([&] { return b_agent->issued > 0; }, 1000, "B's first Atomic") || !streams.run(WARM_UP))
+    // B starts a warm-up after A first waits on its gate. The full bucket of an enable pays for a burst of A's
+    // Atomics at once, and those hold every slot for a memory round trip without waiting on the gate.
+    if (phase.rate &&
+        (!streams.run_until([&] { return throttled(bench, PART_A) != 0; }, SWEEP_CYCLES + 3000, "A waiting on its gate") ||
+         !streams.run(WARM_UP)))
+      return false;
+    for (int i = 0; i < B_ATOMICS; i++) b_agent->backlog.push_back(QueuedRequest{line, false, ReqOp::ATOMIC});
+    if (!streams.run_until([&] { return b_agent->issued > 0; }, SWEEP_CYCLES + 1000, "B's first Atomic") ||
+        !streams.run(WARM_UP))
       return false;
     const Counters start = read_lines(bench, PART_A);
     if (!streams.run(window_cycles)) return false;
