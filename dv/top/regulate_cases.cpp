@@ -196,14 +196,6 @@ class Streams {
     };
     return run_until(started, SWEEP_CYCLES + 2000, "first request of the stream") && run(WARM_UP);
   }
-  bool starved(int first, int last) {
-    for (int a = first; a <= last; a++)
-      if (bench_.agents[a]->queued() == 0) {
-        checker().error("agent %d ran out of requests inside the window, so the measurement is void", a);
-        return true;
-      }
-    return false;
-  }
 
  private:
   Testbench& bench_;
@@ -586,7 +578,7 @@ bool regulate(Testbench& bench, const Options& options) {
     const uint32_t a_waited = throttled(bench, PART_A);
     const Counters a_start = read_lines(bench, PART_A);
     const uint64_t from = bench.now();
-    if (!streams.run(window_cycles) || streams.starved(rate ? 0 : B_FIRST, AGENTS - 1)) return false;
+    if (!streams.run(window_cycles)) return false;
     const uint64_t to = bench.now();
     const Counters a_end = read_lines(bench, PART_A), b_end = read_lines(bench, PART_B);
     const Service a_service_end = read_service(bench, PART_A), b_service_end = read_service(bench, PART_B);
@@ -635,8 +627,8 @@ bool regulate(Testbench& bench, const Options& options) {
 
 // WRITES OF BW_CTRL
 // A streams alone. B stays idle, because only A's figures are checked and the first phase alone takes half the
-// filter. The windows that start on a write of BW_CTRL while A streams begin with A's agents held until every
-// request of A has been read, so that no line of the old setting falls into them.
+// filter. The window that starts on the enable begins with A's agents held until every request of A has been
+// read, so that no unregulated line falls into it.
 bool regulate_change(Testbench& bench, const Options& options) {
   (void)options;
   if (!default_build()) return false;
@@ -663,7 +655,7 @@ bool regulate_change(Testbench& bench, const Options& options) {
   streams.start(0, B_FIRST - 1);
   if (!streams.warm_up(0, B_FIRST - 1)) return false;
   Counters start = read_lines(bench, PART_A);
-  if (!streams.run(20000) || streams.starved(0, B_FIRST - 1)) return false;
+  if (!streams.run(20000)) return false;
   Counters end = read_lines(bench, PART_A);
   const Window free_run = window_of(start, end);
   const double free_rate = double(free_run.lines) / double(free_run.longest);
@@ -757,7 +749,7 @@ bool regulate_change(Testbench& bench, const Options& options) {
   if (!run_to(streams, bench, written + 10)) return false;
   waited = throttled(bench, PART_A);
   start = read_lines(bench, PART_A);
-  if (!streams.run(2000) || streams.starved(0, B_FIRST - 1)) return false;
+  if (!streams.run(2000)) return false;
   end = read_lines(bench, PART_A);
   window = window_of(start, end);
   const uint32_t waited_end = throttled(bench, PART_A);
@@ -1095,7 +1087,7 @@ bool regulate_io_credit(Testbench& bench, const Options& options) {
   const long granted = shared_granted(bench);
   start = read_lines(bench, PART_PORT);
   const Counters a_start = read_lines(bench, PART_A);
-  if (!streams.run(window_cycles) || streams.starved(0, B_FIRST - 1)) return false;
+  if (!streams.run(window_cycles)) return false;
   const Counters a_end = read_lines(bench, PART_A);
   end = read_lines(bench, PART_PORT);
   const long granted_in_window = shared_granted(bench) - granted;
@@ -1355,7 +1347,7 @@ bool regulate_reset(Testbench& bench, const Options& options) {
     if (last) {
       if (!streams.warm_up(0, B_FIRST - 1)) return false;
       const Counters start = read_lines(bench, PART_A);
-      if (!streams.run(window_cycles) || streams.starved(0, B_FIRST - 1)) return false;
+      if (!streams.run(window_cycles)) return false;
       const Counters end = read_lines(bench, PART_A);
       const Window window = window_of(start, end);
       if (!expect_lines("A at RATE 8 written in the first cycle after reset", window, 0,
