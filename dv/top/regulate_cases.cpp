@@ -673,7 +673,8 @@ bool regulate_change(Testbench& bench, const Options& options) {
   if (!run_to(streams, bench, written + 1 + 5000)) return false;
   end = read_lines(bench, PART_A);
   Window window = window_of(start, end);
-  if (!expect_lines("A after an enable at RATE 8 and BURST 64", window, 64 + rate_share(window.shortest, 8),
+  const long bucket_and_rate = 64 + long(std::floor(0.95 * double(window.shortest) * rate_lines(8)));
+  if (!expect_lines("A after an enable at RATE 8 and BURST 64", window, bucket_and_rate,
                     guarantee(window.longest, 8, 64, 3)))
     return false;
 
