@@ -13,6 +13,7 @@
 #include "io_cases.h"
 #include "model_cases.h"
 #include "options.h"
+#include "regulate_cases.h"
 #include "scrub_cases.h"
 #include "stash_cases.h"
 #include "storm_cases.h"
@@ -2086,6 +2087,14 @@ const Test tests[] = {
     {"scrub_interval_change", scrub_interval_change, false},
     {"scrub_disable", scrub_disable, false},
     {"scrub_reset", scrub_reset, false},
+    {"regulate", regulate, false},
+    {"regulate_change", regulate_change, false},
+    {"regulate_writeback", regulate_writeback, false},
+    {"regulate_zero", regulate_zero, false},
+    {"regulate_same_line", regulate_same_line, false},
+    {"regulate_io_credit", regulate_io_credit, false},
+    {"regulate_atomic", regulate_atomic, false},
+    {"regulate_reset", regulate_reset, false},
 };
 
 }  // namespace
