@@ -60,8 +60,9 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
 
 # The longest entries of TOP_TESTS. A parallel make starts their runs of make
 # test and make coverage ahead of the others, so that it does not end on one.
-LONG_TOP_TESTS := $(filter $(TOP_TESTS),scrub_reset scrub_double_bit scrub_single_bit \
-  filter_hit_scrub io_coherent partition_conflict filter_hit random_stash)
+LONG_TOP_TESTS := $(filter $(TOP_TESTS),regulate_atomic regulate_change regulate_io_credit \
+  regulate scrub_reset scrub_double_bit scrub_single_bit filter_hit_scrub io_coherent \
+  partition_conflict filter_hit random_stash)
 
 TEST_BUILD   ?= default
 SEED         ?= 1

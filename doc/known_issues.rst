@@ -294,6 +294,12 @@ Bandwidth regulators
   partition whose ``STASH_DROPPED`` counts a stash dropped at a retry's
   decision. The request-side testbench checks the tag, but no top-level
   test drops a stash at a retry.
+* A partition's full bucket at an enable pays for a burst of its Atomics,
+  which can then hold every operand slot for a memory round trip. In
+  ``regulate_atomic`` another partition's Atomic waited up to 167 cycles for
+  its DataPull when it started together with A's, against 27 with A idle.
+  The interface allows this, and the test starts B's Atomics 1,000 cycles
+  after A's first wait, where the 32-cycle allowance holds.
 * The unit ports that carry the regulators' fields, gates, wait flags and
   enables are timed with the minimum port delay, because registers drive
   them in the slice. Without that exception ``rb_ingress`` missed by

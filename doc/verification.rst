@@ -701,8 +701,11 @@ that ``BW_THROTTLED`` of every disabled regulator is 0.
        copy-back writes. Every WriteBack completes, and over 10,000 cycles
        A's reads and writes stay within the guarantee. Then B fills 8 sets
        with dirty lines, A idles for 3,000 cycles so that its level is back
-       at B, and A sends 40 ReadShared misses into those sets at once. Every
-       victim is chosen by A, so every back-invalidation write counts for A.
+       at B, and A sends 40 ReadShared misses into those sets at once. A's
+       agents hold their CompAcks until every back-invalidation write has
+       been seen, so that no miss of A completes and becomes a victim before
+       the last of the 40 issues. Every victim is then a line of B chosen by
+       A, so every back-invalidation write counts for A.
        Each reaches AW within 32 cycles of B's dirty SnpRespData, whatever
        A's level, and ``BW_WRITES`` of A grows by 40. The writes take the
        level to the floor (``RegulatorLevelAtFloor``). Every request
@@ -721,7 +724,9 @@ that ``BW_THROTTLED`` of every disabled regulator is 0.
        16-line ReadOnce bursts of idle lines under four IDs and B is idle.
        A reference run has A idle. Over 10,000 cycles the port moves at
        least 90 % of its reference lines, A stays within the guarantee, and
-       A's agents receive no CreditGrant with ``shared_credit`` = 1. In a
+       A's agents receive no CreditGrant with ``shared_credit`` = 1 in the
+       window. Grants before it are allowed, because the bucket is full
+       at the enable and the gate is open until it empties. In a
        second run the port starts only after A holds the pool. A streams
        unregulated with B and the port idle until A's charge, which the
        agent models count from their shared grants, returns and completed
@@ -746,7 +751,8 @@ that ``BW_THROTTLED`` of every disabled regulator is 0.
        at ``RATE`` 8, with its back-invalidation writes charged to A before
        Q arrives. B fills 8 sets with dirty lines, A idles for 3,000
        cycles, and agents 1 to 23 send 40 ReadShared misses into those sets
-       at once. Once every back-invalidation write has reached AW, agent 0
+       at once, with their CompAcks held as in ``regulate_writeback``.
+       Once every back-invalidation write has reached AW, agent 0
        sends P and agent 24 sends Q 20 cycles later, both for an idle line
        X in another set. Q completes after P, and no later than
        (m + 32) × 256 / R + 400 cycles after it arrives, with m counted as
@@ -758,9 +764,12 @@ that ``BW_THROTTLED`` of every disabled regulator is 0.
        distinct idle lines, two outstanding each, and agent 24 sends 100
        AtomicAdds in turn to its own line Y, each after the CompData of the
        one before. Three runs on one seed: A idle, which gives B's
-       reference, then A at ``RATE`` 1 and at ``RATE`` 8. A's Atomics hold
-       no operand slot while they wait on A's gate, so in the throttled
-       runs the time from each of B's Atomics to its DataPull exceeds the
+       reference, then A at ``RATE`` 1 and at ``RATE`` 8. In the
+       throttled runs agent 24 starts 1,000 cycles after A's first wait on
+       its gate, once the burst that the full bucket paid has left the
+       operand slots. A's Atomics hold no operand slot while they wait on
+       A's gate, so from then on the time from each of B's Atomics to its
+       DataPull exceeds the
        longest such time in the reference by at most 32 cycles. The 32
        cycles cover the arbitration and slot grants that A's few paid
        Atomics take. Over 10,000 cycles A's lines stay within the
