@@ -563,7 +563,9 @@ GL_ARGS   ?= $(TOP_ARGS_other)
 
 .PHONY: gl-test gl-reset
 
-$(GL_NETLIST):
+# The netlist follows the RTL, so a changed unit is never simulated from an
+# older synthesis.
+$(GL_NETLIST): $(RTL_SOURCES) rtl/builds/$(LAYOUT_BUILD).f
 	$(MAKE) --no-print-directory synth UNIT=$(HARNESS_TOP) BUILD=$(LAYOUT_BUILD)
 
 $(GL_DIR)/harness/built: $(GL_NETLIST) $(HARNESS_SOURCES) $(wildcard dv/top/*.h) $(MACRO_MODELS)
