@@ -270,10 +270,14 @@ Filter scrubber
   held, but no test measures how often a scrub finds a free slot under
   load.
 
-* ``.ci/run`` took 2,410 s on a fresh clone, against about 1,700 s before
-  the scrubber, past the half-hour aim. The step of coverage, proofs, tests
-  and elab grew from 1,404 s to 1,984 s, which includes the coverage runs of
-  the scrubber tests, two of which time full passes of 2048 sets.
+CI run
+------
+
+* ``.ci/run`` took 2,001 s on a fresh clone of the regulators' RTL, past the
+  half-hour aim. It took 2,410 s with the scrubber alone, before the filter
+  testbench's coverage build was shortened and the coverage harnesses were
+  compiled at -O1. The eight regulator tests simulate 8,000 to 79,000
+  cycles each at 32 agents and run twice, once under coverage.
 
 Bandwidth regulators
 --------------------

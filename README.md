@@ -190,7 +190,7 @@ netlists. The layout and gate-level figures therefore hold for 4dab307 too.
 | Re-reads of the requester's own stale entries | 0.9 accepted per cycle (pipeline check) | 1.000 | `make test` (`stale_hit`) |
 | Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 100.0 % of lines (3967 of 3967), 99.9 % of branches (1798 of 1799), 207 of 207 cover points, from the top-level tests of the default and ways8 builds and 10 of the 11 unit tests | `make coverage` |
 | Proofs at small sizes | every proof decided | 13 proofs pass: 11 unbounded, `io_order` among them at 2 slots, and the owner view bounded at 12 cycles on the real filter and 11 with ideal filter rows; 7 cover jobs reach their cases | `make formal` |
-| Planted faults | every one caught | 73 of 75 killed, 2 waived as unreachable or equivalent (see the known issues); 7 rows on the skipped grant and the side-job wait count were added after the release runs and run alone with their unit tests, not in a full run: 7 of 7 killed; 10 rows on the filter scrubber's lines were added later and run the same way: 10 of 10 killed; 14 rows on the bandwidth regulators' lines were added later and run the same way: 14 of 14 killed | `make mutants` |
+| Planted faults | every one caught | 73 of 75 killed, 2 waived as unreachable or equivalent (see the known issues); 7 rows on the skipped grant and the side-job wait count were added after the release runs and run alone with their unit tests, not in a full run: 7 of 7 killed; 10 rows on the filter scrubber's lines were added later and run the same way: 10 of 10 killed; 14 rows on the bandwidth regulators' lines were added later and run the same way: 14 of 14 killed; the whole table then ran in `.ci/run` on commit 700de52: 104 killed, 2 waived | `make mutants` |
 | Layout of the units at trackers32_ways8, both corners, 1.876 ns | every net routed, no DRC, no negative setup or hold slack | 13 of 13 units meet every criterion (see the layout table) | `make pnr` |
 | Routed netlists against RTL | proved equal | 13 of 13 proved | `make pnr-equiv` |
 | Synthesized slice of trackers32_ways8, 624,651 cells | passes a top-level test; every control output known after reset from X | `random_main` (4000 cycles) passes; every control output known | `make gl-test`, `make gl-reset` |
@@ -250,6 +250,8 @@ The full-size slice is synthesized by `make synth`.
 
 ## Results after the release
 
+### Filter scrubber
+
 These figures were measured on RTL commit 74d5030, which holds the filter
 scrubber and the restructured filter, ingress and request buffer, at the
 default build and seed 1 unless the row says otherwise.
@@ -285,6 +287,55 @@ release, or changed only in the restructuring that `make pnr-equiv` proved
 equal to the release's routed netlists (see Measured results), so the
 layout table gives their release figures. The glue of `rb_home_slice`,
 which now also holds the scrubber's connections, is timed by synthesis only.
+
+### Bandwidth regulators
+
+These figures were measured on RTL commit 908eb69, which adds the
+regulators, at the default build and seed 1. The test figures come from
+`.ci/run` on a fresh clone of commit 700de52, which holds the same RTL. A
+is partition 0 (agents 0 to 23) and B partition 1 (agents 24 to 31), and
+the guarantee is B + W × R / 256 + 3 lines over a window of W cycles (+5
+with Atomics).
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| A's lines over 10,006 cycles at `RATE` 8 (1/32 line per cycle) | 297 to 347 | 312 | `make test` (`regulate`) |
+| B's lines beside A at `RATE` 8 | ≥ 90 % of B alone (7,382) | 7,748 | `make test` (`regulate`) |
+| A's lines over 10,006 cycles at `RATE` 32 (1/8) | 1,188 to 1,285 | 1,251 | `make test` (`regulate`) |
+| B's lines beside A at `RATE` 32 | reported beside the tracker budget | 6,868, against a budget of 8,134 with A holding 18.7 trackers | `make test` (`regulate`) |
+| A after an enable with `BURST` 64, 5,007 cycles | 212 to 223 | 219 | `make test` (`regulate_change`) |
+| A after `RATE` raised to 32, then lowered to 8, while waiting | 595 to 692; 149 to 223 | 626; 158 | `make test` (`regulate_change`) |
+| A at `RATE` 512 and `BURST` 1023 | `BW_THROTTLED` does not step | 4,087 lines, no step | `make test` (`regulate_change`) |
+| A's reads and copy-backs at `RATE` 8 | ≤ 347 | 313 (173 read, 140 written) | `make test` (`regulate_writeback`) |
+| Back-invalidation writes chosen by a throttled A | each at AW within 32 cycles of its dirty data | 40 of 40, at most 9 cycles | `make test` (`regulate_writeback`) |
+| 56 requests at `RATE` 0 and `BURST` 0 (act as 1 and 32) | last done 5,376 to 8,168 cycles after the first | 6,034 | `make test` (`regulate_zero`) |
+| Same-line wait behind a throttled A, `RATE` 32 and 8 | ≤ 1,168; ≤ 1,776 cycles | 537; 544 | `make test` (`regulate_same_line`) |
+| Another partition's I/O port beside a throttled A | ≥ 90 % of the port alone (7,780) | 8,210; 8,202 after A had held the pool | `make test` (`regulate_io_credit`) |
+| B's wait from Atomic to operand, A's Atomics throttled at `RATE` 1 and 8 | ≤ 27 + 32 cycles | at most 28 | `make test` (`regulate_atomic`) |
+| Miss stream with every regulator disabled | ≥ 0.80 lines per cycle | 0.818 | `make test` (`miss_stream`) |
+| Layout of the changed units at trackers32_ways8 (`rb_ingress`, `rb_arbiter`, `rb_tracker`, `rb_regs`, `rb_regulator`) | every net routed, no DRC, no negative setup or hold slack | 5 of 5 meet every criterion (see the layout table) | `make pnr LAYOUT_UNITS="..."` |
+| Their routed netlists against RTL | proved equal | 5 of 5 proved | `make pnr-equiv LAYOUT_UNITS="..."` |
+| Synthesized slice of trackers32_ways8, 634,901 cells | passes a top-level test; every control output known after reset from X | `random_main` passes; every control output known | `make gl-test`, `make gl-reset` |
+| Slice synthesis, slow corner, 1.876 ns, 962,372 cells | the estimate meets the clock | estimate +72.1 ps; bare netlist -92.8 ps (informative) | `make synth` |
+| `.ci/run` on a fresh clone of commit 700de52 | passes | passed in 2,001 s: 151 tests and the one known failure, 23 proofs, lines 4258 of 4258, branches 1911 of 1912, 230 of 230 cover points, 104 planted faults killed and 2 waived | `.ci/run` |
+
+Synthesis of the units that the regulators changed, on the same RTL
+(default build, slow corner, 1.876 ns). The ports that the slice drives from
+the regulator's and the register block's flops are timed with the minimum
+port delay (see `syn/constraints.sdc`).
+
+| Unit | Cells | Estimate (ps) | Netlist wns (ps, informative) |
+| --- | ---: | ---: | ---: |
+| `rb_regulator` | 4,354 | 206.8 | 94.9 |
+| `rb_regs` | 10,318 | 106.1 | 77.3 |
+| `rb_ingress` | 12,793 | 1.9 | 1.3 |
+| `rb_arbiter` | 1,029 | 41.4 | 89.3 |
+| `rb_tracker` | 251,894 | 22.5 | 26.1 |
+| `rb_trk_resources` | 62,484 | 21.1 | -43.3 |
+| `rb_trk_atomic` | 126 | 556.0 | 629.3 |
+| `rb_trk_entry` | 1,414 | 384.5 | 285.7 |
+| `rb_group_arb` | 1,698 | 2.9 | 66.3 |
+| `rb_bi_engine` | 8,552 | 58.5 | -49.3 |
 
 ## Layout
 
@@ -329,6 +380,18 @@ five at a time with two threads each, in about 10 minutes:
 | `rb_regs` | 11,813 | 1,920.8 | 0 | 212.8 | 44.2 | 989.6 | 34.6 | proved |
 | `rb_tracker` | 80,782 | 10,422.6 | 0 | 192.0 | 34.2 | 477.6 | 23.0 | proved |
 | `rb_filter_scrub` | 545 | 78.4 | 0 | 549.5 | 55.0 | 712.2 | 32.2 | proved |
+
+The units that the regulators changed were laid out again, `rb_tracker` on
+commit 908eb69 and the others on df64b80, whose RTL differs only in the
+tracker unit's register of the back-invalidation charge:
+
+| Unit | Cells | Area (um²) | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `rb_ingress` | 14,075 | 1,929.4 | 0 | 294.9 | 29.4 | 550.1 | 37.2 | proved |
+| `rb_arbiter` | 1,588 | 190.4 | 0 | 156.9 | 43.7 | 464.4 | 40.7 | proved |
+| `rb_tracker` | 83,488 | 10,729.3 | 0 | 129.4 | 35.2 | 450.5 | 23.0 | proved |
+| `rb_regs` | 14,042 | 2,169.8 | 0 | 217.3 | 41.9 | 920.0 | 32.7 | proved |
+| `rb_regulator` | 5,659 | 765.7 | 0 | 411.6 | 42.7 | 882.1 | 38.4 | proved |
 
 Every unit meets every criterion. The register files of `rb_data_buffer`,
 `rb_io_port` and `rb_req_buffer` are placed by a script, with the via layer
