@@ -833,6 +833,18 @@ module tb_rb_tracker;
     return recs.size() - 1;
   endfunction
 
+  // A request of a random agent and partition, dirty six times in ten, and a read that fails
+  // its memory read one time in ten
+  function automatic int add_random_request(ttype_e ttype, logic [LINE_W-1:0] line);
+    int agent;
+    int partition;
+    agent = $urandom_range(AGENTS - 1);
+    partition = $urandom_range(PARTITIONS - 1);
+    return add_request(
+        ttype, line, agent, partition, chance(60), (is_read(ttype) || io_read(ttype)) && chance(10)
+    );
+  endfunction
+
   // R is an agent for a StashOnce and a port for a write stash. A placed StashOnceShared with
   // snooped set forwards from a holder, which may be R. A StashOnceUnique snoops holders other
   // than T, R among them, and a write stash snoops any holder, T among them. Data under a
@@ -2472,27 +2484,7 @@ module tb_rb_tracker;
       ttype_e ttype;
       int id;
       ttype = ttype_e'($urandom_range(0, TTYPES - 1));
-      id = add_request(
-          ttype,
-          line_pool[$urandom_range(
-              lines-1
-          )],
-          $urandom_range(
-              AGENTS - 1
-          ),
-          $urandom_range(
-              PARTITIONS - 1
-          ),
-          chance(
-              60
-          ),
-          (is_read(
-              ttype
-          ) || io_read(
-              ttype
-          )) && chance(
-              10)
-      );
+      id = add_random_request(ttype, line_pool[$urandom_range(lines-1)]);
       issue(id);
       wait_cycles($urandom_range(0, 3));
     end
@@ -3789,25 +3781,7 @@ module tb_rb_tracker;
       if (chance(50)) begin
         ttype_e ttype;
         ttype = ttype_e'($urandom_range(0, TTYPES - 1));
-        id = add_request(
-            ttype,
-            line,
-            $urandom_range(
-                AGENTS - 1
-            ),
-            $urandom_range(
-                PARTITIONS - 1
-            ),
-            chance(
-                60
-            ),
-            (is_read(
-                ttype
-            ) || io_read(
-                ttype
-            )) && chance(
-                10)
-        );
+        id = add_random_request(ttype, line);
       end else begin
         id = random_stash(chance(40) ? T_SO_SHARED : kinds[$urandom_range(3)], line, 85);
       end
