@@ -650,6 +650,14 @@ bool regulate_change(Testbench& bench, const Options& options) {
     bool done = streams.run_until([&] { return pending.none(); }, limit, what) && streams.run(20);
     return done && drained(what);
   };
+  // A's lines in the first 1,000 cycles after its agents resume at RATE 8
+  auto resume_and_measure = [&](const char* what, long lowest, uint32_t burst) {
+    const Counters before = read_lines(bench, PART_A);
+    hold_partition_a(bench, false);
+    if (!streams.run(1000)) return false;
+    const Window resumed = window_of(before, read_lines(bench, PART_A));
+    return expect_lines(what, resumed, lowest, guarantee(resumed.longest, 8, burst, 3));
+  };
 
   // Unregulated
   streams.start(0, B_FIRST - 1);
@@ -700,28 +708,14 @@ bool regulate_change(Testbench& bench, const Options& options) {
   bench.watchdog = 12000;
   hold_partition_a(bench, true);
   if (!streams.run(10000) || !drained("after a pause of 10,000 cycles")) return false;
-  start = read_lines(bench, PART_A);
-  hold_partition_a(bench, false);
-  if (!streams.run(1000)) return false;
-  end = read_lines(bench, PART_A);
-  window = window_of(start, end);
-  if (!expect_lines("A in the first 1,000 cycles after a pause at BURST 200", window, 190,
-                    guarantee(window.longest, 8, 200, 3)))
-    return false;
+  if (!resume_and_measure("A in the first 1,000 cycles after a pause at BURST 200", 190, 200)) return false;
 
   // BURST lowered in a pause, which cuts the full bucket
   hold_partition_a(bench, true);
   if (!streams.run(8000)) return false;
   write_ctrl(bench, PART_A, bw_ctrl(true, 8, 40));
   if (!streams.run(2000) || !drained("after a pause of 10,000 cycles")) return false;
-  start = read_lines(bench, PART_A);
-  hold_partition_a(bench, false);
-  if (!streams.run(1000)) return false;
-  end = read_lines(bench, PART_A);
-  window = window_of(start, end);
-  if (!expect_lines("A in the first 1,000 cycles after BURST lowered to 40 in a pause", window, 40,
-                    guarantee(window.longest, 8, 40, 3)))
-    return false;
+  if (!resume_and_measure("A in the first 1,000 cycles after BURST lowered to 40 in a pause", 40, 40)) return false;
   bench.watchdog = watchdog;
 
   // The largest burst at the highest rate. A asks for less than two lines per cycle, so only a level that wrapped
