@@ -24,9 +24,8 @@ is disabled at reset.
 
 A bandwidth regulator per partition can limit the lines that the
 partition's transactions move through the memory port, so that one tenant's
-miss stream cannot take the memory bandwidth of the others. The regulators
-are specified in this document but not built in this release, which has
-none of their registers and throttles no partition.
+miss stream cannot take the memory bandwidth of the others. Every
+regulator is disabled at reset.
 
 The slice has one clock and one active-low asynchronous reset for all of its
 logic and every port. The target clock is 533 MHz.
