@@ -29,7 +29,9 @@ until the transaction has finished.
    APB --> registers
 
 The whole slice runs on one 533 MHz clock (1.876 ns) with one active-low
-asynchronous reset, ports included. Everything seen at the ports is in the
+asynchronous reset, ports included. The reset reaches every flop directly,
+with no synchronizer, so its release must be synchronous to the clock and is
+timed like any other input. Everything seen at the ports is in the
 Riverbank-HN slice interface. These notes cover how the units produce it.
 
 

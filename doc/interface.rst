@@ -253,7 +253,8 @@ Outputs end in ``_o`` and inputs in ``_i``. The I/O ports are packed arrays
    * - ``rst_ni``
      - in
      - 1
-     - Asynchronous reset, active low.
+     - Reset, active low. Asserted asynchronously, released synchronously
+       to ``clk_i`` (see Reset).
    * - ``slice_id_i``
      - in
      - 4
@@ -1055,7 +1056,8 @@ HTIDs are the home's choice. Trackers use 0 to ``TRACKERS``-1 and
 back-invalidation entries use ``TRACKERS`` to ``TRACKERS`` +
 ``BI_ENTRIES``-1. A reference model must not predict them, only check that
 every answer carries the HTID it was given. An agent must not reuse a
-``txn_id`` while a transaction with it is open.
+``txn_id`` while a transaction with it is open. It may reuse it once it has
+sent the transaction's CompAck or CopyBack, or has received its error Comp.
 
 
 Request credits
@@ -1875,7 +1877,8 @@ line's physical address, built from the line address and ``slice_id_i``.
 * Reads use the HTID as ARID. IDs of outstanding reads are distinct, at most
   ``MEM_READS`` are outstanding, and R may return in any order. A read counts
   as outstanding from the cycle its ARVALID is raised.
-* At most 16 writes are outstanding.
+* At most 16 writes are outstanding. A write counts as outstanding from the
+  cycle its AWVALID is raised until its B handshake.
 * The AWID of a write is the line address folded into ``MEM_ID_W`` bits.
   AWID bit i is the XOR of every ``LINE`` bit b with b mod ``MEM_ID_W`` = i.
   Writes to one line therefore share an ID and stay in order. WLAST is
@@ -1952,6 +1955,8 @@ any of these reasons:
   address not aligned to the size
 * a burst that crosses a 4 KiB boundary
 * a start address whose PA[15:12] differs from ``slice_id_i``
+
+When a burst has several, the first in this list is logged.
 
 
 Filter scrubber
@@ -2585,7 +2590,11 @@ Reset
 -----
 
 The slice has one clock domain and one reset, so a reset always takes the
-whole slice. While ``rst_ni`` is low every valid output is 0, every credit
+whole slice. ``rst_ni`` may fall at any time but must rise synchronously
+to ``clk_i``, within the input delay budget of the other inputs. It reaches
+the asynchronous clear of every flop directly, with no synchronizer. Cycle 1
+after reset begins at the first rising edge of ``clk_i`` at which ``rst_ni``
+is high, and the counts below start there. While ``rst_ni`` is low every valid output is 0, every credit
 output is 0, every AXI READY is 0, ``apb_pready_o`` is 0 and ``irq_o`` is 0.
 No port accepts a transfer. The memory master's ``mem_rready_o`` and
 ``mem_bready_o`` rise in the first cycle after ``rst_ni`` rises and do not
@@ -2823,7 +2832,8 @@ writes.
      - [7:4]
      - RW
      - 0
-     - ``WAY``, the way whose stored word is corrupted.
+     - ``WAY``, the way whose stored word is corrupted. Every bit reads back
+       as written. The filter uses the low log2(``FILTER_WAYS``) bits.
    * - ``ECC_INJECT``
      - [14:8]
      - RW
@@ -2834,7 +2844,8 @@ writes.
      - [26:16]
      - RW
      - 0
-     - ``SET``, the filter set, ``SET_W`` bits used.
+     - ``SET``, the filter set. Every bit reads back as written. The filter
+       uses the low ``SET_W`` bits.
    * - ``SCRUB_CTRL``
      - [0]
      - RW
@@ -2963,7 +2974,11 @@ A request belongs to the partition of its requester when it arrives.
 request that took a request-buffer entry. ``WAIT`` adds, every cycle, the
 number of request-buffer entries that the partition's requests hold, so
 ``WAIT`` / ``COMPLETIONS`` is the mean time a request waited for a tracker.
-Both are 48 bits and wrap. A request is counted when the home takes the
+The decision that frees an entry is not seen at the ports. It comes after
+the transaction ahead of the request on its line has finished and before
+the request's first snoop, memory access, answer or I/O response. ``WAIT``
+counts each entry from its arrival to that decision, each end a few cycles
+late. Both are 48 bits and wrap. A request is counted when the home takes the
 done report of its tracker, one report per cycle in round robin over the
 trackers, so the count can trail the request's last message by up to
 2 × ``TRACKERS`` cycles when many trackers finish together.
@@ -3069,7 +3084,8 @@ information, and none stops the slice. The codes are those of ``rb_err_e``.
      - An Atomic with ``atomic_op`` 7 or an offset that is not a multiple of
        its size. It is answered with Comp, ``err`` = 1 and state I, with no
        snoop, DataPull or memory change, and no CompAck follows. Its Comp may
-       come at any time after arrival.
+       come at any time after arrival. It takes a request-buffer entry and
+       counts in ``COMPLETIONS`` like any request.
      - [7:0] agent, [15:8] ``txn_id``
    * - 10
      - ``ERR_IO``
