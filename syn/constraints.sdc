@@ -11,13 +11,13 @@ create_clock -name clk_i -period $clock_period [get_ports clk_i]
 set port_max [expr {0.30 * $clock_period}]
 set port_min [expr {0.05 * $clock_period}]
 
-# The asynchronous reset gets no port delay, so only data pins are timed. Its
-# net stays unbuffered until placement and would otherwise show a false
-# recovery miss.
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni}]]
+# The reset is asserted asynchronously but released synchronously to clk_i.
+# It takes the budget of the data inputs, which times its release against
+# the recovery and removal checks of the flops.
+set timed_inputs [delete_from_list [all_inputs] [get_ports clk_i]]
 
-set_input_delay -max $port_max -clock clk_i $data_inputs
-set_input_delay -min $port_min -clock clk_i $data_inputs
+set_input_delay -max $port_max -clock clk_i $timed_inputs
+set_input_delay -min $port_min -clock clk_i $timed_inputs
 set_output_delay -max $port_max -clock clk_i [all_outputs]
 set_output_delay -min $port_min -clock clk_i [all_outputs]
 

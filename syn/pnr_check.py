@@ -5,7 +5,9 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
+# Only these may report no path, and only in a unit without asynchronous set or clear pins.
+ASYNC_CHECKS = ("recovery", "removal")
 FLOW_PATH = Path("asap7") / "riverbank" / "base"
 
 
@@ -14,7 +16,7 @@ class ReportError(Exception):
 
 
 def read_signoff(path):
-    """Returns routed flag, cells, area and {(check, corner): path} from the hook's report."""
+    """Returns routed flag, asynchronous pins, cells, area and {(check, corner): path or None}."""
     if not path.is_file():
         raise ReportError(f"no report {path}")
     result = {"paths": {}}
@@ -25,6 +27,8 @@ def read_signoff(path):
             continue
         if words[0] == "routed" and len(words) == 2 and words[1] in ("0", "1"):
             result["routed"] = words[1] == "1"
+        elif words[0] == "async_pins" and len(words) == 2 and words[1].isdigit():
+            result["async_pins"] = int(words[1])
         elif words[0] == "cells" and len(words) == 2 and words[1].isdigit():
             result["cells"] = int(words[1])
         elif words[0] == "area" and len(words) == 2 and re.fullmatch(r"[0-9.]+", words[1]):
@@ -36,9 +40,11 @@ def read_signoff(path):
             except ValueError:
                 raise ReportError(f"{where}: cannot parse '{line}'") from None
             result["paths"][(words[0], words[1])] = (slack, depth, words[4], words[5])
+        elif words[0] in ASYNC_CHECKS and len(words) == 3 and words[1] in CORNERS and words[2] == "none":
+            result["paths"][(words[0], words[1])] = None
         else:
             raise ReportError(f"{where}: cannot parse '{line}'")
-    for key in ("routed", "cells", "area"):
+    for key in ("routed", "async_pins", "cells", "area"):
         if key not in result:
             raise ReportError(f"{path}: no {key} line")
     for check in CHECKS:
@@ -76,11 +82,20 @@ def check_unit(folder):
         failures.append("unrouted nets")
     if violations:
         failures.append(f"{violations} DRC violations")
-    for (check, corner), (slack, depth, start, end) in sorted(signoff["paths"].items()):
+    for (check, corner), path in sorted(signoff["paths"].items()):
+        if path is None:
+            if signoff["async_pins"]:
+                failures.append(f"no {check} path at {corner}, but {signoff['async_pins']} asynchronous set or clear pins")
+            continue
+        slack, depth, start, end = path
         if slack < 0:
             failures.append(f"{check} at {corner}: slack {slack:.1f} ps, depth {depth}, {start} -> {end}")
 
-    slacks = " ".join(f"{signoff['paths'][(check, corner)][0]:10.1f}" for corner in CORNERS for check in CHECKS)
+    slacks = " ".join(
+        f"{'none':>11s}" if signoff["paths"][(check, corner)] is None else f"{signoff['paths'][(check, corner)][0]:11.1f}"
+        for corner in CORNERS
+        for check in CHECKS
+    )
     print(f"{unit:18s} {signoff['cells']:8d} {signoff['area']:10.1f} {violations:5d} {slacks}")
     return failures
 
@@ -90,7 +105,7 @@ def main():
         print("usage: pnr_check.py UNIT_FOLDER...", file=sys.stderr)
         return 2
 
-    header = " ".join(f"{check + '_' + corner:>10s}" for corner in CORNERS for check in CHECKS)
+    header = " ".join(f"{check + '_' + corner:>11s}" for corner in CORNERS for check in CHECKS)
     print(f"{'unit':18s} {'cells':>8s} {'area_um2':>10s} {'drc':>5s} {header}")
     failed = False
     for name in sys.argv[1:]:
