@@ -958,7 +958,10 @@ Data, memory, I/O, atomics and registers
   for W in a three-line stage. A line is read out of the data buffer only
   while the stage has room without counting the W handshake of that cycle,
   which keeps WREADY off the buffer's read request, and three lines are
-  what such a stage needs to send one write per cycle.
+  what such a stage needs to send one write per cycle. Failed reads and
+  failed writes are logged through two error sources, because an R
+  response can leave the read stage in the cycle that a failed B is
+  matched.
 * I/O ports. INCR and WRAP bursts split into one internal request per line,
   and beats within one line merge into one partial write. Each port stages
   write and read data in its own line buffers, so trackers finish without

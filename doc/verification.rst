@@ -35,10 +35,12 @@ the listed modules from random two-state values.
      - RAM wrappers: read data, write-then-read, idle cycles.
    * - ``mem_side``
      - Memory port, data buffer, mesh inbound and egress: random traffic,
-       writes held off before reads of the same line, memory errors, the read
-       limit, link credits on every outbound channel and overflow, and the
-       stash fields of StashDone, offers, forwards and SnpResps compared bit
-       for bit through the egress and the mesh input.
+       writes held off before reads of the same line, memory errors, a
+       failed read and a failed write taken zero to four cycles apart in
+       either order (each logged once), the read limit, link credits on
+       every outbound channel and overflow, and the stash fields of
+       StashDone, offers, forwards and SnpResps compared bit for bit through
+       the egress and the mesh input.
    * - ``req_side``
      - Ingress, request buffer and arbiter: random traffic, weighted round
        robin, replay first, same-line order across partitions, commit races,

@@ -108,7 +108,7 @@ module rb_home_slice
     output logic irq_o
 );
 
-  localparam int ERR_SOURCES = 8 + IO_PORTS;  // the I/O ports log from the top sources
+  localparam int ERR_SOURCES = 9 + IO_PORTS;  // the I/O ports log from the top sources
   localparam int WEIGHT_W = 8;
   localparam int REG_CAP_W = 9;
 
@@ -817,7 +817,9 @@ module rb_home_slice
       .rresp_i          (mem_rresp_i),
       .rlast_i          (mem_rlast_i),
       .err_valid_o      (err_valid[3]),
-      .err_o            (err[3])
+      .err_o            (err[3]),
+      .read_err_valid_o (err_valid[8]),
+      .read_err_o       (err[8])
   );
 
   // MESH
@@ -944,8 +946,8 @@ module rb_home_slice
       .landed_strb_o   (io_landed_strb),
       .read_out_valid_o(io_read_out_valid),
       .read_out_htid_o (io_read_out_htid),
-      .err_valid_o     (err_valid[8+:IO_PORTS]),
-      .err_o           (err[8+:IO_PORTS])
+      .err_valid_o     (err_valid[9+:IO_PORTS]),
+      .err_o           (err[9+:IO_PORTS])
   );
 
   // ENTRIES IN USE PER PARTITION

@@ -64,8 +64,10 @@ module rb_mem_port
     input  logic [           1:0] rresp_i,
     input  logic                  rlast_i,
 
-    output logic    err_valid_o,
-    output rb_err_t err_o
+    output logic    err_valid_o,       // write responses
+    output rb_err_t err_o,
+    output logic    read_err_valid_o,  // read responses
+    output rb_err_t read_err_o
 );
 
   localparam int SLOT_W = $clog2(WR_SLOTS);
@@ -451,20 +453,30 @@ module rb_mem_port
   end
 
   // ERRORS
+  // Reads and writes log on outputs of their own, because a failed read can
+  // leave the R stage in the cycle that a failed B is matched.
+  logic write_failed;
+  logic read_failed;
+
+  assign write_failed = b_done && b_resp_q != RESP_OKAY;
+  assign read_failed  = r_write && r_err_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_valid_o <= 1'b0;
-      err_o       <= '0;
+      err_valid_o      <= 1'b0;
+      err_o            <= '0;
+      read_err_valid_o <= 1'b0;
+      read_err_o       <= '0;
     end else begin
-      err_valid_o <= 1'b0;
-      if (b_done && b_resp_q != RESP_OKAY) begin
-        err_valid_o <= 1'b1;
-        err_o.code  <= ERR_MEM_WRITE;
-        err_o.info  <= 28'(slot_htid_q[b_slot]);
-      end else if (r_write && r_err_q) begin
-        err_valid_o <= 1'b1;
-        err_o.code  <= ERR_MEM_READ;
-        err_o.info  <= 28'(r_htid_q);
+      err_valid_o      <= write_failed;
+      read_err_valid_o <= read_failed;
+      if (write_failed) begin
+        err_o.code <= ERR_MEM_WRITE;
+        err_o.info <= 28'(slot_htid_q[b_slot]);
+      end
+      if (read_failed) begin
+        read_err_o.code <= ERR_MEM_READ;
+        read_err_o.info <= 28'(r_htid_q);
       end
     end
   end
@@ -477,6 +489,9 @@ module rb_mem_port
   `RB_ASSERT_IMPL(RLastSet, rvalid_i, rlast_i)
   `RB_ASSERT_IMPL(WStageHasRoom, w_read_q, !w_out_full)
   `RB_ASSERT(ReadsBounded, reads_q <= READS_W'(MEM_READS))
+  `RB_ASSERT_NEXT(WriteErrorLogged, write_failed, err_valid_o && err_o.code == ERR_MEM_WRITE)
+  `RB_ASSERT_NEXT(ReadErrorLogged, read_failed, read_err_valid_o && read_err_o.code == ERR_MEM_READ)
+  `RB_COVER(ReadAndWriteFailTogether, write_failed && read_failed)
 
 `ifndef SYNTHESIS
   // Reads outstanding per HTID, for the rule that no write meets an older read of its line.

@@ -30,8 +30,8 @@ module tb_rb_mem_side;
   logic [1:0]            awburst, arburst, bresp, rresp;
   logic [AXI_DATA_W-1:0] wdata, rdata;
   logic [AXI_STRB_W-1:0] wstrb;
-  logic                  mp_err_valid, mi_err_valid, eg_err_valid;
-  rb_err_t               mp_err, mi_err, eg_err;
+  logic                  mp_err_valid, mp_read_err_valid, mi_err_valid, eg_err_valid;
+  rb_err_t               mp_err, mp_read_err, mi_err, eg_err;
 
   logic                  dat_in_valid, dat_in_lcrd, rsp_in_valid, rsp_in_lcrd;
   rb_dat_flit_t          dat_in_flit;
@@ -129,7 +129,9 @@ module tb_rb_mem_side;
     .rresp_i          (rresp),
     .rlast_i          (rlast),
     .err_valid_o      (mp_err_valid),
-    .err_o            (mp_err)
+    .err_o            (mp_err),
+    .read_err_valid_o (mp_read_err_valid),
+    .read_err_o       (mp_read_err)
   );
 
   rb_mesh_in u_mesh_in (
@@ -237,6 +239,9 @@ module tb_rb_mem_side;
   bit          hold_writes = 1'b0;  // AW and W held off
   int unsigned read_error_pct = 0;
   int unsigned write_error_pct = 0;
+  longint      r_release = 0;  // no R or B is offered before these cycles
+  longint      b_release = 0;
+  bit          steady = 1'b0;  // R and B offered once released, without random gaps
   int          errors = 0;
 
   // AXI MEMORY MODEL
@@ -337,7 +342,10 @@ module tb_rb_mem_side;
       if (!rvalid || rready) begin
         automatic int pick = -1;
         for (int i = 0; i < reads.size(); i++) begin
-          if (reads[i].due <= cycle && pick < 0 && $urandom_range(3) != 0) pick = i;
+          if (reads[i].due <= cycle && cycle >= r_release && pick < 0
+              && (steady || $urandom_range(3) != 0)) begin
+            pick = i;
+          end
         end
         if (pick >= 0) begin
           rvalid <= 1'b1;
@@ -351,7 +359,8 @@ module tb_rb_mem_side;
 
       // B in write order
       if (bvalid && bready) bvalid <= 1'b0;
-      if ((!bvalid || bready) && b_ids.size() != 0 && $urandom_range(1)) begin
+      if ((!bvalid || bready) && b_ids.size() != 0 && cycle >= b_release
+          && (steady || $urandom_range(1))) begin
         bvalid <= 1'b1;
         bid    <= b_ids.pop_front();
         bresp  <= b_resps.pop_front();
@@ -454,6 +463,9 @@ module tb_rb_mem_side;
   int read_errors_logged = 0;
   rb_err_t unexpected_log[$];
   int write_errors_logged = 0;
+  rb_err_t memory_errors[$];
+  longint r_taken_cycle = 0;
+  longint b_taken_cycle = 0;
 
   always @(posedge clk) begin
     if (mrd_done_valid) begin
@@ -462,8 +474,12 @@ module tb_rb_mem_side;
     end
     if (mwr_taken_valid) taken_seen[mwr_taken_htid] = 1'b1;
     if (dat_sent_valid) sent_seen[dat_sent_htid] = 1'b1;
-    if (mp_err_valid && mp_err.code == ERR_MEM_READ) read_errors_logged++;
+    if (mp_read_err_valid && mp_read_err.code == ERR_MEM_READ) read_errors_logged++;
     if (mp_err_valid && mp_err.code == ERR_MEM_WRITE) write_errors_logged++;
+    if (mp_err_valid) memory_errors.push_back(mp_err);
+    if (mp_read_err_valid) memory_errors.push_back(mp_read_err);
+    if (rvalid && rready) r_taken_cycle = cycle;
+    if (bvalid && bready) b_taken_cycle = cycle;
     if ((mi_err_valid || eg_err_valid) && !link_errors_expected) begin
       $error("unexpected link error %p %p", mi_err, eg_err);
       errors++;
@@ -731,6 +747,77 @@ module tb_rb_mem_side;
       $error("clean read reported poisoned");
       errors++;
     end
+  endtask
+
+  // A failed read and a failed write of another line, with R taken offset cycles
+  // after B (before it when negative). Each must be logged once.
+  task automatic error_pair(input int offset);
+    logic [HTID_W-1:0] writer = 8'd20;
+    logic [HTID_W-1:0] reader = 8'd21;
+    logic [LINE_W-1:0] write_line = LINE_W'(38'h2_0000_0c40);
+    logic [LINE_W-1:0] read_line = LINE_W'(38'h2_0000_0c41);
+    rb_err_t expected_read;
+    rb_err_t expected_write;
+    longint start;
+    bit poisoned;
+    int reads_seen = 0;
+    int writes_seen = 0;
+    expected_read = '{code: ERR_MEM_READ, info: 28'(reader)};
+    expected_write = '{code: ERR_MEM_WRITE, info: 28'(writer)};
+
+    // hold both answers until the memory has both accesses
+    steady = 1'b1;
+    read_error_pct = 100;
+    write_error_pct = 100;
+    r_release = cycle + 100000;
+    b_release = cycle + 100000;
+    fill_from_mesh(writer, random_line());
+    memory_write(writer, write_line);
+    fork
+      memory_read(reader, read_line, poisoned);
+      begin
+        while (b_ids.size() == 0 || reads.size() == 0) @(posedge clk);
+        repeat (max_latency + 2) @(posedge clk);
+        memory_errors.delete();
+        @(negedge clk);
+        start = cycle + 4;
+        r_release = start + (offset > 0 ? offset : 0);
+        b_release = start + (offset < 0 ? -offset : 0);
+      end
+    join
+    repeat (30) @(posedge clk);
+    r_release = 0;
+    b_release = 0;
+    steady = 1'b0;
+    read_error_pct = 0;
+    write_error_pct = 0;
+
+    if (r_taken_cycle - b_taken_cycle != longint'(offset)) begin
+      $error("error pair at offset %0d: R taken in cycle %0d, B in cycle %0d", offset,
+             r_taken_cycle, b_taken_cycle);
+      errors++;
+    end
+    if (!poisoned) begin
+      $error("error pair at offset %0d: read not reported poisoned", offset);
+      errors++;
+    end
+    foreach (memory_errors[i]) begin
+      if (memory_errors[i] == expected_read) reads_seen++;
+      else if (memory_errors[i] == expected_write) writes_seen++;
+      else begin
+        $error("error pair at offset %0d: stray error %p", offset, memory_errors[i]);
+        errors++;
+      end
+    end
+    if (reads_seen != 1 || writes_seen != 1) begin
+      $error("error pair at offset %0d: read error logged %0d times, write error %0d times",
+             offset, reads_seen, writes_seen);
+      errors++;
+    end
+  endtask
+
+  task automatic test_error_pairs();
+    for (int offset = -4; offset <= 4; offset++) error_pair(offset);
   endtask
 
   // A DAT flit that nothing takes, or whose HTID is out of range, is logged and writes nothing.
@@ -1084,6 +1171,7 @@ module tb_rb_mem_side;
         ready_pct = 90;
         test_write_then_read_held();
         test_errors();
+        test_error_pairs();
         test_refused_dat();
         test_read_limit();
         test_egress_channels();
