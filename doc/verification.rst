@@ -80,7 +80,8 @@ the listed modules from random two-state values.
        one, and with scrubs held by a full write queue.
    * - ``regs``
      - Register file: reset values and decode, access types, partition set-up,
-       interrupt latency and W1C, simultaneous errors, clear races, ECC
+       interrupt latency and W1C, simultaneous errors, a read error and a
+       write error in one cycle on an empty log, clear races, ECC
        injection, counters under traffic and at wrap, reset under traffic,
        ``STASH_CROSS``, the stash counters against a model under random
        events and at wrap, two drops in one cycle, and code 11. The scrubber

@@ -714,6 +714,27 @@ module tb_rb_regs;
     empty_log();
   endtask
 
+  // A failed write and a failed read in one cycle on an empty log, the read on
+  // the higher source and then on the lower one.
+  task automatic test_memory_error_pair();
+    rb_err_t values[ERR_SOURCES];
+    for (int order = 0; order < 2; order++) begin
+      int write_source = order == 0 ? 3 : ERR_SOURCES - 1;
+      int read_source = order == 0 ? ERR_SOURCES - 1 : 3;
+      empty_log();
+      foreach (values[s]) values[s] = '0;
+      values[write_source] = make_err(ERR_MEM_WRITE, 28'h000_0014);
+      values[read_source]  = make_err(ERR_MEM_READ, 28'h000_0015);
+      pulse_errors((ERR_SOURCES'(1) << write_source) | (ERR_SOURCES'(1) << read_source), values);
+      idle(MAX_LATENCY);
+      check(irq, "ERR_MEM_WRITE with ERR_MEM_READ did not raise irq_o");
+      expect_read(ERR_COUNT, 32'h0002_0018, "read and write errors in one cycle");
+      expect_read(ERR_FIRST, 32'h3000_0015, "ERR_FIRST takes the read error");
+      expect_read(ERR_INFO, 32'h3000_0015, "ERR_INFO takes the read error");
+    end
+    empty_log();
+  endtask
+
   // Clears the log (or PENDING[4]) so that its write takes effect at the edge
   // where an ERR_MEM_WRITE is logged, shifted by offset cycles.
   task automatic clear_race(input bit use_clear, input int offset);
@@ -1334,6 +1355,7 @@ module tb_rb_regs;
     measure_irq_latency();
     test_irq_and_w1c();
     test_simultaneous_errors();
+    test_memory_error_pair();
     test_clear_races();
     test_random_errors(300, 30, "random errors");
     test_random_errors(530, 100, "saturating errors");
