@@ -513,4 +513,9 @@ module rb_io_port
   `RB_ASSERT_IMPL(RequestsOnlyWhenOpen, req_valid_o, open_q)
   `RB_ASSERT_HANDSHAKE(RequestHeld, req_valid_o, req_ready_i, req_o)
 
+  // A read report that meets a write report waits in its own log for the
+  // next cycle, and its burst waits behind it, so neither report is lost.
+  `RB_ASSERT_IMPL(WriteLogTakenAtOnce, write_err_valid, write_err_taken)
+  `RB_ASSERT_HANDSHAKE(ReadLogHeld, read_err_valid, read_err_taken, read_err)
+
 endmodule
