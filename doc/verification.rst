@@ -35,10 +35,12 @@ the listed modules from random two-state values.
      - RAM wrappers: read data, write-then-read, idle cycles.
    * - ``mem_side``
      - Memory port, data buffer, mesh inbound and egress: random traffic,
-       writes held off before reads of the same line, memory errors, the read
-       limit, link credits on every outbound channel and overflow, and the
-       stash fields of StashDone, offers, forwards and SnpResps compared bit
-       for bit through the egress and the mesh input.
+       writes held off before reads of the same line, memory errors, a
+       failed read and a failed write taken zero to four cycles apart in
+       either order (each logged once), the read limit, link credits on
+       every outbound channel and overflow, and the stash fields of
+       StashDone, offers, forwards and SnpResps compared bit for bit through
+       the egress and the mesh input.
    * - ``req_side``
      - Ingress, request buffer and arbiter: random traffic, weighted round
        robin, replay first, same-line order across partitions, commit races,
@@ -78,7 +80,8 @@ the listed modules from random two-state values.
        one, and with scrubs held by a full write queue.
    * - ``regs``
      - Register file: reset values and decode, access types, partition set-up,
-       interrupt latency and W1C, simultaneous errors, clear races, ECC
+       interrupt latency and W1C, simultaneous errors, a read error and a
+       write error in one cycle on an empty log, clear races, ECC
        injection, counters under traffic and at wrap, reset under traffic,
        ``STASH_CROSS``, the stash counters against a model under random
        events and at wrap, two drops in one cycle, and code 11. The scrubber
