@@ -66,6 +66,8 @@ module rb_ingress
   logic                                        sweep_seen_q;
   logic         [  LINK_W-1:0]                 lcrd_owed_q;
   logic                                        lcrd_q;
+  logic         [  LINK_W-1:0]                 lcrd_held_q;  // link credits the mesh holds
+  logic                                        lcrd_none_q;
   logic         [  AGENTS-1:0]                 demand_q;
   logic         [  AGENTS-1:0][   COUNT_W-1:0] unused_q;
   logic         [  AGENTS-1:0][RESERVED_W-1:0] reserved_used_q;
@@ -84,16 +86,19 @@ module rb_ingress
   logic                                        alloc_shared_q;
 
   // LINK BUFFER
-  logic                                        link_full;
+  // A flit is judged by the credits the mesh holds rather than by the buffer's
+  // fill, because a flit sent without a credit may still find room.
   logic                                        link_head_valid;
   rb_req_flit_t                                link_head;
   logic                                        link_push;
   logic                                        link_pop;
   logic                                        link_overflow;
   logic         [  LINK_W-1:0]                 link_count;
+  logic         [  LINK_W-1:0]                 lcrd_held_next;
 
-  assign link_push = req_valid_i && !link_full;
-  assign link_overflow = req_valid_i && link_full;
+  assign link_push = req_valid_i && !lcrd_none_q;
+  assign link_overflow = req_valid_i && lcrd_none_q;
+  assign lcrd_held_next = lcrd_held_q + LINK_W'(lcrd_q) - LINK_W'(link_push);
 
   rb_ram_fifo #(
       .DEPTH(LINK_CREDITS),
@@ -103,7 +108,7 @@ module rb_ingress
       .rst_ni      (rst_ni),
       .push_i      (link_push),
       .push_data_i (req_flit_i),
-      .full_o      (link_full),
+      .full_o      (),
       .pop_i       (link_pop),
       .head_valid_o(link_head_valid),
       .head_o      (link_head),
@@ -500,6 +505,8 @@ module rb_ingress
       sweep_seen_q       <= 1'b0;
       lcrd_owed_q        <= '0;
       lcrd_q             <= 1'b0;
+      lcrd_held_q        <= '0;
+      lcrd_none_q        <= 1'b1;
       demand_q           <= '0;
       unused_q           <= '0;
       reserved_used_q    <= '0;
@@ -527,6 +534,10 @@ module rb_ingress
         lcrd_owed_q <= lcrd_owed_q - LINK_W'(lcrd_owed_q != '0) + LINK_W'(link_pop);
         lcrd_q      <= (lcrd_owed_q != '0);
       end
+
+      // credits the mesh holds, and a flag for the next flit's check
+      lcrd_held_q      <= lcrd_held_next;
+      lcrd_none_q      <= (lcrd_held_next == '0);
 
       demand_q         <= demand_d;
       unused_q         <= unused_d;
@@ -627,7 +638,13 @@ module rb_ingress
   `RB_ASSERT(AgentCreditsInRange, reserved_in_range)
   `RB_ASSERT_IMPL(NoGrantBeforeSweep, !sweep_seen_q, !grant_valid && !rsp_valid_q)
   `RB_ASSERT_IMPL(NoIoReadyBeforeSweep, !sweep_seen_q, io_req_ready_o == '0)
-  `RB_ASSERT(LinkCreditsConserved, (lcrd_owed_q + LINK_W'(link_count)) <= LINK_W'(LINK_CREDITS))
+  `RB_ASSERT_IMPL(NoLinkCreditBeforeSweep, !sweep_seen_q,
+                  lcrd_owed_q == '0 && !lcrd_q && lcrd_held_q == '0 && link_count == '0)
+  `RB_ASSERT_IMPL(
+      LinkCreditsConserved, sweep_seen_q,
+      32'(lcrd_held_q) + 32'(lcrd_q) + 32'(link_count) + 32'(lcrd_owed_q) == LINK_CREDITS)
+  `RB_ASSERT(LinkCreditFlagMatches, lcrd_none_q == (lcrd_held_q == '0))
+  `RB_ASSERT_IMPL(PushNeedsLinkCredit, link_push, lcrd_held_q != '0)
   `RB_ASSERT(IoCreditsBacked, io_credits_backed)
   `RB_ASSERT(OneSourcePerCycle, $onehot0({take_mesh, take_io}))
 

@@ -3,7 +3,9 @@
 
 module rb_cover_ingress
   import rb_pkg::*;
-(
+#(
+    localparam int LINK_W = $clog2(LINK_CREDITS + 1)
+) (
     input logic                                  clk_i,
     input logic                                  rst_ni,
     input logic [    AGENTS-1:0][RESERVED_W-1:0] reserved_used,
@@ -25,7 +27,9 @@ module rb_cover_ingress
     input logic [PARTITIONS-1:0]                 part_open,
     input logic [  IO_PORTS-1:0]                 io_want,
     input logic [PARTITIONS-1:0]                 bw_wait,
-    input logic [PARTITIONS-1:0]                 bw_open
+    input logic [PARTITIONS-1:0]                 bw_open,
+    input logic                                  link_overflow,
+    input logic [    LINK_W-1:0]                 link_count
 );
 
   // PARTITION CHARGES
@@ -124,6 +128,11 @@ module rb_cover_ingress
 
   `RB_COVER(RegulatorStopsSharedGrant, sweep_seen && pool_open && regulator_stop)
 
+  // REQ FLITS WITH NO LINK CREDIT
+  `RB_COVER(ReqDroppedInSweep, link_overflow && !sweep_seen)
+  `RB_COVER(ReqDroppedWithRoom, link_overflow && sweep_seen && link_count < LINK_W'(LINK_CREDITS))
+  `RB_COVER(ReqDroppedWhenFull, link_overflow && link_count == LINK_W'(LINK_CREDITS))
+
 endmodule
 
 bind rb_ingress rb_cover_ingress u_cover_ingress (
@@ -148,5 +157,7 @@ bind rb_ingress rb_cover_ingress u_cover_ingress (
     .part_open     (part_open),
     .io_want       (io_want),
     .bw_wait       (bw_wait_i),
-    .bw_open       (bw_open_i)
+    .bw_open       (bw_open_i),
+    .link_overflow (link_overflow),
+    .link_count    (link_count)
 );

@@ -569,6 +569,8 @@ module tb_rb_req_side;
   // the link in the order they were sent, and the flags move when the ingress
   // takes them. An I/O port has demand while it offers a request.
   rb_req_flit_t link_flits[$];
+  rb_req_flit_t uncredited_q[$];  // sent with no link credit, for the ingress to drop
+  logic req_uncredited;
   bit demand_flag[AGENTS];
   int demand_grant_checks = 0;
   int demand_clears = 0;
@@ -600,7 +602,7 @@ module tb_rb_req_side;
         else io_shared_grants[r-AGENTS]++;
         demand_grant_checks++;
       end
-      if (req_valid) link_flits.push_back(req_flit);
+      if (req_valid && !req_uncredited) link_flits.push_back(req_flit);
       if (u_ingress.link_pop) begin
         if (link_flits.size() == 0) begin
           fail("the ingress took a flit that was never sent");
@@ -635,6 +637,7 @@ module tb_rb_req_side;
     move_seen_to = -1;
     link_cred = 0;
     inject_q.delete();
+    uncredited_q.delete();
     handoff_q.delete();
     retry_q.delete();
     reserved_count = 0;
@@ -1068,6 +1071,7 @@ module tb_rb_req_side;
   always @(posedge clk) begin
     if (!rst_n) begin
       req_valid       <= 1'b0;
+      req_uncredited  <= 1'b0;
       io_valid        <= '0;
       io_next         <= '0;
       rsp_ready       <= 1'b0;
@@ -1417,7 +1421,12 @@ module tb_rb_req_side;
 
       // DRIVE: MESH REQ
       req_valid <= 1'b0;
-      if (link_cred > 0 && inject_q.size() > 0) begin
+      req_uncredited <= 1'b0;
+      if (uncredited_q.size() > 0) begin
+        req_valid      <= 1'b1;
+        req_uncredited <= 1'b1;
+        req_flit       <= uncredited_q.pop_front();
+      end else if (link_cred > 0 && inject_q.size() > 0) begin
         req_valid <= 1'b1;
         req_flit  <= inject_q.pop_front();
         link_cred--;
@@ -1982,6 +1991,100 @@ module tb_rb_req_side;
     hold_force  = 0;
     mesh_enable = 1;
     drain_and_check("overflow", 20000);
+  endtask
+
+  // REQ FLITS PAST THE LINK CREDIT
+  // A flit sent while the mesh holds no REQ link credit is dropped and logged
+  // with channel bit 0, whether or not the buffer has room, and the home
+  // returns exactly its 16 credits.
+  localparam logic [27:0] LINK_INFO_REQ = 28'd1;
+
+  function automatic rb_req_flit_t read_flit(int a, int txn, logic [LINE_W-1:0] line,
+                                             logic [SLICE_W-1:0] slice);
+    rb_req_flit_t flit;
+    flit = '0;
+    flit.opcode = REQ_READ_SHARED;
+    flit.src = AGENT_W'(a);
+    flit.txn_id = TXN_W'(txn);
+    flit.addr = pa_of(line, slice);
+    return flit;
+  endfunction
+
+  task automatic send_uncredited(rb_req_flit_t flit);
+    uncredited_q.push_back(flit);
+    expect_err[err_key(ERR_LINK_CREDIT, LINK_INFO_REQ)] += 1;
+  endtask
+
+  task automatic test_link_credit_overflow();
+    int sender = 0;
+    int quiet = 0;
+    int cycles = 0;
+    int last = AGENTS - 1;
+    $display("---- REQ flits past the link credit");
+    set_defaults();
+    default_registers();
+    mesh_enable = 0;
+    apply_reset(5);
+    arrivals_at_start = arrival_count;
+    owned_count = 0;
+    replay_grants = 0;
+
+    // During the sweep, from an agent with no credit of either kind
+    repeat (SWEEP_CYCLES - 8) @(negedge clk);
+    send_uncredited(read_flit(3, 70, LINE_W'(3000), SLICE));
+    repeat (8) @(negedge clk);
+
+    // In the first cycles after the sweep, while all 16 credits are owed
+    sweep_done = 1'b1;
+    send_uncredited(read_flit(3, 71, LINE_W'(3001), SLICE));
+    repeat (100) @(negedge clk);
+    if (link_cred != LINK_CREDITS) begin
+      fail($sformatf("%0d REQ link credits after the sweep, not %0d", link_cred, LINK_CREDITS));
+    end
+    if (arrival_count_since_reset() != 0) fail("a flit past its link credit took an entry");
+    for (int a = 0; a < AGENTS; a++) begin
+      if (res_cred[a] != RESERVED_CREDITS)
+        fail($sformatf("agent %0d has %0d reserved credits after the sweep", a, res_cred[a]));
+    end
+
+    // With the RSP out channel held, refused requests fill the error queue and
+    // then the link buffer, until the mesh has spent every credit.
+    rsp_ready_pct = 0;
+    while (quiet < 8 && cycles < 400 && sender < last) begin
+      @(negedge clk);
+      cycles++;
+      while (sender < last && res_cred[sender] == 0) sender++;
+      if (sender == last) break;
+      if (link_cred > 0 && inject_q.size() == 0) begin
+        rb_req_flit_t flit;
+        flit = read_flit(sender, 80 + res_cred[sender], LINE_W'(3100), SLICE + 4'd1);
+        res_cred[sender]--;
+        expect_err[err_key(ERR_WRONG_SLICE, 28'(sender))] += 1;
+        expect_err_comp[key_of(1'b0, flit.src, flit.txn_id)] = 1;
+        inject_q.push_back(flit);
+        quiet = 0;
+      end else if (link_cred == 0 && inject_q.size() == 0) begin
+        quiet++;
+      end
+    end
+    if (quiet < 8) fail("the mesh kept REQ link credits while the ingress was stopped");
+    if (sender == last) fail("the agents ran out of credits before the link buffer filled");
+
+    // Into the full buffer, then into the first free place while its credit is
+    // still owed, from an agent that holds a reserved credit
+    send_uncredited(read_flit(last, 90, LINE_W'(3200), SLICE));
+    repeat (8) @(negedge clk);
+    rsp_ready_pct = 100;
+    cycles = 0;
+    while (!u_ingress.link_pop && cycles < 100) begin
+      @(negedge clk);
+      cycles++;
+    end
+    if (!u_ingress.link_pop) fail("the link buffer did not drain after the RSP out channel opened");
+    if (link_cred != 0) fail("the mesh got a REQ link credit back before it was due");
+    send_uncredited(read_flit(last, 91, LINE_W'(3201), SLICE));
+    drain_and_check("REQ flits past the link credit", 20000);
+    if (arrival_count_since_reset() != 0) fail("a flit past its link credit took an entry");
   endtask
 
   task automatic test_wrong_slice();
@@ -3137,6 +3240,7 @@ module tb_rb_req_side;
     test_scrub_disable();
     test_issue_gate();
     test_credit_stop();
+    test_link_credit_overflow();
 
     if (source_rr_checks == 0) fail("no cycle had two request sources to arbitrate");
     if (demand_grant_checks == 0 || demand_clears == 0) fail("demand flags were not exercised");

@@ -7,7 +7,8 @@ module formal_ingress_credits
     localparam int WIDE = 8,
     localparam int UNUSED_LIMIT = 15,  // shared credits an agent may hold
     localparam int USED_PARTITIONS = 2,  // map registers name partitions 0 and 1 only
-    localparam int USED_IO_PORTS = 1  // the other I/O ports stay idle
+    localparam int USED_IO_PORTS = 1,  // the other I/O ports stay idle
+    localparam int LINK_W = $clog2(LINK_CREDITS + 1)
 ) (
     input logic clk_i,
 
@@ -81,6 +82,23 @@ module formal_ingress_credits
       .err_o           ()
   );
 
+  // MESH LINK CREDITS
+  // The mesh adds one credit per pulse and spends one per flit it sends. It
+  // may also send a flit with no credit, which the home must drop, so such a
+  // flit spends no credit of either kind.
+  logic [LINK_W-1:0] link_held_q;
+  logic              req_credited;
+
+  assign req_credited = req_valid_i && (link_held_q != '0);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      link_held_q <= '0;
+    end else begin
+      link_held_q <= link_held_q + LINK_W'(lcrd) - LINK_W'(req_credited);
+    end
+  end
+
   // AGENTS
   // Each agent holds the credits its grants brought and spends them on the
   // flits it sends. The link carries at most one flit at a time, because the
@@ -112,7 +130,7 @@ module formal_ingress_credits
             reserved_next = reserved_next + (COUNT_W + 1)'(rsp.count);
           end
         end
-        if (req_valid_i && (req_flit_i.src == AGENT_W'(a))) begin
+        if (req_credited && (req_flit_i.src == AGENT_W'(a))) begin
           if (flit_return) begin
             shared_next = shared_next - (COUNT_W + 1)'(req_flit_i.count);
           end else if (req_flit_i.shared_credit) begin
@@ -169,7 +187,7 @@ module formal_ingress_credits
     if (!rst_ni) begin
       assume (!req_valid_i && (io_req_valid_i == '0) && !release_valid_i && !sweep_done_i);
     end
-    if (req_valid_i) begin
+    if (req_credited) begin
       assume (link_empty);
       if (flit_return) begin
         assume ((req_flit_i.count != '0) &&
@@ -361,6 +379,19 @@ module formal_ingress_credits
 
       // agents that keep the rules are never refused for credit
       assert (!(u_ingress.take_mesh && u_ingress.mesh_no_credit));
+
+      // the home counts the mesh's link credits as the mesh does, and the
+      // credits held, in the pulse register, buffered and owed make 16
+      assert (u_ingress.lcrd_held_q == link_held_q);
+      assert (u_ingress.lcrd_none_q == (link_held_q == '0));
+      assert (u_ingress.link_overflow == (req_valid_i && !req_credited));
+      if (u_ingress.sweep_seen_q) begin
+        assert (32'(link_held_q) + 32'(lcrd) + 32'(u_ingress.link_count) +
+                32'(u_ingress.lcrd_owed_q) == LINK_CREDITS);
+      end else begin
+        assert ((link_held_q == '0) && !lcrd && (u_ingress.link_count == '0) &&
+                (u_ingress.lcrd_owed_q == '0));
+      end
 
       // strengthening: the link holds at most the one flit, in the bypass register
       assert (u_ingress.u_link.count_q ==
