@@ -240,6 +240,7 @@ module rb_tracker
   logic       [TRACKERS-1:0][   SET_W-1:0] set;
   rb_req_t    [TRACKERS-1:0]               req;
   logic       [TRACKERS-1:0][  PART_W-1:0] partition;
+  logic       [TRACKERS-1:0][  PART_W-1:0] done_partition;
   logic       [TRACKERS-1:0]               parked;
   logic       [TRACKERS-1:0]               parked_way;
   logic       [TRACKERS-1:0]               gift_valid;
@@ -420,6 +421,7 @@ module rb_tracker
         .handoff_req_o    (handoff_req[t]),
         .free_req_o       (free_req[t]),
         .done_req_o       (done_req[t]),
+        .done_partition_o (done_partition[t]),
         .gift_req_o       (gift_req[t]),
         .slot_req_o       (slot_req[t]),
         .run_req_o        (run_req[t]),
@@ -568,6 +570,7 @@ module rb_tracker
       .set_i             (set),
       .done_req_i        (done_req),
       .partition_i       (partition),
+      .done_partition_i  (done_partition),
       .slot_req_i        (slot_req),
       .run_req_i         (run_req),
       .run_i             (run_data),

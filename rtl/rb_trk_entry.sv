@@ -85,6 +85,7 @@ module rb_trk_entry
     output logic handoff_req_o,
     output logic free_req_o,
     output logic done_req_o,
+    output logic [PART_W-1:0] done_partition_o,  // of the request that finished
     output logic gift_req_o,
     output logic slot_req_o,
     output logic run_req_o,
@@ -149,6 +150,7 @@ module rb_trk_entry
   logic      [DRAIN_W-1:0] drain_q;
   logic      [DRAIN_W-1:0] drain_d;
   logic                    done_pending_q;
+  logic      [ PART_W-1:0] done_partition_q;
   logic                    owner_q;
   logic                    pin_q;
   logic                    has_way_q;  // the filter placed this line in way_q
@@ -581,6 +583,12 @@ module rb_trk_entry
     end
   end
 
+  // The done report can wait past the next commit to this tracker, so it keeps the partition of
+  // the request that finished rather than reading the record.
+  always_ff @(posedge clk_i) begin
+    if (life_q == L_ACTIVE && txn_done && !done_pending_q) done_partition_q <= partition_q;
+  end
+
   // RECORD
   always_ff @(posedge clk_i) begin
     if (life_cmt) begin
@@ -696,6 +704,7 @@ module rb_trk_entry
   assign handoff_req_o = life_q == L_HANDOFF_REQ;
   assign free_req_o = life_q == L_FREE_REQ;
   assign done_req_o = done_pending_q;
+  assign done_partition_o = done_partition_q;
   assign gift_req_o = life_q == L_GIFT_REQ;
 
   // VIEWS
@@ -749,6 +758,7 @@ module rb_trk_entry
   `RB_ASSERT_IMPL(a_gift_result_waited, gift_given_i || gift_none_i, life_q == L_GIFT_WAIT)
   `RB_ASSERT_IMPL(a_release_only_gift, gift_release_i, life_q == L_GIFT)
   `RB_ASSERT_IMPL(a_done_grant_pending, done_grant_i, done_pending_q)
+  `RB_ASSERT_NEXT(a_done_partition_held, done_pending_q, $stable(done_partition_q))
   `RB_ASSERT_IMPL(a_snoop_done_waited, snp_done_i, snoop_wait_o)
   `RB_ASSERT_IMPL(a_snoop_plan_type, start && commit_i.plan.snp_op != SNP_NONE,
                   read_start || upgrade_start || atomic_start || io_start || stash_start)

@@ -24,7 +24,8 @@ module rb_trk_resources
     input logic [TRACKERS-1:0] free_req_i,
     input logic [TRACKERS-1:0][SET_W-1:0] set_i,
     input logic [TRACKERS-1:0] done_req_i,
-    input logic [TRACKERS-1:0][PART_W-1:0] partition_i,
+    input logic [TRACKERS-1:0][PART_W-1:0] partition_i,  // live record, for the regulators
+    input logic [TRACKERS-1:0][PART_W-1:0] done_partition_i,  // held from the finish
     input logic [TRACKERS-1:0] slot_req_i,
     input logic [TRACKERS-1:0] run_req_i,
     input rb_atomic_run_t [TRACKERS-1:0] run_i,
@@ -551,7 +552,7 @@ module rb_trk_resources
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .req_i  (done_req_i),
-      .data_i (partition_i),
+      .data_i (done_partition_i),
       .grant_o(done_grant_o),
       .valid_o(done_valid_o),
       .data_o (done_partition_o),

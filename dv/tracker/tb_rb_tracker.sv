@@ -34,6 +34,7 @@ module tb_rb_tracker;
   localparam int STASH_WDONE_LIMIT = 16;  // write-done of an accepted write stash after T's CompAck
   localparam int IO_SLOTS = 128;
   localparam int WDONE_LIMIT = 1;  // the write-done follows the memory port's take by a cycle
+  localparam int ERROR_LIMIT = 100;  // a broken design stops here rather than at the watchdog
 
   typedef struct {
     ttype_e                ttype;
@@ -434,6 +435,15 @@ module tb_rb_tracker;
     assign probe_life[t] = 4'(dut.g_entry[t].u_entry.life_q);
   end
 
+  // Done flags and grants, read only to prove that a commit met a queued done report.
+  logic [TRACKERS-1:0] probe_done_pending;
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_probe_done
+    assign probe_done_pending[t] = dut.g_entry[t].u_entry.done_pending_q;
+  end
+
+  logic [TRACKERS-1:0] probe_done_grant;
+  assign probe_done_grant = dut.done_grant;
+
   // Group flags of the read scheduler, read only to prove that a flagged group was found empty.
   logic [TRACKERS/16-1:0] probe_read_flags;
   logic [TRACKERS/16-1:0] probe_read_any;
@@ -524,6 +534,8 @@ module tb_rb_tracker;
   ev_t old_done_q[$];
   int slot_rd_base;  // charges of the Atomic's partition before it started
   int slot_wr_base;
+  int done_met_replay;  // replay commits to a tracker whose done report still queues
+  int done_met_alloc;  // new commits to such a tracker
 
   // Sampled at the edge, because the gates change after it.
   always @(posedge clk) begin
@@ -538,6 +550,7 @@ module tb_rb_tracker;
   task automatic fail(string msg);
     errors++;
     $error("[%0d] %s", cycle, msg);
+    if (errors >= ERROR_LIMIT) $fatal(1, "FAIL tb_tracker: stopped after %0d errors", errors);
   endtask
 
   function automatic rb_plan_t plan_of(rec_t r);
@@ -1803,6 +1816,7 @@ module tb_rb_tracker;
         answer.flit.agent  = AGENT_W'(r.agent);
         answer.flit.txn_id = TXN_W'(r.txn);
       end
+      if (r.hold_ack) answer.due = NEVER;
       agent_rsp_q.push_back(answer);
     end else begin
       snp_q.push_back('{due: cycle + $urandom_range(6, 30), htid: r.htid, data: r.snp_data,
@@ -1907,6 +1921,10 @@ module tb_rb_tracker;
         stash_check_end(item.id);
       end else if (c.kind != PK_RETRY) begin
         check_reuse(owner, "taken again");
+        if (owner < TRACKERS && probe_done_pending[owner] && !probe_done_grant[owner]) begin
+          if (c.kind == PK_REPLAY) done_met_replay++;
+          else done_met_alloc++;
+        end
         if (!c.req.io) by_txn[msg_key(c.req.src, c.req.txn_id)] = item.id;
         if (recs[item.id].ttype == T_ERR && c.action == ACT_START)
           errors_open[recs[item.id].partition]++;
@@ -3809,6 +3827,103 @@ module tb_rb_tracker;
         stash_late_jobs, stash_declines);
   endtask
 
+  // DONE REPORTS QUEUED UNDER NEW COMMITS
+  // Nearly every tracker runs a forward, and the engine retires them all in one cycle, so their
+  // done reports queue for about a cycle each. Some lines have a read waiting in their list,
+  // which a hand-off replays, and new reads take the trackers that drain. Each of these belongs to
+  // another partition, so a done report that names the tracker's new request is counted ahead.
+  task automatic test_done_queue();
+    int finished_part;
+    int waiting_part;
+    int arriving_part;
+    int leaders[$];
+    int followers[$];
+    int finished_before;
+    int waited;
+    set_backpressure(100);
+    finished_part   = 3;
+    waiting_part    = 5;
+    arriving_part   = 6;
+    done_met_replay = 0;
+    done_met_alloc  = 0;
+    finished_before = done_count[finished_part];
+
+    for (int i = 0; i < TRACKERS - 4; i++) begin
+      int id;
+      id = add_request(T_RS_FWD, line_in_set(700 + i, i), i % AGENTS, finished_part, 1'b0, 1'b0);
+      recs[id].snp_fail = 1'b0;
+      recs[id].hold_ack = 1'b1;
+      leaders.push_back(id);
+      issue(id);
+    end
+    waited = 0;
+    while (!recs[leaders[$]].job_seen && waited < 2000) begin
+      tick();
+      waited++;
+    end
+    foreach (leaders[i]) begin
+      if (!recs[leaders[i]].job_seen) fail("done queue: a forward never started");
+    end
+
+    for (int i = 0; i < leaders.size(); i += 3) begin
+      int id;
+      id = add_request(T_RS, recs[leaders[i]].line, (i + 7) % AGENTS, waiting_part, 1'b0, 1'b0);
+      followers.push_back(id);
+      issue(id);
+    end
+    wait_pipe_empty();
+    foreach (followers[i]) begin
+      if (recs[followers[i]].started) fail("done queue: a waiting read started early");
+    end
+
+    // retire every forward at once
+    foreach (leaders[i]) begin
+      int htid;
+      htid = recs[leaders[i]].htid;
+      foreach (agent_rsp_q[k]) begin
+        if (agent_rsp_q[k].due == NEVER && int'(agent_rsp_q[k].flit.htid) == htid) begin
+          agent_rsp_q.delete(k);
+          break;
+        end
+      end
+      recs[leaders[i]].hold_ack = 1'b0;
+      snp_q.push_back('{due: cycle + 1, htid: htid, data: 1'b0, dirty: 1'b0, failed: 1'b0});
+    end
+    for (int i = 0; i < 24; i++) begin
+      int id;
+      id = add_request(T_RS, line_in_set(900 + i, 300 + i), (i + 3) % AGENTS, arriving_part, 1'b0,
+                       1'b0);
+      issue(id);
+    end
+
+    waited = 0;
+    while (done_count[finished_part] - finished_before < leaders.size() && waited < 4 * TRACKERS) begin
+      tick();
+      waited++;
+    end
+    wait_quiet(20000, "done queue");
+
+    // The trackers free before their done reports leave, so wait for the reports too.
+    waited = 0;
+    while (done_count.sum() != completed.sum() && waited < 4 * TRACKERS) begin
+      tick();
+      waited++;
+    end
+    check_all_done("done queue");
+    if (done_count[finished_part] - finished_before != leaders.size()) begin
+      fail($sformatf(
+           "done queue: partition %0d has %0d done reports for %0d finished forwards",
+           finished_part,
+           done_count[finished_part] - finished_before,
+           leaders.size()
+           ));
+    end
+    if (done_met_replay == 0) fail("done queue: no hand-off met a queued done report");
+    if (done_met_alloc == 0) fail("done queue: no allocation met a queued done report");
+    $display("[%0d] done queue: %0d forwards, %0d replays and %0d allocations met a queued done",
+             cycle, leaders.size(), done_met_replay, done_met_alloc);
+  endtask
+
   // MAIN
   initial begin
     errors          = 0;
@@ -3867,6 +3982,8 @@ module tb_rb_tracker;
     test_regulator_writes();
     apply_reset();
     test_regulator_atomics();
+    apply_reset();
+    test_done_queue();
 
     if (snoop_jobs < 100) fail($sformatf("only %0d snoop jobs ran", snoop_jobs));
     if (errors == 0) begin
