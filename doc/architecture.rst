@@ -179,6 +179,12 @@ room test and the registered cap test of each partition. Each of these
 comes from a register or a short compare of registers, so the grant pick
 still starts from flops.
 
+The ingress counts the REQ link credits that the mesh holds, the pulses it
+has sent less the flits it has taken, and drops a flit that arrives while
+that count is zero. Such a flit is logged on an error output of its own,
+because the flit errors of the link head can take the other output in the
+same cycle and in the cycles after it.
+
 A partition gets no shared grant while its regulator's wait flag is set,
 and its agents get none while its gate is closed either (see Bandwidth
 regulators). The agents keep their reserved credits. Without this stop, a
@@ -698,7 +704,9 @@ while the tracker drains.
 Every finish also raises the tracker's done report, which feeds the
 completion counter of its partition. The reports are granted round robin,
 one a cycle, so a report can wait behind those of many trackers that
-finished at about the same time. The tracker does not wait for its report.
+finished at about the same time. The tracker does not wait for its report,
+so the report keeps the partition of the request that finished in a register
+of its own, and a later commit to the tracker cannot change it.
 After a handoff the next request can therefore start and finish before the
 earlier report is taken. Its state machine then waits in DONE, with the
 tracker still active and its handoff or drain not yet begun, until the

@@ -108,7 +108,7 @@ module rb_home_slice
     output logic irq_o
 );
 
-  localparam int ERR_SOURCES = 9 + IO_PORTS;  // the I/O ports log from the top sources
+  localparam int ERR_SOURCES = 10 + IO_PORTS;  // the I/O ports log from the top sources
   localparam int WEIGHT_W = 8;
   localparam int REG_CAP_W = 9;
 
@@ -235,7 +235,9 @@ module rb_home_slice
       .ing_rsp_o       (ing_rsp),
       .ing_rsp_ready_i (ing_rsp_ready),
       .err_valid_o     (err_valid[0]),
-      .err_o           (err[0])
+      .err_o           (err[0]),
+      .link_err_valid_o(err_valid[9]),
+      .link_err_o      (err[9])
   );
 
   // FILTER AND TRACKER SIGNALS
@@ -946,8 +948,8 @@ module rb_home_slice
       .landed_strb_o   (io_landed_strb),
       .read_out_valid_o(io_read_out_valid),
       .read_out_htid_o (io_read_out_htid),
-      .err_valid_o     (err_valid[9+:IO_PORTS]),
-      .err_o           (err[9+:IO_PORTS])
+      .err_valid_o     (err_valid[10+:IO_PORTS]),
+      .err_o           (err[10+:IO_PORTS])
   );
 
   // ENTRIES IN USE PER PARTITION

@@ -47,7 +47,9 @@ module rb_ingress
     input  logic         ing_rsp_ready_i,
 
     output logic    err_valid_o,
-    output rb_err_t err_o
+    output rb_err_t err_o,
+    output logic    link_err_valid_o,  // REQ flits sent without a link credit
+    output rb_err_t link_err_o
 );
 
   localparam int SOURCES = IO_PORTS + 1;  // mesh REQ is source 0
@@ -79,7 +81,7 @@ module rb_ingress
   rb_rsp_flit_t                                rsp_q;
   logic                                        err_valid_q;
   rb_err_t                                     err_q;
-  logic                                        link_err_pending_q;
+  logic                                        link_err_valid_q;
   logic                                        alloc_valid_q;
   rb_req_t                                     alloc_req_q;
   logic         [  PART_W-1:0]                 alloc_part_q;
@@ -493,36 +495,33 @@ module rb_ingress
     end else if (mesh_refused) begin
       new_err_valid = 1'b1;
       new_err       = '{code: ERR_BAD_STASH, info: bad_stash_info};
-    end else if (link_err_pending_q) begin
-      new_err_valid = 1'b1;
-      new_err       = '{code: ERR_LINK_CREDIT, info: LINK_ERR_REQ};
     end
   end
 
   // SEQUENTIAL
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_seen_q       <= 1'b0;
-      lcrd_owed_q        <= '0;
-      lcrd_q             <= 1'b0;
-      lcrd_held_q        <= '0;
-      lcrd_none_q        <= 1'b1;
-      demand_q           <= '0;
-      unused_q           <= '0;
-      reserved_used_q    <= '0;
-      grant_reserved_q   <= '0;
-      grant_shared_q     <= '0;
-      io_credit_q        <= '0;
-      source_ptr_q       <= '0;
-      rsp_valid_q        <= 1'b0;
-      rsp_q              <= '0;
-      err_valid_q        <= 1'b0;
-      err_q              <= '0;
-      link_err_pending_q <= 1'b0;
-      alloc_valid_q      <= 1'b0;
-      alloc_req_q        <= '0;
-      alloc_part_q       <= '0;
-      alloc_shared_q     <= 1'b0;
+      sweep_seen_q     <= 1'b0;
+      lcrd_owed_q      <= '0;
+      lcrd_q           <= 1'b0;
+      lcrd_held_q      <= '0;
+      lcrd_none_q      <= 1'b1;
+      demand_q         <= '0;
+      unused_q         <= '0;
+      reserved_used_q  <= '0;
+      grant_reserved_q <= '0;
+      grant_shared_q   <= '0;
+      io_credit_q      <= '0;
+      source_ptr_q     <= '0;
+      rsp_valid_q      <= 1'b0;
+      rsp_q            <= '0;
+      err_valid_q      <= 1'b0;
+      err_q            <= '0;
+      link_err_valid_q <= 1'b0;
+      alloc_valid_q    <= 1'b0;
+      alloc_req_q      <= '0;
+      alloc_part_q     <= '0;
+      alloc_shared_q   <= 1'b0;
     end else begin
       sweep_seen_q <= sweep_seen_q || sweep_done_i;
 
@@ -578,11 +577,7 @@ module rb_ingress
       if (new_err_valid) begin
         err_q <= new_err;
       end
-      if (link_overflow) begin
-        link_err_pending_q <= 1'b1;
-      end else if (link_err_pending_q && !mesh_no_credit && !mesh_refused) begin
-        link_err_pending_q <= 1'b0;
-      end
+      link_err_valid_q <= link_overflow;
 
       // I1 register towards the buffer
       alloc_valid_q <= mesh_accept || (|take_io);
@@ -599,15 +594,17 @@ module rb_ingress
   end
 
   // OUTPUTS
-  assign req_lcrd_o      = lcrd_q;
-  assign alloc_valid_o   = alloc_valid_q;
-  assign alloc_req_o     = alloc_req_q;
-  assign alloc_part_o    = alloc_part_q;
-  assign alloc_shared_o  = alloc_shared_q;
-  assign ing_rsp_valid_o = rsp_valid_q;
-  assign ing_rsp_o       = rsp_q;
-  assign err_valid_o     = err_valid_q;
-  assign err_o           = err_q;
+  assign req_lcrd_o       = lcrd_q;
+  assign alloc_valid_o    = alloc_valid_q;
+  assign alloc_req_o      = alloc_req_q;
+  assign alloc_part_o     = alloc_part_q;
+  assign alloc_shared_o   = alloc_shared_q;
+  assign ing_rsp_valid_o  = rsp_valid_q;
+  assign ing_rsp_o        = rsp_q;
+  assign err_valid_o      = err_valid_q;
+  assign err_o            = err_q;
+  assign link_err_valid_o = link_err_valid_q;
+  assign link_err_o       = '{code: ERR_LINK_CREDIT, info: LINK_ERR_REQ};
 
   // CHECKS
 `ifndef SYNTHESIS
@@ -674,6 +671,7 @@ module rb_ingress
   `RB_ASSERT_KNOWN(AllocValidKnown, alloc_valid_o)
   `RB_ASSERT_KNOWN(RspValidKnown, ing_rsp_valid_o)
   `RB_ASSERT_KNOWN(ErrValidKnown, err_valid_o)
+  `RB_ASSERT_NEXT(LinkErrorLogged, link_overflow, link_err_valid_o)
   `RB_ASSERT_IMPL(RspKnown, ing_rsp_valid_o, !$isunknown(ing_rsp_o))
   `RB_ASSERT_IMPL(AllocKnown, alloc_valid_o, !$isunknown(alloc_req_o))
 

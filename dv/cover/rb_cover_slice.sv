@@ -4,7 +4,7 @@
 module rb_cover_slice
   import rb_pkg::*;
 #(
-    localparam int ERR_SOURCES = 9 + IO_PORTS
+    localparam int ERR_SOURCES = 10 + IO_PORTS
 ) (
     input logic                            clk_i,
     input logic                            rst_ni,

@@ -65,6 +65,8 @@ module tb_rb_req_side;
   logic                                               rsp_ready;
   logic                                               err_valid;
   rb_err_t                                            err;
+  logic                                               link_err_valid;
+  rb_err_t                                            link_err;
   logic          [      PARTITIONS-1:0]               queue_nonempty;
   logic          [      PARTITIONS-1:0][ ENTRY_W-1:0] queue_head;
   logic                                               queue_pop;
@@ -145,7 +147,9 @@ module tb_rb_req_side;
       .ing_rsp_o       (rsp_flit),
       .ing_rsp_ready_i (rsp_ready),
       .err_valid_o     (err_valid),
-      .err_o           (err)
+      .err_o           (err),
+      .link_err_valid_o(link_err_valid),
+      .link_err_o      (link_err)
   );
 
   rb_req_buffer u_buffer (
@@ -543,6 +547,13 @@ module tb_rb_req_side;
   int starve_cycles = 0;
   int order_watch_key = -1;  // a request that must never issue as new
   int err_seen = 0;
+
+  function automatic void check_error(rb_err_t logged);
+    automatic int code = err_key(logged.code, logged.info);
+    err_seen++;
+    if (expect_err.exists(code) && expect_err[code] > 0) expect_err[code]--;
+    else fail($sformatf("unexpected error code %0d info %07h", logged.code, logged.info));
+  endfunction
   int gift_commits = 0;
   int victim_commits = 0;
   int list_moves = 0;
@@ -1117,12 +1128,8 @@ module tb_rb_req_side;
         end
       end
 
-      if (err_valid) begin
-        automatic int code = err_key(err.code, err.info);
-        err_seen++;
-        if (expect_err.exists(code) && expect_err[code] > 0) expect_err[code]--;
-        else fail($sformatf("unexpected error code %0d info %07h", err.code, err.info));
-      end
+      if (err_valid) check_error(err);
+      if (link_err_valid) check_error(link_err);
 
       if (alloc_valid) begin
         automatic key_t key = key_of(alloc_req.io, alloc_req.src, alloc_req.txn_id);
@@ -2082,7 +2089,11 @@ module tb_rb_req_side;
     end
     if (!u_ingress.link_pop) fail("the link buffer did not drain after the RSP out channel opened");
     if (link_cred != 0) fail("the mesh got a REQ link credit back before it was due");
+
+    // Two in a row while the buffered requests log their own errors, so that
+    // each link-credit error meets a busy flit error
     send_uncredited(read_flit(last, 91, LINE_W'(3201), SLICE));
+    send_uncredited(read_flit(last, 92, LINE_W'(3202), SLICE));
     drain_and_check("REQ flits past the link credit", 20000);
     if (arrival_count_since_reset() != 0) fail("a flit past its link credit took an entry");
   endtask

@@ -79,7 +79,9 @@ module formal_ingress_credits
       .ing_rsp_o       (rsp),
       .ing_rsp_ready_i (ing_rsp_ready_i),
       .err_valid_o     (),
-      .err_o           ()
+      .err_o           (),
+      .link_err_valid_o(),
+      .link_err_o      ()
   );
 
   // MESH LINK CREDITS
