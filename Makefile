@@ -56,6 +56,8 @@ TOP_TESTS  := random_main random_init first_access reset_traffic writeback_read 
   scrub_interval_change scrub_disable scrub_reset \
   regulate regulate_change regulate_writeback regulate_zero regulate_same_line \
   regulate_io_credit regulate_atomic regulate_reset \
+  req_link_no_credit req_link_no_credit@trackers32_ways8 mem_error_same_cycle mem_error_same_cycle@trackers32_ways8 \
+  completions_partition \
   $(addprefix layout@,$(BUILDS))
 
 # The longest entries of TOP_TESTS. A parallel make starts their runs of make

@@ -223,7 +223,8 @@ module that holds them.
        ``IoWriteRefusedForSlice``
    * - Mesh channels and link credits
      - ``random_main`` and ``random_shared`` with a congested mesh;
-       ``link_credit_error``, ``req_link_overrun``; ``mem_side``
+       ``link_credit_error``, ``req_link_overrun``,
+       ``req_link_no_credit`` (also on trackers32_ways8); ``mem_side``
      - ``LoggedLinkCredit``, ``ReqFlitPastLinkCredit``
    * - Request credits, partitions and caps
      - ``credit_overflow``, ``reserved_overflow``, ``bad_credit_return``,
@@ -329,14 +330,15 @@ module that holds them.
    * - Registers
      - ``counters``, ``remap``, ``ecc_inject``, ``partitions``,
        ``stash_counters``, ``stash_cross_partition``,
-       ``scrub_interval_change``, ``scrub_disable``, ``regulate_change``;
-       ``regs``
+       ``scrub_interval_change``, ``scrub_disable``, ``regulate_change``,
+       ``completions_partition``, ``mem_error_same_cycle``; ``regs``
      - none beyond the error log points and the regulator points
    * - Errors
      - ``read_error``, ``write_error``, ``credit_overflow``, ``wrong_slice``,
        ``link_credit_error``, ``req_link_overrun``, ``stray_answers``,
        ``bad_atomic``, ``ecc_inject``, ``io_refusals``, ``bad_credit_return``,
-       ``stash_bad_target``, ``stash_read_error``
+       ``stash_bad_target``, ``stash_read_error``, ``req_link_no_credit``,
+       ``mem_error_same_cycle``
      - ``LoggedEccCorrected`` to ``LoggedBadStash``, one per error code,
        ``CorrectedErrorUnderSameSetUpdate``, ``UncorrectableError``
    * - Performance targets
@@ -345,6 +347,28 @@ module that holds them.
        ``stale_hit``, ``scrub_pass_time@ways16``;
        ``io_stash_stream`` reports an informative rate
      - none
+
+Three of these tests aim at one rule each:
+
+* ``req_link_no_credit`` offers a flit with no link credit on REQ, RSP in
+  and DAT in during the filter sweep, and a REQ flit in the first cycle of
+  the credit return while all 16 credits are still owed. Each flit must be
+  dropped and logged as ``ERR_LINK_CREDIT`` with its channel bit, no request
+  is taken, and each inbound channel returns 16 credits plus one per flit
+  sent against a credit. Normal traffic then runs and drains.
+* ``mem_error_same_cycle`` has the memory model hold the R of a ReadShared
+  miss and the B of a WriteBack, both with SLVERR, and hand them over in one
+  cycle and 1 to 4 cycles apart in either order. Both errors must count and
+  set their pending bits, the one-cycle case must show ``ERR_MEM_READ`` with
+  the reader's HTID in ``ERR_FIRST`` and ``ERR_INFO``, and the reader gets
+  poisoned CompData. It runs on the default and trackers32_ways8 builds.
+* ``completions_partition`` maps agent a to partition a mod 8 and the I/O
+  ports to the odd partitions. For 4,000 cycles all agents share 400 lines
+  in 200 sets with reserved credits only (ReadShared, then a WriteBack or
+  Evict of lines they read), memory answers in 50 to 400 cycles and each
+  port keeps four single-line bursts open. Once all have finished,
+  ``COMPLETIONS`` of every partition must equal the requests the testbench
+  counted for it.
 
 Corner cases of the requirements
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -21,6 +21,18 @@ LineData AxiMemory::read_line(uint64_t pa) const {
   return found == store_.end() ? initial_line(pa) : found->second;
 }
 
+bool AxiMemory::read_open(uint64_t pa) const {
+  for (const Read& read : reads_)
+    if (read.pa == pa) return true;
+  return false;
+}
+
+bool AxiMemory::write_open(uint64_t pa) const {
+  for (const Write& write : writes_)
+    if (write.pa == pa) return true;
+  return false;
+}
+
 // A response must keep its payload while VALID waits, so the choice made here holds until taken
 int AxiMemory::pick_read(uint64_t now) const {
   int best = -1;
@@ -61,7 +73,7 @@ const MemoryDrive& AxiMemory::drive(uint64_t now) {
   drive_.wready = now >= hold_w_until && random_.chance(config.w_ready);
 
   // R
-  if (offered_read_ < 0) {
+  if (offered_read_ < 0 && now >= hold_r_until) {
     int pick = pick_read(now);
     if (pick >= 0 && (config.fixed || random_.chance(config.r_valid))) offered_read_ = pick;
   }
@@ -75,7 +87,7 @@ const MemoryDrive& AxiMemory::drive(uint64_t now) {
   }
 
   // B
-  if (offered_write_ < 0) {
+  if (offered_write_ < 0 && now >= hold_b_until) {
     int pick = pick_write(now);
     if (pick >= 0 && random_.chance(config.b_valid)) offered_write_ = pick;
   }
@@ -160,6 +172,7 @@ void AxiMemory::step(const MemorySample& in, uint64_t now) {
     bool error = read.resp != AXI_OKAY;
     if (error) read_errors++;
     if (on_read_data) on_read_data(read.pa, error);
+    if (watch_read_data) watch_read_data(read.pa, read.id, read.resp);
   }
 
   // AW and W
@@ -215,6 +228,7 @@ void AxiMemory::step(const MemorySample& in, uint64_t now) {
     bool error = write.resp != AXI_OKAY;
     if (error) write_errors++;
     if (on_write_response) on_write_response(write.pa, error);
+    if (watch_write_response) watch_write_response(write.pa, write.id, write.resp);
   }
 }
 

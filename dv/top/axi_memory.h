@@ -54,6 +54,8 @@ class AxiMemory {
   unsigned slice = 0;
   uint64_t hold_aw_until = 0;  // AWREADY and WREADY low until this cycle
   uint64_t hold_w_until = 0;
+  uint64_t hold_r_until = 0;  // RVALID and BVALID low until this cycle
+  uint64_t hold_b_until = 0;
 
   // Reference hooks
   std::function<void(uint64_t pa)> on_read_accept;
@@ -61,6 +63,8 @@ class AxiMemory {
   std::function<void(uint64_t pa, bool error)> on_write_response;
   // A test's own watch of the AR and AW handshakes
   std::function<void(uint64_t pa)> watch_read, watch_write;
+  // A test's own watch of the R and B handshakes
+  std::function<void(uint64_t pa, unsigned id, unsigned resp)> watch_read_data, watch_write_response;
 
   explicit AxiMemory(Random& random) : random_(random) {}
 
@@ -77,6 +81,8 @@ class AxiMemory {
   long reads = 0, writes = 0, read_errors = 0, write_errors = 0;
   long read_occupancy = 0;   // reads outstanding, summed over cycles
   long most_reads = 0;
+  bool read_open(uint64_t pa) const;   // AR taken, R not yet
+  bool write_open(uint64_t pa) const;  // AW and W taken, B not yet
   long outstanding() const { return long(reads_.size() + aw_.size() + w_.size() + writes_.size()); }
 
  private:

@@ -66,6 +66,8 @@ class InboundChannel {
     overrun_.clear();
     overrun_offered_ = false;
     overruns_ = 0;
+    returned_ = 0;
+    taken_ = 0;
   }
 
   void send(int src, const F& flit, Meta meta, uint64_t now, Random& random) {
@@ -81,9 +83,14 @@ class InboundChannel {
 
   // Offered only in a cycle the mesh holds no link credit, ahead of every other flit
   void send_past_credit(int src, const F& flit, Meta meta, uint64_t now) {
+    send_past_credit_at(src, flit, meta, now, now + config.latency);
+  }
+
+  // The same, offered no earlier than cycle at
+  void send_past_credit_at(int src, const F& flit, Meta meta, uint64_t now, uint64_t at) {
     meta.src = src;
     meta.sent = now;
-    overrun_.push_back(Packet<F>{flit, meta, HOME, now + config.latency});
+    overrun_.push_back(Packet<F>{flit, meta, HOME, at});
   }
 
   // Chooses the flit offered this cycle, oldest ready first
@@ -119,13 +126,15 @@ class InboundChannel {
       queues_[offered_].pop_front();
       pending_--;
       credits_--;
+      taken_++;
       start_ = (offered_ + 1) % AGENTS;
       offered_ = -1;
       if (on_deliver) on_deliver(packet, now);
     }
     if (credit_return) {
       credits_++;
-      if (credits_ > LINK_CREDITS)
+      returned_++;
+      if (strict && credits_ > LINK_CREDITS)
         checker().error("%s: home returned a link credit beyond the %d it owes", label, LINK_CREDITS);
     }
   }
@@ -133,6 +142,11 @@ class InboundChannel {
   int credits() const { return credits_; }
   long pending() const { return pending_ + long(overrun_.size()); }
   long overruns() const { return overruns_; }  // flits offered with no link credit
+  long returned() const { return returned_; }  // credit pulses since reset
+  long taken() const { return taken_; }        // flits sent against a credit since reset
+
+  // A test that counts the pulses itself clears this, so that a credit beyond LINK_CREDITS does not stop the run
+  bool strict = true;
 
   std::function<void(const Packet<F>&, uint64_t)> on_overrun;
 
@@ -140,6 +154,8 @@ class InboundChannel {
   std::deque<Packet<F>> overrun_;
   bool overrun_offered_ = false;
   long overruns_ = 0;
+  long returned_ = 0;
+  long taken_ = 0;
   std::vector<std::deque<Packet<F>>> queues_;
   std::vector<uint64_t> last_ready_;
   int credits_ = 0;

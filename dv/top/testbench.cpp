@@ -120,6 +120,7 @@ Testbench::Testbench(VerilatedContext* context, uint64_t seed, unsigned slice)
   rsp_out_.on_deliver = [this](const Packet<RspFlit>& packet, uint64_t) { deliver_rsp(packet.flit, packet.meta); };
   dat_out_.on_deliver = [this](const Packet<DatFlit>& packet, uint64_t) {
     comp_data++;
+    if (on_dat_out) on_dat_out(packet.flit);
     agents[packet.dst]->receive_dat(packet.flit, packet.meta);
   };
   direct_.on_deliver = [this](const Packet<DatFlit>& packet, uint64_t) {
@@ -202,6 +203,39 @@ void Testbench::send_req(int agent, const ReqFlit& flit, const Meta& meta) {
     }
   }
   req_.send(agent, flit, meta, now_, random_);
+}
+
+void Testbench::send_past_credit(int agent, const ReqFlit& flit, uint64_t at) {
+  Meta meta;
+  meta.credited = false;
+  meta.past_link_credit = true;
+  req_.send_past_credit_at(agent, flit, meta, now_, at);
+}
+
+void Testbench::send_past_credit(int agent, const RspFlit& flit, uint64_t at) {
+  Meta meta;
+  meta.past_link_credit = true;
+  rsp_in_.send_past_credit_at(agent, flit, meta, now_, at);
+}
+
+void Testbench::send_past_credit(int agent, const DatFlit& flit, uint64_t at) {
+  Meta meta;
+  meta.past_link_credit = true;
+  dat_in_.send_past_credit_at(agent, flit, meta, now_, at);
+}
+
+long Testbench::credits_returned(Inbound channel) const {
+  return channel == Inbound::REQ ? req_.returned() : channel == Inbound::RSP ? rsp_in_.returned() : dat_in_.returned();
+}
+
+long Testbench::credited_flits(Inbound channel) const {
+  return channel == Inbound::REQ ? req_.taken() : channel == Inbound::RSP ? rsp_in_.taken() : dat_in_.taken();
+}
+
+long Testbench::past_credit_flits(Inbound channel) const {
+  return channel == Inbound::REQ   ? req_.overruns()
+         : channel == Inbound::RSP ? rsp_in_.overruns()
+                                   : dat_in_.overruns();
 }
 
 void Testbench::send_bad_credit_return(int agent, unsigned count) {

@@ -55,6 +55,20 @@ class Testbench : public AgentHost {
   long req_pending() const { return req_.pending(); }
   long req_overruns() const { return req_.overruns(); }
 
+  // Link credits of the inbound channels, for tests that count them
+  enum class Inbound { REQ, RSP, DAT };
+  // A raw flit the mesh offers with no link credit, from cycle at, in the first cycle it holds none
+  void send_past_credit(int agent, const ReqFlit& flit, uint64_t at);
+  void send_past_credit(int agent, const RspFlit& flit, uint64_t at);
+  void send_past_credit(int agent, const DatFlit& flit, uint64_t at);
+  long credits_returned(Inbound channel) const;  // lcrd pulses since reset
+  long credited_flits(Inbound channel) const;    // flits the mesh sent against a credit since reset
+  long past_credit_flits(Inbound channel) const;
+  // The pulses are counted by the test, and a credit beyond LINK_CREDITS no longer stops the run at once
+  void count_inbound_credits() { req_.strict = rsp_in_.strict = dat_in_.strict = false; }
+  // req_lcrd_o as the last clock edge left it, which is what the next cycle shows
+  bool req_credit_output() const { return dut_->req_lcrd_o; }
+
   // Registers
   static constexpr uint32_t REG_AGENT_MAP = 0x080, REG_IO_MAP = 0x0C0, REG_STASH_CROSS = 0x0C4,
                             REG_STASH_PLACED = 0x180, REG_STASH_DECLINED = 0x1A0, REG_STASH_DROPPED = 0x1C0;
@@ -86,6 +100,7 @@ class Testbench : public AgentHost {
   std::function<void(const ReqFlit&, const Meta&)> on_request;  // every REQ flit as the home takes it
   std::function<void(const RspFlit&, const Meta&)> on_rsp_in;   // every RSP flit as the home takes it
   std::function<void(const DatFlit&, const Meta&)> on_dat_in;   // every DAT flit as the home takes it
+  std::function<void(const DatFlit&)> on_dat_out;               // every DAT flit the home sends, as it arrives
   ForeignHome* foreign_home = nullptr;           // takes the RSP flits that answer its own offers
 
   // Counters for the measured targets

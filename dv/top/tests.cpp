@@ -10,6 +10,7 @@
 #include "closure_cases.h"
 #include "cover_cases.h"
 #include "directed.h"
+#include "fault_cases.h"
 #include "io_cases.h"
 #include "model_cases.h"
 #include "options.h"
@@ -2095,6 +2096,9 @@ const Test tests[] = {
     {"regulate_io_credit", regulate_io_credit, false},
     {"regulate_atomic", regulate_atomic, false},
     {"regulate_reset", regulate_reset, false},
+    {"req_link_no_credit", req_link_no_credit, false},
+    {"mem_error_same_cycle", mem_error_same_cycle, false},
+    {"completions_partition", completions_partition, false},
 };
 
 }  // namespace
