@@ -475,15 +475,17 @@ by link credits, counted per channel and per direction.
   credit, as a one-cycle pulse on ``lcrd``, for every flit that leaves that
   buffer. It returns at most one credit per cycle.
 * The sender starts with no credits, adds one per ``lcrd`` pulse, takes one
-  per flit sent, and sends only while its count is above zero.
+  per flit sent, and sends only while its count is above zero. A credit can
+  be used from the cycle after its pulse.
 * After reset the receiver returns all 16 credits, one per cycle. The slice
   does so on REQ, RSP in and DAT in only after the filter sweep has ended
   (see Reset).
 * The slice counts credit pulses on SNP, RSP out and DAT out from the first
   cycle after reset. Its counters saturate at 16. A pulse that would take a
   counter above 16 is a link-credit error, which is logged and ignored.
-* A flit that reaches a slice input whose buffer is full (the sender had no
-  credit) is dropped and logged as a link-credit error.
+* A flit that reaches a slice input while its sender holds no credit is
+  dropped and logged as a link-credit error, whether or not the buffer has
+  room at that moment.
 
 Inbound RSP and DAT are always sunk, because a tracker reserves the buffer
 space for every response and data flit it can receive before it asks for
@@ -3059,7 +3061,7 @@ information, and none stops the slice. The codes are those of ``rb_err_e``.
    * - 6
      - ``ERR_LINK_CREDIT``
      - A credit pulse beyond 16 on an output channel (ignored), or a flit
-       into a full input buffer (dropped).
+       from a sender with no credit (dropped).
      - [5:0] channels, one bit each
    * - 7
      - ``ERR_UNEXPECTED``

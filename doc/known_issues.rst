@@ -84,18 +84,22 @@ Layout
 ------
 
 ``make pnr`` lays out the units one by one at the trackers32_ways8 build.
-On the release RTL every unit routes clean, with no DRC violation and no
-negative setup or hold slack at either corner, and ``make pnr-equiv``
-proves every routed netlist equal to its RTL. The figures are in the
-README. The hold slack of ``rb_io_port`` at the slow corner is the
-smallest margin of the run (4.8 ps).
+Every unit routes clean, with no DRC violation and no negative setup, hold,
+recovery or removal slack at either corner, and ``make pnr-equiv`` proves
+every routed netlist equal to its RTL. The figures are in the README. The
+hold slack of ``rb_io_port`` at the slow corner is the smallest margin of
+the run (4.9 ps), and the removal slack of ``rb_mesh_in`` at the slow
+corner the smallest of the reset checks (18.3 ps).
 
-After the release only the five units that the scrubber changed
-(``rb_filter``, ``rb_arbiter``, ``rb_regs``, ``rb_tracker`` and the new
-``rb_filter_scrub``) were laid out again, all clean and proved. The other
-eight keep their release layouts. Of those, ``rb_ingress`` and
-``rb_req_buffer`` changed only in the restructuring, which ``make
-pnr-equiv`` proved equal to their release netlists.
+The layout runs before this one gave the reset no port delay, so they timed
+data pins only and showed no recovery or removal check. Their figures in
+the README are kept with that note.
+
+The reset has no synchronizer in the slice. Its release must be synchronous
+to ``clk_i``, and the removal checks assume the 5 % minimum port delay of
+the constraints, so an integration must meet that budget at every unit. The
+reset's distribution from the slice's port to the units is timed only by
+synthesis of the slice, like the other paths between units.
 
 The register files of ``rb_data_buffer``, ``rb_io_port`` and
 ``rb_req_buffer`` are placed by a script, with the via layer above their
@@ -252,6 +256,32 @@ Limits
   against an agent request to the same line, so ``snoop_storm`` gives its
   I/O write stashes lines of their own.
 
+Error log
+---------
+
+* An I/O port logs read and write refusals through one error source. A read
+  refusal that meets a write refusal waits one cycle in its own register,
+  and a run of single-beat refused writes can hold it longer, so
+  ``ERR_FIRST`` can name a write refusal that came after it. Both are
+  logged and counted.
+* The mesh inbound and egress units log a link-credit overflow of several
+  channels in one cycle as one error, with a bit per channel in ``INFO``
+  as the interface defines it, so ``COUNT`` steps once for them.
+
+Top-level tests of the fault mends
+----------------------------------
+
+* ``completions_partition`` reproduced the miscount of ``COMPLETIONS`` only
+  when all agents share the same 400 lines, so that requests of one
+  partition queue behind those of another on a line. With each agent on
+  lines of its own it passed on the unmended RTL at every mix tried. It
+  runs about 90 s.
+* While ``completions_partition`` was written, the reference model rejected
+  the data of an I/O read that raced a write of the same line on the same
+  port under another AXI ID, an order the interface leaves free. The test
+  keeps a port off a line it is still using, and the model's handling of
+  that race was not looked into further.
+
 Filter scrubber
 ---------------
 
@@ -308,9 +338,8 @@ Bandwidth regulators
   enables are timed with the minimum port delay, because registers drive
   them in the slice. Without that exception ``rb_ingress`` missed by
   144.1 ps and ``rb_regulator`` by 158.5 ps on the bare netlist.
-* ``rb_trk_resources`` synthesized alone misses by 43.3 ps on the bare
-  netlist (estimate +21.1 ps), from ``partition_i`` into a pointer of the
-  read scheduler, because the gate select adds to the request path.
+* ``rb_trk_resources`` synthesized alone misses by 9.6 ps on the bare
+  netlist (estimate +41.4 ps), in the regulator gate of its schedulers.
   ``rb_tracker``, which holds it, routes clean (see Layout in the README).
 
 Planted faults

@@ -14,7 +14,8 @@ cache: StashOnceShared and StashOnceUnique from the agents, write stashes
 from I/O bursts, the offer to the target, the drop rules, the decline
 replay, the cross-partition bit and the stash counters. The release runs
 below were all made on one commit of the RTL (a43b722): every unit routes clean at
-both corners with its routed netlist proved equal to the RTL, synthesis
+both corners with its routed netlist proved equal to the RTL (with the
+reset's release still untimed), synthesis
 meets the clock by its estimate on the full-size slice and on every unit,
 the synthesized reduced slice passes its gate-level test and reset, and
 `.ci/run` passes on a fresh clone. The open points (one failing
@@ -26,6 +27,15 @@ After the release, the second later feature, a background filter scrubber,
 was built, tested at the top level and closed on RTL commit 74d5030. The
 third, per-partition bandwidth regulators on the memory port, was built and
 tested next (see Results after the release).
+
+Three faults seen at the ports were then mended: a REQ flit sent without a
+link credit was taken as a request, a memory read error was lost when a
+write error was logged in the same cycle, and a finished request could be
+counted in `COMPLETIONS` of the next request on its tracker. The release
+of `rst_ni`, which the interface requires to be synchronous to `clk_i`, now
+has port delays like every other input, so recovery and removal are timed.
+Every unit was laid out again on that RTL, and the gate-level reset check
+now runs past the sweep into traffic (see Layout).
 
 ```
  mesh REQ ──► ingress ──► request buffer ──► arbiter ──► filter pipeline ──► trackers ──┬──► egress ──► mesh SNP/RSP/DAT
@@ -114,7 +124,7 @@ test plan with its cover points in `doc/verification.rst`.
 | `make pnr` | Synthesis, then place and route of each unit at the reduced build, checked for routing, DRC and slack at both corners (outside CI) |
 | `make pnr-equiv` | Proves each routed netlist of `make pnr` equal to its RTL, failing on any result but a proof |
 | `make gl-test` | `random_main` in the C++ harness on the synthesized slice of the reduced build |
-| `make gl-reset` | Reset of the same netlist from X, with every control output checked for X |
+| `make gl-reset` | Reset of the same netlist from X through the sweep, the link credits, the reserved CreditGrants and a little traffic, with every control output checked for X in every cycle |
 
 The test command is `make test`. CI runs `.ci/run`, which calls `make lint`
 and `make format-check`, then `make harness`, then `make coverage`, `make
@@ -191,9 +201,9 @@ netlists. The layout and gate-level figures therefore hold for 4dab307 too.
 | Line and branch coverage of `rtl/`, listed exclusions left out | ≥ 90 % of lines and ≥ 90 % of branches, every cover point reached | 100.0 % of lines (3967 of 3967), 99.9 % of branches (1798 of 1799), 207 of 207 cover points, from the top-level tests of the default and ways8 builds and 10 of the 11 unit tests | `make coverage` |
 | Proofs at small sizes | every proof decided | 13 proofs pass: 11 unbounded, `io_order` among them at 2 slots, and the owner view bounded at 12 cycles on the real filter and 11 with ideal filter rows; 7 cover jobs reach their cases | `make formal` |
 | Planted faults | every one caught | 73 of 75 killed, 2 waived as unreachable or equivalent (see the known issues); 7 rows on the skipped grant and the side-job wait count were added after the release runs and run alone with their unit tests, not in a full run: 7 of 7 killed; 10 rows on the filter scrubber's lines were added later and run the same way: 10 of 10 killed; 14 rows on the bandwidth regulators' lines were added later and run the same way: 14 of 14 killed; the whole table then ran in `.ci/run` on commit 700de52: 104 killed, 2 waived | `make mutants` |
-| Layout of the units at trackers32_ways8, both corners, 1.876 ns | every net routed, no DRC, no negative setup or hold slack | 13 of 13 units meet every criterion (see the layout table) | `make pnr` |
+| Layout of the units at trackers32_ways8, both corners, 1.876 ns | every net routed, no DRC, no negative setup or hold slack | 13 of 13 units met every criterion on data paths; the reset had no port delay, so recovery and removal were not timed (replaced by the run in Layout) | `make pnr` |
 | Routed netlists against RTL | proved equal | 13 of 13 proved | `make pnr-equiv` |
-| Synthesized slice of trackers32_ways8, 624,651 cells | passes a top-level test; every control output known after reset from X | `random_main` (4000 cycles) passes; every control output known | `make gl-test`, `make gl-reset` |
+| Synthesized slice of trackers32_ways8, 624,651 cells | passes a top-level test; every control output known after reset from X | `random_main` (4000 cycles) passes; every control output known over the 64 cycles after reset, while the sweep still held the link credits, CreditGrants and I/O READYs | `make gl-test`, `make gl-reset` |
 | Slice synthesis, slow corner, 1.876 ns, 934,097 cells | the estimate meets the clock | estimate +61.5 ps; bare netlist -225.3 ps (informative) | `make synth-units` |
 
 A sustained stream in which every miss also evicts a line costs two requests
@@ -262,9 +272,9 @@ default build and seed 1 unless the row says otherwise.
 | Scrub pass, 64 sets, `INTERVAL` 16 | ≤ 64 × 16 + 64 = 1,088 cycles | 1,027 idle; 1,043 under a filter-hit stream of 0.942 accepted per cycle | `make test` (`scrub_pass_time@ways16`) |
 | Scrub pass, 64 sets, `INTERVAL` 100, idle | ≤ 6,464 cycles | 6,403 | `make test` (`scrub_pass_time@ways16`) |
 | Scrub pass, 2048 sets, `INTERVAL` 16, idle | ≤ 32,832 cycles | 32,771 | `make test` (`scrub_single_bit`) |
-| Layout of the changed units at trackers32_ways8 (`rb_filter`, `rb_arbiter`, `rb_regs`, `rb_tracker`, `rb_filter_scrub`) | every net routed, no DRC, no negative setup or hold slack | 5 of 5 meet every criterion (see the layout table) | `make pnr LAYOUT_UNITS="..."` |
+| Layout of the changed units at trackers32_ways8 (`rb_filter`, `rb_arbiter`, `rb_regs`, `rb_tracker`, `rb_filter_scrub`) | every net routed, no DRC, no negative setup or hold slack | 5 of 5 met every criterion on data paths, with the reset untimed (replaced by the run in Layout) | `make pnr LAYOUT_UNITS="..."` |
 | Their routed netlists against RTL | proved equal | 5 of 5 proved | `make pnr-equiv LAYOUT_UNITS="..."` |
-| Synthesized slice of trackers32_ways8, 627,753 cells | passes a top-level test; every control output known after reset from X | `random_main` passes; every control output known | `make gl-test`, `make gl-reset` |
+| Synthesized slice of trackers32_ways8, 627,753 cells | passes a top-level test; every control output known after reset from X | `random_main` passes; every control output known over the 64 cycles after reset only | `make gl-test`, `make gl-reset` |
 | Slice synthesis, slow corner, 1.876 ns, 945,252 cells | the estimate meets the clock | estimate +58.6 ps; bare netlist -160.9 ps (informative) | `make synth` |
 | `.ci/run` on a fresh clone of commit 2b16684 (same RTL) | passes | passed in 2,410 s: 142 tests and the one known failure, 20 proofs, lines 4107 of 4107, branches 1863 of 1864, 213 of 213 cover points, 90 planted faults killed and 2 waived | `.ci/run` |
 
@@ -282,11 +292,9 @@ build, slow corner, 1.876 ns):
 | `rb_tracker` | 240,016 | 3.3 | 62.7 |
 | `rb_trk_park` | 28,908 | 4.5 | 77.9 |
 
-The other units were not laid out again. Their RTL did not change after the
-release, or changed only in the restructuring that `make pnr-equiv` proved
-equal to the release's routed netlists (see Measured results), so the
-layout table gives their release figures. The glue of `rb_home_slice`,
-which now also holds the scrubber's connections, is timed by synthesis only.
+The other units were not laid out again at that point. The glue of
+`rb_home_slice`, which now also holds the scrubber's connections, is timed
+by synthesis only.
 
 ### Bandwidth regulators
 
@@ -313,9 +321,9 @@ with Atomics).
 | Another partition's I/O port beside a throttled A | ≥ 90 % of the port alone (7,780) | 8,210; 8,202 after A had held the pool | `make test` (`regulate_io_credit`) |
 | B's wait from Atomic to operand, A's Atomics throttled at `RATE` 1 and 8 | ≤ 27 + 32 cycles | at most 28 | `make test` (`regulate_atomic`) |
 | Miss stream with every regulator disabled | ≥ 0.80 lines per cycle | 0.818 | `make test` (`miss_stream`) |
-| Layout of the changed units at trackers32_ways8 (`rb_ingress`, `rb_arbiter`, `rb_tracker`, `rb_regs`, `rb_regulator`) | every net routed, no DRC, no negative setup or hold slack | 5 of 5 meet every criterion (see the layout table) | `make pnr LAYOUT_UNITS="..."` |
+| Layout of the changed units at trackers32_ways8 (`rb_ingress`, `rb_arbiter`, `rb_tracker`, `rb_regs`, `rb_regulator`) | every net routed, no DRC, no negative setup or hold slack | 5 of 5 met every criterion on data paths, with the reset untimed (replaced by the run in Layout) | `make pnr LAYOUT_UNITS="..."` |
 | Their routed netlists against RTL | proved equal | 5 of 5 proved | `make pnr-equiv LAYOUT_UNITS="..."` |
-| Synthesized slice of trackers32_ways8, 634,901 cells | passes a top-level test; every control output known after reset from X | `random_main` passes; every control output known | `make gl-test`, `make gl-reset` |
+| Synthesized slice of trackers32_ways8, 634,901 cells | passes a top-level test; every control output known after reset from X | `random_main` passes; every control output known over the 64 cycles after reset only | `make gl-test`, `make gl-reset` |
 | Slice synthesis, slow corner, 1.876 ns, 962,372 cells | the estimate meets the clock | estimate +72.1 ps; bare netlist -92.8 ps (informative) | `make synth` |
 | `.ci/run` on a fresh clone of commit 700de52 | passes | passed in 2,001 s: 151 tests and the one known failure, 23 proofs, lines 4258 of 4258, branches 1911 of 1912, 230 of 230 cover points, 104 planted faults killed and 2 waived | `.ci/run` |
 
@@ -337,71 +345,98 @@ port delay (see `syn/constraints.sdc`).
 | `rb_group_arb` | 1,698 | 2.9 | 66.3 |
 | `rb_bi_engine` | 8,552 | 58.5 | -49.3 |
 
+### Fault mends and reset timing
+
+Three faults seen at the ports were mended, each with a top-level test that
+failed before its mend and a unit test beside it. A REQ flit sent without a
+link credit is now dropped and logged, and the REQ input returns exactly 16
+credits. A failed memory read and a failed write of the same cycle are both
+logged, and so is every REQ link-credit overflow, each from an error source
+of its own. A finished request is counted in `COMPLETIONS` of its own
+partition. The reset's release now has port delays, so synthesis and
+layout time its recovery and removal. These figures are of RTL commit
+dde200a, at seed 1.
+
+| Figure | Target | Measured | Make target |
+| --- | --- | --- | --- |
+| REQ flits without a link credit, during and after the sweep, default and trackers32_ways8 | dropped and logged, 16 pulses on each inbound `lcrd` | passes at both builds | `make test` (`req_link_no_credit`) |
+| Memory read and write errors taken 0 to 4 cycles apart, both orders, default and trackers32_ways8 | both logged, code 3 first when together | passes at both builds | `make test` (`mem_error_same_cycle`) |
+| `COMPLETIONS` per partition, agents on shared lines and I/O ports over eight partitions | exact in every partition | 3,751 of 3,751 counted where they belong | `make test` (`completions_partition`) |
+| Layout of every unit at trackers32_ways8, both corners, 1.876 ns, reset timed | every net routed, no DRC, no negative setup, hold, recovery or removal slack | 15 of 15 meet every criterion (see Layout) | `make pnr` |
+| Routed netlists against RTL | proved equal | 15 of 15 proved | `make pnr-equiv` |
+| Synthesized slice of trackers32_ways8, 635,310 cells | passes a top-level test; every control output known after reset from X | `random_main` passes; every control output known in all 169 checked cycles | `make gl-test`, `make gl-reset` |
+| Slice synthesis, slow corner, 1.876 ns, 962,299 cells | the estimate meets the clock | estimate +53.2 ps; bare netlist -65.5 ps (informative) | `make synth` |
+
+Synthesis of the changed units on the same RTL (default build, slow corner,
+1.876 ns, reset timed):
+
+| Unit | Cells | Estimate (ps) | Netlist wns (ps, informative) |
+| --- | ---: | ---: | ---: |
+| `rb_ingress` | 12,799 | 7.4 | 21.9 |
+| `rb_mem_port` | 18,271 | 21.5 | 152.8 |
+| `rb_tracker` | 253,635 | 23.6 | -143.1 |
+| `rb_trk_entry` | 1,426 | 382.8 | 284.3 |
+| `rb_trk_resources` | 62,574 | 41.4 | -9.6 |
+
 ## Layout
 
 Layout runs at the trackers32_ways8 build (32 agents, 32 trackers, 4 BI
 entries, 256 request-buffer entries, a filter of 256 sets by 8 ways). Even
-there the slice has 624,651 cells after synthesis, so `make pnr` lays out the
+there the slice has 635,310 cells after synthesis, so `make pnr` lays out the
 units below the slice one by one, from one flow configuration and one SDC
 (see `syn/README.rst`). The four I/O ports are copies of `rb_io_port`, which
 is laid out once. The glue logic of `rb_io_ports` and of the slice's top
-module is not laid out. Every unit is timed at the slow (WC) and fast (BC) ASAP7
-corners at 1.876 ns, with minimum and maximum delays on every port.
+module is not laid out. Every unit is timed at the slow (WC) and fast (BC)
+ASAP7 corners at 1.876 ns, with minimum and maximum delays on every input
+and output, the reset included. The reset's release is therefore checked
+by the recovery and removal arcs of every asynchronously reset flop, which
+the timer keeps in a path group of their own, so the table gives them
+apart from setup and hold.
 
-The table gives the figures of one run of `make pnr` (cells and area
-without fill and tap cells, macros included; worst slack in ps) and the
-result of `make pnr-equiv` for each routed netlist, both on the release
-RTL. `make pnr` ran with four units at a time and two threads each, while
-synthesis and the tests shared the machine, and took 65 minutes.
+The table gives the figures of `make pnr` (cells and area without fill and
+tap cells, macros included; worst slack in ps) and the result of `make
+pnr-equiv` for each routed netlist, all on the RTL of commit dde200a.
+Eleven units were laid out on commit e510b86, whose RTL of those units is
+the same, four at a time with two threads each in about 25 minutes, and
+`rb_ingress`, `rb_mem_port`, `rb_io_port` and `rb_tracker` on dde200a in
+about 10 minutes. `make pnr-equiv` then proved all 15 routed netlists equal
+to the RTL of dde200a.
 
-| Unit | Cells | Area (um²) | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `rb_ingress` | 14,019 | 1,919.2 | 0 | 342.2 | 30.2 | 556.2 | 37.6 | proved |
-| `rb_req_buffer` | 124,978 | 17,883.4 | 0 | 56.9 | 74.7 | 402.9 | 34.0 | proved |
-| `rb_arbiter` | 1,536 | 185.6 | 0 | 159.8 | 45.9 | 469.1 | 40.7 | proved |
-| `rb_filter` | 87,386 | 44,090.6 | 0 | 93.5 | 46.4 | 431.2 | 23.8 | proved |
-| `rb_tracker` | 80,373 | 10,343.3 | 0 | 166.9 | 49.9 | 466.0 | 29.6 | proved |
-| `rb_snoop_engine` | 26,723 | 3,795.3 | 0 | 75.0 | 40.7 | 391.5 | 33.5 | proved |
-| `rb_data_buffer` | 7,771 | 3,054.4 | 0 | 537.3 | 28.9 | 638.7 | 16.5 | proved |
-| `rb_atomic` | 20,073 | 2,736.8 | 0 | 201.7 | 38.0 | 712.5 | 22.8 | proved |
-| `rb_mem_port` | 24,644 | 3,165.2 | 0 | 398.5 | 40.6 | 688.2 | 34.0 | proved |
-| `rb_mesh_in` | 3,257 | 395.1 | 0 | 625.2 | 32.0 | 687.4 | 32.1 | proved |
-| `rb_egress` | 3,546 | 429.5 | 0 | 614.8 | 32.5 | 683.3 | 37.5 | proved |
-| `rb_io_port` | 94,580 | 14,831.1 | 0 | 212.2 | 4.8 | 739.0 | 17.4 | proved |
-| `rb_regs` | 11,414 | 1,888.4 | 0 | 270.8 | 37.2 | 967.7 | 34.8 | proved |
+| Unit | Cells | Area (um²) | DRC | Setup WC | Hold WC | Recovery WC | Removal WC | Setup BC | Hold BC | Recovery BC | Removal BC | Equivalence |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
+| `rb_ingress` | 14,147 | 1,940.9 | 0 | 348.9 | 25.9 | 950.6 | 35.8 | 553.6 | 37.4 | 1,163.0 | 49.4 | proved |
+| `rb_req_buffer` | 125,380 | 17,965.7 | 0 | 63.8 | 64.5 | 827.1 | 176.7 | 393.4 | 34.5 | 1,105.7 | 110.2 | proved |
+| `rb_arbiter` | 1,589 | 190.4 | 0 | 158.0 | 43.1 | 1,210.9 | 50.0 | 467.4 | 40.5 | 1,268.0 | 69.5 | proved |
+| `rb_filter` | 86,957 | 44,068.9 | 0 | 88.2 | 53.1 | 201.6 | 199.3 | 438.9 | 21.5 | 808.7 | 119.1 | proved |
+| `rb_tracker` | 84,275 | 10,829.7 | 0 | 145.3 | 27.6 | 884.2 | 85.0 | 458.7 | 26.2 | 1,112.8 | 56.6 | proved |
+| `rb_snoop_engine` | 27,093 | 3,819.9 | 0 | 149.0 | 29.1 | 1,026.6 | 44.0 | 450.0 | 33.4 | 1,191.8 | 47.0 | proved |
+| `rb_data_buffer` | 7,457 | 3,046.1 | 0 | 557.1 | 33.5 | 1,323.7 | 52.8 | 648.1 | 17.9 | 1,324.8 | 63.6 | proved |
+| `rb_atomic` | 20,018 | 2,733.1 | 0 | 203.5 | 36.6 | 1,209.5 | 57.4 | 712.4 | 25.4 | 1,278.4 | 57.8 | proved |
+| `rb_mem_port` | 23,764 | 3,102.8 | 0 | 415.0 | 32.5 | 1,137.1 | 58.7 | 671.0 | 34.2 | 1,247.3 | 57.5 | proved |
+| `rb_mesh_in` | 3,258 | 394.8 | 0 | 624.7 | 19.2 | 1,328.9 | 18.3 | 687.2 | 32.9 | 1,332.0 | 48.2 | proved |
+| `rb_egress` | 3,585 | 429.9 | 0 | 618.3 | 30.6 | 1,255.3 | 53.5 | 685.5 | 36.2 | 1,293.8 | 63.5 | proved |
+| `rb_io_port` | 91,934 | 14,659.2 | 0 | 185.4 | 4.9 | 572.4 | 171.8 | 737.4 | 17.5 | 976.9 | 109.0 | proved |
+| `rb_regs` | 14,074 | 2,175.4 | 0 | 179.8 | 40.6 | 999.2 | 37.7 | 906.3 | 36.0 | 1,189.7 | 48.6 | proved |
+| `rb_filter_scrub` | 540 | 78.3 | 0 | 541.4 | 50.1 | 1,176.6 | 65.9 | 712.1 | 33.0 | 1,251.0 | 78.8 | proved |
+| `rb_regulator` | 5,654 | 762.9 | 0 | 362.3 | 43.4 | 1,000.1 | 42.8 | 861.5 | 40.1 | 1,175.0 | 56.2 | proved |
 
-The units that the scrubber changed were laid out again on commit 74d5030,
-five at a time with two threads each, in about 10 minutes:
+Every unit meets every criterion. The smallest margins are the hold slack of
+`rb_io_port` at the slow corner (4.9 ps) and the removal slack of
+`rb_mesh_in` at the slow corner (18.3 ps). The earlier layout runs of the
+release, the scrubber and the regulators timed data pins only, because the
+reset then had no port delay, and this run replaces them. The register
+files of `rb_data_buffer`, `rb_io_port` and `rb_req_buffer` are placed by a
+script, with the via layer above their pins blocked over the strip behind
+each pin edge (see `syn/README.rst`).
 
-| Unit | Cells | Area (um²) | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `rb_filter` | 84,463 | 43,827.9 | 0 | 108.1 | 52.3 | 455.4 | 24.4 | proved |
-| `rb_arbiter` | 1,573 | 189.6 | 0 | 154.7 | 43.0 | 464.5 | 40.7 | proved |
-| `rb_regs` | 11,813 | 1,920.8 | 0 | 212.8 | 44.2 | 989.6 | 34.6 | proved |
-| `rb_tracker` | 80,782 | 10,422.6 | 0 | 192.0 | 34.2 | 477.6 | 23.0 | proved |
-| `rb_filter_scrub` | 545 | 78.4 | 0 | 549.5 | 55.0 | 712.2 | 32.2 | proved |
-
-The units that the regulators changed were laid out again, `rb_tracker` on
-commit 908eb69 and the others on df64b80, whose RTL differs only in the
-tracker unit's register of the back-invalidation charge:
-
-| Unit | Cells | Area (um²) | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- |
-| `rb_ingress` | 14,075 | 1,929.4 | 0 | 294.9 | 29.4 | 550.1 | 37.2 | proved |
-| `rb_arbiter` | 1,588 | 190.4 | 0 | 156.9 | 43.7 | 464.4 | 40.7 | proved |
-| `rb_tracker` | 83,488 | 10,729.3 | 0 | 129.4 | 35.2 | 450.5 | 23.0 | proved |
-| `rb_regs` | 14,042 | 2,169.8 | 0 | 217.3 | 41.9 | 920.0 | 32.7 | proved |
-| `rb_regulator` | 5,659 | 765.7 | 0 | 411.6 | 42.7 | 882.1 | 38.4 | proved |
-
-Every unit meets every criterion. The register files of `rb_data_buffer`,
-`rb_io_port` and `rb_req_buffer` are placed by a script, with the via layer
-above their pins blocked over the strip behind each pin edge (see
-`syn/README.rst`).
-
-The synthesized slice of trackers32_ways8 also passes `random_main`
-(`+cycles=4000`) in the C++ harness with the kit's cell models
-(`make gl-test`), and reset from X leaves every control output known
-(`make gl-reset`). Both were run on the release RTL.
+The synthesized slice of trackers32_ways8 (635,310 cells) passes
+`random_main` (`+cycles=4000`) in the C++ harness with the kit's cell models
+(`make gl-test`). Started from X in the simulator, it leaves reset with
+every control output known in each of the 169 cycles after reset that
+`make gl-reset` checks. Those cycles run through the sweep, the 16 link
+credits returned on each input, the 32 reserved CreditGrants, one
+ReadShared from an agent with its CompData and CompAck, and a read burst on
+each I/O port. Both were run on the RTL of commit dde200a.
 
 ## Known issues
 
