@@ -51,6 +51,9 @@ In that run it was negative for these:
   ``rb_req_buffer`` the same logic gives +45.0 ps.
 * ``rb_io_port``, -31.4 ps inside the two-level order pick of its write
   order (depth 24).
+* ``rb_tracker`` synthesized alone on the mended RTL, -143.1 ps from
+  ``commit_owner_i`` into a tracker's drain count (depth 22, estimate
+  +23.6 ps). It routes clean at trackers32_ways8.
 
 Each of these units routes with positive setup and hold slack at both
 corners (see Layout).

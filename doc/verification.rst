@@ -65,7 +65,12 @@ the listed modules from random two-state values.
        the first eligible cycle after the flag clears. No shared credit goes
        to the agents of a partition whose wait flag is set or whose gate is
        closed, or to an I/O port of a partition whose wait flag is set,
-       while the agents' reserved credits keep coming back.
+       while the agents' reserved credits keep coming back. REQ flits sent
+       without a link credit during the sweep, while all 16 credits are
+       owed, into a full buffer and into a place freed but not yet
+       credited, two of them in a row beside the flit errors of the
+       buffered requests: each is dropped and logged, and exactly 16
+       credits come back.
    * - ``filter``
      - Filter pipeline against a row model: sweep and first access, random
        decisions, same-set hazards, single and double ECC errors, a full write
@@ -119,7 +124,10 @@ the listed modules from random two-state values.
        charge-only grant that never reaches the memory port, and write past
        a closed gate. In every test the lines charged to each partition
        must come no later than the port accesses and match them once the
-       traffic drains.
+       traffic drains. Many trackers finish in one cycle so that their done
+       reports queue while hand-offs and new requests of other partitions
+       take the same trackers, and every done report must name the
+       partition of the request that finished.
    * - ``snoop_engine``
      - Snoop fan-out and answer counting: latency, two transactions finishing
        together, long streams, late jobs beside BI jobs, offers answered,
@@ -228,7 +236,8 @@ module that holds them.
      - ``random_main`` and ``random_shared`` with a congested mesh;
        ``link_credit_error``, ``req_link_overrun``,
        ``req_link_no_credit`` (also on trackers32_ways8); ``mem_side``
-     - ``LoggedLinkCredit``, ``ReqFlitPastLinkCredit``
+     - ``LoggedLinkCredit``, ``ReqFlitPastLinkCredit``,
+       ``ReqDroppedInSweep``, ``ReqDroppedWithRoom``, ``ReqDroppedWhenFull``
    * - Request credits, partitions and caps
      - ``credit_overflow``, ``reserved_overflow``, ``bad_credit_return``,
        ``remap``, ``partitions``, ``partition_caps``, ``io_credit_wait``;
@@ -1122,7 +1131,9 @@ target. Each proof was seen to fail on a planted fault in a copy of its unit.
    * - ``ingress_credits``
      - Per agent, reserved credits held, in flight, owed and in use make
        four, and the shared pool balances with unused credits and entries in
-       use, across CreditReturns and remaps. 2 agents, pool of 8, 1 I/O port,
+       use, across CreditReturns and remaps. The REQ link credits that the
+       mesh holds, in flight, buffered and owed make 16 after the sweep, and
+       a flit sent without one is dropped. 2 agents, pool of 8, 1 I/O port,
        2 partitions.
      - k-induction, depth 2
      - ``ReservedConserved``, ``SharedConserved``, ``PoolConserved``
