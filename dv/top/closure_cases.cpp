@@ -15,7 +15,7 @@ namespace rb {
 namespace {
 
 // REGISTERS
-constexpr uint32_t REG_ERR_FIRST = 0x008, REG_ERR_INFO = 0x00C, REG_ERR_COUNT = 0x010, REG_COUNTERS = 0x100;
+constexpr uint32_t REG_COUNTERS = 0x100;
 constexpr unsigned ERR_CREDIT = 5, ERR_LINK_CREDIT = 6;
 constexpr uint32_t LINK_CHANNEL_REQ = 1;
 
@@ -131,19 +131,6 @@ uint64_t all_completions(Testbench& bench) {
     sum += high << 32 | low;
   }
   return sum;
-}
-
-// The error log as read at one moment
-struct ErrorLog {
-  uint32_t status = 0, first = 0, latest = 0;
-};
-
-ErrorLog read_log(Testbench& bench) {
-  ErrorLog log;
-  log.status = bench.apb_read(REG_ERR_COUNT);
-  log.first = bench.apb_read(REG_ERR_FIRST);
-  log.latest = bench.apb_read(REG_ERR_INFO);
-  return log;
 }
 
 // The whole log against one expected error
@@ -314,7 +301,7 @@ bool req_link_overrun(Testbench& bench, const Options& options) {
   if (!settle_all(bench, "the traffic around the dropped flit")) return false;
 
   // The log is judged after the drain, so that a wrong log entry does not hide what happened to the traffic
-  ErrorLog log = read_log(bench);
+  ErrorLog log = read_error_log(bench);
   printf("REQ flit offered with no link credit after %d cycles without one\n", empty);
   if (!bench.drain()) return false;
   if ((log.status >> ERR_CREDIT) & 1) checker().error("the flit past its link credit reached the credit check");

@@ -65,4 +65,13 @@ bool memory_holds(Testbench& bench, uint64_t line, const LineData& data, const c
   return false;
 }
 
+ErrorLog read_error_log(Testbench& bench) {
+  constexpr uint32_t REG_ERR_FIRST = 0x008, REG_ERR_INFO = 0x00C, REG_ERR_COUNT = 0x010;
+  ErrorLog log;
+  log.status = bench.apb_read(REG_ERR_COUNT);
+  log.first = bench.apb_read(REG_ERR_FIRST);
+  log.latest = bench.apb_read(REG_ERR_INFO);
+  return log;
+}
+
 }  // namespace rb

@@ -14,29 +14,14 @@ namespace rb {
 namespace {
 
 // REGISTERS
-constexpr uint32_t REG_ERR_FIRST = 0x008, REG_ERR_INFO = 0x00C, REG_ERR_COUNT = 0x010, REG_AGENT_MAP = 0x080,
-                   REG_IO_MAP = 0x0C0, REG_COUNTERS = 0x100;
+constexpr uint32_t REG_ERR_COUNT = 0x010, REG_AGENT_MAP = 0x080, REG_IO_MAP = 0x0C0, REG_COUNTERS = 0x100;
 constexpr unsigned ERR_MEM_READ = 3, ERR_MEM_WRITE = 4, ERR_CREDIT = 5, ERR_LINK_CREDIT = 6;
 constexpr uint32_t LINK_REQ = 1, LINK_DAT_IN = 4;
 constexpr uint32_t ERR_CLEAR = 1u << 31, PENDING_ALL = 0xffe;
 
-struct ErrorLog {
-  uint32_t status = 0, first = 0, latest = 0;
-
-  uint32_t pending() const { return status & PENDING_ALL; }
-  unsigned count() const { return (status >> 16) & 0xfff; }
-  void print(const char* when) const {
-    printf("%s: ERR_COUNT %08x (COUNT %u, PENDING %03x), ERR_FIRST %08x, ERR_INFO %08x\n", when, status, count(),
-           pending(), first, latest);
-  }
-};
-
-ErrorLog read_log(Testbench& bench) {
-  ErrorLog log;
-  log.status = bench.apb_read(REG_ERR_COUNT);
-  log.first = bench.apb_read(REG_ERR_FIRST);
-  log.latest = bench.apb_read(REG_ERR_INFO);
-  return log;
+void print_log(const ErrorLog& log, const char* when) {
+  printf("%s: ERR_COUNT %08x (COUNT %u, PENDING %03x), ERR_FIRST %08x, ERR_INFO %08x\n", when, log.status,
+         log.count(), log.pending(), log.first, log.latest);
 }
 
 constexpr uint32_t entry(unsigned code, uint32_t info) { return code << 28 | info; }
@@ -174,9 +159,9 @@ bool req_link_no_credit(Testbench& bench, const Options& options) {
     if (bench.past_credit_flits(channel) != 1)
       checker().error("%ld flits offered with no link credit on inbound channel %d, the test sends one",
                       bench.past_credit_flits(channel), int(channel));
-  ErrorLog log = read_log(bench);
+  ErrorLog log = read_error_log(bench);
   uint64_t completions = read_completions(bench, 0);
-  log.print("flits during the sweep");
+  print_log(log, "flits during the sweep");
   expect_link_credits(bench, "flits during the sweep");
   expect_no_request(log, bench.comp_data, completions, "flits during the sweep");
   expect_log(log, 1u << ERR_LINK_CREDIT, 3, entry(ERR_LINK_CREDIT, LINK_REQ), entry(ERR_LINK_CREDIT, LINK_DAT_IN),
@@ -195,9 +180,9 @@ bool req_link_no_credit(Testbench& bench, const Options& options) {
   if (bench.past_credit_flits(Inbound::REQ) != 1)
     checker().error("the REQ flit with no link credit was not offered in cycle %llu", (unsigned long long)offered);
   if (!bench.run(100)) return false;
-  log = read_log(bench);
+  log = read_error_log(bench);
   completions = read_completions(bench, 0);
-  log.print("REQ flit at the first credit");
+  print_log(log, "REQ flit at the first credit");
   expect_link_credits(bench, "REQ flit at the first credit");
   expect_no_request(log, bench.comp_data, completions, "REQ flit at the first credit");
   expect_log(log, 1u << ERR_LINK_CREDIT, 1, entry(ERR_LINK_CREDIT, LINK_REQ), entry(ERR_LINK_CREDIT, LINK_REQ),
@@ -264,7 +249,7 @@ bool mem_error_same_cycle(Testbench& bench, const Options& options) {
       poisoned = flit.poison;
     }
   };
-  ErrorLog empty = read_log(bench);
+  ErrorLog empty = read_error_log(bench);
   expect_log(empty, 0, 0, 0, 0, "before the first case");
 
   for (int offset : {0, 1, 2, 3, 4, -1, -2, -3, -4}) {
@@ -310,9 +295,9 @@ bool mem_error_same_cycle(Testbench& bench, const Options& options) {
       return false;
     }
     if (!bench.run(30)) return false;
-    ErrorLog log = read_log(bench);
+    ErrorLog log = read_error_log(bench);
     if (!settle(bench, "the reader's CompData")) return false;
-    log.print(when);
+    print_log(log, when);
     printf("%s: reader HTID %u, writer HTID %u, %ld CompData to the reader, poison %d\n", when, reader_htid,
            writer_htid, comp_data, poisoned);
 
